@@ -1,0 +1,258 @@
+========================================
+Heuchera-NVMe Internal Channels
+========================================
+
+1. Conventions
+==============
+
+Every channel between units is a valid/ready handshake unless it is marked
+as a level or a fixed-latency port. A transfer happens in a cycle where both
+valid and ready are high. A sender holds valid and the payload stable until
+the transfer, and a receiver's ready never depends on its own valid input
+combinationally where this document says so. The types are those of
+``hn_pkg``.
+
+The command path units (arbiter and fetch, tracker, PRP engine, data mover,
+completion engine, MSI-X unit) run on gated clocks. The top qualifies every
+valid and ready of a gated unit with that unit's clock enable, so a unit sees
+no transfer while its clock is stopped. A unit must report ``idle_o`` only
+when it holds no work, has no valid output pending and waits for no
+response. The power manager never stops a unit that is not idle, and starts a
+unit the cycle after any valid is presented to it.
+
+Function state is given to the units as one bit per function, as levels.
+
+.. list-table:: Function state levels
+   :header-rows: 1
+
+   * - Signal
+     - Driver
+     - Meaning
+   * - ``func_fence``
+     - Controller state
+     - The function is being reset. Its doorbells are dropped, no new host
+       transaction may be issued for it, and every holder of its work lets go
+       of it (section 6).
+   * - ``func_fetch_en``
+     - Controller state
+     - CSTS.RDY is 1, CSTS.CFS is 0, no shutdown is in progress and the
+       function is not fenced. The arbiter grants only such functions.
+   * - ``func_wrr``
+     - Controller state
+     - CC.AMS selects weighted round robin with urgent class.
+   * - ``func_online``
+     - Controller state
+     - The secondary is online. The primary always reads 1.
+   * - ``func_room``
+     - Tracker
+     - At least eight tags can be reserved for I/O commands of the function,
+       within its limit, its reserve and the free tags.
+   * - ``func_admin_room``
+     - Tracker
+     - At least one tag of the function's admin reserve is free.
+   * - ``trk_busy``
+     - Tracker
+     - The function holds tags, tag reservations or an unacknowledged abort.
+   * - ``trk_drain_busy``
+     - Tracker
+     - As ``trk_busy``, but not counting Asynchronous Event Requests held by
+       firmware. Used by shutdown.
+   * - ``dma_busy``
+     - Host master mux
+     - The function has a host read or write issued without its last
+       response.
+
+2. Doorbells and contexts
+=========================
+
+``db`` (register decode to queue contexts) carries one decoded doorbell
+write: function, queue identifier, SQ or CQ and the 16-bit value. The register
+decode sends every doorbell write whose dword strobes are all set, at one a
+cycle. ``db_wake`` pulses in the cycle the slave accepts a write address that
+falls in the doorbell region, ahead of the data.
+
+The queue contexts look the queue up in the VQ map (``vq_req``/``vq_rsp``).
+Map lookups are accepted on ready, and the response is valid exactly one cycle
+after acceptance. A miss, a context that is not valid, a function that is
+fenced or not ready, a value above the queue size, or a partial strobe drops
+the write and posts an event to firmware (``EVT_INVALID_DB_REG`` or
+``EVT_INVALID_DB_VALUE``, info = queue identifier). A good SQ tail write sends
+``sq_tail`` (slot, new tail) to the arbiter, and a good CQ head write sends
+``cq_head`` (slot, new head) to the completion engine. Neither receiver checks
+the value again.
+
+``qevt`` broadcasts every context change to the arbiter, the fetch unit and
+the completion engine. It transfers only when all of them are ready, and each
+takes it in that cycle.
+
+.. list-table:: Context events
+   :header-rows: 1
+
+   * - Operation
+     - Fields used
+     - Receivers' action
+   * - ``QEVT_CREATE_SQ``
+     - slot, func, qid, base_page, qsize, cq_slot, is_admin, prio
+     - Arbiter sets tail and fetch head to 0 and records size, class,
+       function and qid. Fetch records base and sets consumed head to 0.
+       Completion engine records the SQ's CQ slot and qid.
+   * - ``QEVT_CREATE_CQ``
+     - slot, func, qid, base_page, qsize, vi_slot, ien
+     - Completion engine sets head and tail to 0, phase to 1, records base,
+       size, vector and interrupt enable, and empties the wait list.
+   * - ``QEVT_DELETE_SQ``
+     - slot, func
+     - Arbiter marks the slot dead. A dead slot is discarded when popped and
+       ``unlinked`` is then sent, or sent at once if the slot is not listed.
+       Completion engine drops the SQ's parked CQEs and frees their tags.
+   * - ``QEVT_DELETE_CQ``
+     - slot, func
+     - Completion engine marks the CQ invalid.
+   * - ``QEVT_CLEAR_FUNC``
+     - func
+     - Arbiter empties every ready list of the function and clears the
+       listed bit of every slot of the function in the same cycle. Other
+       receivers clear any per-function state.
+
+Queue creation and deletion commands come from firmware (``qcmd``) and from
+the controller state manager (``qctl``: admin queue creation at CC.EN 0 to 1,
+and clearing of every queue of a function at the end of a reset). The queue
+context unit answers each with ``*_done`` and a status. An SQ deletion
+completes only after ``unlinked`` for its slot and ``sq_drain`` done from the
+tracker (no command of that SQ outstanding).
+
+3. Arbitration and fetch
+========================
+
+``grant`` (arbiter to fetch) names one SQ slot, its function and qid, the
+fetch head and a count of one to eight SQEs. The count never passes the
+queue's wrap point or a 4 KiB boundary of the queue. With the grant the
+arbiter sends ``rsv`` (function, count, ``release_rsv`` = 0) to the tracker,
+which reserves that many tags. The arbiter must not grant one function twice
+within the latency of its room signal. It sends ``unlinked`` when a dead slot
+leaves its list.
+
+The fetch unit reserves a free fetch slot (512-byte landing buffer) before it
+issues the read of a grant, so R beats are always accepted. Its AR carries ID
+``{MID_FETCH, 1'b0, slot}``. Every landed SQE goes to the tracker as
+``sqe`` (slot, function, qid, queue index, 64 bytes). When every SQE of a
+read has landed, and every earlier read of the same SQ has done so, the
+consumed head of the SQ advances past it. ``chead_rd`` reads the consumed
+head array combinationally for the completion engine.
+
+For a fenced function the fetch unit issues no read, and drops SQEs of reads
+already issued when they land. It gives the tag reservations of every
+dropped SQE and unissued grant back with ``rsv_rel`` (``release_rsv`` = 1). An
+error response on an SQE read drops the read's SQEs, gives back their
+reservations, and reports ``fatal`` (function) to the controller state
+manager, which sets CSTS.CFS, plus ``EVT_SQE_FETCH_ERROR``.
+
+4. Tracker
+==========
+
+The tracker pops a tag for every landed SQE and takes one unit of the
+function's reservation. It writes the command record (function, SQ slot, qid,
+CID, opcode, admin flag), sends the PRP context (tag, generation, function,
+PRP1, PRP2) to the PRP engine before the command is dispatched, and
+dispatches an I/O command on ``be_cmd`` (top port) and an admin command on
+``mbox`` (tag, generation, function, SQE) to firmware. A command with PSDT or
+FUSE nonzero goes straight to completion with Invalid Field in Command.
+
+Each tag has a generation that increments when the tag is freed.
+``gen_chk`` answers, one cycle after acceptance, whether a (tag, generation)
+pair still names a live command. Firmware completions (``fw_cpl``) carry the
+generation and are dropped when it does not match.
+
+``chunk_start`` counts one chunk of a tag in flight, and ``chunk_done``
+counts it finished with its status. A data error or PRP error sets the
+command's status unless a status is already recorded. A command is complete
+when its completion has arrived (back end ``be_cpl``, firmware ``fw_cpl``, or
+an immediate status) and it has no chunk in flight. The tracker then sends
+``cpl`` to the completion engine: tag, function, SQ slot, SQ identifier,
+CID, status, dword 0, and ``drop`` when the function is fenced. The
+completion engine answers with ``tag_free`` once the CQE's B response has
+arrived, or at once for a dropped CQE, and the tracker then frees the tag.
+
+At a fence the tracker sends one whole-function abort on ``be_abort``,
+drops commands of the function still queued for dispatch, takes back the
+tags of admin commands held by firmware (their generation moves on, and
+``EVT_FUNC_RESET`` is posted), and keeps ``trk_busy`` until no tag, no
+reservation and no unacknowledged abort remains. A timeout posts
+``EVT_CMD_TIMEOUT`` and sends a single-tag abort for a command that was
+dispatched to the back end. Asynchronous Event Requests (admin opcode 0Ch) are
+never timed out.
+
+``sq_drain`` is a request for one SQ slot. The tracker answers ``done`` in
+the first cycle in which that SQ has no command outstanding.
+
+5. Data
+=======
+
+A transfer request (``be_xfer`` from the back end, ``fw_xfer`` from firmware
+with a generation) names a tag, direction, buffer handle, byte offset in the
+command's data, length in dwords and total length. The PRP engine checks a
+firmware request's generation against the context and refuses a mismatch
+with ``fw_xfer_refused``. For an accepted request it sends ``chunk_start``,
+then splits the chunk at page boundaries into one or two ``seg`` segments
+with host addresses. ``seg.buf_off`` is the byte offset of the segment within
+the chunk's buffer (buffers are filled from byte 0). PRP list entries are
+read with ID ``{MID_PRP, index}``. A bad PRP entry offset gives a segment with
+``skip`` = ``CHUNK_PRP_ERR``, and a fenced function gives ``CHUNK_FENCED``,
+so the chunk still reaches the data mover and completes.
+
+The data mover moves each segment. Toward the host (``DIR_TO_HOST``) it
+reads the back-end buffer with ``buf_rd`` (data returns on ``buf_rdata`` in
+request order, always accepted), shifts it to the host byte offset and
+writes it with IDs ``{MID_DATA, slot}``. From the host it reads with IDs
+``{MID_DATA, slot}`` into its reorder buffer and writes the buffer with
+``buf_wr``. A chunk is done when its last segment's last B response has
+arrived or its last buffer write was accepted. It then sends ``be_done`` (for
+back-end chunks) or ``fw_done`` (for firmware chunks) with the error flag,
+and ``chunk_done`` to the tracker. A skipped segment does no DMA and its
+chunk ends with the error flag set. After an error response the remaining
+chunks of that tag skip DMA too.
+
+6. Completion, interrupts and reset
+===================================
+
+The completion engine reads the SQ's CQ slot, the CQ context and the
+consumed head, and writes the 16-byte CQE with ID ``{MID_CPL, x}`` as one
+single-beat burst. A CQE for a full CQ is parked on the CQ's wait list and
+released by a later ``cq_head``. After the CQE's B response it sends
+``tag_free`` and one ``vec`` event (function, vector slot) when the CQ's
+interrupts are enabled. Coalescing holds events per vector against the
+function's threshold and time. An error response on a CQE write reports
+``fatal`` and ``EVT_CQE_WRITE_ERROR``.
+
+The MSI-X unit sends a message for a ``vec`` event, or sets the pending bit
+when the entry or function is masked or MSI-X is disabled, and sends pending
+messages when they are unmasked. Events of a fenced function are dropped.
+
+A function reset runs in the controller state manager. It raises the fence,
+waits until ``trk_busy`` and ``dma_busy`` of the function are both low,
+issues ``qctl`` clear (the queue context unit invalidates the function's
+contexts and broadcasts ``QEVT_CLEAR_FUNC``), resets the MSI-X state
+(``msix_reset``) and, for an FLR, the function's registers
+(``regs_reset``), then drops the fence. For a primary FLR it pulses
+``pf_alloc_apply`` while the fence is up, before the clear.
+
+7. Resources
+============
+
+Firmware resource commands (``rsc_cmd``) are answered with ``rsc_rsp``
+(reason, data). Online and offline go through the controller state manager
+(``online_req``). Each new VI slot given to a function is sent on
+``vi_init`` so the MSI-X unit masks it and clears its address and data. The
+VQ map gives a function's queue identifier its slot, and the VI map its
+vector's slot. The primary's queues 0 and 1 are slots 0 and 1, and its
+vectors 0 and 1 are VI slots 0 and 1.
+
+8. Host master
+==============
+
+Units present AXI channels as ``axi_a_t`` (ID, address, length, function in
+user), ``axi_w_t``, ``axi_b_t`` and ``axi_r_t``. The mux fixes size to 32
+bytes and burst to INCR, routes R and B by the top two ID bits, and grants
+write bursts whole so W follows AW order. A unit checks the fence of the
+function before it presents AR or AW, and the mux asserts that no AR or AW of
+a fenced function is issued.

@@ -1,0 +1,578 @@
+// ============================================================================
+// hn_pkg.sv : shared widths, structs and enums
+// ============================================================================
+
+package hn_pkg;
+
+  // ==========================================================================
+  // Build limits
+  // ==========================================================================
+  // Field widths are sized for the large build. A build sets its array depths
+  // through the top-level parameters, which must fit these widths.
+
+  localparam int unsigned NUM_FUNC_MAX = 64;
+  localparam int unsigned FUNC_W = 6;
+  localparam int unsigned SLOT_W = 10;  // VQ and VI slots, up to 514
+  localparam int unsigned QID_W = 10;  // queue identifier and vector index
+  localparam int unsigned TAG_W = 10;
+  localparam int unsigned GEN_W = 4;
+  localparam int unsigned QPTR_W = 12;  // queue index, MQES = 4095
+  localparam int unsigned PF_PRIV_VQ = 2;
+  localparam int unsigned PF_PRIV_VI = 2;
+  localparam int unsigned VF_MAX_VQ = 64;
+  localparam int unsigned VF_MAX_VI = 64;
+  localparam int unsigned MQES = 4095;
+
+  localparam int unsigned NUM_CTX_BANKS = 4;
+  localparam int unsigned MAX_BURST_SQE = 8;
+  localparam int unsigned FETCH_SLOTS = 16;
+  localparam int unsigned READ_SLOTS = 32;
+  localparam int unsigned WRITE_SLOTS = 32;
+
+  // ==========================================================================
+  // Datapath and AXI
+  // ==========================================================================
+
+  localparam int unsigned DATA_W = 256;
+  localparam int unsigned STRB_W = DATA_W / 8;
+  localparam int unsigned HADDR_W = 64;
+
+  localparam int unsigned S_ID_W = 8;
+  localparam int unsigned S_ADDR_W = 16;  // offset within a BAR
+  localparam int unsigned S_USER_W = FUNC_W + 1;  // {bar_sel, func}
+  localparam int unsigned M_ID_W = 7;
+  localparam int unsigned M_USER_W = FUNC_W;
+
+  // Master ID partition, top two bits
+  localparam logic [1:0] MID_DATA = 2'b00;  // data mover read and write slots
+  localparam logic [1:0] MID_FETCH = 2'b01;  // SQE fetch slots (reads)
+  localparam logic [1:0] MID_CPL = 2'b01;  // CQE writes (writes)
+  localparam logic [1:0] MID_PRP = 2'b10;  // PRP list reads
+
+  localparam logic [1:0] AXI_RESP_OKAY = 2'b00;
+  localparam logic [1:0] AXI_RESP_SLVERR = 2'b10;
+  localparam logic [1:0] AXI_RESP_DECERR = 2'b11;
+
+  // ==========================================================================
+  // Back end and firmware data
+  // ==========================================================================
+
+  localparam int unsigned HANDLE_W = 16;
+  localparam int unsigned BEAT_W = 4;  // 16 beats of 32 bytes per buffer
+  localparam int unsigned LEN_DW_W = 8;  // chunk length in dwords, 1 to 128
+  localparam int unsigned XOFF_W = 21;  // byte offset within a command's data
+  localparam int unsigned XTOT_W = 22;  // total transfer, up to 2 MiB
+  localparam int unsigned SQE_W = 512;
+  localparam int unsigned CQE_W = 128;
+
+  // ==========================================================================
+  // APB
+  // ==========================================================================
+
+  localparam int unsigned APB_ADDR_W = 16;
+  localparam int unsigned APB_DATA_W = 32;
+
+  // ==========================================================================
+  // Scalar types
+  // ==========================================================================
+
+  typedef logic [FUNC_W-1:0] func_t;
+  typedef logic [SLOT_W-1:0] slot_t;
+  typedef logic [QID_W-1:0] qid_t;
+  typedef logic [TAG_W-1:0] tag_t;
+  typedef logic [GEN_W-1:0] gen_t;
+  typedef logic [QPTR_W-1:0] qptr_t;
+  typedef logic [15:0] cid_t;
+  typedef logic [HANDLE_W-1:0] handle_t;
+  typedef logic [HADDR_W-1:0] haddr_t;
+  typedef logic [51:0] hpage_t;  // 4 KiB page number
+  typedef logic [SQE_W-1:0] sqe_t;
+
+  // ==========================================================================
+  // NVMe status
+  // ==========================================================================
+
+  typedef struct packed {
+    logic       dnr;
+    logic       more;
+    logic [1:0] crd;
+    logic [2:0] sct;
+    logic [7:0] sc;
+  } status_t;
+
+  localparam logic [2:0] SCT_GENERIC = 3'h0;
+  localparam logic [2:0] SCT_CMD_SPECIFIC = 3'h1;
+
+  localparam logic [7:0] SC_SUCCESS = 8'h00;
+  localparam logic [7:0] SC_INVALID_OPCODE = 8'h01;
+  localparam logic [7:0] SC_INVALID_FIELD = 8'h02;
+  localparam logic [7:0] SC_DATA_XFER_ERROR = 8'h04;
+  localparam logic [7:0] SC_ABORT_REQUESTED = 8'h07;
+  localparam logic [7:0] SC_ABORT_SQ_DELETED = 8'h08;
+  localparam logic [7:0] SC_PRP_OFFSET_INVALID = 8'h13;
+
+  // Command specific, queue management and virtualization
+  localparam logic [7:0] SC_CQ_INVALID = 8'h00;
+  localparam logic [7:0] SC_INVALID_QID = 8'h01;
+  localparam logic [7:0] SC_INVALID_QSIZE = 8'h02;
+  localparam logic [7:0] SC_INVALID_IV = 8'h08;
+  localparam logic [7:0] SC_INVALID_QDELETE = 8'h0C;
+  localparam logic [7:0] SC_INVALID_CTRL_ID = 8'h1F;
+  localparam logic [7:0] SC_INVALID_SEC_STATE = 8'h20;
+  localparam logic [7:0] SC_INVALID_NUM_RSC = 8'h21;
+  localparam logic [7:0] SC_INVALID_RSC_ID = 8'h22;
+
+  localparam status_t STATUS_OK = '0;
+
+  // ==========================================================================
+  // Host register decode
+  // ==========================================================================
+
+  typedef struct packed {
+    func_t       func;
+    qid_t        qid;
+    logic        is_cq;
+    logic [15:0] value;
+  } db_req_t;
+
+  typedef struct packed {
+    func_t       func;
+    logic [31:0] cc;
+    logic [31:0] aqa;
+    logic [63:0] asq;
+    logic [63:0] acq;
+  } cc_evt_t;
+
+  // MSI-X BAR access: one 32- or 64-bit access at a qword address
+  typedef struct packed {
+    func_t       func;
+    logic        write;
+    logic [14:3] qaddr;
+    logic [63:0] wdata;
+    logic [7:0]  strb;
+  } msix_bar_req_t;
+
+  typedef logic [63:0] msix_bar_rsp_t;
+
+  // ==========================================================================
+  // Controller state
+  // ==========================================================================
+
+  typedef enum logic [1:0] {
+    SHST_NORMAL   = 2'b00,
+    SHST_OCCUR    = 2'b01,
+    SHST_COMPLETE = 2'b10
+  } shst_e;
+
+  typedef struct packed {
+    func_t func;
+    logic  online;
+  } online_req_t;
+
+  typedef enum logic [1:0] {
+    QCTL_CREATE_ADMIN = 2'd0,
+    QCTL_CLEAR_FUNC   = 2'd1
+  } qctl_op_e;
+
+  typedef struct packed {
+    qctl_op_e op;
+    func_t    func;
+    hpage_t   asq_page;
+    hpage_t   acq_page;
+    qptr_t    asqs;
+    qptr_t    acqs;
+  } qctl_req_t;
+
+  // ==========================================================================
+  // Resource manager
+  // ==========================================================================
+
+  typedef enum logic [2:0] {
+    RSC_SET_COUNT       = 3'd0,
+    RSC_ONLINE          = 3'd1,
+    RSC_OFFLINE         = 3'd2,
+    RSC_QUERY_FUNC      = 3'd3,
+    RSC_QUERY_POOL      = 3'd4,
+    RSC_PRIMARY_SET     = 3'd5,
+    RSC_PRIMARY_RESTORE = 3'd6
+  } rsc_op_e;
+
+  typedef enum logic {
+    RSC_VQ = 1'b0,
+    RSC_VI = 1'b1
+  } rsc_type_e;
+
+  typedef enum logic [2:0] {
+    RSC_OK               = 3'd0,
+    RSC_ERR_NOT_OFFLINE  = 3'd1,
+    RSC_ERR_TOO_MANY     = 3'd2,
+    RSC_ERR_TOO_FEW      = 3'd3,
+    RSC_ERR_INVALID_CTRL = 3'd4,
+    RSC_ERR_SEQUENCE     = 3'd5
+  } rsc_reason_e;
+
+  typedef struct packed {
+    rsc_op_e   op;
+    func_t     func;
+    rsc_type_e rtype;
+    slot_t     count;
+  } rsc_cmd_t;
+
+  typedef struct packed {
+    rsc_reason_e reason;
+    logic [31:0] data;
+  } rsc_rsp_t;
+
+  // Forward map lookup, qid is the queue identifier or vector index
+  typedef struct packed {
+    func_t func;
+    qid_t  qid;
+  } map_req_t;
+
+  typedef struct packed {
+    logic  hit;
+    slot_t slot;
+  } map_rsp_t;
+
+  // ==========================================================================
+  // Queue contexts
+  // ==========================================================================
+
+  typedef enum logic [1:0] {
+    PRIO_URGENT = 2'b00,
+    PRIO_HIGH   = 2'b01,
+    PRIO_MEDIUM = 2'b10,
+    PRIO_LOW    = 2'b11
+  } qprio_e;
+
+  typedef enum logic [1:0] {
+    QCMD_CREATE_SQ = 2'd0,
+    QCMD_CREATE_CQ = 2'd1,
+    QCMD_DELETE_SQ = 2'd2,
+    QCMD_DELETE_CQ = 2'd3
+  } qcmd_op_e;
+
+  typedef struct packed {
+    qcmd_op_e  op;
+    func_t     func;
+    qid_t      qid;
+    hpage_t    base_page;
+    qptr_t     qsize;  // entries minus one
+    qid_t      cqid;
+    qprio_e    prio;
+    logic [10:0] iv;
+    logic      ien;
+    logic      pc;
+  } qcmd_t;
+
+  typedef enum logic [2:0] {
+    QEVT_CREATE_SQ = 3'd0,
+    QEVT_CREATE_CQ = 3'd1,
+    QEVT_DELETE_SQ = 3'd2,
+    QEVT_DELETE_CQ = 3'd3,
+    QEVT_CLEAR_FUNC = 3'd4
+  } qevt_op_e;
+
+  // Broadcast of context changes, taken by every consumer in the cycle it is valid
+  typedef struct packed {
+    qevt_op_e op;
+    slot_t    slot;
+    func_t    func;
+    qid_t     qid;
+    hpage_t   base_page;
+    qptr_t    qsize;
+    slot_t    cq_slot;
+    logic     is_admin;
+    qprio_e   prio;
+    slot_t    vi_slot;
+    logic     ien;
+  } qevt_t;
+
+  typedef struct packed {
+    slot_t slot;
+    qptr_t tail;
+  } sq_tail_evt_t;
+
+  typedef struct packed {
+    slot_t slot;
+    qptr_t head;
+  } cq_head_evt_t;
+
+  // ==========================================================================
+  // Firmware events
+  // ==========================================================================
+
+  typedef enum logic [4:0] {
+    EVT_INVALID_DB_REG   = 5'd0,
+    EVT_INVALID_DB_VALUE = 5'd1,
+    EVT_SQE_FETCH_ERROR  = 5'd2,
+    EVT_CQE_WRITE_ERROR  = 5'd3,
+    EVT_CMD_TIMEOUT      = 5'd4,
+    EVT_STRAY_CPL        = 5'd5,
+    EVT_FUNC_RESET       = 5'd6,
+    EVT_CC_ENABLE        = 5'd7,
+    EVT_CC_DISABLE       = 5'd8,
+    EVT_SHUTDOWN         = 5'd9,
+    EVT_FLR              = 5'd10,
+    EVT_RESET_DONE       = 5'd11,
+    EVT_ABORT_DONE       = 5'd12
+  } evt_code_e;
+
+  typedef struct packed {
+    evt_code_e   code;
+    func_t       func;
+    logic [15:0] info;
+  } fw_evt_t;
+
+  // ==========================================================================
+  // Arbitration and fetch
+  // ==========================================================================
+
+  typedef struct packed {
+    slot_t       slot;
+    func_t       func;
+    qid_t        qid;
+    qptr_t       head;
+    logic [3:0]  count;  // 1 to MAX_BURST_SQE
+  } grant_t;
+
+  typedef struct packed {
+    func_t      func;
+    logic       release_rsv;  // 0 reserves, 1 gives back
+    logic [3:0] count;
+  } tag_rsv_t;
+
+  typedef struct packed {
+    slot_t slot;
+    func_t func;
+    qid_t  qid;
+    qptr_t index;
+    sqe_t  sqe;
+  } sqe_land_t;
+
+  // Per-function arbitration settings from firmware
+  typedef struct packed {
+    func_t      func;
+    logic [7:0] weight;
+    logic [2:0] burst;  // arbitration burst, log2
+    logic [7:0] lpw;
+    logic [7:0] mpw;
+    logic [7:0] hpw;
+  } arb_cfg_t;
+
+  // ==========================================================================
+  // Command tracker
+  // ==========================================================================
+
+  typedef struct packed {
+    tag_t  tag;
+    func_t func;
+    qid_t  qid;
+    sqe_t  sqe;
+  } be_cmd_t;
+
+  typedef struct packed {
+    tag_t  tag;
+    gen_t  gen;
+    func_t func;
+    sqe_t  sqe;
+  } mbox_cmd_t;
+
+  typedef struct packed {
+    tag_t        tag;
+    status_t     status;
+    logic [31:0] dw0;
+  } be_cpl_t;
+
+  typedef struct packed {
+    tag_t        tag;
+    gen_t        gen;
+    status_t     status;
+    logic [31:0] dw0;
+  } fw_cpl_t;
+
+  typedef struct packed {
+    logic  whole_func;
+    func_t func;
+    tag_t  tag;
+  } be_abort_t;
+
+  typedef struct packed {
+    logic       by_func;  // 1: every tag of func, 0: one tag
+    func_t      func;
+    tag_t       tag;
+  } fw_abort_t;
+
+  typedef struct packed {
+    func_t       func;
+    logic [10:0] limit;
+  } tag_cfg_t;
+
+  typedef struct packed {
+    tag_t tag;
+    gen_t gen;
+  } gen_chk_t;
+
+  typedef struct packed {
+    tag_t  tag;
+    gen_t  gen;
+    func_t func;
+    haddr_t prp1;
+    haddr_t prp2;
+  } prp_ctx_t;
+
+  typedef struct packed {
+    tag_t        tag;
+    func_t       func;
+    slot_t       sq_slot;
+    qid_t        sqid;
+    cid_t        cid;
+    status_t     status;
+    logic [31:0] dw0;
+    logic        drop;  // free the tag without a CQE
+  } cpl_req_t;
+
+  // ==========================================================================
+  // Data transfers
+  // ==========================================================================
+
+  typedef enum logic {
+    DIR_TO_HOST   = 1'b0,  // buffer to host memory, for host reads
+    DIR_FROM_HOST = 1'b1   // host memory to buffer, for host writes
+  } xfer_dir_e;
+
+  typedef struct packed {
+    tag_t              tag;
+    xfer_dir_e         dir;
+    handle_t           handle;
+    logic [XOFF_W-1:0] offset;
+    logic [LEN_DW_W-1:0] len_dw;
+    logic [XTOT_W-1:0] total;
+  } be_xfer_t;
+
+  typedef struct packed {
+    gen_t     gen;
+    be_xfer_t xfer;
+  } fw_xfer_t;
+
+  typedef enum logic [1:0] {
+    CHUNK_OK        = 2'd0,
+    CHUNK_DATA_ERR  = 2'd1,
+    CHUNK_PRP_ERR   = 2'd2,
+    CHUNK_FENCED    = 2'd3
+  } chunk_status_e;
+
+  // One host segment of a chunk, at most two per chunk
+  typedef struct packed {
+    tag_t                tag;
+    func_t               func;
+    xfer_dir_e           dir;
+    handle_t             handle;
+    logic                from_fw;
+    haddr_t              haddr;
+    logic [9:0]          len;  // bytes, 4 to 512, dword multiple
+    logic [8:0]          buf_off;  // byte offset of the segment in the buffer
+    logic                first;
+    logic                last;
+    chunk_status_e       skip;  // not CHUNK_OK: no DMA, done carries the error
+  } seg_t;
+
+  typedef struct packed {
+    handle_t handle;
+    tag_t    tag;
+    logic    error;
+  } xfer_done_t;
+
+  typedef struct packed {
+    tag_t          tag;
+    chunk_status_e status;
+  } chunk_done_t;
+
+  typedef struct packed {
+    handle_t           handle;
+    logic [BEAT_W-1:0] beat;
+  } buf_rd_t;
+
+  typedef struct packed {
+    handle_t           handle;
+    logic [BEAT_W-1:0] beat;
+    logic [DATA_W-1:0] data;
+    logic [STRB_W-1:0] strb;
+  } buf_wr_t;
+
+  // ==========================================================================
+  // Completion and interrupts
+  // ==========================================================================
+
+  typedef struct packed {
+    func_t func;
+    slot_t vi_slot;
+  } vec_evt_t;
+
+  typedef struct packed {
+    func_t      func;
+    logic [7:0] thr;  // aggregation threshold, 0-based
+    logic [7:0] time_100us;
+  } coal_cfg_t;
+
+  typedef struct packed {
+    slot_t vi_slot;
+    logic  cd;  // coalescing disabled
+  } coal_vec_cfg_t;
+
+  // ==========================================================================
+  // Host master channels
+  // ==========================================================================
+
+  typedef struct packed {
+    logic [M_ID_W-1:0]   id;
+    haddr_t              addr;
+    logic [7:0]          len;
+    logic [M_USER_W-1:0] user;
+  } axi_a_t;
+
+  typedef struct packed {
+    logic [DATA_W-1:0] data;
+    logic [STRB_W-1:0] strb;
+    logic              last;
+  } axi_w_t;
+
+  typedef struct packed {
+    logic [M_ID_W-1:0] id;
+    logic [1:0]        resp;
+  } axi_b_t;
+
+  typedef struct packed {
+    logic [M_ID_W-1:0] id;
+    logic [DATA_W-1:0] data;
+    logic [1:0]        resp;
+    logic              last;
+  } axi_r_t;
+
+  // ==========================================================================
+  // Power
+  // ==========================================================================
+
+  typedef enum logic [2:0] {
+    UNIT_FETCH = 3'd0,  // arbiter and SQ fetch
+    UNIT_TRK   = 3'd1,
+    UNIT_PRP   = 3'd2,
+    UNIT_DM    = 3'd3,
+    UNIT_CPL   = 3'd4,
+    UNIT_MSIX  = 3'd5
+  } unit_e;
+
+  localparam int unsigned NUM_GATED = 6;
+
+  typedef struct packed {
+    func_t      func;
+    logic [4:0] ps;  // power state
+  } ps_cfg_t;
+
+  typedef struct packed {
+    logic [15:0] idle_cycles;  // unit idle cycles before gating
+    logic [31:0] apst_idle;  // function idle cycles before a non-operational state
+    logic        apst_en;
+  } pwr_cfg_t;
+
+endpackage
