@@ -4,6 +4,10 @@
 
 package hn_pkg;
 
+  // Status codes and response values are shared with the testbench and the
+  // firmware header, so not every one is used by the RTL.
+  /* verilator lint_off UNUSEDPARAM */
+
   // ==========================================================================
   // Build limits
   // ==========================================================================
@@ -132,6 +136,7 @@ package hn_pkg;
     func_t       func;
     qid_t        qid;
     logic        is_cq;
+    logic        partial;  // not every strobe of the dword was set
     logic [15:0] value;
   } db_req_t;
 
@@ -194,7 +199,8 @@ package hn_pkg;
     RSC_QUERY_FUNC      = 3'd3,
     RSC_QUERY_POOL      = 3'd4,
     RSC_PRIMARY_SET     = 3'd5,
-    RSC_PRIMARY_RESTORE = 3'd6
+    RSC_PRIMARY_RESTORE = 3'd6,
+    RSC_QUERY_MAP       = 3'd7
   } rsc_op_e;
 
   typedef enum logic {
@@ -574,5 +580,7 @@ package hn_pkg;
     logic [31:0] apst_idle;  // function idle cycles before a non-operational state
     logic        apst_en;
   } pwr_cfg_t;
+
+  /* verilator lint_on UNUSEDPARAM */
 
 endpackage

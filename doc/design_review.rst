@@ -1,0 +1,188 @@
+===========================
+Heuchera-NVMe Design Review
+===========================
+
+1. Plan review
+==============
+
+The architecture plan was reviewed before design work by working concrete
+cases through it. The findings below were each shown with a failing case, and
+the plan now carries every fix. The last column names the test or run that
+covers the case. A name marked planned is not yet in the test list.
+
+.. list-table:: Plan review findings
+   :header-rows: 1
+   :widths: 5 8 32 30 25
+
+   * - Id
+     - Severity
+     - Failing case
+     - Fix
+     - Test or run
+   * - R1
+     - High
+     - CQEs reported the fetch head, which moves at the grant. While a read
+       of entries 8 to 15 is outstanding, an earlier command's CQE reports
+       head 16, the host refills those entries and the late read returns new
+       commands. Old commands are lost and new ones run twice.
+     - CQEs report a consumed head per SQ, advanced by the fetch unit in
+       grant order once every SQE of a read has landed.
+     - planned: top_r1_sq_head (small full SQ, long reordered read latency,
+       host refilling on every CQE)
+   * - R2
+     - High
+     - Two pipelines decided ready-list membership. A tail doorbell meeting
+       the grant of an SQ's last entries left the SQ with entries on no
+       list, and two doorbells to one empty SQ linked it twice and cut the
+       list.
+     - The arbiter alone owns tail, fetch head and a listed bit per slot,
+       takes tail updates as events with same-slot forwarding, and discards
+       a popped slot that was deleted, fenced or reassigned.
+     - planned: top_r2_doorbell_race, and an arbiter assertion that every
+       slot is listed or empty
+   * - R3
+     - High
+     - A head doorbell released a CQ's wait list while a CQE was between its
+       full test and its parking. The CQE was parked after the release and
+       never written.
+     - The completion engine alone writes CQ head, tail and phase and does
+       the full test, parking and release in one pipeline with same-CQ
+       forwarding.
+     - planned: top_r3_cq_full_shared (4-entry CQ shared by 16 SQs, host
+       reaping in every pipeline phase)
+   * - R4
+     - High
+     - SQE beats shared RREADY with data reads. A back end that refuses
+       commands until write data arrives, with an SQE burst ahead of that
+       data, stalled R and deadlocked the block.
+     - Every host read reserves its landing space before AR, so R beats are
+       never held back by a consumer. A full dispatch queue stops grants.
+     - planned: top_r4_backend_refuse, and an assertion that RREADY never
+       waits on a consumer
+   * - R5
+     - Medium
+     - One-port macros could not carry the pointer arrays or the tag free
+       list at one doorbell a cycle plus grants and CQEs.
+     - Pointer arrays in flops or 1R1W banks below the macro threshold, one
+       writer each. Tags are reserved by count at the grant and popped as
+       SQEs land.
+     - planned: top_r5_doorbell_rate, and synthesis showing no one-port
+       macro with two accesses a cycle
+   * - R6
+     - High
+     - A function reset waited for tags nothing released: Asynchronous Event
+       Requests held by firmware, CQEs parked on a full CQ whose doorbells
+       were dropped, and reservations of fetches the fence stopped.
+       ``flr_done_o`` never rose.
+     - At the fence the fetch unit frees unissued reservations, the
+       completion engine flushes the function's wait lists, and the tracker
+       takes back firmware-held tags with a reset event. Firmware
+       completions carry a tag generation.
+     - planned: top_reset_traffic (FLR and CC.EN 1 to 0 with held
+       Asynchronous Event Requests, a full parked CQ, and granted fetches
+       under AR backpressure)
+   * - R7
+     - High
+     - An abort named only a tag. The back end completed tag 100, the tag
+       was reused by another function, and the stale abort killed the new
+       command. A queued whole-function abort likewise hit the function's
+       commands after its reset.
+     - The back end acknowledges each abort after completing every tag it
+       names, every dispatched command gets one completion, no tag with an
+       outstanding abort is freed, and a reset ends only after its abort is
+       acknowledged.
+     - planned: top_abort_race (timeout, host Abort and FLR with the back end
+       completing in the abort's cycle and tags recycled at once)
+   * - R8
+     - High
+     - One one-port reorder buffer needed two port cycles a beat, capping
+       host-to-device data at 16 bytes a cycle, below the link's 20.6.
+     - Two one-port banks by beat parity.
+     - planned: top_r8_write_bw (write bandwidth reported next to the read
+       target)
+   * - R9
+     - Medium
+     - A 512-byte chunk at a dword host offset spans 17 beats, but a read
+       slot had 16 rows. Splitting chunks halved the useful slots.
+     - 17 rows per read slot.
+     - planned: top_r9_prp_offsets (512-byte chunks at every dword offset
+       of PRP1, bytes and throughput)
+   * - R10
+     - Medium
+     - The command record could not hold PRP1, PRP2, status and dword 0.
+     - PRPs live only in the PRP context. The record keeps function, slot,
+       CID, opcode, status, dword 0 and flags.
+     - Top-level data tests, record width checked by ``make synth``
+
+2. Specification review
+=======================
+
+A second review worked the specification's rules through resets and reuse of
+tags and slots. The cases below each led to a rule that the interface
+specification now states, in the section given.
+
+.. list-table:: Specification review findings
+   :header-rows: 1
+   :widths: 5 8 30 32 25
+
+   * - Id
+     - Severity
+     - Failing case
+     - Rule now stated
+     - Test or run
+   * - S1
+     - High
+     - Firmware issues a transfer or a queue creation for an admin command
+       whose tag a reset has taken back. The tag is reused by another
+       function, and the late request moves that tenant's data or creates a
+       queue for it.
+     - Every firmware request made for a command carries the tag and its
+       generation and is refused on a mismatch. A queue command for a
+       function that is fenced or not ready is refused (sections 9.5, 9.7
+       and 11.6).
+     - planned: top_late_fw_request
+   * - S2
+     - High
+     - A reset clears the listed bits of a function while its slots are still
+       linked. After the slots are reassigned, a push links a slot that is
+       already on a list and the lists are corrupted.
+     - At a function's clear every ready list of the function is emptied
+       and its listed bits cleared in the same step. An SQ deletion ends only
+       after its slot has left its list (sections 9.7 and 11.3).
+     - planned: top_flr_reassign
+   * - S3
+     - High
+     - A reset cuts off a host write command in mid-transfer. The chunk ends
+       without DMA, but the back end commits the stale buffer contents.
+     - Every chunk finished without its full DMA returns Transfer done with
+       the error flag, and the back end never commits it. Commands of a
+       fenced function still queued for dispatch are dropped, not sent
+       after the function abort (sections 8.2 and 8.3).
+     - planned: top_flr_write_cut
+   * - S4
+     - High
+     - Asynchronous Event Requests held by firmware never complete, so a
+       shutdown drain never ends. Their timeout sends a single-tag abort the
+       back end cannot answer, and a later FLR waits for that abort forever.
+     - Asynchronous Event Requests are excluded from the shutdown drain and
+       from the timeout, and single-tag aborts go only to commands
+       dispatched to the back end (sections 11.4 to 11.6).
+     - planned: top_shutdown_aer
+   * - S5
+     - Medium
+     - CQEs parked on one full CQ hold every tag of their function, so the
+       function's admin queue cannot be fetched and the host cannot delete
+       the stuck queue.
+     - Each function keeps two admin tags, and an SQ deletion discards that
+       SQ's parked CQEs and frees their tags (sections 7.3 and 9.7). Open:
+       there is no per-CQ cap on tags held by parked CQEs, so one full CQ can
+       still stall every I/O queue of its function.
+     - planned: top_cq_full_admin
+   * - S6
+     - Medium
+     - After block reset firmware restores the primary allocation with a
+       pending allocation, which waits for a primary FLR and misses the first
+       enable.
+     - ``RSC_PRIMARY_RESTORE`` applies at once and is accepted only until
+       the primary first becomes ready after block reset (section 9.8).
+     - planned: top_primary_restore

@@ -1,0 +1,2400 @@
+=======================================
+Heuchera-NVMe Interface Specification
+=======================================
+
+1. Design
+=========
+
+Heuchera-NVMe is the NVMe controller front end of a PCIe Gen5 x4 SSD with
+SR-IOV. Function 0 is the physical function and the primary controller.
+Function n, for n from 1 to NUM_VF, is virtual function n and secondary
+controller n, and its controller identifier is n. Every I/O command is
+handled in hardware from the doorbell write to the interrupt. Admin commands
+are fetched by the same path and handed to firmware through a mailbox, and
+firmware completes them through the APB register block.
+
+The block runs on one clock (``clk_i``) with one asynchronous active-low
+reset (``rst_ni``). Every signal in this document is sampled on the rising
+edge of ``clk_i``. All handshakes are valid/ready, and a transfer takes place
+in a cycle in which both are high. A sender holds valid and the payload
+stable until the transfer.
+
+The block implements the controller registers, queues and commands of the NVM
+Express Base Specification, revision 1.3, with the resource model of its
+Virtualization Enhancements section. This document gives what is seen at the
+ports and registers. Where it is silent, the NVM Express Base Specification
+applies.
+
+1.1 Builds
+----------
+
+Two builds are made from one RTL by the parameters of ``hn_nvme_fe``. The
+table below gives both.
+
+.. list-table:: Build parameters
+   :header-rows: 1
+   :widths: 22 12 12 54
+
+   * - Parameter
+     - Large
+     - Small
+     - Meaning
+   * - ``NUM_VF``
+     - 63
+     - 15
+     - Virtual functions. ``NUM_FUNC`` = ``NUM_VF`` + 1.
+   * - ``VQ_FLEX``
+     - 512
+     - 128
+     - Flexible VQ resources.
+   * - ``VI_FLEX``
+     - 512
+     - 128
+     - Flexible VI resources.
+   * - ``NUM_TAGS``
+     - 1024
+     - 256
+     - Commands in flight.
+   * - VQ and VI slots
+     - 514
+     - 130
+     - Two private resources of the primary plus the flexible pool.
+
+The fixed limits below hold in both builds.
+
+.. list-table:: Fixed limits
+   :header-rows: 1
+   :widths: 40 15 45
+
+   * - Limit
+     - Value
+     - Note
+   * - Private VQ and VI resources of the primary
+     - 2 each
+     - Slots 0 and 1, the primary's queues 0 and 1 and vectors 0 and 1
+   * - Flexible resources one secondary can hold
+     - 64 per type
+     - VQFRSM and VIFRSM
+   * - Queue entries (CAP.MQES + 1)
+     - 4096
+     -
+   * - Memory page size
+     - 4 KiB
+     - CAP.MPSMIN = CAP.MPSMAX = 0
+   * - Largest transfer of one command
+     - 2 MiB
+     -
+   * - SQEs in one fetch
+     - 8
+     -
+   * - Fetches outstanding
+     - 16
+     -
+   * - Data reads outstanding
+     - 32 of 512 bytes
+     -
+   * - Admin tags reserved per function
+     - 2
+     - Section 7.3
+   * - Mailbox entries
+     - 32
+     -
+   * - Event FIFO entries
+     - 64
+     -
+
+2. Ports
+========
+
+The port list of ``hn_nvme_fe`` is the same in both builds except the
+per-function vectors, which are ``NUM_FUNC`` bits wide (64 large, 16 small).
+Widths below are named by the constants of ``hn_pkg``, whose values are given
+once in the first table.
+
+.. list-table:: Width constants
+   :header-rows: 1
+   :widths: 25 10 65
+
+   * - Constant
+     - Value
+     - Use
+   * - ``S_ID_W``
+     - 8
+     - Host slave ID
+   * - ``S_ADDR_W``
+     - 16
+     - Host slave address, the offset within a BAR
+   * - ``S_USER_W``
+     - 7
+     - Host slave user, {bar_sel, func}
+   * - ``M_ID_W``
+     - 7
+     - Host master ID
+   * - ``M_USER_W``
+     - 6
+     - Host master user, the function
+   * - ``HADDR_W``
+     - 64
+     - Host address
+   * - ``DATA_W``
+     - 256
+     - AXI and buffer data
+   * - ``STRB_W``
+     - 32
+     - Write strobes
+   * - ``APB_ADDR_W``
+     - 16
+     - APB address
+   * - ``APB_DATA_W``
+     - 32
+     - APB data
+
+2.1 Clock, reset and test
+-------------------------
+
+The global signals are listed below.
+
+.. list-table:: Global signals
+   :header-rows: 1
+   :widths: 25 10 10 55
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - ``clk_i``
+     - in
+     - 1
+     - Clock, 384 MHz in the ASAP7 reference flow
+   * - ``rst_ni``
+     - in
+     - 1
+     - Block reset, asynchronous assertion, active low. The deassertion must
+       be synchronous to ``clk_i``.
+   * - ``test_en_i``
+     - in
+     - 1
+     - Forces every clock gate open for scan. Tie to 0 in functional use.
+
+2.2 Host slave
+--------------
+
+The host slave is an AXI4 slave that carries the PCIe controller's BAR
+accesses. Its ports are listed below. ``AxUSER`` bit 6 is ``bar_sel`` (0 for
+the register BAR, which is BAR0/1 or VF BAR0/1, and 1 for the MSI-X BAR,
+which is BAR4/5 or VF BAR2/3), and bits 5:0 are the function number. The
+address is the byte offset within the BAR.
+
+.. list-table:: Host slave ports
+   :header-rows: 1
+   :widths: 25 8 18 49
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - ``s_axi_awid_i``
+     - in
+     - ``S_ID_W``
+     - Write ID
+   * - ``s_axi_awaddr_i``
+     - in
+     - ``S_ADDR_W``
+     - Write offset within the BAR
+   * - ``s_axi_awlen_i``
+     - in
+     - 8
+     - Beats minus one
+   * - ``s_axi_awsize_i``
+     - in
+     - 3
+     - Bytes per beat, log2
+   * - ``s_axi_awburst_i``
+     - in
+     - 2
+     - Burst type
+   * - ``s_axi_awuser_i``
+     - in
+     - ``S_USER_W``
+     - {bar_sel, func}
+   * - ``s_axi_awvalid_i``, ``s_axi_awready_o``
+     - in, out
+     - 1
+     - Write address handshake
+   * - ``s_axi_wdata_i``
+     - in
+     - ``DATA_W``
+     - Write data, byte k of the bus on bits 8k+7:8k
+   * - ``s_axi_wstrb_i``
+     - in
+     - ``STRB_W``
+     - Write strobes
+   * - ``s_axi_wlast_i``
+     - in
+     - 1
+     - Last beat
+   * - ``s_axi_wvalid_i``, ``s_axi_wready_o``
+     - in, out
+     - 1
+     - Write data handshake
+   * - ``s_axi_bid_o``
+     - out
+     - ``S_ID_W``
+     - Write response ID
+   * - ``s_axi_bresp_o``
+     - out
+     - 2
+     - Always OKAY
+   * - ``s_axi_bvalid_o``, ``s_axi_bready_i``
+     - out, in
+     - 1
+     - Write response handshake
+   * - ``s_axi_arid_i``
+     - in
+     - ``S_ID_W``
+     - Read ID
+   * - ``s_axi_araddr_i``
+     - in
+     - ``S_ADDR_W``
+     - Read offset within the BAR
+   * - ``s_axi_arlen_i``
+     - in
+     - 8
+     - Beats minus one
+   * - ``s_axi_arsize_i``
+     - in
+     - 3
+     - Bytes per beat, log2
+   * - ``s_axi_arburst_i``
+     - in
+     - 2
+     - Burst type
+   * - ``s_axi_aruser_i``
+     - in
+     - ``S_USER_W``
+     - {bar_sel, func}
+   * - ``s_axi_arvalid_i``, ``s_axi_arready_o``
+     - in, out
+     - 1
+     - Read address handshake
+   * - ``s_axi_rid_o``
+     - out
+     - ``S_ID_W``
+     - Read data ID
+   * - ``s_axi_rdata_o``
+     - out
+     - ``DATA_W``
+     - Read data
+   * - ``s_axi_rresp_o``
+     - out
+     - 2
+     - Always OKAY
+   * - ``s_axi_rlast_o``
+     - out
+     - 1
+     - Last beat
+   * - ``s_axi_rvalid_o``, ``s_axi_rready_i``
+     - out, in
+     - 1
+     - Read data handshake
+
+2.3 Host master
+---------------
+
+The host master is an AXI4 master that carries every access of the block to
+host memory: SQE fetches, PRP list reads, data reads and writes, and CQE
+writes. Its ports are listed below. ``AxUSER`` is the function on whose
+behalf the access is made.
+
+.. list-table:: Host master ports
+   :header-rows: 1
+   :widths: 25 8 18 49
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - ``m_axi_awid_o``
+     - out
+     - ``M_ID_W``
+     - Write ID (section 5.1)
+   * - ``m_axi_awaddr_o``
+     - out
+     - ``HADDR_W``
+     - Host address
+   * - ``m_axi_awlen_o``
+     - out
+     - 8
+     - Beats minus one, at most 16
+   * - ``m_axi_awsize_o``
+     - out
+     - 3
+     - Always 5 (32 bytes)
+   * - ``m_axi_awburst_o``
+     - out
+     - 2
+     - Always INCR
+   * - ``m_axi_awuser_o``
+     - out
+     - ``M_USER_W``
+     - Function
+   * - ``m_axi_awvalid_o``, ``m_axi_awready_i``
+     - out, in
+     - 1
+     - Write address handshake
+   * - ``m_axi_wdata_o``
+     - out
+     - ``DATA_W``
+     - Write data
+   * - ``m_axi_wstrb_o``
+     - out
+     - ``STRB_W``
+     - Write strobes
+   * - ``m_axi_wlast_o``
+     - out
+     - 1
+     - Last beat
+   * - ``m_axi_wvalid_o``, ``m_axi_wready_i``
+     - out, in
+     - 1
+     - Write data handshake
+   * - ``m_axi_bid_i``
+     - in
+     - ``M_ID_W``
+     - Write response ID
+   * - ``m_axi_bresp_i``
+     - in
+     - 2
+     - OKAY, or SLVERR or DECERR for a host memory error
+   * - ``m_axi_bvalid_i``, ``m_axi_bready_o``
+     - in, out
+     - 1
+     - Write response handshake
+   * - ``m_axi_arid_o``
+     - out
+     - ``M_ID_W``
+     - Read ID (section 5.1)
+   * - ``m_axi_araddr_o``
+     - out
+     - ``HADDR_W``
+     - Host address
+   * - ``m_axi_arlen_o``
+     - out
+     - 8
+     - Beats minus one, at most 16
+   * - ``m_axi_arsize_o``
+     - out
+     - 3
+     - Always 5 (32 bytes)
+   * - ``m_axi_arburst_o``
+     - out
+     - 2
+     - Always INCR
+   * - ``m_axi_aruser_o``
+     - out
+     - ``M_USER_W``
+     - Function
+   * - ``m_axi_arvalid_o``, ``m_axi_arready_i``
+     - out, in
+     - 1
+     - Read address handshake
+   * - ``m_axi_rid_i``
+     - in
+     - ``M_ID_W``
+     - Read data ID
+   * - ``m_axi_rdata_i``
+     - in
+     - ``DATA_W``
+     - Read data
+   * - ``m_axi_rresp_i``
+     - in
+     - 2
+     - OKAY, or SLVERR or DECERR for a host memory error
+   * - ``m_axi_rlast_i``
+     - in
+     - 1
+     - Last beat
+   * - ``m_axi_rvalid_i``, ``m_axi_rready_o``
+     - in, out
+     - 1
+     - Read data handshake
+
+2.4 MSI-X, configuration state and FLR
+--------------------------------------
+
+The ports toward the PCIe controller's interrupt and configuration logic are
+listed below.
+
+.. list-table:: MSI-X and function ports
+   :header-rows: 1
+   :widths: 25 8 14 53
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - ``msix_valid_o``, ``msix_ready_i``
+     - out, in
+     - 1
+     - One MSI-X message
+   * - ``msix_func_o``
+     - out
+     - 6
+     - Function that sends the message
+   * - ``msix_addr_o``
+     - out
+     - 64
+     - Message address from the table entry
+   * - ``msix_data_o``
+     - out
+     - 32
+     - Message data from the table entry
+   * - ``cfg_msix_enable_i``
+     - in
+     - ``NUM_FUNC``
+     - MSI-X Enable of each function, a level
+   * - ``cfg_msix_fmask_i``
+     - in
+     - ``NUM_FUNC``
+     - MSI-X Function Mask of each function, a level
+   * - ``flr_i``
+     - in
+     - ``NUM_FUNC``
+     - One-cycle strobe that starts an FLR of the function
+   * - ``flr_done_o``
+     - out
+     - ``NUM_FUNC``
+     - One-cycle strobe when that FLR has finished
+
+2.5 Back end
+------------
+
+The back-end channels are listed below. Their rules are in section 8.
+
+.. list-table:: Back-end ports
+   :header-rows: 1
+   :widths: 30 8 16 46
+
+   * - Port
+     - Dir
+     - Type
+     - Description
+   * - ``be_cmd_o``
+     - out
+     - ``be_cmd_t``
+     - I/O command
+   * - ``be_cmd_valid_o``, ``be_cmd_ready_i``
+     - out, in
+     - 1
+     - Command handshake
+   * - ``be_xfer_i``
+     - in
+     - ``be_xfer_t``
+     - Transfer request for one chunk
+   * - ``be_xfer_valid_i``, ``be_xfer_ready_o``
+     - in, out
+     - 1
+     - Transfer request handshake
+   * - ``be_buf_rd_o``
+     - out
+     - ``buf_rd_t``
+     - Buffer read request of one beat
+   * - ``be_buf_rd_valid_o``, ``be_buf_rd_ready_i``
+     - out, in
+     - 1
+     - Buffer read request handshake
+   * - ``be_buf_rdata_i``
+     - in
+     - ``DATA_W``
+     - Buffer read data
+   * - ``be_buf_rdata_valid_i``
+     - in
+     - 1
+     - Buffer read data valid. There is no ready, and the block always takes
+       the data.
+   * - ``be_buf_wr_o``
+     - out
+     - ``buf_wr_t``
+     - Buffer write of one beat
+   * - ``be_buf_wr_valid_o``, ``be_buf_wr_ready_i``
+     - out, in
+     - 1
+     - Buffer write handshake
+   * - ``be_done_o``
+     - out
+     - ``xfer_done_t``
+     - Transfer done of one chunk
+   * - ``be_done_valid_o``, ``be_done_ready_i``
+     - out, in
+     - 1
+     - Transfer done handshake
+   * - ``be_cpl_i``
+     - in
+     - ``be_cpl_t``
+     - Completion of one command
+   * - ``be_cpl_valid_i``, ``be_cpl_ready_o``
+     - in, out
+     - 1
+     - Completion handshake
+   * - ``be_abort_o``
+     - out
+     - ``be_abort_t``
+     - Abort of one tag or of one function
+   * - ``be_abort_valid_o``, ``be_abort_ready_i``
+     - out, in
+     - 1
+     - Abort handshake
+   * - ``be_abort_ack_i``
+     - in
+     - ``be_abort_t``
+     - Echo of one abort
+   * - ``be_abort_ack_valid_i``, ``be_abort_ack_ready_o``
+     - in, out
+     - 1
+     - Abort acknowledge handshake
+
+2.6 Firmware
+------------
+
+The firmware port is an APB4 completer with an interrupt output. Its ports
+are listed below.
+
+.. list-table:: Firmware ports
+   :header-rows: 1
+   :widths: 25 8 14 53
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - ``apb_paddr_i``
+     - in
+     - 16
+     - Byte address, dword aligned
+   * - ``apb_psel_i``, ``apb_penable_i``
+     - in
+     - 1
+     - APB select and enable
+   * - ``apb_pwrite_i``
+     - in
+     - 1
+     - Write
+   * - ``apb_pwdata_i``
+     - in
+     - 32
+     - Write data
+   * - ``apb_pstrb_i``
+     - in
+     - 4
+     - Write strobes, must be all ones
+   * - ``apb_pprot_i``
+     - in
+     - 3
+     - Ignored
+   * - ``apb_pready_o``
+     - out
+     - 1
+     - Ends the access phase
+   * - ``apb_prdata_o``
+     - out
+     - 32
+     - Read data
+   * - ``apb_pslverr_o``
+     - out
+     - 1
+     - Error response
+   * - ``fw_irq_o``
+     - out
+     - 1
+     - Level interrupt, high while any enabled status bit is set
+
+2.7 Packed structures
+---------------------
+
+The back-end ports carry the packed structures of ``hn_pkg``. The tables
+below give each field with its bit range, most significant field first.
+
+.. list-table:: ``be_cmd_t`` (538 bits)
+   :header-rows: 1
+   :widths: 15 15 70
+
+   * - Field
+     - Bits
+     - Meaning
+   * - ``tag``
+     - 537:528
+     - Tag of the command
+   * - ``func``
+     - 527:522
+     - Function
+   * - ``qid``
+     - 521:512
+     - Identifier of the SQ the command came from
+   * - ``sqe``
+     - 511:0
+     - The 64-byte SQE as fetched. Byte k of the SQE is on bits 8k+7:8k,
+       so dword d is on bits 32d+31:32d.
+
+.. list-table:: ``be_xfer_t`` (78 bits)
+   :header-rows: 1
+   :widths: 15 15 70
+
+   * - Field
+     - Bits
+     - Meaning
+   * - ``tag``
+     - 77:68
+     - Tag of the command
+   * - ``dir``
+     - 67
+     - 0 (``DIR_TO_HOST``) moves buffer data to host memory for a host read.
+       1 (``DIR_FROM_HOST``) moves host memory to the buffer for a host
+       write.
+   * - ``handle``
+     - 66:51
+     - Back-end buffer of 512 bytes that holds the chunk from byte 0
+   * - ``offset``
+     - 50:30
+     - Byte offset of the chunk in the command's data, a multiple of 4
+   * - ``len_dw``
+     - 29:22
+     - Chunk length in dwords, 1 to 128
+   * - ``total``
+     - 21:0
+     - Total data length of the command in bytes, at most 2 MiB
+
+.. list-table:: ``buf_rd_t`` (20 bits)
+   :header-rows: 1
+   :widths: 15 15 70
+
+   * - Field
+     - Bits
+     - Meaning
+   * - ``handle``
+     - 19:4
+     - Buffer
+   * - ``beat``
+     - 3:0
+     - Beat of 32 bytes within the buffer, bytes 32b to 32b+31
+
+.. list-table:: ``buf_wr_t`` (308 bits)
+   :header-rows: 1
+   :widths: 15 15 70
+
+   * - Field
+     - Bits
+     - Meaning
+   * - ``handle``
+     - 307:292
+     - Buffer
+   * - ``beat``
+     - 291:288
+     - Beat of 32 bytes within the buffer
+   * - ``data``
+     - 287:32
+     - Data, buffer byte 32b+k on bits 8k+7:8k
+   * - ``strb``
+     - 31:0
+     - Byte strobes, dword granular
+
+.. list-table:: ``xfer_done_t`` (27 bits)
+   :header-rows: 1
+   :widths: 15 15 70
+
+   * - Field
+     - Bits
+     - Meaning
+   * - ``handle``
+     - 26:11
+     - Buffer of the chunk
+   * - ``tag``
+     - 10:1
+     - Tag of the command
+   * - ``error``
+     - 0
+     - The chunk did not complete its DMA. The back end must not commit its
+       data.
+
+.. list-table:: ``be_cpl_t`` (57 bits)
+   :header-rows: 1
+   :widths: 15 15 70
+
+   * - Field
+     - Bits
+     - Meaning
+   * - ``tag``
+     - 56:47
+     - Tag of the command
+   * - ``status``
+     - 46:32
+     - ``status_t``, the CQE status field without the phase tag
+   * - ``dw0``
+     - 31:0
+     - Dword 0 of the CQE
+
+.. list-table:: ``be_abort_t`` (17 bits)
+   :header-rows: 1
+   :widths: 15 15 70
+
+   * - Field
+     - Bits
+     - Meaning
+   * - ``whole_func``
+     - 16
+     - 1 aborts every tag of ``func``, 0 aborts ``tag`` alone
+   * - ``func``
+     - 15:10
+     - Function
+   * - ``tag``
+     - 9:0
+     - Tag, 0 when ``whole_func`` is 1
+
+.. list-table:: ``status_t`` (15 bits)
+   :header-rows: 1
+   :widths: 15 15 70
+
+   * - Field
+     - Bits
+     - Meaning
+   * - ``dnr``
+     - 14
+     - Do Not Retry
+   * - ``more``
+     - 13
+     - More
+   * - ``crd``
+     - 12:11
+     - Command Retry Delay
+   * - ``sct``
+     - 10:8
+     - Status Code Type
+   * - ``sc``
+     - 7:0
+     - Status Code
+
+3. Host register BAR
+====================
+
+Each function has its own register BAR. The map below is the same for the
+PF and every VF. Offsets and fields are defined in ``hn_regs_pkg`` and
+``hn_regs.h``.
+
+.. list-table:: Register BAR map
+   :header-rows: 1
+   :widths: 14 12 10 12 52
+
+   * - Offset
+     - Name
+     - Size
+     - Access
+     - Reset value and note
+   * - 0x0000
+     - CAP
+     - 64
+     - RO
+     - 0x0000_0020_1403_0FFF in both builds
+   * - 0x0008
+     - VS
+     - 32
+     - RO
+     - 0x0001_0300 (NVMe 1.3)
+   * - 0x000C
+     - INTMS
+     - 32
+     - RO
+     - 0. Reserved, because the block signals MSI-X only. Writes are dropped.
+   * - 0x0010
+     - INTMC
+     - 32
+     - RO
+     - 0. Reserved like INTMS.
+   * - 0x0014
+     - CC
+     - 32
+     - RW
+     - 0
+   * - 0x001C
+     - CSTS
+     - 32
+     - RO
+     - 0
+   * - 0x0024
+     - AQA
+     - 32
+     - RW
+     - 0
+   * - 0x0028
+     - ASQ
+     - 64
+     - RW
+     - 0
+   * - 0x0030
+     - ACQ
+     - 64
+     - RW
+     - 0
+   * - 0x1000 + (2y)(4 << CAP.DSTRD)
+     - SQyTDBL
+     - 32
+     - WO
+     - SQ y tail doorbell, reads 0
+   * - 0x1000 + (2y+1)(4 << CAP.DSTRD)
+     - CQyHDBL
+     - 32
+     - WO
+     - CQ y head doorbell, reads 0
+
+With CAP.DSTRD = 0 the doorbell of SQ y is at 0x1000 + 8y and that of CQ y at
+0x1000 + 8y + 4. The doorbell region covers queue identifiers 0 to 1023, up to
+offset 0x2FFF. Every other offset is undefined (section 3.5).
+
+3.1 CAP
+-------
+
+CAP has the same value in both builds. Its fields are listed below.
+
+.. list-table:: CAP fields
+   :header-rows: 1
+   :widths: 14 10 12 64
+
+   * - Field
+     - Bits
+     - Value
+     - Meaning
+   * - MQES
+     - 15:0
+     - 4095
+     - Queues hold up to 4096 entries
+   * - CQR
+     - 16
+     - 1
+     - Queues must be physically contiguous
+   * - AMS
+     - 18:17
+     - 01b
+     - Weighted round robin with urgent class is supported
+   * - TO
+     - 31:24
+     - 20
+     - 10 s in 500 ms units
+   * - DSTRD
+     - 35:32
+     - 0
+     - Doorbell stride of 4 bytes
+   * - NSSRS
+     - 36
+     - 0
+     - NVM subsystem reset is not supported
+   * - CSS
+     - 44:37
+     - 01h
+     - NVM command set
+   * - BPS
+     - 45
+     - 0
+     - No boot partitions
+   * - MPSMIN
+     - 51:48
+     - 0
+     - 4 KiB
+   * - MPSMAX
+     - 55:52
+     - 0
+     - 4 KiB
+
+All other bits read 0.
+
+3.2 CC, CSTS and the admin queue registers
+------------------------------------------
+
+CC bits 0 and 4 to 23 are stored as written, and the other bits read 0. The
+host must set CC.CSS to 000b and CC.MPS to 0. CC.AMS selects round robin
+(000b) or weighted round robin with urgent class (001b). CC.IOSQES and
+CC.IOCQES are stored and read back, but the block always uses 64-byte SQEs
+and 16-byte CQEs.
+
+An enable (CC.EN written from 0 to 1) takes CC, AQA, ASQ and ACQ as they are
+at that write. If CC.CSS or CC.MPS is not 0, CC.AMS is neither 000b nor
+001b, or AQA.ASQS or AQA.ACQS is 0, the function sets CSTS.CFS and does not
+become ready. Otherwise the admin queues are created and CSTS.RDY is set to 1.
+AQA holds ASQS in bits 11:0 and ACQS in bits 27:16, both 0-based, and its
+other bits read 0. ASQ and ACQ hold address bits 63:12, and bits 11:0 read 0.
+Writes to CC.CSS, CC.MPS, CC.AMS, AQA, ASQ and ACQ while CSTS.RDY is 1 are
+stored and used at the next enable.
+
+CSTS holds RDY in bit 0, CFS in bit 1 and SHST in bits 3:2. All other bits
+read 0.
+
+3.3 Doorbells
+-------------
+
+A doorbell write is accepted when all four strobes of its dword are set. A
+write with some but not all of them is dropped, and an Invalid Doorbell
+Write Value event is posted. A write with no strobe in the dword does nothing.
+A doorbell write is also dropped with an event in the cases below.
+
+.. list-table:: Dropped doorbell writes
+   :header-rows: 1
+   :widths: 60 40
+
+   * - Case
+     - Event
+   * - The queue identifier is not below the function's VQ count
+     - ``EVT_INVALID_DB_REG``
+   * - The queue has not been created or has been deleted
+     - ``EVT_INVALID_DB_REG``
+   * - CSTS.RDY of the function is 0, or the function is being reset
+     - ``EVT_INVALID_DB_REG``
+   * - The value is greater than the queue size minus one
+     - ``EVT_INVALID_DB_VALUE``
+   * - Partial strobes in the dword
+     - ``EVT_INVALID_DB_VALUE``
+
+The block checks no other doorbell value. In particular an SQ tail that
+overruns the SQ head or a CQ head that passes the CQ tail is taken as
+written. The doorbell path never waits for the event FIFO. An invalid
+doorbell event that cannot be posted at once is dropped, so a function that
+writes bad doorbells cannot stall the doorbell path of other functions.
+
+3.4 Access rules
+----------------
+
+Accesses follow the rules below.
+
+- A write changes only the bytes whose strobes are set. A 64-bit register
+  can be written as one 64-bit access or as two 32-bit halves, and each half
+  takes effect when it is written.
+- CAP, VS, CSTS, INTMS and INTMC are read-only. Writes to them are dropped.
+- A beat accesses the aligned qword that holds its address. A beat of more
+  than 8 bytes (AxSIZE above 3) accesses only that qword. Its other lanes
+  read 0 and are not written.
+- An 8-byte write to a doorbell pair is two doorbell writes, the SQ tail
+  first and then the CQ head.
+- Each beat of a burst is its own access at its own address. Beat
+  addresses are counted as for INCR whatever the burst type.
+- Every response is OKAY.
+- Reads are answered in the order of their AR handshakes and writes in the
+  order of their AW handshakes. A read reflects every write whose B response
+  was sent before its AR handshake. Its order against a write still in flight
+  is free.
+- Read bursts are returned whole, without interleaving.
+
+3.5 Undefined accesses
+----------------------
+
+A read of an undefined offset returns 0 and a write is dropped, with an OKAY
+response and no event. An access whose function number is not below
+``NUM_FUNC`` is undefined in both BARs.
+
+4. MSI-X BAR
+============
+
+Each function has an MSI-X BAR with the same layout. The table starts at
+offset 0 with 16 bytes per entry, and the PBA starts at offset 0x4000 with one
+bit per vector. The map is listed below.
+
+.. list-table:: MSI-X BAR map
+   :header-rows: 1
+   :widths: 22 18 60
+
+   * - Offset
+     - Name
+     - Content
+   * - 0x0000 + 16v
+     - Message Address
+     - Bits 31:2 of the address of vector v, bits 1:0 read 0
+   * - 0x0004 + 16v
+     - Message Upper Address
+     - Bits 63:32 of the address
+   * - 0x0008 + 16v
+     - Message Data
+     - Data of the message
+   * - 0x000C + 16v
+     - Vector Control
+     - Bit 0 is the mask, bits 31:1 read 0
+   * - 0x4000 + 8(v div 64)
+     - Pending Bits
+     - Bit (v mod 64) is the pending bit of vector v. Read-only.
+
+Table entries and PBA qwords can be accessed with 32- or 64-bit accesses, and
+a write changes only the bytes whose strobes are set. The function's vector v
+is valid when v is below the function's VI count. An entry or pending bit of
+a vector that is not valid reads 0 and drops writes. Every other offset is
+undefined as in section 3.5.
+
+After block reset every entry reads address 0, data 0 and masked, and every
+pending bit is 0. When a VI slot is given to a function, its entry is
+written masked with address and data 0. An FLR returns every entry of the
+function to that state and clears its pending bits. A controller reset and a
+secondary offline clear the pending bits and keep the table.
+
+4.1 Messages
+------------
+
+A vector event raised by a CQE (section 6.4) either sends a message or sets
+the pending bit. A message is sent only when the function's MSI-X Enable is
+1, its Function Mask is 0 and the entry's mask is 0. Otherwise the pending
+bit is set. When all three conditions become true for a vector whose pending
+bit is set, its message is sent and the bit is cleared. The message carries
+the entry's address and data at the time it is sent.
+
+Each pending interval ends in exactly one message. Events that arrive while
+the pending bit is set merge into it. No message is sent for a function that
+is being reset, and vector events of such a function are dropped.
+
+5. Host master transactions
+===========================
+
+5.1 IDs and bursts
+------------------
+
+The top two bits of the 7-bit master ID name the source, as listed below.
+
+.. list-table:: Master ID partition
+   :header-rows: 1
+   :widths: 18 15 67
+
+   * - ID
+     - Channel
+     - Source
+   * - ``{00, s[4:0]}``
+     - read and write
+     - Data mover slot s
+   * - ``{01, 0, f[3:0]}``
+     - read
+     - SQE fetch slot f
+   * - ``{01, x[4:0]}``
+     - write
+     - CQE write
+   * - ``{10, i[4:0]}``
+     - read
+     - PRP list read
+   * - ``{11, x}``
+     - none
+     - Not used
+
+Every burst is INCR with 32-byte beats. A burst carries at most 512 bytes of
+data and never crosses a 4 KiB boundary. A data burst that starts off a
+32-byte boundary therefore has up to 17 beats. Write strobes cover exactly
+the bytes being written. An SQE fetch of n entries reads n times 64 bytes, a
+CQE write is one beat with 16 strobes set, and a PRP list read covers up to
+eight entries within one list page. ``AxUSER`` is the function for which the
+access is made. No read or write is issued for a function that is being
+reset, disabled or offline.
+
+Read data may interleave between IDs and must return in order within one ID.
+The block accepts R and B beats without waiting for any other AXI transfer.
+W beats follow AW order, and each write burst is sent whole.
+
+5.2 Host memory errors
+----------------------
+
+An SLVERR or DECERR response is a host memory error. Its effect depends on
+the access, as listed below.
+
+.. list-table:: Host memory errors
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Access
+     - Effect
+   * - Data read or write
+     - The command completes with Data Transfer Error. Its remaining chunks
+       skip DMA and end with the error flag.
+   * - PRP list read
+     - As a data error, Data Transfer Error
+   * - SQE fetch
+     - CSTS.CFS is set for the function, fetching stops, the SQEs of the
+       read are dropped and ``EVT_SQE_FETCH_ERROR`` is posted
+   * - CQE write
+     - CSTS.CFS is set for the function, fetching stops and
+       ``EVT_CQE_WRITE_ERROR`` is posted
+
+6. Command flow
+===============
+
+6.1 Fetch
+---------
+
+An SQ tail doorbell that passes the checks of section 3.3 sets the SQ's tail.
+The SQ then takes part in arbitration (section 7) while it holds entries and
+its function has CSTS.RDY = 1, CSTS.CFS = 0, no shutdown in progress and
+no reset in progress. Each grant names the SQ and a count of one to eight
+entries, and the entries are fetched with one read burst.
+
+The SQ head reported in a CQE is the consumed head. It advances over the
+entries of a fetch once every SQE of that fetch has landed and every earlier
+fetch of the same SQ has done so. The host may therefore reuse every entry up
+to the reported head. The consumed head is read when the CQE is built, so a
+CQE reports the consumed head at that time, not the position of its own
+command.
+
+A command whose PSDT field (CDW0 bits 15:14) or FUSE field (CDW0 bits 9:8) is
+not 0 completes at once with Invalid Field in Command and is not dispatched.
+Every other I/O command is dispatched to the back end on ``be_cmd`` with a
+tag, and every other admin command goes to the firmware mailbox. The block
+does not check opcodes, namespaces or any other SQE field. The back end and
+firmware answer those.
+
+6.2 Data
+--------
+
+Data moves one chunk at a time at the request of the back end (section 8)
+or of firmware (section 9.5). The PRP engine walks PRP1, PRP2 and PRP lists
+of the command in order. PRP1 can have any dword offset. PRP2 is a second
+page pointer when the data fits in two pages, and a list pointer otherwise,
+as the NVM Express Base Specification defines. The last entry of a full list
+page chains to the next list page when more data remains. A PRP1 that is not
+dword aligned, any other PRP entry with a nonzero page offset, or a list
+pointer that is not qword aligned completes the command with PRP Offset
+Invalid. Every chunk of that command
+from the failing entry on skips DMA and ends with the error flag.
+
+6.3 Completion
+--------------
+
+A command completes when its completion has arrived (from the back end, from
+firmware or from the block itself) and none of its chunks is in flight. A
+back-end completion may arrive before the command's chunks are done, and the
+CQE then waits for them. The CQE is written only after every data write of
+the command has its B response.
+
+The CQE has the NVMe layout. Dword 0 is the completion's dword 0, dword 2
+holds the consumed SQ head and the SQ identifier, and dword 3 holds the CID,
+the phase tag and the status. The phase tag is 1 on the first pass through a
+CQ and inverts each time the CQ tail wraps. The CQ tail and phase are reset
+when the CQ is created.
+
+A CQ is full when advancing its tail would make it equal to its head. A CQE
+for a full CQ is parked on that CQ and written when a head doorbell frees an
+entry. Parked CQEs of one CQ are written in the order they were parked, and a
+new CQE for a CQ that has parked CQEs waits behind them. A full CQ never
+holds back CQEs of other CQs. Many SQs may share one CQ.
+
+The status codes the block itself produces are listed below. Every other
+status comes from the back end or from firmware and is written as given.
+
+.. list-table:: Status codes produced by the block
+   :header-rows: 1
+   :widths: 40 12 12 36
+
+   * - Status
+     - SCT
+     - SC
+     - Cause
+   * - Invalid Field in Command
+     - 0h
+     - 02h
+     - PSDT or FUSE not 0, or PC = 0 in a queue creation
+   * - Data Transfer Error
+     - 0h
+     - 04h
+     - Host memory error on data or a PRP list
+   * - PRP Offset Invalid
+     - 0h
+     - 13h
+     - Bad PRP entry offset
+   * - Completion Queue Invalid
+     - 1h
+     - 00h
+     - Queue command (section 9.7)
+   * - Invalid Queue Identifier
+     - 1h
+     - 01h
+     - Queue command
+   * - Invalid Queue Size
+     - 1h
+     - 02h
+     - Queue command
+   * - Invalid Interrupt Vector
+     - 1h
+     - 08h
+     - Queue command
+   * - Invalid Queue Deletion
+     - 1h
+     - 0Ch
+     - Queue command
+
+6.4 Interrupts and coalescing
+-----------------------------
+
+After the B response of a CQE, the CQ's vector gets one event if the CQ was
+created with interrupts enabled. An interrupt is therefore never sent before
+its CQE has reached host memory.
+
+Coalescing holds events per vector. Each function has an aggregation
+threshold (THR, 0-based) and an aggregation time (TIME, in 100 µs units of
+38,400 cycles). A vector with held events fires when THR + 1 events are held
+or when TIME units have passed since its first held event, whichever comes
+first, and fires at once when THR and TIME are both 0. Vector 0 of every
+function, which serves the admin CQ, and every vector whose coalescing is
+disabled (section 9.9) fire at once on each event. The reset values are THR
+= 0 and TIME = 0 with coalescing enabled on every vector.
+
+7. Arbitration and tags
+=======================
+
+7.1 Across functions
+--------------------
+
+Functions with a grantable SQ share the fetch path by weighted deficit round
+robin. Each function has a weight of 1 to 255 from firmware (a weight of 0
+acts as 1, reset value 1). In each round a backlogged function receives a
+quantum of eight SQEs times its weight, each grant takes its count from the
+function's deficit, and a function whose deficit is used up waits for the
+next round. A function with no grantable SQ loses its remaining deficit.
+Over any interval in which a set of functions stays backlogged, each is
+granted SQEs in proportion to its weight.
+
+7.2 Inside a function
+---------------------
+
+The admin SQ always goes first. Among the I/O SQs the function uses round
+robin when CC.AMS is 000b. When CC.AMS is 001b it uses weighted round robin
+with urgent class: urgent SQs go before all others in round robin, and the
+high, medium and low classes share the rest in the ratio HPW + 1, MPW + 1
+and LPW + 1 (0-based weights from firmware), each class in round robin. The
+class of an SQ is the QPRIO given at its creation.
+
+The count of one grant is the smallest of the values below.
+
+- 8
+- The entries between the fetch head and the tail
+- The entries before the queue wraps
+- The entries before the next 4 KiB boundary of the queue memory
+- 2 to the power of the function's arbitration burst (reset value 3, so 8)
+- The tags the function can still reserve
+
+The arbiter issues a grant every 4 cycles or faster.
+
+7.3 Tags
+--------
+
+Each command in flight holds one tag from 0 to ``NUM_TAGS`` - 1. Every tag
+has a 4-bit generation that is incremented when the tag is freed. A tag is
+freed after the B response of its CQE, or when its CQE is dropped, and never
+while an abort that names it is outstanding.
+
+Each function keeps a reserve of two tags for its admin commands, so that
+they are fetched even when every I/O tag is held. The reserve is kept by the
+conditions below, where a function's used tags are those it holds or has
+reserved, its limit is L, and the free tags are those neither held nor
+reserved by any function.
+
+.. list-table:: Grant conditions
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Grant
+     - Made only while
+   * - I/O SQ
+     - used + 8 is at most L - 2, and free - 8 is at least 2 x ``NUM_FUNC``
+   * - Admin SQ
+     - used + 1 is at most L, and at least one tag is free
+
+An admin SQ grant is of one SQE. I/O commands therefore never take the last
+two tags of a function's limit, nor the last 2 x ``NUM_FUNC`` free tags of
+the pool (128 in the large build, 32 in the small one).
+
+Firmware sets a tag limit per function (1 to ``NUM_TAGS``, reset value
+``NUM_TAGS``). It counts every tag the function holds or has reserved. A
+lower limit takes effect for later reservations and revokes no tag already
+held. A limit below 10 leaves the function no I/O grants.
+
+8. Back-end channels
+====================
+
+8.1 Commands and completions
+----------------------------
+
+The back end takes I/O commands on ``be_cmd`` and answers each with exactly
+one completion on ``be_cpl``, aborted or not. It may complete commands in any
+order. A completion for a tag that the back end does not hold is dropped,
+``EVT_STRAY_CPL`` is posted with the tag in its info field, and an assertion
+fires in simulation.
+
+8.2 Chunks
+----------
+
+For each chunk the back end sends a transfer request on ``be_xfer`` and later
+receives one Transfer done on ``be_done``. The rules below apply.
+
+- Requests of one tag come in increasing offset order, the first at offset
+  0 and each starting where the previous one ended.
+- Requests of one tag carry the same direction and total. ``offset`` plus
+  4 times ``len_dw`` is at most ``total``.
+- A request is made only for a tag that the back end holds, and none after
+  the tag's completion.
+- The buffer named by ``handle`` holds the chunk's bytes from byte 0 and is
+  owned by the block until Transfer done.
+- The completion may come before the chunks are done. The CQE then waits for
+  them.
+
+Toward the host the block reads the buffer with ``be_buf_rd``, one beat per
+request. The back end returns the data on ``be_buf_rdata_i`` in request
+order, one or more cycles after the request transfer, and the block always
+takes it. From the host the block writes the buffer with ``be_buf_wr``, with
+strobes that cover exactly the chunk's bytes.
+
+Transfer done comes after the last B response of a chunk toward the host,
+and after the last buffer write of a chunk from the host. Every chunk
+finished without its full DMA returns Transfer done with the error flag set,
+and the back end must never commit that chunk's data. This is the case for a
+chunk of a function being reset, a chunk at or after a bad PRP entry, a chunk
+that met a host memory error, and every later chunk of a tag that has had an
+error. The back end must not reuse the buffer before Transfer done.
+
+8.3 Aborts
+----------
+
+The block sends an abort for one tag (``whole_func`` = 0) or for every tag of
+one function (``whole_func`` = 1). The back end acknowledges each abort on
+``be_abort_ack`` with the same value, after it has sent the completion of
+every tag the abort names. A single-tag abort is sent only for a command that
+was dispatched to the back end and has not completed. A whole-function abort
+is sent once at each reset of the function and names the commands the back
+end holds for it at that time. Commands of the function that are still
+queued for dispatch at that time are dropped and never sent. No tag named by
+an outstanding abort is freed, so an abort never reaches a reused tag.
+
+8.4 Ordering summary
+--------------------
+
+The ordering rules the back end relies on, and those it must keep, are
+collected below.
+
+.. list-table:: Back-end ordering
+   :header-rows: 1
+   :widths: 50 50
+
+   * - Rule
+     - Kept by
+   * - Chunk requests of one tag in increasing contiguous offset order
+     - Back end
+   * - Buffer read data in request order
+     - Back end
+   * - No chunk request after the tag's completion
+     - Back end
+   * - Exactly one completion per dispatched command
+     - Back end
+   * - Abort acknowledgement after the completions of every tag it names
+     - Back end
+   * - Completion may precede Transfer done, and the CQE waits
+     - Block
+   * - No tag with an outstanding abort is freed
+     - Block
+   * - No command sent after the whole-function abort of its reset
+     - Block
+   * - Transfer done with the error flag for every chunk without full DMA
+     - Block
+
+9. Firmware interface
+=====================
+
+9.1 APB protocol
+----------------
+
+The firmware registers are 32 bits wide at dword addresses. The block may
+hold PREADY low to add wait states, for instance while a posting write waits
+for its receiver or a mailbox dword is read from RAM. An access to an
+undefined address, a write to a read-only register, a write whose PSTRB is
+not all ones, and the error cases named in the register tables end with
+PSLVERR and change nothing. A read of a write-only register returns 0 without
+error. PPROT is ignored.
+
+Registers that name a command hold the tag in bits 9:0 and the generation in
+bits 19:16. Posting writes (``FW_CPL_STATUS``, ``FW_ABORT``,
+``FW_CFG_APPLY``, ``FW_COAL_VEC``, ``FW_SHN_ACK``) end when their request has
+been taken by the receiving unit.
+
+9.2 Register map
+----------------
+
+The firmware register map is listed below. Offsets and fields are defined in
+``hn_regs_pkg`` and ``hn_regs.h``.
+
+.. list-table:: Firmware register map
+   :header-rows: 1
+   :widths: 10 22 8 60
+
+   * - Offset
+     - Name
+     - Access
+     - Content
+   * - 0x000
+     - ``FW_ID``
+     - RO
+     - 0x484E_4645
+   * - 0x004
+     - ``FW_VERSION``
+     - RO
+     - Major in bits 31:16, minor in bits 15:0, now 0x0001_0000
+   * - 0x008
+     - ``FW_NUM_FUNC``
+     - RO
+     - ``NUM_FUNC``
+   * - 0x00C
+     - ``FW_NUM_VQ``
+     - RO
+     - VQ slots (514 or 130)
+   * - 0x010
+     - ``FW_NUM_VI``
+     - RO
+     - VI slots (514 or 130)
+   * - 0x014
+     - ``FW_NUM_TAGS``
+     - RO
+     - ``NUM_TAGS``
+   * - 0x018
+     - ``FW_DEPTHS``
+     - RO
+     - Mailbox entries in bits 7:0 (32), event FIFO entries in bits 15:8
+       (64), admin tag reserve in bits 23:16 (2)
+   * - 0x040
+     - ``FW_IRQ_STATUS``
+     - RW1C
+     - Interrupt status (section 9.3)
+   * - 0x044
+     - ``FW_IRQ_ENABLE``
+     - RW
+     - Interrupt enable, same bits, reset 0
+   * - 0x080
+     - ``FW_MBOX_STATUS``
+     - RO
+     - Mailbox entries held, bits 5:0
+   * - 0x084
+     - ``FW_MBOX_HEAD``
+     - RO
+     - Head entry (section 9.4)
+   * - 0x088
+     - ``FW_MBOX_POP``
+     - WO
+     - Any write removes the head entry
+   * - 0x0C0 to 0x0FC
+     - ``FW_MBOX_SQE``
+     - RO
+     - Dwords 0 to 15 of the head entry's SQE
+   * - 0x100
+     - ``FW_CPL_TAG``
+     - RW
+     - Tag and generation of the completion
+   * - 0x104
+     - ``FW_CPL_DW0``
+     - RW
+     - Dword 0 of the completion
+   * - 0x108
+     - ``FW_CPL_STATUS``
+     - WO
+     - Status in bits 14:0. The write posts the completion.
+   * - 0x140
+     - ``FW_XFER_TAG``
+     - RW
+     - Tag, generation and direction in bit 24
+   * - 0x144
+     - ``FW_XFER_HANDLE``
+     - RW
+     - Buffer handle, bits 15:0
+   * - 0x148
+     - ``FW_XFER_OFFSET``
+     - RW
+     - Byte offset in the command's data, bits 20:0
+   * - 0x14C
+     - ``FW_XFER_LEN``
+     - RW
+     - Chunk length in dwords, bits 7:0, 1 to 128
+   * - 0x150
+     - ``FW_XFER_TOTAL``
+     - RW
+     - Total data length of the command in bytes, bits 21:0
+   * - 0x154
+     - ``FW_XFER_GO``
+     - WO
+     - Any write starts the transfer
+   * - 0x158
+     - ``FW_XFER_STATUS``
+     - RO
+     - Busy 0, done 1, error 2, refused 3
+   * - 0x180
+     - ``FW_ABORT``
+     - WO
+     - Tag in bits 9:0, function in bits 29:24, whole function in bit 31.
+       The write posts the abort.
+   * - 0x1C0
+     - ``FW_RSC_CMD``
+     - RW
+     - Op in bits 2:0, type in bit 4 (0 VQ, 1 VI), function in bits 13:8,
+       count in bits 25:16
+   * - 0x1C4
+     - ``FW_RSC_GO``
+     - WO
+     - Any write starts the resource command
+   * - 0x1C8
+     - ``FW_RSC_STATUS``
+     - RO
+     - Busy 0, done 1, reason in bits 6:4
+   * - 0x1CC
+     - ``FW_RSC_DATA``
+     - RO
+     - Data word of the last query
+   * - 0x200
+     - ``FW_QCMD_TAG``
+     - RW
+     - Tag and generation of the admin command
+   * - 0x204
+     - ``FW_QCMD_OP``
+     - RW
+     - Op in bits 1:0, function in bits 13:8, queue identifier in bits 25:16
+   * - 0x208
+     - ``FW_QCMD_BASE_LO``
+     - RW
+     - Queue base address bits 31:12 in bits 31:12
+   * - 0x20C
+     - ``FW_QCMD_BASE_HI``
+     - RW
+     - Queue base address bits 63:32
+   * - 0x210
+     - ``FW_QCMD_SIZE``
+     - RW
+     - QSIZE (0-based) in bits 11:0, CQID in bits 25:16
+   * - 0x214
+     - ``FW_QCMD_ATTR``
+     - RW
+     - PC 0, IEN 1, QPRIO in bits 5:4, IV in bits 26:16
+   * - 0x218
+     - ``FW_QCMD_GO``
+     - WO
+     - Any write starts the queue command
+   * - 0x21C
+     - ``FW_QCMD_STATUS``
+     - RO
+     - Busy 0, done 1, refused 2, NVMe status in bits 30:16
+   * - 0x240
+     - ``FW_FUNC_SEL``
+     - RW
+     - Function for the per-function registers, bits 5:0
+   * - 0x244
+     - ``FW_ARB_CFG``
+     - RW
+     - Weight in bits 7:0, arbitration burst (log2) in bits 10:8
+   * - 0x248
+     - ``FW_ARB_PRIO``
+     - RW
+     - LPW in bits 7:0, MPW in bits 15:8, HPW in bits 23:16
+   * - 0x24C
+     - ``FW_TAG_LIMIT``
+     - RW
+     - Tag limit, bits 10:0
+   * - 0x250
+     - ``FW_COAL_CFG``
+     - RW
+     - THR in bits 7:0, TIME in bits 15:8
+   * - 0x254
+     - ``FW_PS_SET``
+     - RW
+     - Power state, bits 4:0
+   * - 0x258
+     - ``FW_CFG_APPLY``
+     - WO
+     - Sends staged settings to the selected function (section 9.9)
+   * - 0x25C
+     - ``FW_FUNC_STATE``
+     - RO
+     - Selected function: online 0, ready 1, power state in bits 12:8
+   * - 0x260
+     - ``FW_COAL_VEC``
+     - WO
+     - VI slot in bits 9:0, coalescing disable in bit 16. The write posts.
+   * - 0x280
+     - ``FW_TIMEOUT``
+     - RW
+     - Command timeout in cycles, 0 disables, reset 0
+   * - 0x284
+     - ``FW_PWR_IDLE``
+     - RW
+     - Unit idle cycles before gating in bits 15:0 (reset 64), APST enable
+       in bit 31 (reset 0)
+   * - 0x288
+     - ``FW_PWR_APST``
+     - RW
+     - Function idle cycles before a non-operational state, reset 0
+   * - 0x28C
+     - ``FW_SHN_ACK``
+     - WO
+     - Function in bits 5:0. Acknowledges its shutdown.
+   * - 0x290
+     - ``FW_ONLINE_LO``
+     - RO
+     - Online state of functions 0 to 31
+   * - 0x294
+     - ``FW_ONLINE_HI``
+     - RO
+     - Online state of functions 32 to 63
+   * - 0x298
+     - ``FW_RDY_LO``
+     - RO
+     - CSTS.RDY of functions 0 to 31
+   * - 0x29C
+     - ``FW_RDY_HI``
+     - RO
+     - CSTS.RDY of functions 32 to 63
+   * - 0x2C0
+     - ``FW_EVT_STATUS``
+     - RO
+     - Events held, bits 6:0
+   * - 0x2C4
+     - ``FW_EVT_HEAD``
+     - RO
+     - Head event (section 9.10)
+   * - 0x2C8
+     - ``FW_EVT_POP``
+     - WO
+     - Any write removes the head event
+
+RW registers reset to 0 unless the table gives another value. Bits not named
+read 0 and are ignored on write. Functions not below ``NUM_FUNC`` read 0 in
+the online and ready registers.
+
+9.3 Interrupt
+-------------
+
+``FW_IRQ_STATUS`` has the bits below. A bit is set by the event named, and
+cleared by writing 1 to it. ``fw_irq_o`` is high while any bit is set in both
+``FW_IRQ_STATUS`` and ``FW_IRQ_ENABLE``.
+
+.. list-table:: Interrupt status bits
+   :header-rows: 1
+   :widths: 10 15 75
+
+   * - Bit
+     - Name
+     - Set when
+   * - 0
+     - MBOX
+     - An entry is pushed into the mailbox
+   * - 1
+     - EVT
+     - An event is pushed into the event FIFO
+   * - 2
+     - XFER
+     - A firmware transfer ends (done or refused)
+   * - 3
+     - RSC
+     - A resource command ends
+   * - 4
+     - QCMD
+     - A queue command ends (done or refused)
+
+Because MBOX and EVT are set by each push, firmware clears them first and
+then drains the mailbox or FIFO until it reads empty. A push after the clear
+sets the bit again, so no entry is left without an interrupt.
+
+9.4 Mailbox
+-----------
+
+The mailbox holds up to 32 admin commands in arrival order. ``FW_MBOX_HEAD``
+gives the head entry's tag in bits 9:0, generation in bits 19:16, function
+in bits 29:24 and a valid bit in bit 31 that is 1 while the mailbox is not
+empty. ``FW_MBOX_SQE`` dword d is dword d of the head entry's SQE. These read
+0 while the mailbox is empty. A write to ``FW_MBOX_POP`` removes the head
+entry, and a pop of an empty mailbox ends with PSLVERR. A full mailbox holds
+back further admin commands. I/O commands are not affected.
+
+9.5 Completion post and firmware transfers
+------------------------------------------
+
+Firmware completes an admin command by writing ``FW_CPL_TAG`` and
+``FW_CPL_DW0`` and then ``FW_CPL_STATUS``. The status is the CQE status
+field without the phase tag, as in ``status_t``. A completion whose
+generation no longer matches the tag is dropped without notice.
+
+Firmware moves an admin command's data by chunks, with the same rules as the
+back end (section 8.2): increasing contiguous offsets from 0, a length of 1
+to 128 dwords, and a buffer handle in the back-end buffer space. The block
+reads or writes that buffer on the back-end buffer ports. Firmware writes the
+transfer registers and then ``FW_XFER_GO``. A go while the status shows busy,
+with a length of 0 or above 128, or with an offset that is not a multiple of
+4 ends with PSLVERR. ``FW_XFER_STATUS``
+then shows busy until the chunk ends with done set, or with refused set when
+the tag and generation do not name a live command. Error is set with done
+when the chunk finished without its full DMA. Done, error and refused stay
+until the next go. A firmware chunk produces no ``be_done``.
+
+9.6 Aborts
+----------
+
+A write to ``FW_ABORT`` posts one abort. With bit 31 set it aborts every
+command of the function that the back end holds. With bit 31 clear it aborts
+the named tag, and is forwarded to the back end only when that tag belongs to
+the named function and is held by the back end. Otherwise it is dropped.
+Firmware finds the tag of a host Abort command's target in its own record of
+the commands the back end holds, because ``be_cmd`` carries the tag, the SQ
+identifier and the SQE with its CID. Every abort sent to the back end posts
+``EVT_ABORT_DONE`` when it is acknowledged.
+
+9.7 Queue commands
+------------------
+
+Firmware creates and deletes I/O queues for Create and Delete I/O SQ and CQ
+commands. It writes the queue command registers, with the admin command's
+tag and generation in ``FW_QCMD_TAG``, and then ``FW_QCMD_GO``. A go while
+busy ends with PSLVERR. The block first checks the tag and generation. If they
+no longer name a live command, the queue command ends with refused set and
+no change. Otherwise it is carried out and ends with done set and an NVMe
+status. The ops are listed below.
+
+.. list-table:: Queue command ops
+   :header-rows: 1
+   :widths: 10 20 70
+
+   * - Op
+     - Name
+     - Fields used
+   * - 0
+     - Create I/O SQ
+     - Function, QID, base, QSIZE, CQID, QPRIO, PC
+   * - 1
+     - Create I/O CQ
+     - Function, QID, base, QSIZE, IV, IEN, PC
+   * - 2
+     - Delete I/O SQ
+     - Function, QID
+   * - 3
+     - Delete I/O CQ
+     - Function, QID
+
+The checks are made in the order below, and the first that fails gives the
+status. A command that passes all of them completes with Success.
+
+.. list-table:: Queue command checks
+   :header-rows: 1
+   :widths: 20 50 30
+
+   * - Op
+     - Check
+     - Status
+   * - All
+     - The function is ready and not being reset
+     - Invalid Queue Identifier
+   * - Create SQ or CQ
+     - QID is not 0, is below the function's VQ count and names no existing
+       queue of that kind
+     - Invalid Queue Identifier
+   * - Create SQ or CQ
+     - QSIZE is 1 to 4095
+     - Invalid Queue Size
+   * - Create SQ
+     - CQID names an existing I/O CQ of the function
+     - Completion Queue Invalid
+   * - Create CQ
+     - IV is below the function's VI count
+     - Invalid Interrupt Vector
+   * - Create SQ or CQ
+     - PC is 1
+     - Invalid Field in Command
+   * - Delete SQ or CQ
+     - QID is not 0 and names an existing queue of that kind
+     - Invalid Queue Identifier
+   * - Delete CQ
+     - No SQ is attached to the CQ
+     - Invalid Queue Deletion
+
+The QID, CQID and IV fields hold 10, 10 and 11 bits. Firmware must answer a
+command whose value does not fit with the status of the matching check
+itself. The base address is the queue's PRP1, and its bits 11:0 are
+ignored.
+
+An SQ deletion first removes the SQ from arbitration, then waits until the
+SQ has left its ready list and every command fetched from it has completed,
+and then ends. From the start of the deletion, CQEs of the SQ's commands,
+parked or new, are discarded and their tags freed. The back end still
+completes the commands it holds, and firmware may abort them. A CQ deletion
+ends at once.
+
+9.8 Resource commands
+---------------------
+
+Firmware applies Virtualization Management through resource commands. It
+writes ``FW_RSC_CMD`` and then ``FW_RSC_GO``. A go while busy ends with
+PSLVERR. The command ends with done set and a reason code, and a refused
+command changes nothing. The reason codes are listed below.
+
+.. list-table:: Resource reason codes
+   :header-rows: 1
+   :widths: 10 28 62
+
+   * - Code
+     - Name
+     - Meaning
+   * - 0
+     - ``RSC_OK``
+     - Carried out
+   * - 1
+     - ``RSC_ERR_NOT_OFFLINE``
+     - The secondary is online
+   * - 2
+     - ``RSC_ERR_TOO_MANY``
+     - The count passes 64 for a secondary, or the free resources plus those
+       the function holds
+   * - 3
+     - ``RSC_ERR_TOO_FEW``
+     - The secondary holds too few resources to go online
+   * - 4
+     - ``RSC_ERR_INVALID_CTRL``
+     - The function is not a valid target of the op
+   * - 5
+     - ``RSC_ERR_SEQUENCE``
+     - The op is not allowed at this time
+
+The ops are listed below. "Count" is the count field of ``FW_RSC_CMD``, and
+the type field selects VQ or VI resources.
+
+.. list-table:: Resource ops
+   :header-rows: 1
+   :widths: 8 22 42 28
+
+   * - Op
+     - Name
+     - Action
+     - Refused with
+   * - 0
+     - ``RSC_SET_COUNT``
+     - Sets the flexible resources of secondary ``func`` to count. The
+       function's identifiers 0 to count - 1 are mapped, taking slots from
+       the free pool or giving back the highest identifiers.
+     - INVALID_CTRL if ``func`` is 0 or not below ``NUM_FUNC``, NOT_OFFLINE,
+       TOO_MANY
+   * - 1
+     - ``RSC_ONLINE``
+     - Brings secondary ``func`` online. Already online is OK.
+     - INVALID_CTRL, TOO_FEW unless it holds at least 2 VQ and 1 VI
+   * - 2
+     - ``RSC_OFFLINE``
+     - Takes secondary ``func`` offline. Ends after the function's reset.
+       Already offline is OK.
+     - INVALID_CTRL
+   * - 3
+     - ``RSC_QUERY_FUNC``
+     - Data bits 9:0 are the flexible resources ``func`` holds. For
+       function 0, bit 31 is 1 while a primary allocation is pending and
+       bits 25:16 are its count.
+     - INVALID_CTRL if ``func`` is not below ``NUM_FUNC``
+   * - 4
+     - ``RSC_QUERY_POOL``
+     - Data bits 9:0 are the free flexible resources, not counting those
+       reserved for a pending primary allocation
+     - Never
+   * - 5
+     - ``RSC_PRIMARY_SET``
+     - Makes count the pending flexible allocation of the primary, replacing
+       any earlier one. Its growth over the current allocation is reserved at
+       once. It is applied at the primary's next FLR.
+     - INVALID_CTRL if ``func`` is not 0, TOO_MANY
+   * - 6
+     - ``RSC_PRIMARY_RESTORE``
+     - Sets the primary's flexible allocation to count at once
+     - INVALID_CTRL if ``func`` is not 0, TOO_MANY, SEQUENCE once CSTS.RDY of
+       the primary has been 1 since block reset
+   * - 7
+     - ``RSC_QUERY_MAP``
+     - Data bit 31 is 1 when identifier count of ``func`` is mapped, and bits
+       9:0 are its slot
+     - INVALID_CTRL if ``func`` is not below ``NUM_FUNC``
+
+Op 7 needs a code that ``rsc_op_e`` does not yet hold. Until it is added,
+``FW_COAL_VEC`` cannot be given a slot by query.
+
+Resources of a secondary change only while it is offline, and a flexible
+slot has one owner at a time. The primary always keeps its two private
+resources of each type, so its queues 0 and 1 and its vectors 0 and 1 never
+move. A pending primary allocation is applied during the primary's FLR,
+before its queues are cleared, and a block reset discards it. Firmware must
+restore a persisted primary allocation with ``RSC_PRIMARY_RESTORE`` before
+the primary is first enabled, because a pending allocation made then would
+wait for an FLR.
+
+9.9 Per-function settings
+-------------------------
+
+Firmware stages settings in ``FW_ARB_CFG``, ``FW_ARB_PRIO``,
+``FW_TAG_LIMIT``, ``FW_COAL_CFG`` and ``FW_PS_SET``, selects the function in
+``FW_FUNC_SEL`` and writes ``FW_CFG_APPLY``. Each bit set in that write sends
+one group to the selected function, as listed below. The staging registers
+keep their values and read back what was written, not the function's
+setting.
+
+.. list-table:: Apply bits
+   :header-rows: 1
+   :widths: 10 30 60
+
+   * - Bit
+     - Group
+     - Takes effect
+   * - 0
+     - ``FW_ARB_CFG`` and ``FW_ARB_PRIO``
+     - At the function's next arbitration decision
+   * - 1
+     - ``FW_TAG_LIMIT``
+     - For later tag reservations
+   * - 2
+     - ``FW_COAL_CFG``
+     - For events after the write
+   * - 3
+     - ``FW_PS_SET``
+     - At once
+
+``FW_COAL_VEC`` sets the coalescing disable bit of one VI slot. The reset
+values are weight 1, arbitration burst 3, LPW, MPW and HPW 0, tag limit
+``NUM_TAGS``, THR 0, TIME 0, power state 0 and coalescing enabled. The
+settings are kept across every function reset, and firmware restores NVMe
+feature defaults where the NVM Express Base Specification requires it.
+
+9.10 Events
+-----------
+
+The event FIFO holds 64 events. ``FW_EVT_HEAD`` gives the code in bits 4:0,
+a valid bit in bit 7 that is 1 while the FIFO is not empty, the function in
+bits 13:8 and the info field in bits 31:16. A write to ``FW_EVT_POP``
+removes the head event, and a pop of an empty FIFO ends with PSLVERR. When
+the FIFO is full, units that post events wait, except the doorbell path
+(section 3.3). The event codes are listed below.
+
+.. list-table:: Event codes
+   :header-rows: 1
+   :widths: 6 26 40 28
+
+   * - Code
+     - Name
+     - Meaning
+     - Info
+   * - 0
+     - ``EVT_INVALID_DB_REG``
+     - A doorbell write was dropped because its queue does not exist or the
+       function is not ready
+     - Queue identifier in bits 9:0, bit 15 set for a CQ doorbell
+   * - 1
+     - ``EVT_INVALID_DB_VALUE``
+     - A doorbell write was dropped for its value or partial strobes
+     - As code 0
+   * - 2
+     - ``EVT_SQE_FETCH_ERROR``
+     - Host memory error on an SQE fetch, CSTS.CFS set
+     - SQ identifier
+   * - 3
+     - ``EVT_CQE_WRITE_ERROR``
+     - Host memory error on a CQE write, CSTS.CFS set
+     - SQ identifier of the command
+   * - 4
+     - ``EVT_CMD_TIMEOUT``
+     - A command passed the timeout
+     - Tag
+   * - 5
+     - ``EVT_STRAY_CPL``
+     - A back-end completion for a tag the back end does not hold was
+       dropped. The function field is 0.
+     - Tag
+   * - 6
+     - ``EVT_FUNC_RESET``
+     - A reset took back an admin command held by firmware. Its generation
+       has moved on.
+     - Tag
+   * - 7
+     - ``EVT_CC_ENABLE``
+     - CSTS.RDY of the function became 1
+     - 0
+   * - 8
+     - ``EVT_CC_DISABLE``
+     - CC.EN of the function went from 1 to 0 and its reset started
+     - 0
+   * - 9
+     - ``EVT_SHUTDOWN``
+     - The function's shutdown drain finished. Firmware must flush and write
+       ``FW_SHN_ACK``.
+     - CC.SHN in bits 1:0
+   * - 10
+     - ``EVT_FLR``
+     - An FLR of the function started
+     - 0
+   * - 11
+     - ``EVT_RESET_DONE``
+     - A reset of the function ended
+     - Kind in bits 1:0: 0 controller reset, 1 FLR, 2 secondary offline
+   * - 12
+     - ``EVT_ABORT_DONE``
+     - The back end acknowledged an abort
+     - Tag in bits 9:0, bit 15 set for a whole-function abort
+
+9.11 Firmware duties
+--------------------
+
+Firmware handles every admin command that reaches the mailbox. It answers
+each exactly once with a completion carrying the tag and generation from the
+mailbox, except a command taken back by a reset. The usual mapping is given
+below.
+
+.. list-table:: Admin command handling
+   :header-rows: 1
+   :widths: 32 68
+
+   * - Admin command
+     - Firmware action
+   * - Create and Delete I/O SQ and CQ
+     - Queue command (section 9.7), then a completion with its status
+   * - Identify
+     - Builds the data and writes it to the host with firmware transfers.
+       CNS 14h and 15h are built from ``RSC_QUERY_FUNC``,
+       ``RSC_QUERY_POOL``, the online registers and the fixed limits.
+   * - Virtualization Management
+     - Primary Flexible Allocation to ``RSC_PRIMARY_SET``, Secondary Offline
+       to ``RSC_OFFLINE``, Secondary Assign to ``RSC_SET_COUNT`` and
+       Secondary Online to ``RSC_ONLINE``
+   * - Get and Set Features
+     - Arbitration, Interrupt Coalescing, Interrupt Vector Configuration and
+       Power Management through the per-function settings. Number of Queues
+       from ``RSC_QUERY_FUNC``.
+   * - Abort
+     - ``FW_ABORT`` for the target tag
+   * - Asynchronous Event Request
+     - Held until an event is to be reported. It is never timed out and does
+       not hold back a shutdown.
+
+The resource reason codes map onto NVMe status codes as listed below.
+
+.. list-table:: Virtualization Management status
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Reason
+     - Status (command specific)
+   * - ``RSC_ERR_NOT_OFFLINE``
+     - Invalid Secondary Controller State (20h)
+   * - ``RSC_ERR_TOO_MANY``
+     - Invalid Number of Controller Resources (21h)
+   * - ``RSC_ERR_TOO_FEW``
+     - Invalid Secondary Controller State (20h)
+   * - ``RSC_ERR_INVALID_CTRL``
+     - Invalid Controller Identifier (1Fh)
+
+Firmware also has these duties.
+
+- It drains the event FIFO and completes held Asynchronous Event Requests
+  for invalid doorbell writes and other reportable events.
+- On ``EVT_FUNC_RESET`` it forgets the held command. A late completion or
+  transfer for it is refused by the generation check.
+- On ``EVT_SHUTDOWN`` it flushes and writes ``FW_SHN_ACK`` with the
+  function.
+- It takes the secondaries offline where the NVM Express Base Specification,
+  Virtualization Enhancements, requires it on a reset of the primary. The
+  block does not change the secondaries' state on a primary reset.
+- Before the primary is first enabled after block reset, it restores the
+  primary allocation and assigns secondary resources as persisted.
+- It refuses Secondary Online itself while the primary is not ready.
+
+10. Power
+=========
+
+Each function has a power state from 0 to 31. State 0 is the operational
+state and every other state is non-operational. Firmware sets a function's
+state with ``FW_PS_SET``. With APST enabled, a function with no doorbell
+write for ``FW_PWR_APST`` cycles moves to state 1. A doorbell write to a
+function in a non-operational state returns it to state 0.
+
+A gated unit's clock enable falls after the unit has been idle for
+``FW_PWR_IDLE`` cycles and rises before work reaches it. When every enabled
+function is non-operational, the queue context banks and the tracker are
+gated as well. Gating is not visible at the ports except as latency. A
+doorbell write reaches ARVALID of its SQE read within 24 cycles from the
+active state and within 40 cycles from the deepest gated state, counted from
+the doorbell's W handshake.
+
+11. Resets
+==========
+
+11.1 Block reset
+----------------
+
+Block reset clears all control state. After ``rst_ni`` rises, the block
+initializes its RAMs. Until that ends, ``s_axi_awready_o``,
+``s_axi_wready_o``, ``s_axi_arready_o``, ``be_xfer_ready_o``,
+``be_cpl_ready_o`` and ``be_abort_ack_ready_o`` are low, APB accesses are held
+with PREADY low, and no valid output is high. Initialization ends within
+8,192 cycles. An ``flr_i`` strobe during initialization is recorded, and its
+FLR runs after initialization. After block reset every function is disabled,
+every secondary is offline with no flexible resources, the primary holds its
+private resources only, no primary allocation is pending, and every register
+has its reset value.
+
+11.2 Function resets
+--------------------
+
+The resets of one function are listed below with what they clear and keep.
+Other functions run on throughout.
+
+.. list-table:: Function resets
+   :header-rows: 1
+   :widths: 18 22 32 28
+
+   * - Reset
+     - Started by
+     - Clears
+     - Ends with
+   * - FLR
+     - ``flr_i`` strobe
+     - Queues, commands, register BAR (CC, AQA, ASQ, ACQ, CSTS to reset
+       values), MSI-X table and pending bits
+     - ``flr_done_o`` strobe
+   * - Controller reset
+     - CC.EN written from 1 to 0
+     - Queues, commands, CSTS.RDY, CSTS.CFS, CSTS.SHST, pending bits
+     - CSTS.RDY reads 0
+   * - Secondary offline
+     - ``RSC_OFFLINE``
+     - As controller reset
+     - ``FW_RSC_STATUS`` done
+   * - Shutdown
+     - CC.SHN written to 01b or 10b
+     - Nothing. Commands are drained.
+     - CSTS.SHST reads 10b
+
+Every function reset keeps the function's resources, its online state and
+its firmware settings. A controller reset and a secondary offline keep CC,
+AQA, ASQ, ACQ and the MSI-X table. A primary FLR applies a pending primary
+allocation.
+
+11.3 Quiesce
+------------
+
+FLR, controller reset and secondary offline quiesce the function in five
+steps.
+
+1. The function is fenced. The arbiter skips it, its doorbells are dropped
+   with ``EVT_INVALID_DB_REG``, and no new host read or write is issued for
+   it.
+2. Every holder lets go of the function's work. Fetches not yet issued give
+   back their tag reservations, and SQEs still landing are dropped. Chunks
+   finish without DMA and with the error flag. CQEs are dropped, parked CQEs
+   are flushed and their tags freed, and vector events are dropped.
+   Commands still queued for dispatch are dropped.
+3. The back end receives one whole-function abort. Admin commands held by
+   firmware are taken back, each with ``EVT_FUNC_RESET``, and their
+   generation moves on.
+4. The reset waits until the function has no tag, no tag reservation, no
+   host transaction in flight and no unacknowledged abort.
+5. The function's contexts, ready lists, listed bits and pending bits are
+   cleared, the FLR resets the registers and MSI-X table, and the fence is
+   dropped.
+
+CSTS.RDY keeps its value through steps 1 to 4 and reads 0 from the end of
+step 5, so a host that waits for CSTS.RDY = 0 after clearing CC.EN sees the
+end of the reset.
+
+At the clear of step 5 every ready list of the function is emptied and every
+listed bit of its slots is cleared in the same step, so no slot stays linked
+after it is reassigned. A host access in the first cycle after the reset ends
+sees the state after the reset. An enable written during a controller reset
+takes effect after the reset ends. An enable written while a secondary is
+offline is ignored, and the secondary becomes ready only at an enable
+written while it is online. An FLR that arrives during another reset of the
+same function joins it, and ``flr_done_o`` pulses when the joined reset ends
+with the registers reset.
+
+11.4 Shutdown
+-------------
+
+A write of CC.SHN to 01b or 10b sets CSTS.SHST to 01b at once and stops
+fetching for the function. The block waits until every command of the
+function has completed, except Asynchronous Event Requests held by firmware,
+and every host transaction has ended. It then posts ``EVT_SHUTDOWN``, and
+CSTS.SHST becomes 10b when firmware writes ``FW_SHN_ACK`` with the function.
+CSTS.RDY stays 1. Normal and abrupt shutdown are handled alike. A controller
+reset during a shutdown ends it, and CSTS.SHST returns to 00b when the reset
+ends. A shutdown requested while CSTS.RDY is 0 runs the same sequence with
+nothing to drain.
+
+11.5 Timeout
+------------
+
+When ``FW_TIMEOUT`` is not 0, a command that has not completed
+``FW_TIMEOUT`` cycles after its dispatch is reported once with
+``EVT_CMD_TIMEOUT``, no later than ``FW_TIMEOUT`` + 2 × ``NUM_TAGS`` cycles
+after dispatch. For a command held by the back end a single-tag abort is sent
+as well. Asynchronous Event Requests (admin opcode 0Ch) are never timed out.
+
+11.6 Requests made for a command
+--------------------------------
+
+Every firmware request made on behalf of a command carries the tag and its
+generation: completions, transfers and queue commands. A request whose tag
+and generation no longer name a live command is refused, and a queue command
+for a function that is not ready or is being reset is refused with Invalid
+Queue Identifier. Single-tag aborts go only to commands dispatched to the
+back end. Asynchronous Event Requests are excluded from the shutdown drain
+and from the timeout.
+
+12. Errors
+==========
+
+The block handles errors as listed below.
+
+.. list-table:: Error handling
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Error
+     - Response
+   * - Host memory error on a data read or write, or on a PRP list read
+     - Data Transfer Error (SCT 0h, SC 04h), remaining chunks skip DMA with
+       the error flag
+   * - PRP entry with a bad offset
+     - PRP Offset Invalid (SCT 0h, SC 13h)
+   * - Host memory error on an SQE fetch
+     - CSTS.CFS set, fetching stops, ``EVT_SQE_FETCH_ERROR``
+   * - Host memory error on a CQE write
+     - CSTS.CFS set, fetching stops, ``EVT_CQE_WRITE_ERROR``
+   * - PSDT or FUSE not 0
+     - Invalid Field in Command (SCT 0h, SC 02h), not dispatched
+   * - Doorbell to a queue not created or beyond the function's queues, or
+       to a function not ready
+     - Write dropped, ``EVT_INVALID_DB_REG``
+   * - Doorbell value out of range or partial strobes
+     - Write dropped, ``EVT_INVALID_DB_VALUE``
+   * - Command past the timeout
+     - ``EVT_CMD_TIMEOUT``, and a single-tag abort for a back-end command
+   * - Back-end completion for a tag the back end does not hold
+     - Dropped, ``EVT_STRAY_CPL``, assertion
+   * - Undefined host BAR offset or function
+     - Read 0, write dropped, OKAY
+   * - Undefined APB address or bad APB access
+     - PSLVERR
+
+13. Collisions
+==============
+
+Requests that can meet on one function, slot, tag or vector in one cycle or
+one pipeline window have the outcomes below. Where the table says the order
+is free, either order is correct and the testbench must accept both.
+
+.. list-table:: Collisions
+   :header-rows: 1
+   :widths: 32 68
+
+   * - Requests
+     - Outcome
+   * - Doorbell and FLR of its function
+     - A doorbell processed before the fence acts normally and its commands
+       are cleaned up by the reset. One after the fence is dropped with
+       ``EVT_INVALID_DB_REG``. The order is free, and after ``flr_done_o``
+       nothing of the doorbell remains.
+   * - Doorbell and CC.EN 1 to 0
+     - As doorbell and FLR. After CSTS.RDY reads 0 nothing of the doorbell
+       remains.
+   * - SQ tail doorbell and the grant of the SQ's last entries
+     - The arbiter alone owns tail, fetch head and the listed bit, with
+       same-slot forwarding. The SQ ends listed exactly when entries remain,
+       and no entry is lost or fetched twice.
+   * - Two doorbells to one SQ back to back
+     - Both take effect in order, the later tail wins, and the SQ is linked
+       at most once.
+   * - CQ head doorbell and a CQE being parked on that CQ
+     - The completion engine alone writes head, tail and phase and does the
+       full test, parking and release in one pipeline with same-CQ
+       forwarding. A CQE tested after the head update sees the space, and a
+       CQE parked before it is released by it. No CQE stays parked while its
+       CQ has space.
+   * - Two CQEs to one CQ back to back
+     - Written in order with consecutive tail values and correct phase.
+   * - RSC_SET_COUNT and RSC_ONLINE
+     - Resource commands run one at a time, in the order firmware starts
+       them.
+   * - Resource change and a host access to the function's MSI-X BAR
+     - The order is free. An entry is valid from the cycle its VI is
+       assigned, and a new entry reads masked with address and data 0.
+   * - MSI-X entry unmask and a vector event
+     - Exactly one message for the event, sent either directly or from the
+       pending bit at the unmask.
+   * - Function Mask or MSI-X Enable change and a vector event
+     - An event seen while masked sets the pending bit, and the message
+       follows the unmask. An event in the cycle of the change produces
+       exactly one message once the function is unmasked.
+   * - Abort and completion of the same tag
+     - The back end may complete the tag in the cycle the abort is issued.
+       The completion counts, the acknowledgement follows it, and the tag is
+       freed only after both its CQE's B response and the acknowledgement.
+   * - Firmware completion and reset reclaim of the same tag
+     - A completion taken before the reclaim is dropped with the function's
+       CQEs. One taken after it fails the generation check. No CQE reaches
+       the host either way.
+   * - Firmware transfer or queue command and reset reclaim
+     - The request is refused if its check comes after the reclaim. A queue
+       command that passed before the reclaim reaches the queue contexts
+       while the function is fenced or not ready, and is refused, or is
+       undone by the clear of step 5.
+   * - APB setting and host writes to one function's state
+     - The order is free. Settings are kept across resets, and a queue
+       command for a fenced function is refused.
+   * - Queue deletion and a doorbell to that queue
+     - A doorbell before the deletion's context change updates a queue that
+       is then discarded. One after it is dropped with
+       ``EVT_INVALID_DB_REG``.
+   * - Queue creation and a doorbell to that queue
+     - A doorbell before the creation completes is dropped with
+       ``EVT_INVALID_DB_REG``.
+   * - Queue creation and an FLR
+     - No queue created for the function survives the FLR.
+   * - Timeout and completion of the same tag
+     - The order is free. ``EVT_CMD_TIMEOUT`` and an abort may follow a
+       completion that arrived in the same window, and the command still
+       completes once.
+   * - Timeout and function reset
+     - Timeout events of the function may still be posted during the
+       quiesce. Firmware must accept an event for a tag that is gone.
+   * - FLR during a controller reset or shutdown of the same function
+     - The FLR joins the running reset, and ``flr_done_o`` pulses when it
+       ends.
+   * - CC.EN 1 to 0 during a shutdown
+     - The controller reset takes over and CSTS.SHST returns to 00b.
+   * - ``RSC_PRIMARY_SET`` and a primary FLR
+     - A set that ends before the FLR's apply step is applied by that FLR,
+       and a later one waits for the next FLR.
+   * - ``RSC_PRIMARY_RESTORE`` and the primary's first enable
+     - A restore that ends before CSTS.RDY of the primary first reads 1 is
+       applied, and later ones are refused with ``RSC_ERR_SEQUENCE``.
+   * - Tag freed and a gen check of that tag
+     - The generation moves in the cycle the tag is freed, and a check in the
+       same cycle or later fails.
+   * - Vector event and a reset of the function
+     - The event is dropped and its pending bit cleared.
+
+14. Targets
+===========
+
+The requirement figures are measured on the large build by top-level tests
+that print their figure. The table below names each with the make target
+that runs it. Measured values are recorded in the README from those runs.
+
+.. list-table:: Targets
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Target
+     - Figure
+     - Measured by
+   * - Bandwidth, 64 functions, one queue each at depth 32 of 4 KiB reads,
+       384-cycle host latency, ideal back end
+     - At least 20 bytes per cycle written to the host
+     - ``make test`` (planned test: top_perf_bw)
+   * - Command rate, same set-up with 512-byte reads
+     - One command completed every 64 cycles
+     - ``make test`` (planned test: top_perf_rate)
+   * - Wake latency, doorbell to first SQE read request
+     - 24 cycles active, 40 from the deepest state
+     - ``make test`` (planned test: top_wake)
+   * - Idle gating, every controller enabled and 2,000 idle cycles
+     - At least 95% of flop bits of fetch, PRP, data mover and completion
+       units behind a disabled enable
+     - ``make test`` (planned test: top_idle_gating)
+   * - Fairness, eight saturating VFs weighted 1 to 8
+     - Each within 10% of its weighted share of commands
+     - ``make test`` (planned test: top_fairness)
+   * - Clock
+     - 384 MHz (2.6 ns) at the ASAP7 slow corner
+     - ``make synth``
