@@ -1,0 +1,97 @@
+========================================
+MSI-X Unit Microarchitecture
+========================================
+
+1. Structure
+============
+
+``hn_msix`` runs on its own gated clock. It holds the message address and
+data of every VI slot in one RAM, and the mask and pending bit of every slot
+in flops. Vector events name the physical slot and go straight to the RAM.
+BAR accesses, FLR and controller resets, new slots and unmask scans run in a
+control engine that looks vectors up in the VI map, one lookup at a time.
+Messages leave through a four-entry FIFO.
+
+2. Pipeline
+===========
+
+A vector event is accepted when the RAM port is free and the message FIFO has
+room. A message leaves two cycles after the event, and one event per cycle
+is sustained. The control engine takes the RAM port ahead of vector events.
+
+The control engine operations are listed below with their cost.
+
+.. list-table:: Control operations
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Operation
+     - Action and cycles
+   * - Table read
+     - Lookup, RAM read, response. 5 cycles with the map ready.
+   * - Table write
+     - Lookup, RAM read, byte merge, RAM write, response. 6 cycles. An
+       unmask of a vector with its pending bit set and its function open
+       sends the message and clears the bit.
+   * - PBA read
+     - One lookup per vector of the qword, 2 cycles each, stopping at the
+       first miss. Up to 130 cycles.
+   * - PBA write
+     - Dropped, response at once
+   * - New slot (``vi_init``)
+     - RAM write of address and data 0, mask set, pending cleared. 2 cycles.
+   * - Function reset
+     - Walk of the function's vectors from 0 until the first miss, clearing
+       each pending bit. 2 cycles per vector.
+   * - Unmask scan
+     - Started when MSI-X Enable rises or Function Mask falls. Walk of the
+       function's vectors, sending and clearing each pending bit of an
+       unmasked entry. 2 cycles per vector plus one per message.
+
+Walks cover at most 64 vectors of a secondary and ``NUM_VI`` of the primary.
+Scans are serialized, lowest function first, and skipped when no pending bit
+is set.
+
+3. Memories
+===========
+
+The table RAM is one ``hn_ram_sp`` of ``NUM_VI`` rows of 96 bits (64-bit
+address and 32-bit data). The mask bits (reset to 1) and pending bits are
+``NUM_VI`` flops each, so that a reset walk and the per-event mask test need
+no RAM access. After block reset a sweep writes every row to zero in
+``NUM_VI`` cycles, and every ready stays low until it ends.
+
+4. Ordering and collisions
+==========================
+
+The outcomes below hold inside the unit.
+
+.. list-table:: Collisions
+   :header-rows: 1
+   :widths: 45 55
+
+   * - Case
+     - Outcome
+   * - Event on a vector whose pending bit is set
+     - Merges into the pending bit. The scan or unmask sends one message.
+   * - Event in the cycle an unmask write lands
+     - Cannot happen, the write owns the RAM port. An earlier event is seen
+       as pending by the write, a later one sees the entry unmasked.
+   * - Event while the function's reset walk runs
+     - Dropped, like an event of a fenced function
+   * - Function fenced with messages in the FIFO
+     - Messages not yet on the port are dropped. A message already presented
+       stays until it is taken.
+
+The unit reports ``idle_o`` when the control engine is idle, no scan is
+requested, no pending bit is set in any slot and the message pipeline and
+FIFO are empty. A set pending bit keeps the unit awake, because a change of
+MSI-X Enable or Function Mask does not wake a stopped unit.
+
+5. Not built
+============
+
+Resetting the table at an FLR is done by the register decode through MSI-X
+BAR writes, because ``msix_reset`` does not say which reset it belongs to.
+``msix_reset`` therefore only clears pending bits, which is what a controller
+reset and a secondary offline need.

@@ -1,0 +1,115 @@
+========================================
+Register Decode Microarchitecture
+========================================
+
+1. Structure
+============
+
+``hn_reg_decode`` is the always-on AXI4 slave of the host BARs. It splits into
+a write path, a read engine (``hn_reg_decode_read``), the function register
+RAM and a single request port toward the MSI-X unit. Every beat of a burst is
+reduced to the qword that holds its address, and beat addresses advance as
+INCR for every burst type, so FIXED and WRAP bursts are treated as INCR.
+
+The blocks of the unit are listed below.
+
+.. list-table:: Blocks
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Block
+     - Function
+   * - Write address FIFO
+     - Two entries of ID, address, length, size and AxUSER. An address that
+       arrives at an empty FIFO is used by its first W beat in the same cycle.
+   * - Beat FIFO
+     - Two entries, each one qword with its strobes, kind (doorbell, register,
+       MSI-X or undefined) and the doorbell dword mask.
+   * - Write engine
+     - Sends doorbells, performs register read-modify-write, forwards MSI-X
+       writes and holds B until each access has taken effect.
+   * - B FIFO
+     - Four write IDs. All responses are OKAY.
+   * - Read engine
+     - One read burst at a time, one qword per beat, placed at its byte lanes.
+   * - FLR sweep
+     - Resets the function register row and every MSI-X table entry the
+       function can hold.
+
+2. Pipeline
+===========
+
+A doorbell write is accepted in the cycle its AW and W handshakes complete,
+at one per cycle, and ``db_wake_o`` pulses in the AW handshake cycle. The
+latencies below are counted from the last handshake of the access with no
+backpressure.
+
+.. list-table:: Latencies
+   :header-rows: 1
+   :widths: 50 50
+
+   * - Access
+     - Cycles
+   * - Doorbell write to ``db_valid_o``
+     - 2
+   * - Register write to ``s_axi_bvalid_o``
+     - 5
+   * - CC write that changes EN or SHN to ``cc_evt_valid_o``
+     - 5, B follows the acceptance of ``cc_evt``
+   * - Register read to ``s_axi_rvalid_o``
+     - 5
+   * - MSI-X BAR access
+     - 4 plus the MSI-X unit response time
+
+A beat that holds two doorbells (an 8-byte write to an SQ tail and CQ head
+pair) issues the SQ tail first and takes two cycles. A beat whose doorbell
+dword has some but not all strobes set is dropped without a doorbell.
+
+3. Memories
+===========
+
+The function register RAM is one ``hn_ram_sp`` of ``NUM_FUNC`` rows of 152
+bits. A row holds CC bits 23:0, AQA.ASQS, AQA.ACQS and address bits 63:12 of
+ASQ and ACQ. After block reset a sweep writes every row to zero in
+``NUM_FUNC`` cycles, and the AW, W and AR readies and ``regs_reset_ready_o``
+stay low until it ends. The single port is granted in the order sweep, FLR
+row, write engine, read engine.
+
+4. Ordering and collisions
+==========================
+
+The outcomes below hold inside the unit.
+
+.. list-table:: Collisions
+   :header-rows: 1
+   :widths: 45 55
+
+   * - Case
+     - Outcome
+   * - Read arrives while writes are in flight
+     - AWREADY falls until the write path drains, then the read is accepted.
+       A read therefore reflects every write accepted before it.
+   * - Two writes to one register row
+     - Served in AW order, each read-modify-write completes before the next.
+   * - FLR row reset against a host register write
+     - The reset row is never written between the read and write back of a
+       host access. A host write accepted after the reset sees the reset row.
+   * - CC write while the function is being reset
+     - ``cc_evt`` waits for the reset to end, and its B response waits with it.
+   * - MSI-X reads and writes
+     - One request is outstanding toward the MSI-X unit. The FLR sweep has
+       priority, then reads and writes take turns.
+
+An FLR sweep writes two qwords per vector (address 0, then data 0 with the
+mask set) for vectors 0 to 63 of a secondary and 0 to 1023 of the primary.
+Entries the function does not hold are dropped by the MSI-X unit. The sweep
+takes about 9 cycles per qword, so roughly 1,200 cycles for a secondary and
+18,000 for the primary.
+
+5. Not built
+============
+
+A doorbell dword with partial strobes is dropped without the Invalid Doorbell
+Write Value event, because ``db_req_t`` has no field to carry it to the queue
+context unit. The path from ``s_axi_awvalid_i`` to ``s_axi_wready_o`` is
+combinational through the empty-FIFO bypass.
