@@ -1,0 +1,167 @@
+==================================
+Heuchera-NVMe Resource Manager
+==================================
+
+1. Structure
+============
+
+The resource manager (``hn_resource_mgr``) holds the VQ and VI pools, the
+forward maps from (function, identifier) to slot and the per-function counts,
+and carries out the firmware's resource commands. It is always on. Each
+resource type is one instance of ``hn_resource_mgr_pool``, and the command
+sequencer in ``hn_resource_mgr`` drives both. The parts are listed below.
+
+.. list-table:: Parts
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Module
+     - Content
+   * - ``hn_resource_mgr``
+     - Command sequencer, rule checks, pending primary allocation, online
+       and offline requests
+   * - ``hn_resource_mgr_pool``
+     - Free list, owner table, forward map, counts, lookup ports and the move
+       engine of one type (VQ with one lookup port, VI with two)
+
+A pool keeps the state below. Every count includes the primary's private
+slots, which never enter the free list or the map RAM.
+
+.. list-table:: Pool state
+   :header-rows: 1
+   :widths: 22 26 52
+
+   * - State
+     - Size (large build)
+     - Content
+   * - Free list
+     - 512 x 10, one-read one-write RAM
+     - Free flexible slots as a FIFO, filled by a sweep after reset
+   * - Forward map
+     - 4,546 x 10, one-port RAM
+     - Slot of every mapped identifier
+   * - Owner table
+     - 512 x 7 flops, not synthesized
+     - Valid bit and function of every flexible slot, for the checks
+   * - Counts
+     - 64 x 10 flops
+     - Identifiers held by each function
+   * - Free count
+     - 10 flops
+     - Entries in the free list
+
+The map row of a secondary's identifier q is ``func * 64 + q``. The
+primary's identifiers 0 to 63 use rows 0 to 63, which no secondary occupies,
+and its identifiers from 64 continue after the last secondary at
+``NUM_FUNC * 64 + q - 64``. The small build has 1,090 rows and a 128-entry
+free list.
+
+2. Lookups
+==========
+
+A lookup is accepted on ready and answered exactly one cycle later. At
+acceptance the pool compares the identifier with the function's count, and
+reads the map row only on a hit. The primary's identifiers 0 and 1 return
+slots 0 and 1 without a read. A function number not below ``NUM_FUNC``
+misses. The VI pool serves the queue-context port and the MSI-X port in round
+robin when both ask in one cycle.
+
+Every lookup port is closed while the pool sweeps its free list after reset
+(``VQ_FLEX`` cycles, 512 in the large build), in every cycle in which the move
+engine takes the map, and in the cycle of a firmware map query. No ready
+depends on the new-slot handshake toward the MSI-X unit.
+
+3. Moves
+========
+
+A count change moves one slot per cycle in a two-stage pipeline.
+
+- Growth pops the free list in stage 0 and, in stage 1, writes the map row of
+  the next identifier, the owner entry and the count in one cycle. For the VI
+  pool stage 1 also presents the slot on ``vi_init`` and waits for it to be
+  taken, holding the map port closed meanwhile.
+- Shrinking reads the map row of the highest identifier in stage 0 and lowers
+  the count in that cycle, so lookups stop hitting it at once. Stage 1 pushes
+  the slot onto the free list and clears its owner entry.
+
+A lookup therefore sees either the old or the new mapping of an identifier,
+never a row that is being written. Moving n slots takes n + 2 cycles, plus
+the cycles that ``vi_init`` is held.
+
+Ownership is held by the free list and the maps, where every flexible slot
+sits in exactly one place, and the move engine is their only writer. The
+owner table shadows that state for simulation and formal runs. No logic reads
+it, so it is left out of synthesis. The assertions ``a_own_single`` and
+``a_own_release`` check that a slot is given only while unowned and taken back
+only from its owner, and ``a_conserve`` keeps owned, free and in-flight slots
+equal to ``VQ_FLEX`` in every cycle.
+
+4. Commands
+===========
+
+The sequencer takes one command at a time. It registers the command, then
+its count limits, makes its checks two cycles after acceptance, and either
+answers in the next cycle or starts a move, an online request or a map
+query. The outcomes are listed below. Reasons are
+checked in the order given.
+
+.. list-table:: Command outcomes
+   :header-rows: 1
+   :widths: 22 50 28
+
+   * - Op
+     - Action
+     - Refusals, in order
+   * - ``RSC_SET_COUNT``
+     - Move the secondary's count of the type to count, answer after the
+       last slot
+     - INVALID_CTRL, NOT_OFFLINE, TOO_MANY
+   * - ``RSC_ONLINE``
+     - Answer at once if online, else ``online_req`` and wait for
+       ``online_done``
+     - INVALID_CTRL, TOO_FEW
+   * - ``RSC_OFFLINE``
+     - Answer at once if offline, else ``online_req`` with online 0 and wait
+     - INVALID_CTRL
+   * - ``RSC_QUERY_FUNC``
+     - Flexible count, and for the primary the pending allocation
+     - INVALID_CTRL
+   * - ``RSC_QUERY_POOL``
+     - Free count less the primary's reservation
+     - None
+   * - ``RSC_PRIMARY_SET``
+     - Record the pending allocation of the type
+     - INVALID_CTRL, TOO_MANY
+   * - ``RSC_PRIMARY_RESTORE``
+     - Move the primary's count at once, drop the pending allocation of the
+       type
+     - INVALID_CTRL, TOO_MANY, SEQUENCE
+   * - Op 7 (map query)
+     - Look the identifier up, data bit 31 hit and bits 9:0 slot
+     - INVALID_CTRL
+
+TOO_MANY for a secondary means a count above 64, or above the free slots
+less the reservation plus the slots the function holds. For the primary it
+means a count above the free slots plus its flexible slots. The reservation
+of a type is the growth of its pending allocation over the primary's present
+flexible count. It is registered, one cycle behind the counts.
+
+A ``pf_alloc_apply`` pulse is latched. Once the sequencer is idle it moves
+the primary to each pending allocation, VQ first, and no firmware command is
+taken until both types are done. ``rsc_cmd_ready_o`` is low during the sweep
+after reset and while a command or an apply runs.
+
+5. First enable of the primary
+==============================
+
+No port shows the primary's CSTS.RDY. The unit takes the primary's first
+enable from its first lookup of a primary vector on the queue-context port,
+which only the admin queue creation at CC.EN 0 to 1, or an I/O CQ creation of
+an enabled primary, makes. ``RSC_PRIMARY_RESTORE`` is refused with SEQUENCE
+from then on. This is a few cycles before CSTS.RDY rises.
+
+6. Not built
+============
+
+Everything above is built. The first enable of the primary is inferred as
+section 5 describes, because the unit has no CSTS.RDY input.
