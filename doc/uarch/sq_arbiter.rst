@@ -1,0 +1,231 @@
+==================================
+Heuchera-NVMe SQ Arbiter
+==================================
+
+1. Structure
+============
+
+The arbiter (``hn_sq_arbiter``) alone owns the SQ tail, the SQ fetch head and
+the listed bit of every VQ slot. One list pipeline of two stages decides list
+membership and makes every grant. A selection front end of two stages
+(``hn_sq_arbiter_select``) picks the function and the class whose list the
+pipeline pops next, and keeps the credits, the settings and the holds. The
+arbiter runs on the fetch clock enable, shared with the fetch unit.
+
+The pipeline takes one operation a cycle from three sources, in the priority
+order below. Context events are never held, so ``qevt_ready_o`` is a
+constant 1 once reset has ended. Tail events wait in a two-entry queue whose
+ready depends on its own fill level only.
+
+.. list-table:: Operations of the list pipeline
+   :header-rows: 1
+   :widths: 12 18 70
+
+   * - Priority
+     - Operation
+     - Effect in stage two
+   * - 1
+     - Create SQ
+     - Tail and fetch head 0, valid, not dead, not listed, function recorded.
+       The class is admin, the QPRIO class when ``func_wrr`` is set, or
+       medium otherwise.
+   * - 1
+     - Delete SQ
+     - The slot is marked dead. ``unlinked`` is sent at once if the slot is
+       not listed, or when it is popped.
+   * - 1
+     - Clear function
+     - Every list of the function is emptied, and every slot of the function
+       is made unlisted and invalid, in one cycle.
+   * - 2
+     - Pop
+     - The head of one list is granted, moved to the list tail, or discarded
+       (section 4).
+   * - 3
+     - Tail event
+     - The tail is written. A valid, live, unlisted slot whose new tail
+       differs from its fetch head is pushed on its list.
+
+2. Pipeline
+===========
+
+The stages are listed below. Stage one reads the slot state from flops and
+registers it. When stage two writes the same slot in that cycle, its result
+is forwarded instead, and a function clear in stage two clears the listed and
+valid bits of a slot of that function on the way. An operation therefore
+always sees the state left by the one before it.
+
+.. list-table:: Pipeline stages
+   :header-rows: 1
+   :widths: 15 85
+
+   * - Stage
+     - Work
+   * - Select
+     - Deficit round robin over the ready functions (section 3), registered
+       as the pick.
+   * - Class
+     - Admin, urgent or weighted class of the picked function, registered as
+       the pop request. The function is held from here on.
+   * - One
+     - Operation select. Slot state, static RAM and link RAM are read with
+       the slot. For a pop the slot is the list head, forwarded from a push
+       onto the empty list in stage two.
+   * - Two
+     - List heads and tails are read, the burst size is computed, and slot
+       and list state are written. Grant and reservation are loaded
+       together. The credit of the grant is taken in the next cycle.
+
+A tail event that makes an SQ ready reaches ``grant_valid_o`` 7 cycles after
+its handshake (queue, stage one, stage two, select, class, stage one, stage
+two) when no other operation is in the way, and the fetch unit's AR leaves
+the host master mux 3 cycles later. Only one pop is in flight at a time, and a pop
+enters stage one only when the grant and reservation registers are free or
+being taken, so a grant can be made every 3 cycles.
+
+3. Function and class selection
+===============================
+
+A function is ready when it is fetch-enabled, not held, and has either a
+non-empty I/O list and ``func_room`` or a non-empty admin list and
+``func_admin_room``. Every function has a credit in SQEs. The ready
+functions with positive credit are taken in round robin after the last one
+granted. When no ready function has positive credit, every function with a
+listed SQ gets its quantum of 8 times its weight (a weight of 0 acts as 1),
+and the credit is capped at two quanta. The refill is applied in the cycle after it
+is decided, and a grant subtracts its count in the cycle after the grant. A
+function that had no listed SQ in the cycle before holds exactly one quantum,
+so it can be taken as soon as an SQ of it is listed.
+
+A function is held from the cycle its pop request is formed until 4 cycles
+after the tracker takes the reservation. This covers the two registers of the
+tracker's room signals and the select stage, so a function is never granted
+on a room signal that does not yet show its last reservation. A pop that ends
+without a grant releases the hold at once.
+
+Inside the function the admin list goes first when ``func_admin_room`` is
+set. With ``func_room`` set the urgent list goes next, then the high, medium
+and low lists by weighted round robin, each class keeping the turn for
+HPW + 1, MPW + 1 or LPW + 1 grants. Under plain round robin every I/O SQ sits
+on the medium list, so the same logic serves both modes.
+
+The settings below apply after reset until firmware writes them.
+
+.. list-table:: Reset values of the arbitration settings
+   :header-rows: 1
+   :widths: 30 20 50
+
+   * - Setting
+     - Reset value
+     - Use
+   * - Weight
+     - 1
+     - Quantum of 8 x weight SQEs
+   * - Arbitration burst
+     - 3
+     - A grant holds at most 2^burst SQEs, and 8 from a burst of 3 up
+   * - HPW, MPW, LPW
+     - 0
+     - Grants per turn minus one
+
+4. Grants
+=========
+
+A pop of slot s from list L of function f ends in one of the outcomes below.
+
+.. list-table:: Pop outcomes
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Condition
+     - Outcome
+   * - s is dead, invalid, or owned by another function
+     - Discarded, listed bit cleared, ``unlinked`` sent when dead
+   * - Drain pop, or f not fetch-enabled, or room gone
+     - Moved to the tail of L, no grant
+   * - Fetch head equal to tail
+     - Removed, listed bit cleared, no grant
+   * - Otherwise
+     - Granted, fetch head advanced, moved to the tail of L when entries
+       remain, removed otherwise
+
+The count is the smallest of 8, 2^burst, the entries from the fetch head to
+the tail or to the end of the queue, the entries to the next 64-entry (4 KiB)
+boundary, and 1 for the admin class. The new fetch head wraps to 0 at the
+queue size. The reservation carries the same count.
+
+A deleted slot that is still listed waits for a pop. Because its function
+may no longer be selected, a function holding such a slot (counted per
+function) is picked for drain pops whenever no function has credit to be
+served. A drain pop rotates its list by one and never grants. A function clear
+marks its dead, listed slots for an unlink report. A scan looks at one group
+of 32 slots a cycle, sends one report a cycle when stage two sends none, and
+moves to the next group when the group is empty.
+
+5. Memories
+===========
+
+The arrays are listed below for the large build (514 slots, 64 functions).
+
+.. list-table:: Arrays
+   :header-rows: 1
+   :widths: 30 20 50
+
+   * - Array
+     - Size
+     - Kind
+   * - Static SQ fields (size, qid)
+     - 514 x 22
+     - 1R1W, written at create, read in stage one
+   * - Ready-list links
+     - 514 x 10
+     - 1R1W, written in stage two, read in stage one
+   * - Tail, fetch head, function, class
+     - 514 x 33
+     - Flops
+   * - Valid, dead, listed, unlink pending
+     - 514 x 4
+     - Flops
+   * - List head, tail, valid
+     - 320 x 21
+     - Flops
+   * - Credits, settings, class turns
+     - 64 x 60
+     - Flops
+
+No RAM content is trusted after reset. A link is read only for a listed slot
+and the static fields only for a created one.
+
+6. Ordering and collisions
+==========================
+
+Operations on one slot take effect in the order they enter stage one. Slot
+state written in stage two is forwarded to stage one, and a link written in
+stage two is forwarded to a read of the same address in stage one.
+A push onto an empty list in stage two is forwarded to a pop of that list in
+stage one. A tail event that meets the grant of the last entries of its SQ
+sees the new fetch head and pushes the SQ again. Two tail events to one empty
+SQ push it once, because the second sees the listed bit. The following
+invariant is asserted every cycle: every valid, live slot whose tail differs
+from its fetch head is listed.
+
+7. Idle
+=======
+
+``idle_o`` is high when every ready list is empty, the tail queue, both
+pipeline stages, the pick, the pop request, the grant, reservation and unlink
+registers are empty, no unlink report is pending and no function is held. A
+listed SQ keeps the unit awake even while its function has no room, because a
+change of room does not wake the unit.
+
+8. Not built
+============
+
+The class weights count grants, not SQEs. The cross-function part of
+``func_room`` (the free tags of the pool) can lag by the tracker's latency
+when two functions are granted within it, because the hold covers only each
+function's own reservations.
+
+Synthesis of the unit alone at the slow corner meets 2.6 ns with the
+layout estimate (129,300 cells, 30,300 of them flops), with the latest path
+through stage one's slot state read.
