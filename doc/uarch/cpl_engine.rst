@@ -1,0 +1,238 @@
+==================================
+Heuchera-NVMe Completion Engine
+==================================
+
+1. Structure
+============
+
+The completion engine (``hn_cpl_engine``) builds and writes CQEs, parks
+CQEs for full CQs, returns tags to the tracker and raises vector events. One
+pipeline alone writes the CQ head, tail and phase and the wait lists, and
+every operation on a CQ passes through it. The unit is built from the parts
+below.
+
+.. list-table:: Parts
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Module
+     - Content
+   * - ``hn_cpl_engine``
+     - Pipeline P0 to P3, CQ and SQ state, wait lists, ops queue, fence walk,
+       tag free merge
+   * - ``hn_cpl_engine_write``
+     - CQE job queue, AW and W registers, 32 outstanding writes, B handling
+   * - ``hn_cpl_engine_coal``
+     - Interrupt coalescing per vector
+
+The operations of the pipeline are listed below.
+
+.. list-table:: Operations
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Operation
+     - Source and action
+   * - Completion
+     - ``cpl_i``. Post the CQE, park it, or drop it and free the tag.
+   * - Head
+     - ``cq_head_i``. Write the head and start a release chain when CQEs are
+       parked.
+   * - Release
+     - Ops queue. Post the oldest parked CQE if the CQ has room, then
+       requeue itself while CQEs remain.
+   * - Flush
+     - Ops queue or fence walk. Free the oldest parked CQE's tag and requeue
+       itself while CQEs remain.
+   * - Context event
+     - ``qevt_i``. Create or delete a CQ, delete an SQ, clear a function.
+
+2. Pipeline
+===========
+
+2.1 Stages
+----------
+
+Operations are admitted at P0 in the priority order context event, ops
+queue, head update, completion, fence walk. The context event is taken in
+every cycle its valid is high, and ``qevt_ready_o`` depends only on the
+ops-queue credit. At admission every operation reserves a place in each queue
+it may write (CQE jobs, freed tags, ops queue), so no stage after P0 ever
+stalls. A release or flush chain keeps its ops-queue place from one pass to
+the next.
+
+.. list-table:: Stages
+   :header-rows: 1
+   :widths: 10 90
+
+   * - Stage
+     - Work
+   * - P0
+     - Admission. The CQ of a completion is read from the SQ map flops.
+       The CQ configuration RAM is read. For a release, the current list
+       head is noted and its parked CQE is read.
+   * - P1
+     - ``chead_rd_slot_o`` presents the SQ slot, and the consumed head is
+       registered. For a release, the SQ epoch of the parked CQE is checked.
+   * - P2
+     - Head, tail, phase and list update, full test, CQE build, job push,
+       park write, link read or write, tag free, ops push
+   * - P3
+     - New list head from the link RAM after a pop
+
+A completion posts its CQE job in P2, 2 cycles after it is taken, and the AW
+and W of the CQE are presented 2 cycles later. One completion can be taken per
+cycle while the job queue has room, and one CQE write is issued every 2
+cycles.
+
+2.2 Same-CQ forwarding
+----------------------
+
+P2 reads and writes the CQ flops in one cycle, so two operations on one CQ in
+consecutive cycles see each other without a stall. Back-to-back CQEs to one
+CQ get consecutive tails. A head update followed by a completion sees the new
+head, and a completion parked just before a head update is released by it.
+After a pop, the new list head arrives from the link RAM in P3 and is
+forwarded to P0 and P2 in that cycle. A release whose noted head no longer
+matches in P2 puts itself back on the ops queue and reads again.
+
+2.3 Parking and release
+-----------------------
+
+A CQ is full when tail + 1, wrapped at the CQ size, equals the head. A
+completion for a full CQ, or for a CQ that already has parked CQEs, is
+written to the parked CQE RAM at its tag and linked at the tail of the CQ's
+wait list. The consumed SQ head of a parked CQE is the one read when it was
+parked. A head update on a CQ with parked CQEs starts one release chain,
+unless one is already running. Each pass of the chain posts the oldest parked
+CQE while the CQ has room. A chain posts one CQE every 3 cycles, and chains
+of different CQs interleave, up to 4 at a time.
+
+2.4 Writes and vectors
+----------------------
+
+A CQE job takes a free outstanding entry (32 entries, ID ``{MID_CPL, entry}``)
+and is presented as one AW of one beat at base + tail x 16 and one W beat with
+the strobes of the 16-byte half that holds the CQE. After the B response the
+tag is returned on ``tag_free`` within 2 cycles, and if the CQ has
+interrupts enabled one event goes to the coalescer. An error response pulses
+``fatal_valid_o`` for the function, posts ``EVT_CQE_WRITE_ERROR`` with the SQ
+identifier in its info field, and still returns the tag, with no vector
+event. Tags from the pipeline and from B responses are merged into the
+``tag_free`` register in alternate order.
+
+2.5 Coalescing
+--------------
+
+Each vector holds a count of events and a time in 100 us units, counted by a
+prescaler of 38,400 cycles. An event fires at once for the admin CQ's vector,
+for a vector with coalescing disabled, when THR or TIME of the function is 0,
+or when THR events are already held. Otherwise it is held. A scan visits one
+vector per cycle and fires a held vector once more than TIME prescaler ticks
+have passed since its first held event, which is between TIME and TIME + 1
+units after it, plus at most ``NUM_VI`` cycles. The ``vec`` output register
+sends one event every 2 cycles at most.
+
+3. Memories
+===========
+
+The arrays are listed below for the large build.
+
+.. list-table:: Arrays
+   :header-rows: 1
+   :widths: 30 20 50
+
+   * - Array
+     - Size
+     - Kind
+   * - CQ configuration
+     - 514 x 75
+     - 1R1W: base page, size, vector slot, interrupt enable
+   * - Parked CQEs
+     - 1,024 x 105
+     - 1R1W by tag: function, SQ slot, SQ id, CID, status, dword 0, SQ
+       head, SQ epoch
+   * - Wait-list links
+     - 1,024 x 10
+     - 1R1W by tag
+   * - CQ state
+     - 514 x 55
+     - Flops: valid, function, admin, head, tail, phase, list valid, list
+       head and tail, release pending
+   * - SQ map
+     - 514 x 14
+     - Flops: CQ slot and epoch
+   * - Coalescing
+     - 514 x 25 and 64 x 16
+     - Flops
+   * - Outstanding writes
+     - 32 x 38
+     - Flops
+
+The RAMs are read only for a CQ or tag written since reset, because the CQ
+valid and list valid flops guard them.
+
+4. Context events and resets
+============================
+
+``QEVT_CREATE_CQ`` writes the configuration RAM at P0 and sets head and tail
+to 0, phase to 1 and the list to empty at P2. ``QEVT_CREATE_SQ`` writes the
+SQ map at P0, so every later completion of that SQ finds its CQ.
+``QEVT_DELETE_CQ`` marks the CQ invalid and starts a flush chain.
+``QEVT_DELETE_SQ`` advances the SQ's 4-bit epoch, and a parked CQE of an
+older epoch is discarded and its tag freed when it reaches the list head.
+``QEVT_CLEAR_FUNC`` marks every CQ of the function invalid and clears its
+held vector events.
+
+A completion for an invalid CQ, a fenced function or with ``drop`` set
+writes no CQE and frees its tag at once. A rising fence bit starts a walk
+over every CQ, one per cycle, that starts a flush chain on each valid CQ of
+a fenced function with parked CQEs. Several functions can be walked at once.
+The walk takes ``NUM_VQ`` cycles (514 in the large build), and each parked
+CQE then takes 3 cycles on its CQ's chain. A release chain on a fenced CQ
+frees its CQEs in the same way.
+
+5. Ordering and collisions
+==========================
+
+The outcomes below hold inside the unit.
+
+.. list-table:: Collisions
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Case
+     - Outcome
+   * - Head update and a CQE being parked on one CQ
+     - Applied in P2 order. A CQE tested after the head sees the space, and
+       a CQE parked before it is released by the chain it starts.
+   * - Two CQEs to one CQ back to back
+     - Consecutive tails and correct phase, with no stall
+   * - New CQE for a CQ with parked CQEs and room
+     - Parked behind them, so CQEs of one CQ are written in order
+   * - Context event and other inputs in one cycle
+     - The context event goes first
+   * - SQ deleted while its CQEs are parked
+     - The CQEs are discarded at release and their tags freed
+   * - Release and flush chains on one CQ
+     - Both pop the current head, so every parked CQE leaves once
+
+6. Idle
+=======
+
+``idle_o`` is 1 when no operation is in P1, P2 or P3, the ops queue, the
+freed-tag queues and the ``tag_free`` register are empty, no CQE write is
+queued, presented or outstanding, no vector event is held or presented, no
+fence walk is running or requested, and every fence edge has been seen.
+Parked CQEs do not keep the unit awake, because only a head update, a fence
+or a context event can move them, and each of those wakes it.
+
+7. Not built
+============
+
+The items below are not built.
+
+- The SQ epoch has 4 bits. A CQE that stays parked while its SQ slot is
+  deleted and created 16 times is posted instead of discarded.
+- Completion inputs wait while head updates arrive in every cycle.
+- The unit has not been synthesized or timed.

@@ -1,0 +1,386 @@
+// ============================================================================
+// hn_cmd_tracker_join.sv : command records, completion build and timeout scan
+// ============================================================================
+
+`include "hn_assert.svh"
+
+module hn_cmd_tracker_join
+  import hn_pkg::*;
+#(
+    parameter  int unsigned NUM_FUNC = 64,
+    parameter  int unsigned NUM_TAGS = 1024,
+    localparam int unsigned TIDX_W   = $clog2(NUM_TAGS),
+    localparam int unsigned FIDX_W   = $clog2(NUM_FUNC)
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    // Record writes at tag allocation
+    input logic  rec_we_i,
+    input tag_t  rec_tag_i,
+    input func_t rec_func_i,
+    input slot_t rec_slot_i,
+    input qid_t  rec_qid_i,
+    input cid_t  rec_cid_i,
+
+    // Completion status and dword 0
+    input logic           sts_we_i,
+    input tag_t           sts_tag_i,
+    input status_t        sts_status_i,
+    input logic    [31:0] sts_dw0_i,
+
+    // Joined tags
+    input  logic       join_i,
+    input  tag_t       join_tag_i,
+    output tag_t       join_head_o,
+    input  logic [1:0] join_lstat_i,  // local status of join_head_o
+    output logic       join_busy_o,
+
+    // Completion requests
+    input  logic     [NUM_FUNC-1:0] func_fence_i,
+    output cpl_req_t                cpl_o,
+    output logic                    cpl_valid_o,
+    input  logic                    cpl_ready_i,
+    output logic                    sq_dec_o,
+    output slot_t                   sq_dec_slot_o,
+
+    // Dispatch times
+    input logic be_stamp_we_i,
+    input tag_t be_stamp_tag_i,
+    input logic mb_stamp_we_i,
+    input tag_t mb_stamp_tag_i,
+
+    // Timeout scan
+    input  logic [31:0] timeout_i,
+    output tag_t        scan_tag_o,
+    input  logic        scan_live_i,   // scan_tag_o may time out
+    input  gen_t        scan_gen_i,
+    input  logic        scan_admin_i,  // scan_tag_o went to the mailbox
+    output logic        tout_valid_o,
+    output tag_t        tout_tag_o,
+    output gen_t        tout_gen_o,
+    input  logic        tout_take_i,
+    output logic        tout_busy_o
+);
+
+  localparam int unsigned STAMP_W = 32;
+
+  // Local status codes, shared with the tracker
+  localparam logic [1:0] LS_NONE = 2'd0;
+  localparam logic [1:0] LS_INVALID_FIELD = 2'd1;
+  localparam logic [1:0] LS_DATA_ERROR = 2'd2;
+  localparam logic [1:0] LS_PRP_ERROR = 2'd3;
+
+  typedef struct packed {
+    func_t func;
+    slot_t sq_slot;
+    qid_t  qid;
+    cid_t  cid;
+  } rec_t;
+
+  typedef struct packed {
+    status_t     status;
+    logic [31:0] dw0;
+  } sts_t;
+
+  logic [STAMP_W-1:0] now_q;
+
+  // ==========================================================================
+  // Join queue
+  // ==========================================================================
+
+  logic jq_valid;
+  logic jq_pop;
+  tag_t jq_tag;
+  logic jq_ready;
+
+  hn_cmd_tracker_tagq #(
+      .DEPTH(NUM_TAGS),
+      .FILL (1'b0)
+  ) u_join_queue (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .ready_o(jq_ready),
+      .push_i (join_i),
+      .tag_i  (join_tag_i),
+      .pop_i  (jq_pop),
+      .tag_o  (jq_tag),
+      .valid_o(jq_valid)
+  );
+
+  assign join_head_o = jq_tag;
+
+  // Tag bits above the small build's tag count
+  logic unused_tag;
+
+  assign unused_tag = ^{rec_tag_i, sts_tag_i, be_stamp_tag_i, mb_stamp_tag_i};
+
+  // ==========================================================================
+  // Record and status RAMs
+  // ==========================================================================
+
+  logic              rec_re;
+  logic [TIDX_W-1:0] rec_raddr;
+  rec_t              rec_wdata;
+  rec_t              rec_rdata;
+  sts_t              sts_wdata;
+  sts_t              sts_rdata;
+
+  assign rec_wdata = '{func: rec_func_i, sq_slot: rec_slot_i, qid: rec_qid_i, cid: rec_cid_i};
+  assign sts_wdata = '{status: sts_status_i, dw0: sts_dw0_i};
+
+  hn_ram_1r1w #(
+      .DEPTH(NUM_TAGS),
+      .WIDTH($bits(rec_t))
+  ) u_rec_ram (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .re_i   (rec_re),
+      .raddr_i(rec_raddr),
+      .rdata_o(rec_rdata),
+      .we_i   (rec_we_i),
+      .waddr_i(rec_tag_i[TIDX_W-1:0]),
+      .wdata_i(rec_wdata)
+  );
+
+  hn_ram_1r1w #(
+      .DEPTH(NUM_TAGS),
+      .WIDTH($bits(sts_t))
+  ) u_sts_ram (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .re_i   (jq_pop),
+      .raddr_i(jq_tag[TIDX_W-1:0]),
+      .rdata_o(sts_rdata),
+      .we_i   (sts_we_i),
+      .waddr_i(sts_tag_i[TIDX_W-1:0]),
+      .wdata_i(sts_wdata)
+  );
+
+  // ==========================================================================
+  // Completion build
+  // ==========================================================================
+  // The builder reads both RAMs in one cycle and forms the request the next.
+  // Read data stays in the RAM outputs until the request moves on.
+
+  logic           build_valid_q;
+  tag_t           build_tag_q;
+  logic     [1:0] build_lstat_q;
+  logic           build_move;
+  cpl_req_t       out_q;
+  logic           out_valid_q;
+  cpl_req_t       built;
+
+  assign build_move = build_valid_q && (!out_valid_q || cpl_ready_i);
+  assign jq_pop     = jq_valid && (!build_valid_q || build_move);
+  assign rec_re     = jq_pop;
+  assign rec_raddr  = jq_tag[TIDX_W-1:0];
+
+  always_comb begin
+    built         = '0;
+    built.tag     = build_tag_q;
+    built.func    = rec_rdata.func;
+    built.sq_slot = rec_rdata.sq_slot;
+    built.sqid    = rec_rdata.qid;
+    built.cid     = rec_rdata.cid;
+    built.status  = sts_rdata.status;
+    built.dw0     = sts_rdata.dw0;
+    unique case (build_lstat_q)
+      LS_INVALID_FIELD: begin
+        built.status = '{
+            dnr: 1'b0,
+            more: 1'b0,
+            crd: 2'b00,
+            sct: SCT_GENERIC,
+            sc: SC_INVALID_FIELD
+        };
+        built.dw0 = '0;
+      end
+      LS_DATA_ERROR: begin
+        built.status = '{
+            dnr: 1'b0,
+            more: 1'b0,
+            crd: 2'b00,
+            sct: SCT_GENERIC,
+            sc: SC_DATA_XFER_ERROR
+        };
+      end
+      LS_PRP_ERROR: begin
+        built.status = '{
+            dnr: 1'b0,
+            more: 1'b0,
+            crd: 2'b00,
+            sct: SCT_GENERIC,
+            sc: SC_PRP_OFFSET_INVALID
+        };
+      end
+      default: begin
+      end
+    endcase
+    built.drop = func_fence_i[rec_rdata.func[FIDX_W-1:0]];
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      build_valid_q <= 1'b0;
+      build_tag_q   <= '0;
+      build_lstat_q <= LS_NONE;
+      out_q         <= '0;
+      out_valid_q   <= 1'b0;
+    end else begin
+      if (jq_pop) begin
+        build_valid_q <= 1'b1;
+        build_tag_q   <= jq_tag;
+        build_lstat_q <= join_lstat_i;
+      end else if (build_move) begin
+        build_valid_q <= 1'b0;
+      end
+      if (build_move) begin
+        out_q       <= built;
+        out_valid_q <= 1'b1;
+      end else if (cpl_ready_i) begin
+        out_valid_q <= 1'b0;
+      end
+    end
+  end
+
+  assign cpl_o         = out_q;
+  assign cpl_valid_o   = out_valid_q;
+  assign sq_dec_o      = cpl_valid_o && cpl_ready_i;
+  assign sq_dec_slot_o = out_q.sq_slot;
+  assign join_busy_o   = jq_valid || build_valid_q || out_valid_q || !jq_ready;
+
+  // ==========================================================================
+  // Timeout scan
+  // ==========================================================================
+  // Dispatch times are kept in one RAM per dispatch path, because both paths
+  // can dispatch in one cycle. The scan reads one tag a cycle, so a command
+  // is seen within NUM_TAGS cycles of passing the limit. A finding that meets
+  // a full candidate register rewinds the scan to its tag.
+
+  logic [STAMP_W-1:0] be_stamp_rdata;
+  logic [STAMP_W-1:0] mb_stamp_rdata;
+  logic [ TIDX_W-1:0] scan_ptr_q;
+  logic               age_valid_q;
+  tag_t               age_tag_q;
+  gen_t               age_gen_q;
+  logic               age_admin_q;
+  logic               cmp_valid_q;
+  tag_t               cmp_tag_q;
+  gen_t               cmp_gen_q;
+  logic [STAMP_W-1:0] cmp_age_q;
+  logic               cand_valid_q;
+  tag_t               cand_tag_q;
+  gen_t               cand_gen_q;
+  logic               scan_on;
+  logic               scan_re;
+  logic               found;
+  logic               rewind;
+
+  hn_ram_1r1w #(
+      .DEPTH(NUM_TAGS),
+      .WIDTH(STAMP_W)
+  ) u_be_stamp_ram (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .re_i   (scan_re),
+      .raddr_i(scan_ptr_q),
+      .rdata_o(be_stamp_rdata),
+      .we_i   (be_stamp_we_i),
+      .waddr_i(be_stamp_tag_i[TIDX_W-1:0]),
+      .wdata_i(now_q)
+  );
+
+  hn_ram_1r1w #(
+      .DEPTH(NUM_TAGS),
+      .WIDTH(STAMP_W)
+  ) u_mb_stamp_ram (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .re_i   (scan_re),
+      .raddr_i(scan_ptr_q),
+      .rdata_o(mb_stamp_rdata),
+      .we_i   (mb_stamp_we_i),
+      .waddr_i(mb_stamp_tag_i[TIDX_W-1:0]),
+      .wdata_i(now_q)
+  );
+
+  assign scan_tag_o = tag_t'(scan_ptr_q);
+  assign scan_on    = (timeout_i != '0);
+  assign scan_re    = scan_on && scan_live_i && !rewind;
+  assign found      = cmp_valid_q && (cmp_age_q > timeout_i);
+  assign rewind     = found && cand_valid_q && !tout_take_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      now_q        <= '0;
+      scan_ptr_q   <= '0;
+      age_valid_q  <= 1'b0;
+      age_tag_q    <= '0;
+      age_gen_q    <= '0;
+      age_admin_q  <= 1'b0;
+      cmp_valid_q  <= 1'b0;
+      cmp_tag_q    <= '0;
+      cmp_gen_q    <= '0;
+      cmp_age_q    <= '0;
+      cand_valid_q <= 1'b0;
+      cand_tag_q   <= '0;
+      cand_gen_q   <= '0;
+    end else begin
+      now_q <= now_q + 1'b1;
+
+      // Step through every tag
+      if (rewind) begin
+        scan_ptr_q <= cmp_tag_q[TIDX_W-1:0];
+      end else if (scan_on) begin
+        if (scan_ptr_q == TIDX_W'(NUM_TAGS - 1)) begin
+          scan_ptr_q <= '0;
+        end else begin
+          scan_ptr_q <= scan_ptr_q + 1'b1;
+        end
+      end
+
+      // Age since dispatch
+      age_valid_q <= scan_re;
+      if (scan_re) begin
+        age_tag_q   <= scan_tag_o;
+        age_gen_q   <= scan_gen_i;
+        age_admin_q <= scan_admin_i;
+      end
+      cmp_valid_q <= age_valid_q && !rewind;
+      if (age_valid_q) begin
+        cmp_tag_q <= age_tag_q;
+        cmp_gen_q <= age_gen_q;
+        cmp_age_q <= now_q - (age_admin_q ? mb_stamp_rdata : be_stamp_rdata);
+      end
+
+      // Compare against the limit
+      if (tout_take_i) begin
+        cand_valid_q <= 1'b0;
+      end
+      if (found && (!cand_valid_q || tout_take_i)) begin
+        cand_valid_q <= 1'b1;
+        cand_tag_q   <= cmp_tag_q;
+        cand_gen_q   <= cmp_gen_q;
+      end
+    end
+  end
+
+  assign tout_valid_o = cand_valid_q;
+  assign tout_tag_o   = cand_tag_q;
+  assign tout_gen_o   = cand_gen_q;
+  assign tout_busy_o  = age_valid_q || cmp_valid_q || cand_valid_q;
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+
+  // disable iff reads the asynchronous reset, which Verilator takes for a synchronous use
+  /* verilator lint_off SYNCASYNCNET */
+
+  `HN_ASSERT_HANDSHAKE(a_cpl_handshake, cpl_valid_o, cpl_ready_i, cpl_o)
+  `HN_ASSERT(a_take_only_valid, tout_take_i |-> cand_valid_q)
+  `HN_ASSERT_KNOWN(a_cpl_known, cpl_valid_o)
+  /* verilator lint_on SYNCASYNCNET */
+
+endmodule
