@@ -1,0 +1,145 @@
+#!/usr/bin/env python3
+# ============================================================================
+# run_tests.py : runs the tests of tests.txt
+# ============================================================================
+"""Runs every test of a test list, each in its own build folder."""
+
+import argparse
+import concurrent.futures
+import os
+import shlex
+import subprocess
+import sys
+import time
+from pathlib import Path
+
+KNOWN_FAIL = "known-fail"
+
+
+def parse_list(path):
+    tests = []
+    for number, raw in enumerate(path.read_text().splitlines(), start=1):
+        text, _, reason = raw.partition("#")
+        words = text.split()
+        if not words:
+            continue
+        known_fail = words[0] == KNOWN_FAIL
+        if known_fail:
+            words = words[1:]
+        if len(words) < 4 or not words[3].isdigit():
+            sys.exit(f"{path}:{number}: expected 'name filelist top seed [plusargs]'")
+        tests.append({
+            "name": words[0],
+            "filelist": words[1],
+            "top": words[2],
+            "seed": words[3],
+            "plusargs": words[4:],
+            "known_fail": known_fail,
+            "reason": reason.strip(),
+        })
+    names = [t["name"] for t in tests]
+    doubles = {n for n in names if names.count(n) > 1}
+    if doubles:
+        sys.exit(f"{path}: test names used twice: {' '.join(sorted(doubles))}")
+    return tests
+
+
+def fill(template, test, root):
+    filelist = test["filelist"]
+    if not os.path.isabs(filelist):
+        filelist = str(root / filelist)
+    return template.format(
+        filelist=shlex.quote(filelist),
+        top=test["top"],
+        seed=test["seed"],
+        plusargs=" ".join(shlex.quote(p) for p in test["plusargs"]),
+    )
+
+
+def run_one(test, args, root):
+    folder = Path(args.build_dir) / test["name"]
+    folder.mkdir(parents=True, exist_ok=True)
+    log = folder / "sim.log"
+    env = dict(os.environ, HN_ROOT=str(root))
+    start = time.monotonic()
+    filelist = Path(fill("{filelist}", test, root).strip("'"))
+    if not filelist.is_file():
+        log.write_text(f"missing file list {filelist}\n")
+        return test, "FAIL", "missing file list", 0.0
+    command = fill(args.sim, test, root)
+    with log.open("w") as out:
+        out.write(f"$ {command}\n")
+        out.flush()
+        try:
+            result = subprocess.run(
+                ["bash", "-c", command], cwd=folder, env=env, stdout=out,
+                stderr=subprocess.STDOUT, stdin=subprocess.DEVNULL,
+                timeout=args.timeout, start_new_session=True)
+        except subprocess.TimeoutExpired:
+            return test, "FAIL", f"time-out after {args.timeout} s", time.monotonic() - start
+    seconds = time.monotonic() - start
+    if result.returncode != 0:
+        return test, "FAIL", f"exit {result.returncode}", seconds
+    return test, "PASS", "", seconds
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__,
+                                     formatter_class=argparse.RawDescriptionHelpFormatter)
+    parser.add_argument("--list", default="dv/tests.txt")
+    parser.add_argument("--sim", required=True,
+                        help="command template with {filelist} {top} {seed} {plusargs}")
+    parser.add_argument("--root", default=os.environ.get("HN_ROOT", "."))
+    parser.add_argument("--build-dir", default="build/test")
+    parser.add_argument("--tests", default="", help="names to run, blank-separated")
+    parser.add_argument("--jobs", type=int, default=os.cpu_count() or 1)
+    parser.add_argument("--timeout", type=int, default=900, help="seconds per test")
+    args = parser.parse_args()
+
+    root = Path(args.root).resolve()
+    list_path = Path(args.list)
+    if not list_path.is_absolute():
+        list_path = root / list_path
+    tests = parse_list(list_path)
+    if args.tests.split():
+        wanted = args.tests.split()
+        unknown = [n for n in wanted if n not in {t["name"] for t in tests}]
+        if unknown:
+            sys.exit(f"unknown tests: {' '.join(unknown)}")
+        tests = [t for t in tests if t["name"] in wanted]
+    if not tests:
+        sys.exit("no tests to run")
+
+    passed = failed = known = 0
+    fixed = []
+    width = max(len(t["name"]) for t in tests)
+    jobs = max(1, min(args.jobs, len(tests)))
+    with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
+        futures = [pool.submit(run_one, t, args, root) for t in tests]
+        for future in concurrent.futures.as_completed(futures):
+            test, verdict, why, seconds = future.result()
+            log = Path(args.build_dir) / test["name"] / "sim.log"
+            note = f"  ({why})" if why else ""
+            if test["known_fail"]:
+                known += 1
+                if verdict == "PASS":
+                    fixed.append(test["name"])
+                print(f"KNOWN-FAIL {verdict:4} {test['name']:{width}}  {seconds:6.1f} s{note}"
+                      f"  # {test['reason']}", flush=True)
+                continue
+            print(f"{verdict} {test['name']:{width}}  {seconds:6.1f} s{note}  {log}", flush=True)
+            if verdict == "PASS":
+                passed += 1
+            else:
+                failed += 1
+
+    if known:
+        print(f"{known} known-fail tests run, not counted")
+    if fixed:
+        print(f"known-fail tests that passed (their marker can go): {' '.join(sorted(fixed))}")
+    print(f"{passed} passed, {failed} failed")
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
