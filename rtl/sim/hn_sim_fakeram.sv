@@ -1,0 +1,36 @@
+// ============================================================================
+// hn_sim_fakeram.sv : behavioral one-port fakeram macro
+// ============================================================================
+
+`include "hn_assert.svh"
+
+module hn_sim_fakeram #(
+  parameter  int unsigned DEPTH  = 256,
+  parameter  int unsigned WIDTH  = 32,
+  localparam int unsigned ADDR_W = $clog2(DEPTH)
+) (
+  input  logic              clk,
+  input  logic              ce_in,
+  input  logic              we_in,
+  input  logic [ADDR_W-1:0] addr_in,
+  input  logic [ WIDTH-1:0] wd_in,
+  output logic [ WIDTH-1:0] rd_out
+);
+
+  logic [WIDTH-1:0] mem_q[DEPTH];
+
+  // The output is defined only after a read; writes and idle cycles leave it unknown
+  always_ff @(posedge clk) begin
+    if (ce_in && we_in) begin
+      mem_q[addr_in] <= wd_in;
+      rd_out         <= 'x;
+    end else if (ce_in) begin
+      rd_out <= mem_q[addr_in];
+    end else begin
+      rd_out <= 'x;
+    end
+  end
+
+  `HN_ASSERT_KNOWN(a_ce_known, ce_in, clk, 1'b1)
+
+endmodule

@@ -1,0 +1,44 @@
+// ============================================================================
+// hn_sim_fakeregfile.sv : behavioral one-read one-write fakeregfile macro
+// ============================================================================
+
+`include "hn_assert.svh"
+
+module hn_sim_fakeregfile #(
+  parameter  int unsigned DEPTH  = 64,
+  parameter  int unsigned WIDTH  = 64,
+  localparam int unsigned ADDR_W = $clog2(DEPTH)
+) (
+  input  logic              rclk,
+  input  logic              wclk,
+  input  logic              ren_in,
+  input  logic [ADDR_W-1:0] raddr_in,
+  output logic [ WIDTH-1:0] rdata_out,
+  input  logic              wen_in,
+  input  logic [ADDR_W-1:0] waddr_in,
+  input  logic [ WIDTH-1:0] wdata_in,
+  input  logic [ WIDTH-1:0] wmask_in
+);
+
+  logic [WIDTH-1:0] mem_q[DEPTH];
+
+  // Write through the bit mask
+  always_ff @(posedge wclk) begin
+    if (wen_in) begin
+      mem_q[waddr_in] <= (mem_q[waddr_in] & ~wmask_in) | (wdata_in & wmask_in);
+    end
+  end
+
+  // A read in the cycle of a write to the same row returns the old data
+  always_ff @(posedge rclk) begin
+    if (ren_in) begin
+      rdata_out <= mem_q[raddr_in];
+    end else begin
+      rdata_out <= 'x;
+    end
+  end
+
+  `HN_ASSERT_KNOWN(a_en_known, {ren_in, wen_in}, wclk, 1'b1)
+  `HN_ASSERT(a_waddr_known, wen_in |-> !$isunknown({waddr_in, wmask_in}), wclk, 1'b1)
+
+endmodule
