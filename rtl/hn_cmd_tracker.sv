@@ -375,7 +375,9 @@ module hn_cmd_tracker
 
   always_comb begin
     src_valid             = '0;
-    src_valid[S_BE_CPL]   = be_cpl_valid_i && evt_room;
+    // A chunk start goes ahead of a completion offered in the same cycle, so
+    // the completion can never join before a chunk the PRP engine has taken.
+    src_valid[S_BE_CPL]   = be_cpl_valid_i && evt_room && !chunk_start_valid_i;
     src_valid[S_FW_CPL]   = fw_cpl_valid_i;
     src_valid[S_CSTART]   = chunk_start_valid_i;
     src_valid[S_CDONE]    = chunk_done_valid_i;

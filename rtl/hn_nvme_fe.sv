@@ -230,7 +230,6 @@ module hn_nvme_fe
   slot_t                              vi_init_slot;
   logic                               vi_init_valid;
   logic                               vi_init_ready;
-  logic                               rsc_ready;
 
   // Queue contexts
   sq_tail_evt_t                       sq_tail;
@@ -408,12 +407,24 @@ module hn_nvme_fe
   // held flop can never be taken twice. Names ending in _u are the unit side.
 
   logic arb_idle;
+  logic out_of_reset_q;
   logic en_fetch;
   logic en_trk;
   logic en_prp;
   logic en_dm;
   logic en_cpl;
   logic en_msix;
+
+  // Back-end inputs go straight into gated units, whose readies can be high
+  // while the block is held in reset, so they are held low until the first
+  // clock edge after reset. Each unit keeps them low while it initializes.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      out_of_reset_q <= 1'b0;
+    end else begin
+      out_of_reset_q <= 1'b1;
+    end
+  end
 
   assign en_fetch = unit_en[UNIT_FETCH] | test_en_i;
   assign en_trk   = unit_en[UNIT_TRK] | test_en_i;
@@ -483,9 +494,9 @@ module hn_nvme_fe
   assign arb_rsv_ready     = arb_rsv_ready_u & en_trk;
   assign fetch_rel_ready   = fetch_rel_ready_u & en_trk;
   assign be_cmd_valid_o    = be_cmd_valid_u & en_trk;
-  assign be_cpl_ready_o    = be_cpl_ready_u & en_trk;
+  assign be_cpl_ready_o    = be_cpl_ready_u & en_trk & out_of_reset_q;
   assign be_abort_valid_o  = be_abort_valid_u & en_trk;
-  assign be_abort_ack_ready_o = be_abort_ack_ready_u & en_trk;
+  assign be_abort_ack_ready_o = be_abort_ack_ready_u & en_trk & out_of_reset_q;
   assign mbox_valid        = mbox_valid_u & en_trk;
   assign fw_cpl_ready      = fw_cpl_ready_u & en_trk;
   assign fw_abort_ready    = fw_abort_ready_u & en_trk;
@@ -512,7 +523,7 @@ module hn_nvme_fe
   logic seg_valid_u;
 
   assign prp_ctx_ready     = prp_ctx_ready_u & en_prp;
-  assign be_xfer_ready_o   = be_xfer_ready_u & en_prp;
+  assign be_xfer_ready_o   = be_xfer_ready_u & en_prp & out_of_reset_q;
   assign fw_xfer_ready     = fw_xfer_ready_u & en_prp;
   assign fw_xfer_refused   = fw_xfer_refused_u & en_prp;
   assign prp_ar_valid      = prp_ar_valid_u & en_prp;
@@ -593,9 +604,25 @@ module hn_nvme_fe
   // A gated unit is woken by any valid presented to it, and kept awake while
   // any function is fenced so that it can let go of that function's work.
 
-  logic any_fence;
+  logic                any_fence;
+  logic [NUM_FUNC-1:0] msix_enable_q;
+  logic [NUM_FUNC-1:0] msix_fmask_q;
+  logic                msix_cfg_change;
 
   assign any_fence = |func_fence;
+
+  // A change of MSI-X Enable or Function Mask can release pending messages
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      msix_enable_q <= '0;
+      msix_fmask_q  <= '0;
+    end else begin
+      msix_enable_q <= cfg_msix_enable_i;
+      msix_fmask_q  <= cfg_msix_fmask_i;
+    end
+  end
+
+  assign msix_cfg_change = |((msix_enable_q ^ cfg_msix_enable_i) | (msix_fmask_q ^ cfg_msix_fmask_i));
 
   assign unit_wake[UNIT_FETCH] = db_wake | sq_tail_valid | qevt_valid | arb_cfg_valid
                                | grant_valid_u | fetch_r_valid | any_fence;
@@ -611,7 +638,7 @@ module hn_nvme_fe
   assign unit_wake[UNIT_CPL]   = cpl_req_valid_u | cq_head_valid | qevt_valid
                                | coal_cfg_valid | coal_vec_cfg_valid | cpl_b_valid | any_fence;
   assign unit_wake[UNIT_MSIX]  = msix_bar_req_valid | vi_init_valid | msix_reset_valid
-                               | vec_valid_u | any_fence;
+                               | vec_valid_u | msix_cfg_change | any_fence;
 
   // ==========================================================================
   // Always-on front
@@ -752,8 +779,7 @@ module hn_nvme_fe
     .msix_vi_rsp_o      (msix_vi_rsp),
     .vi_init_slot_o     (vi_init_slot),
     .vi_init_valid_o    (vi_init_valid),
-    .vi_init_ready_i    (vi_init_ready),
-    .ready_o            (rsc_ready)
+    .vi_init_ready_i    (vi_init_ready)
   );
 
   hn_queue_ctx #(
@@ -888,9 +914,8 @@ module hn_nvme_fe
 
   // Doorbells seen per function, for the idle timers
   always_comb begin
-    func_db = '0;
-    if (db_valid && db_ready) begin
-      func_db[db.func] = 1'b1;
+    for (int f = 0; f < NUM_FUNC; f++) begin
+      func_db[f] = db_valid && db_ready && (32'(db.func) == f);
     end
   end
 
