@@ -7,58 +7,432 @@
 module hn_data_mover
   import hn_pkg::*;
 #(
-  parameter int unsigned NUM_FUNC = 64
+    parameter int unsigned NUM_FUNC = 64
 ) (
-  input  logic                        clk_i,
-  input  logic                        rst_ni,
+    input logic clk_i,
+    input logic rst_ni,
 
-  // Segments
-  input  seg_t                        seg_i,
-  input  logic                        seg_valid_i,
-  output logic                        seg_ready_o,
-  input  logic        [NUM_FUNC-1:0]  func_fence_i,
+    // Segments
+    input  seg_t                seg_i,
+    input  logic                seg_valid_i,
+    output logic                seg_ready_o,
+    input  logic [NUM_FUNC-1:0] func_fence_i,
 
-  // Host reads
-  output axi_a_t                      ar_o,
-  output logic                        ar_valid_o,
-  input  logic                        ar_ready_i,
-  input  axi_r_t                      r_i,
-  input  logic                        r_valid_i,
-  output logic                        r_ready_o,
+    // Host reads
+    output axi_a_t ar_o,
+    output logic   ar_valid_o,
+    input  logic   ar_ready_i,
+    input  axi_r_t r_i,
+    input  logic   r_valid_i,
+    output logic   r_ready_o,
 
-  // Host writes
-  output axi_a_t                      aw_o,
-  output logic                        aw_valid_o,
-  input  logic                        aw_ready_i,
-  output axi_w_t                      w_o,
-  output logic                        w_valid_o,
-  input  logic                        w_ready_i,
-  input  axi_b_t                      b_i,
-  input  logic                        b_valid_i,
-  output logic                        b_ready_o,
+    // Host writes
+    output axi_a_t aw_o,
+    output logic   aw_valid_o,
+    input  logic   aw_ready_i,
+    output axi_w_t w_o,
+    output logic   w_valid_o,
+    input  logic   w_ready_i,
+    input  axi_b_t b_i,
+    input  logic   b_valid_i,
+    output logic   b_ready_o,
 
-  // Back-end buffer
-  output buf_rd_t                     buf_rd_o,
-  output logic                        buf_rd_valid_o,
-  input  logic                        buf_rd_ready_i,
-  input  logic        [DATA_W-1:0]    buf_rdata_i,
-  input  logic                        buf_rdata_valid_i,
-  output buf_wr_t                     buf_wr_o,
-  output logic                        buf_wr_valid_o,
-  input  logic                        buf_wr_ready_i,
+    // Back-end buffer
+    output buf_rd_t              buf_rd_o,
+    output logic                 buf_rd_valid_o,
+    input  logic                 buf_rd_ready_i,
+    input  logic    [DATA_W-1:0] buf_rdata_i,
+    input  logic                 buf_rdata_valid_i,
+    output buf_wr_t              buf_wr_o,
+    output logic                 buf_wr_valid_o,
+    input  logic                 buf_wr_ready_i,
 
-  // Transfer done
-  output xfer_done_t                  be_done_o,
-  output logic                        be_done_valid_o,
-  input  logic                        be_done_ready_i,
-  output xfer_done_t                  fw_done_o,
-  output logic                        fw_done_valid_o,
-  input  logic                        fw_done_ready_i,
-  output chunk_done_t                 chunk_done_o,
-  output logic                        chunk_done_valid_o,
-  input  logic                        chunk_done_ready_i,
+    // Transfer done
+    output xfer_done_t  be_done_o,
+    output logic        be_done_valid_o,
+    input  logic        be_done_ready_i,
+    output xfer_done_t  fw_done_o,
+    output logic        fw_done_valid_o,
+    input  logic        fw_done_ready_i,
+    output chunk_done_t chunk_done_o,
+    output logic        chunk_done_valid_o,
+    input  logic        chunk_done_ready_i,
 
-  output logic                        idle_o
+    output logic idle_o
 );
+
+  // ==========================================================================
+  // Parameters and types
+  // ==========================================================================
+
+  localparam int unsigned FENCE_W = (NUM_FUNC > 1) ? $clog2(NUM_FUNC) : 1;
+  localparam int unsigned CHUNKS = 32;
+  localparam int unsigned CHUNK_W = $clog2(CHUNKS);
+  localparam int unsigned NUM_DIR = 2;
+  localparam int unsigned PEND_W = 3;
+
+  // Chunk record, one queue per direction, retired in arrival order
+  typedef struct packed {
+    tag_t              tag;
+    handle_t           handle;
+    logic              from_fw;
+    chunk_status_e     status;
+    logic [PEND_W-1:0] pend;
+    logic              closed;
+    logic              tag_err;
+  } chunk_t;
+
+  // ==========================================================================
+  // Chunk queues
+  // ==========================================================================
+
+  chunk_t               ch_q     [NUM_DIR] [CHUNKS];
+  logic   [ CHUNKS-1:0] ch_live_q[NUM_DIR];
+  logic   [CHUNK_W-1:0] ch_rd_q  [NUM_DIR];
+  logic   [CHUNK_W-1:0] ch_wr_q  [NUM_DIR];
+  logic   [  CHUNK_W:0] ch_cnt_q [NUM_DIR];
+  logic   [NUM_DIR-1:0] ch_full;
+
+  for (genvar d = 0; d < NUM_DIR; d++) begin : g_full
+    assign ch_full[d] = (ch_cnt_q[d] == (CHUNK_W + 1)'(CHUNKS));
+  end
+
+  // ==========================================================================
+  // Segment intake
+  // ==========================================================================
+  // A segment does no DMA when the PRP engine marked it, when its function
+  // is fenced, or when a data error hit a chunk of its tag that the data
+  // mover still holds. The last rule stops a failed command's later chunks
+  // and can never reach the tag's next command, because that command starts
+  // only after every chunk of this one has retired.
+
+  seg_t                        seg_q;
+  logic                        seg_valid_q;
+  logic                        wr_job_ready;
+  logic                        rd_job_ready;
+  logic                        seg_fire;
+  logic                        seg_d;
+  logic          [CHUNK_W-1:0] seg_idx;
+  logic                        seg_tag_err;
+  chunk_status_e               seg_status;
+  logic                        seg_dma;
+  logic          [ PEND_W-1:0] seg_jobs;
+
+  // Input register, so the ready seen by the PRP engine never depends on
+  // the segment it offers
+  assign seg_d = (seg_q.dir == DIR_FROM_HOST);
+  assign seg_fire    = seg_valid_q && (seg_d ? (!ch_full[1] && rd_job_ready)
+                                             : (!ch_full[0] && wr_job_ready));
+  assign seg_ready_o = !seg_valid_q || seg_fire;
+  assign seg_idx = seg_q.first ? ch_wr_q[seg_d] : (ch_wr_q[seg_d] - 1'b1);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      seg_valid_q <= 1'b0;
+      seg_q       <= '0;
+    end else if (seg_ready_o) begin
+      seg_valid_q <= seg_valid_i;
+      if (seg_valid_i) begin
+        seg_q <= seg_i;
+      end
+    end
+  end
+
+  always_comb begin
+    seg_tag_err = 1'b0;
+    for (int d = 0; d < NUM_DIR; d++) begin
+      for (int e = 0; e < CHUNKS; e++) begin
+        if (ch_live_q[d][e] && ch_q[d][e].tag_err && (ch_q[d][e].tag == seg_q.tag)) begin
+          seg_tag_err = 1'b1;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    if (seg_q.skip != CHUNK_OK) begin
+      seg_status = seg_q.skip;
+    end else if (func_fence_i[FENCE_W'(seg_q.func)]) begin
+      seg_status = CHUNK_FENCED;
+    end else if (seg_tag_err) begin
+      seg_status = CHUNK_DATA_ERR;
+    end else begin
+      seg_status = CHUNK_OK;
+    end
+  end
+
+  // A write segment crossing a 512-byte host window becomes two bursts
+  assign seg_dma  = (seg_status == CHUNK_OK);
+  assign seg_jobs = (!seg_d && ((10'(seg_q.haddr[8:0]) + seg_q.len) > 10'd512)) ? 3'd2 : 3'd1;
+
+  // ==========================================================================
+  // Paths
+  // ==========================================================================
+
+  logic                        wr_evt_valid;
+  logic          [CHUNK_W-1:0] wr_evt_chunk;
+  chunk_status_e               wr_evt_status;
+  logic                        wr_busy;
+  logic                        rd_evt_valid;
+  logic          [CHUNK_W-1:0] rd_evt_chunk;
+  chunk_status_e               rd_evt_status;
+  logic                        rd_busy;
+
+  hn_data_mover_wr #(
+      .NUM_FUNC(NUM_FUNC),
+      .CHUNK_W (CHUNK_W)
+  ) u_wr (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .job_valid_i      (seg_fire && !seg_d && seg_dma),
+      .job_ready_o      (wr_job_ready),
+      .job_seg_i        (seg_q),
+      .job_chunk_i      (seg_idx),
+      .func_fence_i     (func_fence_i),
+      .aw_o             (aw_o),
+      .aw_valid_o       (aw_valid_o),
+      .aw_ready_i       (aw_ready_i),
+      .w_o              (w_o),
+      .w_valid_o        (w_valid_o),
+      .w_ready_i        (w_ready_i),
+      .b_i              (b_i),
+      .b_valid_i        (b_valid_i),
+      .b_ready_o        (b_ready_o),
+      .buf_rd_o         (buf_rd_o),
+      .buf_rd_valid_o   (buf_rd_valid_o),
+      .buf_rd_ready_i   (buf_rd_ready_i),
+      .buf_rdata_i      (buf_rdata_i),
+      .buf_rdata_valid_i(buf_rdata_valid_i),
+      .evt_valid_o      (wr_evt_valid),
+      .evt_chunk_o      (wr_evt_chunk),
+      .evt_status_o     (wr_evt_status),
+      .busy_o           (wr_busy)
+  );
+
+  hn_data_mover_rd #(
+      .NUM_FUNC(NUM_FUNC),
+      .CHUNK_W (CHUNK_W)
+  ) u_rd (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .job_valid_i   (seg_fire && seg_d && seg_dma),
+      .job_ready_o   (rd_job_ready),
+      .job_seg_i     (seg_q),
+      .job_chunk_i   (seg_idx),
+      .func_fence_i  (func_fence_i),
+      .ar_o          (ar_o),
+      .ar_valid_o    (ar_valid_o),
+      .ar_ready_i    (ar_ready_i),
+      .r_i           (r_i),
+      .r_valid_i     (r_valid_i),
+      .r_ready_o     (r_ready_o),
+      .buf_wr_o      (buf_wr_o),
+      .buf_wr_valid_o(buf_wr_valid_o),
+      .buf_wr_ready_i(buf_wr_ready_i),
+      .evt_valid_o   (rd_evt_valid),
+      .evt_chunk_o   (rd_evt_chunk),
+      .evt_status_o  (rd_evt_status),
+      .busy_o        (rd_busy)
+  );
+
+  // ==========================================================================
+  // Retire
+  // ==========================================================================
+
+  logic          [NUM_DIR-1:0] head_done;
+  logic                        rr_q;
+  logic                        ret_d;
+  logic                        ret_any;
+  logic                        ret_fire;
+  tag_t                        ret_tag;
+  handle_t                     ret_handle;
+  logic                        ret_from_fw;
+  chunk_status_e               ret_status;
+  logic                        cd_valid_q;
+  chunk_done_t                 cd_q;
+  logic                        xd_valid_q;
+  logic                        xd_fw_q;
+  xfer_done_t                  xd_q;
+  logic                        cd_free;
+  logic                        xd_free;
+
+  for (genvar d = 0; d < NUM_DIR; d++) begin : g_head
+    assign head_done[d] = (ch_cnt_q[d] != '0) && ch_q[d][ch_rd_q[d]].closed
+                        && (ch_q[d][ch_rd_q[d]].pend == '0);
+  end
+
+  assign ret_d       = (head_done[1] && (rr_q || !head_done[0]));
+  assign ret_any     = |head_done;
+  assign ret_tag     = ch_q[ret_d][ch_rd_q[ret_d]].tag;
+  assign ret_handle  = ch_q[ret_d][ch_rd_q[ret_d]].handle;
+  assign ret_from_fw = ch_q[ret_d][ch_rd_q[ret_d]].from_fw;
+  assign ret_status  = ch_q[ret_d][ch_rd_q[ret_d]].status;
+  assign cd_free     = !cd_valid_q || chunk_done_ready_i;
+  assign xd_free     = !xd_valid_q || (xd_fw_q ? fw_done_ready_i : be_done_ready_i);
+  assign ret_fire    = ret_any && cd_free && xd_free;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rr_q       <= 1'b0;
+      cd_valid_q <= 1'b0;
+      cd_q       <= '0;
+      xd_valid_q <= 1'b0;
+      xd_fw_q    <= 1'b0;
+      xd_q       <= '0;
+    end else begin
+      if (cd_free) begin
+        cd_valid_q <= ret_fire;
+      end
+      if (xd_free) begin
+        xd_valid_q <= ret_fire;
+      end
+      if (ret_fire) begin
+        rr_q        <= !ret_d;
+        cd_q.tag    <= ret_tag;
+        cd_q.status <= ret_status;
+        xd_fw_q     <= ret_from_fw;
+        xd_q.handle <= ret_handle;
+        xd_q.tag    <= ret_tag;
+        xd_q.error  <= (ret_status != CHUNK_OK);
+      end
+    end
+  end
+
+  assign chunk_done_o       = cd_q;
+  assign chunk_done_valid_o = cd_valid_q;
+  assign be_done_o          = xd_q;
+  assign be_done_valid_o    = xd_valid_q && !xd_fw_q;
+  assign fw_done_o          = xd_q;
+  assign fw_done_valid_o    = xd_valid_q && xd_fw_q;
+
+  // ==========================================================================
+  // Chunk state update
+  // ==========================================================================
+
+  logic          [NUM_DIR-1:0] evt_valid;
+  logic          [CHUNK_W-1:0] evt_chunk [NUM_DIR];
+  chunk_status_e               evt_status[NUM_DIR];
+  tag_t                        evt_tag   [NUM_DIR];
+  logic          [NUM_DIR-1:0] evt_err;
+
+  assign evt_valid[0]  = wr_evt_valid;
+  assign evt_chunk[0]  = wr_evt_chunk;
+  assign evt_status[0] = wr_evt_status;
+  assign evt_valid[1]  = rd_evt_valid;
+  assign evt_chunk[1]  = rd_evt_chunk;
+  assign evt_status[1] = rd_evt_status;
+
+  for (genvar d = 0; d < NUM_DIR; d++) begin : g_evt
+    assign evt_tag[d] = ch_q[d][evt_chunk[d]].tag;
+    assign evt_err[d] = evt_valid[d] && (evt_status[d] == CHUNK_DATA_ERR);
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int d = 0; d < NUM_DIR; d++) begin
+        ch_rd_q[d]   <= '0;
+        ch_wr_q[d]   <= '0;
+        ch_cnt_q[d]  <= '0;
+        ch_live_q[d] <= '0;
+        for (int e = 0; e < CHUNKS; e++) begin
+          ch_q[d][e] <= '0;
+        end
+      end
+    end else begin
+      for (int d = 0; d < NUM_DIR; d++) begin
+        // Tag error spreads to every held chunk of the tag
+        for (int e = 0; e < CHUNKS; e++) begin
+          for (int s = 0; s < NUM_DIR; s++) begin
+            if (evt_err[s] && ch_live_q[d][e] && (ch_q[d][e].tag == evt_tag[s])) begin
+              ch_q[d][e].tag_err <= 1'b1;
+            end
+          end
+        end
+
+        // Burst or segment finished
+        if (evt_valid[d]) begin
+          ch_q[d][evt_chunk[d]].pend <= ch_q[d][evt_chunk[d]].pend - 1'b1
+                                     + ((seg_fire && (seg_d == 1'(d)) && seg_dma
+                                         && (seg_idx == evt_chunk[d])) ? seg_jobs : '0);
+          if (ch_q[d][evt_chunk[d]].status == CHUNK_OK) begin
+            ch_q[d][evt_chunk[d]].status <= evt_status[d];
+          end
+        end
+
+        // Retire
+        if (ret_fire && (ret_d == 1'(d))) begin
+          ch_rd_q[d]               <= ch_rd_q[d] + 1'b1;
+          ch_live_q[d][ch_rd_q[d]] <= 1'b0;
+        end
+        ch_cnt_q[d] <= ch_cnt_q[d]
+                     + (CHUNK_W + 1)'(seg_fire && seg_q.first && (seg_d == 1'(d)))
+                     - (CHUNK_W + 1)'(ret_fire && (ret_d == 1'(d)));
+      end
+
+      // New chunk or its second segment
+      if (seg_fire) begin
+        if (seg_q.first) begin
+          ch_wr_q[seg_d] <= ch_wr_q[seg_d] + 1'b1;
+          ch_live_q[seg_d][seg_idx] <= 1'b1;
+          ch_q[seg_d][seg_idx].tag <= seg_q.tag;
+          ch_q[seg_d][seg_idx].handle <= seg_q.handle;
+          ch_q[seg_d][seg_idx].from_fw <= seg_q.from_fw;
+          ch_q[seg_d][seg_idx].status <= seg_status;
+          ch_q[seg_d][seg_idx].pend <= seg_dma ? seg_jobs : '0;
+          ch_q[seg_d][seg_idx].closed <= seg_q.last;
+          ch_q[seg_d][seg_idx].tag_err   <= seg_tag_err || (|(evt_err & {evt_tag[1] == seg_q.tag,
+                                                                      evt_tag[0] == seg_q.tag}));
+        end else begin
+          ch_q[seg_d][seg_idx].closed <= seg_q.last;
+          if (!(evt_valid[seg_d] && (evt_chunk[seg_d] == seg_idx))) begin
+            ch_q[seg_d][seg_idx].pend <= ch_q[seg_d][seg_idx].pend + (seg_dma ? seg_jobs : '0);
+          end
+          if ((ch_q[seg_d][seg_idx].status == CHUNK_OK) && (seg_status != CHUNK_OK)) begin
+            ch_q[seg_d][seg_idx].status <= seg_status;
+          end
+        end
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Idle
+  // ==========================================================================
+  // Idle when no segment or chunk is held, no done report waits to leave, and neither
+  // path holds a slot, a buffer read in flight or data.
+
+  assign idle_o = !seg_valid_q && (ch_cnt_q[0] == '0) && (ch_cnt_q[1] == '0) && !cd_valid_q && !xd_valid_q
+                && !wr_busy && !rd_busy;
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+
+  // disable iff reads the asynchronous reset, which Verilator takes for a synchronous use
+  /* verilator lint_off SYNCASYNCNET */
+  `HN_ASSERT_HANDSHAKE(a_chunk_done_hs, chunk_done_valid_o, chunk_done_ready_i, chunk_done_o)
+  `HN_ASSERT_HANDSHAKE(a_be_done_hs, be_done_valid_o, be_done_ready_i, be_done_o)
+  `HN_ASSERT_HANDSHAKE(a_fw_done_hs, fw_done_valid_o, fw_done_ready_i, fw_done_o)
+  `HN_ASSERT(a_wr_evt_live,
+             wr_evt_valid |-> ch_live_q[0][wr_evt_chunk] && (ch_q[0][wr_evt_chunk].pend != '0))
+  `HN_ASSERT(a_rd_evt_live,
+             rd_evt_valid |-> ch_live_q[1][rd_evt_chunk] && (ch_q[1][rd_evt_chunk].pend != '0))
+  `HN_ASSERT(a_chunk_no_overflow, (seg_fire && seg_q.first) |-> !ch_full[seg_d])
+  `HN_ASSERT(
+      a_second_seg_open,
+      (seg_fire && !seg_q.first) |-> (ch_live_q[seg_d][seg_idx] && !ch_q[seg_d][seg_idx].closed && (ch_q[seg_d][seg_idx].tag == seg_q.tag)))
+  `HN_ASSERT(
+      a_first_seg_after_close,
+      (seg_fire && seg_q.first && (ch_cnt_q[seg_d] != '0)) |-> ch_q[seg_d][ch_wr_q[seg_d]-1'b1].closed)
+  `HN_ASSERT(
+      a_seg_len,
+      seg_valid_i |-> ((seg_i.len != '0) && (seg_i.len <= 10'd512) && (seg_i.len[1:0] == 2'b0) && (seg_i.buf_off[1:0] == 2'b0)))
+  `HN_ASSERT(a_seg_dword, (seg_valid_i && (seg_i.skip == CHUNK_OK)) |-> (seg_i.haddr[1:0] == 2'b0))
+  `HN_ASSERT_KNOWN(a_seg_ready_known, seg_ready_o)
+  `HN_ASSERT_KNOWN(a_done_valid_known, {chunk_done_valid_o, be_done_valid_o, fw_done_valid_o})
+  `HN_COVER(c_two_seg_chunk, seg_fire && !seg_q.first)
+  `HN_COVER(c_tag_err_skip, seg_fire && seg_tag_err)
+  `HN_COVER(c_fenced_seg, seg_fire && (seg_status == CHUNK_FENCED))
+  /* verilator lint_on SYNCASYNCNET */
 
 endmodule

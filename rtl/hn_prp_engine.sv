@@ -7,45 +7,896 @@
 module hn_prp_engine
   import hn_pkg::*;
 #(
-  parameter int unsigned NUM_FUNC = 64,
-  parameter int unsigned NUM_TAGS = 1024
+    parameter int unsigned NUM_FUNC = 64,
+    parameter int unsigned NUM_TAGS = 1024
 ) (
-  input  logic                        clk_i,
-  input  logic                        rst_ni,
+    input logic clk_i,
+    input logic rst_ni,
 
-  // PRP contexts from the tracker
-  input  prp_ctx_t                    ctx_i,
-  input  logic                        ctx_valid_i,
-  output logic                        ctx_ready_o,
+    // PRP contexts from the tracker
+    input  prp_ctx_t ctx_i,
+    input  logic     ctx_valid_i,
+    output logic     ctx_ready_o,
 
-  // Transfer requests
-  input  be_xfer_t                    be_xfer_i,
-  input  logic                        be_xfer_valid_i,
-  output logic                        be_xfer_ready_o,
-  input  fw_xfer_t                    fw_xfer_i,
-  input  logic                        fw_xfer_valid_i,
-  output logic                        fw_xfer_ready_o,
-  output logic                        fw_xfer_refused_o,
+    // Transfer requests
+    input  trk_xfer_t be_xfer_i,
+    input  logic     be_xfer_valid_i,
+    output logic     be_xfer_ready_o,
+    input  fw_xfer_t fw_xfer_i,
+    input  logic     fw_xfer_valid_i,
+    output logic     fw_xfer_ready_o,
+    output logic     fw_xfer_refused_o,
 
-  input  logic        [NUM_FUNC-1:0]  func_fence_i,
+    input logic [NUM_FUNC-1:0] func_fence_i,
 
-  // PRP list reads
-  output axi_a_t                      ar_o,
-  output logic                        ar_valid_o,
-  input  logic                        ar_ready_i,
-  input  axi_r_t                      r_i,
-  input  logic                        r_valid_i,
-  output logic                        r_ready_o,
+    // PRP list reads
+    output axi_a_t ar_o,
+    output logic   ar_valid_o,
+    input  logic   ar_ready_i,
+    input  axi_r_t r_i,
+    input  logic   r_valid_i,
+    output logic   r_ready_o,
 
-  // Chunk accounting and segments
-  output tag_t                        chunk_start_tag_o,
-  output logic                        chunk_start_valid_o,
-  input  logic                        chunk_start_ready_i,
-  output seg_t                        seg_o,
-  output logic                        seg_valid_o,
-  input  logic                        seg_ready_i,
+    // Chunk accounting and segments
+    output tag_t chunk_start_tag_o,
+    output logic chunk_start_valid_o,
+    input  logic chunk_start_ready_i,
+    output seg_t seg_o,
+    output logic seg_valid_o,
+    input  logic seg_ready_i,
 
-  output logic                        idle_o
+    output logic idle_o
 );
+
+  // ==========================================================================
+  // Parameters and types
+  // ==========================================================================
+
+  localparam int unsigned FENCE_W = (NUM_FUNC > 1) ? $clog2(NUM_FUNC) : 1;
+  localparam int unsigned TAG_IDX_W = $clog2(NUM_TAGS);
+  localparam int unsigned NUM_LINES = 8;
+  localparam int unsigned LINE_W = $clog2(NUM_LINES);
+  localparam int unsigned NUM_PARK = 4;
+  localparam int unsigned PARK_W = $clog2(NUM_PARK);
+  localparam int unsigned SEQ_W = 6;
+  localparam int unsigned IDX_W = 10;
+  localparam int unsigned LSLOT_W = 61;
+  localparam int unsigned PAGE_BYTES = 4096;
+
+  // The prp2 field holds PRP2 until the list walk leaves its first line, and
+  // from then on the qword address of the current line's first slot.
+  typedef struct packed {
+    gen_t             gen;
+    func_t            func;
+    haddr_t           prp1;
+    haddr_t           prp2;
+    logic [IDX_W-1:0] widx;
+    chunk_status_e    werr;
+  } ctx_row_t;
+
+  localparam int unsigned ROW_W = $bits(ctx_row_t);
+
+  typedef struct packed {
+    be_xfer_t          xfer;
+    logic              from_fw;
+    logic [SEQ_W-1:0]  seq;
+    logic              replay;
+    logic [PARK_W-1:0] park;
+  } req_t;
+
+  typedef enum logic [1:0] {
+    SRC_BE     = 2'd0,
+    SRC_FW     = 2'd1,
+    SRC_REPLAY = 2'd2
+  } src_e;
+
+  typedef struct packed {
+    logic [SEQ_W-1:0] seq;
+    seg_t             seg0;
+    logic             has1;
+    seg_t             seg1;
+  } out_rec_t;
+
+  // Stage 2 view of one chunk
+  typedef struct packed {
+    req_t             req;
+    ctx_row_t         row;
+    logic             fenced;
+    logic             list;
+    chunk_status_e    list_err;
+    logic [IDX_W-1:0] nent;
+    logic             in0;
+    logic [11:0]      off0;
+    logic [9:0]       len0;
+    logic [IDX_W-1:0] e0;
+    logic             split;
+    logic [9:0]       len1;
+    logic [IDX_W-1:0] e1;
+    logic [3:0]       cnt_c;
+    logic             chain_c;
+    logic [IDX_W-1:0] idx_n;
+    logic             use0_c;
+    logic             use0_n;
+    logic             use1_c;
+    logic             use1_n;
+    logic             range_err;
+    logic [2:0]       pos0;
+    logic [2:0]       pos1;
+    logic             adv;
+  } s2_t;
+
+  // ==========================================================================
+  // Helpers
+  // ==========================================================================
+
+  // Entries of a list line starting at slot position pos, with rem data
+  // entries left. The last slot of a list page chains when more remain.
+  function automatic logic [4:0] line_geom(input logic [8:0] slot_lo, input logic [IDX_W-1:0] rem);
+    logic [3:0] room;
+    logic       chain;
+    logic [3:0] cnt;
+    room  = 4'd8 - {1'b0, slot_lo[2:0]};
+    chain = (slot_lo[8:3] == 6'h3f) && (rem > IDX_W'(room));
+    if (chain) begin
+      cnt = room - 4'd1;
+    end else if (rem < IDX_W'(room)) begin
+      cnt = rem[3:0];
+    end else begin
+      cnt = room;
+    end
+    return {chain, cnt};
+  endfunction
+
+  // ==========================================================================
+  // Context RAM
+  // ==========================================================================
+
+  logic                     ram_req;
+  logic                     ram_we;
+  logic     [TAG_IDX_W-1:0] ram_addr;
+  ctx_row_t                 ram_wdata;
+  ctx_row_t                 ram_rdata;
+
+  hn_ram_sp #(
+      .DEPTH(NUM_TAGS),
+      .WIDTH(ROW_W)
+  ) u_ctx_ram (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .req_i  (ram_req),
+      .we_i   (ram_we),
+      .addr_i (ram_addr),
+      .wdata_i(ram_wdata),
+      .rdata_o(ram_rdata)
+  );
+
+  // ==========================================================================
+  // Pipeline registers
+  // ==========================================================================
+
+  logic                     s1_valid_q;
+  req_t                     s1_req_q;
+  src_e                     s1_src_q;
+  gen_t                     s1_gen_q;
+  logic                     s1_advance;
+
+  logic                     s2_valid_q;
+  s2_t                      s2_q;
+  logic                     s2_advance;
+
+  logic                     wb_valid_q;
+  tag_t                     wb_tag_q;
+  ctx_row_t                 wb_row_q;
+
+  // Park slots
+  logic     [ NUM_PARK-1:0] park_valid_q;
+  logic     [ NUM_PARK-1:0] park_busy_q;
+  req_t                     park_req_q   [NUM_PARK];
+  logic     [NUM_LINES-1:0] park_wait_q  [NUM_PARK];
+  logic     [ NUM_PARK-1:0] park_older_q [NUM_PARK];
+
+
+  // Output queues
+  logic     [          2:0] start_free;
+  logic     [    SEQ_W-1:0] start_seq;
+
+  // Line cache
+  logic     [NUM_LINES-1:0] line_pend;
+  logic                     lines_busy;
+
+  // ==========================================================================
+  // Stage 0: request select
+  // ==========================================================================
+  // Order: walk write-back, context write, replay of a parked chunk, firmware,
+  // back end. A chunk or context whose tag is already in stage 1, stage 2 or
+  // the write-back register waits, so the walk state is never read stale. A
+  // new chunk enters only if a park slot is free for it, so stage 2 never
+  // stalls on parking.
+
+  // Tags in flight are passed in, so the call is re-evaluated when they move
+  function automatic logic tag_busy(input tag_t tag, input logic [2:0] held_valid,
+                                    input tag_t held_tag[3]);
+    logic hit;
+    hit = 1'b0;
+    for (int i = 0; i < 3; i++) begin
+      if (held_valid[i] && (held_tag[i] == tag)) begin
+        hit = 1'b1;
+      end
+    end
+    return hit;
+  endfunction
+
+  logic [2:0] busy_valid;
+  tag_t       busy_tag   [3];
+
+  assign busy_valid  = {wb_valid_q, s2_valid_q, s1_valid_q};
+  assign busy_tag[0] = s1_req_q.xfer.tag;
+  assign busy_tag[1] = s2_q.req.xfer.tag;
+  assign busy_tag[2] = wb_tag_q;
+
+  logic                s0_go;
+  logic [         2:0] new_inflight;
+  logic [         2:0] park_free;
+  logic                admit;
+  logic                ctx_take;
+  logic [NUM_PARK-1:0] replay_elig;
+  logic                replay_take;
+  logic [  PARK_W-1:0] replay_slot;
+  logic                fw_take;
+  logic                be_take;
+
+  assign s0_go = !s1_valid_q || s1_advance;
+
+  always_comb begin
+    new_inflight = '0;
+    if (s1_valid_q && !s1_req_q.replay) begin
+      new_inflight = new_inflight + 3'd1;
+    end
+    if (s2_valid_q && !s2_q.req.replay) begin
+      new_inflight = new_inflight + 3'd1;
+    end
+    park_free = '0;
+    for (int p = 0; p < NUM_PARK; p++) begin
+      park_free = park_free + 3'(!park_valid_q[p]);
+    end
+  end
+
+  assign admit = (park_free > new_inflight) && (start_free > 3'(s1_valid_q && !s1_req_q.replay));
+
+  // Replay eligibility: the oldest parked chunk of its tag, not in flight,
+  // and none of the lines it waits for still pending
+  always_comb begin
+    for (int p = 0; p < NUM_PARK; p++) begin
+      replay_elig[p] = park_valid_q[p] && !park_busy_q[p]
+                     && ((park_wait_q[p] & line_pend) == '0)
+                     && !tag_busy(park_req_q[p].xfer.tag, busy_valid, busy_tag);
+      for (int q = 0; q < NUM_PARK; q++) begin
+        if (park_older_q[p][q] && park_valid_q[q]
+            && (park_req_q[q].xfer.tag == park_req_q[p].xfer.tag)) begin
+          replay_elig[p] = 1'b0;
+        end
+      end
+    end
+    replay_slot = '0;
+    for (int p = NUM_PARK - 1; p >= 0; p--) begin
+      if (replay_elig[p]) begin
+        replay_slot = PARK_W'(p);
+      end
+    end
+  end
+
+  logic fw_in_s1;
+
+  assign fw_in_s1 = s1_valid_q && (s1_src_q == SRC_FW);
+  assign ctx_take = !wb_valid_q && ctx_valid_i && !tag_busy(ctx_i.tag, busy_valid, busy_tag);
+  assign replay_take = !wb_valid_q && !ctx_take && s0_go && (|replay_elig);
+  assign fw_take     = !wb_valid_q && !ctx_take && !replay_take && s0_go && admit
+                     && fw_xfer_valid_i && !fw_in_s1 && !tag_busy(
+      fw_xfer_i.xfer.tag, busy_valid, busy_tag
+  );
+  assign be_take     = !wb_valid_q && !ctx_take && !replay_take && !fw_take && s0_go && admit
+                     && !tag_busy(
+      be_xfer_i.tag, busy_valid, busy_tag
+  );
+
+  assign ctx_ready_o = !wb_valid_q && !tag_busy(ctx_i.tag, busy_valid, busy_tag);
+  assign be_xfer_ready_o = be_take;
+
+  logic be_fire;
+
+  assign be_fire = be_take && be_xfer_valid_i;
+
+  // RAM port
+  always_comb begin
+    ram_req   = 1'b0;
+    ram_we    = 1'b0;
+    ram_addr  = '0;
+    ram_wdata = wb_row_q;
+    if (wb_valid_q) begin
+      ram_req  = 1'b1;
+      ram_we   = 1'b1;
+      ram_addr = wb_tag_q[TAG_IDX_W-1:0];
+    end else if (ctx_take) begin
+      ram_req        = 1'b1;
+      ram_we         = 1'b1;
+      ram_addr       = ctx_i.tag[TAG_IDX_W-1:0];
+      ram_wdata.gen  = ctx_i.gen;
+      ram_wdata.func = ctx_i.func;
+      ram_wdata.prp1 = ctx_i.prp1;
+      ram_wdata.prp2 = ctx_i.prp2;
+      ram_wdata.widx = '0;
+      ram_wdata.werr = CHUNK_OK;
+    end else if (replay_take) begin
+      ram_req  = 1'b1;
+      ram_addr = park_req_q[replay_slot].xfer.tag[TAG_IDX_W-1:0];
+    end else if (fw_take) begin
+      ram_req  = 1'b1;
+      ram_addr = fw_xfer_i.xfer.tag[TAG_IDX_W-1:0];
+    end else if (be_fire) begin
+      ram_req  = 1'b1;
+      ram_addr = be_xfer_i.tag[TAG_IDX_W-1:0];
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s1_valid_q <= 1'b0;
+      s1_req_q   <= '0;
+      s1_src_q   <= SRC_BE;
+      s1_gen_q   <= '0;
+    end else if (s0_go) begin
+      s1_valid_q <= replay_take || fw_take || be_fire;
+      if (replay_take) begin
+        s1_req_q <= park_req_q[replay_slot];
+        s1_req_q.replay <= 1'b1;
+        s1_req_q.park <= replay_slot;
+        s1_src_q <= SRC_REPLAY;
+      end else if (fw_take) begin
+        s1_req_q.xfer    <= fw_xfer_i.xfer;
+        s1_req_q.from_fw <= 1'b1;
+        s1_req_q.replay  <= 1'b0;
+        s1_req_q.park    <= '0;
+        s1_src_q         <= SRC_FW;
+        s1_gen_q         <= fw_xfer_i.gen;
+      end else if (be_fire) begin
+        s1_req_q.xfer    <= be_xfer_i;
+        s1_req_q.from_fw <= 1'b0;
+        s1_req_q.replay  <= 1'b0;
+        s1_req_q.park    <= '0;
+        s1_src_q         <= SRC_BE;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Stage 1: context read and page arithmetic
+  // ==========================================================================
+  // Firmware requests are accepted here, once the generation has been read.
+
+  logic fw_refuse;
+  logic s1_drop;
+  logic s1_push_start;
+  s2_t  s1_calc;
+
+  assign fw_refuse         = (s1_src_q == SRC_FW) && (ram_rdata.gen != s1_gen_q);
+  assign s1_advance        = !s2_valid_q || s2_advance;
+  assign s1_drop           = fw_refuse;
+  assign s1_push_start     = s1_valid_q && s1_advance && !s1_req_q.replay && !s1_drop;
+
+  assign fw_xfer_ready_o   = s1_valid_q && (s1_src_q == SRC_FW) && s1_advance;
+  assign fw_xfer_refused_o = fw_xfer_ready_o && fw_refuse;
+
+  logic [     12:0] p0;
+  logic [     20:0] xoff;
+  logic [      9:0] blen;
+  logic [     21:0] xend;
+  logic [     20:0] rel;
+  logic [     12:0] room;
+  logic [IDX_W-1:0] e_nx;
+  logic             nx_valid;
+  logic [     21:0] tot_rest;
+  logic [      4:0] geom_c;
+  logic [IDX_W-1:0] d0;
+  logic [IDX_W-1:0] d1;
+
+  always_comb begin
+    s1_calc        = '0;
+    s1_calc.req    = s1_req_q;
+    s1_calc.row    = ram_rdata;
+    s1_calc.fenced = func_fence_i[FENCE_W'(ram_rdata.func)];
+
+    // Page 0 is what PRP1 covers
+    // A PRP1 that is not dword aligned fails every segment of the command,
+    // and its low bits are left out so that segment lengths stay in dwords
+    p0             = 13'(PAGE_BYTES) - {1'b0, ram_rdata.prp1[11:2], 2'b00};
+    xoff           = s1_req_q.xfer.offset;
+    blen           = {s1_req_q.xfer.len_dw, 2'b00};
+    xend           = {1'b0, xoff} + 22'(blen);
+    rel            = xoff - 21'(p0);
+    tot_rest       = s1_req_q.xfer.total - 22'(p0);
+
+    s1_calc.in0    = (22'(xoff) < 22'(p0));
+    s1_calc.list   = (s1_req_q.xfer.total > (22'(p0) + 22'(PAGE_BYTES)));
+    s1_calc.nent   = IDX_W'((tot_rest + 22'(PAGE_BYTES - 1)) >> 12);
+
+    if (s1_calc.in0) begin
+      room         = p0 - 13'(xoff);
+      s1_calc.off0 = {ram_rdata.prp1[11:2], 2'b00} + xoff[11:0];
+      s1_calc.e0   = '0;
+      s1_calc.e1   = '0;
+    end else begin
+      room         = 13'(PAGE_BYTES) - {1'b0, rel[11:0]};
+      s1_calc.off0 = rel[11:0];
+      s1_calc.e0   = IDX_W'(rel[20:12]);
+      s1_calc.e1   = IDX_W'(rel[20:12]) + 1'b1;
+    end
+    s1_calc.split   = (13'(blen) > room);
+    s1_calc.len0    = s1_calc.split ? room[9:0] : blen;
+    s1_calc.len1    = blen - s1_calc.len0;
+
+    // Entry where the next chunk of the tag will start
+    nx_valid        = (xend >= 22'(p0));
+    e_nx            = IDX_W'((xend - 22'(p0)) >> 12);
+
+    // Current line of the walk
+    geom_c          = line_geom(ram_rdata.prp2[11:3], s1_calc.nent - ram_rdata.widx);
+    s1_calc.chain_c = geom_c[4];
+    s1_calc.cnt_c   = geom_c[3:0];
+    s1_calc.idx_n   = ram_rdata.widx + IDX_W'(geom_c[3:0]);
+
+    if (ram_rdata.werr != CHUNK_OK) begin
+      s1_calc.list_err = ram_rdata.werr;
+    end else if ((ram_rdata.widx == '0) && (ram_rdata.prp2[2:0] != 3'b0)) begin
+      s1_calc.list_err = CHUNK_PRP_ERR;
+    end else if (geom_c[3:0] == 4'd0) begin
+      // A list pointer on the last slot of a page with more than one entry left
+      s1_calc.list_err = CHUNK_PRP_ERR;
+    end else begin
+      s1_calc.list_err = CHUNK_OK;
+    end
+
+    // Which line holds each used entry
+    d0 = s1_calc.e0 - ram_rdata.widx;
+    d1 = s1_calc.e1 - ram_rdata.widx;
+    s1_calc.use0_c = !s1_calc.in0 && (d0 < IDX_W'(geom_c[3:0]));
+    s1_calc.use0_n = !s1_calc.in0 && (d0 == IDX_W'(geom_c[3:0]));
+    s1_calc.use1_c = s1_calc.split && (d1 < IDX_W'(geom_c[3:0]));
+    s1_calc.use1_n = s1_calc.split && (d1 == IDX_W'(geom_c[3:0]));
+    s1_calc.pos0 = ram_rdata.prp2[5:3] + d0[2:0];
+    s1_calc.pos1 = ram_rdata.prp2[5:3] + d1[2:0];
+
+    // Chunks move forward one page at most, so any other distance means the
+    // requests left their offset order
+    s1_calc.range_err = s1_calc.list
+                      && ((!s1_calc.in0 && !s1_calc.use0_c)
+                          || (s1_calc.split && !s1_calc.use1_c && !s1_calc.use1_n)
+                          || (!s1_calc.in0 && (s1_calc.e0 >= s1_calc.nent))
+                          || (s1_calc.split && (s1_calc.e1 >= s1_calc.nent)));
+
+    s1_calc.adv = s1_calc.list && nx_valid && (e_nx == s1_calc.idx_n) && (e_nx < s1_calc.nent);
+
+    if (s1_push_start) begin
+      s1_calc.req.seq = start_seq;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s2_valid_q <= 1'b0;
+      s2_q       <= '0;
+    end else if (s1_advance) begin
+      s2_valid_q <= s1_valid_q && !s1_drop;
+      if (s1_valid_q) begin
+        s2_q <= s1_calc;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Stage 2: list lookup, emit or park
+  // ==========================================================================
+
+  logic                          cur_hit;
+  logic                          cur_full;
+  logic          [   LINE_W-1:0] cur_line;
+  hpage_t                        cur_page_a;
+  chunk_status_e                 cur_err_a;
+  hpage_t                        cur_page_b;
+  chunk_status_e                 cur_err_b;
+  logic          [  LSLOT_W-1:0] cur_next_slot;
+  chunk_status_e                 cur_next_err;
+  logic                          nxt_hit;
+  logic                          nxt_full;
+  logic          [   LINE_W-1:0] nxt_line;
+  hpage_t                        nxt_page;
+  chunk_status_e                 nxt_err;
+
+  logic                          alloc_valid;
+  logic                          alloc_demand;
+  logic          [    IDX_W-1:0] alloc_idx;
+  logic          [  LSLOT_W-1:0] alloc_slot;
+  logic          [          3:0] alloc_cnt;
+  logic                          alloc_chain;
+  logic                          alloc_ok;
+  logic                          alloc_free;
+  logic          [   LINE_W-1:0] alloc_line;
+
+  logic                          need_c;
+  logic                          need_n;
+  logic                          ok_c;
+  logic                          ok_n;
+  logic                          n_err_only;
+  logic                          older_parked;
+  logic                          go_emit;
+  logic                          go_park;
+  logic          [NUM_LINES-1:0] wait_mask;
+  logic          [          4:0] geom_n;
+  logic                          prefetch;
+  logic                          out_full;
+  out_rec_t                      rec;
+  hpage_t                        page0;
+  hpage_t                        page1;
+  chunk_status_e                 err0;
+  chunk_status_e                 err1;
+
+  hn_prp_engine_lines #(
+      .NUM_FUNC (NUM_FUNC),
+      .NUM_LINES(NUM_LINES)
+  ) u_lines (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .lk_tag_i          (s2_q.req.xfer.tag),
+      .lk_idx_cur_i      (s2_q.row.widx),
+      .lk_idx_next_i     (s2_q.idx_n),
+      .lk_pos_a_i        (s2_q.pos0),
+      .lk_pos_b_i        (s2_q.pos1),
+      .cur_hit_o         (cur_hit),
+      .cur_full_o        (cur_full),
+      .cur_line_o        (cur_line),
+      .cur_page_a_o      (cur_page_a),
+      .cur_err_a_o       (cur_err_a),
+      .cur_page_b_o      (cur_page_b),
+      .cur_err_b_o       (cur_err_b),
+      .cur_next_slot_o   (cur_next_slot),
+      .cur_next_err_o    (cur_next_err),
+      .nxt_hit_o         (nxt_hit),
+      .nxt_full_o        (nxt_full),
+      .nxt_line_o        (nxt_line),
+      .nxt_page_o        (nxt_page),
+      .nxt_err_o         (nxt_err),
+      .alloc_valid_i     (alloc_valid),
+      .alloc_demand_i    (alloc_demand),
+      .alloc_tag_i       (s2_q.req.xfer.tag),
+      .alloc_func_i      (s2_q.row.func),
+      .alloc_idx_i       (alloc_idx),
+      .alloc_slot_i      (alloc_slot),
+      .alloc_cnt_i       (alloc_cnt),
+      .alloc_chain_i     (alloc_chain),
+      .alloc_ok_o        (alloc_ok),
+      .alloc_free_o      (alloc_free),
+      .alloc_line_o      (alloc_line),
+      .clr_demand_valid_i(s2_valid_q && go_emit),
+      .clr_demand_tag_i  (s2_q.req.xfer.tag),
+      .inval_valid_i     (ctx_take),
+      .inval_tag_i       (ctx_i.tag),
+      .func_fence_i      (func_fence_i),
+      .pend_o            (line_pend),
+      .ar_o              (ar_o),
+      .ar_valid_o        (ar_valid_o),
+      .ar_ready_i        (ar_ready_i),
+      .r_i               (r_i),
+      .r_valid_i         (r_valid_i),
+      .r_ready_o         (r_ready_o),
+      .busy_o            (lines_busy)
+  );
+
+  always_comb begin
+    older_parked = 1'b0;
+    for (int p = 0; p < NUM_PARK; p++) begin
+      if (park_valid_q[p] && (park_req_q[p].xfer.tag == s2_q.req.xfer.tag)
+          && (!s2_q.req.replay || park_older_q[s2_q.req.park][p])) begin
+        older_parked = 1'b1;
+      end
+    end
+  end
+
+  // Lines the chunk needs. The line after the current one is addressed from
+  // the current line, so it can only be fetched once that line has landed.
+  assign need_c     = s2_q.use0_c || s2_q.use1_c || s2_q.adv;
+  assign need_n     = s2_q.use0_n || s2_q.use1_n;
+  assign n_err_only = cur_full && (cur_next_err != CHUNK_OK);
+  assign ok_c       = !need_c || cur_full;
+  assign ok_n       = !need_n || nxt_full || n_err_only;
+  assign geom_n     = line_geom(cur_next_slot[8:0], s2_q.nent - s2_q.idx_n);
+
+  logic direct;
+
+  assign direct = s2_q.fenced || !s2_q.list || (s2_q.list_err != CHUNK_OK) || s2_q.range_err;
+  assign go_emit = !older_parked && (direct || (ok_c && ok_n));
+  assign go_park = !go_emit;
+
+  // One line fetch at most per chunk: the current line, else the next line
+  // on demand, else the next line ahead of use
+  // A read ahead only takes a free line, so it never evicts another tag's line
+  assign prefetch = go_emit && !direct && cur_full && (cur_next_err == CHUNK_OK) && !nxt_hit
+                  && (s2_q.idx_n < s2_q.nent) && alloc_free;
+
+  always_comb begin
+    alloc_valid  = 1'b0;
+    alloc_demand = 1'b1;
+    alloc_idx    = s2_q.row.widx;
+    alloc_slot   = s2_q.row.prp2[63:3];
+    alloc_cnt    = s2_q.cnt_c;
+    alloc_chain  = s2_q.chain_c;
+    if (s2_valid_q && !direct && !older_parked) begin
+      if (need_c && !cur_hit) begin
+        alloc_valid = 1'b1;
+      end else if (need_n && cur_full && !n_err_only && !nxt_hit) begin
+        alloc_valid = 1'b1;
+        alloc_idx   = s2_q.idx_n;
+        alloc_slot  = cur_next_slot;
+        alloc_cnt   = geom_n[3:0];
+        alloc_chain = geom_n[4];
+      end else if (prefetch) begin
+        alloc_valid  = 1'b1;
+        alloc_demand = 1'b0;
+        alloc_idx    = s2_q.idx_n;
+        alloc_slot   = cur_next_slot;
+        alloc_cnt    = geom_n[3:0];
+        alloc_chain  = geom_n[4];
+      end
+    end
+    // A zero-entry line cannot be fetched; its chunk stays on the error path
+    if (alloc_cnt == 4'd0) begin
+      alloc_valid = 1'b0;
+    end
+  end
+
+  // Park wait set
+  always_comb begin
+    wait_mask = '0;
+    if (need_c && cur_hit && !cur_full) begin
+      wait_mask[cur_line] = 1'b1;
+    end
+    if (need_n && nxt_hit && !nxt_full) begin
+      wait_mask[nxt_line] = 1'b1;
+    end
+    if (alloc_valid && alloc_ok && alloc_demand) begin
+      wait_mask[alloc_line] = 1'b1;
+    end
+  end
+
+  always_comb begin
+    page0 = cur_page_a;
+    err0  = cur_err_a;
+    page1 = s2_q.use1_c ? cur_page_b : nxt_page;
+    err1  = s2_q.use1_c ? cur_err_b : nxt_err;
+    if (s2_q.use1_n && n_err_only) begin
+      err1 = cur_next_err;
+    end
+    if (!s2_q.list) begin
+      page0 = s2_q.row.prp2[63:12];
+      page1 = s2_q.row.prp2[63:12];
+      err0  = (s2_q.e0 == '0) && (s2_q.row.prp2[11:0] == 12'b0) ? CHUNK_OK : CHUNK_PRP_ERR;
+      err1  = (s2_q.e1 == '0) && (s2_q.row.prp2[11:0] == 12'b0) ? CHUNK_OK : CHUNK_PRP_ERR;
+    end else if (s2_q.list_err != CHUNK_OK) begin
+      err0 = s2_q.list_err;
+      err1 = s2_q.list_err;
+    end else if (s2_q.range_err) begin
+      err0 = CHUNK_PRP_ERR;
+      err1 = CHUNK_PRP_ERR;
+    end
+    if (s2_q.in0) begin
+      page0 = s2_q.row.prp1[63:12];
+      err0  = CHUNK_OK;
+    end
+    if (s2_q.row.prp1[1:0] != 2'b0) begin
+      err0 = CHUNK_PRP_ERR;
+      err1 = CHUNK_PRP_ERR;
+    end
+    if (s2_q.fenced) begin
+      err0 = CHUNK_FENCED;
+      err1 = CHUNK_FENCED;
+    end
+
+    rec              = '0;
+    rec.seq          = s2_q.req.seq;
+    rec.has1         = s2_q.split;
+    rec.seg0.tag     = s2_q.req.xfer.tag;
+    rec.seg0.func    = s2_q.row.func;
+    rec.seg0.dir     = s2_q.req.xfer.dir;
+    rec.seg0.handle  = s2_q.req.xfer.handle;
+    rec.seg0.from_fw = s2_q.req.from_fw;
+    rec.seg0.haddr   = {page0, s2_q.off0};
+    rec.seg0.len     = s2_q.len0;
+    rec.seg0.buf_off = '0;
+    rec.seg0.first   = 1'b1;
+    rec.seg0.last    = !s2_q.split;
+    rec.seg0.skip    = err0;
+    rec.seg1         = rec.seg0;
+    rec.seg1.haddr   = {page1, 12'b0};
+    rec.seg1.len     = s2_q.len1;
+    rec.seg1.buf_off = s2_q.len0[8:0];
+    rec.seg1.first   = 1'b0;
+    rec.seg1.last    = 1'b1;
+    rec.seg1.skip    = err1;
+  end
+
+  assign s2_advance = !s2_valid_q || go_park || !out_full;
+
+  // Walk write-back when the next chunk starts in the next line, or when a
+  // list entry failed. A failed entry is kept in werr, so every later chunk
+  // of the command skips its DMA too.
+  chunk_status_e entry_err;
+  logic          wb_load;
+
+  always_comb begin
+    entry_err = CHUNK_OK;
+    if ((s2_q.use1_c || s2_q.use1_n) && (err1 != CHUNK_OK)) begin
+      entry_err = err1;
+    end
+    if (s2_q.use0_c && (err0 != CHUNK_OK)) begin
+      entry_err = err0;
+    end
+  end
+
+  assign wb_load = s2_valid_q && go_emit && !out_full && !direct
+                && (s2_q.adv || (entry_err != CHUNK_OK));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wb_valid_q <= 1'b0;
+      wb_tag_q   <= '0;
+      wb_row_q   <= '0;
+    end else begin
+      wb_valid_q <= wb_load;
+      if (wb_load) begin
+        wb_tag_q <= s2_q.req.xfer.tag;
+        wb_row_q <= s2_q.row;
+        if (s2_q.adv) begin
+          wb_row_q.prp2 <= {cur_next_slot, 3'b0};
+          wb_row_q.widx <= s2_q.idx_n;
+          wb_row_q.werr <= cur_next_err;
+        end
+        if (entry_err != CHUNK_OK) begin
+          wb_row_q.werr <= entry_err;
+        end
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Park slots
+  // ==========================================================================
+
+  logic              park_new;
+  logic [PARK_W-1:0] park_new_slot;
+  logic              park_emit_free;
+
+  always_comb begin
+    park_new_slot = '0;
+    for (int p = NUM_PARK - 1; p >= 0; p--) begin
+      if (!park_valid_q[p]) begin
+        park_new_slot = PARK_W'(p);
+      end
+    end
+  end
+
+  assign park_new       = s2_valid_q && go_park && !s2_q.req.replay;
+  assign park_emit_free = s2_valid_q && go_emit && !out_full && s2_q.req.replay;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      park_valid_q <= '0;
+      park_busy_q  <= '0;
+      for (int p = 0; p < NUM_PARK; p++) begin
+        park_req_q[p]   <= '0;
+        park_wait_q[p]  <= '0;
+        park_older_q[p] <= '0;
+      end
+    end else begin
+      if (replay_take) begin
+        park_busy_q[replay_slot] <= 1'b1;
+      end
+      if (s2_valid_q && go_park && s2_q.req.replay) begin
+        park_busy_q[s2_q.req.park] <= 1'b0;
+        park_wait_q[s2_q.req.park] <= wait_mask;
+      end
+      if (park_emit_free) begin
+        park_valid_q[s2_q.req.park] <= 1'b0;
+        park_busy_q[s2_q.req.park]  <= 1'b0;
+      end
+      if (park_new) begin
+        for (int p = 0; p < NUM_PARK; p++) begin
+          park_older_q[p][park_new_slot] <= 1'b0;
+        end
+        park_valid_q[park_new_slot] <= 1'b1;
+        park_busy_q[park_new_slot]  <= 1'b0;
+        park_req_q[park_new_slot]   <= s2_q.req;
+        park_wait_q[park_new_slot]  <= wait_mask;
+        park_older_q[park_new_slot] <= park_valid_q;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Start and segment queues
+  // ==========================================================================
+
+  logic out_push;
+  logic out_busy;
+
+  assign out_push = s2_valid_q && go_emit && !out_full;
+
+  hn_prp_engine_out #(
+      .SEQ_W(SEQ_W)
+  ) u_out (
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .start_push_i       (s1_push_start),
+      .start_tag_i        (s1_req_q.xfer.tag),
+      .start_seq_o        (start_seq),
+      .start_free_o       (start_free),
+      .chunk_start_tag_o  (chunk_start_tag_o),
+      .chunk_start_valid_o(chunk_start_valid_o),
+      .chunk_start_ready_i(chunk_start_ready_i),
+      .rec_push_i         (out_push),
+      .rec_seq_i          (rec.seq),
+      .rec_seg0_i         (rec.seg0),
+      .rec_has1_i         (rec.has1),
+      .rec_seg1_i         (rec.seg1),
+      .full_o             (out_full),
+      .seg_o              (seg_o),
+      .seg_valid_o        (seg_valid_o),
+      .seg_ready_i        (seg_ready_i),
+      .busy_o             (out_busy)
+  );
+
+  // ==========================================================================
+  // Idle
+  // ==========================================================================
+  // Idle when no request is in the pipeline or parked, no list read is
+  // pending or queued, and no chunk_start or segment waits to leave.
+
+  assign idle_o = !s1_valid_q && !s2_valid_q && !wb_valid_q && (park_valid_q == '0)
+                && !out_busy && !lines_busy;
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+
+  logic ctx_tag_parked;
+
+  always_comb begin
+    ctx_tag_parked = 1'b0;
+    for (int p = 0; p < NUM_PARK; p++) begin
+      if (park_valid_q[p] && (park_req_q[p].xfer.tag == ctx_i.tag)) begin
+        ctx_tag_parked = 1'b1;
+      end
+    end
+  end
+
+  // disable iff reads the asynchronous reset, which Verilator takes for a synchronous use
+  /* verilator lint_off SYNCASYNCNET */
+  `HN_ASSERT_HANDSHAKE(a_start_hs, chunk_start_valid_o, chunk_start_ready_i, chunk_start_tag_o)
+  `HN_ASSERT_HANDSHAKE(a_seg_hs, seg_valid_o, seg_ready_i, seg_o)
+  `HN_ASSERT(a_park_room, park_new |-> !park_valid_q[park_new_slot])
+  `HN_ASSERT(a_refused_with_ready, fw_xfer_refused_o |-> fw_xfer_ready_o)
+  `HN_ASSERT(a_fw_ready_held, fw_xfer_ready_o |-> fw_xfer_valid_i)
+  `HN_ASSERT(a_no_ctx_for_parked, ctx_take |-> !ctx_tag_parked)
+  `HN_ASSERT(
+      a_seg_len,
+      seg_valid_o |-> ((seg_o.len != '0) && (seg_o.len <= 10'd512) && (seg_o.len[1:0] == 2'b0) && (seg_o.buf_off[1:0] == 2'b0)))
+  `HN_ASSERT(a_seg_dword, (seg_valid_o && (seg_o.skip == CHUNK_OK)) |-> (seg_o.haddr[1:0] == 2'b0))
+  `HN_ASSERT(a_seg_in_page,
+             seg_valid_o |-> ((13'(seg_o.haddr[11:0]) + 13'(seg_o.len)) <= 13'(PAGE_BYTES)))
+  `HN_ASSERT(a_tag_range, be_xfer_valid_i |-> (32'(be_xfer_i.tag) < NUM_TAGS))
+  `HN_ASSERT_KNOWN(a_seg_valid_known, seg_valid_o)
+  `HN_ASSERT_KNOWN(a_start_valid_known, chunk_start_valid_o)
+  `HN_COVER(c_park, park_new)
+  `HN_COVER(c_prefetch, prefetch && alloc_ok)
+  `HN_COVER(c_walk_adv, wb_valid_q)
+  `HN_COVER(c_refused, fw_xfer_refused_o)
+  /* verilator lint_on SYNCASYNCNET */
 
 endmodule

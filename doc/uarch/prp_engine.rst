@@ -1,0 +1,182 @@
+==================================
+Heuchera-NVMe PRP Engine
+==================================
+
+1. Structure
+============
+
+The PRP engine (``hn_prp_engine``) turns each transfer request into a
+``chunk_start`` and one or two host segments. It keeps one PRP context per
+tag in a one-port RAM, a cache of eight PRP list lines (``hn_prp_engine_lines``),
+four park slots for chunks that wait for a list line, and a start queue and a
+segment queue of four entries each (``hn_prp_engine_out``).
+
+A context row holds the fields below. The row is written whole, by the
+tracker's ``ctx`` and by the walk write-back.
+
+.. list-table:: Context row (150 bits)
+   :header-rows: 1
+   :widths: 20 10 70
+
+   * - Field
+     - Bits
+     - Content
+   * - ``gen``
+     - 4
+     - Tag generation, checked against firmware requests
+   * - ``func``
+     - 6
+     - Function, for the fence and the list reads
+   * - ``prp1``
+     - 64
+     - PRP1
+   * - ``prp2``
+     - 64
+     - PRP2, replaced by the qword address of the current list line once the
+       walk leaves the first line
+   * - ``widx``
+     - 10
+     - Index of the first data entry of the current list line (entry 0 is
+       the first page after PRP1's page)
+   * - ``werr``
+     - 2
+     - Sticky list error. Every later list entry of the command fails with it.
+
+2. Page arithmetic
+==================
+
+Page 0 is PRP1's page and holds 4096 minus PRP1's offset bytes (``p0``).
+Byte offset x of a command lies in page 0 when x < p0, and otherwise in data
+entry (x - p0) / 4096 at page offset (x - p0) mod 4096. The command uses a
+list when its total length exceeds p0 + 4096. Without a list, entry 0 is
+PRP2. With a list, the N = ceil((total - p0) / 4096) data entries are read
+from list pages. A list page runs from the list pointer's slot to the end of
+its 4 KiB page, and its last slot holds the pointer to the next list page
+when more than one entry remains.
+
+A chunk is at most 512 bytes, so it touches at most two pages and becomes one
+segment, or two split at the page boundary. The second segment's
+``buf_off`` is the first segment's length.
+
+3. List lines
+=============
+
+A line is an aligned 64-byte group of eight list slots. The cache keeps 3,328
+bits of page numbers in flops, under the 4,096-bit limit for flop arrays. It
+is read as one or two beats, from the beat holding its first needed slot to the end of the
+line, with ID ``{MID_PRP, line}``. The line is allocated before its AR is
+queued, so every R beat is taken at once. On landing, each entry's page
+number is kept with a 2-bit status, and the chain slot's pointer is kept as
+the line's next address. A line that no parked chunk waits for can be
+evicted, and the chunk that needs it again reads it again. A read ahead only
+takes a free line. When more than about eight commands walk lists at once,
+lines are evicted before use and their entries are read again, which costs
+list read bandwidth and one read latency per miss.
+
+The walk state names the current line. A chunk uses entries of the current
+line and at most the first entry of the next line. When the next chunk will
+start in the next line, the context is written back with that line's address
+and index. The next line is read ahead when a chunk uses the current line,
+so with eight 4 KiB entries a line covers 32 KiB, far more than a read
+latency of 384 cycles consumes at 32 bytes a cycle.
+
+4. Pipeline
+===========
+
+Each request passes the stages below. Without a list, one chunk enters every
+cycle that the context RAM is not written.
+
+.. list-table:: Pipeline stages
+   :header-rows: 1
+   :widths: 12 88
+
+   * - Stage
+     - Work
+   * - S0
+     - Select one of: walk write-back, ``ctx`` write, replay of a parked
+       chunk, firmware request, back-end request (in that priority). Read or
+       write the context RAM.
+   * - S1
+     - Context available. Check a firmware request's generation and answer
+       it. Push ``chunk_start``. Compute pages, lengths, entries and the
+       current line's geometry.
+   * - S2
+     - Look up the current and next line, then emit the chunk to the segment
+       queue, or park it and allocate the missing line. Queue a read-ahead
+       line and the walk write-back.
+
+A chunk's segments leave the segment queue only after its ``chunk_start`` has
+been taken. ``chunk_start`` leaves in the order of acceptance, segments in the
+order of emission, which differ when a chunk is parked.
+
+5. Ordering and collisions
+==========================
+
+The outcomes below hold inside the engine.
+
+.. list-table:: Ordering and collisions
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Case
+     - Outcome
+   * - Two requests of one tag in flight
+     - S0 holds a request, context write or replay whose tag is in S1, S2
+       or the write-back register, so each reads the walk state its
+       predecessor wrote.
+   * - Request of a tag that has a parked chunk
+     - It parks behind it. A parked chunk replays only when no older parked
+       chunk of its tag remains, so chunks of one tag leave in order.
+   * - ``ctx`` for a tag with cached lines
+     - Landed lines of the tag are freed, and lines still in flight are
+       freed when they land.
+   * - Park slot exhaustion
+     - A new request enters S1 only when a park slot is free for it and for
+       every new request ahead of it, so S2 never stalls on parking.
+   * - Line exhaustion
+     - A chunk that cannot get a line parks without a wait set and retries.
+
+A firmware request is answered in S1: ``fw_xfer_ready_o`` is high for one
+cycle, and ``fw_xfer_refused_o`` is high in the same cycle when the
+generation does not match. A refused request produces nothing else.
+
+6. Errors and fence
+===================
+
+The error rules below give each segment's ``skip``.
+
+.. list-table:: Segment errors
+   :header-rows: 1
+   :widths: 45 55
+
+   * - Condition
+     - Segment status
+   * - Function fenced when the chunk reaches S1
+     - ``CHUNK_FENCED`` for every segment, no list read
+   * - PRP1 bits 1:0 not zero
+     - ``CHUNK_PRP_ERR`` for every segment of the command
+   * - PRP2 used as a page with a nonzero offset
+     - ``CHUNK_PRP_ERR``
+   * - List pointer or chain pointer with bits 2:0 not zero
+     - ``CHUNK_PRP_ERR`` for every entry it covers
+   * - List entry with a nonzero offset
+     - ``CHUNK_PRP_ERR``, and every later list entry of the command
+   * - Error response on a list read
+     - ``CHUNK_DATA_ERR``, and every later list entry of the command
+   * - Function fenced when a line read would be presented
+     - The read is dropped and every entry of the line is ``CHUNK_FENCED``
+
+7. Idle
+=======
+
+``idle_o`` is high when no request is in S1, S2 or the write-back register,
+no chunk is parked, no line read is queued or outstanding, and the start and
+segment queues are empty. Landed lines may stay cached while idle.
+
+8. Not built
+============
+
+A list pointer or chain pointer in the last slot of a page when more than one
+entry remains (a list page holding only its chain pointer) is reported as a
+PRP error instead of being followed. The engine does not check that a chunk
+lies within the command's total length beyond the list entry count.

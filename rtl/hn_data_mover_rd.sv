@@ -1,0 +1,536 @@
+// ============================================================================
+// hn_data_mover_rd.sv : host to buffer read path with reorder buffer
+// ============================================================================
+
+`include "hn_assert.svh"
+
+module hn_data_mover_rd
+  import hn_pkg::*;
+#(
+    parameter int unsigned NUM_FUNC = 64,
+    parameter int unsigned CHUNK_W  = 5
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    // Segments to read
+    input  logic               job_valid_i,
+    output logic               job_ready_o,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // Tag, direction, chunk flags and skip belong to the chunk queue
+    input  seg_t               job_seg_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic [CHUNK_W-1:0] job_chunk_i,
+
+    input logic [NUM_FUNC-1:0] func_fence_i,
+
+    // Host reads
+    output axi_a_t ar_o,
+    output logic   ar_valid_o,
+    input  logic   ar_ready_i,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // Beats are counted per slot, so RLAST is not needed
+    input  axi_r_t r_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic   r_valid_i,
+    output logic   r_ready_o,
+
+    // Back-end buffer writes
+    output buf_wr_t buf_wr_o,
+    output logic    buf_wr_valid_o,
+    input  logic    buf_wr_ready_i,
+
+    // Segment finished
+    output logic                        evt_valid_o,
+    output logic          [CHUNK_W-1:0] evt_chunk_o,
+    output chunk_status_e               evt_status_o,
+
+    output logic busy_o
+);
+
+  // ==========================================================================
+  // Parameters and types
+  // ==========================================================================
+
+  localparam int unsigned FENCE_W = (NUM_FUNC > 1) ? $clog2(NUM_FUNC) : 1;
+  localparam int unsigned RSLOT_W = $clog2(READ_SLOTS);
+  localparam int unsigned SLOT_ROWS = 17;
+  localparam int unsigned BANK_ROWS = READ_SLOTS * SLOT_ROWS / 2;
+  localparam int unsigned BANK_W = $clog2(BANK_ROWS);
+  localparam int unsigned ROW_W = BANK_W + 1;
+  localparam int unsigned ROWQ_DEPTH = 4;
+  localparam int unsigned ROWQ_W = $clog2(ROWQ_DEPTH);
+  localparam int unsigned AJ_DEPTH = 2;
+
+  typedef struct packed {
+    logic [RSLOT_W-1:0] slot;
+    logic [4:0]         in_lane;
+    logic [4:0]         out_lane;
+    logic [4:0]         n_in;
+    logic [4:0]         n_out;
+    logic [9:0]         len;
+  } ajob_t;
+
+  // ==========================================================================
+  // Slot records
+  // ==========================================================================
+
+  logic          [READ_SLOTS-1:0] slot_busy_q;
+  logic          [READ_SLOTS-1:0] slot_issued_q;
+  logic          [   CHUNK_W-1:0] slot_chunk_q  [READ_SLOTS];
+  handle_t                        slot_handle_q [READ_SLOTS];
+  logic          [           4:0] slot_lane_q   [READ_SLOTS];
+  logic          [           8:0] slot_buf_off_q[READ_SLOTS];
+  logic          [           9:0] slot_len_q    [READ_SLOTS];
+  logic          [           4:0] slot_rows_q   [READ_SLOTS];
+  logic          [           4:0] slot_landed_q [READ_SLOTS];
+  chunk_status_e                  slot_err_q    [READ_SLOTS];
+
+  logic          [   RSLOT_W-1:0] free_slot;
+  logic                           slot_avail;
+
+  always_comb begin
+    free_slot  = '0;
+    slot_avail = 1'b0;
+    for (int s = READ_SLOTS - 1; s >= 0; s--) begin
+      if (!slot_busy_q[s]) begin
+        free_slot  = RSLOT_W'(s);
+        slot_avail = 1'b1;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Read address
+  // ==========================================================================
+  // A segment holds one slot from its first read until its last beat is
+  // written. It is split at the 512-byte host window into at most two reads
+  // on the slot's ID, so their beats land in order in the slot's rows.
+
+  logic                 ar_busy_q;
+  logic                 ar_second_q;
+  logic                 ar_shown_q;
+  logic   [RSLOT_W-1:0] ar_slot_q;
+  haddr_t               ar_haddr_q;
+  haddr_t               ar_next_q;
+  logic   [        9:0] ar_len_q;
+  func_t                ar_func_q;
+  logic                 job_take;
+  logic                 crosses;
+  logic   [        9:0] len_first;
+  logic   [        4:0] rows_first;
+  haddr_t               ar_addr;
+  logic   [        9:0] ar_blen;
+  logic   [        4:0] ar_beats;
+  logic                 ar_fenced;
+  logic                 ar_drop;
+  logic                 ar_fire;
+  logic                 ar_done;
+
+  assign crosses     = ((10'(ar_haddr_q[8:0]) + ar_len_q) > 10'd512);
+  assign len_first   = crosses ? (10'd512 - 10'(ar_haddr_q[8:0])) : ar_len_q;
+  assign rows_first  = 5'((10'(ar_haddr_q[4:0]) + len_first + 10'd31) >> 5);
+  assign ar_addr     = ar_second_q ? ar_next_q : ar_haddr_q;
+  assign ar_blen     = ar_second_q ? (ar_len_q - len_first) : len_first;
+  assign ar_beats    = 5'((10'(ar_addr[4:0]) + ar_blen + 10'd31) >> 5);
+  assign ar_fenced   = func_fence_i[FENCE_W'(ar_func_q)];
+  assign ar_valid_o  = ar_busy_q && (ar_shown_q || !ar_fenced);
+  assign ar_drop     = ar_busy_q && !ar_shown_q && ar_fenced;
+  assign ar_fire     = ar_valid_o && ar_ready_i;
+  assign ar_done     = ar_drop || (ar_fire && (ar_second_q || !crosses));
+
+  assign ar_o.id     = {MID_DATA, (M_ID_W - 2)'(ar_slot_q)};
+  assign ar_o.addr   = ar_addr;
+  assign ar_o.len    = 8'(ar_beats - 5'd1);
+  assign ar_o.user   = M_USER_W'(ar_func_q);
+
+  assign job_ready_o = !ar_busy_q && slot_avail;
+  assign job_take    = job_valid_i && job_ready_o;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ar_busy_q   <= 1'b0;
+      ar_second_q <= 1'b0;
+      ar_shown_q  <= 1'b0;
+      ar_slot_q   <= '0;
+      ar_haddr_q  <= '0;
+      ar_next_q   <= '0;
+      ar_len_q    <= '0;
+      ar_func_q   <= '0;
+    end else begin
+      ar_shown_q <= ar_valid_o && !ar_ready_i;
+      if (ar_fire && !ar_done) begin
+        ar_second_q <= 1'b1;
+      end
+      if (ar_done) begin
+        ar_busy_q <= 1'b0;
+      end
+      if (job_take) begin
+        ar_busy_q   <= 1'b1;
+        ar_second_q <= 1'b0;
+        ar_slot_q   <= free_slot;
+        ar_haddr_q  <= job_seg_i.haddr;
+        ar_next_q   <= {job_seg_i.haddr[63:9] + 1'b1, 9'b0};
+        ar_len_q    <= job_seg_i.len;
+        ar_func_q   <= job_seg_i.func;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Reorder buffer
+  // ==========================================================================
+  // Row r of slot s is global row 17s + r. Even rows sit in bank 0 and odd
+  // rows in bank 1, so a slot's rows alternate. A landing beat always gets its
+  // bank; the drain reads the other bank or waits a cycle.
+
+  logic [RSLOT_W-1:0] r_slot;
+  logic [  ROW_W-1:0] land_row;
+  logic               land_bank;
+
+  logic [        1:0] bank_req;
+  logic [        1:0] bank_we;
+  logic [ BANK_W-1:0] bank_addr [2];
+  logic [ DATA_W-1:0] bank_rdata[2];
+
+  logic               dr_read;
+  logic [  ROW_W-1:0] dr_grow;
+  logic               dr_bank;
+
+  assign r_ready_o = 1'b1;
+  assign r_slot    = r_i.id[RSLOT_W-1:0];
+  assign land_row  = ROW_W'({r_slot, 4'b0}) + ROW_W'(r_slot) + ROW_W'(slot_landed_q[r_slot]);
+  assign land_bank = land_row[0];
+
+  for (genvar b = 0; b < 2; b++) begin : g_bank
+    assign bank_we[b]   = r_valid_i && (land_bank == 1'(b));
+    assign bank_req[b]  = bank_we[b] || (dr_read && (dr_bank == 1'(b)));
+    assign bank_addr[b] = bank_we[b] ? land_row[ROW_W-1:1] : dr_grow[ROW_W-1:1];
+
+    hn_ram_sp #(
+        .DEPTH(BANK_ROWS),
+        .WIDTH(DATA_W)
+    ) u_rob (
+        .clk_i  (clk_i),
+        .rst_ni (rst_ni),
+        .req_i  (bank_req[b]),
+        .we_i   (bank_we[b]),
+        .addr_i (bank_addr[b]),
+        .wdata_i(r_i.data),
+        .rdata_o(bank_rdata[b])
+    );
+  end
+
+  // ==========================================================================
+  // Drain order
+  // ==========================================================================
+
+  logic [RSLOT_W-1:0] order_q     [READ_SLOTS];
+  logic [RSLOT_W-1:0] order_rd_q;
+  logic [RSLOT_W-1:0] order_wr_q;
+  logic [  RSLOT_W:0] order_cnt_q;
+  logic [RSLOT_W-1:0] dr_slot;
+  logic               order_pop;
+
+  assign dr_slot = order_q[order_rd_q];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      order_rd_q  <= '0;
+      order_wr_q  <= '0;
+      order_cnt_q <= '0;
+    end else begin
+      if (job_take) begin
+        order_wr_q <= order_wr_q + 1'b1;
+      end
+      if (order_pop) begin
+        order_rd_q <= order_rd_q + 1'b1;
+      end
+      order_cnt_q <= order_cnt_q + (RSLOT_W + 1)'(job_take) - (RSLOT_W + 1)'(order_pop);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (job_take) begin
+      order_q[order_wr_q] <= free_slot;
+    end
+  end
+
+  // ==========================================================================
+  // Drain reader
+  // ==========================================================================
+  // The head slot drains once both reads are decided. A slot cut by the fence
+  // skips the aligner and ends when the beats already requested have landed.
+
+  logic            dr_started_q;
+  logic [     4:0] dr_row_q;
+  logic            dr_have;
+  logic            dr_bypass;
+  logic            dr_bypass_done;
+  logic            dr_job_push;
+  logic            aj_full;
+  logic [ROWQ_W:0] rowq_cnt_q;
+  logic            rd_pend_q;
+  logic            rd_bank_q;
+  logic            credit;
+  logic            al_evt;
+
+  assign dr_have = (order_cnt_q != '0) && slot_issued_q[dr_slot];
+  assign dr_bypass = dr_have && (slot_err_q[dr_slot] == CHUNK_FENCED);
+  assign dr_grow = ROW_W'({dr_slot, 4'b0}) + ROW_W'(dr_slot) + ROW_W'(dr_row_q);
+  assign dr_bank = dr_grow[0];
+  assign credit = (32'(rowq_cnt_q) + 32'(rd_pend_q)) < ROWQ_DEPTH;
+
+  assign dr_bypass_done = dr_bypass && (slot_landed_q[dr_slot] == slot_rows_q[dr_slot]) && !al_evt;
+  assign dr_job_push = dr_have && !dr_bypass && !dr_started_q && !aj_full;
+  assign dr_read        = dr_have && !dr_bypass && dr_started_q && credit
+                        && (slot_landed_q[dr_slot] > dr_row_q)
+                        && !(r_valid_i && (land_bank == dr_bank));
+  assign order_pop = dr_bypass_done || (dr_read && (dr_row_q == (slot_rows_q[dr_slot] - 5'd1)));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      dr_started_q <= 1'b0;
+      dr_row_q     <= '0;
+      rd_pend_q    <= 1'b0;
+      rd_bank_q    <= 1'b0;
+    end else begin
+      rd_pend_q <= dr_read;
+      if (dr_read) begin
+        rd_bank_q <= dr_bank;
+      end
+      if (dr_job_push) begin
+        dr_started_q <= 1'b1;
+      end
+      if (dr_read) begin
+        dr_row_q <= dr_row_q + 5'd1;
+      end
+      if (order_pop) begin
+        dr_started_q <= 1'b0;
+        dr_row_q     <= '0;
+      end
+    end
+  end
+
+  // Rows read out, waiting for the aligner
+  logic [DATA_W-1:0] rowq_q    [ROWQ_DEPTH];
+  logic [ROWQ_W-1:0] rowq_rd_q;
+  logic [ROWQ_W-1:0] rowq_wr_q;
+  logic              rowq_pop;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rowq_rd_q  <= '0;
+      rowq_wr_q  <= '0;
+      rowq_cnt_q <= '0;
+    end else begin
+      if (rd_pend_q) begin
+        rowq_wr_q <= rowq_wr_q + 1'b1;
+      end
+      if (rowq_pop) begin
+        rowq_rd_q <= rowq_rd_q + 1'b1;
+      end
+      rowq_cnt_q <= rowq_cnt_q + (ROWQ_W + 1)'(rd_pend_q) - (ROWQ_W + 1)'(rowq_pop);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (rd_pend_q) begin
+      rowq_q[rowq_wr_q] <= bank_rdata[rd_bank_q];
+    end
+  end
+
+  // ==========================================================================
+  // Alignment to the buffer
+  // ==========================================================================
+
+  ajob_t       aj_q     [AJ_DEPTH];
+  logic        aj_rd_q;
+  logic        aj_wr_q;
+  logic  [1:0] aj_cnt_q;
+  logic        aj_ready;
+  logic        aj_take;
+  ajob_t       aj_new;
+
+  assign aj_full = (aj_cnt_q == 2'(AJ_DEPTH));
+  assign aj_take = (aj_cnt_q != '0) && aj_ready;
+
+  always_comb begin
+    aj_new.slot     = dr_slot;
+    aj_new.in_lane  = slot_lane_q[dr_slot];
+    aj_new.out_lane = slot_buf_off_q[dr_slot][4:0];
+    aj_new.n_in     = slot_rows_q[dr_slot];
+    aj_new.len      = slot_len_q[dr_slot];
+    aj_new.n_out    = 5'((10'(slot_buf_off_q[dr_slot][4:0]) + slot_len_q[dr_slot] + 10'd31) >> 5);
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      aj_rd_q  <= 1'b0;
+      aj_wr_q  <= 1'b0;
+      aj_cnt_q <= '0;
+    end else begin
+      if (dr_job_push) begin
+        aj_wr_q <= !aj_wr_q;
+      end
+      if (aj_take) begin
+        aj_rd_q <= !aj_rd_q;
+      end
+      aj_cnt_q <= aj_cnt_q + 2'(dr_job_push) - 2'(aj_take);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (dr_job_push) begin
+      aj_q[aj_wr_q] <= aj_new;
+    end
+  end
+
+  logic [ DATA_W-1:0] al_data;
+  logic [ STRB_W-1:0] al_strb;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // A buffer holds 16 beats, so the top index bit is always zero here
+  logic [        4:0] al_idx;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic               al_last;
+  logic [RSLOT_W-1:0] al_slot;
+  logic               al_valid;
+  logic               al_ready;
+  logic               al_busy;
+  logic               al_in_ready;
+  logic               wr_shown_q;
+  logic               wr_suppress;
+
+  hn_data_mover_align #(
+      .USER_W(RSLOT_W)
+  ) u_align (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .job_valid_i   (aj_cnt_q != '0),
+      .job_ready_o   (aj_ready),
+      .job_in_lane_i (aj_q[aj_rd_q].in_lane),
+      .job_out_lane_i(aj_q[aj_rd_q].out_lane),
+      .job_n_in_i    (aj_q[aj_rd_q].n_in),
+      .job_n_out_i   (aj_q[aj_rd_q].n_out),
+      .job_len_i     (aj_q[aj_rd_q].len),
+      .job_user_i    (aj_q[aj_rd_q].slot),
+      .in_data_i     (rowq_q[rowq_rd_q]),
+      .in_valid_i    (rowq_cnt_q != '0),
+      .in_ready_o    (al_in_ready),
+      .out_data_o    (al_data),
+      .out_strb_o    (al_strb),
+      .out_idx_o     (al_idx),
+      .out_last_o    (al_last),
+      .out_user_o    (al_slot),
+      .out_valid_o   (al_valid),
+      .out_ready_i   (al_ready),
+      .busy_o        (al_busy)
+  );
+
+  assign rowq_pop        = al_in_ready && (rowq_cnt_q != '0);
+
+  // Beats of a slot with an error response are not written. Once a beat has
+  // been presented it is written regardless, to keep the handshake.
+  assign wr_suppress     = !wr_shown_q && (slot_err_q[al_slot] != CHUNK_OK);
+  assign buf_wr_valid_o  = al_valid && !wr_suppress;
+  assign al_ready        = buf_wr_ready_i || wr_suppress;
+  assign al_evt          = al_valid && al_ready && al_last;
+
+  assign buf_wr_o.handle = slot_handle_q[al_slot];
+  assign buf_wr_o.beat   = slot_buf_off_q[al_slot][8:5] + BEAT_W'(al_idx);
+  assign buf_wr_o.data   = al_data;
+  assign buf_wr_o.strb   = al_strb;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wr_shown_q <= 1'b0;
+    end else begin
+      wr_shown_q <= buf_wr_valid_o && !buf_wr_ready_i;
+    end
+  end
+
+  // ==========================================================================
+  // Slot state
+  // ==========================================================================
+
+  logic [RSLOT_W-1:0] evt_slot;
+
+  assign evt_valid_o  = al_evt || dr_bypass_done;
+  assign evt_slot     = al_evt ? al_slot : dr_slot;
+  assign evt_chunk_o  = slot_chunk_q[evt_slot];
+  assign evt_status_o = slot_err_q[evt_slot];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      slot_busy_q   <= '0;
+      slot_issued_q <= '0;
+      for (int s = 0; s < READ_SLOTS; s++) begin
+        slot_rows_q[s]   <= '0;
+        slot_landed_q[s] <= '0;
+        slot_err_q[s]    <= CHUNK_OK;
+      end
+    end else begin
+      if (r_valid_i) begin
+        slot_landed_q[r_slot] <= slot_landed_q[r_slot] + 5'd1;
+        if ((r_i.resp != AXI_RESP_OKAY) && (slot_err_q[r_slot] == CHUNK_OK)) begin
+          slot_err_q[r_slot] <= CHUNK_DATA_ERR;
+        end
+      end
+      if (ar_done) begin
+        slot_issued_q[ar_slot_q] <= 1'b1;
+      end
+      if (ar_drop) begin
+        slot_err_q[ar_slot_q]  <= CHUNK_FENCED;
+        slot_rows_q[ar_slot_q] <= ar_second_q ? rows_first : 5'd0;
+      end
+      if (evt_valid_o) begin
+        slot_busy_q[evt_slot] <= 1'b0;
+      end
+      if (job_take) begin
+        slot_busy_q[free_slot]   <= 1'b1;
+        slot_issued_q[free_slot] <= 1'b0;
+        slot_landed_q[free_slot] <= '0;
+        slot_err_q[free_slot]    <= CHUNK_OK;
+        slot_rows_q[free_slot]   <= 5'((10'(job_seg_i.haddr[4:0]) + job_seg_i.len + 10'd31) >> 5);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (job_take) begin
+      slot_chunk_q[free_slot]   <= job_chunk_i;
+      slot_handle_q[free_slot]  <= job_seg_i.handle;
+      slot_lane_q[free_slot]    <= job_seg_i.haddr[4:0];
+      slot_buf_off_q[free_slot] <= job_seg_i.buf_off;
+      slot_len_q[free_slot]     <= job_seg_i.len;
+    end
+  end
+
+  assign busy_o = (slot_busy_q != '0) || ar_busy_q || al_busy || (rowq_cnt_q != '0) || rd_pend_q;
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+
+  // disable iff reads the asynchronous reset, which Verilator takes for a synchronous use
+  /* verilator lint_off SYNCASYNCNET */
+  `HN_ASSERT_HANDSHAKE(a_ar_hs, ar_valid_o, ar_ready_i, ar_o)
+  `HN_ASSERT_HANDSHAKE(a_buf_wr_hs, buf_wr_valid_o, buf_wr_ready_i, buf_wr_o)
+  `HN_ASSERT(a_r_slot_busy, r_valid_i |-> slot_busy_q[r_slot])
+  `HN_ASSERT(a_r_row_range, r_valid_i |-> (slot_landed_q[r_slot] < 5'(SLOT_ROWS)))
+  `HN_ASSERT(a_r_id, r_valid_i |-> (r_i.id[M_ID_W-1-:2] == MID_DATA))
+  `HN_ASSERT(a_ar_not_fenced, (ar_valid_o && !ar_shown_q) |-> !func_fence_i[FENCE_W'(ar_func_q)])
+  `HN_ASSERT(a_ar_len, ar_valid_o |-> (ar_o.len <= 8'd15))
+  `HN_ASSERT(a_rowq_no_overflow, rd_pend_q |-> (rowq_cnt_q < (ROWQ_W + 1)'(ROWQ_DEPTH)) || rowq_pop)
+  `HN_ASSERT(a_aj_no_overflow, dr_job_push |-> (aj_cnt_q < 2'(AJ_DEPTH)))
+  `HN_ASSERT(a_order_no_overflow, job_take |-> (order_cnt_q < (RSLOT_W + 1)'(READ_SLOTS)))
+  `HN_ASSERT(a_evt_slot_busy, evt_valid_o |-> slot_busy_q[evt_slot])
+  `HN_ASSERT(a_done_all_landed, al_evt |-> (slot_landed_q[al_slot] == slot_rows_q[al_slot]))
+  `HN_ASSERT(
+      a_slot_rows,
+      job_take |-> (((10'(job_seg_i.haddr[4:0]) + job_seg_i.len + 10'd31) >> 5) <= 10'(SLOT_ROWS)))
+  `HN_ASSERT_KNOWN(a_ar_valid_known, ar_valid_o)
+  `HN_ASSERT_KNOWN(a_buf_wr_valid_known, buf_wr_valid_o)
+  /* verilator lint_on SYNCASYNCNET */
+
+endmodule

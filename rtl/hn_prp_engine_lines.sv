@@ -1,0 +1,385 @@
+// ============================================================================
+// hn_prp_engine_lines.sv : PRP list line cache and list reads
+// ============================================================================
+
+`include "hn_assert.svh"
+
+module hn_prp_engine_lines
+  import hn_pkg::*;
+#(
+    parameter  int unsigned NUM_FUNC  = 64,
+    parameter  int unsigned NUM_LINES = 8,
+    localparam int unsigned LINE_W    = $clog2(NUM_LINES),
+    localparam int unsigned IDX_W     = 10,
+    localparam int unsigned LSLOT_W   = 61
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    // Lookup of the current line and the line after it
+    input  tag_t                        lk_tag_i,
+    input  logic          [  IDX_W-1:0] lk_idx_cur_i,
+    input  logic          [  IDX_W-1:0] lk_idx_next_i,
+    input  logic          [        2:0] lk_pos_a_i,
+    input  logic          [        2:0] lk_pos_b_i,
+    output logic                        cur_hit_o,
+    output logic                        cur_full_o,
+    output logic          [ LINE_W-1:0] cur_line_o,
+    output hpage_t                      cur_page_a_o,
+    output chunk_status_e               cur_err_a_o,
+    output hpage_t                      cur_page_b_o,
+    output chunk_status_e               cur_err_b_o,
+    output logic          [LSLOT_W-1:0] cur_next_slot_o,
+    output chunk_status_e               cur_next_err_o,
+    output logic                        nxt_hit_o,
+    output logic                        nxt_full_o,
+    output logic          [ LINE_W-1:0] nxt_line_o,
+    output hpage_t                      nxt_page_o,
+    output chunk_status_e               nxt_err_o,
+
+    // Line allocation and fetch
+    input  logic                alloc_valid_i,
+    input  logic                alloc_demand_i,
+    input  tag_t                alloc_tag_i,
+    input  func_t               alloc_func_i,
+    input  logic  [  IDX_W-1:0] alloc_idx_i,
+    input  logic  [LSLOT_W-1:0] alloc_slot_i,
+    input  logic  [        3:0] alloc_cnt_i,
+    input  logic                alloc_chain_i,
+    output logic                alloc_ok_o,
+    output logic                alloc_free_o,
+    output logic  [ LINE_W-1:0] alloc_line_o,
+
+    // Tag maintenance
+    input logic clr_demand_valid_i,
+    input tag_t clr_demand_tag_i,
+    input logic inval_valid_i,
+    input tag_t inval_tag_i,
+
+    input logic [NUM_FUNC-1:0] func_fence_i,
+
+    output logic [NUM_LINES-1:0] pend_o,
+
+    // List reads
+    output axi_a_t ar_o,
+    output logic   ar_valid_o,
+    input  logic   ar_ready_i,
+    input  axi_r_t r_i,
+    input  logic   r_valid_i,
+    output logic   r_ready_o,
+
+    output logic busy_o
+);
+
+  // ==========================================================================
+  // Line state
+  // ==========================================================================
+
+  localparam int unsigned FENCE_W = (NUM_FUNC > 1) ? $clog2(NUM_FUNC) : 1;
+  localparam int unsigned LINE_SLOTS = 8;
+  localparam int unsigned FQ_W = LINE_W + 1;
+
+  typedef enum logic [1:0] {
+    LINE_FREE = 2'd0,
+    LINE_PEND = 2'd1,
+    LINE_FULL = 2'd2
+  } line_state_e;
+
+  line_state_e                   state_q    [NUM_LINES];
+  logic          [NUM_LINES-1:0] stale_q;
+  logic          [NUM_LINES-1:0] demand_q;
+  logic          [NUM_LINES-1:0] chain_q;
+  logic          [NUM_LINES-1:0] half_q;
+  tag_t                          tag_q      [NUM_LINES];
+  func_t                         func_q     [NUM_LINES];
+  logic          [    IDX_W-1:0] idx_q      [NUM_LINES];
+  logic          [  LSLOT_W-1:0] slot_q     [NUM_LINES];
+  logic          [          3:0] cnt_q      [NUM_LINES];
+  logic          [  LSLOT_W-1:0] next_slot_q[NUM_LINES];
+  chunk_status_e                 next_err_q [NUM_LINES];
+  hpage_t                        page_q     [NUM_LINES] [LINE_SLOTS];
+  chunk_status_e                 err_q      [NUM_LINES] [LINE_SLOTS];
+
+  // ==========================================================================
+  // Lookup
+  // ==========================================================================
+
+  logic          [NUM_LINES-1:0] cur_match;
+  logic          [NUM_LINES-1:0] nxt_match;
+
+  always_comb begin
+    for (int l = 0; l < NUM_LINES; l++) begin
+      cur_match[l] = (state_q[l] != LINE_FREE) && !stale_q[l] && (tag_q[l] == lk_tag_i)
+                   && (idx_q[l] == lk_idx_cur_i);
+      nxt_match[l] = (state_q[l] != LINE_FREE) && !stale_q[l] && (tag_q[l] == lk_tag_i)
+                   && (idx_q[l] == lk_idx_next_i);
+    end
+  end
+
+  always_comb begin
+    cur_hit_o       = |cur_match;
+    nxt_hit_o       = |nxt_match;
+    cur_full_o      = 1'b0;
+    nxt_full_o      = 1'b0;
+    cur_line_o      = '0;
+    nxt_line_o      = '0;
+    cur_page_a_o    = '0;
+    cur_page_b_o    = '0;
+    cur_err_a_o     = CHUNK_OK;
+    cur_err_b_o     = CHUNK_OK;
+    cur_next_slot_o = '0;
+    cur_next_err_o  = CHUNK_OK;
+    nxt_page_o      = '0;
+    nxt_err_o       = CHUNK_OK;
+    for (int l = 0; l < NUM_LINES; l++) begin
+      if (cur_match[l]) begin
+        cur_full_o      = (state_q[l] == LINE_FULL);
+        cur_line_o      = LINE_W'(l);
+        cur_page_a_o    = page_q[l][lk_pos_a_i];
+        cur_err_a_o     = err_q[l][lk_pos_a_i];
+        cur_page_b_o    = page_q[l][lk_pos_b_i];
+        cur_err_b_o     = err_q[l][lk_pos_b_i];
+        cur_next_slot_o = next_slot_q[l];
+        cur_next_err_o  = next_err_q[l];
+      end
+      if (nxt_match[l]) begin
+        nxt_full_o = (state_q[l] == LINE_FULL);
+        nxt_line_o = LINE_W'(l);
+        nxt_page_o = page_q[l][slot_q[l][2:0]];
+        nxt_err_o  = err_q[l][slot_q[l][2:0]];
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Allocation
+  // ==========================================================================
+  // A free line is taken first. Otherwise a landed line that no parked chunk
+  // waits for is evicted, never one of the two lines of the current lookup.
+
+  logic [NUM_LINES-1:0] free_vec;
+  logic [NUM_LINES-1:0] evict_vec;
+
+  always_comb begin
+    for (int l = 0; l < NUM_LINES; l++) begin
+      free_vec[l]  = (state_q[l] == LINE_FREE);
+      evict_vec[l] = (state_q[l] == LINE_FULL) && !demand_q[l] && !cur_match[l] && !nxt_match[l];
+    end
+  end
+
+  always_comb begin
+    alloc_ok_o   = 1'b0;
+    alloc_line_o = '0;
+    for (int l = NUM_LINES - 1; l >= 0; l--) begin
+      if (evict_vec[l]) begin
+        alloc_ok_o   = 1'b1;
+        alloc_line_o = LINE_W'(l);
+      end
+    end
+    for (int l = NUM_LINES - 1; l >= 0; l--) begin
+      if (free_vec[l]) begin
+        alloc_ok_o   = 1'b1;
+        alloc_line_o = LINE_W'(l);
+      end
+    end
+  end
+
+  logic alloc_fire;
+
+  assign alloc_fire   = alloc_valid_i && alloc_ok_o;
+  assign alloc_free_o = |free_vec;
+
+  // ==========================================================================
+  // Fetch queue
+  // ==========================================================================
+  // Holds line numbers in allocation order. A line is queued at most once, so
+  // NUM_LINES entries never overflow.
+
+  logic [LINE_W-1:0] fq_q        [NUM_LINES];
+  logic [LINE_W-1:0] fq_rd_q;
+  logic [LINE_W-1:0] fq_wr_q;
+  logic [  FQ_W-1:0] fq_cnt_q;
+  logic              fq_pop;
+  logic [LINE_W-1:0] fq_head;
+  logic              head_fenced;
+  logic              fence_drop;
+  logic              shown_q;
+
+  assign fq_head     = fq_q[fq_rd_q];
+  assign head_fenced = func_fence_i[FENCE_W'(func_q[fq_head])];
+  assign fence_drop  = (fq_cnt_q != '0) && !shown_q && head_fenced;
+  assign fq_pop      = (ar_valid_o && ar_ready_i) || fence_drop;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fq_rd_q  <= '0;
+      fq_wr_q  <= '0;
+      fq_cnt_q <= '0;
+      shown_q  <= 1'b0;
+    end else begin
+      if (alloc_fire) begin
+        fq_wr_q <= fq_wr_q + 1'b1;
+      end
+      if (fq_pop) begin
+        fq_rd_q <= fq_rd_q + 1'b1;
+      end
+      fq_cnt_q <= fq_cnt_q + FQ_W'(alloc_fire) - FQ_W'(fq_pop);
+      shown_q  <= ar_valid_o && !ar_ready_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (alloc_fire) begin
+      fq_q[fq_wr_q] <= alloc_line_o;
+    end
+  end
+
+  // ==========================================================================
+  // List read address
+  // ==========================================================================
+  // The read starts at the 32-byte beat holding the first slot and runs to
+  // the end of the 64-byte line, so it is one or two beats. The fence is
+  // checked when the read is first presented; once shown it is held.
+
+  assign ar_valid_o = (fq_cnt_q != '0) && (shown_q || !head_fenced);
+  assign ar_o.id = {MID_PRP, (M_ID_W - 2)'(fq_head)};
+  assign ar_o.addr = {slot_q[fq_head][LSLOT_W-1:2], 5'b0};
+  assign ar_o.len   = (!slot_q[fq_head][2]
+                       && ((4'(slot_q[fq_head][2:0]) + cnt_q[fq_head] + 4'(chain_q[fq_head]))
+                           > 4'd4)) ? 8'd1 : 8'd0;
+  assign ar_o.user = M_USER_W'(func_q[fq_head]);
+  assign r_ready_o = 1'b1;
+
+  // ==========================================================================
+  // Line state update
+  // ==========================================================================
+
+  logic [LINE_W-1:0] r_line;
+
+  assign r_line = r_i.id[LINE_W-1:0];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int l = 0; l < NUM_LINES; l++) begin
+        state_q[l]     <= LINE_FREE;
+        tag_q[l]       <= '0;
+        func_q[l]      <= '0;
+        idx_q[l]       <= '0;
+        slot_q[l]      <= '0;
+        cnt_q[l]       <= '0;
+        next_slot_q[l] <= '0;
+        next_err_q[l]  <= CHUNK_OK;
+      end
+      stale_q  <= '0;
+      demand_q <= '0;
+      chain_q  <= '0;
+      half_q   <= '0;
+    end else begin
+      // Demand clear and invalidation of a reused tag
+      for (int l = 0; l < NUM_LINES; l++) begin
+        if (clr_demand_valid_i && (tag_q[l] == clr_demand_tag_i)) begin
+          demand_q[l] <= 1'b0;
+        end
+        if (inval_valid_i && (tag_q[l] == inval_tag_i)) begin
+          if (state_q[l] == LINE_FULL) begin
+            state_q[l] <= LINE_FREE;
+          end else if (state_q[l] == LINE_PEND) begin
+            stale_q[l] <= 1'b1;
+          end
+        end
+      end
+
+      // Fenced head: no read, every entry carries the fence
+      if (fence_drop) begin
+        state_q[fq_head]    <= stale_q[fq_head] ? LINE_FREE : LINE_FULL;
+        stale_q[fq_head]    <= 1'b0;
+        next_err_q[fq_head] <= CHUNK_FENCED;
+      end
+
+      // Landing
+      if (r_valid_i) begin
+        half_q[r_line] <= 1'b1;
+        if (chain_q[r_line] && half_q[r_line]) begin
+          next_slot_q[r_line] <= r_i.data[(3*64)+3+:LSLOT_W];
+          if (r_i.resp != AXI_RESP_OKAY) begin
+            next_err_q[r_line] <= CHUNK_DATA_ERR;
+          end else if (r_i.data[(3*64)+:3] != 3'b0) begin
+            next_err_q[r_line] <= CHUNK_PRP_ERR;
+          end
+        end
+        if (r_i.last) begin
+          state_q[r_line] <= stale_q[r_line] ? LINE_FREE : LINE_FULL;
+          stale_q[r_line] <= 1'b0;
+        end
+      end
+
+      // New line
+      if (alloc_fire) begin
+        state_q[alloc_line_o]     <= LINE_PEND;
+        stale_q[alloc_line_o]     <= 1'b0;
+        demand_q[alloc_line_o]    <= alloc_demand_i;
+        chain_q[alloc_line_o]     <= alloc_chain_i;
+        half_q[alloc_line_o]      <= alloc_slot_i[2];
+        tag_q[alloc_line_o]       <= alloc_tag_i;
+        func_q[alloc_line_o]      <= alloc_func_i;
+        idx_q[alloc_line_o]       <= alloc_idx_i;
+        slot_q[alloc_line_o]      <= alloc_slot_i;
+        cnt_q[alloc_line_o]       <= alloc_cnt_i;
+        next_slot_q[alloc_line_o] <= {alloc_slot_i[LSLOT_W-1:3] + 1'b1, 3'b0};
+        next_err_q[alloc_line_o]  <= CHUNK_OK;
+      end
+    end
+  end
+
+  // Entries, no reset: an entry is read only once its line has landed
+  always_ff @(posedge clk_i) begin
+    if (fence_drop) begin
+      for (int p = 0; p < LINE_SLOTS; p++) begin
+        err_q[fq_head][p] <= CHUNK_FENCED;
+      end
+    end
+    if (r_valid_i) begin
+      for (int k = 0; k < 4; k++) begin
+        page_q[r_line][{half_q[r_line], 2'(k)}] <= r_i.data[(k*64)+12+:52];
+        if (r_i.resp != AXI_RESP_OKAY) begin
+          err_q[r_line][{half_q[r_line], 2'(k)}] <= CHUNK_DATA_ERR;
+        end else if (r_i.data[(k*64)+:12] != 12'b0) begin
+          err_q[r_line][{half_q[r_line], 2'(k)}] <= CHUNK_PRP_ERR;
+        end else begin
+          err_q[r_line][{half_q[r_line], 2'(k)}] <= CHUNK_OK;
+        end
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Status
+  // ==========================================================================
+
+  always_comb begin
+    for (int l = 0; l < NUM_LINES; l++) begin
+      pend_o[l] = (state_q[l] == LINE_PEND);
+    end
+  end
+
+  assign busy_o = (|pend_o) || (fq_cnt_q != '0);
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+
+  // disable iff reads the asynchronous reset, which Verilator takes for a synchronous use
+  /* verilator lint_off SYNCASYNCNET */
+  `HN_ASSERT_HANDSHAKE(a_ar_hs, ar_valid_o, ar_ready_i, ar_o)
+  `HN_ASSERT(a_r_known_line, r_valid_i |-> (state_q[r_line] == LINE_PEND))
+  `HN_ASSERT(a_r_id_prp, r_valid_i |-> (r_i.id[M_ID_W-1-:2] == MID_PRP))
+  `HN_ASSERT(a_fq_no_overflow, alloc_fire |-> (fq_cnt_q < FQ_W'(NUM_LINES)))
+  `HN_ASSERT(a_one_cur_match, $onehot0(cur_match))
+  `HN_ASSERT(a_one_nxt_match, $onehot0(nxt_match))
+  `HN_ASSERT(a_ar_not_fenced,
+             (ar_valid_o && !shown_q) |-> !func_fence_i[FENCE_W'(ar_o.user[FUNC_W-1:0])])
+  `HN_ASSERT(a_alloc_count, alloc_fire |-> (alloc_cnt_i != 4'd0))
+  `HN_ASSERT_KNOWN(a_ar_valid_known, ar_valid_o)
+  /* verilator lint_on SYNCASYNCNET */
+
+endmodule
