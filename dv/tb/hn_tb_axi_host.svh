@@ -1,0 +1,342 @@
+// ============================================================================
+// hn_tb_axi_host.svh : host memory AXI slave for the DMA master
+// ============================================================================
+
+class hn_tb_axi_txn;
+  int unsigned           id;
+  longint unsigned       addr;
+  int unsigned           beats;
+  int unsigned           func;
+  longint                due;
+  int unsigned           beat;
+  bit              [1:0] resp;
+  int                    acked_serial[$];
+  int unsigned           acked_bytes [$];
+endclass
+
+class hn_tb_axi_host;
+
+  localparam int unsigned NumIds = 1 << hn_pkg::M_ID_W;
+
+  virtual hn_tb_if vif;
+  hn_tb_cfg        cfg;
+  hn_tb_mem        mem;
+  hn_tb_model      model;
+
+  hn_tb_axi_txn    rd_q           [NumIds] [$];
+  hn_tb_axi_txn    aw_q           [     $];
+  hn_tb_axi_txn    b_q            [NumIds] [$];
+  int unsigned     rd_outstanding;
+  int unsigned     wr_outstanding;
+
+  // Figures
+  longint unsigned bytes_written;
+  longint unsigned bytes_read;
+
+  bit              r_busy;
+  int unsigned     r_id;
+  bit              b_busy;
+  int unsigned     b_id;
+
+  function new(virtual hn_tb_if vif, hn_tb_cfg cfg, hn_tb_mem mem, hn_tb_model model);
+    this.vif   = vif;
+    this.cfg   = cfg;
+    this.mem   = mem;
+    this.model = model;
+  endfunction
+
+  function void reset();
+    for (int i = 0; i < NumIds; i++) begin
+      rd_q[i].delete();
+      b_q[i].delete();
+    end
+    aw_q.delete();
+    rd_outstanding = 0;
+    wr_outstanding = 0;
+    r_busy         = 0;
+    b_busy         = 0;
+    vif.m_arready <= 1'b0;
+    vif.m_awready <= 1'b0;
+    vif.m_wready  <= 1'b0;
+    vif.m_rvalid  <= 1'b0;
+    vif.m_bvalid  <= 1'b0;
+    vif.m_rid     <= '0;
+    vif.m_rdata   <= '0;
+    vif.m_rresp   <= '0;
+    vif.m_rlast   <= 1'b0;
+    vif.m_bid     <= '0;
+    vif.m_bresp   <= '0;
+  endfunction
+
+  function bit busy();
+    return (rd_outstanding != 0) || (wr_outstanding != 0);
+  endfunction
+
+  // ==========================================================================
+  // Burst rules
+  // ==========================================================================
+
+  function void check_burst(string chan, longint unsigned addr, int unsigned len, int unsigned size,
+                            int unsigned burst, int unsigned func, bit is_write);
+    longint unsigned first;
+    longint unsigned last;
+    hn_tb_region     region;
+    if (burst != 1) model.fail($sformatf("AXI %s burst type %0d is not INCR", chan, burst));
+    if (size != 5) model.fail($sformatf("AXI %s size %0d is not 32 bytes", chan, size));
+    if ((len + 1) * 32 > 512)
+      model.fail($sformatf("AXI %s length %0d beats over 512 bytes", chan, len + 1));
+    first = addr & ~64'h1f;
+    last  = first + (len + 1) * 32 - 1;
+    if ((first >> 12) != (last >> 12)) begin
+      model.fail($sformatf("AXI %s burst at %h of %0d beats crosses 4 KiB", chan, addr, len + 1));
+    end
+    region = mem.region_of(addr);
+    if (region == null) begin
+      model.fail($sformatf("AXI %s to unallocated host address %h (function %0d)", chan, addr, func
+                 ));
+    end else if (region.func != int'(func)) begin
+      model.fail($sformatf(
+                 "AXI %s at %h carries function %0d, the range belongs to function %0d",
+                 chan,
+                 addr,
+                 func,
+                 region.func
+                 ));
+    end
+    model.dma_issue(func, addr, is_write);
+  endfunction
+
+  // ==========================================================================
+  // Channel processes
+  // ==========================================================================
+
+  task run();
+    fork
+      run_ar();
+      run_r();
+      run_aw();
+      run_w();
+      run_b();
+    join_none
+  endtask
+
+  function longint latency();
+    int unsigned span;
+    span = cfg.lat_max - cfg.lat_min + 1;
+    return longint'(cfg.lat_min + ($urandom % span));
+  endfunction
+
+  task run_ar();
+    hn_tb_axi_txn txn;
+    forever begin
+      @(posedge vif.clk);
+      if (!vif.rst_n) begin
+        vif.m_arready <= 1'b0;
+        continue;
+      end
+      if (vif.m_arvalid && vif.m_arready) begin
+        txn       = new();
+        txn.id    = vif.m_arid;
+        txn.addr  = vif.m_araddr;
+        txn.beats = vif.m_arlen + 1;
+        txn.func  = vif.m_aruser;
+        txn.due   = model.cycle + latency();
+        txn.beat  = 0;
+        txn.resp  = mem.resp_of(txn.addr, txn.beats * 32);
+        check_burst("AR", vif.m_araddr, vif.m_arlen, vif.m_arsize, vif.m_arburst, vif.m_aruser, 0);
+        if (cfg.trace)
+          $display(
+              "[%0d] axi ar id %h addr %h beats %0d func %0d",
+              model.cycle,
+              txn.id,
+              txn.addr,
+              txn.beats,
+              txn.func
+          );
+        // SQE reads can be made to overtake data reads
+        if (cfg.sqe_fast && mem.region_of(
+                txn.addr
+            ) != null && mem.region_of(
+                txn.addr
+            ).kind == REGION_SQ) begin
+          txn.due = model.cycle + 4;
+        end
+        // Same-ID reads return in order, so a later one never overtakes
+        if (rd_q[txn.id].size() != 0 && rd_q[txn.id][$].due > txn.due) begin
+          txn.due = rd_q[txn.id][$].due;
+        end
+        rd_q[txn.id].push_back(txn);
+        rd_outstanding++;
+        model.progress();
+      end
+      vif.m_arready <= ($urandom % 100) < cfg.ready_pct;
+    end
+  endtask
+
+  task run_r();
+    int unsigned  candidates[$];
+    hn_tb_axi_txn txn;
+    forever begin
+      @(posedge vif.clk);
+      if (!vif.rst_n) begin
+        vif.m_rvalid <= 1'b0;
+        continue;
+      end
+      if (r_busy && vif.m_rvalid && vif.m_rready) begin
+        txn = rd_q[r_id][0];
+        bytes_read += 32;
+        txn.beat++;
+        if (txn.beat == txn.beats) begin
+          void'(rd_q[r_id].pop_front());
+          rd_outstanding--;
+          model.read_done(txn.func, txn.addr, txn.beats, txn.resp);
+        end
+        r_busy = 0;
+        model.progress();
+      end
+      if (!r_busy) begin
+        candidates.delete();
+        for (int i = 0; i < NumIds; i++) begin
+          if (rd_q[i].size() != 0 && rd_q[i][0].due <= model.cycle) candidates.push_back(i);
+        end
+        if (candidates.size() != 0 && ($urandom % 100) < cfg.valid_pct) begin
+          r_id   = candidates[$urandom%candidates.size()];
+          txn    = rd_q[r_id][0];
+          r_busy = 1;
+          vif.m_rvalid <= 1'b1;
+          vif.m_rid    <= hn_pkg::M_ID_W'(r_id);
+          vif.m_rdata  <= mem.rd_beat((txn.addr & ~64'h1f) + 32 * txn.beat);
+          vif.m_rresp  <= txn.resp;
+          vif.m_rlast  <= (txn.beat + 1 == txn.beats);
+        end else begin
+          vif.m_rvalid <= 1'b0;
+        end
+      end
+    end
+  endtask
+
+  task run_aw();
+    hn_tb_axi_txn txn;
+    forever begin
+      @(posedge vif.clk);
+      if (!vif.rst_n) begin
+        vif.m_awready <= 1'b0;
+        continue;
+      end
+      if (vif.m_awvalid && vif.m_awready) begin
+        txn       = new();
+        txn.id    = vif.m_awid;
+        txn.addr  = vif.m_awaddr;
+        txn.beats = vif.m_awlen + 1;
+        txn.func  = vif.m_awuser;
+        txn.beat  = 0;
+        txn.resp  = mem.resp_of(txn.addr, txn.beats * 32);
+        check_burst("AW", vif.m_awaddr, vif.m_awlen, vif.m_awsize, vif.m_awburst, vif.m_awuser, 1);
+        if (cfg.trace)
+          $display(
+              "[%0d] axi aw id %h addr %h beats %0d func %0d",
+              model.cycle,
+              txn.id,
+              txn.addr,
+              txn.beats,
+              txn.func
+          );
+        aw_q.push_back(txn);
+        wr_outstanding++;
+        model.progress();
+      end
+      vif.m_awready <= ($urandom % 100) < cfg.ready_pct;
+    end
+  endtask
+
+  // W is taken only behind an accepted AW, so the beats can be checked in AW order
+  task run_w();
+    hn_tb_axi_txn    txn;
+    longint unsigned beat_addr;
+    hn_tb_region     region;
+    int unsigned     count;
+    forever begin
+      @(posedge vif.clk);
+      if (!vif.rst_n) begin
+        vif.m_wready <= 1'b0;
+        continue;
+      end
+      if (vif.m_wvalid && vif.m_wready) begin
+        txn       = aw_q[0];
+        beat_addr = (txn.addr & ~64'h1f) + 32 * txn.beat;
+        if (vif.m_wlast != (txn.beat + 1 == txn.beats)) begin
+          model.fail($sformatf(
+                     "AXI W beat %0d of %0d (AW %h) has WLAST %0b",
+                     txn.beat + 1,
+                     txn.beats,
+                     txn.addr,
+                     vif.m_wlast
+                     ));
+        end
+        count = 0;
+        for (int i = 0; i < 32; i++) begin
+          if (vif.m_wstrb[i]) begin
+            count++;
+            if (beat_addr + i < txn.addr) begin
+              model.fail($sformatf("AXI W strobe below the burst start %h", txn.addr));
+            end
+            if (txn.resp == 2'b00) mem.wr8(beat_addr + i, vif.m_wdata[8*i+:8]);
+          end
+        end
+        bytes_written += count;
+        region = mem.region_of(beat_addr);
+        if (region != null && region.cmd_serial >= 0) begin
+          txn.acked_serial.push_back(region.cmd_serial);
+          txn.acked_bytes.push_back(count);
+        end
+        if (txn.resp == 2'b00) model.write_beat(txn.func, beat_addr, vif.m_wdata, vif.m_wstrb);
+        txn.beat++;
+        if (txn.beat == txn.beats) begin
+          void'(aw_q.pop_front());
+          txn.due = model.cycle + 2 + ($urandom % 8);
+          b_q[txn.id].push_back(txn);
+        end
+        model.progress();
+      end
+      vif.m_wready <= (aw_q.size() != 0) && (($urandom % 100) < cfg.ready_pct);
+    end
+  endtask
+
+  task run_b();
+    int unsigned  candidates[$];
+    hn_tb_axi_txn txn;
+    forever begin
+      @(posedge vif.clk);
+      if (!vif.rst_n) begin
+        vif.m_bvalid <= 1'b0;
+        continue;
+      end
+      if (b_busy && vif.m_bvalid && vif.m_bready) begin
+        txn = b_q[b_id].pop_front();
+        wr_outstanding--;
+        if (cfg.trace) $display("[%0d] axi b id %h addr %h", model.cycle, txn.id, txn.addr);
+        if (txn.resp == 2'b00) begin
+          foreach (txn.acked_serial[i]) model.write_acked(txn.acked_serial[i], txn.acked_bytes[i]);
+        end
+        b_busy = 0;
+        model.progress();
+      end
+      if (!b_busy) begin
+        candidates.delete();
+        for (int i = 0; i < NumIds; i++) begin
+          if (b_q[i].size() != 0 && b_q[i][0].due <= model.cycle) candidates.push_back(i);
+        end
+        if (candidates.size() != 0 && ($urandom % 100) < cfg.valid_pct) begin
+          b_id   = candidates[$urandom%candidates.size()];
+          b_busy = 1;
+          vif.m_bvalid <= 1'b1;
+          vif.m_bid    <= hn_pkg::M_ID_W'(b_id);
+          vif.m_bresp  <= b_q[b_id][0].resp;
+        end else begin
+          vif.m_bvalid <= 1'b0;
+        end
+      end
+    end
+  endtask
+
+endclass

@@ -1,0 +1,586 @@
+// ============================================================================
+// hn_tb_backend.svh : flash back-end model with buffer pool
+// ============================================================================
+
+class hn_tb_be_tag;
+  int unsigned tag;
+  int unsigned func;
+  int unsigned qid;
+  hn_tb_cmd    cmd;
+  int unsigned next_off;
+  int unsigned chunks_open;
+  bit          all_requested;
+  bit          cpl_queued;
+  bit          cpl_sent;
+  bit          error;
+  bit          aborted;
+endclass
+
+class hn_tb_be_chunk;
+  int unsigned tag;
+  int unsigned offset;
+  int unsigned bytes;
+  bit          from_host;
+  bit          firmware;
+  hn_tb_cmd    cmd;
+endclass
+
+class hn_tb_be_abort;
+  hn_pkg::be_abort_t req;
+  int unsigned       tags[$];
+endclass
+
+class hn_tb_backend;
+
+  localparam int unsigned NumHandles = 256;
+
+  virtual hn_tb_if           vif;
+  hn_tb_cfg                  cfg;
+  hn_tb_model                model;
+
+  hn_tb_be_tag               tags[int unsigned];
+  int unsigned               active                 [$];
+  hn_tb_be_chunk             chunk_of[int unsigned];
+  bit                [255:0] buf_beat[int unsigned];
+  int unsigned               free_handles           [$];
+  hn_pkg::be_cpl_t           cpl_q                  [$];
+  hn_tb_be_abort             abort_q                [$];
+  hn_pkg::be_abort_t         ack_q                  [$];
+  bit                [255:0] rdata_q                [$];
+  longint                    rdata_due              [$];
+
+  // Current requests on the output channels
+  bit                        xfer_busy;
+  hn_pkg::be_xfer_t          xfer_cur;
+  hn_tb_be_chunk             xfer_chunk;
+  bit                        cpl_busy;
+  bit                        ack_busy;
+
+  // Figures
+  longint unsigned           commands;
+  longint unsigned           chunks;
+  longint unsigned           chunk_bytes;
+
+  function new(virtual hn_tb_if vif, hn_tb_cfg cfg, hn_tb_model model);
+    this.vif   = vif;
+    this.cfg   = cfg;
+    this.model = model;
+  endfunction
+
+  function void reset();
+    tags.delete();
+    active.delete();
+    chunk_of.delete();
+    buf_beat.delete();
+    free_handles.delete();
+    for (int unsigned h = 1; h <= NumHandles; h++) free_handles.push_back(h * 3 + 1);
+    cpl_q.delete();
+    abort_q.delete();
+    ack_q.delete();
+    rdata_q.delete();
+    rdata_due.delete();
+    xfer_busy = 0;
+    cpl_busy  = 0;
+    ack_busy  = 0;
+    vif.be_cmd_ready       <= 1'b0;
+    vif.be_xfer_valid      <= 1'b0;
+    vif.be_xfer            <= '0;
+    vif.be_buf_rd_ready    <= 1'b0;
+    vif.be_buf_rdata_valid <= 1'b0;
+    vif.be_buf_rdata       <= '0;
+    vif.be_buf_wr_ready    <= 1'b0;
+    vif.be_done_ready      <= 1'b0;
+    vif.be_cpl_valid       <= 1'b0;
+    vif.be_cpl             <= '0;
+    vif.be_abort_ready     <= 1'b0;
+    vif.be_abort_ack_valid <= 1'b0;
+    vif.be_abort_ack       <= '0;
+  endfunction
+
+  function string describe();
+    int unsigned open_chunks;
+    int unsigned waiting;
+    foreach (tags[t]) begin
+      open_chunks += tags[t].chunks_open;
+      if (!tags[t].aborted && tags[t].cmd != null && tags[t].next_off < tags[t].cmd.total)
+        waiting++;
+    end
+    return $sformatf(
+        {
+          "back end: %0d live tags, %0d waiting for chunk requests, %0d chunks open, ",
+          "%0d free handles, %0d completions queued, %0d aborts open, %0d aborts taken, ",
+          "chunk request %s"
+        },
+        tags.size(),
+        waiting,
+        open_chunks,
+        free_handles.size(),
+        cpl_q.size(),
+        abort_q.size(),
+        model.aborts_seen,
+        xfer_busy ? "waiting for ready" : "idle"
+    );
+  endfunction
+
+  function bit idle();
+    return tags.size() == 0 && cpl_q.size() == 0 && abort_q.size() == 0 && ack_q.size() == 0 &&
+      !xfer_busy;
+  endfunction
+
+  // ==========================================================================
+  // Buffer pool, shared with the firmware model
+  // ==========================================================================
+
+  function int alloc_handle();
+    int idx;
+    if (free_handles.size() == 0) return -1;
+    idx = $urandom % free_handles.size();
+    alloc_handle = free_handles[idx];
+    free_handles.delete(idx);
+  endfunction
+
+  function void free_handle(int unsigned handle);
+    chunk_of.delete(handle);
+    for (int b = 0; b < 16; b++) buf_beat.delete(handle * 16 + b);
+    free_handles.push_back(handle);
+  endfunction
+
+  function void buf_write_byte(int unsigned handle, int unsigned index, bit [7:0] value);
+    bit [255:0] beat;
+    int unsigned key;
+    key = handle * 16 + index / 32;
+    beat = buf_beat.exists(key) ? buf_beat[key] : '0;
+    beat[8*(index%32)+:8] = value;
+    buf_beat[key] = beat;
+  endfunction
+
+  function bit [7:0] buf_read_byte(int unsigned handle, int unsigned index);
+    int unsigned key;
+    bit [255:0] beat;
+    key  = handle * 16 + index / 32;
+    beat = buf_beat.exists(key) ? buf_beat[key] : '0;
+    return beat[8*(index%32)+:8];
+  endfunction
+
+  // ==========================================================================
+  // Processes
+  // ==========================================================================
+
+  task run();
+    fork
+      run_cmd();
+      run_xfer();
+      run_buf_rd();
+      run_buf_wr();
+      run_done();
+      run_cpl();
+      run_abort();
+      run_ack();
+    join_none
+  endtask
+
+  function bit waiting_for_write_data();
+    foreach (tags[t]) begin
+      if (tags[t].cmd != null && tags[t].cmd.dir == DIR_FROM && !tags[t].cpl_queued) return 1;
+    end
+    return 0;
+  endfunction
+
+  task run_cmd();
+    hn_tb_be_tag state;
+    forever begin
+      @(posedge vif.clk);
+      if (!vif.rst_n) begin
+        vif.be_cmd_ready <= 1'b0;
+        continue;
+      end
+      if (vif.be_cmd_valid && vif.be_cmd_ready) begin
+        commands++;
+        if (tags.exists(vif.be_cmd.tag)) begin
+          model.fail($sformatf("back end: command on tag %0d, which is still live", vif.be_cmd.tag
+                     ));
+        end
+        state = new();
+        state.tag = vif.be_cmd.tag;
+        state.func = vif.be_cmd.func;
+        state.qid = vif.be_cmd.qid;
+        state.cmd =
+            model.backend_cmd(vif.be_cmd.tag, vif.be_cmd.func, vif.be_cmd.qid, vif.be_cmd.sqe);
+        state.next_off = 0;
+        tags[state.tag] = state;
+        if (cfg.trace)
+          $display(
+              "[%0d] be cmd tag %0d func %0d qid %0d cid %0d total %0d",
+              model.cycle,
+              state.tag,
+              state.func,
+              state.qid,
+              vif.be_cmd.sqe[31:16],
+              (state.cmd != null) ? state.cmd.total : 0
+          );
+        if (state.cmd == null || state.cmd.total == 0) begin
+          state.all_requested = 1;
+          queue_cpl(state);
+        end else begin
+          active.push_back(state.tag);
+        end
+        model.progress();
+      end
+      if (cfg.be_refuse_mode && waiting_for_write_data()) vif.be_cmd_ready <= 1'b0;
+      else vif.be_cmd_ready <= ($urandom % 100) < cfg.be_ready_pct;
+    end
+  endtask
+
+  function void queue_cpl(hn_tb_be_tag state);
+    hn_pkg::be_cpl_t cpl;
+    if (state.cpl_queued) return;
+    state.cpl_queued = 1;
+    cpl.tag    = hn_pkg::TAG_W'(state.tag);
+    cpl.status = '0;
+    cpl.dw0    = 32'h0;
+    if (state.aborted) begin
+      cpl.status.sc = hn_pkg::SC_ABORT_REQUESTED;
+    end else if (state.error) begin
+      cpl.status.sc = hn_pkg::SC_DATA_XFER_ERROR;
+    end
+    cpl_q.push_back(cpl);
+  endfunction
+
+  // Chunk requests, in increasing offset per tag, tags interleaved at random
+  task run_xfer();
+    hn_tb_be_tag state;
+    int unsigned idx;
+    int unsigned remain;
+    int unsigned bytes;
+    int          handle;
+    forever begin
+      @(posedge vif.clk);
+      if (!vif.rst_n) begin
+        vif.be_xfer_valid <= 1'b0;
+        continue;
+      end
+      if (xfer_busy && vif.be_xfer_valid && vif.be_xfer_ready) begin
+        xfer_busy = 0;
+        chunks++;
+        chunk_bytes += xfer_chunk.bytes;
+        chunk_of[xfer_cur.handle] = xfer_chunk;
+        if (cfg.trace)
+          $display(
+              "[%0d] be xfer tag %0d handle %0d off %0d len %0d dir %0d",
+              model.cycle,
+              xfer_cur.tag,
+              xfer_cur.handle,
+              xfer_cur.offset,
+              xfer_chunk.bytes,
+              xfer_cur.dir
+          );
+        state = tags[xfer_cur.tag];
+        state.chunks_open++;
+        if (xfer_chunk.offset + xfer_chunk.bytes == state.cmd.total) state.all_requested = 1;
+        if (state.all_requested && ($urandom % 100) < cfg.be_early_cpl) queue_cpl(state);
+        model.progress();
+      end
+      if (!xfer_busy && active.size() != 0 && free_handles.size() != 0) begin
+        idx = $urandom % active.size();
+        // Entries of retired or aborted tags, or of tags already fully requested, are stale
+        if (!tags.exists(
+                active[idx]
+            ) || tags[active[idx]].aborted ||
+                tags[active[idx]].next_off >= tags[active[idx]].cmd.total) begin
+          active.delete(idx);
+          vif.be_xfer_valid <= 1'b0;
+          continue;
+        end
+        state  = tags[active[idx]];
+        remain = state.cmd.total - state.next_off;
+        bytes  = 4 * (1 + ($urandom % 128));
+        if (($urandom % 4) == 0) bytes = 512;
+        if (cfg.be_chunk_fixed != 0) bytes = cfg.be_chunk_fixed;
+        if (bytes > remain) bytes = remain;
+        handle               = alloc_handle();
+        xfer_chunk           = new();
+        xfer_chunk.tag       = state.tag;
+        xfer_chunk.offset    = state.next_off;
+        xfer_chunk.bytes     = bytes;
+        xfer_chunk.from_host = (state.cmd.dir == DIR_FROM);
+        xfer_chunk.firmware  = 0;
+        xfer_chunk.cmd       = state.cmd;
+        if (!xfer_chunk.from_host) begin
+          for (int unsigned i = 0; i < bytes; i++) begin
+            buf_write_byte(handle, i, state.cmd.pattern(state.next_off + i));
+          end
+        end
+        xfer_cur.tag    = hn_pkg::TAG_W'(state.tag);
+        xfer_cur.dir    = xfer_chunk.from_host ? hn_pkg::DIR_FROM_HOST : hn_pkg::DIR_TO_HOST;
+        xfer_cur.handle = hn_pkg::HANDLE_W'(handle);
+        xfer_cur.offset = hn_pkg::XOFF_W'(state.next_off);
+        xfer_cur.len_dw = hn_pkg::LEN_DW_W'(bytes / 4);
+        xfer_cur.total  = hn_pkg::XTOT_W'(state.cmd.total);
+        state.next_off += bytes;
+        if (state.next_off == state.cmd.total) active.delete(idx);
+        xfer_busy = 1;
+        vif.be_xfer       <= xfer_cur;
+        vif.be_xfer_valid <= 1'b1;
+      end else if (!xfer_busy) begin
+        vif.be_xfer_valid <= 1'b0;
+      end
+    end
+  endtask
+
+  // Read data returns in request order, one to four cycles after the request
+  task run_buf_rd();
+    longint due;
+    forever begin
+      @(posedge vif.clk);
+      if (!vif.rst_n) begin
+        vif.be_buf_rd_ready    <= 1'b0;
+        vif.be_buf_rdata_valid <= 1'b0;
+        continue;
+      end
+      if (vif.be_buf_rd_valid && vif.be_buf_rd_ready) begin
+        if (!chunk_of.exists(vif.be_buf_rd.handle)) begin
+          model.fail($sformatf(
+                     "back end: buffer read of handle %0d with no chunk", vif.be_buf_rd.handle));
+        end else if (chunk_of[vif.be_buf_rd.handle].from_host) begin
+          model.fail(
+              $sformatf(
+              "back end: buffer read of handle %0d, a chunk from the host", vif.be_buf_rd.handle));
+        end
+        if (cfg.trace)
+          $display(
+              "[%0d] be buf rd handle %0d beat %0d",
+              model.cycle,
+              vif.be_buf_rd.handle,
+              vif.be_buf_rd.beat
+          );
+        due = model.cycle + 1 + ($urandom % 4);
+        if (rdata_due.size() != 0 && rdata_due[$] >= due) due = rdata_due[$] + 1;
+        rdata_q.push_back(buf_beat.exists(vif.be_buf_rd.handle * 16 + vif.be_buf_rd.beat
+                          ) ? buf_beat[vif.be_buf_rd.handle*16+vif.be_buf_rd.beat] : '0);
+        rdata_due.push_back(due);
+        model.progress();
+      end
+      if (rdata_due.size() != 0 && rdata_due[0] <= model.cycle + 1) begin
+        vif.be_buf_rdata_valid <= 1'b1;
+        vif.be_buf_rdata       <= rdata_q.pop_front();
+        void'(rdata_due.pop_front());
+      end else begin
+        vif.be_buf_rdata_valid <= 1'b0;
+      end
+      vif.be_buf_rd_ready <= ($urandom % 100) < cfg.be_ready_pct;
+    end
+  endtask
+
+  task run_buf_wr();
+    bit [255:0] beat;
+    int unsigned key;
+    forever begin
+      @(posedge vif.clk);
+      if (!vif.rst_n) begin
+        vif.be_buf_wr_ready <= 1'b0;
+        continue;
+      end
+      if (vif.be_buf_wr_valid && vif.be_buf_wr_ready) begin
+        if (!chunk_of.exists(vif.be_buf_wr.handle)) begin
+          model.fail($sformatf(
+                     "back end: buffer write to handle %0d with no chunk", vif.be_buf_wr.handle));
+        end else if (!chunk_of[vif.be_buf_wr.handle].from_host) begin
+          model.fail(
+              $sformatf(
+              "back end: buffer write to handle %0d of a chunk to the host", vif.be_buf_wr.handle));
+        end
+        key  = vif.be_buf_wr.handle * 16 + vif.be_buf_wr.beat;
+        beat = buf_beat.exists(key) ? buf_beat[key] : '0;
+        for (int i = 0; i < 32; i++) begin
+          if (vif.be_buf_wr.strb[i]) beat[8*i+:8] = vif.be_buf_wr.data[8*i+:8];
+        end
+        buf_beat[key] = beat;
+        model.progress();
+      end
+      vif.be_buf_wr_ready <= ($urandom % 100) < cfg.be_ready_pct;
+    end
+  endtask
+
+  task run_done();
+    hn_tb_be_chunk chunk;
+    hn_tb_be_tag   state;
+    forever begin
+      @(posedge vif.clk);
+      if (!vif.rst_n) begin
+        vif.be_done_ready <= 1'b0;
+        continue;
+      end
+      if (vif.be_done_valid && vif.be_done_ready) begin
+        model.progress();
+        if (cfg.trace)
+          $display(
+              "[%0d] be done tag %0d handle %0d error %0b",
+              model.cycle,
+              vif.be_done.tag,
+              vif.be_done.handle,
+              vif.be_done.error
+          );
+        if (!chunk_of.exists(vif.be_done.handle) || chunk_of[vif.be_done.handle].firmware) begin
+          model.fail(
+              $sformatf(
+              "back end: transfer done for handle %0d with no back-end chunk", vif.be_done.handle));
+        end else begin
+          chunk = chunk_of[vif.be_done.handle];
+          if (chunk.tag != vif.be_done.tag) begin
+            model.fail($sformatf(
+                       "back end: done for handle %0d names tag %0d, chunk is tag %0d",
+                       vif.be_done.handle,
+                       vif.be_done.tag,
+                       chunk.tag
+                       ));
+          end
+          state = tags.exists(chunk.tag) ? tags[chunk.tag] : null;
+          if (vif.be_done.error) begin
+            if (state != null) state.error = 1;
+            model.chunk_error(chunk.cmd);
+          end else if (chunk.from_host) begin
+            // The chunk is committed, so every byte must be the host's
+            for (int unsigned i = 0; i < chunk.bytes; i++) begin
+              if (buf_read_byte(vif.be_done.handle, i) != chunk.cmd.pattern(chunk.offset + i)) begin
+                model.fail($sformatf(
+                           {
+                             "back end: write data of tag %0d (function %0d SQ %0d ",
+                             "CID %0d) at offset %0d is %h, host wrote %h"
+                           },
+                           chunk.tag,
+                           chunk.cmd.func,
+                           chunk.cmd.sqid,
+                           chunk.cmd.cid,
+                           chunk.offset + i,
+                           buf_read_byte(
+                               vif.be_done.handle, i
+                           ),
+                           chunk.cmd.pattern(
+                               chunk.offset + i
+                           )
+                           ));
+                break;
+              end
+            end
+            model.chunk_landed(chunk.cmd, chunk.bytes);
+          end
+          free_handle(vif.be_done.handle);
+          if (state != null) begin
+            state.chunks_open--;
+            if (state.all_requested && state.chunks_open == 0) queue_cpl(state);
+            retire(state);
+          end
+        end
+      end
+      vif.be_done_ready <= ($urandom % 100) < cfg.be_ready_pct;
+    end
+  endtask
+
+  function void retire(hn_tb_be_tag state);
+    if (state.cpl_sent && state.chunks_open == 0) tags.delete(state.tag);
+  endfunction
+
+  task run_cpl();
+    hn_pkg::be_cpl_t cpl;
+    forever begin
+      @(posedge vif.clk);
+      if (!vif.rst_n) begin
+        vif.be_cpl_valid <= 1'b0;
+        continue;
+      end
+      if (cpl_busy && vif.be_cpl_valid && vif.be_cpl_ready) begin
+        cpl = cpl_q.pop_front();
+        cpl_busy = 0;
+        if (cfg.trace) $display("[%0d] be cpl tag %0d status %h", model.cycle, cpl.tag, cpl.status);
+        if (tags.exists(cpl.tag)) begin
+          tags[cpl.tag].cpl_sent = 1;
+          retire(tags[cpl.tag]);
+        end
+        model.progress();
+      end
+      if (!cpl_busy && cpl_q.size() != 0 && ($urandom % 100) < cfg.be_ready_pct) begin
+        cpl_busy = 1;
+        vif.be_cpl       <= cpl_q[0];
+        vif.be_cpl_valid <= 1'b1;
+      end else if (!cpl_busy) begin
+        vif.be_cpl_valid <= 1'b0;
+      end
+      check_aborts();
+    end
+  endtask
+
+  // An abort is acknowledged once every tag it names has sent its completion
+  function void check_aborts();
+    bit open;
+    while (abort_q.size() != 0) begin
+      open = 0;
+      foreach (abort_q[0].tags[i]) begin
+        if (tags.exists(abort_q[0].tags[i]) && !tags[abort_q[0].tags[i]].cpl_sent) open = 1;
+      end
+      if (open) break;
+      ack_q.push_back(abort_q[0].req);
+      void'(abort_q.pop_front());
+    end
+  endfunction
+
+  task run_abort();
+    hn_tb_be_abort request;
+    forever begin
+      @(posedge vif.clk);
+      if (!vif.rst_n) begin
+        vif.be_abort_ready <= 1'b0;
+        continue;
+      end
+      if (vif.be_abort_valid && vif.be_abort_ready) begin
+        request     = new();
+        request.req = vif.be_abort;
+        foreach (tags[t]) begin
+          if (vif.be_abort.whole_func ? (tags[t].func == vif.be_abort.func) :
+              (t == vif.be_abort.tag)) begin
+            request.tags.push_back(t);
+            if (!tags[t].cpl_queued) begin
+              tags[t].aborted = 1;
+              queue_cpl(tags[t]);
+            end
+          end
+        end
+        abort_q.push_back(request);
+        if (cfg.trace)
+          $display(
+              "[%0d] be abort whole %0b func %0d tag %0d covers %0d tags",
+              model.cycle,
+              vif.be_abort.whole_func,
+              vif.be_abort.func,
+              vif.be_abort.tag,
+              request.tags.size()
+          );
+        model.backend_abort(vif.be_abort);
+        model.progress();
+      end
+      vif.be_abort_ready <= ($urandom % 100) < cfg.be_ready_pct;
+    end
+  endtask
+
+  task run_ack();
+    forever begin
+      @(posedge vif.clk);
+      if (!vif.rst_n) begin
+        vif.be_abort_ack_valid <= 1'b0;
+        continue;
+      end
+      if (ack_busy && vif.be_abort_ack_valid && vif.be_abort_ack_ready) begin
+        void'(ack_q.pop_front());
+        ack_busy = 0;
+        model.progress();
+      end
+      if (!ack_busy && ack_q.size() != 0) begin
+        ack_busy = 1;
+        vif.be_abort_ack       <= ack_q[0];
+        vif.be_abort_ack_valid <= 1'b1;
+      end else if (!ack_busy) begin
+        vif.be_abort_ack_valid <= 1'b0;
+      end
+    end
+  endtask
+
+endclass

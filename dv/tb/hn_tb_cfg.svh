@@ -1,0 +1,56 @@
+// ============================================================================
+// hn_tb_cfg.svh : test knobs read from plusargs
+// ============================================================================
+
+class hn_tb_cfg;
+
+  string       test_name      = "top_smoke";
+  int unsigned num_func       = 64;
+  int unsigned vq_flex        = 512;
+  int unsigned vi_flex        = 512;
+  int unsigned num_tags       = 1024;
+
+  // Host memory model
+  int unsigned lat_min        = 20;
+  int unsigned lat_max        = 60;
+  int unsigned ready_pct      = 100;
+  int unsigned valid_pct      = 100;
+  bit          sqe_fast       = 0;
+
+  // Back end and message sink
+  int unsigned be_ready_pct   = 100;
+  int unsigned be_early_cpl   = 50;
+  bit          be_refuse_mode = 0;
+  int unsigned msix_ready_pct = 100;
+  int unsigned be_chunk_fixed = 0;
+
+  // Host driver
+  int unsigned reap_delay_max = 0;
+  bit          trace          = 0;
+  bit          fw_poll        = 0;
+
+  // Watchdog
+  longint      max_cycles     = 400000;
+  longint      idle_limit     = 20000;
+
+  function void read_plusargs();
+    void'($value$plusargs("HN_TEST=%s", test_name));
+    void'($value$plusargs("HN_LAT_MIN=%d", lat_min));
+    void'($value$plusargs("HN_LAT_MAX=%d", lat_max));
+    void'($value$plusargs("HN_READY_PCT=%d", ready_pct));
+    void'($value$plusargs("HN_VALID_PCT=%d", valid_pct));
+    void'($value$plusargs("HN_BE_READY_PCT=%d", be_ready_pct));
+    void'($value$plusargs("HN_MSIX_READY_PCT=%d", msix_ready_pct));
+    void'($value$plusargs("HN_MAX_CYCLES=%d", max_cycles));
+    void'($value$plusargs("HN_IDLE_LIMIT=%d", idle_limit));
+    void'($value$plusargs("HN_BE_CHUNK=%d", be_chunk_fixed));
+    void'($value$plusargs("HN_BE_EARLY_CPL=%d", be_early_cpl));
+    void'($value$plusargs("HN_REAP_DELAY=%d", reap_delay_max));
+    if ($test$plusargs("HN_BE_REFUSE")) be_refuse_mode = 1;
+    if ($test$plusargs("HN_SQE_FAST")) sqe_fast = 1;
+    if ($test$plusargs("HN_TRACE")) trace = 1;
+    if ($test$plusargs("HN_FW_POLL")) fw_poll = 1;
+    if (lat_max < lat_min) lat_max = lat_min;
+  endfunction
+
+endclass

@@ -1,0 +1,592 @@
+// ============================================================================
+// hn_tb_fw.svh : firmware model on the APB register block
+// ============================================================================
+
+class hn_tb_fw_cmd;
+  int unsigned tag;
+  int unsigned gen;
+  int unsigned func;
+  bit [31:0] dw[16];
+endclass
+
+class hn_tb_fw_event;
+  int unsigned code;
+  int unsigned func;
+  int unsigned info;
+  longint      cycle;
+endclass
+
+class hn_tb_fw;
+
+  virtual hn_tb_if vif;
+  hn_tb_cfg        cfg;
+  hn_tb_model      model;
+  hn_tb_backend    backend;
+  semaphore        lock;
+  semaphore        seq;
+
+  hn_tb_fw_event   events                    [$];
+  hn_tb_fw_cmd     held_aer                  [$];
+  hn_tb_fw_cmd     mbox_log                  [$];
+  int unsigned     nsq_granted[int unsigned];
+  bit              use_irq                        = 1;
+  bit              stop;
+  int unsigned     admin_handled;
+
+  function new(virtual hn_tb_if vif, hn_tb_cfg cfg, hn_tb_model model, hn_tb_backend backend);
+    this.vif     = vif;
+    this.cfg     = cfg;
+    this.model   = model;
+    this.backend = backend;
+    lock         = new(1);
+    seq          = new(1);
+  endfunction
+
+  function void reset();
+    events.delete();
+    held_aer.delete();
+    vif.psel    <= 1'b0;
+    vif.penable <= 1'b0;
+    vif.pwrite  <= 1'b0;
+    vif.paddr   <= '0;
+    vif.pwdata  <= '0;
+    vif.pstrb   <= '0;
+    vif.pprot   <= '0;
+  endfunction
+
+  // ==========================================================================
+  // APB access
+  // ==========================================================================
+
+  task apb(bit write, hn_regs_pkg::fw_addr_t addr, bit [31:0] wdata, output bit [31:0] rdata,
+           output bit slverr);
+    int unsigned wait_cycles;
+    lock.get();
+    @(posedge vif.clk);
+    vif.psel    <= 1'b1;
+    vif.penable <= 1'b0;
+    vif.pwrite  <= write;
+    vif.paddr   <= addr;
+    vif.pwdata  <= wdata;
+    vif.pstrb   <= write ? 4'hf : 4'h0;
+    @(posedge vif.clk);
+    vif.penable <= 1'b1;
+    wait_cycles = 0;
+    do begin
+      @(posedge vif.clk);
+      wait_cycles++;
+      if (wait_cycles > 10000) begin
+        model.fatal($sformatf("APB access to %h gets no PREADY", addr));
+      end
+    end while (!vif.pready);
+    rdata  = vif.prdata;
+    slverr = vif.pslverr;
+    vif.psel    <= 1'b0;
+    vif.penable <= 1'b0;
+    lock.put();
+  endtask
+
+  task wr(hn_regs_pkg::fw_addr_t addr, bit [31:0] data);
+    bit [31:0] unused;
+    bit        err;
+    apb(1, addr, data, unused, err);
+    if (err) model.fail($sformatf("APB write to %h answered PSLVERR", addr));
+  endtask
+
+  task rd(hn_regs_pkg::fw_addr_t addr, output bit [31:0] data);
+    bit err;
+    apb(0, addr, 0, data, err);
+    if (err) model.fail($sformatf("APB read of %h answered PSLVERR", addr));
+  endtask
+
+  // ==========================================================================
+  // Resource and queue commands
+  // ==========================================================================
+
+  task rsc(hn_pkg::rsc_op_e op, int unsigned func, hn_pkg::rsc_type_e rtype, int unsigned count,
+           output hn_pkg::rsc_reason_e reason, output bit [31:0] data);
+    bit [31:0] status;
+    int unsigned polls;
+    seq.get();
+    wr(hn_regs_pkg::FW_RSC_CMD,
+       (32'(op) << hn_regs_pkg::RSC_OP_LSB) |
+       (32'(rtype) << hn_regs_pkg::RSC_TYPE_BIT) | (func << hn_regs_pkg::RSC_FUNC_LSB) |
+       (count << hn_regs_pkg::RSC_COUNT_LSB));
+    wr(hn_regs_pkg::FW_RSC_GO, 32'h1);
+    polls = 0;
+    do begin
+      rd(hn_regs_pkg::FW_RSC_STATUS, status);
+      polls++;
+    end while (status[hn_regs_pkg::RSC_BUSY_BIT] && polls < 2000);
+    if (status[hn_regs_pkg::RSC_BUSY_BIT])
+      model.fail($sformatf("resource command %s stays busy", op.name()));
+    reason = hn_pkg::rsc_reason_e'(status[hn_regs_pkg::RSC_REASON_LSB+:hn_regs_pkg::RSC_REASON_W]);
+    rd(hn_regs_pkg::FW_RSC_DATA, data);
+    wr(hn_regs_pkg::FW_IRQ_STATUS, 32'h1 << hn_regs_pkg::IRQ_RSC_BIT);
+    seq.put();
+  endtask
+
+  task rsc_expect(hn_pkg::rsc_op_e op, int unsigned func, hn_pkg::rsc_type_e rtype,
+                  int unsigned count, hn_pkg::rsc_reason_e expect_reason);
+    hn_pkg::rsc_reason_e        reason;
+    bit                  [31:0] data;
+    rsc(op, func, rtype, count, reason, data);
+    if (reason != expect_reason) begin
+      model.fail($sformatf(
+                 "resource command %s function %0d %s count %0d: reason %s, expected %s",
+                 op.name(),
+                 func,
+                 rtype.name(),
+                 count,
+                 reason.name(),
+                 expect_reason.name()
+                 ));
+    end
+  endtask
+
+  // Returns the NVMe status, or all ones when the command was refused
+  task qcmd(hn_tb_fw_cmd cmd, hn_pkg::qcmd_op_e op, int unsigned qid, longint unsigned base,
+            int unsigned qsize, int unsigned cqid, int unsigned prio, int unsigned iv, bit ien,
+            bit pc, output bit [15:0] status);
+    bit [31:0] value;
+    int unsigned polls;
+    seq.get();
+    wr(hn_regs_pkg::FW_QCMD_TAG, (cmd.gen << hn_regs_pkg::GEN_LSB) | cmd.tag);
+    wr(hn_regs_pkg::FW_QCMD_OP,
+       (32'(op) << hn_regs_pkg::QCMD_OP_LSB) |
+       (cmd.func << hn_regs_pkg::QCMD_FUNC_LSB) | (qid << hn_regs_pkg::QCMD_QID_LSB));
+    wr(hn_regs_pkg::FW_QCMD_BASE_LO, base[31:0]);
+    wr(hn_regs_pkg::FW_QCMD_BASE_HI, base[63:32]);
+    wr(hn_regs_pkg::FW_QCMD_SIZE,
+       (qsize << hn_regs_pkg::QCMD_QSIZE_LSB) | (cqid << hn_regs_pkg::QCMD_CQID_LSB));
+    wr(hn_regs_pkg::FW_QCMD_ATTR,
+       (32'(pc) << hn_regs_pkg::QCMD_PC_BIT) |
+       (32'(ien) << hn_regs_pkg::QCMD_IEN_BIT) | (prio << hn_regs_pkg::QCMD_PRIO_LSB) |
+       (iv << hn_regs_pkg::QCMD_IV_LSB));
+    wr(hn_regs_pkg::FW_QCMD_GO, 32'h1);
+    polls = 0;
+    do begin
+      rd(hn_regs_pkg::FW_QCMD_STATUS, value);
+      polls++;
+    end while (!value[hn_regs_pkg::QCMD_DONE_BIT] && polls < 4000);
+    if (!value[hn_regs_pkg::QCMD_DONE_BIT])
+      model.fail($sformatf("queue command %s never done", op.name()));
+    wr(hn_regs_pkg::FW_IRQ_STATUS, 32'h1 << hn_regs_pkg::IRQ_QCMD_BIT);
+    seq.put();
+    if (cfg.trace)
+      $display(
+          "[%0d] fw queue command %s func %0d qid %0d status word %h",
+          model.cycle,
+          op.name(),
+          cmd.func,
+          qid,
+          value
+      );
+    if (value[hn_regs_pkg::QCMD_REFUSED_BIT]) status = 16'hffff;
+    else status = {1'b0, value[hn_regs_pkg::QCMD_STATUS_LSB+:15]};
+  endtask
+
+  // ==========================================================================
+  // Data and completions
+  // ==========================================================================
+
+  // Moves the command's data in 512-byte chunks through back-end buffers
+  task transfer(hn_tb_fw_cmd cmd, hn_tb_cmd ref_cmd, bit from_host, output bit ok);
+    int                 handle;
+    int unsigned        bytes;
+    bit          [31:0] status;
+    int unsigned        polls;
+    ok = 1;
+    for (int unsigned offset = 0; offset < ref_cmd.total; offset += bytes) begin
+      bytes = ref_cmd.total - offset;
+      if (bytes > 512) bytes = 512;
+      do begin
+        handle = backend.alloc_handle();
+        if (handle < 0) @(posedge vif.clk);
+      end while (handle < 0);
+      begin
+        hn_tb_be_chunk chunk;
+        chunk                    = new();
+        chunk.tag                = cmd.tag;
+        chunk.offset             = offset;
+        chunk.bytes              = bytes;
+        chunk.from_host          = from_host;
+        chunk.firmware           = 1;
+        chunk.cmd                = ref_cmd;
+        backend.chunk_of[handle] = chunk;
+      end
+      if (!from_host) begin
+        for (int unsigned i = 0; i < bytes; i++) begin
+          backend.buf_write_byte(handle, i, ref_cmd.pattern(offset + i));
+        end
+      end
+      seq.get();
+      wr(hn_regs_pkg::FW_XFER_TAG,
+         (32'(from_host) << hn_regs_pkg::XFER_DIR_BIT) |
+         (cmd.gen << hn_regs_pkg::GEN_LSB) | cmd.tag);
+      wr(hn_regs_pkg::FW_XFER_HANDLE, handle);
+      wr(hn_regs_pkg::FW_XFER_OFFSET, offset);
+      wr(hn_regs_pkg::FW_XFER_LEN, bytes / 4);
+      wr(hn_regs_pkg::FW_XFER_TOTAL, ref_cmd.total);
+      wr(hn_regs_pkg::FW_XFER_GO, 32'h1);
+      polls = 0;
+      do begin
+        rd(hn_regs_pkg::FW_XFER_STATUS, status);
+        polls++;
+      end while (!(status[hn_regs_pkg::XFER_DONE_BIT] || status[hn_regs_pkg::XFER_REFUSED_BIT]) &&
+                 polls < 4000);
+      wr(hn_regs_pkg::FW_IRQ_STATUS, 32'h1 << hn_regs_pkg::IRQ_XFER_BIT);
+      seq.put();
+      if (!(status[hn_regs_pkg::XFER_DONE_BIT] || status[hn_regs_pkg::XFER_REFUSED_BIT])) begin
+        model.fail($sformatf("firmware transfer of tag %0d offset %0d never done", cmd.tag, offset
+                   ));
+        ok = 0;
+      end else if (status[hn_regs_pkg::XFER_ERROR_BIT] || status[hn_regs_pkg::XFER_REFUSED_BIT]) begin
+        ok = 0;
+      end else if (from_host) begin
+        for (int unsigned i = 0; i < bytes; i++) begin
+          if (backend.buf_read_byte(handle, i) != ref_cmd.pattern(offset + i)) begin
+            model.fail($sformatf(
+                       "firmware transfer of tag %0d: byte %0d is %h, host wrote %h",
+                       cmd.tag,
+                       offset + i,
+                       backend.buf_read_byte(
+                           handle, i
+                       ),
+                       ref_cmd.pattern(
+                           offset + i
+                       )
+                       ));
+            break;
+          end
+        end
+        ref_cmd.landed += bytes;
+      end
+      backend.free_handle(handle);
+      if (!ok) break;
+    end
+  endtask
+
+  task complete(hn_tb_fw_cmd cmd, bit [14:0] status, bit [31:0] dw0);
+    seq.get();
+    wr(hn_regs_pkg::FW_CPL_TAG, (cmd.gen << hn_regs_pkg::GEN_LSB) | cmd.tag);
+    wr(hn_regs_pkg::FW_CPL_DW0, dw0);
+    wr(hn_regs_pkg::FW_CPL_STATUS, 32'(status));
+    seq.put();
+  endtask
+
+  static function bit [14:0] nvme_status(bit [2:0] sct, bit [7:0] sc);
+    return {4'b0, sct, sc};
+  endfunction
+
+  // ==========================================================================
+  // Main loop
+  // ==========================================================================
+
+  task run();
+    bit [31:0] irq;
+    bit [31:0] count;
+    forever begin
+      if (use_irq) begin
+        do @(posedge vif.clk); while (!(vif.rst_n && vif.fw_irq) && !stop);
+      end else begin
+        repeat (16) @(posedge vif.clk);
+      end
+      if (stop) begin
+        @(posedge vif.clk);
+        continue;
+      end
+      // Status is cleared before the queues are drained, so a later arrival raises it again
+      rd(hn_regs_pkg::FW_IRQ_STATUS, irq);
+      wr(hn_regs_pkg::FW_IRQ_STATUS,
+         irq & ((32'h1 << hn_regs_pkg::IRQ_MBOX_BIT) | (32'h1 << hn_regs_pkg::IRQ_EVT_BIT)));
+      rd(hn_regs_pkg::FW_EVT_STATUS, count);
+      while (count[hn_regs_pkg::EVT_COUNT_LSB+:hn_regs_pkg::EVT_COUNT_W] != 0) begin
+        take_event();
+        rd(hn_regs_pkg::FW_EVT_STATUS, count);
+      end
+      rd(hn_regs_pkg::FW_MBOX_STATUS, count);
+      while (count[hn_regs_pkg::MBOX_COUNT_LSB+:hn_regs_pkg::MBOX_COUNT_W] != 0) begin
+        take_command();
+        rd(hn_regs_pkg::FW_MBOX_STATUS, count);
+      end
+    end
+  endtask
+
+  task init();
+    bit [31:0] value;
+    rd(hn_regs_pkg::FW_ID, value);
+    if (value != hn_regs_pkg::FW_ID_VALUE) model.fail($sformatf("FW_ID reads %h", value));
+    rd(hn_regs_pkg::FW_NUM_FUNC, value);
+    if (value != cfg.num_func)
+      model.fail($sformatf("FW_NUM_FUNC reads %0d, build has %0d", value, cfg.num_func));
+    rd(hn_regs_pkg::FW_NUM_TAGS, value);
+    if (value != cfg.num_tags)
+      model.fail($sformatf("FW_NUM_TAGS reads %0d, build has %0d", value, cfg.num_tags));
+    wr(hn_regs_pkg::FW_IRQ_ENABLE,
+       (32'h1 << hn_regs_pkg::IRQ_MBOX_BIT) | (32'h1 << hn_regs_pkg::IRQ_EVT_BIT));
+  endtask
+
+  task take_event();
+    bit            [31:0] head;
+    hn_tb_fw_event        evt;
+    hn_tb_fw_cmd          aer;
+    rd(hn_regs_pkg::FW_EVT_HEAD, head);
+    wr(hn_regs_pkg::FW_EVT_POP, 32'h1);
+    if (!head[hn_regs_pkg::EVT_VALID_BIT]) begin
+      model.fail("event FIFO counts an event but its head is not valid");
+      return;
+    end
+    evt       = new();
+    evt.code  = head[hn_regs_pkg::EVT_CODE_LSB+:hn_regs_pkg::EVT_CODE_W];
+    evt.func  = head[hn_regs_pkg::EVT_FUNC_LSB+:6];
+    evt.info  = head[hn_regs_pkg::EVT_INFO_LSB+:16];
+    evt.cycle = model.cycle;
+    if (cfg.trace)
+      $display(
+          "[%0d] fw event code %0d func %0d info %h", model.cycle, evt.code, evt.func, evt.info
+      );
+    events.push_back(evt);
+    if (evt.code == hn_pkg::EVT_SHUTDOWN) wr(hn_regs_pkg::FW_SHN_ACK, evt.func);
+    if (evt.code == hn_pkg::EVT_FUNC_RESET) begin
+      for (int i = held_aer.size() - 1; i >= 0; i--) begin
+        if (held_aer[i].func == evt.func) held_aer.delete(i);
+      end
+    end
+    // Doorbell errors complete a held Asynchronous Event Request of the function
+    if (evt.code == hn_pkg::EVT_INVALID_DB_REG || evt.code == hn_pkg::EVT_INVALID_DB_VALUE) begin
+      foreach (held_aer[i]) begin
+        if (held_aer[i].func == evt.func) begin
+          aer = held_aer[i];
+          held_aer.delete(i);
+          complete(aer, 0, {
+                   8'h0, 8'h01, (evt.code == hn_pkg::EVT_INVALID_DB_REG) ? 8'h00 : 8'h01, 8'h00});
+          break;
+        end
+      end
+    end
+  endtask
+
+  function int count_events(int unsigned code, int func = -1);
+    count_events = 0;
+    foreach (events[i]) begin
+      if (events[i].code == code && (func < 0 || events[i].func == func)) count_events++;
+    end
+  endfunction
+
+  task take_command();
+    bit [31:0] head;
+    hn_tb_fw_cmd cmd;
+    bit [511:0] sqe;
+    rd(hn_regs_pkg::FW_MBOX_HEAD, head);
+    if (!head[hn_regs_pkg::MBOX_VALID_BIT]) begin
+      model.fail("mailbox counts a command but its head is not valid");
+      wr(hn_regs_pkg::FW_MBOX_POP, 32'h1);
+      return;
+    end
+    cmd      = new();
+    cmd.tag  = head[hn_regs_pkg::TAG_LSB+:hn_regs_pkg::TAG_W];
+    cmd.gen  = head[hn_regs_pkg::GEN_LSB+:hn_regs_pkg::GEN_W];
+    cmd.func = head[hn_regs_pkg::MBOX_FUNC_LSB+:6];
+    for (int i = 0; i < 16; i++) begin
+      rd(hn_regs_pkg::fw_addr_t'(hn_regs_pkg::FW_MBOX_SQE + 4 * i), cmd.dw[i]);
+      sqe[32*i+:32] = cmd.dw[i];
+    end
+    wr(hn_regs_pkg::FW_MBOX_POP, 32'h1);
+    if (cfg.trace)
+      $display(
+          "[%0d] fw mailbox tag %0d gen %0d func %0d opcode %h cid %0d",
+          model.cycle,
+          cmd.tag,
+          cmd.gen,
+          cmd.func,
+          cmd.dw[0][7:0],
+          cmd.dw[0][31:16]
+      );
+    mbox_log.push_back(cmd);
+    admin_handled++;
+    handle_admin(cmd, model.mailbox_cmd(cmd.func, sqe));
+  endtask
+
+  // ==========================================================================
+  // Admin commands
+  // ==========================================================================
+
+  task handle_admin(hn_tb_fw_cmd cmd, hn_tb_cmd ref_cmd);
+    bit [ 7:0] opcode;
+    bit [15:0] qstatus;
+    bit        ok;
+    bit [31:0] dw0;
+    bit [14:0] status;
+    opcode = cmd.dw[0][7:0];
+    dw0    = 0;
+    status = 0;
+    case (opcode)
+      8'h06: begin
+        if (ref_cmd == null) status = nvme_status(0, hn_pkg::SC_INVALID_FIELD);
+        else begin
+          transfer(cmd, ref_cmd, 0, ok);
+          if (!ok) status = nvme_status(0, hn_pkg::SC_DATA_XFER_ERROR);
+        end
+      end
+      8'h05, 8'h01: begin
+        if (opcode == 8'h05) begin
+          qcmd(cmd, hn_pkg::QCMD_CREATE_CQ, cmd.dw[10][15:0], {cmd.dw[7], cmd.dw[6]},
+               cmd.dw[10][31:16], 0, 0, cmd.dw[11][31:16], cmd.dw[11][1], cmd.dw[11][0], qstatus);
+        end else begin
+          qcmd(cmd, hn_pkg::QCMD_CREATE_SQ, cmd.dw[10][15:0], {cmd.dw[7], cmd.dw[6]},
+               cmd.dw[10][31:16], cmd.dw[11][31:16], cmd.dw[11][2:1], 0, 0, cmd.dw[11][0], qstatus);
+        end
+        if (qstatus == 16'hffff) return;
+        status = qstatus[14:0];
+      end
+      8'h00, 8'h04: begin
+        qcmd(cmd, (opcode == 8'h00) ? hn_pkg::QCMD_DELETE_SQ : hn_pkg::QCMD_DELETE_CQ,
+             cmd.dw[10][15:0], 0, 0, 0, 0, 0, 0, 0, qstatus);
+        if (qstatus == 16'hffff) return;
+        status = qstatus[14:0];
+      end
+      8'h09, 8'h0a: features(cmd, opcode == 8'h09, status, dw0);
+      8'h1c: virt_mgmt(cmd, status, dw0);
+      8'h0c: begin
+        held_aer.push_back(cmd);
+        return;
+      end
+      default: status = nvme_status(0, hn_pkg::SC_INVALID_OPCODE);
+    endcase
+    complete(cmd, status, dw0);
+  endtask
+
+  task features(hn_tb_fw_cmd cmd, bit set, output bit [14:0] status, output bit [31:0] dw0);
+    bit                  [ 7:0] fid;
+    hn_pkg::rsc_reason_e        reason;
+    bit                  [31:0] data;
+    int unsigned                nq;
+    fid    = cmd.dw[10][7:0];
+    status = 0;
+    dw0    = 0;
+    case (fid)
+      8'h07: begin
+        rsc(hn_pkg::RSC_QUERY_FUNC, cmd.func, hn_pkg::RSC_VQ, 0, reason, data);
+        nq = data[hn_regs_pkg::RSC_DATA_COUNT_LSB+:hn_regs_pkg::RSC_DATA_FIELD_W];
+        if (cmd.func == 0) nq += hn_pkg::PF_PRIV_VQ;
+        nq = (nq > 1) ? nq - 1 : 1;
+        if (set) begin
+          if (cmd.dw[11][15:0] == 16'hffff || cmd.dw[11][31:16] == 16'hffff) begin
+            status = nvme_status(0, hn_pkg::SC_INVALID_FIELD);
+          end else begin
+            if (cmd.dw[11][15:0] + 1 < nq) nq = cmd.dw[11][15:0] + 1;
+            nsq_granted[cmd.func] = nq;
+          end
+        end else if (nsq_granted.exists(cmd.func)) begin
+          nq = nsq_granted[cmd.func];
+        end
+        dw0 = {16'(nq - 1), 16'(nq - 1)};
+      end
+      8'h01: begin
+        if (set) begin
+          wr(hn_regs_pkg::FW_FUNC_SEL, cmd.func);
+          wr(hn_regs_pkg::FW_ARB_CFG,
+             (32'd1 << hn_regs_pkg::ARB_WEIGHT_LSB) |
+             (32'(cmd.dw[11][2:0]) << hn_regs_pkg::ARB_BURST_LSB));
+          wr(hn_regs_pkg::FW_ARB_PRIO, {8'h0, cmd.dw[11][31:24], cmd.dw[11][23:16], cmd.dw[11][15:8]
+             });
+          wr(hn_regs_pkg::FW_CFG_APPLY, 32'h1 << hn_regs_pkg::APPLY_ARB_BIT);
+        end else begin
+          wr(hn_regs_pkg::FW_FUNC_SEL, cmd.func);
+          rd(hn_regs_pkg::FW_ARB_CFG, data);
+          dw0[2:0] = data[hn_regs_pkg::ARB_BURST_LSB+:3];
+          rd(hn_regs_pkg::FW_ARB_PRIO, data);
+          dw0[31:8] = data[23:0];
+        end
+      end
+      8'h08: begin
+        wr(hn_regs_pkg::FW_FUNC_SEL, cmd.func);
+        if (set) begin
+          wr(hn_regs_pkg::FW_COAL_CFG, cmd.dw[11][15:0]);
+          wr(hn_regs_pkg::FW_CFG_APPLY, 32'h1 << hn_regs_pkg::APPLY_COAL_BIT);
+        end else begin
+          rd(hn_regs_pkg::FW_COAL_CFG, data);
+          dw0 = data[15:0];
+        end
+      end
+      default: status = nvme_status(0, hn_pkg::SC_INVALID_FIELD);
+    endcase
+  endtask
+
+  // Virtualization Management onto resource commands
+  task virt_mgmt(hn_tb_fw_cmd cmd, output bit [14:0] status, output bit [31:0] dw0);
+    bit                  [ 3:0] act;
+    bit                  [ 2:0] rt;
+    int unsigned                cntlid;
+    int unsigned                nr;
+    hn_pkg::rsc_reason_e        reason;
+    bit                  [31:0] data;
+    act    = cmd.dw[10][3:0];
+    rt     = cmd.dw[10][10:8];
+    cntlid = cmd.dw[10][31:16];
+    nr     = cmd.dw[11][15:0];
+    dw0    = 0;
+    status = 0;
+    if (cmd.func != 0) begin
+      status = nvme_status(0, hn_pkg::SC_INVALID_OPCODE);
+      return;
+    end
+    if (cntlid >= cfg.num_func) begin
+      status = nvme_status(1, hn_pkg::SC_INVALID_CTRL_ID);
+      return;
+    end
+    case (act)
+      4'h1: rsc(hn_pkg::RSC_PRIMARY_SET, 0, hn_pkg::rsc_type_e'(rt[0]), nr, reason, data);
+      4'h7: rsc(hn_pkg::RSC_OFFLINE, cntlid, hn_pkg::RSC_VQ, 0, reason, data);
+      4'h8: rsc(hn_pkg::RSC_SET_COUNT, cntlid, hn_pkg::rsc_type_e'(rt[0]), nr, reason, data);
+      4'h9: rsc(hn_pkg::RSC_ONLINE, cntlid, hn_pkg::RSC_VQ, 0, reason, data);
+      default: begin
+        status = nvme_status(0, hn_pkg::SC_INVALID_FIELD);
+        return;
+      end
+    endcase
+    case (reason)
+      hn_pkg::RSC_OK:               dw0 = (act == 4'h8 || act == 4'h1) ? nr : 0;
+      hn_pkg::RSC_ERR_NOT_OFFLINE:  status = nvme_status(1, hn_pkg::SC_INVALID_SEC_STATE);
+      hn_pkg::RSC_ERR_TOO_MANY:     status = nvme_status(1, hn_pkg::SC_INVALID_NUM_RSC);
+      hn_pkg::RSC_ERR_TOO_FEW:      status = nvme_status(1, hn_pkg::SC_INVALID_SEC_STATE);
+      hn_pkg::RSC_ERR_INVALID_CTRL: status = nvme_status(1, hn_pkg::SC_INVALID_CTRL_ID);
+      default:                      status = nvme_status(0, 8'h0c);
+    endcase
+  endtask
+
+  // ==========================================================================
+  // Resource set-up and checks
+  // ==========================================================================
+
+  task assign_vf(int unsigned func, int unsigned vq, int unsigned vi);
+    rsc_expect(hn_pkg::RSC_SET_COUNT, func, hn_pkg::RSC_VQ, vq, hn_pkg::RSC_OK);
+    rsc_expect(hn_pkg::RSC_SET_COUNT, func, hn_pkg::RSC_VI, vi, hn_pkg::RSC_OK);
+    rsc_expect(hn_pkg::RSC_ONLINE, func, hn_pkg::RSC_VQ, 0, hn_pkg::RSC_OK);
+    model.dma_forbidden[func] = 0;
+  endtask
+
+  // Counts held by every function plus the free pool add up to the pool
+  task check_pool(hn_pkg::rsc_type_e rtype, int unsigned flex);
+    hn_pkg::rsc_reason_e        reason;
+    bit                  [31:0] data;
+    int unsigned                total;
+    int unsigned                count;
+    rsc(hn_pkg::RSC_QUERY_POOL, 0, rtype, 0, reason, data);
+    total = data[hn_regs_pkg::RSC_DATA_COUNT_LSB+:hn_regs_pkg::RSC_DATA_FIELD_W];
+    for (int unsigned f = 0; f < cfg.num_func; f++) begin
+      rsc(hn_pkg::RSC_QUERY_FUNC, f, rtype, 0, reason, data);
+      count = data[hn_regs_pkg::RSC_DATA_COUNT_LSB+:hn_regs_pkg::RSC_DATA_FIELD_W];
+      if (f != 0 && count > hn_pkg::VF_MAX_VQ) begin
+        model.fail($sformatf("function %0d holds %0d %s resources", f, count, rtype.name()));
+      end
+      total += count;
+    end
+    if (total != flex) begin
+      model.fail($sformatf(
+                 "%s pool: free plus held is %0d, the pool has %0d", rtype.name(), total, flex));
+    end
+  endtask
+
+endclass

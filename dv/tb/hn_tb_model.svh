@@ -1,0 +1,667 @@
+// ============================================================================
+// hn_tb_model.svh : transaction-level reference model and scoreboard
+// ============================================================================
+
+typedef enum int {
+  DIR_NONE,
+  DIR_TO,    // device to host, an NVMe read
+  DIR_FROM   // host to device, an NVMe write
+} data_dir_e;
+
+class hn_tb_cmd;
+  int unsigned            serial;
+  int unsigned            func;
+  int unsigned            sqid;
+  int unsigned            cid;
+  int unsigned            sq_index;
+  bit              [ 7:0] opcode;
+  bit              [31:0] sqe_dw       [16];
+  int unsigned            total;
+  data_dir_e              dir;
+  longint unsigned        seg_addr     [ $];
+  int unsigned            seg_len      [ $];
+  hn_tb_region            pages        [ $];
+
+  // Expected outcome; check_status 0 leaves the status to the test
+  bit                     check_status       = 1;
+  bit              [ 2:0] exp_sct;
+  bit              [ 7:0] exp_sc;
+
+  // Progress
+  bit                     dispatched;
+  bit                     completed;
+  longint                 submit_cycle;
+  longint                 cpl_cycle;
+  int unsigned            acked;
+  int unsigned            landed;
+  bit                     chunk_err;
+
+  // Completion seen by the host
+  bit              [31:0] cqe_dw0;
+  bit              [14:0] cqe_status;
+
+  function bit [7:0] pattern(int unsigned offset);
+    bit [31:0] mix;
+    mix = serial * 32'h9e37_79b9 + offset * 32'h0001_0193;
+    return mix[23:16] ^ mix[7:0] ^ 8'(offset >> 9);
+  endfunction
+endclass
+
+class hn_tb_sq_state;
+  int unsigned size;
+  int unsigned cqid;
+  int unsigned head;
+  bit          landed  [];
+  hn_tb_cmd    at_index[];
+endclass
+
+class hn_tb_cq_state;
+  int unsigned size;
+  int unsigned vector;
+  bit          ien;
+  int unsigned tail;
+  bit          phase;
+  hn_tb_region region;
+endclass
+
+class hn_tb_model;
+
+  // Cycles a reset or offline request may take to fence new DMA
+  localparam int unsigned FenceGrace = 32;
+
+  virtual hn_tb_if vif;
+  hn_tb_cfg        cfg;
+  hn_tb_mem        mem;
+
+  longint          cycle;
+  longint unsigned progress_count;
+  int unsigned     errors;
+  int unsigned     serial_next                     = 1;
+  string           step                            = "reset";
+
+  hn_tb_cmd        open_cmds[longint unsigned];
+  hn_tb_cmd        by_serial[int unsigned];
+  hn_tb_cmd        dispatched_tag[int unsigned];
+  hn_tb_sq_state   sqs[longint unsigned];
+  hn_tb_cq_state   cqs[longint unsigned];
+  longint          fence_since[int unsigned];
+  bit              dma_forbidden[int unsigned];
+
+  // Interrupts per function and vector
+  longint unsigned cqe_count[longint unsigned];
+  longint unsigned msg_count[longint unsigned];
+  bit              irq_exact                       = 1;
+
+  // Cycle of the latest SQE read per function and SQ
+  longint          last_sq_read[longint unsigned];
+
+  // Figures
+  longint unsigned completions;
+  longint unsigned read_bytes;
+  longint unsigned write_bytes;
+  longint unsigned aborts_seen;
+
+  function new(virtual hn_tb_if vif, hn_tb_cfg cfg, hn_tb_mem mem);
+    this.vif = vif;
+    this.cfg = cfg;
+    this.mem = mem;
+    for (int unsigned f = 1; f < cfg.num_func; f++) dma_forbidden[f] = 1;
+  endfunction
+
+  function void fail(string msg);
+    errors++;
+    $error("[%0d] %s", cycle, msg);
+  endfunction
+
+  // Ends the test at a step nothing after can recover from
+  function void fatal(string msg);
+    errors++;
+    $fatal(1, "[%0d] %s", cycle, msg);
+  endfunction
+
+  function void progress();
+    progress_count++;
+  endfunction
+
+  static function longint unsigned cmd_key(int unsigned func, int unsigned sqid, int unsigned cid);
+    return (longint'(func) << 32) | (longint'(sqid) << 16) | longint'(cid);
+  endfunction
+
+  static function longint unsigned q_key(int unsigned func, int unsigned qid);
+    return (longint'(func) << 16) | longint'(qid);
+  endfunction
+
+  // ==========================================================================
+  // Queue bookkeeping from the host driver
+  // ==========================================================================
+
+  function void add_sq(int unsigned func, int unsigned qid, int unsigned size, int unsigned cqid);
+    hn_tb_sq_state sq;
+    sq                    = new();
+    sq.size               = size;
+    sq.cqid               = cqid;
+    sq.head               = 0;
+    sq.landed             = new[size];
+    sq.at_index           = new[size];
+    sqs[q_key(func, qid)] = sq;
+  endfunction
+
+  function void add_cq(int unsigned func, int unsigned qid, int unsigned size, int unsigned vector,
+                       bit ien, hn_tb_region region);
+    hn_tb_cq_state cq;
+    cq                    = new();
+    cq.size               = size;
+    cq.vector             = vector;
+    cq.ien                = ien;
+    cq.tail               = 0;
+    cq.phase              = 1;
+    cq.region             = region;
+    cqs[q_key(func, qid)] = cq;
+  endfunction
+
+  function void drop_sq(int unsigned func, int unsigned qid);
+    sqs.delete(q_key(func, qid));
+  endfunction
+
+  function void drop_cq(int unsigned func, int unsigned qid);
+    cqs.delete(q_key(func, qid));
+  endfunction
+
+  // Everything of one function is forgotten after its controller reset
+  function void clear_function(int unsigned func);
+    longint unsigned stale[$];
+    foreach (sqs[k]) if ((k >> 16) == func) stale.push_back(k);
+    foreach (stale[i]) sqs.delete(stale[i]);
+    stale.delete();
+    foreach (cqs[k]) if ((k >> 16) == func) stale.push_back(k);
+    foreach (stale[i]) cqs.delete(stale[i]);
+    stale.delete();
+    foreach (open_cmds[k]) if (open_cmds[k].func == func) stale.push_back(k);
+    foreach (stale[i]) begin
+      by_serial.delete(open_cmds[stale[i]].serial);
+      open_cmds.delete(stale[i]);
+    end
+  endfunction
+
+  function hn_tb_cmd new_cmd(int unsigned func, int unsigned sqid);
+    hn_tb_cmd cmd;
+    cmd              = new();
+    cmd.serial       = serial_next++;
+    cmd.func         = func;
+    cmd.sqid         = sqid;
+    cmd.submit_cycle = cycle;
+    return cmd;
+  endfunction
+
+  // The driver wrote an SQE and is about to ring its doorbell
+  function void submitted(hn_tb_cmd cmd);
+    longint unsigned key;
+    hn_tb_sq_state   sq;
+    key = cmd_key(cmd.func, cmd.sqid, cmd.cid);
+    if (open_cmds.exists(key))
+      fail($sformatf("testbench reused CID %0d on function %0d SQ %0d", cmd.cid, cmd.func, cmd.sqid
+           ));
+    open_cmds[key] = cmd;
+    by_serial[cmd.serial] = cmd;
+    sq = sqs[q_key(cmd.func, cmd.sqid)];
+    sq.landed[cmd.sq_index] = 0;
+    sq.at_index[cmd.sq_index] = cmd;
+  endfunction
+
+  function int unsigned open_count();
+    return open_cmds.size();
+  endfunction
+
+  // ==========================================================================
+  // Host memory traffic
+  // ==========================================================================
+
+  function void dma_issue(int unsigned func, longint unsigned addr, bit is_write);
+    hn_tb_region region;
+    region = mem.region_of(addr);
+    if (!is_write && region != null && region.kind == REGION_SQ) begin
+      last_sq_read[q_key(region.func, region.qid)] = cycle;
+    end
+    if (dma_forbidden.exists(func) && dma_forbidden[func]) begin
+      fail($sformatf(
+           "%s DMA at %h by function %0d, which is offline", is_write ? "write" : "read", addr, func
+           ));
+    end
+    if (fence_since.exists(func) && cycle - fence_since[func] > FenceGrace) begin
+      fail($sformatf(
+           "%s DMA at %h by function %0d, %0d cycles into its reset",
+           is_write ? "write" : "read",
+           addr,
+           func,
+           cycle - fence_since[func]
+           ));
+    end
+  endfunction
+
+  function void read_done(int unsigned func, longint unsigned addr, int unsigned beats,
+                          bit [1:0] resp);
+    hn_tb_region region;
+    hn_tb_sq_state sq;
+    longint unsigned first;
+    longint unsigned last;
+    region = mem.region_of(addr);
+    if (region == null || region.kind != REGION_SQ || resp != 2'b00) return;
+    if (!sqs.exists(q_key(region.func, region.qid))) return;
+    sq    = sqs[q_key(region.func, region.qid)];
+    first = (addr - region.base + 63) / 64;
+    last  = ((addr & ~64'h1f) + beats * 32 - region.base) / 64;
+    for (longint unsigned i = first; i < last && i < sq.size; i++) sq.landed[i] = 1;
+  endfunction
+
+  function void write_acked(int serial, int unsigned bytes);
+    if (by_serial.exists(serial)) by_serial[serial].acked += bytes;
+  endfunction
+
+  function void write_beat(int unsigned func, longint unsigned beat_addr, bit [255:0] data,
+                           bit [31:0] strb);
+    hn_tb_region region;
+    region = mem.region_of(beat_addr);
+    if (region == null || region.kind != REGION_CQ) return;
+    for (int half = 0; half < 2; half++) begin
+      if (strb[16*half+:16] == 16'hffff) begin
+        cqe_written(region, beat_addr + 16 * half, data[128*half+:128]);
+      end else if (strb[16*half+:16] != 16'h0) begin
+        fail($sformatf(
+             "partial CQE write at %h, strobes %h", beat_addr + 16 * half, strb[16*half+:16]));
+      end
+    end
+  endfunction
+
+  // ==========================================================================
+  // Completion checks
+  // ==========================================================================
+
+  function void cqe_written(hn_tb_region region, longint unsigned addr, bit [127:0] cqe);
+    hn_tb_cq_state          cq;
+    hn_tb_sq_state          sq;
+    hn_tb_cmd               cmd;
+    int unsigned            index;
+    int unsigned            sqid;
+    int unsigned            sqhd;
+    int unsigned            cid;
+    bit              [14:0] status;
+    bit                     phase;
+    longint unsigned        key;
+    cq = cqs.exists(q_key(region.func, region.qid)) ? cqs[q_key(region.func, region.qid)] : null;
+    index = (addr - region.base) / 16;
+    sqhd = cqe[79:64];
+    sqid = cqe[95:80];
+    cid = cqe[111:96];
+    phase = cqe[112];
+    status = cqe[127:113];
+    progress();
+    if (cq == null) begin
+      fail($sformatf(
+           "CQE written to function %0d CQ %0d, which does not exist", region.func, region.qid));
+      return;
+    end
+    if (index != cq.tail) begin
+      fail($sformatf(
+           "CQE of function %0d CQ %0d at entry %0d, expected entry %0d",
+           region.func,
+           region.qid,
+           index,
+           cq.tail
+           ));
+    end
+    if (phase != cq.phase) begin
+      fail($sformatf(
+           "CQE of function %0d CQ %0d entry %0d has phase %0b, expected %0b",
+           region.func,
+           region.qid,
+           index,
+           phase,
+           cq.phase
+           ));
+    end
+    cq.tail++;
+    if (cq.tail == cq.size) begin
+      cq.tail  = 0;
+      cq.phase = !cq.phase;
+    end
+    if (cq.ien) cqe_count[q_key(region.func, cq.vector)]++;
+    key = cmd_key(region.func, sqid, cid);
+    if (!open_cmds.exists(key)) begin
+      fail($sformatf(
+           "CQE on function %0d CQ %0d for SQ %0d CID %0d, no such command open",
+           region.func,
+           region.qid,
+           sqid,
+           cid
+           ));
+      return;
+    end
+    cmd = open_cmds[key];
+    open_cmds.delete(key);
+    by_serial.delete(cmd.serial);
+    if (cfg.trace)
+      $display(
+          "[%0d] CQE func %0d sq %0d cid %0d sqhd %0d status %h",
+          cycle,
+          cmd.func,
+          cmd.sqid,
+          cid,
+          sqhd,
+          status
+      );
+    cmd.completed  = 1;
+    cmd.cpl_cycle  = cycle;
+    cmd.cqe_dw0    = cqe[31:0];
+    cmd.cqe_status = status;
+    completions++;
+    if (!sqs.exists(q_key(cmd.func, cmd.sqid))) begin
+      fail($sformatf("CQE for function %0d SQ %0d, which is not created", cmd.func, cmd.sqid));
+      return;
+    end
+    sq = sqs[q_key(cmd.func, cmd.sqid)];
+    if (sq.cqid != region.qid) begin
+      fail($sformatf(
+           "CQE for function %0d SQ %0d posted on CQ %0d, the SQ uses CQ %0d",
+           cmd.func,
+           cmd.sqid,
+           region.qid,
+           sq.cqid
+           ));
+    end
+    check_sq_head(cmd, sq, sqhd);
+    check_status(cmd, status);
+    check_data(cmd, status);
+  endfunction
+
+  // The reported head may only pass entries whose fetch has landed
+  function void check_sq_head(hn_tb_cmd cmd, hn_tb_sq_state sq, int unsigned sqhd);
+    int unsigned i;
+    if (sqhd >= sq.size) begin
+      fail($sformatf(
+           "CQE of function %0d SQ %0d reports SQ head %0d, queue size %0d",
+           cmd.func,
+           cmd.sqid,
+           sqhd,
+           sq.size
+           ));
+      return;
+    end
+    i = sq.head;
+    while (i != sqhd) begin
+      if (!sq.landed[i]) begin
+        fail($sformatf(
+             {
+               "CQE of function %0d SQ %0d CID %0d reports SQ head %0d, but entry %0d ",
+               "was not fetched yet"
+             },
+             cmd.func,
+             cmd.sqid,
+             cmd.cid,
+             sqhd,
+             i
+             ));
+        break;
+      end
+      sq.landed[i] = 0;
+      i = (i + 1) % sq.size;
+    end
+    sq.head = sqhd;
+  endfunction
+
+  function void check_status(hn_tb_cmd cmd, bit [14:0] status);
+    bit [14:0] expect_status;
+    if (!cmd.check_status) return;
+    expect_status = {4'b0, cmd.exp_sct, cmd.exp_sc};
+    if (cmd.chunk_err && cmd.exp_sc == 0) expect_status = {4'b0, 3'h0, hn_pkg::SC_DATA_XFER_ERROR};
+    if (status[10:0] != expect_status[10:0]) begin
+      fail($sformatf(
+           "function %0d SQ %0d CID %0d opcode %h completed with SCT %0h SC %h, expected SCT %0h SC %h",
+           cmd.func,
+           cmd.sqid,
+           cmd.cid,
+           cmd.opcode,
+           status[10:8],
+           status[7:0],
+           expect_status[10:8],
+           expect_status[7:0]
+           ));
+    end
+  endfunction
+
+  // Data must be complete and acknowledged when the CQE is written
+  function void check_data(hn_tb_cmd cmd, bit [14:0] status);
+    longint unsigned offset;
+    if (status[10:0] != 0) return;
+    if (cmd.dir == DIR_TO) begin
+      if (cmd.acked < cmd.total) begin
+        fail($sformatf(
+             "CQE of function %0d SQ %0d CID %0d before its data: %0d of %0d bytes acknowledged",
+             cmd.func,
+             cmd.sqid,
+             cmd.cid,
+             cmd.acked,
+             cmd.total
+             ));
+      end
+      offset = 0;
+      foreach (cmd.seg_addr[s]) begin
+        for (int unsigned i = 0; i < cmd.seg_len[s]; i++) begin
+          if (mem.rd8(cmd.seg_addr[s] + i) != cmd.pattern(offset + i)) begin
+            fail($sformatf(
+                 "function %0d SQ %0d CID %0d: host byte at %h (offset %0d) is %h, expected %h",
+                 cmd.func,
+                 cmd.sqid,
+                 cmd.cid,
+                 cmd.seg_addr[s] + i,
+                 offset + i,
+                 mem.rd8(
+                     cmd.seg_addr[s] + i
+                 ),
+                 cmd.pattern(
+                     offset + i
+                 )
+                 ));
+            return;
+          end
+        end
+        offset += cmd.seg_len[s];
+      end
+      check_guard(cmd);
+      read_bytes += cmd.total;
+    end else if (cmd.dir == DIR_FROM) begin
+      if (cmd.landed < cmd.total) begin
+        fail($sformatf(
+             "function %0d SQ %0d CID %0d completed with %0d of %0d bytes in the back end",
+             cmd.func,
+             cmd.sqid,
+             cmd.cid,
+             cmd.landed,
+             cmd.total
+             ));
+      end
+      write_bytes += cmd.total;
+    end
+  endfunction
+
+  // Bytes of the data pages outside the transfer keep their fill
+  function void check_guard(hn_tb_cmd cmd);
+    foreach (cmd.pages[p]) begin
+      for (longint unsigned a = cmd.pages[p].base; a < cmd.pages[p].base + 4096; a++) begin
+        if (mem.rd8(a) != hn_tb_mem::FillByte && !in_segments(cmd, a)) begin
+          fail($sformatf(
+               "function %0d SQ %0d CID %0d: host byte at %h outside the transfer was written",
+               cmd.func,
+               cmd.sqid,
+               cmd.cid,
+               a
+               ));
+          return;
+        end
+      end
+    end
+  endfunction
+
+  function bit in_segments(hn_tb_cmd cmd, longint unsigned addr);
+    foreach (cmd.seg_addr[s]) begin
+      if (addr >= cmd.seg_addr[s] && addr < cmd.seg_addr[s] + cmd.seg_len[s]) return 1;
+    end
+    return 0;
+  endfunction
+
+  // ==========================================================================
+  // Back end, mailbox and interrupts
+  // ==========================================================================
+
+  function hn_tb_cmd lookup_sqe(int unsigned func, int unsigned qid, bit [511:0] sqe, string who);
+    longint unsigned key;
+    hn_tb_cmd        cmd;
+    key = cmd_key(func, qid, sqe[31:16]);
+    if (!open_cmds.exists(key)) begin
+      fail($sformatf(
+           "%s got function %0d SQ %0d CID %0d opcode %h, which the host has not open",
+           who,
+           func,
+           qid,
+           sqe[31:16],
+           sqe[7:0]
+           ));
+      return null;
+    end
+    cmd = open_cmds[key];
+    if (cmd.dispatched) begin
+      fail($sformatf("%s got function %0d SQ %0d CID %0d a second time", who, func, qid, cmd.cid));
+    end
+    for (int i = 0; i < 16; i++) begin
+      if (sqe[32*i+:32] != cmd.sqe_dw[i]) begin
+        fail($sformatf(
+             "%s got function %0d SQ %0d CID %0d with dword %0d %h, host wrote %h",
+             who,
+             func,
+             qid,
+             cmd.cid,
+             i,
+             sqe[32*i+:32],
+             cmd.sqe_dw[i]
+             ));
+        break;
+      end
+    end
+    cmd.dispatched = 1;
+    return cmd;
+  endfunction
+
+  function hn_tb_cmd backend_cmd(int unsigned tag, int unsigned func, int unsigned qid,
+                                 bit [511:0] sqe);
+    hn_tb_cmd cmd;
+    if (qid == 0)
+      fail($sformatf("admin command opcode %h of function %0d sent to the back end", sqe[7:0], func
+           ));
+    if (sqe[15:14] != 0 || sqe[9:8] != 0) begin
+      fail($sformatf("command with PSDT %0d FUSE %0d sent to the back end", sqe[15:14], sqe[9:8]));
+    end
+    cmd = lookup_sqe(func, qid, sqe, "back end");
+    if (cmd != null) dispatched_tag[tag] = cmd;
+    return cmd;
+  endfunction
+
+  function hn_tb_cmd mailbox_cmd(int unsigned func, bit [511:0] sqe);
+    return lookup_sqe(func, 0, sqe, "firmware mailbox");
+  endfunction
+
+  function void chunk_error(hn_tb_cmd cmd);
+    if (cmd != null) cmd.chunk_err = 1;
+  endfunction
+
+  function void chunk_landed(hn_tb_cmd cmd, int unsigned bytes);
+    if (cmd != null) cmd.landed += bytes;
+  endfunction
+
+  function void backend_abort(hn_pkg::be_abort_t request);
+    aborts_seen++;
+  endfunction
+
+  // Message address and data name the function and vector they were programmed for
+  static function longint unsigned msix_addr(int unsigned func, int unsigned vector);
+    return 64'h0000_00fe_e000_0000 | (longint'(func) << 12) | (longint'(vector) << 4);
+  endfunction
+
+  static function bit [31:0] msix_data(int unsigned func, int unsigned vector);
+    return 32'h5a00_0000 | (func << 16) | vector;
+  endfunction
+
+  function void msix_message(int unsigned func, bit [63:0] addr, bit [31:0] data);
+    int unsigned     vector;
+    longint unsigned key;
+    vector = data[15:0];
+    if (data[31:24] != 8'h5a || data[23:16] != func) begin
+      fail($sformatf("MSI-X message of function %0d carries data %h", func, data));
+      return;
+    end
+    if (addr != msix_addr(func, vector)) begin
+      fail($sformatf(
+           "MSI-X message of function %0d vector %0d at %h, programmed %h",
+           func,
+           vector,
+           addr,
+           msix_addr(
+               func, vector
+           )
+           ));
+    end
+    key = q_key(func, vector);
+    msg_count[key]++;
+    if (!cqe_count.exists(key) || msg_count[key] > cqe_count[key]) begin
+      fail($sformatf(
+           "MSI-X message %0d of function %0d vector %0d comes before its CQE",
+           msg_count[key],
+           func,
+           vector
+           ));
+    end
+  endfunction
+
+  // ==========================================================================
+  // Resets
+  // ==========================================================================
+
+  function void fence(int unsigned func);
+    fence_since[func] = cycle;
+  endfunction
+
+  function void unfence(int unsigned func);
+    fence_since.delete(func);
+  endfunction
+
+  // ==========================================================================
+  // End of test
+  // ==========================================================================
+
+  function void final_check();
+    foreach (open_cmds[k]) begin
+      fail($sformatf(
+           "function %0d SQ %0d CID %0d opcode %h never completed (dispatched %0b)",
+           open_cmds[k].func,
+           open_cmds[k].sqid,
+           open_cmds[k].cid,
+           open_cmds[k].opcode,
+           open_cmds[k].dispatched
+           ));
+    end
+    if (irq_exact) begin
+      foreach (cqe_count[k]) begin
+        if (!msg_count.exists(k) || msg_count[k] != cqe_count[k]) begin
+          fail($sformatf(
+               "function %0d vector %0d: %0d CQEs but %0d MSI-X messages",
+               k >> 16,
+               k & 16'hffff,
+               cqe_count[k],
+               msg_count.exists(
+                   k
+               ) ? msg_count[k] : 0
+               ));
+        end
+      end
+    end
+  endfunction
+
+endclass
