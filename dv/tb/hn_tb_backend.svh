@@ -14,6 +14,7 @@ class hn_tb_be_tag;
   bit          cpl_sent;
   bit          error;
   bit          aborted;
+  bit          held;
 endclass
 
 class hn_tb_be_chunk;
@@ -55,6 +56,11 @@ class hn_tb_backend;
   hn_tb_be_chunk             xfer_chunk;
   bit                        cpl_busy;
   bit                        ack_busy;
+
+  // Commands whose completion is withheld until an abort names them
+  int unsigned               hold_next;
+  bit                        race_abort;
+  hn_pkg::be_abort_t         abort_log              [$];
 
   // Figures
   longint unsigned           commands;
@@ -207,6 +213,10 @@ class hn_tb_backend;
         state.cmd =
             model.backend_cmd(vif.be_cmd.tag, vif.be_cmd.func, vif.be_cmd.qid, vif.be_cmd.sqe);
         state.next_off = 0;
+        if (hold_next != 0) begin
+          hold_next--;
+          state.held = 1;
+        end
         tags[state.tag] = state;
         if (cfg.trace)
           $display(
@@ -233,7 +243,7 @@ class hn_tb_backend;
 
   function void queue_cpl(hn_tb_be_tag state);
     hn_pkg::be_cpl_t cpl;
-    if (state.cpl_queued) return;
+    if (state.cpl_queued || (state.held && !state.aborted)) return;
     state.cpl_queued = 1;
     cpl.tag    = hn_pkg::TAG_W'(state.tag);
     cpl.status = '0;
@@ -281,7 +291,7 @@ class hn_tb_backend;
         model.progress();
       end
       if (!xfer_busy && active.size() != 0 && free_handles.size() != 0) begin
-        idx = $urandom % active.size();
+        idx = cfg.be_in_order ? 0 : $urandom % active.size();
         // Entries of retired or aborted tags, or of tags already fully requested, are stale
         if (!tags.exists(
                 active[idx]
@@ -525,13 +535,32 @@ class hn_tb_backend;
 
   task run_abort();
     hn_tb_be_abort request;
+    int unsigned   race_tag;
     forever begin
       @(posedge vif.clk);
       if (!vif.rst_n) begin
         vif.be_abort_ready <= 1'b0;
         continue;
       end
+      // In race mode a held tag completes normally in the cycle its abort is taken
+      if (race_abort && vif.be_abort_valid && !vif.be_abort_ready) begin
+        race_tag = vif.be_abort.tag;
+        if (!vif.be_abort.whole_func && tags.exists(race_tag) && tags[race_tag].held) begin
+          tags[race_tag].held = 0;
+          queue_cpl(tags[race_tag]);
+          // Ready is raised at the falling edge, so it meets the completion's valid
+          do begin
+            @(negedge vif.clk);
+          end while (tags.exists(
+              race_tag
+          ) && !tags[race_tag].cpl_sent && vif.rst_n &&
+              !(vif.be_cpl_valid && vif.be_cpl.tag == race_tag));
+        end
+        vif.be_abort_ready <= 1'b1;
+        continue;
+      end
       if (vif.be_abort_valid && vif.be_abort_ready) begin
+        abort_log.push_back(vif.be_abort);
         request     = new();
         request.req = vif.be_abort;
         foreach (tags[t]) begin
@@ -557,7 +586,7 @@ class hn_tb_backend;
         model.backend_abort(vif.be_abort);
         model.progress();
       end
-      vif.be_abort_ready <= ($urandom % 100) < cfg.be_ready_pct;
+      vif.be_abort_ready <= !race_abort && (($urandom % 100) < cfg.be_ready_pct);
     end
   endtask
 

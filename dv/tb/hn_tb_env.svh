@@ -181,7 +181,13 @@ class hn_tb_env;
       "top_r4_refuse":     test_r4_refuse();
       "top_r5_db_storm":   test_r5_db_storm();
       "top_r9_offsets":    test_r9_offsets();
-      default:             model.fail($sformatf("unknown test %s", cfg.test_name));
+      default: begin
+        bit found;
+        found = 1'b0;
+        run_perf_test(cfg.test_name, found);
+        if (!found) run_reset_test(cfg.test_name, found);
+        if (!found) model.fail($sformatf("unknown test %s", cfg.test_name));
+      end
     endcase
     end_of_test();
   endtask
@@ -933,5 +939,12 @@ class hn_tb_env;
     if (worst_idle > 40)
       model.fail($sformatf("wake latency after idle is %0d cycles, over 40", worst_idle));
   endtask
+
+  // ==========================================================================
+  // Target and reset tests
+  // ==========================================================================
+
+  `include "hn_tb_tests_perf.svh"
+  `include "hn_tb_tests_reset.svh"
 
 endclass

@@ -452,9 +452,25 @@ class hn_tb_fw;
         held_aer.push_back(cmd);
         return;
       end
+      8'h08: abort_cmd(cmd, dw0);
       default: status = nvme_status(0, hn_pkg::SC_INVALID_OPCODE);
     endcase
     complete(cmd, status, dw0);
+  endtask
+
+  // Host Abort: the target's tag comes from the commands the back end holds
+  task abort_cmd(hn_tb_fw_cmd cmd, output bit [31:0] dw0);
+    int target;
+    target = -1;
+    foreach (backend.tags[t]) begin
+      if (backend.tags[t].func == cmd.func && backend.tags[t].qid == cmd.dw[10][15:0] &&
+          backend.tags[t].cmd != null && backend.tags[t].cmd.cid == cmd.dw[10][31:16] &&
+          !backend.tags[t].cpl_sent) begin
+        target = t;
+      end
+    end
+    dw0 = (target < 0) ? 32'h1 : 32'h0;
+    if (target >= 0) wr(hn_regs_pkg::FW_ABORT, (cmd.func << hn_regs_pkg::ABORT_FUNC_LSB) | target);
   endtask
 
   task features(hn_tb_fw_cmd cmd, bit set, output bit [14:0] status, output bit [31:0] dw0);

@@ -38,8 +38,9 @@ class hn_tb_host;
   hn_tb_hq         sqs[int unsigned];
   hn_tb_hq         cqs[int unsigned];
   bit              reaping;
-  bit              alive              = 1;
-  bit              ring_cq_db         = 1;
+  bit              alive                  = 1;
+  bit              ring_cq_db             = 1;
+  bit              hold_cq[int unsigned];
   int unsigned     reaped;
 
   function new(virtual hn_tb_if vif, hn_tb_cfg cfg, hn_tb_mem mem, hn_tb_model model,
@@ -240,7 +241,7 @@ class hn_tb_host;
     int unsigned         ids   [$];
     hn_tb_hq             cq;
     while (alive) begin
-      @(posedge vif.clk);
+      repeat (cfg.reap_poll) @(posedge vif.clk);
       // Queues can be created or deleted while a reap waits, so walk a copy of the list
       ids.delete();
       foreach (cqs[q]) ids.push_back(q);
@@ -265,7 +266,8 @@ class hn_tb_host;
             cq.phase = !cq.phase;
           end
         end
-        if (found && ring_cq_db && alive) reg_wr(hn_regs_pkg::cq_head_db(cq.qid), cq.head);
+        if (found && ring_cq_db && !hold_cq.exists(cq.qid) && alive)
+          reg_wr(hn_regs_pkg::cq_head_db(cq.qid), cq.head);
       end
     end
   endtask
