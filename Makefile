@@ -3,6 +3,7 @@
 # ============================================================================
 
 include tools/tools.mk
+include formal/formal.mk
 
 export HN_ROOT ?= $(CURDIR)
 
@@ -128,4 +129,4 @@ pnr:
 
 clean:
 	rm -rf $(BUILD)/elab $(BUILD)/test $(BUILD)/test-verilator $(BUILD)/model \
-	  $(BUILD)/mutants $(BUILD)/synth $(BUILD)/pnr
+	  $(BUILD)/mutants $(BUILD)/synth $(BUILD)/pnr $(BUILD)/formal

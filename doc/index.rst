@@ -20,3 +20,5 @@ to interrupt. The documents below describe it.
    * - `Design review <design_review.rst>`_
      - Findings of the plan and specification reviews with their fixes and
        tests
+   * - `Formal proofs <formal.rst>`_
+     - Properties proved with SymbiYosys, their sizes and results

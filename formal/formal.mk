@@ -1,0 +1,27 @@
+# ============================================================================
+# formal.mk : formal proofs at small sizes
+# ============================================================================
+
+# Every run is cut off after FORMAL_LIMIT seconds, which counts as a failure.
+# Each proof alone takes about a minute, but the runs share the machine.
+FORMAL_LIMIT ?= 600
+FORMAL_JOBS  ?= $(shell nproc)
+FORMAL_DIR    = $(or $(BUILD),$(CURDIR)/build)/formal
+
+FORMAL_RUNS := \
+  fifo:prove        fifo:prove_d2     fifo:cover \
+  tagq:order_prove  tagq:order_cover \
+  tagq:fill_prove   tagq:fill_cover \
+  pool:vq_prove     pool:vq_cover \
+  pool:vi_prove     pool:vi_cover \
+  mux:write_prove   mux:write_cover \
+  mux:fence_prove   mux:fence_cover \
+  mux:route_prove   mux:route_cover \
+  power:prove       power:cover
+
+.PHONY: formal
+
+formal:
+	@command -v sby > /dev/null || { echo "formal: sby not found"; exit 1; }
+	bash $(or $(HN_ROOT),$(CURDIR))/formal/run_formal.sh $(FORMAL_DIR) $(FORMAL_LIMIT) \
+	  $(FORMAL_JOBS) $(FORMAL_RUNS)

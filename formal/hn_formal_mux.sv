@@ -1,0 +1,501 @@
+// ============================================================================
+// hn_formal_mux.sv : proof harness of the host master mux
+// ============================================================================
+
+module hn_formal_mux
+  import hn_pkg::*;
+#(
+    parameter int unsigned NUM_FUNC = 4
+) (
+    input logic                  clk_i,
+    input logic                  rst_ni,
+    input axi_a_t                fetch_ar_i,
+    input logic                  fetch_ar_valid_i,
+    input logic                  fetch_r_ready_i,
+    input axi_a_t                prp_ar_i,
+    input logic                  prp_ar_valid_i,
+    input logic                  prp_r_ready_i,
+    input axi_a_t                dm_ar_i,
+    input logic                  dm_ar_valid_i,
+    input logic                  dm_r_ready_i,
+    input axi_a_t                dm_aw_i,
+    input logic                  dm_aw_valid_i,
+    input axi_w_t                dm_w_i,
+    input logic                  dm_w_valid_i,
+    input logic                  dm_b_ready_i,
+    input axi_a_t                cpl_aw_i,
+    input logic                  cpl_aw_valid_i,
+    input axi_w_t                cpl_w_i,
+    input logic                  cpl_w_valid_i,
+    input logic                  cpl_b_ready_i,
+    input logic                  m_awready_i,
+    input logic                  m_wready_i,
+    input logic   [  M_ID_W-1:0] m_bid_i,
+    input logic   [         1:0] m_bresp_i,
+    input logic                  m_bvalid_i,
+    input logic                  m_arready_i,
+    input logic   [  M_ID_W-1:0] m_rid_i,
+    input logic   [  DATA_W-1:0] m_rdata_i,
+    input logic   [         1:0] m_rresp_i,
+    input logic                  m_rlast_i,
+    input logic                  m_rvalid_i,
+    input logic   [NUM_FUNC-1:0] func_fence_i,
+    input func_t                 watch_func_i
+);
+
+  localparam int unsigned FIDX_W = $clog2(NUM_FUNC);
+
+  logic                  fetch_ar_ready_o;
+  axi_r_t                fetch_r_o;
+  logic                  fetch_r_valid_o;
+  logic                  prp_ar_ready_o;
+  axi_r_t                prp_r_o;
+  logic                  prp_r_valid_o;
+  logic                  dm_ar_ready_o;
+  axi_r_t                dm_r_o;
+  logic                  dm_r_valid_o;
+  logic                  dm_aw_ready_o;
+  logic                  dm_w_ready_o;
+  axi_b_t                dm_b_o;
+  logic                  dm_b_valid_o;
+  logic                  cpl_aw_ready_o;
+  logic                  cpl_w_ready_o;
+  axi_b_t                cpl_b_o;
+  logic                  cpl_b_valid_o;
+  logic   [  M_ID_W-1:0] m_awid_o;
+  logic   [ HADDR_W-1:0] m_awaddr_o;
+  logic   [         7:0] m_awlen_o;
+  logic   [         2:0] m_awsize_o;
+  logic   [         1:0] m_awburst_o;
+  logic   [M_USER_W-1:0] m_awuser_o;
+  logic                  m_awvalid_o;
+  logic   [  DATA_W-1:0] m_wdata_o;
+  logic   [  STRB_W-1:0] m_wstrb_o;
+  logic                  m_wlast_o;
+  logic                  m_wvalid_o;
+  logic                  m_bready_o;
+  logic   [  M_ID_W-1:0] m_arid_o;
+  logic   [ HADDR_W-1:0] m_araddr_o;
+  logic   [         7:0] m_arlen_o;
+  logic   [         2:0] m_arsize_o;
+  logic   [         1:0] m_arburst_o;
+  logic   [M_USER_W-1:0] m_aruser_o;
+  logic                  m_arvalid_o;
+  logic                  m_rready_o;
+  logic   [NUM_FUNC-1:0] dma_busy_o;
+
+  hn_axi_master_mux #(
+      .NUM_FUNC(NUM_FUNC)
+  ) u_dut (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .fetch_ar_i      (fetch_ar_i),
+      .fetch_ar_valid_i(fetch_ar_valid_i),
+      .fetch_ar_ready_o(fetch_ar_ready_o),
+      .fetch_r_o       (fetch_r_o),
+      .fetch_r_valid_o (fetch_r_valid_o),
+      .fetch_r_ready_i (fetch_r_ready_i),
+      .prp_ar_i        (prp_ar_i),
+      .prp_ar_valid_i  (prp_ar_valid_i),
+      .prp_ar_ready_o  (prp_ar_ready_o),
+      .prp_r_o         (prp_r_o),
+      .prp_r_valid_o   (prp_r_valid_o),
+      .prp_r_ready_i   (prp_r_ready_i),
+      .dm_ar_i         (dm_ar_i),
+      .dm_ar_valid_i   (dm_ar_valid_i),
+      .dm_ar_ready_o   (dm_ar_ready_o),
+      .dm_r_o          (dm_r_o),
+      .dm_r_valid_o    (dm_r_valid_o),
+      .dm_r_ready_i    (dm_r_ready_i),
+      .dm_aw_i         (dm_aw_i),
+      .dm_aw_valid_i   (dm_aw_valid_i),
+      .dm_aw_ready_o   (dm_aw_ready_o),
+      .dm_w_i          (dm_w_i),
+      .dm_w_valid_i    (dm_w_valid_i),
+      .dm_w_ready_o    (dm_w_ready_o),
+      .dm_b_o          (dm_b_o),
+      .dm_b_valid_o    (dm_b_valid_o),
+      .dm_b_ready_i    (dm_b_ready_i),
+      .cpl_aw_i        (cpl_aw_i),
+      .cpl_aw_valid_i  (cpl_aw_valid_i),
+      .cpl_aw_ready_o  (cpl_aw_ready_o),
+      .cpl_w_i         (cpl_w_i),
+      .cpl_w_valid_i   (cpl_w_valid_i),
+      .cpl_w_ready_o   (cpl_w_ready_o),
+      .cpl_b_o         (cpl_b_o),
+      .cpl_b_valid_o   (cpl_b_valid_o),
+      .cpl_b_ready_i   (cpl_b_ready_i),
+      .m_awid_o        (m_awid_o),
+      .m_awaddr_o      (m_awaddr_o),
+      .m_awlen_o       (m_awlen_o),
+      .m_awsize_o      (m_awsize_o),
+      .m_awburst_o     (m_awburst_o),
+      .m_awuser_o      (m_awuser_o),
+      .m_awvalid_o     (m_awvalid_o),
+      .m_awready_i     (m_awready_i),
+      .m_wdata_o       (m_wdata_o),
+      .m_wstrb_o       (m_wstrb_o),
+      .m_wlast_o       (m_wlast_o),
+      .m_wvalid_o      (m_wvalid_o),
+      .m_wready_i      (m_wready_i),
+      .m_bid_i         (m_bid_i),
+      .m_bresp_i       (m_bresp_i),
+      .m_bvalid_i      (m_bvalid_i),
+      .m_bready_o      (m_bready_o),
+      .m_arid_o        (m_arid_o),
+      .m_araddr_o      (m_araddr_o),
+      .m_arlen_o       (m_arlen_o),
+      .m_arsize_o      (m_arsize_o),
+      .m_arburst_o     (m_arburst_o),
+      .m_aruser_o      (m_aruser_o),
+      .m_arvalid_o     (m_arvalid_o),
+      .m_arready_i     (m_arready_i),
+      .m_rid_i         (m_rid_i),
+      .m_rdata_i       (m_rdata_i),
+      .m_rresp_i       (m_rresp_i),
+      .m_rlast_i       (m_rlast_i),
+      .m_rvalid_i      (m_rvalid_i),
+      .m_rready_o      (m_rready_o),
+      .func_fence_i    (func_fence_i),
+      .dma_busy_o      (dma_busy_o)
+  );
+
+`ifdef FORMAL
+  // ==========================================================================
+  // Environment
+  // ==========================================================================
+  // An address valid holds until ready. Write data and the host's ready
+  // signals are left free, and a response carries an ID whose top bits name
+  // a reader or writer.
+
+  logic  first_q = 1'b1;
+  func_t watch;
+  logic  fetch_ar_held_q;
+  logic  prp_ar_held_q;
+  logic  dm_ar_held_q;
+  logic  dm_aw_held_q;
+  logic  cpl_aw_held_q;
+  func_t fetch_ar_last_q;
+  func_t prp_ar_last_q;
+  func_t dm_ar_last_q;
+  func_t dm_aw_last_q;
+  func_t cpl_aw_last_q;
+  logic  ar_fire;
+  logic  aw_fire;
+  logic  w_fire;
+
+  assign ar_fire = m_arvalid_o && m_arready_i;
+  assign aw_fire = m_awvalid_o && m_awready_i;
+  assign w_fire  = m_wvalid_o && m_wready_i;
+
+  always_ff @(posedge clk_i) begin
+    first_q         <= 1'b0;
+    watch           <= watch_func_i;
+    fetch_ar_last_q <= fetch_ar_i.user;
+    prp_ar_last_q   <= prp_ar_i.user;
+    dm_ar_last_q    <= dm_ar_i.user;
+    dm_aw_last_q    <= dm_aw_i.user;
+    cpl_aw_last_q   <= cpl_aw_i.user;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fetch_ar_held_q <= 1'b0;
+      prp_ar_held_q   <= 1'b0;
+      dm_ar_held_q    <= 1'b0;
+      dm_aw_held_q    <= 1'b0;
+      cpl_aw_held_q   <= 1'b0;
+    end else begin
+      fetch_ar_held_q <= fetch_ar_valid_i && !fetch_ar_ready_o;
+      prp_ar_held_q   <= prp_ar_valid_i && !prp_ar_ready_o;
+      dm_ar_held_q    <= dm_ar_valid_i && !dm_ar_ready_o;
+      dm_aw_held_q    <= dm_aw_valid_i && !dm_aw_ready_o;
+      cpl_aw_held_q   <= cpl_aw_valid_i && !cpl_aw_ready_o;
+    end
+  end
+
+  always_comb begin
+    assume (!first_q || !rst_ni);
+    assume (first_q || (watch_func_i == watch));
+    assume (32'(watch) < NUM_FUNC);
+
+    // Held requests keep their function. The properties read no other
+    // address field, so the rest of the payload is left free.
+    assume (!fetch_ar_held_q || (fetch_ar_valid_i && (fetch_ar_i.user == fetch_ar_last_q)));
+    assume (!prp_ar_held_q || (prp_ar_valid_i && (prp_ar_i.user == prp_ar_last_q)));
+    assume (!dm_ar_held_q || (dm_ar_valid_i && (dm_ar_i.user == dm_ar_last_q)));
+    assume (!dm_aw_held_q || (dm_aw_valid_i && (dm_aw_i.user == dm_aw_last_q)));
+    assume (!cpl_aw_held_q || (cpl_aw_valid_i && (cpl_aw_i.user == cpl_aw_last_q)));
+
+    // Functions in range, and each source uses its own ID partition
+    assume (32'(fetch_ar_i.user) < NUM_FUNC);
+    assume (32'(prp_ar_i.user) < NUM_FUNC);
+    assume (32'(dm_ar_i.user) < NUM_FUNC);
+    assume (32'(dm_aw_i.user) < NUM_FUNC);
+    assume (32'(cpl_aw_i.user) < NUM_FUNC);
+    assume (fetch_ar_i.id[M_ID_W-1-:2] == MID_FETCH);
+    assume (prp_ar_i.id[M_ID_W-1-:2] == MID_PRP);
+    assume (dm_ar_i.id[M_ID_W-1-:2] == MID_DATA);
+    assume (dm_aw_i.id[M_ID_W-1-:2] == MID_DATA);
+    assume (cpl_aw_i.id[M_ID_W-1-:2] == MID_CPL);
+
+    // A unit presents no address of a fenced function
+    assume (!fetch_ar_valid_i || fetch_ar_held_q || !func_fence_i[fetch_ar_i.user[FIDX_W-1:0]]);
+    assume (!prp_ar_valid_i || prp_ar_held_q || !func_fence_i[prp_ar_i.user[FIDX_W-1:0]]);
+    assume (!dm_ar_valid_i || dm_ar_held_q || !func_fence_i[dm_ar_i.user[FIDX_W-1:0]]);
+    assume (!dm_aw_valid_i || dm_aw_held_q || !func_fence_i[dm_aw_i.user[FIDX_W-1:0]]);
+    assume (!cpl_aw_valid_i || cpl_aw_held_q || !func_fence_i[cpl_aw_i.user[FIDX_W-1:0]]);
+
+    // Host responses name a reader or writer
+    assume (!m_rvalid_i || (m_rid_i[M_ID_W-1-:2] != 2'b11));
+    assume (!m_bvalid_i || (m_bid_i[M_ID_W-1-:2] == MID_DATA) || (m_bid_i[M_ID_W-1-:2] == MID_CPL));
+  end
+
+`ifdef CHECK_WRITE
+  // ==========================================================================
+  // Write data follows AW order in whole bursts
+  // ==========================================================================
+  // The shadow keeps the source of every AW the mux has taken, in order.
+
+  localparam int unsigned SHADOW_DEPTH = 8;
+  localparam int unsigned SHADOW_W = $clog2(SHADOW_DEPTH);
+
+  logic [SHADOW_DEPTH-1:0] order_q;
+  logic [    SHADOW_W-1:0] order_rd_q;
+  logic [    SHADOW_W-1:0] order_wr_q;
+  logic [      SHADOW_W:0] order_cnt_q;
+  logic                    order_src;
+  logic                    w_from_dm;
+  logic                    w_from_cpl;
+  logic                    w_match;
+
+  assign order_src = order_q[order_rd_q];
+  assign w_from_dm = dm_w_valid_i && dm_w_ready_o;
+  assign w_from_cpl = cpl_w_valid_i && cpl_w_ready_o;
+  assign w_match    = order_src ? ((m_wdata_o == cpl_w_i.data) && (m_wstrb_o == cpl_w_i.strb)
+                                   && (m_wlast_o == cpl_w_i.last) && (m_wvalid_o == cpl_w_valid_i))
+                                : ((m_wdata_o == dm_w_i.data) && (m_wstrb_o == dm_w_i.strb)
+                                   && (m_wlast_o == dm_w_i.last) && (m_wvalid_o == dm_w_valid_i));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      order_q     <= '0;
+      order_rd_q  <= '0;
+      order_wr_q  <= '0;
+      order_cnt_q <= '0;
+    end else begin
+      if (dm_aw_ready_o || cpl_aw_ready_o) begin
+        order_q[order_wr_q] <= cpl_aw_ready_o;
+        order_wr_q          <= order_wr_q + 1'b1;
+      end
+      if (w_fire && m_wlast_o) begin
+        order_rd_q <= order_rd_q + 1'b1;
+      end
+      order_cnt_q <= order_cnt_q + (SHADOW_W + 1)'(dm_aw_ready_o || cpl_aw_ready_o)
+                   - (SHADOW_W + 1)'(w_fire && m_wlast_o);
+    end
+  end
+
+  // A beat passes only from the source of the oldest open burst
+  p_w_source :
+  assert property (@(posedge clk_i) !rst_ni || ((!w_from_dm || ((order_cnt_q != '0) && !order_src))
+                                                && (!w_from_cpl || ((order_cnt_q != '0) && order_src))));
+  p_w_payload :
+  assert property (@(posedge clk_i) !rst_ni || (order_cnt_q == '0) || w_match);
+  p_w_idle :
+  assert property (@(posedge clk_i) !rst_ni || (order_cnt_q != '0) || !m_wvalid_o);
+  p_w_one :
+  assert property (@(posedge clk_i) !rst_ni || !(dm_w_ready_o && cpl_w_ready_o));
+  p_w_bound :
+  assert property (@(posedge clk_i) !rst_ni || (order_cnt_q <= (SHADOW_W + 1)'(5)));
+
+  c_w_interleave :
+  cover property (@(posedge clk_i) rst_ni && w_fire && m_wlast_o && order_src
+                  && (order_cnt_q == (SHADOW_W + 1)'(3)));
+`endif
+
+`ifdef CHECK_FENCE
+  // ==========================================================================
+  // Addresses issued for one watched function
+  // ==========================================================================
+  // Owed counts the requests of the watched function presented to the mux
+  // and not yet issued to the host. Allowance is what was owed when the
+  // fence rose, less what has been issued since.
+
+  localparam int unsigned OWE_W = 3;
+
+  logic [OWE_W-1:0] ar_owed_q;
+  logic [OWE_W-1:0] aw_owed_q;
+  logic [OWE_W-1:0] ar_allow_q;
+  logic [OWE_W-1:0] aw_allow_q;
+  logic             fence_q;
+  logic             fence;
+  logic [OWE_W-1:0] ar_new;
+  logic [OWE_W-1:0] aw_new;
+  logic             ar_issue;
+  logic             aw_issue;
+
+  assign fence = func_fence_i[watch[FIDX_W-1:0]];
+  assign ar_issue = ar_fire && (m_aruser_o == watch);
+  assign aw_issue = aw_fire && (m_awuser_o == watch);
+  assign ar_new   = OWE_W'(fetch_ar_valid_i && !fetch_ar_held_q && (fetch_ar_i.user == watch))
+                  + OWE_W'(prp_ar_valid_i && !prp_ar_held_q && (prp_ar_i.user == watch))
+                  + OWE_W'(dm_ar_valid_i && !dm_ar_held_q && (dm_ar_i.user == watch));
+  assign aw_new   = OWE_W'(dm_aw_valid_i && !dm_aw_held_q && (dm_aw_i.user == watch))
+                  + OWE_W'(cpl_aw_valid_i && !cpl_aw_held_q && (cpl_aw_i.user == watch));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ar_owed_q  <= '0;
+      aw_owed_q  <= '0;
+      ar_allow_q <= '0;
+      aw_allow_q <= '0;
+      fence_q    <= 1'b0;
+    end else begin
+      fence_q   <= fence;
+      ar_owed_q <= ar_owed_q + ar_new - OWE_W'(ar_issue);
+      aw_owed_q <= aw_owed_q + aw_new - OWE_W'(aw_issue);
+      if (fence && !fence_q) begin
+        ar_allow_q <= ar_owed_q - OWE_W'(ar_issue);
+        aw_allow_q <= aw_owed_q - OWE_W'(aw_issue);
+      end else begin
+        ar_allow_q <= ar_allow_q - OWE_W'(ar_issue);
+        aw_allow_q <= aw_allow_q - OWE_W'(aw_issue);
+      end
+    end
+  end
+
+  // Nothing is issued that was not presented
+  p_ar_presented :
+  assert property (@(posedge clk_i) !rst_ni || !ar_issue || (ar_owed_q != '0));
+  p_aw_presented :
+  assert property (@(posedge clk_i) !rst_ni || !aw_issue || (aw_owed_q != '0));
+  // One request held at each source and two in each address queue
+  p_owed_bound :
+  assert property (@(posedge clk_i) !rst_ni || ((ar_owed_q <= OWE_W'(5)) && (aw_owed_q <= OWE_W'(4))));
+
+  // After the fence rises, only what was presented before it is issued
+  p_ar_fence :
+  assert property (@(posedge clk_i) !rst_ni || !fence_q || !fence || !ar_issue || (ar_allow_q != '0));
+  p_aw_fence :
+  assert property (@(posedge clk_i) !rst_ni || !fence_q || !fence || !aw_issue || (aw_allow_q != '0));
+
+  // Lemmas: owed requests wait at a source or in the address queues, and the
+  // allowance equals what is owed while the fence stays up
+  logic [OWE_W-1:0] ar_waiting;
+  logic [OWE_W-1:0] aw_waiting;
+
+  always_comb begin
+    ar_waiting = OWE_W'(fetch_ar_held_q && (fetch_ar_last_q == watch))
+               + OWE_W'(prp_ar_held_q && (prp_ar_last_q == watch))
+               + OWE_W'(dm_ar_held_q && (dm_ar_last_q == watch));
+    aw_waiting = OWE_W'(dm_aw_held_q && (dm_aw_last_q == watch))
+               + OWE_W'(cpl_aw_held_q && (cpl_aw_last_q == watch));
+    for (int i = 0; i < 2; i++) begin
+      if (i < 32'(u_dut.ar_cnt_q)) begin
+        ar_waiting = ar_waiting + OWE_W'(u_dut.ar_q[i].user == watch);
+      end
+      if (i < 32'(u_dut.aw_cnt_q)) begin
+        aw_waiting = aw_waiting + OWE_W'(u_dut.aw_q[i].user == watch);
+      end
+    end
+  end
+
+  l_owed :
+  assert property (@(posedge clk_i) !rst_ni || ((ar_owed_q == ar_waiting) && (aw_owed_q == aw_waiting)
+                                                && (u_dut.ar_cnt_q <= 2'd2) && (u_dut.aw_cnt_q <= 2'd2)));
+  l_read_turn :
+  assert property (@(posedge clk_i) !rst_ni || ((u_dut.rd_last_q != 3'b0)
+                                                && ((u_dut.rd_last_q & (u_dut.rd_last_q - 1'b1)) == 3'b0)));
+  l_allow :
+  assert property (@(posedge clk_i) !rst_ni || !fence_q || ((ar_allow_q == ar_owed_q)
+                                                           && (aw_allow_q == aw_owed_q)));
+
+  c_fence_drain :
+  cover property (@(posedge clk_i) rst_ni && fence && fence_q && ar_issue && aw_issue);
+`endif
+
+`ifdef CHECK_ROUTE
+  // ==========================================================================
+  // Responses reach the unit named by their ID
+  // ==========================================================================
+  // The shadow holds the last beat the mux took from the host. Tallies count
+  // beats taken and delivered.
+
+  axi_r_t       r_shadow_q;
+  axi_b_t       b_shadow_q;
+  logic   [3:0] r_in_q;
+  logic   [3:0] r_out_q;
+  logic   [3:0] b_in_q;
+  logic   [3:0] b_out_q;
+  logic         r_take;
+  logic         b_take;
+  logic         r_give;
+  logic         b_give;
+  logic         r_route;
+  logic         b_route;
+
+  assign r_take = m_rvalid_i && m_rready_o;
+  assign b_take = m_bvalid_i && m_bready_o;
+  assign r_give  = (fetch_r_valid_o && fetch_r_ready_i) || (prp_r_valid_o && prp_r_ready_i)
+                 || (dm_r_valid_o && dm_r_ready_i);
+  assign b_give = (dm_b_valid_o && dm_b_ready_i) || (cpl_b_valid_o && cpl_b_ready_i);
+
+  assign r_route = (fetch_r_valid_o == (r_shadow_q.id[M_ID_W-1-:2] == MID_FETCH))
+                && (prp_r_valid_o == (r_shadow_q.id[M_ID_W-1-:2] == MID_PRP))
+                && (dm_r_valid_o == (r_shadow_q.id[M_ID_W-1-:2] == MID_DATA))
+                && (fetch_r_o == r_shadow_q) && (prp_r_o == r_shadow_q) && (dm_r_o == r_shadow_q);
+  assign b_route = (dm_b_valid_o == (b_shadow_q.id[M_ID_W-1-:2] == MID_DATA))
+                && (cpl_b_valid_o == (b_shadow_q.id[M_ID_W-1-:2] == MID_CPL))
+                && (dm_b_o == b_shadow_q) && (cpl_b_o == b_shadow_q);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      r_shadow_q <= '0;
+      b_shadow_q <= '0;
+      r_in_q     <= '0;
+      r_out_q    <= '0;
+      b_in_q     <= '0;
+      b_out_q    <= '0;
+    end else begin
+      if (r_take) begin
+        r_shadow_q.id   <= m_rid_i;
+        r_shadow_q.data <= m_rdata_i;
+        r_shadow_q.resp <= m_rresp_i;
+        r_shadow_q.last <= m_rlast_i;
+      end
+      if (b_take) begin
+        b_shadow_q.id   <= m_bid_i;
+        b_shadow_q.resp <= m_bresp_i;
+      end
+      r_in_q  <= r_in_q + 4'(r_take);
+      r_out_q <= r_out_q + 4'(r_give);
+      b_in_q  <= b_in_q + 4'(b_take);
+      b_out_q <= b_out_q + 4'(b_give);
+    end
+  end
+
+  // Each beat is delivered once, to its own unit, unchanged
+  p_r_count :
+  assert property (@(posedge clk_i) !rst_ni || (r_in_q - r_out_q
+                                                == 4'(fetch_r_valid_o || prp_r_valid_o || dm_r_valid_o)));
+  p_b_count :
+  assert property (@(posedge clk_i) !rst_ni || (b_in_q - b_out_q == 4'(dm_b_valid_o || cpl_b_valid_o)));
+  p_r_route :
+  assert property (@(posedge clk_i) !rst_ni || (r_in_q == r_out_q) || r_route);
+  p_b_route :
+  assert property (@(posedge clk_i) !rst_ni || (b_in_q == b_out_q) || b_route);
+
+  // R and B are never held back while the unit takes them
+  p_r_flow :
+  assert property (@(posedge clk_i) !rst_ni || m_rready_o
+                   || !(fetch_r_ready_i && prp_r_ready_i && dm_r_ready_i));
+  p_b_flow :
+  assert property (@(posedge clk_i) !rst_ni || m_bready_o || !(dm_b_ready_i && cpl_b_ready_i));
+
+  c_r_back_to_back :
+  cover property (@(posedge clk_i) rst_ni && r_take && r_give && (r_in_q == 4'd3));
+`endif
+`endif
+
+endmodule
