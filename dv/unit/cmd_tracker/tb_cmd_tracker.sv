@@ -1,0 +1,2149 @@
+// ============================================================================
+// tb_cmd_tracker.sv : command tracker unit testbench
+// ============================================================================
+
+`include "hn_assert.svh"
+
+module tb_cmd_tracker;
+  import hn_pkg::*;
+
+`ifdef HN_UNIT_LARGE
+  localparam int unsigned NUM_FUNC = 64;
+  localparam int unsigned NUM_VQ = 514;
+  localparam int unsigned NUM_TAGS = 1024;
+`else
+  localparam int unsigned NUM_FUNC = 16;
+  localparam int unsigned NUM_VQ = 130;
+  localparam int unsigned NUM_TAGS = 256;
+`endif
+  localparam int unsigned MAX_CMDS = 65536;
+  localparam int unsigned STABLE = 8;
+  localparam logic [7:0] OPC_AER = 8'h0C;
+
+  // ==========================================================================
+  // Clock, reset and DUT
+  // ==========================================================================
+
+  logic clk;
+  logic rst_n;
+
+  sqe_land_t sqe;
+  logic sqe_valid;
+  logic sqe_ready;
+  tag_rsv_t arb_rsv;
+  logic arb_rsv_valid;
+  logic arb_rsv_ready;
+  tag_rsv_t fetch_rel;
+  logic fetch_rel_valid;
+  logic fetch_rel_ready;
+  logic [NUM_FUNC-1:0] func_room;
+  logic [NUM_FUNC-1:0] func_admin_room;
+  logic [NUM_FUNC-1:0] fence;
+  logic [NUM_FUNC-1:0] trk_busy;
+  logic [NUM_FUNC-1:0] trk_drain_busy;
+  be_cmd_t be_cmd;
+  logic be_cmd_valid;
+  logic be_cmd_ready;
+  be_cpl_t be_cpl;
+  logic be_cpl_valid;
+  logic be_cpl_ready;
+  be_abort_t be_abort;
+  logic be_abort_valid;
+  logic be_abort_ready;
+  be_abort_t be_abort_ack;
+  logic be_abort_ack_valid;
+  logic be_abort_ack_ready;
+  mbox_cmd_t mbox;
+  logic mbox_valid;
+  logic mbox_ready;
+  fw_cpl_t fw_cpl;
+  logic fw_cpl_valid;
+  logic fw_cpl_ready;
+  fw_abort_t fw_abort;
+  logic fw_abort_valid;
+  logic fw_abort_ready;
+  gen_chk_t gen_chk;
+  logic gen_chk_valid;
+  logic gen_chk_ready;
+  logic gen_chk_ok;
+  logic gen_chk_rsp_valid;
+  tag_cfg_t tag_cfg;
+  logic tag_cfg_valid;
+  logic tag_cfg_ready;
+  logic [31:0] timeout;
+  prp_ctx_t prp_ctx;
+  logic prp_ctx_valid;
+  logic prp_ctx_ready;
+  be_xfer_t be_xfer;
+  logic be_xfer_valid;
+  logic be_xfer_ready;
+  trk_xfer_t xfer;
+  logic xfer_valid;
+  logic xfer_ready;
+  tag_t chunk_start_tag;
+  logic chunk_start_valid;
+  logic chunk_start_ready;
+  chunk_done_t chunk_done;
+  logic chunk_done_valid;
+  logic chunk_done_ready;
+  cpl_req_t cpl;
+  logic cpl_valid;
+  logic cpl_ready;
+  tag_t tag_free;
+  logic tag_free_valid;
+  logic tag_free_ready;
+  slot_t sq_drain_slot;
+  logic sq_drain_valid;
+  logic sq_drain_ready;
+  logic sq_drain_done;
+  fw_evt_t evt;
+  logic evt_valid;
+  logic evt_ready;
+  logic idle;
+
+  hn_cmd_tracker #(
+      .NUM_FUNC(NUM_FUNC),
+      .NUM_VQ  (NUM_VQ),
+      .NUM_TAGS(NUM_TAGS)
+  ) u_dut (
+      .clk_i               (clk),
+      .rst_ni              (rst_n),
+      .sqe_i               (sqe),
+      .sqe_valid_i         (sqe_valid),
+      .sqe_ready_o         (sqe_ready),
+      .arb_rsv_i           (arb_rsv),
+      .arb_rsv_valid_i     (arb_rsv_valid),
+      .arb_rsv_ready_o     (arb_rsv_ready),
+      .fetch_rel_i         (fetch_rel),
+      .fetch_rel_valid_i   (fetch_rel_valid),
+      .fetch_rel_ready_o   (fetch_rel_ready),
+      .func_room_o         (func_room),
+      .func_admin_room_o   (func_admin_room),
+      .func_fence_i        (fence),
+      .trk_busy_o          (trk_busy),
+      .trk_drain_busy_o    (trk_drain_busy),
+      .be_cmd_o            (be_cmd),
+      .be_cmd_valid_o      (be_cmd_valid),
+      .be_cmd_ready_i      (be_cmd_ready),
+      .be_cpl_i            (be_cpl),
+      .be_cpl_valid_i      (be_cpl_valid),
+      .be_cpl_ready_o      (be_cpl_ready),
+      .be_abort_o          (be_abort),
+      .be_abort_valid_o    (be_abort_valid),
+      .be_abort_ready_i    (be_abort_ready),
+      .be_abort_ack_i      (be_abort_ack),
+      .be_abort_ack_valid_i(be_abort_ack_valid),
+      .be_abort_ack_ready_o(be_abort_ack_ready),
+      .mbox_o              (mbox),
+      .mbox_valid_o        (mbox_valid),
+      .mbox_ready_i        (mbox_ready),
+      .fw_cpl_i            (fw_cpl),
+      .fw_cpl_valid_i      (fw_cpl_valid),
+      .fw_cpl_ready_o      (fw_cpl_ready),
+      .fw_abort_i          (fw_abort),
+      .fw_abort_valid_i    (fw_abort_valid),
+      .fw_abort_ready_o    (fw_abort_ready),
+      .gen_chk_i           (gen_chk),
+      .gen_chk_valid_i     (gen_chk_valid),
+      .gen_chk_ready_o     (gen_chk_ready),
+      .gen_chk_ok_o        (gen_chk_ok),
+      .gen_chk_rsp_valid_o (gen_chk_rsp_valid),
+      .tag_cfg_i           (tag_cfg),
+      .tag_cfg_valid_i     (tag_cfg_valid),
+      .tag_cfg_ready_o     (tag_cfg_ready),
+      .timeout_i           (timeout),
+      .prp_ctx_o           (prp_ctx),
+      .prp_ctx_valid_o     (prp_ctx_valid),
+      .prp_ctx_ready_i     (prp_ctx_ready),
+      .be_xfer_i           (be_xfer),
+      .be_xfer_valid_i     (be_xfer_valid),
+      .be_xfer_ready_o     (be_xfer_ready),
+      .xfer_o              (xfer),
+      .xfer_valid_o        (xfer_valid),
+      .xfer_ready_i        (xfer_ready),
+      .chunk_start_tag_i   (chunk_start_tag),
+      .chunk_start_valid_i (chunk_start_valid),
+      .chunk_start_ready_o (chunk_start_ready),
+      .chunk_done_i        (chunk_done),
+      .chunk_done_valid_i  (chunk_done_valid),
+      .chunk_done_ready_o  (chunk_done_ready),
+      .cpl_o               (cpl),
+      .cpl_valid_o         (cpl_valid),
+      .cpl_ready_i         (cpl_ready),
+      .tag_free_i          (tag_free),
+      .tag_free_valid_i    (tag_free_valid),
+      .tag_free_ready_o    (tag_free_ready),
+      .sq_drain_slot_i     (sq_drain_slot),
+      .sq_drain_valid_i    (sq_drain_valid),
+      .sq_drain_ready_o    (sq_drain_ready),
+      .sq_drain_done_o     (sq_drain_done),
+      .evt_o               (evt),
+      .evt_valid_o         (evt_valid),
+      .evt_ready_i         (evt_ready),
+      .idle_o              (idle)
+  );
+
+  initial begin
+    clk = 1'b0;
+    forever #1 clk = ~clk;
+  end
+
+  // ==========================================================================
+  // Interface assertions
+  // ==========================================================================
+
+  `HN_ASSERT_HANDSHAKE(be_cmd_hs, be_cmd_valid, be_cmd_ready, be_cmd, clk, rst_n)
+  `HN_ASSERT_HANDSHAKE(be_abort_hs, be_abort_valid, be_abort_ready, be_abort, clk, rst_n)
+  `HN_ASSERT_HANDSHAKE(mbox_hs, mbox_valid, mbox_ready, mbox, clk, rst_n)
+  `HN_ASSERT_HANDSHAKE(prp_ctx_hs, prp_ctx_valid, prp_ctx_ready, prp_ctx, clk, rst_n)
+  `HN_ASSERT_HANDSHAKE(cpl_hs, cpl_valid, cpl_ready, cpl, clk, rst_n)
+  `HN_ASSERT_HANDSHAKE(xfer_hs, xfer_valid, xfer_ready, xfer, clk, rst_n)
+  `HN_ASSERT_HANDSHAKE(evt_hs, evt_valid, evt_ready, evt, clk, rst_n)
+  `HN_ASSERT_KNOWN(outputs_known, {
+                   sqe_ready, arb_rsv_ready, fetch_rel_ready, func_room, func_admin_room, trk_busy,
+                   trk_drain_busy, be_cmd_valid, be_cpl_ready, be_abort_valid, be_abort_ack_ready,
+                   mbox_valid, fw_cpl_ready, fw_abort_ready, gen_chk_ready, gen_chk_rsp_valid,
+                   tag_cfg_ready, prp_ctx_valid, chunk_start_ready, chunk_done_ready, cpl_valid,
+                   be_xfer_ready, xfer_valid, tag_free_ready, sq_drain_ready, sq_drain_done,
+                   evt_valid}, clk, rst_n)
+
+  // ==========================================================================
+  // Command records
+  // ==========================================================================
+
+  // Command states
+  localparam int C_LANDED = 0;  // SQE sent, no tag seen yet
+  localparam int C_QUEUED = 1;  // tag seen on the PRP context
+  localparam int C_BE = 2;  // held by the back end
+  localparam int C_FW = 3;  // held by firmware
+  localparam int C_CPL = 4;  // cpl sent, tag_free due
+  localparam int C_FREED = 5;  // tag_free taken
+  localparam int C_GONE = 6;  // tag back in the pool
+
+  class cmd_c;
+    int id;
+    cid_t cid;
+    func_t func;
+    slot_t slot;
+    qid_t qid;
+    logic [7:0] opcode;
+    bit admin;
+    bit invalid;
+    sqe_t sqe;
+    int state;
+    int tag;
+    gen_t gen;
+    bit cpl_arrived;
+    status_t status;
+    logic [31:0] dw0;
+    bit status_generated;
+    int chunks;
+    chunk_status_e chunk_err;
+    bit fenced;
+    int fence_cycle;
+    int dispatch_cycle;
+    bit timeout_seen;
+    bit reclaimed;
+    bit hold;
+    bit release_hold;
+    bit abort_named;
+    bit gen_known;
+    bit be_cpl_sent;
+    int abort_count;
+  endclass
+
+  int cycle;
+  int errors;
+  int max_cycles;
+  int watchdog_limit;
+  int last_progress;
+
+  cmd_c cmd_by_cid[int];
+  cmd_c cmd_by_tag[NUM_TAGS];
+  int tag_abort_pending[NUM_TAGS];
+  bit tag_was_used[NUM_TAGS];
+  gen_t tag_last_gen[NUM_TAGS];
+  bit tag_reclaimed[NUM_TAGS];
+  int reserved[NUM_FUNC];
+  int held[NUM_FUNC];
+  int limit[NUM_FUNC];
+  int func_aborts_pending[NUM_FUNC];
+  int whole_aborts_seen[NUM_FUNC];
+  int abort_cycle[NUM_FUNC];
+  int next_cid;
+  bit trace;
+  int prp_clear_count;
+  int next_id;
+  int live_cmds;
+  int cpl_count;
+  int drop_count;
+  int state_change;
+  int pending_evt_timeout;
+  int evt_abort_done_exp;
+  int evt_abort_done_seen;
+  int evt_func_reset_exp[NUM_TAGS];
+  int evt_stray_exp[NUM_TAGS];
+  int fw_held_aer[$];
+
+  int pct_valid;
+  int pct_ready;
+  bit fw_abort_sent[NUM_TAGS];
+  int ack_delay;
+  bit room_check_en;
+  int be_cmd_seen;
+  int mbox_seen;
+  bit gen_checks_on;
+
+  task automatic fail(string what);
+    errors++;
+    $error("cycle %0d: %s", cycle, what);
+    if (errors >= 25) begin
+      $display("TEST FAILED: stopped after %0d errors", errors);
+      $finish;
+    end
+  endtask
+
+  function automatic bit chance(int pct);
+    return $urandom_range(99) < pct;
+  endfunction
+
+  function automatic int free_tags();
+    int used;
+    used = 0;
+    for (int f = 0; f < NUM_FUNC; f++) used += reserved[f] + held[f];
+    return NUM_TAGS - used;
+  endfunction
+
+  // ==========================================================================
+  // Channel drivers
+  // ==========================================================================
+  // Each input channel is a queue. Items carry a ticket, and the process that
+  // queued one waits until its ticket is taken.
+
+  sqe_land_t sqe_q[$];
+  tag_rsv_t rsv_q[$];
+  tag_rsv_t rel_q[$];
+  tag_t start_q[$];
+  be_xfer_t xfer_q[$];
+  be_xfer_t xfer_fwd_q[$];
+  bit xfer_fwd_failed[$];
+  chunk_done_t done_q[$];
+  be_cpl_t be_cpl_q[$];
+  be_abort_t ack_q[$];
+  fw_cpl_t fw_cpl_q[$];
+  fw_abort_t fw_abort_q[$];
+  gen_chk_t gen_chk_q[$];
+  tag_cfg_t tag_cfg_q[$];
+  tag_t tag_free_q[$];
+  int tag_free_at[$];
+  slot_t drain_q[$];
+
+  int sqe_taken;
+  int rsv_taken;
+  int start_taken;
+  int xfer_taken;
+  int xfer_put;
+  int xfer_forwarded;
+  int done_taken;
+  int be_cpl_taken;
+  int fw_cpl_taken;
+  int sqe_put;
+  int rsv_put;
+  int start_put;
+  int done_put;
+  int be_cpl_put;
+  int fw_cpl_put;
+
+  bit be_cmd_block;
+  bit mbox_block;
+  int gen_chk_expect;
+  bit gen_chk_wait;
+  int gen_chk_count;
+
+  // ==========================================================================
+  // Model updates on accepted transfers
+  // ==========================================================================
+
+  task automatic on_sqe(sqe_land_t s);
+    cmd_c c;
+    int   cid;
+    cid = int'(s.sqe[31:16]);
+    if (!cmd_by_cid.exists(cid)) begin
+      fail($sformatf("TB lost CID %0d", cid));
+      return;
+    end
+    c = cmd_by_cid[cid];
+    reserved[c.func]--;
+    held[c.func]++;
+    live_cmds++;
+  endtask
+
+  // First sight of a tag for a command
+  task automatic bind_tag(cmd_c c, int tag, gen_t gen, bit gen_valid, string where);
+    if (c.tag >= 0) begin
+      if (c.tag != tag)
+        fail($sformatf("CID %0d on tag %0d at %s, earlier on tag %0d", c.cid, tag, where, c.tag));
+      return;
+    end
+    if (cmd_by_tag[tag] != null) begin
+      fail($sformatf(
+           "tag %0d given to CID %0d while CID %0d holds it", tag, c.cid, cmd_by_tag[tag].cid));
+    end
+    if (tag_abort_pending[tag] > 0) begin
+      fail($sformatf("tag %0d reused while an abort names it", tag));
+    end
+    if (gen_valid && tag_was_used[tag] && !tag_reclaimed[tag] && gen != gen_t'(tag_last_gen[tag] + 1))
+        begin
+      fail($sformatf(
+           "tag %0d generation %0d, expected %0d after a free",
+           tag,
+           gen,
+           gen_t'(tag_last_gen[tag] + 1)
+           ));
+    end
+    if (gen_valid && tag_was_used[tag] && gen == tag_last_gen[tag]) begin
+      fail($sformatf("tag %0d reused with its old generation %0d", tag, gen));
+    end
+    c.tag = tag;
+    if (gen_valid) begin
+      c.gen = gen;
+      c.gen_known = 1'b1;
+    end
+    cmd_by_tag[tag] = c;
+    if (c.state == C_LANDED) c.state = C_QUEUED;
+    state_change = cycle;
+  endtask
+
+  function automatic cmd_c cmd_of_prp(haddr_t prp1);
+    int cid;
+    cid = int'(prp1[27:12]);
+    if (!cmd_by_cid.exists(cid)) return null;
+    return cmd_by_cid[cid];
+  endfunction
+
+  task automatic on_prp_ctx(prp_ctx_t p);
+    cmd_c c;
+    c = cmd_of_prp(p.prp1);
+    // A context of zeros for a free tag is taken as the tag's invalidation.
+    // The channel contract does not list it, so it is counted and reported.
+    if (c == null && cmd_by_tag[p.tag] == null && p.prp1 == '0 && p.prp2 == '0) begin
+      prp_clear_count++;
+      return;
+    end
+    if (c == null) begin
+      string held;
+      held = (cmd_by_tag[p.tag] == null) ? "free" :
+          $sformatf("held by CID %0d in state %0d", cmd_by_tag[p.tag].cid, cmd_by_tag[p.tag].state);
+      fail($sformatf(
+           "PRP context for tag %0d (%s) function %0d with PRP1 %h that no SQE carries",
+           p.tag,
+           held,
+           p.func,
+           p.prp1
+           ));
+      return;
+    end
+    bind_tag(c, int'(p.tag), p.gen, 1'b1, "prp_ctx");
+    if (p.func != c.func)
+      fail($sformatf("tag %0d PRP context function %0d, expected %0d", p.tag, p.func, c.func));
+    if (p.prp1 != c.sqe[255:192] || p.prp2 != c.sqe[319:256]) begin
+      fail($sformatf("tag %0d PRP context PRPs differ from the SQE", p.tag));
+    end
+    if (c.invalid)
+      fail($sformatf("tag %0d PRP context for a command with PSDT or FUSE set", p.tag));
+  endtask
+
+  task automatic on_dispatch(int tag, func_t func, qid_t qid, sqe_t s, bit to_fw, gen_t gen);
+    cmd_c c;
+    c = cmd_by_tag[tag];
+    if (c == null) begin
+      fail($sformatf("tag %0d dispatched before its PRP context", tag));
+      return;
+    end
+    if (c.state != C_QUEUED) fail($sformatf("tag %0d dispatched in state %0d", tag, c.state));
+    if (s != c.sqe) fail($sformatf("tag %0d dispatched with another SQE", tag));
+    if (func != c.func)
+      fail($sformatf("tag %0d dispatched for function %0d, expected %0d", tag, func, c.func));
+    if (to_fw != c.admin)
+      fail($sformatf(
+           "tag %0d (qid %0d) dispatched to the %s", tag, c.qid, to_fw ? "mailbox" : "back end"));
+    if (!to_fw && qid != c.qid)
+      fail($sformatf("tag %0d be_cmd qid %0d, expected %0d", tag, qid, c.qid));
+    if (to_fw && gen != c.gen)
+      fail($sformatf("tag %0d mailbox generation %0d, expected %0d", tag, gen, c.gen));
+    if (c.invalid) fail($sformatf("tag %0d with PSDT or FUSE set was dispatched", tag));
+    if (c.fenced && whole_aborts_seen[c.func] > 0 && !to_fw) begin
+      fail($sformatf(
+           "tag %0d of function %0d dispatched after its whole-function abort", tag, c.func));
+    end
+    if (c.fenced && whole_aborts_seen[c.func] > 0 && to_fw) begin
+      fail(
+          $sformatf(
+          "admin tag %0d of function %0d sent to the mailbox after its fence and abort", tag, c.func
+          ));
+      evt_func_reset_exp[tag]++;
+      c.reclaimed = 1'b1;
+    end
+    c.state = to_fw ? C_FW : C_BE;
+    c.dispatch_cycle = cycle;
+    state_change = cycle;
+    if (to_fw) fw_start(c);
+    else be_start(c);
+  endtask
+
+  task automatic on_cpl(cpl_req_t r);
+    cmd_c c;
+    c = cmd_by_tag[r.tag];
+    if (c == null) begin
+      // A command completed at once is first seen here
+      if (cmd_by_cid.exists(
+              int'(r.cid)
+          ) && cmd_by_cid[int'(r.cid)].invalid && cmd_by_cid[int'(r.cid)].tag < 0) begin
+        c = cmd_by_cid[int'(r.cid)];
+        bind_tag(c, int'(r.tag), '0, 1'b0, "cpl");
+      end else begin
+        fail($sformatf("cpl for tag %0d that holds no command", r.tag));
+        return;
+      end
+    end
+    if (c.state == C_CPL || c.state == C_FREED) begin
+      fail($sformatf("second cpl for tag %0d", r.tag));
+      return;
+    end
+    if (r.cid != c.cid || r.func != c.func || r.sq_slot != c.slot || r.sqid != c.qid) begin
+      fail($sformatf(
+           "tag %0d cpl names CID %0d function %0d slot %0d SQ %0d, expected %0d %0d %0d %0d",
+           r.tag,
+           r.cid,
+           r.func,
+           r.sq_slot,
+           r.sqid,
+           c.cid,
+           c.func,
+           c.slot,
+           c.qid
+           ));
+    end
+    if (c.fenced) begin
+      if (!r.drop && cycle - c.fence_cycle > 3) begin
+        fail($sformatf("tag %0d of fenced function %0d completed without drop", r.tag, c.func));
+      end
+    end else begin
+      if (r.drop) fail($sformatf("tag %0d dropped while its function is not fenced", r.tag));
+      if (!c.cpl_arrived) fail($sformatf("tag %0d cpl before its completion arrived", r.tag));
+      if (c.chunks != 0) fail($sformatf("tag %0d cpl with %0d chunks in flight", r.tag, c.chunks));
+      if (c.status_generated) begin
+        if (r.status.sct != c.status.sct || r.status.sc != c.status.sc) begin
+          fail($sformatf(
+               "tag %0d status %h/%h, expected %h/%h",
+               r.tag,
+               r.status.sct,
+               r.status.sc,
+               c.status.sct,
+               c.status.sc
+               ));
+        end
+      end else begin
+        if (r.status != c.status)
+          fail($sformatf("tag %0d status %h, expected %h", r.tag, r.status, c.status));
+        if (r.dw0 != c.dw0) fail($sformatf("tag %0d dw0 %h, expected %h", r.tag, r.dw0, c.dw0));
+      end
+    end
+    if (c.fenced && c.chunks != 0)
+      fail($sformatf("tag %0d dropped with %0d chunks in flight", r.tag, c.chunks));
+    c.state = C_CPL;
+    cpl_count++;
+    if (r.drop) drop_count++;
+    state_change = cycle;
+    tag_free_q.push_back(r.tag);
+    tag_free_at.push_back(cycle + $urandom_range(30, 1));
+  endtask
+
+  task automatic release_tag(int tag);
+    cmd_c c;
+    c = cmd_by_tag[tag];
+    cmd_by_tag[tag] = null;
+    tag_was_used[tag] = 1'b1;
+    tag_reclaimed[tag] = c.reclaimed;
+    if (c.gen_known) tag_last_gen[tag] = c.gen;
+    else tag_reclaimed[tag] = 1'b1;
+    held[c.func]--;
+    live_cmds--;
+    c.state = C_GONE;
+    cmd_by_cid.delete(int'(c.cid));
+    state_change = cycle;
+  endtask
+
+  task automatic on_tag_free(tag_t t);
+    cmd_c c;
+    c = cmd_by_tag[t];
+    if (c == null || c.state != C_CPL) begin
+      fail($sformatf("TB freed tag %0d out of turn", t));
+      return;
+    end
+    c.state = C_FREED;
+    if (tag_abort_pending[t] == 0) release_tag(int'(t));
+  endtask
+
+  task automatic on_chunk_start(tag_t t);
+    if (cmd_by_tag[t] == null) fail($sformatf("TB started a chunk on free tag %0d", t));
+    else cmd_by_tag[t].chunks++;
+  endtask
+
+  task automatic on_chunk_done(chunk_done_t d);
+    cmd_c c;
+    c = cmd_by_tag[d.tag];
+    if (c == null) return;
+    c.chunks--;
+    if (d.status != CHUNK_OK && d.status != CHUNK_FENCED && c.chunk_err == CHUNK_OK &&
+        !c.cpl_arrived) begin
+      c.chunk_err = d.status;
+      c.status = '0;
+      c.status.sct = SCT_GENERIC;
+      c.status.sc = (d.status == CHUNK_PRP_ERR) ? SC_PRP_OFFSET_INVALID : SC_DATA_XFER_ERROR;
+      c.status_generated = 1'b1;
+    end
+    state_change = cycle;
+  endtask
+
+  task automatic on_completion(int tag, status_t st, logic [31:0] dw0, bit from_fw, gen_t gen);
+    cmd_c c;
+    c = cmd_by_tag[tag];
+    if (c == null) return;
+    if (from_fw && (!c.gen_known || gen != c.gen)) return;
+    if (!from_fw && c.state != C_BE && c.state != C_CPL) return;
+    if (c.cpl_arrived) return;
+    c.cpl_arrived = 1'b1;
+    if (!c.status_generated) begin
+      c.status = st;
+      c.dw0 = dw0;
+    end
+    state_change = cycle;
+  endtask
+
+  // ==========================================================================
+  // Input drivers and output monitors
+  // ==========================================================================
+
+  int pct_cpl_ready;
+  int drain_done_seen;
+  int drain_slot_open;
+  int gen_rsp_due;
+  int gen_chk_tag;
+  int gen_chk_gen;
+  int gen_chk_state;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      sqe_valid <= 1'b0;
+      arb_rsv_valid <= 1'b0;
+      fetch_rel_valid <= 1'b0;
+      chunk_start_valid <= 1'b0;
+      be_xfer_valid <= 1'b0;
+      xfer_ready <= 1'b0;
+      chunk_done_valid <= 1'b0;
+      be_cpl_valid <= 1'b0;
+      be_abort_ack_valid <= 1'b0;
+      fw_cpl_valid <= 1'b0;
+      fw_abort_valid <= 1'b0;
+      gen_chk_valid <= 1'b0;
+      tag_cfg_valid <= 1'b0;
+      tag_free_valid <= 1'b0;
+      sq_drain_valid <= 1'b0;
+      be_cmd_ready <= 1'b0;
+      be_abort_ready <= 1'b0;
+      mbox_ready <= 1'b0;
+      prp_ctx_ready <= 1'b0;
+      cpl_ready <= 1'b0;
+      evt_ready <= 1'b0;
+    end else begin
+      // Outputs, in the order the rules need: context, dispatch, cpl
+      if (prp_ctx_valid && prp_ctx_ready) on_prp_ctx(prp_ctx);
+      if (be_cmd_valid && be_cmd_ready) begin
+        on_dispatch(int'(be_cmd.tag), be_cmd.func, be_cmd.qid, be_cmd.sqe, 1'b0, '0);
+        last_progress = cycle;
+      end
+      if (mbox_valid && mbox_ready) begin
+        on_dispatch(int'(mbox.tag), mbox.func, '0, mbox.sqe, 1'b1, mbox.gen);
+        last_progress = cycle;
+      end
+      if (be_abort_valid && be_abort_ready) on_abort(be_abort);
+
+      // Inputs
+      if (sqe_valid && sqe_ready) begin
+        on_sqe(sqe_q.pop_front());
+        sqe_taken++;
+        last_progress = cycle;
+      end
+      if (arb_rsv_valid && arb_rsv_ready) begin
+        tag_rsv_t r;
+        r = rsv_q.pop_front();
+        reserved[r.func] += int'(r.count);
+        rsv_taken++;
+        state_change = cycle;
+      end
+      if (fetch_rel_valid && fetch_rel_ready) begin
+        tag_rsv_t r;
+        r = rel_q.pop_front();
+        reserved[r.func] -= int'(r.count);
+        state_change = cycle;
+      end
+      if (chunk_start_valid && chunk_start_ready) begin
+        void'(start_q.pop_front());
+        on_chunk_start(chunk_start_tag);
+        start_taken++;
+        last_progress = cycle;
+      end
+      if (be_xfer_valid && be_xfer_ready) begin
+        cmd_c c;
+        void'(xfer_q.pop_front());
+        c = cmd_by_tag[be_xfer.tag];
+        if (c == null) fail($sformatf("TB sent a transfer request for free tag %0d", be_xfer.tag));
+        else c.chunks++;
+        xfer_fwd_q.push_back(be_xfer);
+        xfer_fwd_failed.push_back(c != null && c.chunk_err != CHUNK_OK);
+        xfer_taken++;
+        last_progress = cycle;
+      end
+      if (be_cpl_valid && be_cpl_ready && be_xfer_valid && !be_xfer_ready &&
+          be_xfer.tag == be_cpl.tag) begin
+        fail($sformatf(
+             "tag %0d completion taken ahead of a transfer request offered with it", be_cpl.tag));
+      end
+      if (xfer_valid && xfer_ready) begin
+        if (xfer_fwd_q.size() == 0) begin
+          fail($sformatf("transfer for tag %0d forwarded with none accepted", xfer.xfer.tag));
+        end else begin
+          be_xfer_t x;
+          bit failed;
+          x = xfer_fwd_q.pop_front();
+          failed = xfer_fwd_failed.pop_front();
+          if (xfer.xfer != x)
+            fail($sformatf(
+                 "forwarded transfer of tag %0d differs from request of tag %0d",
+                 xfer.xfer.tag,
+                 x.tag
+                 ));
+          if (xfer.failed != failed)
+            fail(
+                $sformatf(
+                "tag %0d transfer forwarded with failed %b, expected %b", x.tag, xfer.failed, failed
+                ));
+        end
+        xfer_forwarded++;
+        last_progress = cycle;
+      end
+      if (chunk_done_valid && chunk_done_ready) begin
+        void'(done_q.pop_front());
+        on_chunk_done(chunk_done);
+        done_taken++;
+        last_progress = cycle;
+      end
+      if (be_cpl_valid && be_cpl_ready) begin
+        void'(be_cpl_q.pop_front());
+        on_be_cpl_taken(be_cpl);
+        be_cpl_taken++;
+        last_progress = cycle;
+      end
+      if (fw_cpl_valid && fw_cpl_ready) begin
+        void'(fw_cpl_q.pop_front());
+        on_completion(int'(fw_cpl.tag), fw_cpl.status, fw_cpl.dw0, 1'b1, fw_cpl.gen);
+        fw_cpl_taken++;
+        last_progress = cycle;
+      end
+      if (fw_abort_valid && fw_abort_ready) void'(fw_abort_q.pop_front());
+      if (tag_cfg_valid && tag_cfg_ready) begin
+        tag_cfg_t t;
+        t = tag_cfg_q.pop_front();
+        limit[t.func] = int'(t.limit);
+        state_change = cycle;
+      end
+      if (tag_free_valid && tag_free_ready) begin
+        void'(tag_free_q.pop_front());
+        void'(tag_free_at.pop_front());
+        on_tag_free(tag_free);
+        last_progress = cycle;
+      end
+      if (be_abort_ack_valid && be_abort_ack_ready) begin
+        void'(ack_q.pop_front());
+        on_ack(be_abort_ack);
+        last_progress = cycle;
+      end
+      if (sq_drain_valid && sq_drain_ready) begin
+        void'(drain_q.pop_front());
+        drain_slot_open = int'(sq_drain_slot);
+      end
+
+      // Generation check, answered one cycle after acceptance
+      if (gen_rsp_due == -2) begin
+        gen_rsp_due = -1;
+      end else if (gen_rsp_due >= 0) begin
+        if (!gen_chk_rsp_valid) begin
+          fail("gen_chk answer missing one cycle after acceptance");
+        end else if (gen_chk_ok != gen_rsp_due[0]) begin
+          fail($sformatf(
+               "gen_chk of tag %0d generation %0d answered %b, expected %b (command state %0d)",
+               gen_chk_tag,
+               gen_chk_gen,
+               gen_chk_ok,
+               gen_rsp_due[0],
+               gen_chk_state
+               ));
+        end
+        gen_chk_count++;
+        gen_rsp_due = -1;
+      end else if (gen_chk_rsp_valid) begin
+        fail("gen_chk answer with no check");
+      end
+      if (gen_chk_valid && gen_chk_ready) begin
+        gen_chk_t g;
+        cmd_c c;
+        g = gen_chk_q.pop_front();
+        c = cmd_by_tag[g.tag];
+        gen_chk_tag = int'(g.tag);
+        gen_chk_gen = int'(g.gen);
+        gen_chk_state = (c == null) ? -1 : c.state;
+        // Whether a command that has its completion still counts as live is
+        // not specified, so such checks are not scored
+        if (c != null && (c.reclaimed || c.fenced || c.state == C_FREED || c.state == C_CPL || c.cpl_arrived ||
+                          !c.gen_known)) begin
+          gen_rsp_due = -2;
+        end else gen_rsp_due = (c != null && c.gen == g.gen) ? 1 : 0;
+      end
+
+      // cpl last, so a completion taken in this cycle counts
+      if (cpl_valid && cpl_ready) begin
+        on_cpl(cpl);
+        last_progress = cycle;
+      end
+
+      if (sq_drain_done) begin
+        check_drain_done();
+      end
+
+      if (trace) begin
+        if (be_xfer_valid && be_xfer_ready) $display("[%0d] be_xfer tag %0d", cycle, be_xfer.tag);
+        if (chunk_start_valid && chunk_start_ready)
+          $display("[%0d] chunk_start tag %0d", cycle, chunk_start_tag);
+        if (chunk_done_valid && chunk_done_ready)
+          $display("[%0d] chunk_done tag %0d %s", cycle, chunk_done.tag, chunk_done.status.name());
+        if (be_cpl_valid && be_cpl_ready) $display("[%0d] be_cpl tag %0d", cycle, be_cpl.tag);
+        if (fw_cpl_valid && fw_cpl_ready) $display("[%0d] fw_cpl tag %0d", cycle, fw_cpl.tag);
+        if (cpl_valid && cpl_ready) $display("[%0d] cpl tag %0d", cycle, cpl.tag);
+        if (tag_free_valid && tag_free_ready) $display("[%0d] tag_free %0d", cycle, tag_free);
+      end
+
+      // Next values
+      drive_next();
+    end
+  end
+
+  task automatic drive_next();
+    if (!sqe_valid || sqe_ready) begin
+      sqe_valid <= sqe_q.size() > 0 && chance(pct_valid);
+      if (sqe_q.size() > 0) sqe <= sqe_q[0];
+    end
+    if (!arb_rsv_valid || arb_rsv_ready) begin
+      arb_rsv_valid <= rsv_q.size() > 0;
+      if (rsv_q.size() > 0) arb_rsv <= rsv_q[0];
+    end
+    if (!fetch_rel_valid || fetch_rel_ready) begin
+      fetch_rel_valid <= rel_q.size() > 0 && chance(pct_valid);
+      if (rel_q.size() > 0) fetch_rel <= rel_q[0];
+    end
+    if (!chunk_start_valid || chunk_start_ready) begin
+      chunk_start_valid <= start_q.size() > 0 && chance(pct_valid);
+      if (start_q.size() > 0) chunk_start_tag <= start_q[0];
+    end
+    if (!be_xfer_valid || be_xfer_ready) begin
+      be_xfer_valid <= xfer_q.size() > 0 && chance(pct_valid);
+      if (xfer_q.size() > 0) be_xfer <= xfer_q[0];
+    end
+    if (!chunk_done_valid || chunk_done_ready) begin
+      chunk_done_valid <= done_q.size() > 0 && chance(pct_valid);
+      if (done_q.size() > 0) chunk_done <= done_q[0];
+    end
+    if (!be_cpl_valid || be_cpl_ready) begin
+      be_cpl_valid <= be_cpl_q.size() > 0 && chance(pct_valid);
+      if (be_cpl_q.size() > 0) be_cpl <= be_cpl_q[0];
+    end
+    if (!be_abort_ack_valid || be_abort_ack_ready) begin
+      be_abort_ack_valid <= ack_q.size() > 0;
+      if (ack_q.size() > 0) be_abort_ack <= ack_q[0];
+    end
+    if (!fw_cpl_valid || fw_cpl_ready) begin
+      fw_cpl_valid <= fw_cpl_q.size() > 0 && chance(pct_valid);
+      if (fw_cpl_q.size() > 0) fw_cpl <= fw_cpl_q[0];
+    end
+    if (!fw_abort_valid || fw_abort_ready) begin
+      fw_abort_valid <= fw_abort_q.size() > 0;
+      if (fw_abort_q.size() > 0) fw_abort <= fw_abort_q[0];
+    end
+    if (!gen_chk_valid || gen_chk_ready) begin
+      gen_chk_valid <= gen_chk_q.size() > 0 && chance(pct_valid);
+      if (gen_chk_q.size() > 0) gen_chk <= gen_chk_q[0];
+    end
+    if (!tag_cfg_valid || tag_cfg_ready) begin
+      tag_cfg_valid <= tag_cfg_q.size() > 0;
+      if (tag_cfg_q.size() > 0) tag_cfg <= tag_cfg_q[0];
+    end
+    if (!tag_free_valid || tag_free_ready) begin
+      tag_free_valid <= tag_free_q.size() > 0 && chance(
+          pct_valid
+      ) && (tag_free_q.size() > 0 ? tag_free_at[0] <= cycle : 1'b0);
+      if (tag_free_q.size() > 0) tag_free <= tag_free_q[0];
+    end
+    if (!sq_drain_valid || sq_drain_ready) begin
+      sq_drain_valid <= drain_q.size() > 0;
+      if (drain_q.size() > 0) sq_drain_slot <= drain_q[0];
+    end
+    be_cmd_ready <= !be_cmd_block && chance(pct_ready);
+    mbox_ready <= !mbox_block && chance(pct_ready);
+    be_abort_ready <= chance(pct_ready);
+    prp_ctx_ready <= chance(pct_ready);
+    xfer_ready <= chance(pct_ready);
+    cpl_ready <= chance(pct_cpl_ready);
+    evt_ready <= chance(pct_ready);
+  endtask
+
+  // ==========================================================================
+  // Back end and firmware models
+  // ==========================================================================
+
+  int be_extra_chunks;
+  int race_offset;
+  bit race_mode;
+  bit be_hold_all;
+  bit fw_hold_all;
+
+  task automatic wait_cycles(int n);
+    repeat (n) @(posedge clk);
+  endtask
+
+  task automatic send_start(cmd_c c);
+    int ticket;
+    start_q.push_back(tag_t'(c.tag));
+    start_put++;
+    ticket = start_put;
+    while (start_taken < ticket) @(posedge clk);
+  endtask
+
+  // A back-end chunk: the request, then its forward to the PRP engine
+  task automatic send_xfer(cmd_c c, int index, int count);
+    int ticket;
+    be_xfer_t x;
+    x.tag = tag_t'(c.tag);
+    x.dir = xfer_dir_e'(c.opcode == 8'h01);
+    x.handle = handle_t'($urandom);
+    x.offset = XOFF_W'(512 * index);
+    x.len_dw = 8'd128;
+    x.total = XTOT_W'(512 * count);
+    xfer_q.push_back(x);
+    xfer_put++;
+    ticket = xfer_put;
+    while (xfer_taken < ticket) @(posedge clk);
+    while (xfer_forwarded < ticket) @(posedge clk);
+  endtask
+
+  task automatic send_done(cmd_c c, chunk_status_e st);
+    int ticket;
+    chunk_done_t d;
+    d.tag = tag_t'(c.tag);
+    d.status = st;
+    done_q.push_back(d);
+    done_put++;
+    ticket = done_put;
+    while (done_taken < ticket) @(posedge clk);
+  endtask
+
+  task automatic send_be_cpl(cmd_c c);
+    be_cpl_t r;
+    if (c.be_cpl_sent) return;
+    c.be_cpl_sent = 1'b1;
+    r.tag = tag_t'(c.tag);
+    r.status = chance(60) ? STATUS_OK : status_t'($urandom_range(32767));
+    r.dw0 = $urandom;
+    be_cpl_q.push_back(r);
+    be_cpl_put++;
+  endtask
+
+  task automatic on_be_cpl_taken(be_cpl_t r);
+    cmd_c c;
+    c = cmd_by_tag[r.tag];
+    if (c == null || c.state != C_BE) begin
+      // The stray test sends these on purpose
+      if (evt_stray_exp[r.tag] == 0)
+        fail($sformatf("TB sent a completion for tag %0d it does not hold", r.tag));
+      return;
+    end
+    on_completion(int'(r.tag), r.status, r.dw0, 1'b0, '0);
+  endtask
+
+  // One I/O command in the back end
+  task automatic be_run(cmd_c c);
+    int n;
+    int err_at;
+    bit early;
+    chunk_status_e err;
+    n = race_mode ? 2 : $urandom_range(3);
+    early = (n > 0) && chance(30);
+    err = CHUNK_OK;
+    err_at = -1;
+    // A chunk error after an early completion is left out: whether a success
+    // already recorded counts as a status is not specified
+    if (!early && !race_mode && n > 0 && chance(8)) begin
+      err = chance(50) ? CHUNK_DATA_ERR : CHUNK_PRP_ERR;
+      err_at = $urandom_range(n - 1);
+    end
+    wait_cycles($urandom_range(20));
+    for (int i = 0; i < n; i++) begin
+      bit last;
+      last = (i == n - 1);
+      if (c.abort_named) break;
+      if (race_mode && last) begin
+        // The request and the completion close together, the request first
+        fork
+          send_xfer(c, i, n);
+          begin
+            wait_cycles(race_offset);
+            send_be_cpl(c);
+          end
+        join
+      end else begin
+        send_xfer(c, i, n);
+        if (early && last) send_be_cpl(c);
+      end
+      wait_cycles($urandom_range(25));
+      if (err_at >= 0 && i > err_at) send_done(c, CHUNK_DATA_ERR);
+      else send_done(c, (i == err_at) ? err : CHUNK_OK);
+    end
+    if (race_mode) return;
+    while ((c.hold || be_hold_all) && !c.release_hold) @(posedge clk);
+    wait_cycles($urandom_range(20));
+    send_be_cpl(c);
+  endtask
+
+  task automatic be_start(cmd_c c);
+    // Each process gets its own handle, which some simulators need for a fork
+    // inside a task
+    fork
+      automatic cmd_c job = c;
+      be_run(job);
+    join_none
+  endtask
+
+  task automatic send_fw_cpl(cmd_c c);
+    fw_cpl_t r;
+    if (c.reclaimed || c.be_cpl_sent) return;
+    c.be_cpl_sent = 1'b1;
+    r.tag = tag_t'(c.tag);
+    r.gen = c.gen;
+    r.status = chance(60) ? STATUS_OK : status_t'($urandom_range(32767));
+    r.dw0 = $urandom;
+    fw_cpl_q.push_back(r);
+  endtask
+
+  // One admin command in firmware, with the same chunk patterns as the back end
+  task automatic fw_run(cmd_c c);
+    int n;
+    bit early;
+    chunk_status_e err;
+    n = race_mode ? 0 : $urandom_range(2);
+    early = (n > 0) && chance(30);
+    err = CHUNK_OK;
+    if (!early && chance(6)) err = chance(50) ? CHUNK_DATA_ERR : CHUNK_PRP_ERR;
+    wait_cycles($urandom_range(20));
+    for (int i = 0; i < n; i++) begin
+      if (c.reclaimed) break;
+      send_start(c);
+      if (early && i == n - 1) send_fw_cpl(c);
+      wait_cycles($urandom_range(25));
+      send_done(c, (i == n - 1) ? err : CHUNK_OK);
+    end
+    if (race_mode && !c.reclaimed && c.opcode != OPC_AER) begin
+      // The chunk start and the completion close together, the start first
+      fork
+        send_start(c);
+        begin
+          wait_cycles(race_offset);
+          send_fw_cpl(c);
+        end
+      join
+      wait_cycles($urandom_range(12, 4));
+      send_done(c, CHUNK_OK);
+      return;
+    end
+    wait_cycles($urandom_range(40, 2));
+    while ((c.hold || fw_hold_all) && !c.release_hold) @(posedge clk);
+    send_fw_cpl(c);
+  endtask
+
+  task automatic fw_start(cmd_c c);
+    if (c.opcode == OPC_AER) begin
+      c.hold = 1'b1;
+      fw_held_aer.push_back(c.tag);
+    end
+    fork
+      automatic cmd_c job = c;
+      fw_run(job);
+    join_none
+  endtask
+
+  // Aborts: complete every named command, then acknowledge
+  task automatic on_abort(be_abort_t a);
+    cmd_c named[$];
+    if (a.whole_func) begin
+      whole_aborts_seen[a.func]++;
+      abort_cycle[a.func] = cycle;
+      if (!fence[a.func])
+        fail($sformatf("whole-function abort of function %0d without a fence", a.func));
+      if (whole_aborts_seen[a.func] > 1)
+        fail($sformatf("second whole-function abort of function %0d", a.func));
+      for (int t = 0; t < NUM_TAGS; t++) begin
+        if (cmd_by_tag[t] != null && cmd_by_tag[t].func == a.func && cmd_by_tag[t].state == C_BE) begin
+          named.push_back(cmd_by_tag[t]);
+        end
+      end
+      func_aborts_pending[a.func]++;
+    end else begin
+      cmd_c c;
+      c = cmd_by_tag[a.tag];
+      if (c != null && c.admin) fail($sformatf("abort sent for admin tag %0d", a.tag));
+      if (c == null || c.func != a.func) begin
+        fail($sformatf(
+             "single-tag abort of tag %0d function %0d that holds no such command", a.tag, a.func));
+      end else if (c.state != C_BE) begin
+        if (c.state != C_CPL && c.state != C_FREED) begin
+          fail($sformatf("single-tag abort of tag %0d in state %0d", a.tag, c.state));
+        end
+      end else begin
+        named.push_back(c);
+        if ((timeout == 0 || cycle - c.dispatch_cycle < int'(timeout) - 2) &&
+            !fw_abort_sent[a.tag]) begin
+          fail($sformatf("single-tag abort of tag %0d with no timeout or firmware abort", a.tag));
+        end
+      end
+    end
+    foreach (named[i]) begin
+      tag_abort_pending[named[i].tag]++;
+      named[i].abort_named = 1'b1;
+      named[i].abort_count++;
+      named[i].release_hold = 1'b1;
+    end
+    fork
+      automatic be_abort_t job = a;
+      automatic cmd_c job_named[$] = named;
+      ack_after(job, job_named);
+    join_none
+    evt_abort_done_exp++;
+    state_change = cycle;
+  endtask
+
+  task automatic ack_after(be_abort_t a, cmd_c named[$]);
+    bit all_done;
+    // The completion of every named command must be taken first
+    do begin
+      @(posedge clk);
+      all_done = 1'b1;
+      foreach (named[i]) if (!named[i].cpl_arrived && named[i].state == C_BE) all_done = 1'b0;
+    end while (!all_done);
+    wait_cycles($urandom_range(ack_delay, 1));
+    ack_q.push_back(a);
+  endtask
+
+  task automatic on_ack(be_abort_t a);
+    if (a.whole_func) begin
+      func_aborts_pending[a.func]--;
+    end
+    for (int t = 0; t < NUM_TAGS; t++) begin
+      cmd_c c;
+      c = cmd_by_tag[t];
+      if (c != null && c.abort_named && tag_abort_pending[t] > 0 &&
+          (a.whole_func ? c.func == a.func : t == int'(a.tag))) begin
+        tag_abort_pending[t]--;
+        c.abort_named = 1'b0;
+        if (tag_abort_pending[t] == 0 && c.state == C_FREED) release_tag(t);
+      end
+    end
+    state_change = cycle;
+  endtask
+
+  // ==========================================================================
+  // Events
+  // ==========================================================================
+
+  always @(posedge clk) begin
+    if (rst_n && evt_valid && evt_ready) begin
+      int t;
+      t = int'(evt.info[TAG_W-1:0]);
+      case (evt.code)
+        EVT_CMD_TIMEOUT: begin
+          cmd_c c;
+          c = cmd_by_tag[t];
+          if (timeout == 0) fail($sformatf("timeout event for tag %0d with the timeout off", t));
+          else if (c == null) fail($sformatf("timeout event for free tag %0d", t));
+          else begin
+            if (c.opcode == OPC_AER && c.admin) fail($sformatf("timeout event for AER tag %0d", t));
+            if (c.timeout_seen) fail($sformatf("second timeout event for tag %0d", t));
+            if (cycle - c.dispatch_cycle < int'(timeout) - 2) begin
+              fail($sformatf(
+                   "timeout event for tag %0d after %0d cycles", t, cycle - c.dispatch_cycle));
+            end
+            c.timeout_seen = 1'b1;
+            pending_evt_timeout++;
+          end
+        end
+        EVT_FUNC_RESET: begin
+          if (evt_func_reset_exp[t] == 0) begin
+            fail($sformatf(
+                 "EVT_FUNC_RESET for tag %0d, not a firmware-held command of a fenced function", t
+                 ));
+          end else begin
+            evt_func_reset_exp[t]--;
+          end
+        end
+        EVT_STRAY_CPL: begin
+          if (evt_stray_exp[t] == 0) fail($sformatf("EVT_STRAY_CPL for tag %0d", t));
+          else evt_stray_exp[t]--;
+          if (evt.func != '0) fail("EVT_STRAY_CPL function field not 0");
+        end
+        EVT_ABORT_DONE: evt_abort_done_seen++;
+        default: fail($sformatf("unexpected event %s", evt.code.name()));
+      endcase
+      last_progress = cycle;
+    end
+  end
+
+  // ==========================================================================
+  // Room and busy levels
+  // ==========================================================================
+
+  int room_checks;
+
+  always @(posedge clk) begin
+    if (rst_n && cycle - state_change >= STABLE && room_check_en) begin
+      int free;
+      free = free_tags();
+      for (int f = 0; f < NUM_FUNC; f++) begin
+        int used;
+        bit room_exp;
+        bit admin_exp;
+        bit busy_exp;
+        bit drain_exp;
+        used = held[f] + reserved[f];
+        room_exp = (used + 8 <= limit[f] - 2) && (free - 8 >= 2 * int'(NUM_FUNC));
+        admin_exp = (used + 1 <= limit[f]) && (free >= 1);
+        busy_exp = (held[f] > 0) || (reserved[f] > 0) || (func_aborts_pending[f] > 0) ||
+            any_abort_pending(f);
+        drain_exp = busy_exp && !only_aer_held(f);
+        if (func_room[f] != room_exp) begin
+          fail($sformatf(
+               "func_room[%0d] %b, expected %b (used %0d, limit %0d, free %0d)",
+               f,
+               func_room[f],
+               room_exp,
+               used,
+               limit[f],
+               free
+               ));
+        end
+        if (func_admin_room[f] != admin_exp) begin
+          fail($sformatf(
+               "func_admin_room[%0d] %b, expected %b (used %0d, limit %0d, free %0d)",
+               f,
+               func_admin_room[f],
+               admin_exp,
+               used,
+               limit[f],
+               free
+               ));
+        end
+        if (trk_busy[f] != busy_exp)
+          fail($sformatf(
+               "trk_busy[%0d] %b, expected %b (%s)", f, trk_busy[f], busy_exp, describe_func(f)));
+        if (trk_drain_busy[f] != drain_exp) begin
+          fail($sformatf(
+               "trk_drain_busy[%0d] %b, expected %b (%s)",
+               f,
+               trk_drain_busy[f],
+               drain_exp,
+               describe_func(
+                   f
+               )
+               ));
+        end
+      end
+      room_checks++;
+      state_change = cycle;
+    end
+  end
+
+  function automatic string describe_func(int f);
+    string text;
+    text = $sformatf("held %0d reserved %0d aborts %0d:", held[f], reserved[f],
+                     func_aborts_pending[f]);
+    for (int t = 0; t < NUM_TAGS; t++) begin
+      cmd_c c;
+      c = cmd_by_tag[t];
+      if (c != null && c.func == f) begin
+        text = {text, $sformatf(" tag %0d opcode %h state %0d", t, c.opcode, c.state)};
+      end
+    end
+    return text;
+  endfunction
+
+  function automatic bit any_abort_pending(int f);
+    for (int t = 0; t < NUM_TAGS; t++) begin
+      if (tag_abort_pending[t] > 0 && cmd_by_tag[t] != null && cmd_by_tag[t].func == f) return 1;
+    end
+    return 0;
+  endfunction
+
+  function automatic bit only_aer_held(int f);
+    int n;
+    n = 0;
+    if (reserved[f] > 0 || func_aborts_pending[f] > 0) return 0;
+    for (int t = 0; t < NUM_TAGS; t++) begin
+      cmd_c c;
+      c = cmd_by_tag[t];
+      if (c != null && c.func == f) begin
+        // An AER whose completion is on its way is not counted either
+        if (!(c.admin && c.opcode == OPC_AER && (c.state == C_FW || c.state == C_CPL))) return 0;
+        n++;
+      end
+    end
+    return n > 0;
+  endfunction
+
+  // ==========================================================================
+  // SQ drain
+  // ==========================================================================
+
+  task automatic check_drain_done();
+    if (drain_slot_open < 0) begin
+      fail("sq_drain done with no request");
+      return;
+    end
+    for (int t = 0; t < NUM_TAGS; t++) begin
+      cmd_c c;
+      c = cmd_by_tag[t];
+      if (c != null && int'(c.slot) == drain_slot_open && c.state < C_CPL) begin
+        fail($sformatf("sq_drain done for slot %0d while tag %0d is outstanding", drain_slot_open, t
+             ));
+      end
+    end
+    foreach (cmd_by_cid[i]) begin
+      if (int'(cmd_by_cid[i].slot) == drain_slot_open && cmd_by_cid[i].state == C_LANDED &&
+          sqe_landed_cid(
+              i
+          )) begin
+        fail($sformatf("sq_drain done for slot %0d while CID %0d has landed", drain_slot_open, i));
+      end
+    end
+    drain_done_seen++;
+    drain_slot_open = -1;
+  endtask
+
+  function automatic bit sqe_landed_cid(int cid);
+    foreach (sqe_q[i]) if (int'(sqe_q[i].sqe[31:16]) == cid) return 0;
+    return 1;
+  endfunction
+
+  // ==========================================================================
+  // Fetch side: reservations and SQEs
+  // ==========================================================================
+
+  bit func_run[NUM_FUNC];
+  bit admin_mode;
+  int grant_which;
+  bit func_admin_only[NUM_FUNC];
+  int invalid_pct;
+  int aer_pct;
+  int sent_cmds;
+
+  function automatic sqe_t make_sqe(cmd_c c);
+    sqe_t s;
+    s = '0;
+    for (int i = 0; i < 16; i++) s[32*i+:32] = $urandom;
+    s[7:0]   = c.opcode;
+    s[9:8]   = '0;
+    s[15:14] = '0;
+    if (c.invalid) begin
+      if (chance(50)) s[9:8] = 2'($urandom_range(3, 1));
+      else s[15:14] = 2'($urandom_range(3, 1));
+    end
+    s[31:16]   = c.cid;
+    // PRP1 names the CID, so a PRP context leads back to its command
+    s[255:192] = {36'($urandom), c.cid, 12'h000} | 64'h1000_0000_0000_0000;
+    s[319:256] = {32'($urandom), 32'($urandom)} & ~64'hFFF;
+    return s;
+  endfunction
+
+  task automatic land(func_t f, slot_t slot, qid_t qid, bit admin, logic [7:0] opcode);
+    cmd_c c;
+    sqe_land_t s;
+    c = new();
+    c.id = next_id++;
+    c.cid = cid_t'(next_cid);
+    next_cid = (next_cid + 1) % 65536;
+    while (cmd_by_cid.exists(
+        int'(c.cid)
+    )) begin
+      c.cid = cid_t'(next_cid);
+      next_cid = (next_cid + 1) % 65536;
+    end
+    c.func = f;
+    c.slot = slot;
+    c.qid = qid;
+    c.admin = admin;
+    c.opcode = opcode;
+    c.invalid = chance(invalid_pct);
+    c.state = C_LANDED;
+    c.tag = -1;
+    c.chunk_err = CHUNK_OK;
+    c.sqe = make_sqe(c);
+    if (c.invalid) begin
+      c.cpl_arrived = 1'b1;
+      c.status = '0;
+      c.status.sct = SCT_GENERIC;
+      c.status.sc = SC_INVALID_FIELD;
+      c.status_generated = 1'b1;
+    end
+    if (fence[f]) begin
+      c.fenced = 1'b1;
+      c.fence_cycle = cycle;
+    end
+    cmd_by_cid[int'(c.cid)] = c;
+    s.slot = slot;
+    s.func = f;
+    s.qid = qid;
+    s.index = qptr_t'($urandom);
+    s.sqe = c.sqe;
+    sqe_q.push_back(s);
+    sent_cmds++;
+  endtask
+
+  function automatic slot_t io_slot(int f, int which);
+    return slot_t'((which == 0) ? 2 * f + 1 : 2 * NUM_FUNC + f);
+  endfunction
+
+  // One function's arbiter grants and fetches
+  task automatic func_loop(int f);
+    forever begin
+      @(posedge clk);
+      if (!func_run[f] || fence[f]) continue;
+      if (func_admin_room[f] && (chance(10) || func_admin_only[f])) begin
+        grant(f, 1, 1'b1);
+      end else if (func_room[f] && !func_admin_only[f]) begin
+        grant(f, $urandom_range(8, 1), 1'b0);
+      end
+      // Room follows a grant after a few cycles
+      wait_cycles(STABLE + $urandom_range(10));
+    end
+  endtask
+
+  task automatic grant(int f, int n, bit admin);
+    tag_rsv_t r;
+    int ticket;
+    int landed;
+    int which;
+    int sent;
+    r.func = func_t'(f);
+    r.release_rsv = 1'b0;
+    r.count = 4'(n);
+    rsv_q.push_back(r);
+    rsv_put++;
+    ticket = rsv_put;
+    while (rsv_taken < ticket) @(posedge clk);
+    wait_cycles($urandom_range(12, 2));
+    landed = (!admin && chance(10)) ? $urandom_range(n - 1) : n;
+    which  = (grant_which >= 0) ? grant_which : $urandom_range(1);
+    sent   = 0;
+    for (int i = 0; i < landed; i++) begin
+      if (fence[f]) break;
+      if (admin) begin
+        land(func_t'(f), slot_t'(2 * f), '0, 1'b1, chance(aer_pct) ? OPC_AER : 8'($urandom_range(255
+             )) & 8'hF3);
+      end else begin
+        land(func_t'(f), io_slot(f, which), qid_t'(which + 1), 1'b0, 8'($urandom_range(2, 1)));
+      end
+      sent++;
+    end
+    if (sent < n) begin
+      tag_rsv_t rel;
+      rel.func = func_t'(f);
+      rel.release_rsv = 1'b1;
+      rel.count = 4'(n - sent);
+      rel_q.push_back(rel);
+    end
+  endtask
+
+  // ==========================================================================
+  // Housekeeping: generation checks, stale completions, watchdog
+  // ==========================================================================
+
+  always @(posedge clk) begin
+    if (rst_n && gen_checks_on && gen_chk_q.size() == 0 && chance(10)) begin
+      int t;
+      gen_chk_t g;
+      bit continue_check;
+      continue_check = 1'b1;
+      t = $urandom_range(NUM_TAGS - 1);
+      g.tag = tag_t'(t);
+      if (cmd_by_tag[t] != null && cmd_by_tag[t].gen_known && !cmd_by_tag[t].reclaimed) begin
+        g.gen = chance(70) ? cmd_by_tag[t].gen : gen_t'(cmd_by_tag[t].gen + $urandom_range(15, 1));
+      end else if (cmd_by_tag[t] == null && tag_was_used[t]) begin
+        g.gen = tag_last_gen[t];
+      end else begin
+        continue_check = 1'b0;
+      end
+      if (continue_check) gen_chk_q.push_back(g);
+    end
+  end
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > max_cycles) begin
+      fail($sformatf("cycle limit %0d reached", max_cycles));
+      $finish;
+    end
+    if (rst_n && cycle - last_progress > watchdog_limit) begin
+      fail($sformatf(
+           "watchdog: no progress for %0d cycles, %0d commands live", watchdog_limit, live_cmds));
+      report_live();
+      $finish;
+    end
+  end
+
+  function automatic void report_live();
+    int n;
+    n = 0;
+    $display(
+        "  queues: sqe %0d rsv %0d rel %0d start %0d done %0d be_cpl %0d fw_cpl %0d ack %0d tag_free %0d",
+        sqe_q.size(), rsv_q.size(), rel_q.size(), start_q.size(), done_q.size(), be_cpl_q.size(),
+        fw_cpl_q.size(), ack_q.size(), tag_free_q.size());
+    $display("  readies: sqe %b rsv %b start %b done %b be_cpl %b fw_cpl %b tag_free %b ack %b",
+             sqe_ready, arb_rsv_ready, chunk_start_ready, chunk_done_ready, be_cpl_ready,
+             fw_cpl_ready, tag_free_ready, be_abort_ack_ready);
+    $display("  taken: sqe %0d start %0d done %0d be_cpl %0d fw_cpl %0d cpl %0d", sqe_taken,
+             start_taken, done_taken, be_cpl_taken, fw_cpl_taken, cpl_count);
+    $display(
+        "  input valids: tag_free %b gen_chk %b chunk_done %b be_cpl %b fw_cpl %b be_xfer %b sqe %b xfer_ready %b",
+        tag_free_valid, gen_chk_valid, chunk_done_valid, be_cpl_valid, fw_cpl_valid, be_xfer_valid,
+        sqe_valid, xfer_ready);
+    $display(
+        "  valids: cpl %b be_cmd %b mbox %b prp_ctx %b evt %b abort %b idle %b last progress %0d",
+        cpl_valid, be_cmd_valid, mbox_valid, prp_ctx_valid, evt_valid, be_abort_valid, idle,
+        last_progress);
+    for (int t = 0; t < NUM_TAGS; t++) begin
+      cmd_c c;
+      c = cmd_by_tag[t];
+      if (c != null && n < 10) begin
+        $display(
+            "  tag %0d CID %0d func %0d admin %b state %0d chunks %0d cpl_arrived %b fenced %b abort %0d",
+            t, c.cid, c.func, c.admin, c.state, c.chunks, c.cpl_arrived, c.fenced,
+            tag_abort_pending[t]);
+        n++;
+      end
+    end
+    for (int f = 0; f < NUM_FUNC; f++) begin
+      if (held[f] != 0 || reserved[f] != 0) begin
+        $display("  function %0d: held %0d reserved %0d busy %b", f, held[f], reserved[f],
+                 trk_busy[f]);
+      end
+    end
+  endfunction
+
+  // ==========================================================================
+  // Phases
+  // ==========================================================================
+
+  task automatic wait_quiet(string phase);
+    int start;
+    start = cycle;
+    while (live_cmds > 0 || sqe_q.size() > 0 || rel_q.size() > 0 || tag_free_q.size() > 0 ||
+           ack_q.size() > 0 || fw_cpl_q.size() > 0 || be_cpl_q.size() > 0 ||
+           any_reserved()) begin
+      @(posedge clk);
+    end
+    wait_cycles(3 * STABLE);
+    $display("tb_cmd_tracker: phase %s done at cycle %0d (%0d cycles)", phase, cycle,
+             cycle - start);
+  endtask
+
+  function automatic bit any_reserved();
+    for (int f = 0; f < NUM_FUNC; f++) if (reserved[f] != 0) return 1;
+    return 0;
+  endfunction
+
+  task automatic run_for(int cmds);
+    int target;
+    target = sent_cmds + cmds;
+    for (int f = 0; f < NUM_FUNC; f++) func_run[f] = 1'b1;
+    while (sent_cmds < target) @(posedge clk);
+    for (int f = 0; f < NUM_FUNC; f++) func_run[f] = 1'b0;
+  endtask
+
+  task automatic phase_random(int cmds, string name);
+    run_for(cmds);
+    wait_quiet(name);
+  endtask
+
+  // I/O and admin dispatch do not wait on each other
+  task automatic phase_independent();
+    int count_before;
+    be_cmd_block = 1'b1;
+    func_admin_only[1] = 1'b0;
+    for (int n = 0; n < 3; n++) grant(1, 1, 1'b0);
+    wait_cycles(40);
+    count_before = mbox_seen;
+    for (int n = 0; n < 2; n++) grant(2, 1, 1'b1);
+    wait_cycles(60);
+    if (mbox_seen - count_before != 2)
+      fail($sformatf(
+           "%0d of 2 admin commands reached the mailbox while be_cmd was stalled",
+           mbox_seen - count_before
+           ));
+    be_cmd_block = 1'b0;
+    wait_quiet("admin past a stalled back end");
+
+    mbox_block = 1'b1;
+    for (int n = 0; n < 2; n++) grant(3, 1, 1'b1);
+    wait_cycles(40);
+    count_before = be_cmd_seen;
+    for (int n = 0; n < 3; n++) grant(4, 1, 1'b0);
+    wait_cycles(60);
+    if (be_cmd_seen - count_before != 3)
+      fail($sformatf(
+           "%0d of 3 I/O commands reached the back end while the mailbox was stalled",
+           be_cmd_seen - count_before
+           ));
+    mbox_block = 1'b0;
+    wait_quiet("I/O past a stalled mailbox");
+  endtask
+
+  always @(posedge clk) begin
+    if (rst_n && be_cmd_valid && be_cmd_ready) be_cmd_seen++;
+    if (rst_n && mbox_valid && mbox_ready) mbox_seen++;
+  end
+
+  // Stale firmware completions and generation checks after reuse
+  task automatic phase_stale();
+    fw_cpl_t stale[$];
+    for (int n = 0; n < 20; n++) begin
+      grant(5, 1, 1'b1);
+      wait_cycles(10);
+    end
+    wait_quiet("admin for stale completions");
+    // Every tag just freed: a completion with its old generation must be dropped
+    for (int t = 0; t < NUM_TAGS; t++) begin
+      if (tag_was_used[t] && cmd_by_tag[t] == null) begin
+        fw_cpl_t r;
+        r.tag = tag_t'(t);
+        r.gen = tag_last_gen[t];
+        r.status = STATUS_OK;
+        r.dw0 = 32'hDEAD_0000 | t;
+        stale.push_back(r);
+      end
+    end
+    // Reuse some tags first, so a stale pair meets a live command
+    func_admin_only[6] = 1'b1;
+    func_run[6] = 1'b1;
+    fw_hold_all = 1'b1;
+    wait_cycles(200);
+    func_run[6] = 1'b0;
+    foreach (stale[i]) fw_cpl_q.push_back(stale[i]);
+    wait_cycles(200);
+    fw_hold_all = 1'b0;
+    func_admin_only[6] = admin_mode;
+    wait_quiet("stale firmware completions");
+  endtask
+
+  // Fence with commands at every holder
+  task automatic phase_fence(int f);
+    int busy_low_cycle;
+    be_hold_all = 1'b1;
+    fw_hold_all = 1'b1;
+    aer_pct = 50;
+    if (!admin_mode) for (int n = 0; n < 6; n++) grant(f, $urandom_range(8, 1), 1'b0);
+    for (int n = 0; n < 4; n++) grant(f, 1, 1'b1);
+    wait_cycles(150);
+    // Some commands still queued for dispatch when the fence rises
+    be_cmd_block = 1'b1;
+    mbox_block   = admin_mode;
+    for (int n = 0; n < 2; n++) begin
+      if (admin_mode) grant(f, 1, 1'b1);
+      else grant(f, 2, 1'b0);
+    end
+    wait_cycles(60);
+    for (int t = 0; t < NUM_TAGS; t++) begin
+      cmd_c c;
+      c = cmd_by_tag[t];
+      if (c != null && c.func == f && c.state == C_FW) evt_func_reset_exp[t]++;
+      if (c != null && c.func == f && c.state == C_FW) c.reclaimed = 1'b1;
+    end
+    foreach (cmd_by_cid[i]) begin
+      if (cmd_by_cid[i].func == f) begin
+        cmd_by_cid[i].fenced = 1'b1;
+        cmd_by_cid[i].fence_cycle = cycle;
+      end
+    end
+    fence[f] = 1'b1;
+    drop_unsent_sqes(f);
+    // Other functions keep running and recycling tags
+    aer_pct = 0;
+    for (int g = 0; g < NUM_FUNC; g++) func_run[g] = (g != f);
+    be_hold_all = 1'b0;
+    wait_cycles(5);
+    be_cmd_block = 1'b0;
+    mbox_block   = 1'b0;
+    while (live_of(f) > 0 || any_reserved_of(f)) @(posedge clk);
+    wait_cycles(2 * STABLE);
+    if (whole_aborts_seen[f] != 1)
+      fail($sformatf("%0d whole-function aborts for function %0d", whole_aborts_seen[f], f));
+    busy_low_cycle = -1;
+    for (int n = 0; n < 400 && busy_low_cycle < 0; n++) begin
+      if (!trk_busy[f]) busy_low_cycle = cycle;
+      @(posedge clk);
+    end
+    if (busy_low_cycle < 0) begin
+      fail($sformatf(
+           "trk_busy[%0d] still high 400 cycles after the function emptied (%s, abort at cycle %0d, ack queue %0d, ack ready %b)",
+           f,
+           describe_func(
+               f
+           ),
+           abort_cycle[f],
+           ack_q.size(),
+           be_abort_ack_ready
+           ));
+    end
+    for (int g = 0; g < NUM_FUNC; g++) func_run[g] = 1'b0;
+    fw_hold_all = 1'b0;
+    for (int t = 0; t < NUM_TAGS; t++) begin
+      if (evt_func_reset_exp[t] != 0)
+        fail($sformatf("no EVT_FUNC_RESET for firmware-held tag %0d", t));
+    end
+    fence[f] = 1'b0;
+    whole_aborts_seen[f] = 0;
+    aer_pct = 0;
+    wait_quiet("fence");
+  endtask
+
+  // The fetch unit drops SQEs of a fenced function and returns their reservations
+  task automatic drop_unsent_sqes(int f);
+    int dropped;
+    int keep;
+    dropped = 0;
+    keep = sqe_valid ? 1 : 0;
+    for (int i = sqe_q.size() - 1; i >= keep; i--) begin
+      if (int'(sqe_q[i].func) == f) begin
+        cmd_by_cid.delete(int'(sqe_q[i].sqe[31:16]));
+        sqe_q.delete(i);
+        dropped++;
+      end
+    end
+    while (dropped > 0) begin
+      tag_rsv_t rel;
+      rel.func = func_t'(f);
+      rel.release_rsv = 1'b1;
+      rel.count = 4'(dropped > 8 ? 8 : dropped);
+      rel_q.push_back(rel);
+      dropped -= int'(rel.count);
+    end
+  endtask
+
+  function automatic int live_of(int f);
+    int n;
+    n = 0;
+    for (int t = 0; t < NUM_TAGS; t++) if (cmd_by_tag[t] != null && cmd_by_tag[t].func == f) n++;
+    foreach (cmd_by_cid[i]) if (cmd_by_cid[i].func == f && cmd_by_cid[i].state == C_LANDED) n++;
+    return n;
+  endfunction
+
+  function automatic bit any_reserved_of(int f);
+    return reserved[f] != 0;
+  endfunction
+
+  // Timeouts: I/O held by the back end and admin held by firmware, AER never
+  task automatic phase_timeout();
+    int   t0;
+    cmd_c watched[$];
+    timeout = 32'd3000;
+    be_hold_all = 1'b1;
+    fw_hold_all = 1'b1;
+    invalid_pct = 0;
+    grant(8, 4, 1'b0);
+    aer_pct = 0;
+    grant(8, 1, 1'b1);
+    aer_pct = 100;
+    grant(8, 1, 1'b1);
+    aer_pct = 0;
+    wait_cycles(100);
+    for (int t = 0; t < NUM_TAGS; t++) begin
+      if (cmd_by_tag[t] != null && cmd_by_tag[t].func == 8 &&
+          (cmd_by_tag[t].state == C_BE || cmd_by_tag[t].state == C_FW)) begin
+        watched.push_back(cmd_by_tag[t]);
+      end
+    end
+    t0 = cycle;
+    while (cycle - t0 < 3000 + 2 * NUM_TAGS + 200) @(posedge clk);
+    foreach (watched[i]) begin
+      cmd_c c;
+      c = watched[i];
+      if (c.opcode == OPC_AER && c.admin) begin
+        if (c.timeout_seen) fail("AER timed out");
+      end else if (!c.timeout_seen) begin
+        fail($sformatf("tag %0d held past the timeout without a timeout event", c.tag));
+      end else if (!c.admin && c.abort_count == 0) begin
+        fail($sformatf("tag %0d timed out in the back end without a single-tag abort", c.tag));
+      end else if (c.admin && c.abort_count != 0) begin
+        fail($sformatf("admin tag %0d timed out with an abort to the back end", c.tag));
+      end
+    end
+    $display("tb_cmd_tracker: %0d commands held through the timeout", watched.size());
+    // A drain-only view: only the AER is left once the rest complete
+    fw_hold_all = 1'b0;
+    be_hold_all = 1'b0;
+    timeout = '0;
+    while (live_of(8) > 1) @(posedge clk);
+    wait_cycles(3 * STABLE);
+    release_aers();
+    wait_quiet("timeout");
+  endtask
+
+  // Timeouts of commands held by firmware: an event, no abort, never for an AER
+  task automatic phase_timeout_admin();
+    int t0;
+    timeout = 32'd2000;
+    fw_hold_all = 1'b1;
+    aer_pct = 0;
+    grant(8, 1, 1'b1);
+    grant(9, 1, 1'b1);
+    aer_pct = 100;
+    grant(8, 1, 1'b1);
+    aer_pct = 0;
+    t0 = cycle;
+    while (cycle - t0 < 2000 + 2 * NUM_TAGS + 200) @(posedge clk);
+    for (int t = 0; t < NUM_TAGS; t++) begin
+      cmd_c c;
+      c = cmd_by_tag[t];
+      if (c != null && c.state == C_FW) begin
+        if (c.opcode == OPC_AER) begin
+          if (c.timeout_seen) fail("AER timed out");
+        end else if (!c.timeout_seen) begin
+          fail($sformatf(
+               "tag %0d held %0d cycles without a timeout event", t, cycle - c.dispatch_cycle));
+        end
+      end
+    end
+    timeout = '0;
+    fw_hold_all = 1'b0;
+    while (live_of(8) > 1) @(posedge clk);
+    wait_cycles(4 * STABLE);
+    release_aers();
+    wait_quiet("firmware timeout");
+  endtask
+
+  task automatic release_aers();
+    foreach (fw_held_aer[i]) begin
+      cmd_c c;
+      c = cmd_by_tag[fw_held_aer[i]];
+      if (c != null) c.release_hold = 1'b1;
+    end
+    fw_held_aer.delete();
+  endtask
+
+  // A firmware abort of one tag held by the back end
+  task automatic phase_fw_abort();
+    be_hold_all = 1'b1;
+    grant(9, 3, 1'b0);
+    wait_cycles(100);
+    for (int t = 0; t < NUM_TAGS; t++) begin
+      cmd_c c;
+      c = cmd_by_tag[t];
+      if (c != null && c.func == 9 && c.state == C_BE) begin
+        fw_abort_t a;
+        a.by_func = 1'b0;
+        a.func = 6'd9;
+        a.tag = tag_t'(t);
+        fw_abort_sent[t] = 1'b1;
+        fw_abort_q.push_back(a);
+        break;
+      end
+    end
+    wait_cycles(100);
+    be_hold_all = 1'b0;
+    wait_quiet("firmware abort");
+    for (int t = 0; t < NUM_TAGS; t++) fw_abort_sent[t] = 1'b0;
+  endtask
+
+  // SQ drain while commands of the SQ are outstanding
+  task automatic phase_drain();
+    int seen;
+    be_hold_all = 1'b1;
+    grant_which = 0;
+    grant(10, 6, 1'b0);
+    grant_which = -1;
+    wait_cycles(80);
+    seen = drain_done_seen;
+    drain_q.push_back(io_slot(10, 0));
+    wait_cycles(100);
+    if (drain_done_seen != seen) fail("sq_drain answered while the SQ holds commands");
+    be_hold_all = 1'b0;
+    wait_quiet("sq_drain");
+    if (drain_done_seen != seen + 1) fail("sq_drain never answered");
+    drain_q.push_back(io_slot(11, 1));
+    wait_cycles(50);
+    if (drain_done_seen != seen + 2) fail("sq_drain of an idle SQ never answered");
+  endtask
+
+  // Lower tag limit for one function
+  task automatic phase_limit();
+    tag_cfg_t c;
+    c.func  = 6'd12;
+    c.limit = 11'd14;
+    tag_cfg_q.push_back(c);
+    wait_cycles(20);
+    phase_random(400, "tag limit");
+    c.limit = 11'(NUM_TAGS);
+    tag_cfg_q.push_back(c);
+    wait_cycles(20);
+  endtask
+
+  // Stray back-end completion
+  task automatic phase_stray();
+    int t;
+    t = -1;
+    for (int i = NUM_TAGS - 1; i >= 0; i--) begin
+      if (cmd_by_tag[i] == null) begin
+        t = i;
+        break;
+      end
+    end
+    evt_stray_exp[t]++;
+    begin
+      be_cpl_t r;
+      r.tag = tag_t'(t);
+      r.status = STATUS_OK;
+      r.dw0 = '0;
+      // A stray completion may trip the unit's own check, which is expected here
+      $assertoff(0, u_dut);
+      be_cpl_q.push_back(r);
+      while (be_cpl_q.size() > 0 || be_cpl_valid) @(posedge clk);
+      wait_cycles(10);
+      $asserton(0, u_dut);
+    end
+    wait_cycles(100);
+    if (evt_stray_exp[t] != 0) fail($sformatf("no EVT_STRAY_CPL for tag %0d", t));
+  endtask
+
+  // Completion and chunk request meeting at the tracker
+  task automatic phase_race();
+    pct_valid = 100;
+    for (int offset = 0; offset <= 3; offset++) begin
+      int errors_before;
+      errors_before = errors;
+      race_mode = 1'b1;
+      race_offset = offset;
+      for (int n = 0; n < 6; n++) begin
+        if (admin_mode) grant(13, 1, 1'b1);
+        else grant(13, 2, 1'b0);
+      end
+      wait_quiet($sformatf("completion %0d cycles after the last chunk request", offset));
+      $display("tb_cmd_tracker: completion %0d cycles after the last chunk request: %0d errors",
+               offset, errors - errors_before);
+    end
+    race_mode = 1'b0;
+  endtask
+
+  // ==========================================================================
+  // Main sequence
+  // ==========================================================================
+
+  initial begin
+    string test;
+    int count;
+
+    cycle = 0;
+    errors = 0;
+    next_cid = 1;
+    next_id = 0;
+    live_cmds = 0;
+    cpl_count = 0;
+    drop_count = 0;
+    sent_cmds = 0;
+    state_change = 0;
+    last_progress = 0;
+    gen_rsp_due = -1;
+    prp_clear_count = 0;
+    trace = $test$plusargs("HN_TRACE");
+    drain_slot_open = -1;
+    ack_delay = 60;
+    grant_which = -1;
+    invalid_pct = 3;
+    aer_pct = 0;
+    room_check_en = 1'b0;
+    gen_checks_on = 1'b0;
+    for (int t = 0; t < NUM_TAGS; t++) begin
+      cmd_by_tag[t] = null;
+      tag_abort_pending[t] = 0;
+      tag_was_used[t] = 1'b0;
+      tag_reclaimed[t] = 1'b0;
+      evt_func_reset_exp[t] = 0;
+      evt_stray_exp[t] = 0;
+      fw_abort_sent[t] = 1'b0;
+    end
+    for (int f = 0; f < NUM_FUNC; f++) begin
+      reserved[f] = 0;
+      held[f] = 0;
+      limit[f] = NUM_TAGS;
+      func_aborts_pending[f] = 0;
+      whole_aborts_seen[f] = 0;
+      func_run[f] = 1'b0;
+      func_admin_only[f] = 1'b0;
+    end
+    if (!$value$plusargs("HN_MAX_IDLE=%d", watchdog_limit)) watchdog_limit = 20000;
+    if (!$value$plusargs("HN_MAX_CYCLES=%d", max_cycles)) max_cycles = 3000000;
+    if (!$value$plusargs("HN_CMDS=%d", count)) count = 6000;
+    if (!$value$plusargs("HN_TEST=%s", test)) test = "all";
+    if (!$value$plusargs("HN_VALID_PCT=%d", pct_valid)) pct_valid = 70;
+    if (!$value$plusargs("HN_READY_PCT=%d", pct_ready)) pct_ready = 70;
+    pct_cpl_ready = pct_ready;
+
+    fence = '0;
+    timeout = '0;
+    sqe = '0;
+    sqe_valid = 1'b0;
+    arb_rsv = '0;
+    arb_rsv_valid = 1'b0;
+    fetch_rel = '0;
+    fetch_rel_valid = 1'b0;
+    be_cmd_ready = 1'b0;
+    be_cpl = '0;
+    be_cpl_valid = 1'b0;
+    be_abort_ready = 1'b0;
+    be_abort_ack = '0;
+    be_abort_ack_valid = 1'b0;
+    mbox_ready = 1'b0;
+    fw_cpl = '0;
+    fw_cpl_valid = 1'b0;
+    fw_abort = '0;
+    fw_abort_valid = 1'b0;
+    gen_chk = '0;
+    gen_chk_valid = 1'b0;
+    tag_cfg = '0;
+    tag_cfg_valid = 1'b0;
+    prp_ctx_ready = 1'b0;
+    be_xfer = '0;
+    be_xfer_valid = 1'b0;
+    xfer_ready = 1'b0;
+    chunk_start_tag = '0;
+    chunk_start_valid = 1'b0;
+    chunk_done = '0;
+    chunk_done_valid = 1'b0;
+    cpl_ready = 1'b0;
+    tag_free = '0;
+    tag_free_valid = 1'b0;
+    sq_drain_slot = '0;
+    sq_drain_valid = 1'b0;
+    evt_ready = 1'b0;
+    rst_n = 1'b0;
+    repeat (5) @(posedge clk);
+    rst_n <= 1'b1;
+    while (!(sqe_ready && arb_rsv_ready)) @(posedge clk);
+    last_progress = cycle;
+    $display("tb_cmd_tracker: ready at cycle %0d", cycle);
+    // Room rises once the tag free list is filled
+    for (int n = 0; n < 2 * NUM_TAGS + 100 && !(&func_room); n++) @(posedge clk);
+    wait_cycles(3 * STABLE);
+    room_check_en = 1'b1;
+    gen_checks_on = 1'b1;
+
+    for (int f = 0; f < NUM_FUNC; f++) begin
+      automatic int ff = f;
+      fork
+        func_loop(ff);
+      join_none
+    end
+
+    admin_mode = $test$plusargs("HN_ADMIN_ONLY");
+    for (int f = 0; f < NUM_FUNC; f++) func_admin_only[f] = admin_mode;
+    if (test == "admin") begin
+      phase_random(count, "admin random");
+      pct_valid = 95;
+      pct_ready = 30;
+      pct_cpl_ready = 20;
+      phase_random(count / 4, "admin slow consumers");
+      pct_valid = 70;
+      pct_ready = 70;
+      pct_cpl_ready = 70;
+      phase_stale();
+      phase_limit();
+      phase_timeout_admin();
+    end
+    if (test == "traffic" || test == "all") begin
+      phase_random(count, "random");
+      pct_valid = 95;
+      pct_ready = 30;
+      pct_cpl_ready = 20;
+      phase_random(count / 4, "slow consumers");
+      pct_valid = 70;
+      pct_ready = 70;
+      pct_cpl_ready = 70;
+      phase_independent();
+      phase_stale();
+      phase_limit();
+      phase_drain();
+    end
+    if (test == "abort" || test == "all") begin
+      phase_fw_abort();
+      phase_timeout();
+    end
+    if (test == "fence" || test == "all") begin
+      phase_fence(7);
+      phase_fence(3);
+      phase_random(count / 4, "after fences");
+    end
+    if (test == "stray") begin
+      phase_stray();
+      phase_random(200, "after a stray completion");
+    end
+    if (test == "race") begin
+      phase_race();
+    end
+
+    // End of test
+    for (int f = 0; f < NUM_FUNC; f++) func_run[f] = 1'b0;
+    release_aers();
+    wait_quiet("end");
+    gen_checks_on = 1'b0;
+    wait_cycles(20);
+    if (live_cmds != 0) fail($sformatf("%0d commands live at the end", live_cmds));
+    for (int f = 0; f < NUM_FUNC; f++) begin
+      if (reserved[f] != 0) fail($sformatf("function %0d keeps %0d reservations", f, reserved[f]));
+      if (trk_busy[f]) fail($sformatf("trk_busy[%0d] high at the end", f));
+      if (!func_room[f] || !func_admin_room[f])
+        fail($sformatf("function %0d has no room at the end", f));
+    end
+    for (int t = 0; t < NUM_TAGS; t++) begin
+      if (tag_abort_pending[t] != 0) fail($sformatf("abort of tag %0d never acknowledged", t));
+    end
+    if (evt_abort_done_seen != evt_abort_done_exp) begin
+      fail($sformatf(
+           "%0d EVT_ABORT_DONE events for %0d acknowledged aborts",
+           evt_abort_done_seen,
+           evt_abort_done_exp
+           ));
+    end
+    if (!idle) fail("idle_o low at the end");
+    $display("tb_cmd_tracker: %0d PRP contexts of zeros for free tags", prp_clear_count);
+    $display(
+        "tb_cmd_tracker: %0d commands, %0d cpl (%0d dropped), %0d gen checks, %0d level checks, %0d errors",
+        sent_cmds, cpl_count, drop_count, gen_chk_count, room_checks, errors);
+    if (errors == 0) $display("TEST PASSED");
+    else $display("TEST FAILED");
+    $finish;
+  end
+
+endmodule

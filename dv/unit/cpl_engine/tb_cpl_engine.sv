@@ -1,0 +1,1180 @@
+// ============================================================================
+// tb_cpl_engine.sv : completion engine unit testbench
+// ============================================================================
+
+`include "hn_assert.svh"
+
+module tb_cpl_engine;
+  import hn_pkg::*;
+
+`ifdef HN_UNIT_LARGE
+  localparam int unsigned NUM_FUNC = 64;
+  localparam int unsigned NUM_VQ = 514;
+  localparam int unsigned NUM_TAGS = 1024;
+`else
+  localparam int unsigned NUM_FUNC = 16;
+  localparam int unsigned NUM_VQ = 130;
+  localparam int unsigned NUM_TAGS = 256;
+`endif
+  localparam int unsigned NUM_VI = NUM_VQ;
+  localparam int unsigned TIME_UNIT = 38400;
+
+  // ==========================================================================
+  // Clock, reset and DUT
+  // ==========================================================================
+
+  logic clk;
+  logic rst_n;
+
+  cpl_req_t cpl;
+  logic cpl_valid;
+  logic cpl_ready;
+  qevt_t qevt;
+  logic qevt_want;
+  logic qevt_valid;
+  logic qevt_ready;
+  cq_head_evt_t cq_head;
+  logic cq_head_valid;
+  logic cq_head_ready;
+  logic [NUM_FUNC-1:0] fence;
+  slot_t chead_slot;
+  qptr_t chead;
+  axi_a_t aw;
+  logic aw_valid;
+  logic aw_ready;
+  axi_w_t w;
+  logic w_valid;
+  logic w_ready;
+  axi_b_t b;
+  logic b_valid;
+  logic b_ready;
+  tag_t tag_free;
+  logic tag_free_valid;
+  logic tag_free_ready;
+  vec_evt_t vec;
+  logic vec_valid;
+  logic vec_ready;
+  coal_cfg_t coal_cfg;
+  logic coal_cfg_valid;
+  logic coal_cfg_ready;
+  coal_vec_cfg_t coal_vec_cfg;
+  logic coal_vec_cfg_valid;
+  logic coal_vec_cfg_ready;
+  logic fatal_valid;
+  func_t fatal_func;
+  fw_evt_t evt;
+  logic evt_valid;
+  logic evt_ready;
+  logic idle;
+
+  // The top qualifies the broadcast with the combined ready
+  assign qevt_valid = qevt_want && qevt_ready;
+
+  hn_cpl_engine #(
+      .NUM_FUNC(NUM_FUNC),
+      .NUM_VQ  (NUM_VQ),
+      .NUM_VI  (NUM_VI),
+      .NUM_TAGS(NUM_TAGS)
+  ) u_dut (
+      .clk_i               (clk),
+      .rst_ni              (rst_n),
+      .cpl_i               (cpl),
+      .cpl_valid_i         (cpl_valid),
+      .cpl_ready_o         (cpl_ready),
+      .qevt_i              (qevt),
+      .qevt_valid_i        (qevt_valid),
+      .qevt_ready_o        (qevt_ready),
+      .cq_head_i           (cq_head),
+      .cq_head_valid_i     (cq_head_valid),
+      .cq_head_ready_o     (cq_head_ready),
+      .func_fence_i        (fence),
+      .chead_rd_slot_o     (chead_slot),
+      .chead_rd_i          (chead),
+      .aw_o                (aw),
+      .aw_valid_o          (aw_valid),
+      .aw_ready_i          (aw_ready),
+      .w_o                 (w),
+      .w_valid_o           (w_valid),
+      .w_ready_i           (w_ready),
+      .b_i                 (b),
+      .b_valid_i           (b_valid),
+      .b_ready_o           (b_ready),
+      .tag_free_o          (tag_free),
+      .tag_free_valid_o    (tag_free_valid),
+      .tag_free_ready_i    (tag_free_ready),
+      .vec_o               (vec),
+      .vec_valid_o         (vec_valid),
+      .vec_ready_i         (vec_ready),
+      .coal_cfg_i          (coal_cfg),
+      .coal_cfg_valid_i    (coal_cfg_valid),
+      .coal_cfg_ready_o    (coal_cfg_ready),
+      .coal_vec_cfg_i      (coal_vec_cfg),
+      .coal_vec_cfg_valid_i(coal_vec_cfg_valid),
+      .coal_vec_cfg_ready_o(coal_vec_cfg_ready),
+      .fatal_valid_o       (fatal_valid),
+      .fatal_func_o        (fatal_func),
+      .evt_o               (evt),
+      .evt_valid_o         (evt_valid),
+      .evt_ready_i         (evt_ready),
+      .idle_o              (idle)
+  );
+
+  initial begin
+    clk = 1'b0;
+    forever #1 clk = ~clk;
+  end
+
+  // ==========================================================================
+  // Interface assertions
+  // ==========================================================================
+
+  `HN_ASSERT_HANDSHAKE(aw_hs, aw_valid, aw_ready, aw, clk, rst_n)
+  `HN_ASSERT_HANDSHAKE(w_hs, w_valid, w_ready, w, clk, rst_n)
+  `HN_ASSERT_HANDSHAKE(tag_free_hs, tag_free_valid, tag_free_ready, tag_free, clk, rst_n)
+  `HN_ASSERT_HANDSHAKE(vec_hs, vec_valid, vec_ready, vec, clk, rst_n)
+  `HN_ASSERT_HANDSHAKE(evt_hs, evt_valid, evt_ready, evt, clk, rst_n)
+  `HN_ASSERT_KNOWN(valids_known, {cpl_ready, qevt_ready, cq_head_ready, aw_valid, w_valid, b_ready,
+                                  tag_free_valid, vec_valid, coal_cfg_ready, coal_vec_cfg_ready,
+                                  fatal_valid, evt_valid}, clk, rst_n)
+
+  // ==========================================================================
+  // Model state
+  // ==========================================================================
+
+  typedef struct {
+    tag_t tag;
+    slot_t sq_slot;
+    qid_t sqid;
+    cid_t cid;
+    status_t status;
+    logic [31:0] dw0;
+    qptr_t sqhd;
+    bit may_drop;
+    bit must_drop;
+    bit dropped;
+  } cqe_exp_t;
+
+  typedef struct {
+    bit valid;
+    func_t func;
+    qid_t qid;
+    slot_t cq_slot;
+  } sq_ctx_t;
+
+  typedef struct {
+    bit valid;
+    func_t func;
+    qid_t qid;
+    longint base;
+    int entries;
+    int head;
+    int tail;
+    bit phase;
+    slot_t vi_slot;
+    bit ien;
+    int written;
+    int reaped;
+  } cq_ctx_t;
+
+  // Tag states
+  localparam int T_FREE = 0;
+  localparam int T_WAIT = 1;  // accepted, CQE not yet written
+  localparam int T_WRITTEN = 2;  // AW and W seen, B pending
+  localparam int T_ACKED = 3;  // B seen, tag_free due
+  localparam int T_DROP = 4;  // dropped, tag_free due
+
+  int cycle;
+  int errors;
+  int max_cycles;
+  int watchdog_limit;
+  int last_progress;
+
+  sq_ctx_t sqs[NUM_VQ];
+  cq_ctx_t cqs[NUM_VQ];
+  qptr_t chead_of[NUM_VQ];
+  cqe_exp_t cq_exp[NUM_VQ][$];
+  int tag_state[NUM_TAGS];
+  slot_t tag_cq[NUM_TAGS];
+  bit tag_error[NUM_TAGS];
+  int vec_events[NUM_VI];
+  int vec_pending[NUM_VI];
+  int vec_count[NUM_VI];
+  int vec_last_cycle[NUM_VI];
+  int vec_first_pending[NUM_VI];
+  int outstanding;
+  int cqe_count;
+  int drop_count;
+  int fatal_count;
+  int evt_cqe_err_count;
+  bit strict_vec;
+
+  // Entries known to be parked: the CQ was full for every entry up to this
+  // count when the test stopped reaping
+  int cq_parked_sure[NUM_VQ];
+  bit tag_queued[NUM_TAGS];
+  int fatal_func_seen;
+  fw_evt_t last_evt;
+  bit reap_en[NUM_VQ];
+  int reap_pct;
+  bit error_cq[NUM_VQ];
+
+  assign chead = chead_of[chead_slot];
+
+  int pct_cpl_valid;
+  int pct_aw_ready;
+  int pct_w_ready;
+  int pct_tag_free_ready;
+  int pct_vec_ready;
+  int b_lat_max;
+
+  task automatic fail(string what);
+    errors++;
+    $error("cycle %0d: %s", cycle, what);
+    if (errors >= 20) begin
+      $display("TEST FAILED: stopped after %0d errors", errors);
+      $finish;
+    end
+  endtask
+
+  function automatic bit chance(int pct);
+    return $urandom_range(99) < pct;
+  endfunction
+
+  // ==========================================================================
+  // Drivers
+  // ==========================================================================
+
+  cpl_req_t cpl_queue[$];
+  qevt_t qevt_queue[$];
+  cq_head_evt_t head_queue[$];
+  coal_cfg_t coal_queue[$];
+  coal_vec_cfg_t coal_vec_queue[$];
+
+  function automatic int cq_of_sq(slot_t s);
+    return int'(sqs[s].cq_slot);
+  endfunction
+
+  // Model side of an accepted completion
+  task automatic take_cpl(cpl_req_t c);
+    int q;
+    if (tag_state[c.tag] != T_FREE) fail($sformatf("TB sent tag %0d twice", c.tag));
+    outstanding++;
+    if (c.drop || fence[c.func]) begin
+      tag_state[c.tag] = T_DROP;
+      drop_count++;
+      return;
+    end
+    q = cq_of_sq(c.sq_slot);
+    begin
+      cqe_exp_t e;
+      e.tag = c.tag;
+      e.sq_slot = c.sq_slot;
+      e.sqid = c.sqid;
+      e.cid = c.cid;
+      e.status = c.status;
+      e.dw0 = c.dw0;
+      e.sqhd = chead_of[c.sq_slot];
+      e.may_drop = 1'b0;
+      e.must_drop = 1'b0;
+      e.dropped = 1'b0;
+      cq_exp[q].push_back(e);
+    end
+    tag_state[c.tag] = T_WAIT;
+    tag_cq[c.tag] = slot_t'(q);
+  endtask
+
+  task automatic take_qevt(qevt_t e);
+    case (e.op)
+      QEVT_CREATE_SQ: begin
+        sqs[e.slot].valid = 1'b1;
+        sqs[e.slot].func = e.func;
+        sqs[e.slot].qid = e.qid;
+        sqs[e.slot].cq_slot = e.cq_slot;
+      end
+      QEVT_CREATE_CQ: begin
+        cqs[e.slot].valid = 1'b1;
+        cqs[e.slot].func = e.func;
+        cqs[e.slot].qid = e.qid;
+        cqs[e.slot].base = longint'(e.base_page) * 4096;
+        cqs[e.slot].entries = int'(e.qsize) + 1;
+        cqs[e.slot].head = 0;
+        cqs[e.slot].tail = 0;
+        cqs[e.slot].phase = 1'b1;
+        cqs[e.slot].vi_slot = e.vi_slot;
+        cqs[e.slot].ien = e.ien;
+        cqs[e.slot].written = 0;
+        cqs[e.slot].reaped = 0;
+        cq_exp[e.slot].delete();
+      end
+      QEVT_DELETE_SQ: begin
+        // Parked CQEs of the SQ are dropped and their tags freed
+        for (int q = 0; q < NUM_VQ; q++) begin
+          for (int i = 0; i < cq_exp[q].size(); i++) begin
+            if (cq_exp[q][i].sq_slot == e.slot) begin
+              cq_exp[q][i].may_drop = 1'b1;
+              if (cq_parked_sure[q] > i) cq_exp[q][i].must_drop = 1'b1;
+            end
+          end
+        end
+        sqs[e.slot].valid = 1'b0;
+      end
+      QEVT_DELETE_CQ: cqs[e.slot].valid = 1'b0;
+      default: ;
+    endcase
+  endtask
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      cpl_valid <= 1'b0;
+      qevt_want <= 1'b0;
+      cq_head_valid <= 1'b0;
+      coal_cfg_valid <= 1'b0;
+      coal_vec_cfg_valid <= 1'b0;
+    end else begin
+      if (cpl_valid && cpl_ready) begin
+        take_cpl(cpl_queue.pop_front());
+        last_progress = cycle;
+      end
+      if (!cpl_valid || cpl_ready) begin
+        if (cpl_queue.size() > 0 && chance(pct_cpl_valid)) begin
+          cpl <= cpl_queue[0];
+          cpl_valid <= 1'b1;
+        end else begin
+          cpl_valid <= 1'b0;
+        end
+      end
+
+      if (qevt_want && qevt_ready) begin
+        take_qevt(qevt_queue.pop_front());
+        last_progress = cycle;
+      end
+      if (!qevt_want || qevt_ready) begin
+        if (qevt_queue.size() > 0) begin
+          qevt <= qevt_queue[0];
+          qevt_want <= 1'b1;
+        end else begin
+          qevt_want <= 1'b0;
+        end
+      end
+
+      if (cq_head_valid && cq_head_ready) begin
+        cq_head_evt_t h;
+        h = head_queue.pop_front();
+        cqs[h.slot].head = int'(h.head);
+        last_progress = cycle;
+      end
+      if (!cq_head_valid || cq_head_ready) begin
+        if (head_queue.size() > 0 && chance(80)) begin
+          cq_head <= head_queue[0];
+          cq_head_valid <= 1'b1;
+        end else begin
+          cq_head_valid <= 1'b0;
+        end
+      end
+
+      if (coal_cfg_valid && coal_cfg_ready) void'(coal_queue.pop_front());
+      if (!coal_cfg_valid || coal_cfg_ready) begin
+        coal_cfg_valid <= coal_queue.size() > 0;
+        if (coal_queue.size() > 0) coal_cfg <= coal_queue[0];
+      end
+      if (coal_vec_cfg_valid && coal_vec_cfg_ready) void'(coal_vec_queue.pop_front());
+      if (!coal_vec_cfg_valid || coal_vec_cfg_ready) begin
+        coal_vec_cfg_valid <= coal_vec_queue.size() > 0;
+        if (coal_vec_queue.size() > 0) coal_vec_cfg <= coal_vec_queue[0];
+      end
+    end
+  end
+
+  // ==========================================================================
+  // CQE writes
+  // ==========================================================================
+
+  typedef struct {
+    axi_b_t b;
+    int ready_at;
+    tag_t tag;
+  } b_rsp_t;
+
+  axi_a_t aw_queue[$];
+  axi_w_t w_queue [$];
+  b_rsp_t b_queue [$];
+
+  function automatic int cq_of_addr(longint addr);
+    for (int q = 0; q < NUM_VQ; q++) begin
+      if (cqs[q].valid && addr >= cqs[q].base && addr < cqs[q].base + 16 * cqs[q].entries) return q;
+    end
+    return -1;
+  endfunction
+
+  task automatic check_cqe(axi_a_t a, axi_w_t beat, output tag_t tag);
+    int q;
+    int lane;
+    logic [CQE_W-1:0] cqe;
+    logic [STRB_W-1:0] strb_exp;
+    int match;
+    cqe_exp_t e;
+    tag = '0;
+    q   = cq_of_addr(longint'(a.addr));
+    if (q < 0) begin
+      fail($sformatf("CQE write at %h outside every CQ", a.addr));
+      return;
+    end
+    if (a.id[M_ID_W-1-:2] != MID_CPL) fail($sformatf("CQE write ID %h", a.id));
+    if (a.len != 8'd0) fail($sformatf("CQE write of %0d beats", a.len + 1));
+    if (a.user != cqs[q].func)
+      fail($sformatf("CQE AxUSER %0d for function %0d", a.user, cqs[q].func));
+    if (longint'(a.addr) != cqs[q].base + 16 * cqs[q].tail) begin
+      fail($sformatf(
+           "CQ %0d CQE at %h, expected tail %0d at %h",
+           q,
+           a.addr,
+           cqs[q].tail,
+           cqs[q].base + 16 * cqs[q].tail
+           ));
+    end
+    if ((cqs[q].tail + 1) % cqs[q].entries == cqs[q].head) begin
+      fail($sformatf("CQ %0d written while full (tail %0d, head %0d)", q, cqs[q].tail, cqs[q].head
+           ));
+    end
+    lane = a.addr[4] ? 16 : 0;
+    strb_exp = STRB_W'(32'hFFFF) << lane;
+    if (beat.strb != strb_exp) fail($sformatf("CQE strobes %h, expected %h", beat.strb, strb_exp));
+    if (!beat.last) fail("CQE beat without WLAST");
+    cqe   = beat.data[8*lane+:CQE_W];
+
+    // Entries ahead of the match may only be ones that a delete or fence drops
+    match = -1;
+    for (int i = 0; i < cq_exp[q].size(); i++) begin
+      if (cq_exp[q][i].cid == cqe[111:96]) begin
+        match = i;
+        break;
+      end
+      if (!cq_exp[q][i].may_drop) break;
+    end
+    if (match < 0) begin
+      fail($sformatf(
+           "CQ %0d CQE with CID %h out of order or unexpected (next CID %h)",
+           q,
+           cqe[111:96],
+           cq_exp[q].size() > 0 ? cq_exp[q][0].cid : 16'hFFFF
+           ));
+      return;
+    end
+    e = cq_exp[q][match];
+    cq_exp[q].delete(match);
+    if (e.must_drop) fail($sformatf("CQ %0d CQE for tag %0d that had to be dropped", q, e.tag));
+    tag = e.tag;
+    if (cqe[31:0] !== e.dw0) fail($sformatf("CQE DW0 %h, expected %h", cqe[31:0], e.dw0));
+    if (cqe[63:32] !== 32'h0) fail($sformatf("CQE DW1 %h, expected 0", cqe[63:32]));
+    if (cqe[79:64] !== 16'(e.sqhd))
+      fail($sformatf("CQE SQ head %0d, expected %0d", cqe[79:64], e.sqhd));
+    if (cqe[95:80] !== 16'(e.sqid))
+      fail($sformatf("CQE SQ id %0d, expected %0d", cqe[95:80], e.sqid));
+    if (cqe[112] !== cqs[q].phase)
+      fail($sformatf("CQ %0d tail %0d phase %b, expected %b", q, cqs[q].tail, cqe[112], cqs[q].phase
+           ));
+    if (cqe[127:113] !== 15'(e.status))
+      fail($sformatf("CQE status %h, expected %h", cqe[127:113], 15'(e.status)));
+    if (tag_state[e.tag] != T_WAIT)
+      fail($sformatf("CQE for tag %0d in state %0d", e.tag, tag_state[e.tag]));
+    tag_state[e.tag] = T_WRITTEN;
+    cqs[q].tail = (cqs[q].tail + 1) % cqs[q].entries;
+    if (cqs[q].tail == 0) cqs[q].phase = !cqs[q].phase;
+    cqs[q].written++;
+    cqe_count++;
+  endtask
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      aw_ready <= 1'b0;
+      w_ready  <= 1'b0;
+      b_valid  <= 1'b0;
+    end else begin
+      if (aw_valid && aw_ready) aw_queue.push_back(aw);
+      if (w_valid && w_ready) w_queue.push_back(w);
+
+      // AXI lets W lead its AW, so beats pair up here
+      while (aw_queue.size() > 0 && w_queue.size() > 0) begin
+        axi_a_t a;
+        axi_w_t beat;
+        b_rsp_t br;
+        tag_t t;
+        int q;
+        a = aw_queue.pop_front();
+        beat = w_queue.pop_front();
+        check_cqe(a, beat, t);
+        q = cq_of_addr(longint'(a.addr));
+        br.b.id = a.id;
+        br.b.resp = (q >= 0 && error_cq[q]) ? AXI_RESP_SLVERR : AXI_RESP_OKAY;
+        br.ready_at = cycle + $urandom_range(b_lat_max, 1);
+        br.tag = t;
+        b_queue.push_back(br);
+        last_progress = cycle;
+      end
+      aw_ready <= chance(pct_aw_ready);
+      w_ready  <= chance(pct_w_ready);
+
+      // B responses return in order, which one ID requires anyway
+      if (b_valid && b_ready) begin
+        b_rsp_t br;
+        int q;
+        br = b_queue.pop_front();
+        q  = int'(tag_cq[br.tag]);
+        if (tag_state[br.tag] == T_WRITTEN) tag_state[br.tag] = T_ACKED;
+        if (br.b.resp != AXI_RESP_OKAY) begin
+          tag_error[br.tag] = 1'b1;
+        end else if (cqs[q].ien) begin
+          vec_events[cqs[q].vi_slot]++;
+          if (vec_pending[cqs[q].vi_slot] == 0) vec_first_pending[cqs[q].vi_slot] = cycle;
+          vec_pending[cqs[q].vi_slot]++;
+        end
+        last_progress = cycle;
+      end
+      if (!b_valid || b_ready) begin
+        if (b_queue.size() > 0 && b_queue[0].ready_at <= cycle) begin
+          b <= b_queue[0].b;
+          b_valid <= 1'b1;
+        end else begin
+          b_valid <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Tag frees, vectors and events
+  // ==========================================================================
+
+  int fatal_pending;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      tag_free_ready <= 1'b0;
+      vec_ready <= 1'b0;
+      evt_ready <= 1'b0;
+    end else begin
+      if (tag_free_valid && tag_free_ready) begin
+        int st;
+        st = tag_state[tag_free];
+        if (st == T_WAIT) begin
+          // Only a CQE that a delete or a fence drops is freed unwritten
+          int q;
+          int found;
+          q = int'(tag_cq[tag_free]);
+          found = -1;
+          for (int i = 0; i < cq_exp[q].size(); i++) if (cq_exp[q][i].tag == tag_free) found = i;
+          if (found < 0 || !cq_exp[q][found].may_drop) begin
+            fail($sformatf("tag %0d freed before its CQE was written", tag_free));
+          end else begin
+            cq_exp[q].delete(found);
+            drop_count++;
+          end
+        end else if (st == T_WRITTEN) begin
+          fail($sformatf("tag %0d freed before its CQE's B response", tag_free));
+        end else if (st == T_FREE) begin
+          fail($sformatf("tag %0d freed twice or never sent", tag_free));
+        end
+        tag_state[tag_free] = T_FREE;
+        tag_error[tag_free] = 1'b0;
+        outstanding--;
+        last_progress = cycle;
+      end
+      tag_free_ready <= chance(pct_tag_free_ready);
+
+      if (vec_valid && vec_ready) begin
+        int v;
+        v = int'(vec.vi_slot);
+        if (vec_pending[v] == 0) begin
+          fail($sformatf("vector event for VI slot %0d with no CQE behind it", v));
+        end else begin
+          bit owner_ok;
+          owner_ok = 1'b0;
+          for (int q = 0; q < NUM_VQ; q++) begin
+            if (cqs[q].valid && cqs[q].vi_slot == vec.vi_slot && cqs[q].func == vec.func) begin
+              owner_ok = 1'b1;
+            end
+          end
+          if (!owner_ok)
+            fail($sformatf("vector event names function %0d for VI slot %0d", vec.func, v));
+          if (strict_vec) vec_pending[v]--;
+          else vec_pending[v] = 0;
+        end
+        vec_count[v]++;
+        vec_last_cycle[v] = cycle;
+        last_progress = cycle;
+      end
+      vec_ready <= chance(pct_vec_ready);
+
+      if (fatal_valid) begin
+        fatal_count++;
+        fatal_pending++;
+      end
+      if (evt_valid && evt_ready) begin
+        if (evt.code != EVT_CQE_WRITE_ERROR) begin
+          fail($sformatf("unexpected event %s", evt.code.name()));
+        end else begin
+          evt_cqe_err_count++;
+        end
+        last_progress = cycle;
+      end
+      evt_ready <= chance(70);
+    end
+  end
+
+  // ==========================================================================
+  // Host reaping
+  // ==========================================================================
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      for (int q = 0; q < NUM_VQ; q++) begin
+        if (cqs[q].valid && reap_en[q] && cqs[q].written > cqs[q].reaped && chance(reap_pct)) begin
+          int n;
+          cq_head_evt_t h;
+          n = $urandom_range(cqs[q].written - cqs[q].reaped, 1);
+          cqs[q].reaped += n;
+          h.slot = slot_t'(q);
+          h.head = qptr_t'(cqs[q].reaped % cqs[q].entries);
+          head_queue.push_back(h);
+        end
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Cycle count and watchdog
+  // ==========================================================================
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > max_cycles) begin
+      fail($sformatf("cycle limit %0d reached", max_cycles));
+      $finish;
+    end
+    if (rst_n && cycle - last_progress > watchdog_limit) begin
+      fail($sformatf(
+           "watchdog: no progress for %0d cycles, %0d tags outstanding", watchdog_limit, outstanding
+           ));
+      for (int q = 0; q < NUM_VQ; q++) begin
+        if (cq_exp[q].size() > 0) begin
+          $display("  CQ %0d: %0d CQEs due, tail %0d head %0d written %0d reaped %0d", q,
+                   cq_exp[q].size(), cqs[q].tail, cqs[q].head, cqs[q].written, cqs[q].reaped);
+        end
+      end
+      $finish;
+    end
+  end
+
+  // ==========================================================================
+  // Stimulus helpers
+  // ==========================================================================
+
+  int next_tag;
+  int next_cid;
+
+  task automatic create_cq(int slot, int func, int qid, int entries, int vi, bit ien);
+    qevt_t e;
+    e = '0;
+    e.op = QEVT_CREATE_CQ;
+    e.slot = slot_t'(slot);
+    e.func = func_t'(func);
+    e.qid = qid_t'(qid);
+    e.base_page = hpage_t'(16 * (slot + 1));
+    e.qsize = qptr_t'(entries - 1);
+    e.vi_slot = slot_t'(vi);
+    e.ien = ien;
+    qevt_queue.push_back(e);
+  endtask
+
+  task automatic create_sq(int slot, int func, int qid, int cq_slot);
+    qevt_t e;
+    e = '0;
+    e.op = QEVT_CREATE_SQ;
+    e.slot = slot_t'(slot);
+    e.func = func_t'(func);
+    e.qid = qid_t'(qid);
+    e.base_page = hpage_t'(4096 + slot);
+    e.qsize = 12'd63;
+    e.cq_slot = slot_t'(cq_slot);
+    e.is_admin = (qid == 0);
+    qevt_queue.push_back(e);
+  endtask
+
+  task automatic delete_sq(int slot, int func);
+    qevt_t e;
+    e = '0;
+    e.op = QEVT_DELETE_SQ;
+    e.slot = slot_t'(slot);
+    e.func = func_t'(func);
+    qevt_queue.push_back(e);
+  endtask
+
+  // Waits for a free tag, so the driver never reuses a live one
+  task automatic send_cpl(int sq_slot, bit drop = 1'b0);
+    cpl_req_t c;
+    int t;
+    int tries;
+    tries = 0;
+    t = next_tag;
+    while (tag_state[t] != T_FREE || tag_queued[t]) begin
+      t = (t + 1) % NUM_TAGS;
+      tries++;
+      if (tries >= NUM_TAGS) begin
+        @(posedge clk);
+        tries = 0;
+      end
+    end
+    next_tag = (t + 1) % NUM_TAGS;
+    tag_queued[t] = 1'b1;
+    c.tag = tag_t'(t);
+    c.func = sqs[sq_slot].func;
+    c.sq_slot = slot_t'(sq_slot);
+    c.sqid = sqs[sq_slot].qid;
+    c.cid = cid_t'(next_cid);
+    next_cid = (next_cid + 1) % 65536;
+    c.status = status_t'($urandom_range(32767));
+    if (chance(50)) c.status = STATUS_OK;
+    c.dw0  = $urandom;
+    c.drop = drop;
+    cpl_queue.push_back(c);
+  endtask
+
+  always @(posedge clk) begin
+    if (cpl_valid && cpl_ready) tag_queued[cpl.tag] = 1'b0;
+  end
+
+  task automatic wait_cycles(int n);
+    repeat (n) @(posedge clk);
+  endtask
+
+  task automatic wait_quiet(string phase);
+    int start;
+    start = cycle;
+    while (outstanding > 0 || cpl_queue.size() > 0 || qevt_queue.size() > 0 ||
+           head_queue.size() > 0 || cpl_valid || qevt_want) begin
+      @(posedge clk);
+    end
+    wait_cycles(30);
+    $display("tb_cpl_engine: phase %s done at cycle %0d (%0d cycles)", phase, cycle, cycle - start);
+  endtask
+
+  task automatic set_pressure(int pct);
+    pct_cpl_valid = pct;
+    pct_aw_ready = pct;
+    pct_w_ready = pct;
+    pct_tag_free_ready = pct;
+    pct_vec_ready = pct;
+    b_lat_max = 40;
+    reap_pct = 20;
+  endtask
+
+  task automatic check_vectors(string phase);
+    for (int v = 0; v < NUM_VI; v++) begin
+      if (vec_pending[v] != 0) begin
+        fail($sformatf(
+             "%s: VI slot %0d has %0d events without a vector event", phase, v, vec_pending[v]));
+      end
+    end
+  endtask
+
+  // ==========================================================================
+  // Phases
+  // ==========================================================================
+
+  // Queues of every function: CQ slot 2f+40, SQ slots around it, vectors 2f
+  task automatic phase_setup();
+    for (int f = 0; f < NUM_FUNC; f++) begin
+      create_cq(40 + 2 * f, f, 0, 8, 2 * f, 1'b1);
+      create_sq(40 + 2 * f, f, 0, 40 + 2 * f);
+      create_cq(41 + 2 * f, f, 1, 32 + f, 2 * f + 1, (f % 3) != 2);
+      create_sq(41 + 2 * f, f, 1, 41 + 2 * f);
+      reap_en[40+2*f] = 1'b1;
+      reap_en[41+2*f] = 1'b1;
+    end
+    for (int s = 0; s < NUM_VQ; s++) chead_of[s] = qptr_t'($urandom);
+    wait_quiet("setup");
+  endtask
+
+  task automatic phase_random(int count);
+    for (int n = 0; n < count; n++) begin
+      int f;
+      f = $urandom_range(NUM_FUNC - 1);
+      send_cpl(40 + 2 * f + $urandom_range(1), chance(5));
+      if (cpl_queue.size() > 8) wait_cycles(cpl_queue.size() - 8);
+    end
+    wait_quiet("random");
+    check_vectors("random");
+  endtask
+
+  // Sixteen SQs on one four-entry CQ, reaped at random times
+  task automatic phase_shared(int count);
+    create_cq(20, 3, 5, 4, 100, 1'b1);
+    for (int s = 0; s < 16; s++) create_sq(2 + s, 3, 6 + s, 20);
+    reap_en[20] = 1'b1;
+    wait_quiet("shared setup");
+    for (int pass = 0; pass < 4; pass++) begin
+      reap_pct = (pass == 0) ? 5 : (pass == 1) ? 30 : (pass == 2) ? 90 : 50;
+      for (int n = 0; n < count; n++) begin
+        send_cpl(2 + $urandom_range(15));
+        if (pass == 2) wait_cycles($urandom_range(3));
+      end
+      wait_quiet("shared CQ");
+    end
+    reap_pct = 20;
+    check_vectors("shared CQ");
+  endtask
+
+  // A full CQ parks its CQEs while other CQs keep going
+  task automatic phase_full_cq();
+    int base_cqe;
+    create_cq(22, 4, 9, 4, 101, 1'b1);
+    create_sq(23, 4, 9, 22);
+    create_sq(24, 4, 10, 22);
+    reap_en[22] = 1'b0;
+    wait_quiet("full CQ setup");
+    for (int n = 0; n < 10; n++) send_cpl(23 + n % 2);
+    wait_cycles(200);
+    if (cqs[22].written != 3) fail($sformatf("full CQ took %0d CQEs, expected 3", cqs[22].written));
+    base_cqe = cqe_count;
+    for (int n = 0; n < 60; n++) send_cpl(41 + 2 * $urandom_range(NUM_FUNC - 1));
+    while (cpl_queue.size() > 0 || cpl_valid) @(posedge clk);
+    wait_cycles(300);
+    if (cqe_count - base_cqe != 60) begin
+      fail($sformatf("other CQs wrote %0d of 60 CQEs behind a full CQ", cqe_count - base_cqe));
+    end
+    if (cqs[22].written != 3) fail("full CQ written past its head");
+
+    // Release one entry at a time
+    for (int n = 0; n < 7; n++) begin
+      cq_head_evt_t h;
+      cqs[22].reaped++;
+      h.slot = slot_t'(22);
+      h.head = qptr_t'(cqs[22].reaped % 4);
+      head_queue.push_back(h);
+      wait_cycles(60);
+      if (cqs[22].written != 4 + n) begin
+        fail($sformatf(
+             "after %0d head updates the CQ holds %0d CQEs, expected %0d",
+             n + 1,
+             cqs[22].written,
+             4 + n
+             ));
+      end
+    end
+    reap_en[22] = 1'b1;
+    wait_quiet("full CQ");
+  endtask
+
+  // Head update against the parking cycle, swept over a window of delays
+  task automatic phase_head_sweep();
+    create_cq(26, 5, 11, 2, 26, 1'b0);
+    create_sq(27, 5, 11, 26);
+    reap_en[26] = 1'b0;
+    wait_quiet("sweep setup");
+    pct_cpl_valid = 100;
+    pct_aw_ready  = 100;
+    pct_w_ready   = 100;
+    for (int delay = 0; delay < 24; delay++) begin
+      int reaped_before;
+      send_cpl(27);
+      while (cqs[26].written == cqs[26].reaped) @(posedge clk);
+      // The CQ is now full with one entry; the next CQE meets the head update
+      send_cpl(27);
+      wait_cycles(delay);
+      reaped_before = cqs[26].reaped;
+      begin
+        cq_head_evt_t h;
+        cqs[26].reaped = cqs[26].written;
+        h.slot = slot_t'(26);
+        h.head = qptr_t'(cqs[26].reaped % 2);
+        head_queue.push_back(h);
+      end
+      wait_cycles(80);
+      if (cqs[26].written != reaped_before + 2) begin
+        fail($sformatf("head update %0d cycles after a CQE left it parked", delay));
+      end
+      begin
+        cq_head_evt_t h;
+        cqs[26].reaped = cqs[26].written;
+        h.slot = slot_t'(26);
+        h.head = qptr_t'(cqs[26].reaped % 2);
+        head_queue.push_back(h);
+      end
+      wait_quiet("sweep step");
+    end
+    reap_en[26] = 1'b1;
+    set_pressure(70);
+  endtask
+
+  // Deleting an SQ drops its parked CQEs and frees their tags
+  task automatic phase_delete_sq();
+    int freed;
+    create_cq(28, 6, 12, 4, 102, 1'b1);
+    create_sq(29, 6, 12, 28);
+    create_sq(30, 6, 13, 28);
+    reap_en[28] = 1'b0;
+    wait_quiet("delete setup");
+    for (int n = 0; n < 3; n++) send_cpl(30);
+    while (cqs[28].written < 3) @(posedge clk);
+    for (int n = 0; n < 6; n++) send_cpl(29 + n % 2);
+    while (cpl_queue.size() > 0 || cpl_valid) @(posedge clk);
+    wait_cycles(100);
+    cq_parked_sure[28] = cq_exp[28].size();
+    freed = outstanding;
+    delete_sq(29, 6);
+    wait_cycles(200);
+    if (outstanding != freed - 3) begin
+      fail($sformatf("delete of an SQ freed %0d parked tags, expected 3", freed - outstanding));
+    end
+    cq_parked_sure[28] = 0;
+    reap_en[28] = 1'b1;
+    wait_quiet("delete SQ");
+  endtask
+
+  // A fence drops new and parked CQEs of the function
+  task automatic phase_fence();
+    int f;
+    f = 7;
+    create_cq(32, f, 14, 4, 103, 1'b1);
+    create_sq(33, f, 14, 32);
+    reap_en[32] = 1'b0;
+    wait_quiet("fence setup");
+    for (int n = 0; n < 8; n++) send_cpl(33);
+    while (cpl_queue.size() > 0 || cpl_valid) @(posedge clk);
+    wait_cycles(100);
+    for (int i = 0; i < cq_exp[32].size(); i++) cq_exp[32][i].may_drop = 1'b1;
+    cq_parked_sure[32] = cq_exp[32].size();
+    for (int i = 0; i < cq_exp[32].size(); i++) cq_exp[32][i].must_drop = 1'b1;
+    fence[f] = 1'b1;
+    for (int n = 0; n < 4; n++) send_cpl(33);
+    for (int n = 0; n < 4; n++) send_cpl(33, 1'b1);
+    wait_quiet("fence");
+    if (cq_exp[32].size() != 0) fail("parked CQEs left after a fence");
+    fence[f] = 1'b0;
+    // The host gives back what it saw, so the CQ is empty again
+    cqs[32].head = cqs[32].tail;
+    reap_en[32] = 1'b1;
+    vec_pending[103] = 0;
+  endtask
+
+  // An error response on a CQE write
+  task automatic phase_write_error();
+    int fatal_before;
+    int evt_before;
+    create_cq(34, 8, 15, 8, 34, 1'b0);
+    create_sq(35, 8, 15, 34);
+    reap_en[34] = 1'b1;
+    wait_quiet("error setup");
+    fatal_before = fatal_count;
+    evt_before = evt_cqe_err_count;
+    error_cq[34] = 1'b1;
+    fatal_func_seen = -1;
+    send_cpl(35);
+    wait_quiet("write error");
+    error_cq[34] = 1'b0;
+    if (fatal_count - fatal_before < 1) fail("no fatal report for a CQE write error");
+    if (fatal_func_seen != 8)
+      fail($sformatf("fatal reported for function %0d, expected 8", fatal_func_seen));
+    if (evt_cqe_err_count - evt_before != 1) begin
+      fail($sformatf("%0d EVT_CQE_WRITE_ERROR events, expected 1", evt_cqe_err_count - evt_before));
+    end
+    if (last_evt.func != 6'd8 || last_evt.info != 16'd15) begin
+      fail($sformatf(
+           "EVT_CQE_WRITE_ERROR function %0d info %0d, expected 8 and 15",
+           last_evt.func,
+           last_evt.info
+           ));
+    end
+  endtask
+
+  always @(posedge clk) begin
+    if (fatal_valid) fatal_func_seen = int'(fatal_func);
+    if (evt_valid && evt_ready) last_evt = evt;
+  end
+
+  // Coalescing: threshold, time, per-vector disable and the admin vector
+  task automatic phase_coalescing();
+    int v;
+    int count0;
+    int t0;
+    coal_cfg_t cc;
+    coal_vec_cfg_t vc;
+    pct_vec_ready = 100;
+    strict_vec = 1'b0;
+
+    // Function 9: threshold 3 (four events), time 2 units
+    cc.func = 6'd9;
+    cc.thr = 8'd3;
+    cc.time_100us = 8'd2;
+    coal_queue.push_back(cc);
+    wait_cycles(20);
+    v = 2 * 9 + 1;
+    count0 = vec_count[v];
+    for (int n = 0; n < 3; n++) send_cpl(41 + 2 * 9);
+    wait_quiet("coalescing, three events");
+    if (vec_count[v] != count0) fail("vector fired before its threshold");
+    send_cpl(41 + 2 * 9);
+    wait_quiet("coalescing, fourth event");
+    if (vec_count[v] != count0 + 1) begin
+      fail($sformatf("%0d vector events at the threshold, expected 1", vec_count[v] - count0));
+    end
+
+    // Two events, then the aggregation time
+    count0 = vec_count[v];
+    send_cpl(41 + 2 * 9);
+    send_cpl(41 + 2 * 9);
+    while (vec_pending[v] == 0) @(posedge clk);
+    t0 = vec_first_pending[v];
+    while (vec_count[v] == count0 && cycle - t0 < 4 * TIME_UNIT) @(posedge clk);
+    if (vec_count[v] != count0 + 1) begin
+      fail("vector never fired on its aggregation time");
+    end else if (vec_last_cycle[v] - t0 < TIME_UNIT ||
+                 vec_last_cycle[v] - t0 > 2 * TIME_UNIT + 200) begin
+      fail($sformatf("aggregation time of 2 units fired after %0d cycles", vec_last_cycle[v] - t0));
+    end else begin
+      $display("tb_cpl_engine: aggregation time of 2 units fired after %0d cycles",
+               vec_last_cycle[v] - t0);
+    end
+
+    // Admin vector of the same function fires at once
+    v = 2 * 9;
+    count0 = vec_count[v];
+    send_cpl(40 + 2 * 9);
+    wait_quiet("coalescing, admin vector");
+    if (vec_count[v] != count0 + 1) fail("admin vector held by coalescing");
+
+    // Coalescing disabled on the I/O vector
+    vc.vi_slot = slot_t'(2 * 9 + 1);
+    vc.cd = 1'b1;
+    coal_vec_queue.push_back(vc);
+    wait_cycles(20);
+    v = 2 * 9 + 1;
+    count0 = vec_count[v];
+    send_cpl(41 + 2 * 9);
+    wait_quiet("coalescing, disabled vector");
+    if (vec_count[v] != count0 + 1) fail("vector with coalescing disabled held its event");
+
+    // Back to the reset settings
+    cc.thr = 8'd0;
+    cc.time_100us = 8'd0;
+    coal_queue.push_back(cc);
+    vc.cd = 1'b0;
+    coal_vec_queue.push_back(vc);
+    wait_cycles(20);
+    strict_vec = 1'b1;
+    set_pressure(70);
+  endtask
+
+  // ==========================================================================
+  // Main sequence
+  // ==========================================================================
+
+  initial begin
+    string test;
+    int count;
+
+    cycle = 0;
+    errors = 0;
+    outstanding = 0;
+    next_tag = 0;
+    next_cid = 0;
+    cqe_count = 0;
+    drop_count = 0;
+    fatal_count = 0;
+    evt_cqe_err_count = 0;
+    strict_vec = 1'b1;
+    last_progress = 0;
+    for (int t = 0; t < NUM_TAGS; t++) begin
+      tag_state[t]  = T_FREE;
+      tag_queued[t] = 1'b0;
+      tag_error[t]  = 1'b0;
+    end
+    for (int q = 0; q < NUM_VQ; q++) begin
+      sqs[q] = '{default: 0};
+      cqs[q] = '{default: 0};
+      chead_of[q] = '0;
+      reap_en[q] = 1'b0;
+      error_cq[q] = 1'b0;
+      cq_parked_sure[q] = 0;
+    end
+    for (int v = 0; v < NUM_VI; v++) begin
+      vec_events[v]  = 0;
+      vec_pending[v] = 0;
+      vec_count[v]   = 0;
+    end
+    if (!$value$plusargs("HN_MAX_IDLE=%d", watchdog_limit)) watchdog_limit = 5 * TIME_UNIT;
+    if (!$value$plusargs("HN_MAX_CYCLES=%d", max_cycles)) max_cycles = 3000000;
+    if (!$value$plusargs("HN_CPLS=%d", count)) count = 4000;
+    if (!$value$plusargs("HN_TEST=%s", test)) test = "all";
+    set_pressure(70);
+
+    fence = '0;
+    cpl = '0;
+    cpl_valid = 1'b0;
+    qevt = '0;
+    qevt_want = 1'b0;
+    cq_head = '0;
+    cq_head_valid = 1'b0;
+    aw_ready = 1'b0;
+    w_ready = 1'b0;
+    b = '0;
+    b_valid = 1'b0;
+    tag_free_ready = 1'b0;
+    vec_ready = 1'b0;
+    coal_cfg = '0;
+    coal_cfg_valid = 1'b0;
+    coal_vec_cfg = '0;
+    coal_vec_cfg_valid = 1'b0;
+    evt_ready = 1'b0;
+    rst_n = 1'b0;
+    repeat (5) @(posedge clk);
+    rst_n <= 1'b1;
+    while (!(cpl_ready && qevt_ready)) @(posedge clk);
+    last_progress = cycle;
+    $display("tb_cpl_engine: ready at cycle %0d", cycle);
+
+    phase_setup();
+    if (test == "traffic" || test == "all") begin
+      phase_random(count);
+      set_pressure(40);
+      phase_random(count / 4);
+      set_pressure(70);
+      phase_shared(count / 8);
+      phase_full_cq();
+      phase_head_sweep();
+      phase_fence();
+      phase_write_error();
+      set_pressure(95);
+      phase_random(count / 4);
+    end
+    if (test == "delete" || test == "all") begin
+      phase_delete_sq();
+      phase_random(count / 8);
+    end
+    if (test == "coalescing" || test == "all") begin
+      phase_coalescing();
+      phase_random(count / 8);
+    end
+
+    // End of test
+    wait_quiet("end");
+    check_vectors("end");
+    for (int q = 0; q < NUM_VQ; q++) begin
+      if (cq_exp[q].size() != 0)
+        fail($sformatf("CQ %0d has %0d CQEs never written", q, cq_exp[q].size()));
+    end
+    for (int t = 0; t < NUM_TAGS; t++) begin
+      if (tag_state[t] != T_FREE)
+        fail($sformatf("tag %0d never freed (state %0d)", t, tag_state[t]));
+    end
+    if (b_queue.size() != 0 || aw_queue.size() != 0 || w_queue.size() != 0)
+      fail("CQE writes left open");
+    if (!idle) fail("idle_o low at the end");
+    $display("tb_cpl_engine: %0d CQEs written, %0d dropped, %0d errors", cqe_count, drop_count,
+             errors);
+    if (errors == 0) $display("TEST PASSED");
+    else $display("TEST FAILED");
+    $finish;
+  end
+
+endmodule
