@@ -2002,7 +2002,7 @@ the FIFO is full, units that post events wait, except the doorbell path
      - ``EVT_FUNC_RESET``
      - A reset took back an admin command held by firmware. Its generation
        has moved on.
-     - Tag
+     - Tag in bits 9:0, and the generation the command had in bits 13:10
    * - 7
      - ``EVT_CC_ENABLE``
      - CSTS.RDY of the function became 1
@@ -2084,8 +2084,10 @@ Firmware also has these duties.
 
 - It drains the event FIFO and completes held Asynchronous Event Requests
   for invalid doorbell writes and other reportable events.
-- On ``EVT_FUNC_RESET`` it forgets the held command. A late completion or
-  transfer for it is refused by the generation check.
+- On ``EVT_FUNC_RESET`` it forgets the held command whose tag and
+  generation the event names, and keeps a newer command on the same tag. A
+  late completion or transfer for the forgotten command is refused by the
+  generation check.
 - On ``EVT_SHUTDOWN`` it flushes and writes ``FW_SHN_ACK`` with the
   function.
 - It takes the secondaries offline where the NVM Express Base Specification,
@@ -2417,9 +2419,9 @@ written, and each of their counterexamples is listed as a directed test in
 15.1 Command lifecycle
 ----------------------
 
-The message model has two functions, one SQ and one two-entry CQ each, and
-two tags shared by both functions. Function 0 issues admin commands held by
-firmware and is the function that is reset. Function 1 keeps running and
+The message model has two functions with one SQ each, and two tags shared
+by both functions. Function 0 issues admin commands held by firmware, moves
+data and is the function that is reset. Function 1 keeps running and
 competes for the same tags, and its back-end commands can time out. The back
 end, the tracker, firmware and the PRP engine exchange messages over
 channels of depth one, so every order of the channels is explored. Checked
@@ -2452,14 +2454,19 @@ The model settled the rules below, which sections 8 and 11 state.
        command.
      - The tag is held after its CQE until the acknowledgement. The host may
        reuse the CID at once, because the command is complete.
+   * - Firmware took a reset event late and forgot the newer admin command
+       that had been given the same tag since.
+     - ``EVT_FUNC_RESET`` carries the reclaimed command's generation, and
+       firmware forgets a command only when both tag and generation match.
    * - A completion arrived before the chunk that the back end had already
        requested was counted.
      - A chunk counts from the cycle its request is accepted (section 8.2).
 
-The model leaves out data contents, more than one chunk per command, PRP
-lists, shutdown, queue deletion and coalescing. With two tags and three
-generations ``make model`` explores about 7 million states in under four
-minutes on eight cores.
+The model leaves out data contents, more than one chunk per command, data
+moved by function 1, timeouts of function 0, CQ space (left to the pipeline
+model), PRP lists, shutdown, queue deletion and coalescing. The last B
+response of a chunk and its Transfer done are one step. With two tags and
+three generations ``make model`` explores about 3.2 million states.
 
 15.2 CQ pipeline
 ----------------

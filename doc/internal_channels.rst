@@ -163,8 +163,9 @@ Each tag has a generation that increments when the tag is freed.
 pair still names a live command. Firmware completions (``fw_cpl``) carry the
 generation and are dropped when it does not match.
 
-``chunk_start`` counts one chunk of a tag in flight, and ``chunk_done``
-counts it finished with its status. A data error or PRP error sets the
+A back-end chunk is counted in flight when the tracker accepts its
+``be_xfer``, a firmware chunk when ``chunk_start`` arrives, and
+``chunk_done`` counts either finished with its status. A data error or PRP error sets the
 command's status unless a status is already recorded. A command is complete
 when its completion has arrived (back end ``be_cpl``, firmware ``fw_cpl``, or
 an immediate status) and it has no chunk in flight. The tracker then sends
@@ -190,10 +191,16 @@ the first cycle in which that SQ has no command outstanding.
 
 A transfer request (``be_xfer`` from the back end, ``fw_xfer`` from firmware
 with a generation) names a tag, direction, buffer handle, byte offset in the
-command's data, length in dwords and total length. The PRP engine checks a
-firmware request's generation against the context and refuses a mismatch
-with ``fw_xfer_refused``. For an accepted request it sends ``chunk_start``,
-then splits the chunk at page boundaries into one or two ``seg`` segments
+command's data, length in dwords and total length. A back-end request enters
+the tracker first. The tracker counts the chunk against its tag in the same
+event order as ``be_cpl``, taking a request ahead of a completion offered in
+the same cycle, so a completion can never join before a chunk the back end
+requested earlier. It then forwards the request to the PRP engine as
+``trk_xfer_t``, with ``failed`` set when the command already has an error
+status. The PRP engine checks a firmware request's generation against the
+context and refuses a mismatch with ``fw_xfer_refused``. For an accepted
+firmware request it sends ``chunk_start``, which the tracker counts. A
+failed back-end request becomes a skipped segment. The PRP engine then splits the chunk at page boundaries into one or two ``seg`` segments
 with host addresses. ``seg.buf_off`` is the byte offset of the segment within
 the chunk's buffer (buffers are filled from byte 0). PRP list entries are
 read with ID ``{MID_PRP, index}``. A bad PRP entry offset gives a segment with

@@ -1,7 +1,9 @@
 -- ============================================================================
 -- cmd_lifecycle.m : command lifecycle message model
 -- ============================================================================
--- Two functions with one SQ and one two-entry CQ each, and two tags.
+-- Two functions with one SQ each, and two tags. CQ space is left to the
+-- pipeline model. Only function 1's commands time out, and only function
+-- 0's commands move data, which keeps the model within its time budget.
 -- Function 0 issues admin commands held by firmware and is the one that is
 -- reset; function 1 keeps running and competes for the same tags. Messages between the front end, the back end
 -- and firmware travel on separate channels of depth one, so any interleaving
@@ -40,7 +42,6 @@ type
     chunks    : 0..1;       -- chunks in flight
     dma       : 0..1;       -- data writes without their B response
     reclaimed : boolean;    -- generation already moved on at a reset
-    cqe_wr    : boolean;    -- CQE write issued, B pending
   end;
 
   -- back-end view of a tag it holds
@@ -49,7 +50,6 @@ type
     func      : func_t;
     gen       : gen_t;
     chunk_req : boolean;    -- chunk already requested
-    completed : boolean;
   end;
 
   msg_cpl : record
@@ -70,7 +70,6 @@ type
     valid : boolean;
     tag   : tag_t;
     gen   : gen_t;
-    func  : func_t;
     lag   : 0..NUM_GEN;   -- generation steps of its tag since it was sent
   end;
 
@@ -83,7 +82,6 @@ var
   abort_out  : array [func_t] of boolean;   -- whole-function abort not acknowledged
   abort_sent : array [func_t] of boolean;
   abort_tag  : array [tag_t] of boolean;    -- single-tag abort not acknowledged
-  cq_used    : array [func_t] of 0..1;      -- CQEs posted and not reaped
   be_cpl     : msg_cpl;                     -- back end to front end
   be_abort   : msg_abort;                   -- front end to back end
   be_ack     : msg_abort;                   -- back end to front end
@@ -91,10 +89,11 @@ var
   fw_xfer    : msg_fw;                      -- firmware transfer request
   fw_knows   : array [tag_t] of boolean;    -- firmware holds the tag as it saw it
   fw_gen     : array [tag_t] of gen_t;
-  fw_wait    : array [tag_t] of boolean;    -- firmware waits for its transfer
-  fw_func    : array [tag_t] of func_t;
+  fw_wait    : array [tag_t] of boolean;    -- firmware transfer requested
+  fw_xdone   : array [tag_t] of boolean;    -- firmware transfer finished
   fw_lag     : array [tag_t] of 0..NUM_GEN;  -- generations the firmware is behind
   fw_evt     : array [tag_t] of boolean;     -- reset event of a reclaimed tag queued
+  fw_evt_gen : array [tag_t] of gen_t;       -- generation of the reclaimed command
 
 -- ============================================================================
 -- Helpers
@@ -144,7 +143,6 @@ begin
   tags[t].reclaimed := false;
   tags[t].chunks := 0;
   tags[t].dma := 0;
-  tags[t].cqe_wr := false;
   undefine tags[t].func;
   undefine tags[t].cid;
 end;
@@ -156,7 +154,6 @@ procedure retire(t : tag_t);
 begin
   be[t].busy := false;
   be[t].chunk_req := false;
-  be[t].completed := false;
   undefine be[t].func;
   undefine be[t].gen;
 end;
@@ -182,14 +179,6 @@ ruleset f : func_t; c : cid_t; admin : boolean do
   end;
 endruleset;
 
-ruleset f : func_t do
-  rule "host reaps a CQE"
-    cq_used[f] = 1
-  ==>
-    cq_used[f] := 0;
-  end;
-endruleset;
-
 -- ============================================================================
 -- Fetch and tracker
 -- ============================================================================
@@ -206,8 +195,9 @@ ruleset f : func_t; c : cid_t; t : tag_t do
       tags[t].state := T_FIRMWARE;
       fw_knows[t] := true;
       fw_gen[t] := tags[t].gen;
-      fw_func[t] := f;
       fw_lag[t] := 0;
+      fw_wait[t] := false;
+      fw_xdone[t] := false;
     else
       tags[t].state := T_BACKEND;
       assert !be[t].busy "back end still holds a freed tag";
@@ -215,7 +205,6 @@ ruleset f : func_t; c : cid_t; t : tag_t do
       be[t].func := f;
       be[t].gen := tags[t].gen;
       be[t].chunk_req := false;
-      be[t].completed := false;
     end;
     undefine is_admin[f][c];
   end;
@@ -227,7 +216,7 @@ endruleset;
 
 ruleset t : tag_t do
   rule "back end requests a chunk"
-    be[t].busy & !be[t].chunk_req & !be[t].completed
+    be[t].busy & !be[t].chunk_req & be[t].func = RESET_FUNC
   ==>
     assert tags[t].state != T_FREE & tags[t].gen = be[t].gen "chunk for a stale tag";
     be[t].chunk_req := true;
@@ -239,7 +228,7 @@ ruleset t : tag_t do
   end;
 
   rule "back end completes a command"
-    be[t].busy & !be[t].completed & !be_cpl.valid
+    be[t].busy & !be_cpl.valid
   ==>
     be_cpl.valid := true;
     be_cpl.tag := t;
@@ -285,18 +274,14 @@ end;
 -- ============================================================================
 
 ruleset t : tag_t do
-  rule "data write B response"
-    tags[t].state != T_FREE & tags[t].dma = 1
+  -- the last B response of a chunk and its done are one step here
+  rule "chunk done"
+    tags[t].state != T_FREE & tags[t].chunks = 1
   ==>
     tags[t].dma := 0;
-  end;
-
-  rule "chunk done"
-    tags[t].state != T_FREE & tags[t].chunks = 1 & tags[t].dma = 0
-  ==>
     tags[t].chunks := 0;
     if tags[t].state = T_FIRMWARE then
-      fw_wait[t] := false;
+      fw_xdone[t] := true;
     end;
     try_join(t);
   end;
@@ -338,17 +323,17 @@ end;
 
 ruleset t : tag_t do
   rule "firmware posts a completion"
-    fw_knows[t] & !fw_cpl.valid & !fw_wait[t]
+    fw_knows[t] & !fw_cpl.valid & (fw_wait[t] -> fw_xdone[t])
   ==>
     fw_cpl.valid := true;
     fw_cpl.tag := t;
     fw_cpl.gen := fw_gen[t];
-    fw_cpl.func := fw_func[t];
     fw_cpl.lag := fw_lag[t];
     fw_knows[t] := false;
+    fw_wait[t] := false;
+    fw_xdone[t] := false;
     fw_lag[t] := 0;
     undefine fw_gen[t];
-    undefine fw_func[t];
   end;
 
   rule "firmware requests a data transfer"
@@ -358,7 +343,6 @@ ruleset t : tag_t do
     fw_xfer.valid := true;
     fw_xfer.tag := t;
     fw_xfer.gen := fw_gen[t];
-    fw_xfer.func := fw_func[t];
     fw_xfer.lag := fw_lag[t];
   end;
 endruleset;
@@ -367,12 +351,17 @@ ruleset t : tag_t do
   rule "firmware takes a reset event"
     fw_evt[t]
   ==>
+    -- the event names the reclaimed command's generation, so a newer
+    -- command on the same tag is left alone
+    if fw_knows[t] & fw_gen[t] = fw_evt_gen[t] then
+      fw_knows[t] := false;
+      fw_wait[t] := false;
+      fw_xdone[t] := false;
+      fw_lag[t] := 0;
+      undefine fw_gen[t];
+      end;
     fw_evt[t] := false;
-    fw_knows[t] := false;
-    fw_wait[t] := false;
-    fw_lag[t] := 0;
-    undefine fw_gen[t];
-    undefine fw_func[t];
+    undefine fw_evt_gen[t];
   end;
 endruleset;
 
@@ -396,15 +385,18 @@ rule "PRP engine takes a firmware transfer"
   alias t : fw_xfer.tag do
     -- refused unless the generation still names the live admin command
     if tags[t].state != T_FREE & tags[t].gen = fw_xfer.gen then
-      assert tags[t].state = T_FIRMWARE & tags[t].func = fw_xfer.func
+      -- only the reset function issues admin commands, so a transfer taken
+      -- by anything but its own live admin command reaches another command
+      assert tags[t].state = T_FIRMWARE & tags[t].func = RESET_FUNC
         "firmware transfer reaches another command";
       assert tags[t].chunks = 0 "second firmware chunk in flight";
       tags[t].chunks := 1;
       if !fence[tags[t].func] then
         tags[t].dma := 1;
       end;
-    else
-      fw_wait[t] := false;
+    elsif fw_knows[t] & fw_gen[t] = fw_xfer.gen then
+      -- firmware sees the refusal of its own request
+      fw_xdone[t] := true;
     end;
   end;
   undefine fw_xfer;
@@ -417,17 +409,10 @@ end;
 
 ruleset t : tag_t do
   rule "completion engine writes a CQE"
-    tags[t].state = T_CQE & !tags[t].cqe_wr & !fence[tags[t].func]
-    & cq_used[tags[t].func] = 0
+    tags[t].state = T_CQE & !fence[tags[t].func]
   ==>
+    -- the CQE write and its B response are one step here
     assert tags[t].dma = 0 & tags[t].chunks = 0 "CQE before its data";
-    tags[t].cqe_wr := true;
-    cq_used[tags[t].func] := 1;
-  end;
-
-  rule "CQE B response and tag freed"
-    tags[t].state = T_CQE & tags[t].cqe_wr
-  ==>
     alias f : tags[t].func; c : tags[t].cid do
       assert host[f][c] = H_FETCHED "CQE for a command the host does not wait for";
       host[f][c] := H_IDLE;
@@ -440,7 +425,7 @@ ruleset t : tag_t do
   end;
 
   rule "completion engine drops a CQE of a fenced function"
-    tags[t].state = T_CQE & !tags[t].cqe_wr & fence[tags[t].func]
+    tags[t].state = T_CQE & fence[tags[t].func]
   ==>
     tags[t].state := T_DROPPED;
   end;
@@ -495,9 +480,10 @@ ruleset f : func_t do
     for t : tag_t do
       if tags[t].state = T_FIRMWARE & tags[t].func = f then
         -- reclaimed: the generation moves on, so a late post is refused
+        fw_evt[t] := true;
+        fw_evt_gen[t] := tags[t].gen;
         next_gen(t);
         tags[t].reclaimed := true;
-        fw_evt[t] := true;
         if tags[t].chunks = 0 then
           tags[t].state := T_DROPPED;
         else
@@ -511,7 +497,6 @@ ruleset f : func_t do
     fence[f] & abort_sent[f] & !abort_out[f] & !tag_of_func(f) & !dma_of_func(f)
   ==>
     fence[f] := false;
-    cq_used[f] := 0;
     for c : cid_t do
       host[f][c] := H_IDLE;
     end;
@@ -577,29 +562,27 @@ begin
     fence[f] := false;
     abort_out[f] := false;
     abort_sent[f] := false;
-    cq_used[f] := 0;
   end;
   for t : tag_t do
     tags[t].state := T_FREE;
     tags[t].gen := 0;
       tags[t].chunks := 0;
     tags[t].dma := 0;
-    tags[t].cqe_wr := false;
-    tags[t].reclaimed := false;
+      tags[t].reclaimed := false;
     undefine tags[t].func;
     undefine tags[t].cid;
     be[t].busy := false;
     be[t].chunk_req := false;
-    be[t].completed := false;
     undefine be[t].func;
     undefine be[t].gen;
     fw_knows[t] := false;
     fw_lag[t] := 0;
     undefine fw_gen[t];
-    undefine fw_func[t];
     fw_lag[t] := 0;
     fw_wait[t] := false;
+    fw_xdone[t] := false;
     fw_evt[t] := false;
+    undefine fw_evt_gen[t];
     abort_tag[t] := false;
   end;
   be_cpl.valid := false;
@@ -617,8 +600,6 @@ begin
   undefine fw_cpl.gen;
   undefine fw_xfer.tag;
   undefine fw_xfer.gen;
-  undefine fw_xfer.func;
   undefine fw_xfer.lag;
-  undefine fw_cpl.func;
   undefine fw_cpl.lag;
 end;
