@@ -217,7 +217,11 @@ arrived or its last buffer write was accepted. It then sends ``be_done`` (for
 back-end chunks) or ``fw_done`` (for firmware chunks) with the error flag,
 and ``chunk_done`` to the tracker. A skipped segment does no DMA and its
 chunk ends with the error flag set. After an error response the remaining
-chunks of that tag skip DMA too.
+back-end chunks of that command skip DMA, because the tracker forwards
+their requests with ``failed`` set and the PRP engine turns them into
+skipped segments. The data mover keeps no error memory of its own. A
+firmware chunk after an error is firmware's decision, since firmware sees
+the error flag of every one of its chunks.
 
 6. Completion, interrupts and reset
 ===================================
