@@ -23,9 +23,11 @@ class hn_tb_cfg;
   bit          be_refuse_mode = 0;
   int unsigned msix_ready_pct = 100;
   int unsigned be_chunk_fixed = 0;
+  bit          be_in_order    = 0;  // chunks of the oldest command first
 
   // Host driver
   int unsigned reap_delay_max = 0;
+  int unsigned reap_poll      = 1;  // cycles between CQ polls
   bit          trace          = 0;
   bit          fw_poll        = 0;
 
@@ -46,7 +48,10 @@ class hn_tb_cfg;
     void'($value$plusargs("HN_BE_CHUNK=%d", be_chunk_fixed));
     void'($value$plusargs("HN_BE_EARLY_CPL=%d", be_early_cpl));
     void'($value$plusargs("HN_REAP_DELAY=%d", reap_delay_max));
+    void'($value$plusargs("HN_REAP_POLL=%d", reap_poll));
+    if (reap_poll == 0) reap_poll = 1;
     if ($test$plusargs("HN_BE_REFUSE")) be_refuse_mode = 1;
+    if ($test$plusargs("HN_BE_IN_ORDER")) be_in_order = 1;
     if ($test$plusargs("HN_SQE_FAST")) sqe_fast = 1;
     if ($test$plusargs("HN_TRACE")) trace = 1;
     if ($test$plusargs("HN_FW_POLL")) fw_poll = 1;

@@ -144,4 +144,13 @@ interface hn_tb_if
   logic                          pslverr;
   logic                          fw_irq;
 
+  // ==========================================================================
+  // Clock enables, observed for the power targets
+  // ==========================================================================
+
+  localparam int unsigned NumBanks = NUM_CTX_BANKS;
+
+  logic [NUM_GATED-1:0] unit_en;
+  logic [ NumBanks-1:0] bank_en;
+
 endinterface

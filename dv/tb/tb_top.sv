@@ -35,6 +35,10 @@ module tb_top;
   logic [TbNumFunc-1:0] flr_done;
   assign tb_if.flr_done = NUM_FUNC_MAX'(flr_done);
 
+  // Power targets are counted from the enables of the power manager
+  assign tb_if.unit_en  = dut.unit_en;
+  assign tb_if.bank_en  = dut.bank_en;
+
   // ==========================================================================
   // Device under test
   // ==========================================================================
