@@ -15,6 +15,8 @@ SMALL     := -GNUM_VF=15 -GVQ_FLEX=128 -GVI_FLEX=128 -GNUM_TAGS=256
 TESTS     ?=
 TEST_JOBS ?= $(NPROC)
 
+include dv/coverage/coverage.mk
+
 VERILATOR_LINT := verilator --lint-only -Wall -f $(RTL_F) --top-module $(TOP)
 SLANG_LINT     := slang -f $(RTL_F) --top $(TOP) -q
 
@@ -129,4 +131,4 @@ pnr:
 
 clean:
 	rm -rf $(BUILD)/elab $(BUILD)/test $(BUILD)/test-verilator $(BUILD)/model \
-	  $(BUILD)/mutants $(BUILD)/synth $(BUILD)/pnr $(BUILD)/formal
+	  $(BUILD)/mutants $(BUILD)/synth $(BUILD)/pnr $(BUILD)/formal $(BUILD)/cov

@@ -22,3 +22,5 @@ to interrupt. The documents below describe it.
        tests
    * - `Formal proofs <formal.rst>`_
      - Properties proved with SymbiYosys, their sizes and results
+   * - `Coverage <coverage.rst>`_
+     - Line, branch and test-plan coverage, with exclusions

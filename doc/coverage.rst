@@ -1,0 +1,416 @@
+==========================
+Heuchera-NVMe Coverage
+==========================
+
+1. Measurement
+==============
+
+Line and branch coverage are measured with Verilator on the tests of
+``dv/tests.txt``. Each testbench and file list is built once with
+``--coverage-line --coverage-user --assert --timing``, and toggle coverage is
+off. Every test of the list is run from that build on its own seed, known-fail
+tests included, and the data of all runs is merged with
+``verilator_coverage``. The command is ``make coverage``, and its work folder
+is ``build/cov``.
+
+A line is a source line that Verilator counts in a statement block, and a
+branch is one arm of an ``if``, ``case`` or conditional operator. A line or
+branch is covered when at least one test executes it. The figures count every
+file under ``rtl/`` except the macro models of ``rtl/sim/``, summed over all
+instances of a module and over the large and small builds. Testbench code and
+the cover-point module are outside the figures.
+
+A run ends at the first ``$error`` or failed assertion, as in the simulator.
+The simulation loop of ``dv/coverage/coverage_main.cpp`` still runs the final
+blocks and writes the coverage data of such a run, so a failing test adds the
+coverage it reached before its first error and is reported as failed.
+
+The target is 90% of lines, 90% of branches, and every test-plan cover point
+of section 4 hit at least once. The script sets its exit status as listed
+below. Make reports every failing recipe as its own status 2, so the script's
+status is also written to ``build/cov/exit_status``.
+
+.. list-table:: Exit status of the coverage script
+   :header-rows: 1
+   :widths: 10 90
+
+   * - Status
+     - Meaning
+   * - 0
+     - Every test outside known-fail passed and the target is met
+   * - 1
+     - Coverage could not be measured: a testbench did not build, a test left
+       no data, the merge failed, a cover point is absent from the data, or
+       an exclusion is malformed or matches nothing
+   * - 2
+     - A test outside known-fail failed. The figures are still printed
+   * - 3
+     - Every test ran and every test outside known-fail passed, but a figure
+       or a cover point missed the target
+
+2. Results
+==========
+
+The table below gives the figures of the last full run of ``make coverage``,
+on the 53 tests of the list at that time. The line and branch figures met the
+target, but only 25 of the 41 cover points were hit, so the target was
+missed. Eight tests outside known-fail failed under Verilator
+(``top_flr_many`` and the seven ``trk_`` tests of the command tracker), and
+the run exited with status 2.
+
+.. list-table:: Coverage per module
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Module
+     - Lines
+     - Branches
+   * - hn_axi_master_mux
+     - 146/148 (98.6%)
+     - 175/179 (97.8%)
+   * - hn_clock_gate
+     - 3/3 (100.0%)
+     - 2/2 (100.0%)
+   * - hn_cmd_tracker
+     - 343/353 (97.2%)
+     - 403/420 (96.0%)
+   * - hn_cmd_tracker_count
+     - 71/72 (98.6%)
+     - 81/83 (97.6%)
+   * - hn_cmd_tracker_disp
+     - 32/32 (100.0%)
+     - 37/37 (100.0%)
+   * - hn_cmd_tracker_fifo
+     - 20/21 (95.2%)
+     - 25/27 (92.6%)
+   * - hn_cmd_tracker_join
+     - 91/93 (97.8%)
+     - 101/103 (98.1%)
+   * - hn_cmd_tracker_tagq
+     - 31/31 (100.0%)
+     - 41/41 (100.0%)
+   * - hn_cmd_tracker_xfer
+     - 27/27 (100.0%)
+     - 35/35 (100.0%)
+   * - hn_cpl_engine
+     - 256/266 (96.2%)
+     - 300/312 (96.2%)
+   * - hn_cpl_engine_coal
+     - 57/57 (100.0%)
+     - 78/78 (100.0%)
+   * - hn_cpl_engine_write
+     - 55/55 (100.0%)
+     - 66/66 (100.0%)
+   * - hn_ctrl_state
+     - 281/288 (97.6%)
+     - 328/343 (95.6%)
+   * - hn_data_mover
+     - 93/93 (100.0%)
+     - 115/116 (99.1%)
+   * - hn_data_mover_align
+     - 70/70 (100.0%)
+     - 85/85 (100.0%)
+   * - hn_data_mover_rd
+     - 140/140 (100.0%)
+     - 178/179 (99.4%)
+   * - hn_data_mover_wr
+     - 141/141 (100.0%)
+     - 180/180 (100.0%)
+   * - hn_fw_regs
+     - 230/253 (90.9%)
+     - 243/272 (89.3%)
+   * - hn_fw_regs_cmd
+     - 212/219 (96.8%)
+     - 31/36 (86.1%)
+   * - hn_fw_regs_evt
+     - 32/35 (91.4%)
+     - 17/19 (89.5%)
+   * - hn_fw_regs_mbox
+     - 21/21 (100.0%)
+     - 14/14 (100.0%)
+   * - hn_msix
+     - 228/235 (97.0%)
+     - 262/283 (92.6%)
+   * - hn_nvme_fe
+     - 15/15 (100.0%)
+     - 17/17 (100.0%)
+   * - hn_power_mgr
+     - 77/77 (100.0%)
+     - 92/92 (100.0%)
+   * - hn_prp_engine
+     - 158/161 (98.1%)
+     - 186/190 (97.9%)
+   * - hn_prp_engine_geom
+     - 59/61 (96.7%)
+     - 9/9 (100.0%)
+   * - hn_prp_engine_lines
+     - 156/163 (95.7%)
+     - 184/199 (92.5%)
+   * - hn_prp_engine_out
+     - 48/49 (98.0%)
+     - 22/23 (95.7%)
+   * - hn_prp_engine_park
+     - 60/60 (100.0%)
+     - 34/34 (100.0%)
+   * - hn_queue_ctx
+     - 342/363 (94.2%)
+     - 392/422 (92.9%)
+   * - hn_queue_ctx_db
+     - 82/83 (98.8%)
+     - 98/99 (99.0%)
+   * - hn_ram_1r1w
+     - 18/18 (100.0%)
+     - 24/24 (100.0%)
+   * - hn_ram_sp
+     - 19/19 (100.0%)
+     - 24/24 (100.0%)
+   * - hn_reg_decode
+     - 291/302 (96.4%)
+     - 342/366 (93.4%)
+   * - hn_reg_decode_read
+     - 63/67 (94.0%)
+     - 70/84 (83.3%)
+   * - hn_resource_mgr
+     - 160/181 (88.4%)
+     - 174/203 (85.7%)
+   * - hn_resource_mgr_pool
+     - 160/162 (98.8%)
+     - 189/192 (98.4%)
+   * - hn_sq_arbiter
+     - 239/245 (97.6%)
+     - 289/301 (96.0%)
+   * - hn_sq_arbiter_select
+     - 159/164 (97.0%)
+     - 188/197 (95.4%)
+   * - hn_sq_fetch
+     - 232/234 (99.1%)
+     - 280/284 (98.6%)
+   * - **Overall**
+     - **4918/5077 (96.9%)**
+     - **5411/5670 (95.4%)**
+
+The resource manager has the lowest figures, because no test yet sends a
+resource command naming a controller that it does not apply to, or a primary
+allocation above its limit, and no pending VI allocation of the primary is
+applied. The uncovered lines of every file are listed in
+``build/cov/annotated`` after a run.
+
+3. Exclusions
+=============
+
+Exclusions are listed in ``dv/coverage/exclusions.txt``, one a line with its
+reason. An exclusion names a file pattern and, optionally, a line range, a
+source text, or a block from one text to the next line holding a second text.
+An exclusion that matches nothing stops the run with status 1, so a stale
+exclusion cannot hide new code. The exclusions in force are listed below.
+
+.. list-table:: Exclusions
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Code
+     - Reason
+   * - ``rtl/sim/*``
+     - Simulation models of the PDK memory macros. The layout uses the macros
+       themselves.
+   * - ``kind_depth``, ``kind_width``, ``kind_area`` and ``best_kind`` in
+       ``hn_ram_sp`` and ``hn_ram_1r1w``
+     - Constant functions that choose and size the macro banks. They are
+       evaluated at elaboration only, so no simulation can count them.
+
+4. Test-plan cover points
+=========================
+
+The cover points below stand for the cases of the design review and the
+collision table of the interface specification (section 13). They are cover
+properties in ``dv/coverage/hn_cov_points.sv``, bound into ``hn_nvme_fe`` by
+``dv/coverage/hn_cov_bind.sv``, and read unit ports and a few internal signals
+of the units. The product RTL is not changed. A collision of two requests is
+covered when both are seen within four cycles of each other, which includes
+the same cycle. The hit column is taken from the merged coverage data of the
+run of section 2.
+
+.. list-table:: Cover points
+   :header-rows: 1
+   :widths: 32 16 42 10
+
+   * - Cover point
+     - Case
+     - Condition
+     - Hit
+   * - ``cov_r1_read_lands_before_older``
+     - R1
+     - An SQE read lands while an older read of the same SQ is still held
+     - yes
+   * - ``cov_r2_tail_meets_grant``
+     - R2, collision
+     - A tail update and a grant of the same SQ
+     - yes
+   * - ``cov_r2_tail_back_to_back``
+     - R2, collision
+     - Tail updates of one SQ on consecutive cycles
+     - yes
+   * - ``cov_r3_head_meets_park``
+     - R3, collision
+     - A CQ head update and a CQE parked on that CQ
+     - yes
+   * - ``cov_r3_parked_cqe_released``
+     - R3
+     - A parked CQE is posted by a release
+     - yes
+   * - ``cov_r4_sqe_beats_while_backend_refuses``
+     - R4
+     - SQE beats are accepted while the back end refuses a command
+     - yes
+   * - ``cov_r5_doorbell_four_cycles``
+     - R5
+     - Doorbells are accepted on four consecutive cycles
+     - yes
+   * - ``cov_r6_flr_with_tags``
+     - R6
+     - FLR of a function that holds tags
+     - yes
+   * - ``cov_r6_cc_disable_with_tags``
+     - R6
+     - CC.EN cleared for a function that holds tags
+     - yes
+   * - ``cov_r6_fence_flushes_parked``
+     - R6
+     - The fence walk finds parked CQEs of a fenced function
+     - yes
+   * - ``cov_r7_abort_meets_cpl``
+     - R7, collision
+     - A single-tag abort and a back-end completion of that tag
+     - yes
+   * - ``cov_r7_whole_func_abort``
+     - R7
+     - A whole-function abort is sent to the back end
+     - yes
+   * - ``cov_r8_read_beats_eight_cycles``
+     - R8
+     - The data mover accepts read beats on eight consecutive cycles
+     - yes
+   * - ``cov_r9_full_chunk_unaligned``
+     - R9
+     - A 512-byte segment at a host address that is not 32-byte aligned
+     - yes
+   * - ``cov_s1_gen_check_fails``
+     - S1
+     - A generation check fails
+     - no
+   * - ``cov_s1_fw_xfer_refused``
+     - S1
+     - A firmware transfer is refused
+     - no
+   * - ``cov_s2_clear_with_busy_arbiter``
+     - S2
+     - A function clear reaches the arbiter while it is busy
+     - yes
+   * - ``cov_s3_chunk_fenced``
+     - S3
+     - A chunk ends with the fenced status
+     - yes
+   * - ``cov_s4_shutdown_with_held_admin``
+     - S4
+     - Shutdown of a function whose only tags are outside the drain
+     - yes
+   * - ``cov_s5_parked_cqe_of_deleted_sq``
+     - S5
+     - A release drops a parked CQE whose SQ was deleted
+     - yes
+   * - ``cov_s6_primary_restore_ok``
+     - S6, collision
+     - ``RSC_PRIMARY_RESTORE`` is accepted
+     - yes
+   * - ``cov_s6_primary_restore_refused``
+     - S6, collision
+     - ``RSC_PRIMARY_RESTORE`` is refused with ``RSC_ERR_SEQUENCE``
+     - yes
+   * - ``cov_col_doorbell_fenced_func``
+     - Doorbell and FLR or CC.EN 1 to 0
+     - A doorbell reaches the queue contexts for a fenced function
+     - no
+   * - ``cov_col_two_cqes_one_cq``
+     - Two CQEs to one CQ
+     - Two CQEs of one CQ in consecutive stages, the second posted
+     - yes
+   * - ``cov_col_online_waits_set_count``
+     - ``RSC_SET_COUNT`` and ``RSC_ONLINE``
+     - ``RSC_ONLINE`` waits while ``RSC_SET_COUNT`` runs
+     - no
+   * - ``cov_col_rsc_meets_msix_bar``
+     - Resource change and MSI-X BAR access
+     - An MSI-X BAR access of a function and a resource command for it
+     - no
+   * - ``cov_col_unmask_meets_vector``
+     - Entry unmask and vector event
+     - An entry unmask write and a vector event of the function
+     - no
+   * - ``cov_col_fmask_meets_vector``
+     - Function Mask or MSI-X Enable change
+     - A vector event and a mask or enable change of its function
+     - no
+   * - ``cov_col_fw_cpl_during_fence``
+     - Firmware completion and reclaim
+     - A firmware completion while a function is fenced
+     - no
+   * - ``cov_col_qcmd_fenced_func``
+     - Firmware queue command and reclaim
+     - A queue command for a fenced function
+     - no
+   * - ``cov_col_apb_meets_host_write``
+     - APB setting and host writes
+     - An APB write and a host register write in one cycle
+     - yes
+   * - ``cov_col_sq_delete_meets_doorbell``
+     - Queue deletion and doorbell
+     - A tail doorbell to an SQ after its deletion command
+     - no
+   * - ``cov_col_doorbell_during_create``
+     - Queue creation and doorbell
+     - A doorbell to a queue whose creation is running
+     - no
+   * - ``cov_col_flr_during_create``
+     - Queue creation and FLR
+     - FLR of a function while one of its queue creations runs
+     - no
+   * - ``cov_col_timeout_meets_cpl``
+     - Timeout and completion
+     - A timeout event and a back-end completion
+     - yes
+   * - ``cov_col_timeout_during_reset``
+     - Timeout and function reset
+     - A timeout event of a fenced function
+     - no
+   * - ``cov_col_flr_joins_reset``
+     - FLR during a controller reset or shutdown
+     - FLR of a function that is already fenced
+     - no
+   * - ``cov_col_cc_disable_during_shutdown``
+     - CC.EN 1 to 0 during a shutdown
+     - CC.EN cleared while CSTS.SHST is 01b
+     - no
+   * - ``cov_col_primary_set_applied``
+     - ``RSC_PRIMARY_SET`` and primary FLR
+     - The primary allocation is applied after an ``RSC_PRIMARY_SET``
+     - yes
+   * - ``cov_col_tag_free_meets_gen_check``
+     - Tag freed and generation check
+     - A tag is freed and checked in the same cycle
+     - no
+   * - ``cov_col_vector_of_fenced_func``
+     - Vector event and function reset
+     - A vector event of a fenced function
+     - yes
+
+The cover points of the design itself (``HN_COVER`` in the units) are listed
+by the script with their hit state, but they are not part of the target.
+
+5. Limits
+=========
+
+Verilator draws other random numbers than the simulator for the same seed, so
+a test can take another path under coverage than in ``make test`` and fail in
+one and pass in the other. Toggle, expression and FSM coverage are not
+measured. The data of a test that exceeds the script's time limit (1,800 s)
+is lost, and the run then exits with status 1.
