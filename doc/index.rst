@@ -24,3 +24,5 @@ to interrupt. The documents below describe it.
      - Properties proved with SymbiYosys, their sizes and results
    * - `Coverage <coverage.rst>`_
      - Line, branch and test-plan coverage, with exclusions
+   * - `Timing <timing.rst>`_
+     - Synthesis results per unit and for the whole design

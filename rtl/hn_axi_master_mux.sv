@@ -149,7 +149,10 @@ module hn_axi_master_mux
     end
   end
 
-  assign ar_take = (|rd_req) && (!ar_valid_q || m_arready_i);
+  // A source is taken only into an empty stage, so its ready never follows
+  // ARREADY. One address every two cycles is far above what the readers
+  // need, and no more than one address ever waits here.
+  assign ar_take = (|rd_req) && !ar_valid_q;
 
   always_comb begin
     ar_sel = '0;
@@ -270,7 +273,8 @@ module hn_axi_master_mux
 
   assign wfifo_full     = (wfifo_cnt_q == (WFIFO_PTR_W + 1)'(WFIFO_DEPTH));
   assign wfifo_empty    = (wfifo_cnt_q == '0);
-  assign aw_take        = (|wr_req) && (!aw_valid_q || m_awready_i) && !wfifo_full;
+  // Taken only into an empty stage, as on the read side
+  assign aw_take        = (|wr_req) && !aw_valid_q && !wfifo_full;
   assign wfifo_push     = aw_take;
 
   assign dm_aw_ready_o  = aw_take && wr_gnt[WR_DM];

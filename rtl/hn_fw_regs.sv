@@ -294,6 +294,8 @@ module hn_fw_regs
   logic                               dyn_err;
   logic                               err;
   logic                               post_wait;
+  logic                               post_sent_q;
+  logic                               post_taken;
   logic                               done_acc;
   logic                               wr;
   logic      [                  31:0] rdata_q;
@@ -409,16 +411,16 @@ module hn_fw_regs
 
   assign err = static_err_q || dyn_err;
 
-  // Posting writes end when every request has been taken
+  // Posting writes end in the cycle after every request has been taken.
+  // PREADY then follows registered flags only, never the readies of other
+  // units, which can depend on the back end's inputs in the same cycle.
   always_comb begin
     post_wait = 1'b0;
     if (access && pwrite_i && !err) begin
       unique case (reg_q)
-        R_CPL_STATUS: post_wait = !fw_cpl_ready_i;
-        R_ABORT:      post_wait = !fw_abort_ready_i;
-        R_COAL_VEC:   post_wait = !coal_vec_cfg_ready_i;
-        R_CFG_APPLY:  post_wait = |(apply_want & ~apply_sent_q & ~apply_ready);
-        default:      post_wait = 1'b0;
+        R_CPL_STATUS, R_ABORT, R_COAL_VEC: post_wait = !post_sent_q;
+        R_CFG_APPLY:                       post_wait = |(apply_want & ~apply_sent_q);
+        default:                           post_wait = 1'b0;
       endcase
     end
   end
@@ -439,9 +441,12 @@ module hn_fw_regs
   assign pslverr_o = done_acc && err;
   assign wr        = done_acc && pwrite_i && !err;
 
+  // A read never waits and never takes a dynamic error, so the read data is
+  // gated without post_wait and dyn_err, which follow the readies of other
+  // units
   always_comb begin
     prdata_o = '0;
-    if (done_acc && !pwrite_i && !err) begin
+    if (access && !pwrite_i && !static_err_q) begin
       unique case (reg_q)
         R_MBOX_HEAD: begin
           if (mbox_snap_q != '0) begin
@@ -632,23 +637,36 @@ module hn_fw_regs
     end
   end
 
-  assign fw_cpl_valid_o = access && pwrite_i && !err && (reg_q == R_CPL_STATUS);
+  assign fw_cpl_valid_o = access && pwrite_i && !err && (reg_q == R_CPL_STATUS) && !post_sent_q;
   assign fw_cpl_o.tag = cpl_tag_q;
   assign fw_cpl_o.gen = cpl_gen_q;
   assign fw_cpl_o.status = pwdata_i[hn_regs_pkg::CPL_STATUS_LSB+:hn_regs_pkg::CPL_STATUS_W];
   assign fw_cpl_o.dw0 = cpl_dw0_q;
 
-  assign fw_abort_valid_o = access && pwrite_i && !err && (reg_q == R_ABORT);
+  assign fw_abort_valid_o = access && pwrite_i && !err && (reg_q == R_ABORT) && !post_sent_q;
   assign fw_abort_o.by_func = pwdata_i[hn_regs_pkg::ABORT_BY_FUNC_BIT];
   assign fw_abort_o.func = pwdata_i[hn_regs_pkg::ABORT_FUNC_LSB+:FUNC_W];
   assign fw_abort_o.tag = pwdata_i[hn_regs_pkg::TAG_LSB+:TAG_W];
 
-  assign coal_vec_cfg_valid_o = access && pwrite_i && !err && (reg_q == R_COAL_VEC);
+  assign coal_vec_cfg_valid_o = access && pwrite_i && !err && (reg_q == R_COAL_VEC) && !post_sent_q;
   assign coal_vec_cfg_o.vi_slot = pwdata_i[hn_regs_pkg::COAL_VEC_SLOT_LSB+:SLOT_W];
   assign coal_vec_cfg_o.cd = pwdata_i[hn_regs_pkg::COAL_VEC_CD_BIT];
 
+  assign post_taken = (fw_cpl_valid_o && fw_cpl_ready_i) || (fw_abort_valid_o && fw_abort_ready_i)
+                    || (coal_vec_cfg_valid_o && coal_vec_cfg_ready_i);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      post_sent_q <= 1'b0;
+    end else if (done_acc) begin
+      post_sent_q <= 1'b0;
+    end else if (post_taken) begin
+      post_sent_q <= 1'b1;
+    end
+  end
+
   assign shn_ack_valid_o = wr && (reg_q == R_SHN_ACK);
-  assign shn_ack_func_o = pwdata_i[FUNC_W-1:0];
+  assign shn_ack_func_o  = pwdata_i[FUNC_W-1:0];
 
   // ==========================================================================
   // Commands
@@ -814,6 +832,8 @@ module hn_fw_regs
   `HN_ASSERT_KNOWN(a_pready_known, pready_o)
   `HN_ASSERT_KNOWN(a_irq_known, fw_irq_o)
   `HN_COVER(c_post_wait, access && post_wait)
+  `HN_ASSERT(a_read_no_wait, access && !pwrite_i |-> !post_wait && !dyn_err)
+  `HN_ASSERT(a_post_sent_once, post_sent_q |-> !post_taken)
   /* verilator lint_on SYNCASYNCNET */
 
 endmodule

@@ -29,16 +29,23 @@ module hn_fw_regs_mbox
 
   localparam int unsigned ENTRY_W = $bits(mbox_cmd_t);
 
-  logic [PTR_W-1:0] head_q;
-  logic [PTR_W-1:0] tail_q;
-  logic [CNT_W-1:0] count_q;
-  logic             push;
-  logic             ram_req;
-  logic [PTR_W-1:0] ram_addr;
+  logic      [PTR_W-1:0] head_q;
+  logic      [PTR_W-1:0] tail_q;
+  logic      [CNT_W-1:0] count_q;
+  logic                  take;
+  logic                  push;
+  mbox_cmd_t             push_data;
+  logic                  hold_valid_q;
+  mbox_cmd_t             hold_q;
+  logic                  ram_req;
+  logic      [PTR_W-1:0] ram_addr;
 
-  // A firmware read takes the one-port RAM first, the push waits a cycle
-  assign mbox_ready_o = !rd_i && (32'(count_q) < DEPTH);
-  assign push         = mbox_valid_i && mbox_ready_o;
+  // A firmware read takes the one-port RAM first. A command that meets it
+  // waits in the hold register, so the ready never depends on the APB inputs.
+  assign mbox_ready_o = !hold_valid_q && (32'(count_q) < DEPTH);
+  assign take         = mbox_valid_i && mbox_ready_o;
+  assign push         = (take || hold_valid_q) && !rd_i;
+  assign push_data    = hold_valid_q ? hold_q : mbox_i;
 
   assign ram_req      = rd_i || push;
   assign ram_addr     = rd_i ? head_q : tail_q;
@@ -52,15 +59,17 @@ module hn_fw_regs_mbox
       .req_i  (ram_req),
       .we_i   (push),
       .addr_i (ram_addr),
-      .wdata_i(mbox_i),
+      .wdata_i(push_data),
       .rdata_o(head_o)
   );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      head_q  <= '0;
-      tail_q  <= '0;
-      count_q <= '0;
+      head_q       <= '0;
+      tail_q       <= '0;
+      count_q      <= '0;
+      hold_valid_q <= 1'b0;
+      hold_q       <= '0;
     end else begin
       if (push) begin
         tail_q <= tail_q + 1'b1;
@@ -69,6 +78,17 @@ module hn_fw_regs_mbox
         head_q <= head_q + 1'b1;
       end
       count_q <= count_q + CNT_W'(push) - CNT_W'(pop_i);
+
+      // The hold register loads whenever it is empty, so its wide enable
+      // stays off the APB decode path
+      if (!hold_valid_q) begin
+        hold_q <= mbox_i;
+      end
+      if (take && rd_i) begin
+        hold_valid_q <= 1'b1;
+      end else if (push) begin
+        hold_valid_q <= 1'b0;
+      end
     end
   end
 
@@ -81,6 +101,8 @@ module hn_fw_regs_mbox
   `HN_ASSERT(a_underflow, pop_i |-> (count_q != '0))
   `HN_ASSERT(a_pow2, (1 << PTR_W) == DEPTH)
   `HN_ASSERT_KNOWN(a_ready_known, mbox_ready_o)
+  `HN_ASSERT(a_hold_one, hold_valid_q |-> !take)
+  `HN_ASSERT(a_hold_room, hold_valid_q |-> (32'(count_q) < DEPTH))
   /* verilator lint_on SYNCASYNCNET */
 
 endmodule

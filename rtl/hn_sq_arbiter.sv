@@ -89,9 +89,28 @@ module hn_sq_arbiter
     qptr_t tail;
     cls_e  cls;
     logic  drain;
+    qptr_t qsize;
+    qid_t  qid;
   } op_t;
 
-  // Per-SQ state in flops
+  // Per-SQ flags in flops, because a function clear touches every slot
+  typedef struct packed {
+    fidx_t func;
+    cls_e  cls;
+    logic  valid;
+    logic  dead;
+    logic  listed;
+  } sq_flag_t;
+
+  // Per-SQ pointers and creation fields in the slot RAM
+  typedef struct packed {
+    qptr_t qsize;
+    qid_t  qid;
+    qptr_t tail;
+    qptr_t head;
+  } sq_row_t;
+
+  // Slot state as one operation sees it
   typedef struct packed {
     qptr_t tail;
     qptr_t head;
@@ -102,13 +121,7 @@ module hn_sq_arbiter
     logic  listed;
   } sq_state_t;
 
-  // Fields written at creation and read once per operation
-  typedef struct packed {
-    qptr_t qsize;
-    qid_t  qid;
-  } sq_static_t;
-
-  localparam int unsigned STATIC_W = $bits(sq_static_t);
+  localparam int unsigned ROW_W = $bits(sq_row_t);
 
   // The small build leaves the top function bits unused
   /* verilator lint_off UNUSEDSIGNAL */
@@ -132,20 +145,20 @@ module hn_sq_arbiter
   // State
   // ==========================================================================
 
-  sq_state_t [              NUM_VQ-1:0]                sq_q;
-  logic      [UNL_GROUPS*UNL_GROUP-1:0]                unl_pend_q;
-  slot_t     [            NUM_FUNC-1:0][NUM_CLASS-1:0] lhead_q;
-  slot_t     [            NUM_FUNC-1:0][NUM_CLASS-1:0] ltail_q;
-  logic      [            NUM_FUNC-1:0][NUM_CLASS-1:0] lvalid_q;
-  logic      [            NUM_FUNC-1:0][   DEAD_W-1:0] dead_cnt_q;
-  logic      [            NUM_FUNC-1:0]                dead_listed;
-  logic      [           UNL_GRP_W-1:0]                unl_grp_q;
-  logic      [           UNL_GROUP-1:0]                unl_grp_bits;
-  logic      [           UNL_IDX_W-1:0]                unl_grp_idx;
-  logic                                                unl_scan;
-  vqidx_t                                              unl_scan_slot;
-  logic                                                unl_valid_q;
-  slot_t                                               unl_slot_q;
+  sq_flag_t [              NUM_VQ-1:0]                sq_q;
+  logic     [UNL_GROUPS*UNL_GROUP-1:0]                unl_pend_q;
+  slot_t    [            NUM_FUNC-1:0][NUM_CLASS-1:0] lhead_q;
+  slot_t    [            NUM_FUNC-1:0][NUM_CLASS-1:0] ltail_q;
+  logic     [            NUM_FUNC-1:0][NUM_CLASS-1:0] lvalid_q;
+  logic     [            NUM_FUNC-1:0][   DEAD_W-1:0] dead_cnt_q;
+  logic     [            NUM_FUNC-1:0]                dead_listed;
+  logic     [           UNL_GRP_W-1:0]                unl_grp_q;
+  logic     [           UNL_GROUP-1:0]                unl_grp_bits;
+  logic     [           UNL_IDX_W-1:0]                unl_grp_idx;
+  logic                                               unl_scan;
+  vqidx_t                                             unl_scan_slot;
+  logic                                               unl_valid_q;
+  slot_t                                              unl_slot_q;
 
   always_comb begin
     for (int unsigned f = 0; f < NUM_FUNC; f++) begin
@@ -244,31 +257,35 @@ module hn_sq_arbiter
   // events. Context events are never held. The slot state is read here, with
   // the result of stage two forwarded when it works on the same slot.
 
-  logic       op_valid;
-  op_t        op;
-  sq_state_t  state2_q;
-  logic       out_free;
-  slot_t      pop_head;
-  vqidx_t     rd_addr;
-  sq_state_t  s1_state;
+  logic      op_valid;
+  op_t       op;
+  sq_flag_t  flag2_q;
+  logic      out_free;
+  slot_t     pop_head;
+  vqidx_t    rd_addr;
+  vqidx_t    s2_slot;
+  sq_flag_t  s1_flag;
 
-  logic       link_we;
-  vqidx_t     link_waddr;
-  slot_t      link_wdata;
-  slot_t      link_rdata;
-  logic       link_fwd_q;
-  slot_t      link_fwd_data_q;
+  logic      link_we;
+  vqidx_t    link_waddr;
+  slot_t     link_wdata;
+  slot_t     link_rdata;
+  logic      link_fwd_q;
+  slot_t     link_fwd_data_q;
 
-  logic       static_we;
-  sq_static_t static_wdata;
-  sq_static_t static_rdata;
+  logic      row_we;
+  sq_row_t   row_wdata;
+  sq_row_t   row_rdata;
+  logic      row_fwd_q;
+  sq_row_t   row_fwd_data_q;
+  sq_row_t   s2_row;
 
-  logic       s2_writes;
-  sq_state_t  s2_next;
-  logic       s2_clear;
-  logic       s2_push_empty;
-  fidx_t      s2_lfunc;
-  cls_e       s2_lcls;
+  logic      s2_writes;
+  sq_state_t s2_next;
+  logic      s2_clear;
+  logic      s2_push_empty;
+  fidx_t     s2_lfunc;
+  cls_e      s2_lcls;
 
   assign out_free  = (!grant_valid_q || grant_ready_i) && (!rsv_valid_q || rsv_ready_i)
                   && !(op2_valid_q && op2_q.kind == OP_POP);
@@ -284,8 +301,10 @@ module hn_sq_arbiter
     op       = '0;
     op_valid = 1'b1;
     if (qevt_valid_i) begin
-      op.slot = qevt_i.slot;
-      op.func = fidx(qevt_i.func);
+      op.slot  = qevt_i.slot;
+      op.func  = fidx(qevt_i.func);
+      op.qsize = qevt_i.qsize;
+      op.qid   = qevt_i.qid;
       if (qevt_i.is_admin) begin
         op.cls = CLS_ADMIN;
       end else if (func_wrr_i[fidx(qevt_i.func)]) begin
@@ -317,32 +336,32 @@ module hn_sq_arbiter
   assign rd_addr = vqidx_t'(op.slot);
 
   always_comb begin
-    s1_state = sq_q[rd_addr];
+    s1_flag = sq_q[rd_addr];
     if (s2_writes && op2_q.slot == op.slot) begin
-      s1_state = s2_next;
+      s1_flag = sq_flag_t'({
+        s2_next.func, s2_next.cls, s2_next.valid, s2_next.dead, s2_next.listed
+      });
     end
-    if (s2_clear && s1_state.func == op2_q.func) begin
-      s1_state.listed = 1'b0;
-      s1_state.valid  = 1'b0;
+    if (s2_clear && s1_flag.func == op2_q.func) begin
+      s1_flag.listed = 1'b0;
+      s1_flag.valid  = 1'b0;
     end
   end
 
-  assign static_we          = qevt_valid_i && qevt_i.op == QEVT_CREATE_SQ;
-  assign static_wdata.qsize = qevt_i.qsize;
-  assign static_wdata.qid   = qevt_i.qid;
-
+  // The slot RAM is read here and written back by stage two. A write to the
+  // slot being read returns the old row, so the new one is forwarded.
   hn_ram_1r1w #(
       .DEPTH(NUM_VQ),
-      .WIDTH(STATIC_W)
-  ) u_static_ram (
+      .WIDTH(ROW_W)
+  ) u_row_ram (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
       .re_i   (op_valid),
       .raddr_i(rd_addr),
-      .rdata_o(static_rdata),
-      .we_i   (static_we),
-      .waddr_i(vqidx_t'(qevt_i.slot)),
-      .wdata_i(static_wdata)
+      .rdata_o(row_rdata),
+      .we_i   (row_we),
+      .waddr_i(s2_slot),
+      .wdata_i(row_wdata)
   );
 
   hn_ram_1r1w #(
@@ -364,18 +383,22 @@ module hn_sq_arbiter
       ready_q         <= 1'b0;
       op2_valid_q     <= 1'b0;
       op2_q           <= '0;
-      state2_q        <= '0;
+      flag2_q         <= '0;
       link_fwd_q      <= 1'b0;
       link_fwd_data_q <= '0;
+      row_fwd_q       <= 1'b0;
+      row_fwd_data_q  <= '0;
     end else begin
       ready_q     <= 1'b1;
       op2_valid_q <= op_valid;
       if (op_valid) begin
-        op2_q    <= op;
-        state2_q <= s1_state;
+        op2_q   <= op;
+        flag2_q <= s1_flag;
       end
       link_fwd_q      <= link_we && (link_waddr == rd_addr);
       link_fwd_data_q <= link_wdata;
+      row_fwd_q       <= row_we && (s2_slot == rd_addr);
+      row_fwd_data_q  <= row_wdata;
     end
   end
 
@@ -383,7 +406,6 @@ module hn_sq_arbiter
   // List stage two: membership, grant and list update
   // ==========================================================================
 
-  vqidx_t               s2_slot;
   slot_t                s2_next_link;
   sq_state_t            s_state;
   logic                 list_valid;
@@ -411,27 +433,38 @@ module hn_sq_arbiter
 
   assign s2_slot      = vqidx_t'(op2_q.slot);
   assign s2_next_link = link_fwd_q ? link_fwd_data_q : link_rdata;
-  assign s_state      = state2_q;
+  assign s2_row       = row_fwd_q ? row_fwd_data_q : row_rdata;
 
-  assign s2_tail      = op2_valid_q && op2_q.kind == OP_TAIL;
-  assign s2_create    = op2_valid_q && op2_q.kind == OP_CREATE;
-  assign s2_delete    = op2_valid_q && op2_q.kind == OP_DELETE;
-  assign s2_clear     = op2_valid_q && op2_q.kind == OP_CLEAR;
-  assign s2_pop       = op2_valid_q && op2_q.kind == OP_POP;
+  always_comb begin
+    s_state        = '0;
+    s_state.tail   = s2_row.tail;
+    s_state.head   = s2_row.head;
+    s_state.func   = flag2_q.func;
+    s_state.cls    = flag2_q.cls;
+    s_state.valid  = flag2_q.valid;
+    s_state.dead   = flag2_q.dead;
+    s_state.listed = flag2_q.listed;
+  end
+
+  assign s2_tail     = op2_valid_q && op2_q.kind == OP_TAIL;
+  assign s2_create   = op2_valid_q && op2_q.kind == OP_CREATE;
+  assign s2_delete   = op2_valid_q && op2_q.kind == OP_DELETE;
+  assign s2_clear    = op2_valid_q && op2_q.kind == OP_CLEAR;
+  assign s2_pop      = op2_valid_q && op2_q.kind == OP_POP;
 
   // A pop works on its own list, a push on the list of its slot
-  assign s2_lfunc     = s2_pop ? op2_q.func : s_state.func;
-  assign s2_lcls      = s2_pop ? op2_q.cls : s_state.cls;
-  assign list_valid   = lvalid_q[s2_lfunc][s2_lcls];
-  assign list_tail    = vqidx_t'(ltail_q[s2_lfunc][s2_lcls]);
-  assign list_single  = lhead_q[s2_lfunc][s2_lcls] == ltail_q[s2_lfunc][s2_lcls];
+  assign s2_lfunc    = s2_pop ? op2_q.func : s_state.func;
+  assign s2_lcls     = s2_pop ? op2_q.cls : s_state.cls;
+  assign list_valid  = lvalid_q[s2_lfunc][s2_lcls];
+  assign list_tail   = vqidx_t'(ltail_q[s2_lfunc][s2_lcls]);
+  assign list_single = lhead_q[s2_lfunc][s2_lcls] == ltail_q[s2_lfunc][s2_lcls];
 
   // Burst size: entries up to the tail or the queue end, the 4 KiB page,
   // the arbitration burst, and one for an admin SQ
   always_comb begin
     lin_avail = (s_state.tail >= s_state.head)
               ? {1'b0, s_state.tail} - {1'b0, s_state.head}
-              : {1'b0, static_rdata.qsize} + 1'b1 - {1'b0, s_state.head};
+              : {1'b0, s2_row.qsize} + 1'b1 - {1'b0, s_state.head};
     to_page = 7'd64 - {1'b0, s_state.head[5:0]};
     burst_lim = (burst[op2_q.func] >= 3'd3) ? 4'(MAX_BURST_SQE) : 4'(1 << burst[op2_q.func]);
     if (op2_q.cls == CLS_ADMIN) begin
@@ -445,7 +478,7 @@ module hn_sq_arbiter
       count = 4'(to_page);
     end
     head_sum = {1'b0, s_state.head} + (QPTR_W + 1)'(count);
-    new_head = (head_sum == {1'b0, static_rdata.qsize} + 1'b1) ? '0 : head_sum[QPTR_W-1:0];
+    new_head = (head_sum == {1'b0, s2_row.qsize} + 1'b1) ? '0 : head_sum[QPTR_W-1:0];
   end
 
   assign room = (op2_q.cls == CLS_ADMIN) ? func_admin_room_i[op2_q.func] : func_room_i[op2_q.func];
@@ -507,6 +540,18 @@ module hn_sq_arbiter
     end
   end
 
+  // Creation fields are written by a create and carried over by the rest
+  always_comb begin
+    row_we    = s2_writes;
+    row_wdata = s2_row;
+    if (s2_create) begin
+      row_wdata.qsize = op2_q.qsize;
+      row_wdata.qid   = op2_q.qid;
+    end
+    row_wdata.tail = s2_next.tail;
+    row_wdata.head = s2_next.head;
+  end
+
   assign grant_load = pop_grant;
   assign unl_s2     = (s2_delete && !s_state.listed) || (pop_discard && s_state.dead);
 
@@ -526,7 +571,9 @@ module hn_sq_arbiter
       dead_cnt_q <= '0;
     end else begin
       if (s2_writes) begin
-        sq_q[s2_slot] <= s2_next;
+        sq_q[s2_slot] <= sq_flag_t'({
+          s2_next.func, s2_next.cls, s2_next.valid, s2_next.dead, s2_next.listed
+        });
       end
       if (s2_delete && s_state.listed && !s_state.dead) begin
         dead_cnt_q[s_state.func] <= dead_cnt_q[s_state.func] + 1'b1;
@@ -642,7 +689,7 @@ module hn_sq_arbiter
         grant_valid_q     <= 1'b1;
         grant_q.slot      <= op2_q.slot;
         grant_q.func      <= func_t'(op2_q.func);
-        grant_q.qid       <= static_rdata.qid;
+        grant_q.qid       <= s2_row.qid;
         grant_q.head      <= s_state.head;
         grant_q.count     <= count;
         rsv_valid_q       <= 1'b1;
@@ -680,14 +727,12 @@ module hn_sq_arbiter
   // Assertions
   // ==========================================================================
 
-  // Every live SQ with entries is on a ready list
-  logic [NUM_VQ-1:0] r2_ok;
+  // Every live SQ with entries is on a ready list. The pointers sit in RAM,
+  // so the invariant is checked on each slot write. A function clear only
+  // drops valid bits, which keeps it.
+  logic r2_ok;
 
-  always_comb begin
-    for (int unsigned s = 0; s < NUM_VQ; s++) begin
-      r2_ok[s] = !sq_q[s].valid || sq_q[s].dead || (sq_q[s].tail == sq_q[s].head) || sq_q[s].listed;
-    end
-  end
+  assign r2_ok = !s2_next.valid || s2_next.dead || (s2_next.tail == s2_next.head) || s2_next.listed;
 
   // disable iff reads the asynchronous reset, which Verilator takes for a synchronous use
   /* verilator lint_off SYNCASYNCNET */
@@ -704,7 +749,7 @@ module hn_sq_arbiter
   // Grants stay inside one wrap and one 4 KiB page of the queue
   `HN_ASSERT(a_grant_count, grant_load |-> count inside {[4'd1 : 4'(MAX_BURST_SQE)]})
   `HN_ASSERT(a_grant_page, grant_load |-> {1'b0, s_state.head[5:0]} + 7'(count) <= 7'd64)
-  `HN_ASSERT(a_grant_wrap, grant_load |-> head_sum <= {1'b0, static_rdata.qsize} + 1'b1)
+  `HN_ASSERT(a_grant_wrap, grant_load |-> head_sum <= {1'b0, s2_row.qsize} + 1'b1)
   `HN_ASSERT(a_grant_avail, grant_load |-> s_state.tail != s_state.head)
   `HN_ASSERT(a_grant_enabled, grant_load |-> func_fetch_en_i[op2_q.func])
   `HN_ASSERT(a_grant_free, grant_load |-> !grant_valid_q && !rsv_valid_q)
@@ -717,8 +762,8 @@ module hn_sq_arbiter
   `HN_ASSERT(a_create_unlisted, s2_create |-> !s_state.listed)
   `HN_ASSERT(a_delete_once, s2_delete |-> !s_state.dead)
   `HN_ASSERT(a_dead_count, pop_discard && s_state.dead |-> dead_cnt_q[op2_q.func] != '0)
-  `HN_ASSERT(a_state_fresh, op2_valid_q && op2_q.kind != OP_CLEAR |-> state2_q == sq_q[s2_slot])
-  `HN_ASSERT(a_r2_listed, &r2_ok)
+  `HN_ASSERT(a_state_fresh, op2_valid_q && op2_q.kind != OP_CLEAR |-> flag2_q == sq_q[s2_slot])
+  `HN_ASSERT(a_r2_listed, s2_writes |-> r2_ok)
   /* verilator lint_on SYNCASYNCNET */
 
   `HN_COVER(c_pop_rotate, pop_rotate && pop_grant)
@@ -726,5 +771,6 @@ module hn_sq_arbiter
   `HN_COVER(c_link_fwd, link_fwd_q && s2_pop)
   `HN_COVER(c_head_fwd, pop_go && s2_push_empty && s2_lfunc == pop_func && s2_lcls == pop_cls)
   `HN_COVER(c_state_fwd, op_valid && s2_writes && op2_q.slot == op.slot)
+  `HN_COVER(c_row_fwd, row_fwd_q && op2_valid_q)
 
 endmodule

@@ -253,8 +253,10 @@ module hn_sq_arbiter_select
     wrr_found = 1'b0;
     wrr_next  = wrr_cur;
     for (int unsigned step = 1; step <= NUM_WRR; step++) begin
+      logic [2:0] sum;
       logic [1:0] cls;
-      cls = 2'((32'(wrr_cur) + step) % NUM_WRR);
+      sum = 3'(wrr_cur) + 3'(step);
+      cls = 2'((sum >= 3'(NUM_WRR)) ? sum - 3'(NUM_WRR) : sum);
       if (!wrr_found && pick_lists[CLS_HIGH+3'(cls)]) begin
         wrr_found = 1'b1;
         wrr_next  = cls;
@@ -266,8 +268,10 @@ module hn_sq_arbiter_select
     drain_found = 1'b0;
     drain_cls   = CLS_ADMIN;
     for (int unsigned step = 0; step < NUM_CLASS; step++) begin
+      logic [3:0] sum;
       logic [2:0] cls;
-      cls = 3'((32'(drain_ptr_q) + step) % NUM_CLASS);
+      sum = 4'(drain_ptr_q) + 4'(step);
+      cls = 3'((sum >= 4'(NUM_CLASS)) ? sum - 4'(NUM_CLASS) : sum);
       if (!drain_found && pick_lists[cls]) begin
         drain_found = 1'b1;
         drain_cls   = cls;

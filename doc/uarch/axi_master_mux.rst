@@ -14,13 +14,17 @@ and burst at INCR.
 ============
 
 The three AR sources are granted in round robin after the last source taken,
-into a registered output stage. A source is taken when the stage is empty or
-drains in that cycle, so back-to-back ARs flow at one a cycle. A source's
-ready therefore follows ARREADY combinationally, and the same holds for AW. R
-beats pass through one register slice and go to the consumer named by ID bits
-6:5. Every consumer reserves its landing space before its AR, so the slice
-drains at once. A consumer that is not ready still holds the slice, and RREADY
-then falls.
+into a registered output stage. A source is taken only when the stage is
+empty, and the address is presented from the stage in the next cycle. A
+source's ready therefore never follows ARREADY, and ARs flow at one every
+two cycles, far above the rate of 512-byte reads. No more than one address
+waits in the stage, so a fence that rises meets at most one accepted read
+there. The AW stage works the same way.
+
+R beats pass through one register slice and go to the consumer named by ID
+bits 6:5. Every consumer reserves its landing space before its AR, so the
+slice drains at once. A consumer that is not ready still holds the slice,
+and RREADY then falls.
 
 3. Write path
 =============

@@ -51,10 +51,12 @@ reset.
 The setup phase decodes the address, registers the read data, and starts the
 RAM read of the mailbox head or the event head when one of those is
 addressed. Every access then ends in its first access cycle, two cycles in
-all, except a posting write, which holds PREADY low until its receiver has
-taken the request. The request of a posting write is valid from the first
-access cycle, and its payload comes from the held PWDATA and the staged
-registers. The posting writes are ``FW_CPL_STATUS``, ``FW_ABORT``,
+all, except a posting write, which holds PREADY low until the cycle after
+its receiver has taken the request. The request of a posting write is valid
+from the first access cycle until it is taken, and its payload comes from
+the held PWDATA and the staged registers. A registered flag marks the
+request as taken, so PREADY never follows the ready of another unit in the
+same cycle. The posting writes are ``FW_CPL_STATUS``, ``FW_ABORT``,
 ``FW_COAL_VEC`` and ``FW_CFG_APPLY``. An apply with several bits sends each
 group on its own channel, remembers the groups already taken, and ends when
 the last is taken. ``FW_SHN_ACK`` is a one-cycle pulse.
@@ -72,9 +74,13 @@ takes no command before its free lists are swept.
 =====================
 
 The mailbox takes one admin command per cycle while it has room. An APB
-setup phase that reads the head takes the one-port RAM first, and a push
-waits a cycle. The head registers show the entry read in the setup phase of
-the same access, and read 0 when the mailbox was empty then.
+setup phase that reads the head takes the one-port RAM first. A command
+accepted in that cycle waits in a hold register and is written in the next
+cycle without a head read, and ``mbox_ready_o`` is low while the hold
+register is full. The ready therefore depends on the count and the hold
+register only, never on the APB inputs. The count and the push interrupt
+follow the RAM write. The head registers show the entry read in the setup
+phase of the same access, and read 0 when the mailbox was empty then.
 
 The event FIFO takes one event per cycle from the five sources in round
 robin, starting after the last source taken. A full FIFO holds every

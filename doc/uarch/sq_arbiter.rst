@@ -49,11 +49,15 @@ ready depends on its own fill level only.
 2. Pipeline
 ===========
 
-The stages are listed below. Stage one reads the slot state from flops and
-registers it. When stage two writes the same slot in that cycle, its result
-is forwarded instead, and a function clear in stage two clears the listed and
-valid bits of a slot of that function on the way. An operation therefore
-always sees the state left by the one before it.
+The stages are listed below. Stage one reads the slot flags from flops and
+registers them, and starts the read of the slot row (tail, fetch head, size
+and qid) in the slot RAM. Stage two writes the flags and the whole row back.
+When stage two writes the same slot in the cycle of a stage one read, its
+flags are forwarded at once, and its row is registered and used in place of
+the RAM data in the next cycle, because the RAM returns the old row on that
+collision. A function clear in stage two clears the listed and valid bits of
+a slot of that function on the way. An operation therefore always sees the
+state left by the one before it.
 
 .. list-table:: Pipeline stages
    :header-rows: 1
@@ -68,7 +72,7 @@ always sees the state left by the one before it.
      - Admin, urgent or weighted class of the picked function, registered as
        the pop request. The function is held from here on.
    * - One
-     - Operation select. Slot state, static RAM and link RAM are read with
+     - Operation select. Slot flags, slot RAM and link RAM are read with
        the slot. For a pop the slot is the list head, forwarded from a push
        onto the empty list in stage two.
    * - Two
@@ -174,14 +178,14 @@ The arrays are listed below for the large build (514 slots, 64 functions).
    * - Array
      - Size
      - Kind
-   * - Static SQ fields (size, qid)
-     - 514 x 22
-     - 1R1W, written at create, read in stage one
+   * - Slot rows (size, qid, tail, fetch head)
+     - 514 x 46
+     - 1R1W, read in stage one, written in stage two
    * - Ready-list links
      - 514 x 10
      - 1R1W, written in stage two, read in stage one
-   * - Tail, fetch head, function, class
-     - 514 x 33
+   * - Function, class
+     - 514 x 9
      - Flops
    * - Valid, dead, listed, unlink pending
      - 514 x 4
@@ -194,7 +198,10 @@ The arrays are listed below for the large build (514 slots, 64 functions).
      - Flops
 
 No RAM content is trusted after reset. A link is read only for a listed slot
-and the static fields only for a created one.
+and a row only for a created one. A tail event to a slot that was never
+created writes back an undefined row, which its create overwrites. The flags
+stay in flops because a function clear changes every slot of the function in
+one cycle.
 
 6. Ordering and collisions
 ==========================
@@ -205,9 +212,11 @@ stage two is forwarded to a read of the same address in stage one.
 A push onto an empty list in stage two is forwarded to a pop of that list in
 stage one. A tail event that meets the grant of the last entries of its SQ
 sees the new fetch head and pushes the SQ again. Two tail events to one empty
-SQ push it once, because the second sees the listed bit. The following
-invariant is asserted every cycle: every valid, live slot whose tail differs
-from its fetch head is listed.
+SQ push it once, because the second sees the listed bit. Every valid,
+live slot whose tail differs from its fetch head is listed. This invariant
+is asserted on every write of stage two, which is the only place a tail, a
+fetch head or a listed bit changes, because the pointers sit in RAM. A
+function clear only drops valid bits, which keeps it.
 
 7. Idle
 =======
@@ -227,5 +236,6 @@ when two functions are granted within it, because the hold covers only each
 function's own reservations.
 
 Synthesis of the unit alone at the slow corner meets 2.6 ns with the
-layout estimate (129,300 cells, 30,300 of them flops), with the latest path
-through stage one's slot state read.
+layout estimate, with the latest path from the slot RAM read through the
+burst size and the listed bit forwarded to stage one. The figures are in the
+timing report.

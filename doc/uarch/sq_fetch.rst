@@ -124,6 +124,6 @@ round robin.
 
 The consumed head read (``chead_rd_slot_i`` to ``chead_rd_o``) is a
 514-to-1 selection with no register. Synthesis of the unit alone misses the
-generic port budgets of 40% in and 40% out by 87 ps on this path. Inside the
+generic port budgets of 40% in and 40% out by 97 ps on this path. Inside the
 block the completion engine drives the address from a register and
 registers the result, so the path has the whole cycle.

@@ -1,0 +1,263 @@
+==================================
+Heuchera-NVMe Timing
+==================================
+
+1. Method
+=========
+
+Each front and fetch unit is synthesized alone for the large build (the
+default parameters of every unit) at the ASAP7 slow corner, with the clock
+of 2,600 ps and the port budgets of ``syn/constraints.sdc``. The command is
+the synthesis script of the flow with the unit as the top, run from the
+repository with ``HN_ROOT`` and ``FLOW_HOME`` set:
+
+.. code-block:: sh
+
+   bash tools/synth.sh hn_sq_arbiter build/synth/hn_sq_arbiter
+
+The whole design is synthesized with ``make synth``.
+
+Two slacks are given for every run. The estimate slack is the one that
+synthesis reports at the end of its run, with the wires, the clock tree and
+the buffers that layout adds. The netlist slack is the worst path of
+``timing.rpt``, which the script times on the netlist as written, with ideal
+clocks and no buffering of wide nets. It is lower wherever one net drives
+hundreds of pins, and it is given to show those nets, not as the sign-off
+figure. Flops are the register cells of the netlist. Macros are not counted
+as cells or flops.
+
+After the changes every unit meets 2,600 ps alone by the estimate, except
+``hn_sq_fetch``, whose combinational consumed head read misses the generic
+port budgets (section 4). The whole design still misses the clock
+(section 5).
+
+2. Results before the changes
+=============================
+
+The table below gives each unit as it stood before the timing work.
+
+.. list-table:: Units before the changes
+   :header-rows: 1
+   :widths: 22 12 10 12 12 32
+
+   * - Unit
+     - Cells
+     - Flops
+     - Estimate slack (ps)
+     - Netlist slack (ps)
+     - Latest path by the estimate
+   * - ``hn_reg_decode``
+     - 5,366
+     - 1,353
+     - 157
+     - 238
+     - ``s_arvalid_i`` to ``db_wake_o``
+   * - ``hn_ctrl_state``
+     - 10,278
+     - 1,901
+     - 8
+     - 41
+     - ``cc_evt_i`` to ``cc_evt_ready_o``
+   * - ``hn_msix``
+     - 13,524
+     - 2,141
+     - 29
+     - -81
+     - ``func_fence_i`` to ``msg_valid_o``
+   * - ``hn_resource_mgr``
+     - 9,676
+     - 1,672
+     - 69
+     - -265
+     - ``vq_req_i`` to the enable of a map macro
+   * - ``hn_queue_ctx``
+     - 29,305
+     - 4,958
+     - 13
+     - 169
+     - Job register to ``vq_req_o``
+   * - ``hn_fw_regs``
+     - 12,213
+     - 3,118
+     - 0 (missed)
+     - 38
+     - ``paddr_i`` to ``mbox_ready_o``
+   * - ``hn_sq_arbiter``
+     - 129,260
+     - 30,306
+     - 17
+     - -477
+     - Static RAM read to the stage two slot state
+   * - ``hn_sq_fetch``
+     - 30,613
+     - 8,861
+     - -97
+     - -17
+     - ``chead_rd_slot_i`` to ``chead_rd_o``
+   * - ``hn_axi_master_mux``
+     - 12,252
+     - 3,040
+     - 0
+     - 105
+     - ``m_awready_i`` to ``dm_aw_ready_o``
+   * - ``hn_power_mgr``
+     - 9,975
+     - 2,573
+     - 4
+     - 44
+     - Time counter to the expiry register
+
+Synthesis reported ``hn_fw_regs`` as missing the clock by 0 ps, which is a
+miss of under 1 ps.
+
+3. Changes
+==========
+
+The changes below were made. Each keeps the behaviour of every channel,
+apart from wait cycles that its handshake allows.
+
+.. list-table:: Changes
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Unit
+     - Change
+   * - ``hn_sq_arbiter``
+     - The tail and fetch head of every slot moved from flops into one
+       1R1W slot RAM with the size and qid, 514 x 46. Stage one reads the
+       row, stage two writes it back, and a row written in the cycle of a
+       read of the same slot is forwarded from a register. Only the
+       function, class, valid, dead and listed bits stay in flops, because a
+       function clear changes every slot of the function in one cycle. The
+       size and qid are now written by the create in stage two, not at the
+       context event, so the RAM has one writer. The slot RAM takes the
+       macros of the former static RAM, so the macro count is unchanged.
+   * - ``hn_sq_arbiter_select``
+     - The class rotations used a modulo of a signal. They now wrap with a
+       compare and a subtraction.
+   * - ``hn_fw_regs_mbox``
+     - ``mbox_ready_o`` depended on the APB address decode through the
+       head read that takes the one-port RAM. A command accepted in the
+       cycle of a head read now waits in a hold register and is written in
+       the next cycle, so the ready comes from the count and the hold flag
+       only. This costs 533 flops.
+   * - ``hn_fw_regs``
+     - PRDATA and PREADY followed the readies of the units that take the
+       posting writes, and the tracker's completion ready follows
+       ``be_cpl_valid_i`` in the same cycle. A registered flag now records
+       that a posting request was taken, and the write ends in the next
+       cycle, one cycle later than before. PRDATA is gated with the access,
+       the read and the decode error only, which gives the same value
+       because a read never waits and never takes a dynamic error. An
+       assertion checks that a read never waits.
+   * - ``hn_axi_master_mux``
+     - A source is taken only into an empty AR or AW output stage, so the
+       source readies no longer follow ARREADY and AWREADY. The address
+       still leaves the stage in the cycle after it is taken, and one
+       address can pass every two cycles. Two-entry stages were tried
+       first, but they let a second accepted read wait in the mux while a
+       function reset starts, and the reset tests then saw more reads start
+       late in the reset.
+
+The consumed head read of ``hn_sq_fetch`` was not changed, because
+``chead_rd_o`` is specified as a combinational read.
+
+4. Results after the changes
+============================
+
+The table below gives the units whose RTL changed. The other units are as
+in section 2.
+
+.. list-table:: Changed units after the changes
+   :header-rows: 1
+   :widths: 22 12 10 12 12 32
+
+   * - Unit
+     - Cells
+     - Flops
+     - Estimate slack (ps)
+     - Netlist slack (ps)
+     - Latest path by the estimate
+   * - ``hn_sq_arbiter``
+     - 87,323
+     - 18,039
+     - 4
+     - -340
+     - Slot RAM read through the burst size to the stage one flags
+   * - ``hn_fw_regs``
+     - 13,758
+     - 3,652
+     - 2
+     - -499
+     - ``evt_valid_i`` to ``evt_ready_o``
+   * - ``hn_axi_master_mux``
+     - 12,321
+     - 3,040
+     - 7
+     - 73
+     - ``fetch_ar_valid_i`` to ``dm_ar_ready_o``
+
+The arbiter lost 32% of its cells and 40% of its flops. Its estimate slack
+fell from 17 ps to 4 ps, because the pointers now come from the RAM output
+instead of a register. The netlist slack of ``hn_fw_regs`` is set by the
+mailbox count, whose update depends on the APB decode through the head read,
+and by an unbuffered net of the decode. The estimate meets it.
+
+The consumed head read of ``hn_sq_fetch`` still misses the port budgets by
+97 ps. Those budgets give 40% of the period to the input and 40% to the
+output, which leaves 470 ps for a 514-to-1 selection. Inside the block the
+completion engine drives ``chead_rd_slot_i`` from a register and registers
+``chead_rd_o``, so the path has the whole period there. No timing exception
+is set for it.
+
+5. Whole design
+===============
+
+The whole design was synthesized with ``make synth`` several times while
+the command-path units were being changed, so the runs below differ in those
+units as well. No run was made before the arbiter change. One run on the
+working tree stopped with errors in ``hn_prp_engine_lines``, which was being
+edited, and the later runs were made on a copy of the tree taken while it
+compiled, with the front units replaced by each version.
+
+.. list-table:: Whole design, large build
+   :header-rows: 1
+   :widths: 30 12 12 12 34
+
+   * - Front units
+     - Cells
+     - Flops
+     - Estimate slack (ps)
+     - Latest path by the estimate
+   * - Arbiter slot RAM, first mailbox hold
+     - 712,806
+     - 158,665
+     - -254
+     - ``apb_penable_i`` to ``apb_prdata_o``
+   * - Read data gating, two-entry mux stages
+     - 707,969
+     - 158,832
+     - -202
+     - ``be_cpl_valid_i`` to ``apb_pready_o``
+   * - Posting flag, two-entry mux stages
+     - 712,378
+     - 158,833
+     - -172
+     - ``apb_psel_i`` to ``be_cpl_ready_o``
+   * - Posting flag, one-entry mux stages taken when empty
+     - 709,796
+     - 158,666
+     - -180
+     - ``be_xfer_valid_i`` to ``be_abort_ack_ready_o``
+
+In the last run the latest path lies in the tracker alone, from the back-end
+transfer request to the abort acknowledge ready. The netlist timing of that
+run shows its worst paths inside the tracker's completion join. In the run
+before it the latest path ran from the APB inputs through the combinational
+valid of a firmware completion into the tracker, which picks between the
+firmware and the back-end completion in the same cycle and drives
+``be_cpl_ready_o`` from that choice. That path can still be cut in the
+firmware registers by issuing the posting request from a register set in the
+APB setup phase, or in the tracker by registering the firmware completion
+before its arbitration. Neither is done yet. Differences of some 10 ps
+between runs are within the spread of synthesis.
