@@ -24,11 +24,14 @@ ${HN_ROOT}/rtl/hn_sq_fetch.sv
 ${HN_ROOT}/rtl/hn_cmd_tracker_fifo.sv
 ${HN_ROOT}/rtl/hn_cmd_tracker_tagq.sv
 ${HN_ROOT}/rtl/hn_cmd_tracker_join.sv
+${HN_ROOT}/rtl/hn_cmd_tracker_xfer.sv
 ${HN_ROOT}/rtl/hn_cmd_tracker_count.sv
 ${HN_ROOT}/rtl/hn_cmd_tracker_disp.sv
 ${HN_ROOT}/rtl/hn_cmd_tracker.sv
 ${HN_ROOT}/rtl/hn_prp_engine_lines.sv
 ${HN_ROOT}/rtl/hn_prp_engine_out.sv
+${HN_ROOT}/rtl/hn_prp_engine_geom.sv
+${HN_ROOT}/rtl/hn_prp_engine_park.sv
 ${HN_ROOT}/rtl/hn_prp_engine.sv
 ${HN_ROOT}/rtl/hn_data_mover_align.sv
 ${HN_ROOT}/rtl/hn_data_mover_wr.sv

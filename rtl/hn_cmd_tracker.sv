@@ -70,6 +70,12 @@ module hn_cmd_tracker
     output prp_ctx_t    prp_ctx_o,
     output logic        prp_ctx_valid_o,
     input  logic        prp_ctx_ready_i,
+    input  be_xfer_t    be_xfer_i,
+    input  logic        be_xfer_valid_i,
+    output logic        be_xfer_ready_o,
+    output trk_xfer_t   xfer_o,
+    output logic        xfer_valid_o,
+    input  logic        xfer_ready_i,
     input  tag_t        chunk_start_tag_i,
     input  logic        chunk_start_valid_i,
     output logic        chunk_start_ready_o,
@@ -108,6 +114,8 @@ module hn_cmd_tracker
   localparam int unsigned CHUNK_W = 7;
   localparam int unsigned EVT_DEPTH = 4;
   localparam int unsigned ABT_DEPTH = 4;
+  localparam int unsigned XFER_DEPTH = 4;
+  localparam int unsigned STRAY_DEPTH = 2;
 
   localparam logic [1:0] LS_NONE = 2'd0;
   localparam logic [1:0] LS_INVALID_FIELD = 2'd1;
@@ -126,10 +134,11 @@ module hn_cmd_tracker
     EV_BE_DROP     = 4'd8,
     EV_MBOX_DROP   = 4'd9,
     EV_SWEEP       = 4'd10,
-    EV_TIMEOUT     = 4'd11
+    EV_TIMEOUT     = 4'd11,
+    EV_BE_XFER     = 4'd12
   } event_e;
 
-  localparam int unsigned NUM_SRC = 12;
+  localparam int unsigned NUM_SRC = 13;
   localparam int unsigned SRC_W = 4;
 
   typedef struct packed {
@@ -141,6 +150,7 @@ module hn_cmd_tracker
     status_t       status;
     logic [31:0]   dw0;
     chunk_status_e cstat;
+    be_xfer_t      xfer;
   } tag_event_t;
 
 
@@ -194,28 +204,37 @@ module hn_cmd_tracker
   // Landing and dispatch
   // ==========================================================================
 
-  logic  land_fire;
-  logic  land_admin;
-  logic  land_aer;
-  logic  land_imm;
-  logic  imm_valid;
-  tag_t  imm_tag;
-  logic  imm_take;
-  logic  be_drop_valid;
-  tag_t  be_drop_tag;
-  logic  be_drop_take;
-  logic  mb_drop_valid;
-  tag_t  mb_drop_tag;
-  logic  mb_drop_take;
-  logic  be_fire;
-  logic  be_out_valid;
-  tag_t  be_out_tag;
+  logic land_fire;
+  logic land_admin;
+  logic land_aer;
+  logic land_imm;
+  logic imm_valid;
+  tag_t imm_tag;
+  logic imm_take;
+  logic be_drop_valid;
+  tag_t be_drop_tag;
+  logic be_drop_take;
+  logic mb_drop_valid;
+  tag_t mb_drop_tag;
+  logic mb_drop_take;
+  logic be_fire;
+  logic be_out_valid;
+  tag_t be_out_tag;
   func_t be_out_func;
-  logic  mb_fire;
-  logic  mb_out_valid;
-  tag_t  mb_out_tag;
+  logic mb_fire;
+  logic mb_out_valid;
+  tag_t mb_out_tag;
   func_t mb_out_func;
-  logic  disp_idle;
+  logic disp_idle;
+  prp_ctx_t disp_ctx;
+  logic disp_ctx_valid;
+  logic disp_ctx_ready;
+
+  // The dispatch queues see the fence a cycle late, which keeps the fence
+  // input off the event arbiter's path. A command loaded in the first fenced
+  // cycle is still sent, and the abort and the sweep wait for it as for any
+  // command already in an output register.
+  logic [NUM_FUNC-1:0] fence_q;
 
   assign fl_pop = land_fire;
 
@@ -237,10 +256,10 @@ module hn_cmd_tracker
       .imm_valid_o    (imm_valid),
       .imm_tag_o      (imm_tag),
       .imm_take_i     (imm_take),
-      .prp_ctx_o      (prp_ctx_o),
-      .prp_ctx_valid_o(prp_ctx_valid_o),
-      .prp_ctx_ready_i(prp_ctx_ready_i),
-      .func_fence_i   (func_fence_i),
+      .prp_ctx_o      (disp_ctx),
+      .prp_ctx_valid_o(disp_ctx_valid),
+      .prp_ctx_ready_i(disp_ctx_ready),
+      .func_fence_i   (fence_q),
       .be_cmd_o       (be_cmd_o),
       .be_cmd_valid_o (be_cmd_valid_o),
       .be_cmd_ready_i (be_cmd_ready_i),
@@ -284,10 +303,11 @@ module hn_cmd_tracker
   localparam int unsigned S_MB_DROP = 9;
   localparam int unsigned S_SWEEP = 10;
   localparam int unsigned S_TIMEOUT = 11;
+  localparam int unsigned S_BE_XFER = 12;
 
   tag_event_t                           ev_q;
   logic                                 ev_valid_q;
-  tag_event_t                           src_event      [NUM_SRC];
+  tag_event_t                           src_event    [NUM_SRC];
   logic       [            NUM_SRC-1:0] src_valid;
   logic       [            NUM_SRC-1:0] src_grant;
   logic       [              SRC_W-1:0] rr_ptr_q;
@@ -300,14 +320,20 @@ module hn_cmd_tracker
   logic                                 abt_room;
   logic                                 ev_may_evt;
   logic                                 ev_may_abort;
+  logic                                 xfer_room;
+  logic                                 stray_room;
+  logic                                 inval_room;
 
-  logic                                 sweep_active_q;
+  logic                                 sweep_active;
+  logic                                 sweep_need;
   logic       [             TIDX_W-1:0] sweep_ptr_q;
+  logic                                 need_valid_q;
+  tag_t                                 need_tag_q;
   logic                                 tout_valid;
   tag_t                                 tout_tag;
   gen_t                                 tout_gen;
 
-  assign ev_may_evt = ev_valid_q && (ev_q.ev inside {EV_BE_CPL, EV_SWEEP, EV_TIMEOUT});
+  assign ev_may_evt = ev_valid_q && (ev_q.ev inside {EV_BE_CPL, EV_SWEEP, EV_TIMEOUT, EV_ABORT_ACK});
   assign ev_may_abort = ev_valid_q && (ev_q.ev inside {EV_FW_ABORT, EV_TIMEOUT});
   assign evt_room = ({1'b0, evt_count} + {{($bits(
       evt_count
@@ -366,29 +392,35 @@ module hn_cmd_tracker
     src_event[S_MB_DROP].tag    = mb_drop_tag;
 
     src_event[S_SWEEP].ev       = EV_SWEEP;
-    src_event[S_SWEEP].tag      = tag_t'(sweep_ptr_q);
+    src_event[S_SWEEP].tag      = need_tag_q;
 
     src_event[S_TIMEOUT].ev     = EV_TIMEOUT;
     src_event[S_TIMEOUT].tag    = tout_tag;
     src_event[S_TIMEOUT].gen    = tout_gen;
+
+    src_event[S_BE_XFER].ev     = EV_BE_XFER;
+    src_event[S_BE_XFER].tag    = be_xfer_i.tag;
+    src_event[S_BE_XFER].xfer   = be_xfer_i;
   end
 
   always_comb begin
     src_valid             = '0;
-    // A chunk start goes ahead of a completion offered in the same cycle, so
-    // the completion can never join before a chunk the PRP engine has taken.
-    src_valid[S_BE_CPL]   = be_cpl_valid_i && evt_room && !chunk_start_valid_i;
-    src_valid[S_FW_CPL]   = fw_cpl_valid_i;
-    src_valid[S_CSTART]   = chunk_start_valid_i;
+    // A transfer request goes ahead of a completion offered in the same
+    // cycle, and a firmware chunk start ahead of a firmware completion, so a
+    // completion never joins before a chunk requested earlier.
+    src_valid[S_BE_CPL]   = be_cpl_valid_i && evt_room && !be_xfer_valid_i;
+    src_valid[S_FW_CPL]   = fw_cpl_valid_i && !chunk_start_valid_i;
+    src_valid[S_CSTART]   = chunk_start_valid_i && stray_room;
     src_valid[S_CDONE]    = chunk_done_valid_i;
-    src_valid[S_FREE]     = tag_free_valid_i;
-    src_valid[S_ACK]      = be_abort_ack_valid_i;
+    src_valid[S_FREE]     = tag_free_valid_i && inval_room;
+    src_valid[S_ACK]      = be_abort_ack_valid_i && evt_room && inval_room;
     src_valid[S_FW_ABORT] = fw_abort_valid_i && abt_room;
     src_valid[S_IMM]      = imm_valid;
     src_valid[S_BE_DROP]  = be_drop_valid;
     src_valid[S_MB_DROP]  = mb_drop_valid;
-    src_valid[S_SWEEP]    = sweep_active_q && evt_room;
+    src_valid[S_SWEEP]    = need_valid_q && evt_room && inval_room;
     src_valid[S_TIMEOUT]  = tout_valid && evt_room && abt_room;
+    src_valid[S_BE_XFER]  = be_xfer_valid_i && xfer_room;
     if (!fl_ready) begin
       src_valid = '0;
     end
@@ -437,6 +469,7 @@ module hn_cmd_tracker
   assign imm_take             = src_grant[S_IMM];
   assign be_drop_take         = src_grant[S_BE_DROP];
   assign mb_drop_take         = src_grant[S_MB_DROP];
+  assign be_xfer_ready_o      = src_grant[S_BE_XFER];
 
   // ==========================================================================
   // Event stage
@@ -448,6 +481,7 @@ module hn_cmd_tracker
   func_t                    rd_func;
   logic      [  FIDX_W-1:0] rd_fidx;
   logic                     rd_aer;
+  logic                     rd_admin;
   logic                     rd_bedisp;
   logic                     rd_fwheld;
   logic                     rd_done;
@@ -476,6 +510,11 @@ module hn_cmd_tracker
   logic                     ev_stray;
   logic                     ev_func_abort;
   logic                     ev_func_ack;
+  logic                     ev_xfer_push;
+  logic                     ev_xfer_failed;
+  logic                     ev_xfer_stray;
+  logic                     ev_start_stray;
+  logic                     ev_stray_retire;
 
   logic      [NUM_FUNC-1:0] abort_req_q;
   logic      [NUM_FUNC-1:0] abort_out_q;
@@ -490,6 +529,7 @@ module hn_cmd_tracker
   assign rd_func   = tfunc_q[et];
   assign rd_fidx   = rd_func[FIDX_W-1:0];
   assign rd_aer    = aer_q[et];
+  assign rd_admin  = admin_q[et];
   assign rd_bedisp = bedisp_q[et];
   assign rd_fwheld = fwheld_q[et];
   assign rd_done   = done_q[et];
@@ -501,26 +541,30 @@ module hn_cmd_tracker
 
   always_comb begin
     logic held_by_abort;
-    ev_set_done   = 1'b0;
-    ev_clr_fwheld = 1'b0;
-    ev_chunk_inc  = 1'b0;
-    ev_chunk_dec  = 1'b0;
-    ev_lstat_we   = 1'b0;
-    ev_lstat      = LS_NONE;
-    ev_set_abort  = 1'b0;
-    ev_clr_abort  = 1'b0;
-    ev_set_fwait  = 1'b0;
-    ev_set_tout   = 1'b0;
-    ev_free       = 1'b0;
-    ev_join       = 1'b0;
-    ev_sts_we     = 1'b0;
-    ev_abort_push = 1'b0;
-    ev_evt_push   = 1'b0;
-    ev_evt_code   = EVT_STRAY_CPL;
-    ev_stray      = 1'b0;
-    ev_func_abort = 1'b0;
-    ev_func_ack   = 1'b0;
-    held_by_abort = rd_abort || (abort_out_q[rd_fidx] && rd_bedisp);
+    ev_set_done    = 1'b0;
+    ev_clr_fwheld  = 1'b0;
+    ev_chunk_inc   = 1'b0;
+    ev_chunk_dec   = 1'b0;
+    ev_lstat_we    = 1'b0;
+    ev_lstat       = LS_NONE;
+    ev_set_abort   = 1'b0;
+    ev_clr_abort   = 1'b0;
+    ev_set_fwait   = 1'b0;
+    ev_set_tout    = 1'b0;
+    ev_free        = 1'b0;
+    ev_join        = 1'b0;
+    ev_sts_we      = 1'b0;
+    ev_abort_push  = 1'b0;
+    ev_evt_push    = 1'b0;
+    ev_evt_code    = EVT_STRAY_CPL;
+    ev_stray       = 1'b0;
+    ev_func_abort  = 1'b0;
+    ev_func_ack    = 1'b0;
+    ev_xfer_push   = 1'b0;
+    ev_xfer_failed = 1'b0;
+    ev_xfer_stray  = 1'b0;
+    ev_start_stray = 1'b0;
+    held_by_abort  = rd_abort || (abort_out_q[rd_fidx] && rd_bedisp);
 
     if (ev_valid_q) begin
       unique case (ev_q.ev)
@@ -545,12 +589,30 @@ module hn_cmd_tracker
           end
         end
 
+        // A firmware chunk is counted only while firmware holds the command.
+        // A late one, after a reclaim, is absorbed like a stray request.
         EV_CHUNK_START: begin
-          ev_chunk_inc = rd_busy;
+          if (rd_busy && rd_fwheld && !rd_done) begin
+            ev_chunk_inc = 1'b1;
+          end else begin
+            ev_start_stray = 1'b1;
+          end
+        end
+
+        EV_BE_XFER: begin
+          ev_xfer_push = 1'b1;
+          if (rd_busy && rd_bedisp && !rd_done) begin
+            ev_chunk_inc   = 1'b1;
+            ev_xfer_failed = (rd_lstat == LS_DATA_ERROR) || (rd_lstat == LS_PRP_ERROR);
+          end else begin
+            ev_xfer_stray  = 1'b1;
+            ev_xfer_failed = 1'b1;
+          end
         end
 
         EV_CHUNK_DONE: begin
-          if (rd_busy) begin
+          // A stray chunk finishing is absorbed by the stray table
+          if (rd_busy && !ev_stray_retire) begin
             ev_chunk_dec = 1'b1;
             ev_join      = rd_done && (rd_chunks == CHUNK_W'(1));
             if ((ev_q.cstat != CHUNK_OK) && (rd_lstat == LS_NONE)) begin
@@ -569,6 +631,8 @@ module hn_cmd_tracker
         end
 
         EV_ABORT_ACK: begin
+          ev_evt_push = 1'b1;
+          ev_evt_code = EVT_ABORT_DONE;
           if (ev_q.whole) begin
             ev_func_ack = 1'b1;
           end else begin
@@ -623,6 +687,103 @@ module hn_cmd_tracker
 
   assign fl_push     = ev_free;
   assign fl_push_tag = ev_q.tag;
+
+  // ==========================================================================
+  // Transfer requests toward the PRP engine
+  // ==========================================================================
+  // A request for a tag that the back end does not hold is not counted. It is
+  // sent on as failed, so its Transfer done still returns with the error flag,
+  // and its tag is kept in the stray table until its chunk_done comes back,
+  // which the table then absorbs.
+
+  logic xfer_empty;
+
+  hn_cmd_tracker_xfer #(
+      .DEPTH      (XFER_DEPTH),
+      .STRAY_DEPTH(STRAY_DEPTH)
+  ) u_xfer (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .xfer_inflight_i (ev_valid_q && (ev_q.ev == EV_BE_XFER)),
+      .start_inflight_i(ev_valid_q && (ev_q.ev == EV_CHUNK_START)),
+      .xfer_room_o     (xfer_room),
+      .stray_room_o    (stray_room),
+      .push_i          (ev_xfer_push),
+      .failed_i        (ev_xfer_failed),
+      .xfer_i          (ev_q.xfer),
+      .stray_i         (ev_xfer_stray || ev_start_stray),
+      .stray_tag_i     (ev_q.tag),
+      .done_i          (ev_valid_q && (ev_q.ev == EV_CHUNK_DONE)),
+      .done_tag_i      (ev_q.tag),
+      .retire_o        (ev_stray_retire),
+      .xfer_o          (xfer_o),
+      .xfer_valid_o    (xfer_valid_o),
+      .xfer_ready_i    (xfer_ready_i),
+      .empty_o         (xfer_empty)
+  );
+
+  // ==========================================================================
+  // PRP context invalidation
+  // ==========================================================================
+  // A freed admin tag gets a context with the next generation and no PRPs, so
+  // the PRP engine refuses a late firmware transfer that still names the old
+  // generation. The invalidation goes ahead of the next landing's context
+  // unless that context is already being presented.
+
+  localparam int unsigned INVAL_DEPTH = 4;
+
+  typedef struct packed {
+    tag_t  tag;
+    gen_t  gen;
+    func_t func;
+  } inval_t;
+
+  inval_t                             inval_in;
+  inval_t                             inval_head;
+  logic                               inval_push;
+  logic                               inval_empty;
+  logic                               inval_sel;
+  logic                               ctx_hold_q;
+  logic                               ev_may_free;
+  logic   [$clog2(INVAL_DEPTH+1)-1:0] inval_count;
+
+  assign inval_push  = ev_free && rd_admin;
+  assign inval_in    = '{tag: ev_q.tag, gen: rd_gen + 1'b1, func: rd_func};
+  assign ev_may_free = ev_valid_q && (ev_q.ev inside {EV_TAG_FREE, EV_ABORT_ACK, EV_SWEEP});
+  assign inval_room  = (32'(inval_count) + 32'(ev_may_free)) < INVAL_DEPTH;
+
+  // The fullness flag is not needed beside the count
+  /* verilator lint_off PINCONNECTEMPTY */
+  hn_cmd_tracker_fifo #(
+      .DEPTH(INVAL_DEPTH),
+      .WIDTH($bits(inval_t))
+  ) u_inval_fifo (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .push_i (inval_push),
+      .data_i (inval_in),
+      .pop_i  (inval_sel && prp_ctx_ready_i),
+      .data_o (inval_head),
+      .empty_o(inval_empty),
+      .full_o (),
+      .count_o(inval_count)
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  assign inval_sel = !inval_empty && !ctx_hold_q;
+  assign disp_ctx_ready = prp_ctx_ready_i && !inval_sel;
+  assign prp_ctx_valid_o = inval_sel || disp_ctx_valid;
+  assign prp_ctx_o = inval_sel ?
+      '{tag: inval_head.tag, gen: inval_head.gen, func: inval_head.func, prp1: '0, prp2: '0}
+      : disp_ctx;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ctx_hold_q <= 1'b0;
+    end else begin
+      ctx_hold_q <= !inval_sel && disp_ctx_valid && !prp_ctx_ready_i;
+    end
+  end
 
   // ==========================================================================
   // Per-tag state update
@@ -790,7 +951,15 @@ module hn_cmd_tracker
   logic      abt_empty;
   logic      abt_pop;
 
-  assign ev_evt   = '{code: ev_evt_code, func: ev_stray ? '0 : rd_func, info: 16'(ev_q.tag)};
+  // An abort acknowledgement reports the function and tag it echoes, with
+  // bit 15 of info set for a whole-function abort
+  always_comb begin
+    ev_evt = '{code: ev_evt_code, func: ev_stray ? '0 : rd_func, info: 16'(ev_q.tag)};
+    if (ev_q.ev == EV_ABORT_ACK) begin
+      ev_evt.func = ev_q.func;
+      ev_evt.info = {ev_q.whole, 5'b0, ev_q.tag};
+    end
+  end
   assign ev_abort = '{whole_func: 1'b0, func: rd_func, tag: ev_q.tag};
 
   // Unused FIFO outputs are left open
@@ -887,16 +1056,23 @@ module hn_cmd_tracker
   // ==========================================================================
   // Fence, whole-function aborts and sweep
   // ==========================================================================
-  // The sweep visits every tag once and takes back firmware-held commands of
-  // the functions in its reclaim mask, and frees tags that waited for a
-  // whole-function abort acknowledgement. It starts only when the mailbox
-  // output register holds no command of a function to reclaim.
+  // The sweep visits every tag and takes back firmware-held commands of the
+  // functions in its reclaim mask, and frees tags that waited for a
+  // whole-function abort acknowledgement. New requests join a running sweep,
+  // which then goes on for NUM_TAGS more tags from where it stands. Requests
+  // are taken only when the mailbox output register holds no command of a
+  // function to reclaim. Each tag is probed in one cycle and only a tag that
+  // needs an action is registered for an event, which keeps the per-tag reads
+  // off the arbiter's path. A tag that the event stage or a mailbox dispatch
+  // writes in its probe cycle is always registered.
 
-  logic [NUM_FUNC-1:0] fence_q;
   logic [NUM_FUNC-1:0] fence_rise;
   logic [NUM_FUNC-1:0] mb_block;
-  logic                sweep_start;
-  logic                sweep_last;
+  logic                sweep_load;
+  logic                probe_go;
+  logic [    TIDX_W:0] sweep_left_q;
+  logic [  TIDX_W-1:0] sp;
+  logic [  FIDX_W-1:0] sweep_fidx;
   logic [NUM_FUNC-1:0] abort_req_next;
 
   assign fence_rise = func_fence_i & ~fence_q;
@@ -919,9 +1095,28 @@ module hn_cmd_tracker
     end
   end
 
-  assign sweep_start = !sweep_active_q && fl_ready && ((reclaim_req_q | release_req_q) != '0)
-                     && ((reclaim_req_q & mb_block) == '0);
-  assign sweep_last = src_grant[S_SWEEP] && (sweep_ptr_q == TIDX_W'(NUM_TAGS - 1));
+  // A function that holds no tag and no reservation, with its abort done,
+  // has nothing left to reclaim. It leaves the sweep at once, so its reset
+  // does not wait for the rest of the sweep, and a sweep still running can
+  // never reclaim the function's next commands.
+  logic [NUM_FUNC-1:0] func_pending;
+  logic [NUM_FUNC-1:0] func_empty;
+  logic [NUM_FUNC-1:0] reclaim_drop;
+
+  assign func_pending = abort_req_q | abort_out_q | fence_rise;
+  assign reclaim_drop = func_empty & ~func_pending;
+
+  assign sweep_load = fl_ready && ((reclaim_req_q | release_req_q) != '0)
+                    && ((reclaim_req_q & mb_block) == '0);
+
+  assign sp = sweep_ptr_q;
+  assign sweep_fidx = tfunc_q[sp][FIDX_W-1:0];
+  assign sweep_need = (busy_q[sp] && reclaim_mask_q[sweep_fidx] && fwheld_q[sp] && !done_q[sp])
+                    || (busy_q[sp] && release_mask_q[sweep_fidx] && fwait_q[sp])
+                    || (ev_valid_q && (et == sp))
+                    || (mb_fire && (mb_out_tag[TIDX_W-1:0] == sp));
+  assign probe_go = (sweep_left_q != '0) && (!need_valid_q || src_grant[S_SWEEP]);
+  assign sweep_active = (sweep_left_q != '0) || need_valid_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -932,8 +1127,10 @@ module hn_cmd_tracker
       release_req_q  <= '0;
       reclaim_mask_q <= '0;
       release_mask_q <= '0;
-      sweep_active_q <= 1'b0;
       sweep_ptr_q    <= '0;
+      sweep_left_q   <= '0;
+      need_valid_q   <= 1'b0;
+      need_tag_q     <= '0;
     end else begin
       fence_q <= func_fence_i;
 
@@ -947,24 +1144,35 @@ module hn_cmd_tracker
       end
 
       // Sweep requests
-      if (sweep_start) begin
-        reclaim_mask_q <= reclaim_req_q;
-        release_mask_q <= release_req_q;
-        reclaim_req_q  <= fence_rise;
-        release_req_q  <= '0;
-        sweep_active_q <= 1'b1;
-        sweep_ptr_q    <= '0;
+      if (sweep_load) begin
+        if (sweep_active) begin
+          reclaim_mask_q <= (reclaim_mask_q | reclaim_req_q) & ~reclaim_drop;
+          release_mask_q <= release_mask_q | release_req_q;
+        end else begin
+          reclaim_mask_q <= reclaim_req_q & ~reclaim_drop;
+          release_mask_q <= release_req_q;
+        end
+        reclaim_req_q <= fence_rise;
+        release_req_q <= '0;
+        sweep_left_q  <= (TIDX_W + 1)'(NUM_TAGS);
       end else begin
-        reclaim_req_q <= reclaim_req_q | fence_rise;
+        reclaim_mask_q <= reclaim_mask_q & ~reclaim_drop;
+        reclaim_req_q  <= (reclaim_req_q | fence_rise) & ~reclaim_drop;
+        if (probe_go) begin
+          sweep_left_q <= sweep_left_q - 1'b1;
+        end
       end
       if (ev_func_ack) begin
         release_req_q[ev_q.func[FIDX_W-1:0]] <= 1'b1;
       end
-      if (src_grant[S_SWEEP]) begin
-        sweep_ptr_q <= sweep_ptr_q + 1'b1;
-      end
-      if (sweep_last) begin
-        sweep_active_q <= 1'b0;
+
+      // Probe one tag, and hold it for an event if it needs one
+      if (probe_go) begin
+        sweep_ptr_q  <= (sweep_ptr_q == TIDX_W'(NUM_TAGS - 1)) ? '0 : sweep_ptr_q + 1'b1;
+        need_valid_q <= sweep_need;
+        need_tag_q   <= tag_t'(sweep_ptr_q);
+      end else if (src_grant[S_SWEEP]) begin
+        need_valid_q <= 1'b0;
       end
     end
   end
@@ -973,13 +1181,11 @@ module hn_cmd_tracker
   // Counts, room and busy
   // ==========================================================================
 
-  logic [NUM_FUNC-1:0] func_pending;
   logic [NUM_FUNC-1:0] func_reclaim;
   logic                timed_busy;
   logic                drain_busy;
 
-  assign func_pending = abort_req_q | abort_out_q | fence_rise;
-  assign func_reclaim = reclaim_req_q | (sweep_active_q ? reclaim_mask_q : '0);
+  assign func_reclaim = reclaim_req_q | (sweep_active ? reclaim_mask_q : '0);
 
   hn_cmd_tracker_count #(
       .NUM_FUNC(NUM_FUNC),
@@ -1008,6 +1214,7 @@ module hn_cmd_tracker
       .sq_dec_slot_i    (sq_dec_slot),
       .func_pending_i   (func_pending),
       .func_reclaim_i   (func_reclaim),
+      .func_empty_o     (func_empty),
       .func_room_o      (func_room_o),
       .func_admin_room_o(func_admin_room_o),
       .trk_busy_o       (trk_busy_o),
@@ -1055,10 +1262,10 @@ module hn_cmd_tracker
   // awake, because their completions wake it, except that the timeout clock
   // must run while a timed command is outstanding.
 
-  assign idle_o = fl_ready && !ev_valid_q && disp_idle
+  assign idle_o = fl_ready && !ev_valid_q && disp_idle && xfer_empty && inval_empty
                 && !join_busy && !tout_busy
                 && evt_empty && abt_empty && !abort_valid_q && (abort_req_q == '0)
-                && !sweep_active_q && ((reclaim_req_q | release_req_q) == '0)
+                && !sweep_active && ((reclaim_req_q | release_req_q) == '0)
                 && !gen_rsp_q && !drain_busy && (fence_q == func_fence_i)
                 && ((timeout_i == '0) || !timed_busy);
 
@@ -1075,6 +1282,10 @@ module hn_cmd_tracker
     if (ev_stray) begin
       $warning("%m: back-end completion for tag %0d that is not outstanding", ev_q.tag);
     end
+    if (ev_xfer_stray) begin
+      $warning("%m: back-end transfer request for tag %0d that the back end does not hold",
+               ev_q.tag);
+    end
   end
 `endif
 
@@ -1089,7 +1300,11 @@ module hn_cmd_tracker
   `HN_ASSERT(a_free_not_aborted, ev_free |-> (!rd_abort || (ev_q.ev == EV_ABORT_ACK)))
   `HN_ASSERT(a_tag_free_live, (ev_valid_q && ev_q.ev == EV_TAG_FREE) |-> (rd_busy && rd_done))
   `HN_ASSERT(a_chunk_live,
-             (ev_valid_q && ev_q.ev inside {EV_CHUNK_START, EV_CHUNK_DONE}) |-> rd_busy)
+             (ev_valid_q && (ev_q.ev == EV_CHUNK_DONE) && !ev_stray_retire) |-> rd_busy)
+  `HN_ASSERT_HANDSHAKE(a_ctx_hs, prp_ctx_valid_o, prp_ctx_ready_i, prp_ctx_o)
+  `HN_ASSERT(a_inval_no_overflow, inval_push |-> (32'(inval_count) < INVAL_DEPTH))
+  `HN_COVER(c_inval, inval_sel && prp_ctx_ready_i)
+  `HN_COVER(c_late_start, ev_start_stray)
   `HN_ASSERT(a_chunk_no_overflow, ev_chunk_inc |-> (rd_chunks != '1))
   `HN_ASSERT(a_chunk_no_underflow, ev_chunk_dec |-> (rd_chunks != '0))
   `HN_ASSERT(a_join_once, ev_join |-> (rd_busy && (rd_done == (ev_q.ev == EV_CHUNK_DONE))))
@@ -1108,6 +1323,7 @@ module hn_cmd_tracker
   `HN_ASSERT(a_gen_rsp_next, (gen_chk_valid_i && gen_chk_ready_o) |=> gen_chk_rsp_valid_o)
 
   `HN_COVER(c_stray_cpl, ev_stray)
+  `HN_COVER(c_cpl_waits_chunk, ev_valid_q && (ev_q.ev == EV_BE_CPL) && ev_set_done && !ev_join)
   `HN_COVER(c_free_waits_abort, ev_set_fwait)
   `HN_COVER(c_reclaim, ev_valid_q && ev_q.ev == EV_SWEEP && ev_evt_push)
   `HN_COVER(c_timeout, ev_set_tout)

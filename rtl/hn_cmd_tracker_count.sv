@@ -41,6 +41,7 @@ module hn_cmd_tracker_count
     input logic [NUM_FUNC-1:0] func_reclaim_i,  // firmware-held tags not yet taken back
     output logic [NUM_FUNC-1:0] func_room_o,
     output logic [NUM_FUNC-1:0] func_admin_room_o,
+    output logic [NUM_FUNC-1:0] func_empty_o,  // no tag held or reserved
     output logic [NUM_FUNC-1:0] trk_busy_o,
     output logic [NUM_FUNC-1:0] trk_drain_busy_o,
 
@@ -200,8 +201,8 @@ module hn_cmd_tracker_count
 
   always_comb begin
     for (int f = 0; f < NUM_FUNC; f++) begin
-      trk_busy_o[f] = func_pending_i[f] || (rsv_q[f] != '0) || (used_q[f] != '0)
-                    || func_reclaim_i[f];
+      func_empty_o[f] = (rsv_q[f] == '0) && (used_q[f] == '0);
+      trk_busy_o[f] = func_pending_i[f] || !func_empty_o[f] || func_reclaim_i[f];
       trk_drain_busy_o[f] = func_pending_i[f] || (rsv_q[f] != '0) || (used_q[f] != aer_used_q[f]);
     end
   end

@@ -75,15 +75,15 @@ module hn_cpl_engine_coal
   // ==========================================================================
   // Time scan
   // ==========================================================================
-  // A held vector fires once more than TIME prescaler ticks have passed, so
-  // between TIME and TIME + 1 units after its first event. One vector is
+  // A held vector fires once TIME prescaler ticks have passed, so between
+  // TIME - 1 and TIME units after its first event and never later than TIME. One vector is
   // looked at per cycle, which adds at most NUM_VI cycles.
 
   logic [VIDX_W-1:0] scan_q;
   logic              scan_fire;
 
   assign scan_fire = !event_i && !vec_valid_q && pend_q[scan_q]
-                   && (ticks_q[scan_q] > {1'b0, time_q[vfunc_q[scan_q][FIDX_W-1:0]]});
+                   && (ticks_q[scan_q] >= {1'b0, time_q[vfunc_q[scan_q][FIDX_W-1:0]]});
 
   // ==========================================================================
   // State

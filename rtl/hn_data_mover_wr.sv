@@ -311,7 +311,9 @@ module hn_data_mover_wr
   // ==========================================================================
   // A burst is presented once all of its buffer beats have landed, so W never
   // waits on the back end. The fence is checked when the burst is first
-  // presented; a fenced burst is dropped and its data discarded.
+  // presented; a fenced burst is dropped and its data discarded. The drop also
+  // waits for every buffer beat of the burst, so no buffer read of a chunk is
+  // left after its Transfer done.
 
   burst_t                awq_q         [AWQ_DEPTH];
   logic   [   AWQ_W-1:0] awq_rd_q;
@@ -331,7 +333,7 @@ module hn_data_mover_wr
   assign aw_head = awq_q[awq_rd_q];
   assign aw_data_ready = ((dq_cnt_q - ahead_q) >= CREDIT_W'(aw_head.n_in));
   assign aw_drop       = (awq_cnt_q != '0) && !aw_shown_q && func_fence_i[FENCE_W'(aw_head.func)]
-                       && !wj_full && !b_fire;
+                       && aw_data_ready && !wj_full && !b_fire;
   assign aw_valid_o    = (awq_cnt_q != '0) && !wj_full
                        && (aw_shown_q || (aw_data_ready && !func_fence_i[FENCE_W'(aw_head.func)]));
   assign aw_fire = aw_valid_o && aw_ready_i;

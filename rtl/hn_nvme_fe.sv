@@ -309,6 +309,9 @@ module hn_nvme_fe
   logic                               tag_free_ready;
 
   // PRP engine and data mover
+  trk_xfer_t                          trk_xfer;
+  logic                               trk_xfer_valid;
+  logic                               trk_xfer_ready;
   fw_xfer_t                           fw_xfer;
   logic                               fw_xfer_valid;
   logic                               fw_xfer_ready;
@@ -489,6 +492,8 @@ module hn_nvme_fe
   logic sq_drain_ready_u;
   logic sq_drain_done_u;
   logic evt_trk_valid_u;
+  logic be_xfer_ready_u;
+  logic trk_xfer_valid_u;
 
   assign sqe_land_ready    = sqe_land_ready_u & en_trk;
   assign arb_rsv_ready     = arb_rsv_ready_u & en_trk;
@@ -511,10 +516,12 @@ module hn_nvme_fe
   assign sq_drain_ready    = sq_drain_ready_u & en_trk;
   assign sq_drain_done     = sq_drain_done_u & en_trk;
   assign evt_valid[EVT_TRK] = evt_trk_valid_u & en_trk;
+  assign be_xfer_ready_o   = be_xfer_ready_u & en_trk & out_of_reset_q;
+  assign trk_xfer_valid    = trk_xfer_valid_u & en_trk;
 
   // PRP engine side
   logic prp_ctx_ready_u;
-  logic be_xfer_ready_u;
+  logic trk_xfer_ready_u;
   logic fw_xfer_ready_u;
   logic fw_xfer_refused_u;
   logic prp_ar_valid_u;
@@ -523,7 +530,7 @@ module hn_nvme_fe
   logic seg_valid_u;
 
   assign prp_ctx_ready     = prp_ctx_ready_u & en_prp;
-  assign be_xfer_ready_o   = be_xfer_ready_u & en_prp & out_of_reset_q;
+  assign trk_xfer_ready    = trk_xfer_ready_u & en_prp;
   assign fw_xfer_ready     = fw_xfer_ready_u & en_prp;
   assign fw_xfer_refused   = fw_xfer_refused_u & en_prp;
   assign prp_ar_valid      = prp_ar_valid_u & en_prp;
@@ -627,11 +634,11 @@ module hn_nvme_fe
   assign unit_wake[UNIT_FETCH] = db_wake | sq_tail_valid | qevt_valid | arb_cfg_valid
                                | grant_valid_u | fetch_r_valid | any_fence;
   assign unit_wake[UNIT_TRK]   = sqe_land_valid_u | arb_rsv_valid_u | fetch_rel_valid_u
-                               | be_cpl_valid_i | be_abort_ack_valid_i | fw_cpl_valid
+                               | be_cpl_valid_i | be_xfer_valid_i | be_abort_ack_valid_i | fw_cpl_valid
                                | fw_abort_valid | gen_chk_valid | tag_cfg_valid
                                | chunk_start_valid_u | chunk_done_valid_u
                                | tag_free_valid_u | sq_drain_valid | any_fence;
-  assign unit_wake[UNIT_PRP]   = prp_ctx_valid_u | be_xfer_valid_i | fw_xfer_valid
+  assign unit_wake[UNIT_PRP]   = prp_ctx_valid_u | trk_xfer_valid_u | fw_xfer_valid
                                | prp_r_valid | any_fence;
   assign unit_wake[UNIT_DM]    = seg_valid_u | dm_r_valid | dm_b_valid | be_buf_rdata_valid_i
                                | any_fence;
@@ -1141,6 +1148,12 @@ module hn_nvme_fe
     .prp_ctx_o           (prp_ctx),
     .prp_ctx_valid_o     (prp_ctx_valid_u),
     .prp_ctx_ready_i     (prp_ctx_ready),
+    .be_xfer_i           (be_xfer_i),
+    .be_xfer_valid_i     (be_xfer_valid_i),
+    .be_xfer_ready_o     (be_xfer_ready_u),
+    .xfer_o              (trk_xfer),
+    .xfer_valid_o        (trk_xfer_valid_u),
+    .xfer_ready_i        (trk_xfer_ready),
     .chunk_start_tag_i   (chunk_start_tag),
     .chunk_start_valid_i (chunk_start_valid),
     .chunk_start_ready_o (chunk_start_ready_u),
@@ -1172,9 +1185,9 @@ module hn_nvme_fe
     .ctx_i              (prp_ctx),
     .ctx_valid_i        (prp_ctx_valid),
     .ctx_ready_o        (prp_ctx_ready_u),
-    .be_xfer_i          (be_xfer_i),
-    .be_xfer_valid_i    (be_xfer_valid_i),
-    .be_xfer_ready_o    (be_xfer_ready_u),
+    .be_xfer_i          (trk_xfer),
+    .be_xfer_valid_i    (trk_xfer_valid),
+    .be_xfer_ready_o    (trk_xfer_ready_u),
     .fw_xfer_i          (fw_xfer),
     .fw_xfer_valid_i    (fw_xfer_valid),
     .fw_xfer_ready_o    (fw_xfer_ready_u),

@@ -461,6 +461,12 @@ package hn_pkg;
     be_xfer_t xfer;
   } fw_xfer_t;
 
+  // Back-end transfer request after the tracker has counted its chunk
+  typedef struct packed {
+    logic     failed;  // the command already has an error, so no DMA
+    be_xfer_t xfer;
+  } trk_xfer_t;
+
   typedef enum logic [1:0] {
     CHUNK_OK        = 2'd0,
     CHUNK_DATA_ERR  = 2'd1,

@@ -20,12 +20,12 @@ module hn_prp_engine
 
     // Transfer requests
     input  trk_xfer_t be_xfer_i,
-    input  logic     be_xfer_valid_i,
-    output logic     be_xfer_ready_o,
-    input  fw_xfer_t fw_xfer_i,
-    input  logic     fw_xfer_valid_i,
-    output logic     fw_xfer_ready_o,
-    output logic     fw_xfer_refused_o,
+    input  logic      be_xfer_valid_i,
+    output logic      be_xfer_ready_o,
+    input  fw_xfer_t  fw_xfer_i,
+    input  logic      fw_xfer_valid_i,
+    output logic      fw_xfer_ready_o,
+    output logic      fw_xfer_refused_o,
 
     input logic [NUM_FUNC-1:0] func_fence_i,
 
@@ -55,7 +55,6 @@ module hn_prp_engine
   localparam int unsigned FENCE_W = (NUM_FUNC > 1) ? $clog2(NUM_FUNC) : 1;
   localparam int unsigned TAG_IDX_W = $clog2(NUM_TAGS);
   localparam int unsigned NUM_LINES = 8;
-  localparam int unsigned LINE_W = $clog2(NUM_LINES);
   localparam int unsigned NUM_PARK = 4;
   localparam int unsigned PARK_W = $clog2(NUM_PARK);
   localparam int unsigned SEQ_W = 6;
@@ -79,6 +78,7 @@ module hn_prp_engine
   typedef struct packed {
     be_xfer_t          xfer;
     logic              from_fw;
+    logic              failed;
     logic [SEQ_W-1:0]  seq;
     logic              replay;
     logic [PARK_W-1:0] park;
@@ -126,28 +126,6 @@ module hn_prp_engine
   } s2_t;
 
   // ==========================================================================
-  // Helpers
-  // ==========================================================================
-
-  // Entries of a list line starting at slot position pos, with rem data
-  // entries left. The last slot of a list page chains when more remain.
-  function automatic logic [4:0] line_geom(input logic [8:0] slot_lo, input logic [IDX_W-1:0] rem);
-    logic [3:0] room;
-    logic       chain;
-    logic [3:0] cnt;
-    room  = 4'd8 - {1'b0, slot_lo[2:0]};
-    chain = (slot_lo[8:3] == 6'h3f) && (rem > IDX_W'(room));
-    if (chain) begin
-      cnt = room - 4'd1;
-    end else if (rem < IDX_W'(room)) begin
-      cnt = rem[3:0];
-    end else begin
-      cnt = room;
-    end
-    return {chain, cnt};
-  endfunction
-
-  // ==========================================================================
   // Context RAM
   // ==========================================================================
 
@@ -189,12 +167,10 @@ module hn_prp_engine
   ctx_row_t                 wb_row_q;
 
   // Park slots
-  logic     [ NUM_PARK-1:0] park_valid_q;
-  logic     [ NUM_PARK-1:0] park_busy_q;
-  req_t                     park_req_q   [NUM_PARK];
-  logic     [NUM_LINES-1:0] park_wait_q  [NUM_PARK];
-  logic     [ NUM_PARK-1:0] park_older_q [NUM_PARK];
-
+  logic                     park_empty;
+  logic                     replay_valid;
+  logic     [   PARK_W-1:0] replay_slot;
+  req_t                     replay_req;
 
   // Output queues
   logic     [          2:0] start_free;
@@ -215,7 +191,7 @@ module hn_prp_engine
 
   // Tags in flight are passed in, so the call is re-evaluated when they move
   function automatic logic tag_busy(input tag_t tag, input logic [2:0] held_valid,
-                                    input tag_t held_tag[3]);
+                                    input tag_t [2:0] held_tag);
     logic hit;
     hit = 1'b0;
     for (int i = 0; i < 3; i++) begin
@@ -227,23 +203,27 @@ module hn_prp_engine
   endfunction
 
   logic [2:0] busy_valid;
-  tag_t       busy_tag   [3];
+  tag_t [2:0] busy_tag;
 
   assign busy_valid  = {wb_valid_q, s2_valid_q, s1_valid_q};
   assign busy_tag[0] = s1_req_q.xfer.tag;
   assign busy_tag[1] = s2_q.req.xfer.tag;
   assign busy_tag[2] = wb_tag_q;
 
-  logic                s0_go;
-  logic [         2:0] new_inflight;
-  logic [         2:0] park_free;
-  logic                admit;
-  logic                ctx_take;
-  logic [NUM_PARK-1:0] replay_elig;
-  logic                replay_take;
-  logic [  PARK_W-1:0] replay_slot;
-  logic                fw_take;
-  logic                be_take;
+  logic                 s0_go;
+  logic [          2:0] new_inflight;
+  logic [          2:0] park_free;
+  logic [NUM_LINES-1:0] wait_mask;
+  logic                 go_park;
+  logic                 go_emit;
+  logic                 out_full;
+  logic                 older_parked;
+  logic                 admit;
+  logic                 admit_fw;
+  logic                 ctx_take;
+  logic                 replay_take;
+  logic                 fw_take;
+  logic                 be_take;
 
   assign s0_go = !s1_valid_q || s1_advance;
 
@@ -255,48 +235,25 @@ module hn_prp_engine
     if (s2_valid_q && !s2_q.req.replay) begin
       new_inflight = new_inflight + 3'd1;
     end
-    park_free = '0;
-    for (int p = 0; p < NUM_PARK; p++) begin
-      park_free = park_free + 3'(!park_valid_q[p]);
-    end
   end
 
-  assign admit = (park_free > new_inflight) && (start_free > 3'(s1_valid_q && !s1_req_q.replay));
-
-  // Replay eligibility: the oldest parked chunk of its tag, not in flight,
-  // and none of the lines it waits for still pending
-  always_comb begin
-    for (int p = 0; p < NUM_PARK; p++) begin
-      replay_elig[p] = park_valid_q[p] && !park_busy_q[p]
-                     && ((park_wait_q[p] & line_pend) == '0)
-                     && !tag_busy(park_req_q[p].xfer.tag, busy_valid, busy_tag);
-      for (int q = 0; q < NUM_PARK; q++) begin
-        if (park_older_q[p][q] && park_valid_q[q]
-            && (park_req_q[q].xfer.tag == park_req_q[p].xfer.tag)) begin
-          replay_elig[p] = 1'b0;
-        end
-      end
-    end
-    replay_slot = '0;
-    for (int p = NUM_PARK - 1; p >= 0; p--) begin
-      if (replay_elig[p]) begin
-        replay_slot = PARK_W'(p);
-      end
-    end
-  end
+  // A firmware request also needs a place in the start queue. It never meets
+  // another firmware request in stage 1, which holds one at most.
+  assign admit = (park_free > new_inflight);
+  assign admit_fw = admit && (start_free != '0);
 
   logic fw_in_s1;
 
   assign fw_in_s1 = s1_valid_q && (s1_src_q == SRC_FW);
   assign ctx_take = !wb_valid_q && ctx_valid_i && !tag_busy(ctx_i.tag, busy_valid, busy_tag);
-  assign replay_take = !wb_valid_q && !ctx_take && s0_go && (|replay_elig);
-  assign fw_take     = !wb_valid_q && !ctx_take && !replay_take && s0_go && admit
+  assign replay_take = !wb_valid_q && !ctx_take && s0_go && replay_valid;
+  assign fw_take     = !wb_valid_q && !ctx_take && !replay_take && s0_go && admit_fw
                      && fw_xfer_valid_i && !fw_in_s1 && !tag_busy(
       fw_xfer_i.xfer.tag, busy_valid, busy_tag
   );
   assign be_take     = !wb_valid_q && !ctx_take && !replay_take && !fw_take && s0_go && admit
                      && !tag_busy(
-      be_xfer_i.tag, busy_valid, busy_tag
+      be_xfer_i.xfer.tag, busy_valid, busy_tag
   );
 
   assign ctx_ready_o = !wb_valid_q && !tag_busy(ctx_i.tag, busy_valid, busy_tag);
@@ -328,13 +285,13 @@ module hn_prp_engine
       ram_wdata.werr = CHUNK_OK;
     end else if (replay_take) begin
       ram_req  = 1'b1;
-      ram_addr = park_req_q[replay_slot].xfer.tag[TAG_IDX_W-1:0];
+      ram_addr = replay_req.xfer.tag[TAG_IDX_W-1:0];
     end else if (fw_take) begin
       ram_req  = 1'b1;
       ram_addr = fw_xfer_i.xfer.tag[TAG_IDX_W-1:0];
     end else if (be_fire) begin
       ram_req  = 1'b1;
-      ram_addr = be_xfer_i.tag[TAG_IDX_W-1:0];
+      ram_addr = be_xfer_i.xfer.tag[TAG_IDX_W-1:0];
     end
   end
 
@@ -347,20 +304,22 @@ module hn_prp_engine
     end else if (s0_go) begin
       s1_valid_q <= replay_take || fw_take || be_fire;
       if (replay_take) begin
-        s1_req_q <= park_req_q[replay_slot];
+        s1_req_q <= replay_req;
         s1_req_q.replay <= 1'b1;
         s1_req_q.park <= replay_slot;
         s1_src_q <= SRC_REPLAY;
       end else if (fw_take) begin
         s1_req_q.xfer    <= fw_xfer_i.xfer;
         s1_req_q.from_fw <= 1'b1;
+        s1_req_q.failed  <= 1'b0;
         s1_req_q.replay  <= 1'b0;
         s1_req_q.park    <= '0;
         s1_src_q         <= SRC_FW;
         s1_gen_q         <= fw_xfer_i.gen;
       end else if (be_fire) begin
-        s1_req_q.xfer    <= be_xfer_i;
+        s1_req_q.xfer    <= be_xfer_i.xfer;
         s1_req_q.from_fw <= 1'b0;
+        s1_req_q.failed  <= be_xfer_i.failed;
         s1_req_q.replay  <= 1'b0;
         s1_req_q.park    <= '0;
         s1_src_q         <= SRC_BE;
@@ -371,7 +330,9 @@ module hn_prp_engine
   // ==========================================================================
   // Stage 1: context read and page arithmetic
   // ==========================================================================
-  // Firmware requests are accepted here, once the generation has been read.
+  // Firmware requests are accepted here, once the generation has been read,
+  // and only they push a chunk start. The tracker has already counted every
+  // back-end chunk when it forwarded the request.
 
   logic fw_refuse;
   logic s1_drop;
@@ -381,100 +342,56 @@ module hn_prp_engine
   assign fw_refuse         = (s1_src_q == SRC_FW) && (ram_rdata.gen != s1_gen_q);
   assign s1_advance        = !s2_valid_q || s2_advance;
   assign s1_drop           = fw_refuse;
-  assign s1_push_start     = s1_valid_q && s1_advance && !s1_req_q.replay && !s1_drop;
+  assign s1_push_start     = s1_valid_q && s1_advance && (s1_src_q == SRC_FW) && !s1_drop;
 
   assign fw_xfer_ready_o   = s1_valid_q && (s1_src_q == SRC_FW) && s1_advance;
   assign fw_xfer_refused_o = fw_xfer_ready_o && fw_refuse;
 
-  logic [     12:0] p0;
-  logic [     20:0] xoff;
-  logic [      9:0] blen;
-  logic [     21:0] xend;
-  logic [     20:0] rel;
-  logic [     12:0] room;
-  logic [IDX_W-1:0] e_nx;
-  logic             nx_valid;
-  logic [     21:0] tot_rest;
-  logic [      4:0] geom_c;
-  logic [IDX_W-1:0] d0;
-  logic [IDX_W-1:0] d1;
+  logic [LSLOT_W-1:0] cur_next_slot;
+  logic [        4:0] geom_n;
+
+  hn_prp_engine_geom u_geom (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .valid_i     (s1_valid_q),
+      .prp1_off_i  (ram_rdata.prp1[11:2]),
+      .prp2_off_i  (ram_rdata.prp2[11:0]),
+      .widx_i      (ram_rdata.widx),
+      .werr_i      (ram_rdata.werr),
+      .offset_i    (s1_req_q.xfer.offset),
+      .len_dw_i    (s1_req_q.xfer.len_dw),
+      .total_i     (s1_req_q.xfer.total),
+      .in0_o       (s1_calc.in0),
+      .list_o      (s1_calc.list),
+      .nent_o      (s1_calc.nent),
+      .off0_o      (s1_calc.off0),
+      .e0_o        (s1_calc.e0),
+      .e1_o        (s1_calc.e1),
+      .split_o     (s1_calc.split),
+      .len0_o      (s1_calc.len0),
+      .len1_o      (s1_calc.len1),
+      .chain_o     (s1_calc.chain_c),
+      .cnt_o       (s1_calc.cnt_c),
+      .idx_next_o  (s1_calc.idx_n),
+      .list_err_o  (s1_calc.list_err),
+      .use0_cur_o  (s1_calc.use0_c),
+      .use0_next_o (s1_calc.use0_n),
+      .use1_cur_o  (s1_calc.use1_c),
+      .use1_next_o (s1_calc.use1_n),
+      .pos0_o      (s1_calc.pos0),
+      .pos1_o      (s1_calc.pos1),
+      .range_err_o (s1_calc.range_err),
+      .advance_o   (s1_calc.adv),
+      .next_slot_i (cur_next_slot[8:0]),
+      .next_rem_i  (s2_q.nent - s2_q.idx_n),
+      .next_chain_o(geom_n[4]),
+      .next_cnt_o  (geom_n[3:0])
+  );
 
   always_comb begin
-    s1_calc        = '0;
     s1_calc.req    = s1_req_q;
     s1_calc.row    = ram_rdata;
     s1_calc.fenced = func_fence_i[FENCE_W'(ram_rdata.func)];
-
-    // Page 0 is what PRP1 covers
-    // A PRP1 that is not dword aligned fails every segment of the command,
-    // and its low bits are left out so that segment lengths stay in dwords
-    p0             = 13'(PAGE_BYTES) - {1'b0, ram_rdata.prp1[11:2], 2'b00};
-    xoff           = s1_req_q.xfer.offset;
-    blen           = {s1_req_q.xfer.len_dw, 2'b00};
-    xend           = {1'b0, xoff} + 22'(blen);
-    rel            = xoff - 21'(p0);
-    tot_rest       = s1_req_q.xfer.total - 22'(p0);
-
-    s1_calc.in0    = (22'(xoff) < 22'(p0));
-    s1_calc.list   = (s1_req_q.xfer.total > (22'(p0) + 22'(PAGE_BYTES)));
-    s1_calc.nent   = IDX_W'((tot_rest + 22'(PAGE_BYTES - 1)) >> 12);
-
-    if (s1_calc.in0) begin
-      room         = p0 - 13'(xoff);
-      s1_calc.off0 = {ram_rdata.prp1[11:2], 2'b00} + xoff[11:0];
-      s1_calc.e0   = '0;
-      s1_calc.e1   = '0;
-    end else begin
-      room         = 13'(PAGE_BYTES) - {1'b0, rel[11:0]};
-      s1_calc.off0 = rel[11:0];
-      s1_calc.e0   = IDX_W'(rel[20:12]);
-      s1_calc.e1   = IDX_W'(rel[20:12]) + 1'b1;
-    end
-    s1_calc.split   = (13'(blen) > room);
-    s1_calc.len0    = s1_calc.split ? room[9:0] : blen;
-    s1_calc.len1    = blen - s1_calc.len0;
-
-    // Entry where the next chunk of the tag will start
-    nx_valid        = (xend >= 22'(p0));
-    e_nx            = IDX_W'((xend - 22'(p0)) >> 12);
-
-    // Current line of the walk
-    geom_c          = line_geom(ram_rdata.prp2[11:3], s1_calc.nent - ram_rdata.widx);
-    s1_calc.chain_c = geom_c[4];
-    s1_calc.cnt_c   = geom_c[3:0];
-    s1_calc.idx_n   = ram_rdata.widx + IDX_W'(geom_c[3:0]);
-
-    if (ram_rdata.werr != CHUNK_OK) begin
-      s1_calc.list_err = ram_rdata.werr;
-    end else if ((ram_rdata.widx == '0) && (ram_rdata.prp2[2:0] != 3'b0)) begin
-      s1_calc.list_err = CHUNK_PRP_ERR;
-    end else if (geom_c[3:0] == 4'd0) begin
-      // A list pointer on the last slot of a page with more than one entry left
-      s1_calc.list_err = CHUNK_PRP_ERR;
-    end else begin
-      s1_calc.list_err = CHUNK_OK;
-    end
-
-    // Which line holds each used entry
-    d0 = s1_calc.e0 - ram_rdata.widx;
-    d1 = s1_calc.e1 - ram_rdata.widx;
-    s1_calc.use0_c = !s1_calc.in0 && (d0 < IDX_W'(geom_c[3:0]));
-    s1_calc.use0_n = !s1_calc.in0 && (d0 == IDX_W'(geom_c[3:0]));
-    s1_calc.use1_c = s1_calc.split && (d1 < IDX_W'(geom_c[3:0]));
-    s1_calc.use1_n = s1_calc.split && (d1 == IDX_W'(geom_c[3:0]));
-    s1_calc.pos0 = ram_rdata.prp2[5:3] + d0[2:0];
-    s1_calc.pos1 = ram_rdata.prp2[5:3] + d1[2:0];
-
-    // Chunks move forward one page at most, so any other distance means the
-    // requests left their offset order
-    s1_calc.range_err = s1_calc.list
-                      && ((!s1_calc.in0 && !s1_calc.use0_c)
-                          || (s1_calc.split && !s1_calc.use1_c && !s1_calc.use1_n)
-                          || (!s1_calc.in0 && (s1_calc.e0 >= s1_calc.nent))
-                          || (s1_calc.split && (s1_calc.e1 >= s1_calc.nent)));
-
-    s1_calc.adv = s1_calc.list && nx_valid && (e_nx == s1_calc.idx_n) && (e_nx < s1_calc.nent);
-
     if (s1_push_start) begin
       s1_calc.req.seq = start_seq;
     end
@@ -496,48 +413,28 @@ module hn_prp_engine
   // Stage 2: list lookup, emit or park
   // ==========================================================================
 
-  logic                          cur_hit;
-  logic                          cur_full;
-  logic          [   LINE_W-1:0] cur_line;
-  hpage_t                        cur_page_a;
-  chunk_status_e                 cur_err_a;
-  hpage_t                        cur_page_b;
-  chunk_status_e                 cur_err_b;
-  logic          [  LSLOT_W-1:0] cur_next_slot;
-  chunk_status_e                 cur_next_err;
-  logic                          nxt_hit;
-  logic                          nxt_full;
-  logic          [   LINE_W-1:0] nxt_line;
-  hpage_t                        nxt_page;
-  chunk_status_e                 nxt_err;
+  logic          cur_full;
+  hpage_t        cur_page_a;
+  chunk_status_e cur_err_a;
+  hpage_t        cur_page_b;
+  chunk_status_e cur_err_b;
+  chunk_status_e cur_next_err;
+  logic          nxt_full;
+  hpage_t        nxt_page;
+  chunk_status_e nxt_err;
 
-  logic                          alloc_valid;
-  logic                          alloc_demand;
-  logic          [    IDX_W-1:0] alloc_idx;
-  logic          [  LSLOT_W-1:0] alloc_slot;
-  logic          [          3:0] alloc_cnt;
-  logic                          alloc_chain;
-  logic                          alloc_ok;
-  logic                          alloc_free;
-  logic          [   LINE_W-1:0] alloc_line;
-
-  logic                          need_c;
-  logic                          need_n;
-  logic                          ok_c;
-  logic                          ok_n;
-  logic                          n_err_only;
-  logic                          older_parked;
-  logic                          go_emit;
-  logic                          go_park;
-  logic          [NUM_LINES-1:0] wait_mask;
-  logic          [          4:0] geom_n;
-  logic                          prefetch;
-  logic                          out_full;
-  out_rec_t                      rec;
-  hpage_t                        page0;
-  hpage_t                        page1;
-  chunk_status_e                 err0;
-  chunk_status_e                 err1;
+  logic          need_c;
+  logic          need_n;
+  logic          ok_c;
+  logic          ok_n;
+  logic          n_err_only;
+  logic          prefetch;
+  logic          chunk_valid;
+  out_rec_t      rec;
+  hpage_t        page0;
+  hpage_t        page1;
+  chunk_status_e err0;
+  chunk_status_e err1;
 
   hn_prp_engine_lines #(
       .NUM_FUNC (NUM_FUNC),
@@ -550,31 +447,29 @@ module hn_prp_engine
       .lk_idx_next_i     (s2_q.idx_n),
       .lk_pos_a_i        (s2_q.pos0),
       .lk_pos_b_i        (s2_q.pos1),
-      .cur_hit_o         (cur_hit),
       .cur_full_o        (cur_full),
-      .cur_line_o        (cur_line),
       .cur_page_a_o      (cur_page_a),
       .cur_err_a_o       (cur_err_a),
       .cur_page_b_o      (cur_page_b),
       .cur_err_b_o       (cur_err_b),
       .cur_next_slot_o   (cur_next_slot),
       .cur_next_err_o    (cur_next_err),
-      .nxt_hit_o         (nxt_hit),
       .nxt_full_o        (nxt_full),
-      .nxt_line_o        (nxt_line),
       .nxt_page_o        (nxt_page),
       .nxt_err_o         (nxt_err),
-      .alloc_valid_i     (alloc_valid),
-      .alloc_demand_i    (alloc_demand),
-      .alloc_tag_i       (s2_q.req.xfer.tag),
-      .alloc_func_i      (s2_q.row.func),
-      .alloc_idx_i       (alloc_idx),
-      .alloc_slot_i      (alloc_slot),
-      .alloc_cnt_i       (alloc_cnt),
-      .alloc_chain_i     (alloc_chain),
-      .alloc_ok_o        (alloc_ok),
-      .alloc_free_o      (alloc_free),
-      .alloc_line_o      (alloc_line),
+      .chunk_valid_i     (chunk_valid),
+      .emit_i            (go_emit),
+      .need_cur_i        (need_c),
+      .need_next_i       (need_n),
+      .more_i            (s2_q.idx_n < s2_q.nent),
+      .func_i            (s2_q.row.func),
+      .cur_slot_i        (s2_q.row.prp2[63:3]),
+      .cur_cnt_i         (s2_q.cnt_c),
+      .cur_chain_i       (s2_q.chain_c),
+      .next_cnt_i        (geom_n[3:0]),
+      .next_chain_i      (geom_n[4]),
+      .wait_o            (wait_mask),
+      .prefetch_o        (prefetch),
       .clr_demand_valid_i(s2_valid_q && go_emit),
       .clr_demand_tag_i  (s2_q.req.xfer.tag),
       .inval_valid_i     (ctx_take),
@@ -590,16 +485,6 @@ module hn_prp_engine
       .busy_o            (lines_busy)
   );
 
-  always_comb begin
-    older_parked = 1'b0;
-    for (int p = 0; p < NUM_PARK; p++) begin
-      if (park_valid_q[p] && (park_req_q[p].xfer.tag == s2_q.req.xfer.tag)
-          && (!s2_q.req.replay || park_older_q[s2_q.req.park][p])) begin
-        older_parked = 1'b1;
-      end
-    end
-  end
-
   // Lines the chunk needs. The line after the current one is addressed from
   // the current line, so it can only be fetched once that line has landed.
   assign need_c     = s2_q.use0_c || s2_q.use1_c || s2_q.adv;
@@ -607,64 +492,15 @@ module hn_prp_engine
   assign n_err_only = cur_full && (cur_next_err != CHUNK_OK);
   assign ok_c       = !need_c || cur_full;
   assign ok_n       = !need_n || nxt_full || n_err_only;
-  assign geom_n     = line_geom(cur_next_slot[8:0], s2_q.nent - s2_q.idx_n);
 
   logic direct;
 
-  assign direct = s2_q.fenced || !s2_q.list || (s2_q.list_err != CHUNK_OK) || s2_q.range_err;
+  assign direct = s2_q.fenced || s2_q.req.failed || !s2_q.list || (s2_q.list_err != CHUNK_OK)
+                || s2_q.range_err;
   assign go_emit = !older_parked && (direct || (ok_c && ok_n));
   assign go_park = !go_emit;
 
-  // One line fetch at most per chunk: the current line, else the next line
-  // on demand, else the next line ahead of use
-  // A read ahead only takes a free line, so it never evicts another tag's line
-  assign prefetch = go_emit && !direct && cur_full && (cur_next_err == CHUNK_OK) && !nxt_hit
-                  && (s2_q.idx_n < s2_q.nent) && alloc_free;
-
-  always_comb begin
-    alloc_valid  = 1'b0;
-    alloc_demand = 1'b1;
-    alloc_idx    = s2_q.row.widx;
-    alloc_slot   = s2_q.row.prp2[63:3];
-    alloc_cnt    = s2_q.cnt_c;
-    alloc_chain  = s2_q.chain_c;
-    if (s2_valid_q && !direct && !older_parked) begin
-      if (need_c && !cur_hit) begin
-        alloc_valid = 1'b1;
-      end else if (need_n && cur_full && !n_err_only && !nxt_hit) begin
-        alloc_valid = 1'b1;
-        alloc_idx   = s2_q.idx_n;
-        alloc_slot  = cur_next_slot;
-        alloc_cnt   = geom_n[3:0];
-        alloc_chain = geom_n[4];
-      end else if (prefetch) begin
-        alloc_valid  = 1'b1;
-        alloc_demand = 1'b0;
-        alloc_idx    = s2_q.idx_n;
-        alloc_slot   = cur_next_slot;
-        alloc_cnt    = geom_n[3:0];
-        alloc_chain  = geom_n[4];
-      end
-    end
-    // A zero-entry line cannot be fetched; its chunk stays on the error path
-    if (alloc_cnt == 4'd0) begin
-      alloc_valid = 1'b0;
-    end
-  end
-
-  // Park wait set
-  always_comb begin
-    wait_mask = '0;
-    if (need_c && cur_hit && !cur_full) begin
-      wait_mask[cur_line] = 1'b1;
-    end
-    if (need_n && nxt_hit && !nxt_full) begin
-      wait_mask[nxt_line] = 1'b1;
-    end
-    if (alloc_valid && alloc_ok && alloc_demand) begin
-      wait_mask[alloc_line] = 1'b1;
-    end
-  end
+  assign chunk_valid = s2_valid_q && !direct && !older_parked;
 
   always_comb begin
     page0 = cur_page_a;
@@ -693,6 +529,10 @@ module hn_prp_engine
     if (s2_q.row.prp1[1:0] != 2'b0) begin
       err0 = CHUNK_PRP_ERR;
       err1 = CHUNK_PRP_ERR;
+    end
+    if (s2_q.req.failed) begin
+      err0 = CHUNK_DATA_ERR;
+      err1 = CHUNK_DATA_ERR;
     end
     if (s2_q.fenced) begin
       err0 = CHUNK_FENCED;
@@ -769,55 +609,42 @@ module hn_prp_engine
   // Park slots
   // ==========================================================================
 
-  logic              park_new;
-  logic [PARK_W-1:0] park_new_slot;
-  logic              park_emit_free;
+  logic park_new;
+  logic park_again;
+  logic park_release;
 
-  always_comb begin
-    park_new_slot = '0;
-    for (int p = NUM_PARK - 1; p >= 0; p--) begin
-      if (!park_valid_q[p]) begin
-        park_new_slot = PARK_W'(p);
-      end
-    end
-  end
+  assign park_new     = s2_valid_q && go_park && !s2_q.req.replay;
+  assign park_again   = s2_valid_q && go_park && s2_q.req.replay;
+  assign park_release = s2_valid_q && go_emit && !out_full && s2_q.req.replay;
 
-  assign park_new       = s2_valid_q && go_park && !s2_q.req.replay;
-  assign park_emit_free = s2_valid_q && go_emit && !out_full && s2_q.req.replay;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      park_valid_q <= '0;
-      park_busy_q  <= '0;
-      for (int p = 0; p < NUM_PARK; p++) begin
-        park_req_q[p]   <= '0;
-        park_wait_q[p]  <= '0;
-        park_older_q[p] <= '0;
-      end
-    end else begin
-      if (replay_take) begin
-        park_busy_q[replay_slot] <= 1'b1;
-      end
-      if (s2_valid_q && go_park && s2_q.req.replay) begin
-        park_busy_q[s2_q.req.park] <= 1'b0;
-        park_wait_q[s2_q.req.park] <= wait_mask;
-      end
-      if (park_emit_free) begin
-        park_valid_q[s2_q.req.park] <= 1'b0;
-        park_busy_q[s2_q.req.park]  <= 1'b0;
-      end
-      if (park_new) begin
-        for (int p = 0; p < NUM_PARK; p++) begin
-          park_older_q[p][park_new_slot] <= 1'b0;
-        end
-        park_valid_q[park_new_slot] <= 1'b1;
-        park_busy_q[park_new_slot]  <= 1'b0;
-        park_req_q[park_new_slot]   <= s2_q.req;
-        park_wait_q[park_new_slot]  <= wait_mask;
-        park_older_q[park_new_slot] <= park_valid_q;
-      end
-    end
-  end
+  hn_prp_engine_park #(
+      .NUM_LINES(NUM_LINES),
+      .NUM_PARK (NUM_PARK),
+      .REQ_W    ($bits(req_t))
+  ) u_park (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .line_pend_i   (line_pend),
+      .held_valid_i  (busy_valid),
+      .held_tag_i    (busy_tag),
+      .replay_valid_o(replay_valid),
+      .replay_slot_o (replay_slot),
+      .replay_req_o  (replay_req),
+      .replay_take_i (replay_take),
+      .free_count_o  (park_free),
+      .s2_tag_i      (s2_q.req.xfer.tag),
+      .s2_replay_i   (s2_q.req.replay),
+      .s2_slot_i     (s2_q.req.park),
+      .older_parked_o(older_parked),
+      .park_new_i    (park_new),
+      .park_req_i    (s2_q.req),
+      .park_wait_i   (wait_mask),
+      .repark_i      (park_again),
+      .release_i     (park_release),
+      .ctx_take_i    (ctx_take),
+      .ctx_tag_i     (ctx_i.tag),
+      .empty_o       (park_empty)
+  );
 
   // ==========================================================================
   // Start and segment queues
@@ -858,45 +685,33 @@ module hn_prp_engine
   // Idle when no request is in the pipeline or parked, no list read is
   // pending or queued, and no chunk_start or segment waits to leave.
 
-  assign idle_o = !s1_valid_q && !s2_valid_q && !wb_valid_q && (park_valid_q == '0)
+  assign idle_o = !s1_valid_q && !s2_valid_q && !wb_valid_q && park_empty
                 && !out_busy && !lines_busy;
 
   // ==========================================================================
   // Assertions
   // ==========================================================================
 
-  logic ctx_tag_parked;
-
-  always_comb begin
-    ctx_tag_parked = 1'b0;
-    for (int p = 0; p < NUM_PARK; p++) begin
-      if (park_valid_q[p] && (park_req_q[p].xfer.tag == ctx_i.tag)) begin
-        ctx_tag_parked = 1'b1;
-      end
-    end
-  end
-
   // disable iff reads the asynchronous reset, which Verilator takes for a synchronous use
   /* verilator lint_off SYNCASYNCNET */
   `HN_ASSERT_HANDSHAKE(a_start_hs, chunk_start_valid_o, chunk_start_ready_i, chunk_start_tag_o)
   `HN_ASSERT_HANDSHAKE(a_seg_hs, seg_valid_o, seg_ready_i, seg_o)
-  `HN_ASSERT(a_park_room, park_new |-> !park_valid_q[park_new_slot])
   `HN_ASSERT(a_refused_with_ready, fw_xfer_refused_o |-> fw_xfer_ready_o)
   `HN_ASSERT(a_fw_ready_held, fw_xfer_ready_o |-> fw_xfer_valid_i)
-  `HN_ASSERT(a_no_ctx_for_parked, ctx_take |-> !ctx_tag_parked)
   `HN_ASSERT(
       a_seg_len,
       seg_valid_o |-> ((seg_o.len != '0) && (seg_o.len <= 10'd512) && (seg_o.len[1:0] == 2'b0) && (seg_o.buf_off[1:0] == 2'b0)))
   `HN_ASSERT(a_seg_dword, (seg_valid_o && (seg_o.skip == CHUNK_OK)) |-> (seg_o.haddr[1:0] == 2'b0))
   `HN_ASSERT(a_seg_in_page,
              seg_valid_o |-> ((13'(seg_o.haddr[11:0]) + 13'(seg_o.len)) <= 13'(PAGE_BYTES)))
-  `HN_ASSERT(a_tag_range, be_xfer_valid_i |-> (32'(be_xfer_i.tag) < NUM_TAGS))
+  `HN_ASSERT(a_tag_range, be_xfer_valid_i |-> (32'(be_xfer_i.xfer.tag) < NUM_TAGS))
   `HN_ASSERT_KNOWN(a_seg_valid_known, seg_valid_o)
   `HN_ASSERT_KNOWN(a_start_valid_known, chunk_start_valid_o)
   `HN_COVER(c_park, park_new)
-  `HN_COVER(c_prefetch, prefetch && alloc_ok)
+  `HN_COVER(c_prefetch, prefetch)
   `HN_COVER(c_walk_adv, wb_valid_q)
   `HN_COVER(c_refused, fw_xfer_refused_o)
+  `HN_COVER(c_failed_skip, out_push && s2_q.req.failed)
   /* verilator lint_on SYNCASYNCNET */
 
 endmodule

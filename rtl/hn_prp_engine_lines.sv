@@ -22,33 +22,31 @@ module hn_prp_engine_lines
     input  logic          [  IDX_W-1:0] lk_idx_next_i,
     input  logic          [        2:0] lk_pos_a_i,
     input  logic          [        2:0] lk_pos_b_i,
-    output logic                        cur_hit_o,
     output logic                        cur_full_o,
-    output logic          [ LINE_W-1:0] cur_line_o,
     output hpage_t                      cur_page_a_o,
     output chunk_status_e               cur_err_a_o,
     output hpage_t                      cur_page_b_o,
     output chunk_status_e               cur_err_b_o,
     output logic          [LSLOT_W-1:0] cur_next_slot_o,
     output chunk_status_e               cur_next_err_o,
-    output logic                        nxt_hit_o,
     output logic                        nxt_full_o,
-    output logic          [ LINE_W-1:0] nxt_line_o,
     output hpage_t                      nxt_page_o,
     output chunk_status_e               nxt_err_o,
 
-    // Line allocation and fetch
-    input  logic                alloc_valid_i,
-    input  logic                alloc_demand_i,
-    input  tag_t                alloc_tag_i,
-    input  func_t               alloc_func_i,
-    input  logic  [  IDX_W-1:0] alloc_idx_i,
-    input  logic  [LSLOT_W-1:0] alloc_slot_i,
-    input  logic  [        3:0] alloc_cnt_i,
-    input  logic                alloc_chain_i,
-    output logic                alloc_ok_o,
-    output logic                alloc_free_o,
-    output logic  [ LINE_W-1:0] alloc_line_o,
+    // Line demand of the chunk in stage 2
+    input  logic                  chunk_valid_i,
+    input  logic                  emit_i,
+    input  logic                  need_cur_i,
+    input  logic                  need_next_i,
+    input  logic                  more_i,
+    input  func_t                 func_i,
+    input  logic  [  LSLOT_W-1:0] cur_slot_i,
+    input  logic  [          3:0] cur_cnt_i,
+    input  logic                  cur_chain_i,
+    input  logic  [          3:0] next_cnt_i,
+    input  logic                  next_chain_i,
+    output logic  [NUM_LINES-1:0] wait_o,
+    output logic                  prefetch_o,
 
     // Tag maintenance
     input logic clr_demand_valid_i,
@@ -106,6 +104,10 @@ module hn_prp_engine_lines
 
   logic          [NUM_LINES-1:0] cur_match;
   logic          [NUM_LINES-1:0] nxt_match;
+  logic                          cur_hit;
+  logic                          nxt_hit;
+  logic          [   LINE_W-1:0] cur_line;
+  logic          [   LINE_W-1:0] nxt_line;
 
   always_comb begin
     for (int l = 0; l < NUM_LINES; l++) begin
@@ -117,12 +119,12 @@ module hn_prp_engine_lines
   end
 
   always_comb begin
-    cur_hit_o       = |cur_match;
-    nxt_hit_o       = |nxt_match;
+    cur_hit         = |cur_match;
+    nxt_hit         = |nxt_match;
     cur_full_o      = 1'b0;
     nxt_full_o      = 1'b0;
-    cur_line_o      = '0;
-    nxt_line_o      = '0;
+    cur_line        = '0;
+    nxt_line        = '0;
     cur_page_a_o    = '0;
     cur_page_b_o    = '0;
     cur_err_a_o     = CHUNK_OK;
@@ -134,7 +136,7 @@ module hn_prp_engine_lines
     for (int l = 0; l < NUM_LINES; l++) begin
       if (cur_match[l]) begin
         cur_full_o      = (state_q[l] == LINE_FULL);
-        cur_line_o      = LINE_W'(l);
+        cur_line        = LINE_W'(l);
         cur_page_a_o    = page_q[l][lk_pos_a_i];
         cur_err_a_o     = err_q[l][lk_pos_a_i];
         cur_page_b_o    = page_q[l][lk_pos_b_i];
@@ -144,7 +146,7 @@ module hn_prp_engine_lines
       end
       if (nxt_match[l]) begin
         nxt_full_o = (state_q[l] == LINE_FULL);
-        nxt_line_o = LINE_W'(l);
+        nxt_line   = LINE_W'(l);
         nxt_page_o = page_q[l][slot_q[l][2:0]];
         nxt_err_o  = err_q[l][slot_q[l][2:0]];
       end
@@ -159,6 +161,8 @@ module hn_prp_engine_lines
 
   logic [NUM_LINES-1:0] free_vec;
   logic [NUM_LINES-1:0] evict_vec;
+  logic                 alloc_ok;
+  logic [   LINE_W-1:0] alloc_line;
 
   always_comb begin
     for (int l = 0; l < NUM_LINES; l++) begin
@@ -168,26 +172,80 @@ module hn_prp_engine_lines
   end
 
   always_comb begin
-    alloc_ok_o   = 1'b0;
-    alloc_line_o = '0;
+    alloc_ok   = 1'b0;
+    alloc_line = '0;
     for (int l = NUM_LINES - 1; l >= 0; l--) begin
       if (evict_vec[l]) begin
-        alloc_ok_o   = 1'b1;
-        alloc_line_o = LINE_W'(l);
+        alloc_ok   = 1'b1;
+        alloc_line = LINE_W'(l);
       end
     end
     for (int l = NUM_LINES - 1; l >= 0; l--) begin
       if (free_vec[l]) begin
-        alloc_ok_o   = 1'b1;
-        alloc_line_o = LINE_W'(l);
+        alloc_ok   = 1'b1;
+        alloc_line = LINE_W'(l);
       end
     end
   end
 
-  logic alloc_fire;
+  // One line fetch at most per chunk: the current line, else the next line
+  // on demand, else the next line ahead of use. A read ahead only takes a
+  // free line, so it never evicts another tag's line. A zero-entry line
+  // cannot be fetched, and its chunk stays on the error path.
+  logic               n_err_only;
+  logic               next_demand;
+  logic               alloc_valid;
+  logic               alloc_demand;
+  logic [  IDX_W-1:0] alloc_idx;
+  logic [LSLOT_W-1:0] alloc_slot;
+  logic [        3:0] alloc_cnt;
+  logic               alloc_chain;
+  logic               alloc_fire;
 
-  assign alloc_fire   = alloc_valid_i && alloc_ok_o;
-  assign alloc_free_o = |free_vec;
+  assign n_err_only = cur_full_o && (cur_next_err_o != CHUNK_OK);
+  assign next_demand = need_next_i && cur_full_o && !n_err_only && !nxt_hit;
+  assign prefetch_o = chunk_valid_i && emit_i && cur_full_o && (cur_next_err_o == CHUNK_OK)
+                    && !nxt_hit && more_i && (free_vec != '0);
+
+  always_comb begin
+    alloc_valid  = 1'b0;
+    alloc_demand = 1'b1;
+    alloc_idx    = lk_idx_cur_i;
+    alloc_slot   = cur_slot_i;
+    alloc_cnt    = cur_cnt_i;
+    alloc_chain  = cur_chain_i;
+    if (chunk_valid_i) begin
+      if (need_cur_i && !cur_hit) begin
+        alloc_valid = 1'b1;
+      end else if (next_demand || prefetch_o) begin
+        alloc_valid  = 1'b1;
+        alloc_demand = next_demand;
+        alloc_idx    = lk_idx_next_i;
+        alloc_slot   = cur_next_slot_o;
+        alloc_cnt    = next_cnt_i;
+        alloc_chain  = next_chain_i;
+      end
+    end
+    if (alloc_cnt == 4'd0) begin
+      alloc_valid = 1'b0;
+    end
+  end
+
+  assign alloc_fire = alloc_valid && alloc_ok;
+
+  // Lines a parked chunk waits for
+  always_comb begin
+    wait_o = '0;
+    if (need_cur_i && cur_hit && !cur_full_o) begin
+      wait_o[cur_line] = 1'b1;
+    end
+    if (need_next_i && nxt_hit && !nxt_full_o) begin
+      wait_o[nxt_line] = 1'b1;
+    end
+    if (alloc_fire && alloc_demand) begin
+      wait_o[alloc_line] = 1'b1;
+    end
+  end
 
   // ==========================================================================
   // Fetch queue
@@ -230,7 +288,7 @@ module hn_prp_engine_lines
 
   always_ff @(posedge clk_i) begin
     if (alloc_fire) begin
-      fq_q[fq_wr_q] <= alloc_line_o;
+      fq_q[fq_wr_q] <= alloc_line;
     end
   end
 
@@ -315,18 +373,18 @@ module hn_prp_engine_lines
 
       // New line
       if (alloc_fire) begin
-        state_q[alloc_line_o]     <= LINE_PEND;
-        stale_q[alloc_line_o]     <= 1'b0;
-        demand_q[alloc_line_o]    <= alloc_demand_i;
-        chain_q[alloc_line_o]     <= alloc_chain_i;
-        half_q[alloc_line_o]      <= alloc_slot_i[2];
-        tag_q[alloc_line_o]       <= alloc_tag_i;
-        func_q[alloc_line_o]      <= alloc_func_i;
-        idx_q[alloc_line_o]       <= alloc_idx_i;
-        slot_q[alloc_line_o]      <= alloc_slot_i;
-        cnt_q[alloc_line_o]       <= alloc_cnt_i;
-        next_slot_q[alloc_line_o] <= {alloc_slot_i[LSLOT_W-1:3] + 1'b1, 3'b0};
-        next_err_q[alloc_line_o]  <= CHUNK_OK;
+        state_q[alloc_line]     <= LINE_PEND;
+        stale_q[alloc_line]     <= 1'b0;
+        demand_q[alloc_line]    <= alloc_demand;
+        chain_q[alloc_line]     <= alloc_chain;
+        half_q[alloc_line]      <= alloc_slot[2];
+        tag_q[alloc_line]       <= lk_tag_i;
+        func_q[alloc_line]      <= func_i;
+        idx_q[alloc_line]       <= alloc_idx;
+        slot_q[alloc_line]      <= alloc_slot;
+        cnt_q[alloc_line]       <= alloc_cnt;
+        next_slot_q[alloc_line] <= {alloc_slot[LSLOT_W-1:3] + 1'b1, 3'b0};
+        next_err_q[alloc_line]  <= CHUNK_OK;
       end
     end
   end
@@ -378,7 +436,6 @@ module hn_prp_engine_lines
   `HN_ASSERT(a_one_nxt_match, $onehot0(nxt_match))
   `HN_ASSERT(a_ar_not_fenced,
              (ar_valid_o && !shown_q) |-> !func_fence_i[FENCE_W'(ar_o.user[FUNC_W-1:0])])
-  `HN_ASSERT(a_alloc_count, alloc_fire |-> (alloc_cnt_i != 4'd0))
   `HN_ASSERT_KNOWN(a_ar_valid_known, ar_valid_o)
   /* verilator lint_on SYNCASYNCNET */
 

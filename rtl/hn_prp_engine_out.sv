@@ -101,8 +101,9 @@ module hn_prp_engine_out
   // ==========================================================================
   // Segment queue
   // ==========================================================================
-  // A chunk's segments leave only after its chunk_start has been taken, so the
-  // tracker counts the chunk before the data mover can finish it. A parked
+  // A firmware chunk's segments leave only after its chunk_start has been
+  // taken, so the tracker counts the chunk before the data mover can finish
+  // it. Back-end chunks were counted before they reached the engine. A parked
   // chunk can be overtaken by any number of others, so sequence numbers wrap
   // and are only compared for equality with the starts still queued. A match
   // on a wrapped number delays the segment until that start leaves.
@@ -124,7 +125,7 @@ module hn_prp_engine_out
   always_comb begin
     head_started = 1'b1;
     for (int i = 0; i < START_DEPTH; i++) begin
-      if (start_vld_q[i] && (start_seq_q[i] == out_head.seq)) begin
+      if (out_head.seg0.from_fw && start_vld_q[i] && (start_seq_q[i] == out_head.seq)) begin
         head_started = 1'b0;
       end
     end

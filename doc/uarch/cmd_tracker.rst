@@ -23,6 +23,8 @@ The unit is built from the parts below.
    * - ``hn_cmd_tracker_join``
      - Command records, join queue, completion build, dispatch times and
        timeout scan
+   * - ``hn_cmd_tracker_xfer``
+     - Transfer request FIFO toward the PRP engine and stray table
    * - ``hn_cmd_tracker_count``
      - Per-function and per-SQ counts, reservations, limits, room, busy and
        SQ drain
@@ -97,13 +99,14 @@ completion.
 The two dispatch queues hold two commands each, so a stalled back end never
 blocks the mailbox and the reverse. A queue head of a fenced function is not
 loaded. It is sent to the event stage as a drop, and its command completes
-with ``drop`` set.
+with ``drop`` set. The queues see ``func_fence_i`` one cycle late, so a head
+loaded in the first fenced cycle is still sent.
 
 2.2 Event stage
 ---------------
 
 Every per-tag update other than allocation passes through one event stage,
-one event per cycle, chosen by round robin among the twelve sources below.
+one event per cycle, chosen by round robin among the thirteen sources below.
 The event is registered in the cycle its input is taken and applied in the
 next, so the event stage reads the flops after every earlier event has
 written them and needs no forwarding.
@@ -122,30 +125,76 @@ written them and needs no forwarding.
    * - ``fw_cpl``
      - As ``be_cpl`` for a firmware-held command with a matching
        generation. Dropped without notice otherwise.
-   * - ``chunk_start``, ``chunk_done``
-     - Chunk count up or down. An error status sets lstat if it is empty.
+   * - ``be_xfer``
+     - Chunk count up, and the request forwarded to the PRP engine
+       (section 2.3)
+   * - ``chunk_start``
+     - Chunk count up, while firmware holds the command and it is not
+       complete. A later one (after a reclaim) is not counted and its tag
+       goes to the stray table (section 2.3).
+   * - ``chunk_done``
+     - Chunk count down. An error status sets lstat if it is empty.
    * - ``tag_free``
      - Free, or wait when an abort that names the tag is outstanding
    * - ``be_abort_ack``
      - Clears a single-tag abort and frees a waiting tag, or clears a
-       whole-function abort and starts a release sweep
+       whole-function abort and starts a release sweep. Posts
+       ``EVT_ABORT_DONE`` with the function of the abort and info = tag,
+       with bit 15 set for a whole-function abort.
    * - ``fw_abort``
      - Single-tag abort to the back end, or a whole-function abort request
    * - Immediate, queue drops
      - Completion arrived with no chunks
    * - Sweep
-     - Reclaim or release one tag (section 2.4)
+     - Reclaim or release one tag (section 2.5)
    * - Timeout
-     - Timeout report and abort (section 2.5)
+     - Timeout report and abort (section 2.6)
+
+A ``be_cpl`` is not taken in a cycle where ``be_xfer`` is offered, and a
+``fw_cpl`` is not taken in a cycle where ``chunk_start`` is offered. The
+request is therefore counted first, and a completion that the back end sends
+in the cycle after its last transfer request still finds the chunk in
+flight.
 
 A command joins when its completion has arrived and its chunk count is zero,
 in whichever event makes the second condition true. The tag then goes on the
 join queue, whose RAM holds every tag, so the event stage never stalls on
 it. Sources that may post a firmware event or an abort are taken only while
-the event FIFO and the abort FIFO (four entries each) have a free place, so
-``tag_free`` is always accepted within one round-robin turn.
+the event FIFO and the abort FIFO (four entries each) have a free place.
+``tag_free`` is accepted within one round-robin turn unless the context
+invalidation FIFO (section 2.3) is full.
 
-2.3 Completion build
+2.3 Transfer requests
+---------------------
+
+A back-end transfer request is taken by the event stage and counted in the
+cycle after it is accepted. It is accepted only while the forward FIFO (four
+entries) and the stray table (two entries) have room for it and for a
+request still in the event stage. The event stage pushes it into the FIFO as
+``trk_xfer_t``, with ``failed`` set when lstat already holds Data Transfer
+Error or PRP Offset Invalid, and the FIFO head is presented on ``xfer``. The
+PRP engine turns a failed request into skipped segments, so every chunk
+requested after the first error of a command does no DMA.
+
+A request for a tag that is not busy, not dispatched to the back end, or
+already complete is a back-end protocol error. It is not counted. It is
+forwarded with ``failed`` set, so its Transfer done still returns with the
+error flag, and a simulation warning is printed. No firmware event is
+posted. Its tag is held in the stray table, and the next ``chunk_done`` of
+that tag is retired there instead of being counted. A firmware
+``chunk_start`` for a command that firmware no longer holds, which happens
+when a transfer was accepted just before a reclaim, is handled the same way
+without a warning.
+
+A tag freed from an admin command is also sent to the PRP engine on the
+context channel, with the next generation and both PRPs 0, through a FIFO of
+four entries. The PRP engine then refuses a late firmware transfer that still
+names the old generation. This invalidation goes ahead of a landing's
+context unless that context is already being presented. Sources that may
+free a tag (``tag_free``, ``be_abort_ack`` and the sweep) are taken only
+while the FIFO has room.
+
+2.4 Completion build
 --------------------
 
 The join queue head is popped when the build stage is empty or leaving. The
@@ -155,7 +204,7 @@ when the function is fenced. The per-SQ count falls when ``cpl`` is taken.
 From the joining event to ``cpl_valid_o`` takes 5 cycles, and one request
 can leave per cycle.
 
-2.4 Fence, abort and sweep
+2.5 Fence, abort and sweep
 --------------------------
 
 A rising ``func_fence_i`` bit requests a whole-function abort and a reclaim
@@ -165,16 +214,27 @@ FIFO. A whole-function abort of a function waits while the back-end output
 register holds a command of that function, so the abort follows every
 command the back end receives.
 
-The sweep visits tags 0 to ``NUM_TAGS`` - 1, one event each, for every
-function in its mask. It takes back a firmware-held command (its generation
-moves on when it is freed, and ``EVT_FUNC_RESET`` is posted with the tag),
-and it frees tags whose free waited for a whole-function acknowledgement. A
-sweep starts only when the mailbox output register holds no command of a
-function to reclaim. A sweep takes ``NUM_TAGS`` cycles (1,024 in the large
-build, 256 in the small one) when no other source competes, and at most
-twelve times that.
+The sweep walks the tags in a circle for the functions in its reclaim and
+release masks. It takes back a firmware-held command (its generation moves
+on when it is freed, and ``EVT_FUNC_RESET`` is posted with the tag), and it
+frees tags whose free waited for a whole-function acknowledgement. It probes
+one tag a cycle. A tag that needs one of these actions, or that the event
+stage or a mailbox dispatch writes in its probe cycle, is held in a register
+until its event is taken, and the probe waits meanwhile. The event decides
+again from the flops. Any other tag is passed without an event.
 
-2.5 Timeout
+Requests are taken into the masks only when the mailbox output register
+holds no command of a function to reclaim. A request joins a running sweep,
+which then goes on for ``NUM_TAGS`` more tags from where it stands, so every
+tag is visited after every request it carries. A function that holds no tag
+and no reservation, and has no abort outstanding, leaves the reclaim mask at
+once, because nothing of it is left to reclaim. This lets its reset end
+without waiting for the sweep, and keeps a sweep that is still running from
+reclaiming the function's next commands. A sweep with no competing source
+takes ``NUM_TAGS`` cycles from its last request (1,024 in the large build,
+256 in the small one), plus the wait for an event at each tag it acts on.
+
+2.6 Timeout
 -----------
 
 The dispatch handshake writes the cycle count into one of two time RAMs, one
@@ -188,7 +248,7 @@ finding that meets a full candidate register rewinds the scan to its tag. A
 command is reported between ``timeout_i`` and ``timeout_i`` + ``NUM_TAGS`` +
 16 cycles after its dispatch while the event FIFO has room.
 
-2.6 Other latencies
+2.7 Other latencies
 -------------------
 
 The latencies below are measured from the cycle the input is taken.
@@ -240,6 +300,15 @@ The arrays are listed below for the large build.
    * - Per-tag state
      - 1,024 x 28
      - Flops
+   * - Transfer request FIFO
+     - 4 x 79
+     - Flops
+   * - Stray table
+     - 2 x 10
+     - Flops
+   * - Context invalidation FIFO
+     - 4 x 20
+     - Flops
    * - Per-SQ counts
      - 514 x 11
      - Flops
@@ -289,6 +358,9 @@ The outcomes below hold inside the unit.
 
    * - Case
      - Outcome
+   * - ``be_xfer`` and ``be_cpl`` offered together
+     - The request is taken first. A completion of its tag then waits for
+       the chunk.
    * - ``be_cpl`` and ``chunk_done`` of one tag together
      - Taken in round-robin order. The command joins once, in the later
        event.
@@ -316,8 +388,8 @@ The outcomes below hold inside the unit.
 =======
 
 ``idle_o`` is 1 when the free list is filled and no event, landing,
-dispatch, join, build, abort, sweep, timeout candidate, ``gen_chk`` response
-or SQ drain is pending, every fence edge has been seen, and either
+dispatch, join, build, abort, sweep, timeout candidate, ``gen_chk`` response,
+forwarded transfer request, context invalidation or SQ drain is pending, every fence edge has been seen, and either
 ``timeout_i`` is 0 or no command other than an Asynchronous Event Request is
 in flight. Tags held by the back end or firmware do not keep the unit awake,
 because their completions wake it. The timeout clock counts only while the
@@ -334,4 +406,24 @@ The items below are not built.
   is counted from the dispatch handshake.
 - The dispatch time is 32 bits. A command outstanding for more than 2^32
   cycles after ``timeout_i`` was 0 may be reported late.
-- The unit has not been synthesized or timed.
+- A firmware chunk is counted when its ``chunk_start`` arrives, a few
+  cycles after the PRP engine accepted ``fw_xfer``. A ``fw_cpl`` of the same
+  command that arrives in between joins without the chunk, so firmware must
+  post an admin completion only after ``FW_XFER_STATUS`` of its last chunk
+  shows done.
+- A firmware transfer accepted just before the reclaim of its tag is not
+  counted, so the function reset does not wait for its chunk. The data
+  mover checks the fence before the chunk's DMA, but the reset can end
+  before the chunk reaches that check.
+- A request forwarded before the first error of its command was recorded
+  is not failed. The data mover's tag error flag covers it while an earlier
+  chunk of the tag is still held there.
+- A stray transfer request whose tag also has counted chunks in flight is
+  retired by the first ``chunk_done`` of that tag, so one counted chunk is
+  then retired by the stray chunk's done, and its error status may be taken
+  for the command.
+- Synthesis of the unit alone at the slow corner misses the 2.6 ns clock.
+  The worst paths are the timeout age compare in ``hn_cmd_tracker_join``
+  (32-bit subtract behind the high fanout of the cycle count), the
+  per-function counts in ``hn_cmd_tracker_count``, and the input valids
+  through the event arbiter to the readies.

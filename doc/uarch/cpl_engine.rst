@@ -128,9 +128,9 @@ Each vector holds a count of events and a time in 100 us units, counted by a
 prescaler of 38,400 cycles. An event fires at once for the admin CQ's vector,
 for a vector with coalescing disabled, when THR or TIME of the function is 0,
 or when THR events are already held. Otherwise it is held. A scan visits one
-vector per cycle and fires a held vector once more than TIME prescaler ticks
-have passed since its first held event, which is between TIME and TIME + 1
-units after it, plus at most ``NUM_VI`` cycles. The ``vec`` output register
+vector per cycle and fires a held vector once TIME prescaler ticks have
+passed since its first held event, which is between TIME - 1 and TIME units
+after it, plus at most ``NUM_VI`` cycles. The ``vec`` output register
 sends one event every 2 cycles at most.
 
 3. Memories

@@ -117,8 +117,9 @@ flagged. The chunk then records that status, and a chunk's status is the
 first error recorded for it.
 
 The fence is checked again when an AR or AW is first presented. A fenced
-write burst is dropped and its buffer data discarded, with
-``CHUNK_FENCED``. A fenced read is not issued. The slot then waits only for
+write burst is dropped once all of its buffer beats have landed, and its
+data is discarded, with ``CHUNK_FENCED``. Waiting for the beats keeps every
+buffer read of a chunk ahead of its Transfer done. A fenced read is not issued. The slot then waits only for
 the beats of a read already issued and ends with ``CHUNK_FENCED``.
 
 An error response on a data read or write sets the tag error flag of every
@@ -128,6 +129,10 @@ ends with the tag's last held chunk. It can never reach the next command on
 the tag, because that command starts only after every chunk of this one has
 retired. Beats of a read slot with an error response are not written to the
 buffer unless already presented.
+
+The tag error flag covers chunks that were already past the tracker when the
+error happened. A chunk requested after the tracker has recorded the error
+arrives with ``skip`` set by the PRP engine and needs no flag.
 
 6. Idle
 =======
@@ -139,5 +144,8 @@ or queued, and the aligners hold nothing.
 7. Not built
 ============
 
-Chunks of a failed command that reach the data mover after every earlier
-chunk of the tag has retired are not flagged, and do their DMA.
+A chunk that the tracker forwarded before the error was recorded, and that
+reaches the data mover after every earlier chunk of the tag has retired, is
+not flagged and does its DMA. The window is the few cycles between the
+retirement of the failing chunk and the tracker taking its ``chunk_done``,
+plus the PRP engine's pipeline.

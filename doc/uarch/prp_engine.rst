@@ -5,11 +5,30 @@ Heuchera-NVMe PRP Engine
 1. Structure
 ============
 
-The PRP engine (``hn_prp_engine``) turns each transfer request into a
-``chunk_start`` and one or two host segments. It keeps one PRP context per
-tag in a one-port RAM, a cache of eight PRP list lines (``hn_prp_engine_lines``),
-four park slots for chunks that wait for a list line, and a start queue and a
-segment queue of four entries each (``hn_prp_engine_out``).
+The PRP engine (``hn_prp_engine``) turns each transfer request into one or
+two host segments. Back-end requests come from the tracker (``be_xfer``, of
+type ``trk_xfer_t``), which has already counted their chunks. Firmware
+requests come from the firmware registers, and for each accepted one the
+engine sends a ``chunk_start`` so that the tracker counts it. The engine is
+built from the parts below.
+
+.. list-table:: Parts
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Module
+     - Content
+   * - ``hn_prp_engine``
+     - Context RAM (one port, one row per tag), request select, pipeline
+       registers, line demand and segment build, walk write-back
+   * - ``hn_prp_engine_geom``
+     - Page split and list line geometry of stage 1
+   * - ``hn_prp_engine_lines``
+     - Cache of eight PRP list lines and the list reads
+   * - ``hn_prp_engine_park``
+     - Four park slots for chunks that wait for a list line
+   * - ``hn_prp_engine_out``
+     - Start queue and segment queue, four entries each
 
 A context row holds the fields below. The row is written whole, by the
 tracker's ``ctx`` and by the walk write-back.
@@ -98,16 +117,17 @@ cycle that the context RAM is not written.
        write the context RAM.
    * - S1
      - Context available. Check a firmware request's generation and answer
-       it. Push ``chunk_start``. Compute pages, lengths, entries and the
-       current line's geometry.
+       it, and push its ``chunk_start``. Compute pages, lengths, entries and
+       the current line's geometry.
    * - S2
      - Look up the current and next line, then emit the chunk to the segment
        queue, or park it and allocate the missing line. Queue a read-ahead
        line and the walk write-back.
 
-A chunk's segments leave the segment queue only after its ``chunk_start`` has
-been taken. ``chunk_start`` leaves in the order of acceptance, segments in the
-order of emission, which differ when a chunk is parked.
+A firmware chunk's segments leave the segment queue only after its
+``chunk_start`` has been taken. ``chunk_start`` leaves in the order of
+acceptance, segments in the order of emission, which differ when a chunk is
+parked. A back-end request needs no place in the start queue.
 
 5. Ordering and collisions
 ==========================
@@ -138,7 +158,9 @@ The outcomes below hold inside the engine.
 
 A firmware request is answered in S1: ``fw_xfer_ready_o`` is high for one
 cycle, and ``fw_xfer_refused_o`` is high in the same cycle when the
-generation does not match. A refused request produces nothing else.
+generation does not match. A refused request produces nothing else. The tracker writes the context of a freed admin tag again with the next
+generation and both PRPs 0, so a late request that names the old generation
+is refused.
 
 6. Errors and fence
 ===================
@@ -153,6 +175,9 @@ The error rules below give each segment's ``skip``.
      - Segment status
    * - Function fenced when the chunk reaches S1
      - ``CHUNK_FENCED`` for every segment, no list read
+   * - Back-end request with ``failed`` set
+     - ``CHUNK_DATA_ERR`` for every segment, no list read and no walk
+       write-back
    * - PRP1 bits 1:0 not zero
      - ``CHUNK_PRP_ERR`` for every segment of the command
    * - PRP2 used as a page with a nonzero offset
