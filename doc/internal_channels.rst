@@ -174,6 +174,12 @@ CID, status, dword 0, and ``drop`` when the function is fenced. The
 completion engine answers with ``tag_free`` once the CQE's B response has
 arrived, or at once for a dropped CQE, and the tracker then frees the tag.
 
+When an admin tag is freed, the tracker rewrites its PRP context with the
+next generation and both PRPs zero, so a firmware transfer that still names
+the old generation is refused. A firmware ``chunk_start`` counts only while
+firmware holds the command. Every abort acknowledgement is reported to
+firmware as ``EVT_ABORT_DONE``.
+
 At a fence the tracker sends one whole-function abort on ``be_abort``,
 drops commands of the function still queued for dispatch, takes back the
 tags of admin commands held by firmware (their generation moves on, and

@@ -405,10 +405,13 @@ module hn_cmd_tracker
 
   always_comb begin
     src_valid             = '0;
-    // A transfer request goes ahead of a completion offered in the same
-    // cycle, and a firmware chunk start ahead of a firmware completion, so a
-    // completion never joins before a chunk requested earlier.
-    src_valid[S_BE_CPL]   = be_cpl_valid_i && evt_room && !be_xfer_valid_i;
+    // A transfer request goes ahead of a completion of the same tag offered
+    // in the same cycle, and a firmware chunk start ahead of a firmware
+    // completion, so a completion never joins before a chunk requested
+    // earlier. Other tags are not held back, to avoid starving completions
+    // under a steady stream of requests.
+    src_valid[S_BE_CPL]   = be_cpl_valid_i && evt_room
+                            && !(be_xfer_valid_i && (be_xfer_i.tag == be_cpl_i.tag));
     src_valid[S_FW_CPL]   = fw_cpl_valid_i && !chunk_start_valid_i;
     src_valid[S_CSTART]   = chunk_start_valid_i && stray_room;
     src_valid[S_CDONE]    = chunk_done_valid_i;
@@ -958,6 +961,11 @@ module hn_cmd_tracker
     if (ev_q.ev == EV_ABORT_ACK) begin
       ev_evt.func = ev_q.func;
       ev_evt.info = {ev_q.whole, 5'b0, ev_q.tag};
+    end
+    // A reclaim names the generation the command had, so firmware forgets
+    // only that command and not a newer one on the same tag
+    if (ev_q.ev == EV_SWEEP) begin
+      ev_evt.info = {2'b0, rd_gen, ev_q.tag};
     end
   end
   assign ev_abort = '{whole_func: 1'b0, func: rd_func, tag: ev_q.tag};

@@ -349,8 +349,11 @@ class hn_tb_fw;
     events.push_back(evt);
     if (evt.code == hn_pkg::EVT_SHUTDOWN) wr(hn_regs_pkg::FW_SHN_ACK, evt.func);
     if (evt.code == hn_pkg::EVT_FUNC_RESET) begin
+      // The event names the reclaimed command by tag and generation
       for (int i = held_aer.size() - 1; i >= 0; i--) begin
-        if (held_aer[i].func == evt.func) held_aer.delete(i);
+        if (held_aer[i].func == evt.func && held_aer[i].tag == evt.info[9:0] &&
+            held_aer[i].gen == evt.info[13:10])
+          held_aer.delete(i);
       end
     end
     // Doorbell errors complete a held Asynchronous Event Request of the function
