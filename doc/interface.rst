@@ -1324,7 +1324,9 @@ receives one Transfer done on ``be_done``. The rules below apply.
 - Requests of one tag carry the same direction and total. ``offset`` plus
   4 times ``len_dw`` is at most ``total``.
 - A request is made only for a tag that the back end holds, and none after
-  the tag's completion.
+  the tag's completion. The completion is offered only once every request of
+  the tag has been accepted, or in the same cycles as the last request while
+  that request is still offered. The block then takes the request first.
 - The buffer named by ``handle`` holds the chunk's bytes from byte 0 and is
   owned by the block until Transfer done.
 - The completion may come before the chunks are done. The CQE then waits for

@@ -864,7 +864,7 @@ module tb_cmd_tracker;
       if (done_q.size() > 0) chunk_done <= done_q[0];
     end
     if (!be_cpl_valid || be_cpl_ready) begin
-      be_cpl_valid <= be_cpl_q.size() > 0 && chance(pct_valid);
+      be_cpl_valid <= be_cpl_q.size() > 0 && chance(pct_valid) && !xfer_waits(be_cpl_q[0].tag);
       if (be_cpl_q.size() > 0) be_cpl <= be_cpl_q[0];
     end
     if (!be_abort_ack_valid || be_abort_ack_ready) begin
@@ -1939,6 +1939,15 @@ module tb_cmd_tracker;
   endtask
 
   // Completion and chunk request meeting at the tracker
+  // The back end offers a completion only once every transfer request of
+  // its tag has been taken, or together with the one still held on offer
+  function automatic bit xfer_waits(tag_t tag);
+    foreach (xfer_q[i]) begin
+      if (xfer_q[i].tag == tag && !(i == 0 && be_xfer_valid)) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
   task automatic phase_race();
     pct_valid = 100;
     for (int offset = 0; offset <= 3; offset++) begin
