@@ -8,7 +8,9 @@ Heuchera-NVMe Design Review
 The architecture plan was reviewed before design work by working concrete
 cases through it. The findings below were each shown with a failing case, and
 the plan now carries every fix. The last column names the test or run that
-covers the case. A name marked planned is not yet in the test list.
+covers the case. Every test named is in ``dv/tests.txt`` and runs in
+``make test``. A test marked known-fail there fails for the reason given on
+its line.
 
 .. list-table:: Plan review findings
    :header-rows: 1
@@ -27,8 +29,8 @@ covers the case. A name marked planned is not yet in the test list.
        commands. Old commands are lost and new ones run twice.
      - CQEs report a consumed head per SQ, advanced by the fetch unit in
        grant order once every SQE of a read has landed.
-     - planned: top_r1_sq_head (small full SQ, long reordered read latency,
-       host refilling on every CQE)
+     - top_r1_sq_head (8-entry SQ, 100 to 400 cycles of reordered read
+       latency, host refilling on every CQE)
    * - R2
      - High
      - Two pipelines decided ready-list membership. A tail doorbell meeting
@@ -38,8 +40,8 @@ covers the case. A name marked planned is not yet in the test list.
      - The arbiter alone owns tail, fetch head and a listed bit per slot,
        takes tail updates as events with same-slot forwarding, and discards
        a popped slot that was deleted, fenced or reassigned.
-     - planned: top_r2_doorbell_race, and an arbiter assertion that every
-       slot is listed or empty
+     - top_r2_doorbells, top_r5_db_storm, top_review_lists, and the arbiter
+       assertion that a live slot with entries is listed
    * - R3
      - High
      - A head doorbell released a CQ's wait list while a CQE was between its
@@ -48,8 +50,8 @@ covers the case. A name marked planned is not yet in the test list.
      - The completion engine alone writes CQ head, tail and phase and does
        the full test, parking and release in one pipeline with same-CQ
        forwarding.
-     - planned: top_r3_cq_full_shared (4-entry CQ shared by 16 SQs, host
-       reaping in every pipeline phase)
+     - top_r3_shared_cq (4-entry CQ shared by 16 SQs, random reap delays),
+       cpl_traffic, and the CQ pipeline model (``make model``)
    * - R4
      - High
      - SQE beats shared RREADY with data reads. A back end that refuses
@@ -57,8 +59,8 @@ covers the case. A name marked planned is not yet in the test list.
        data, stalled R and deadlocked the block.
      - Every host read reserves its landing space before AR, so R beats are
        never held back by a consumer. A full dispatch queue stops grants.
-     - planned: top_r4_backend_refuse, and an assertion that RREADY never
-       waits on a consumer
+     - top_r4_refuse (back end refusing commands while it waits for write
+       data, SQE reads returned ahead of data)
    * - R5
      - Medium
      - One-port macros could not carry the pointer arrays or the tag free
@@ -66,8 +68,9 @@ covers the case. A name marked planned is not yet in the test list.
      - Pointer arrays in flops or 1R1W banks below the macro threshold, one
        writer each. Tags are reserved by count at the grant and popped as
        SQEs land.
-     - planned: top_r5_doorbell_rate, and synthesis showing no one-port
-       macro with two accesses a cycle
+     - top_r5_db_storm (a doorbell every cycle across 13 SQs). The check in
+       synthesis that no one-port macro takes two accesses a cycle has not
+       been run.
    * - R6
      - High
      - A function reset waited for tags nothing released: Asynchronous Event
@@ -78,9 +81,8 @@ covers the case. A name marked planned is not yet in the test list.
        completion engine flushes the function's wait lists, and the tracker
        takes back firmware-held tags with a reset event. Firmware
        completions carry a tag generation.
-     - planned: top_reset_traffic (FLR and CC.EN 1 to 0 with held
-       Asynchronous Event Requests, a full parked CQ, and granted fetches
-       under AR backpressure)
+     - top_flr_aer (known-fail, see ``dv/tests.txt``), top_ctrl_reset,
+       top_shutdown, top_flr_many, top_flr_traffic
    * - R7
      - High
      - An abort named only a tag. The back end completed tag 100, the tag
@@ -91,22 +93,22 @@ covers the case. A name marked planned is not yet in the test list.
        names, every dispatched command gets one completion, no tag with an
        outstanding abort is freed, and a reset ends only after its abort is
        acknowledged.
-     - planned: top_abort_race (timeout, host Abort and FLR with the back end
-       completing in the abort's cycle and tags recycled at once)
+     - top_timeout_abort, trk_abort, trk_race, and the lifecycle model
+       (``make model``)
    * - R8
      - High
      - One one-port reorder buffer needed two port cycles a beat, capping
        host-to-device data at 16 bytes a cycle, below the link's 20.6.
      - Two one-port banks by beat parity.
-     - planned: top_r8_write_bw (write bandwidth reported next to the read
-       target)
+     - top_perf_write (bytes a cycle from the host, printed next to the read
+       figure)
    * - R9
      - Medium
      - A 512-byte chunk at a dword host offset spans 17 beats, but a read
        slot had 16 rows. Splitting chunks halved the useful slots.
      - 17 rows per read slot.
-     - planned: top_r9_prp_offsets (512-byte chunks at every dword offset
-       of PRP1, bytes and throughput)
+     - top_r9_offsets (512-byte chunks at all 1,024 dword offsets of PRP1),
+       dm_traffic
    * - R10
      - Medium
      - The command record could not hold PRP1, PRP2, status and dword 0.
@@ -140,7 +142,8 @@ specification now states, in the section given.
        generation and is refused on a mismatch. A queue command for a
        function that is fenced or not ready is refused (sections 9.5, 9.7
        and 11.6).
-     - planned: top_late_fw_request
+     - top_flr_aer (its late transfer and completion checks pass, the test
+       is known-fail for another reason), lifecycle model
    * - S2
      - High
      - A reset clears the listed bits of a function while its slots are still
@@ -149,7 +152,7 @@ specification now states, in the section given.
      - At a function's clear every ready list of the function is emptied
        and its listed bits cleared in the same step. An SQ deletion ends only
        after its slot has left its list (sections 9.7 and 11.3).
-     - planned: top_flr_reassign
+     - top_review_lists
    * - S3
      - High
      - A reset cuts off a host write command in mid-transfer. The chunk ends
@@ -158,7 +161,7 @@ specification now states, in the section given.
        the error flag, and the back end never commits it. Commands of a
        fenced function still queued for dispatch are dropped, not sent
        after the function abort (sections 8.2 and 8.3).
-     - planned: top_flr_write_cut
+     - top_review_stale_write
    * - S4
      - High
      - Asynchronous Event Requests held by firmware never complete, so a
@@ -167,7 +170,7 @@ specification now states, in the section given.
      - Asynchronous Event Requests are excluded from the shutdown drain and
        from the timeout, and single-tag aborts go only to commands
        dispatched to the back end (sections 11.4 to 11.6).
-     - planned: top_shutdown_aer
+     - top_shutdown, top_timeout_abort
    * - S5
      - Medium
      - CQEs parked on one full CQ hold every tag of their function, so the
@@ -177,7 +180,7 @@ specification now states, in the section given.
        SQ's parked CQEs and frees their tags (sections 7.3 and 9.7). Open:
        there is no per-CQ cap on tags held by parked CQEs, so one full CQ can
        still stall every I/O queue of its function.
-     - planned: top_cq_full_admin
+     - top_review_admin_reserve, cpl_delete_sq (known-fail)
    * - S6
      - Medium
      - After block reset firmware restores the primary allocation with a
@@ -185,4 +188,4 @@ specification now states, in the section given.
        enable.
      - ``RSC_PRIMARY_RESTORE`` applies at once and is accepted only until
        the primary first becomes ready after block reset (section 9.8).
-     - planned: top_primary_restore
+     - top_review_restore
