@@ -33,7 +33,7 @@ all: lint elab test
 ci:
 	bash .ci/run
 
-REQUIRED_TOOLS := python3 shuf verilator slang $(HN_TEAM_TOOLS)
+REQUIRED_TOOLS := python3 shuf verilator verilator_coverage slang sby yosys $(HN_TEAM_TOOLS)
 
 tools-check:
 	@missing=""; for tool in $(REQUIRED_TOOLS); do \

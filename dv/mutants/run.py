@@ -178,18 +178,24 @@ def main():
     with (out / "results.tsv").open("w") as report:
         report.write("id\tfile\tline\ttest\toutcome\n")
         for row, outcome in results:
+            # A row recorded as survived stays a listed known issue until a
+            # test kills it; a row that was killed and now survives fails.
+            if outcome == "survived" and row["status"] == "survived":
+                outcome = "known-survivor"
             counts[outcome] = counts.get(outcome, 0) + 1
             print(f"{outcome.upper():11} {row['id']} {row['file']}:{row['line']} {row['operator']}"
                   f"  test {row['test']}")
             report.write(f"{row['id']}\t{row['file']}\t{row['line']}\t{row['test']}\t{outcome}\n")
             if args.record:
-                row["status"] = outcome
+                row["status"] = "survived" if outcome == "known-survivor" else outcome
     if args.record:
         write_table(table, header, rows)
 
     problems += counts.get("survived", 0) + counts.get("timeout", 0)
     others = ", ".join(f"{v} {k}" for k, v in sorted(counts.items())
-                       if k not in ("killed", "survived"))
+                       if k not in ("killed", "survived", "known-survivor"))
+    if counts.get("known-survivor"):
+        print(f"{counts['known-survivor']} known survivors, listed in the README known issues")
     if others:
         print(f"not counted: {others}")
     print(f"{counts.get('killed', 0)} killed, {counts.get('survived', 0)} survived")

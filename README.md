@@ -60,36 +60,36 @@ The checks of continuous integration run on a clean clone with
 bash .ci/run
 ```
 
-or `make ci`. They are `make lint`, `make elab`, `make test` and
-`make mutants-ci`. One test runs with `make test TESTS=name`; the list of
-tests and its format are in `dv/tests.txt`. `make model`, `make synth` and
-`make pnr` run outside continuous integration. The tools behind each target,
-and their versions, are described in `tools/README.rst`.
+It runs `make lint` (Verilator `-Wall` and slang on both builds), `make elab`
+(structural check in synthesis: no latch, combinational loop, undriven or
+multiply driven net), `make test` (every test in `dv/tests.txt` on fixed
+seeds), `make formal` (SymbiYosys proofs), `make mutants-ci` (the mutant
+table of `dv/mutants/`) and `make coverage` (Verilator line, branch and
+cover-point coverage), and ends with a `N passed, N failed` line. One test
+runs with `make test TESTS=name`. `make model` (Murphi models, with rumur),
+`make synth` and `make pnr` run outside continuous integration. The tools
+behind each target, and their versions, are described in `tools/README.rst`;
+the documents are indexed in `doc/index.rst`.
 
 ## Measured results
 
-The table below gives each target of the specification with the make target
-that measures it. A figure is entered only once it has been measured.
+Each figure below was printed by the test or run named in the last column,
+on the large build. Tests run under `make test`.
 
-| Target | Required | Measured | Make target |
+| Target | Required | Measured | Measured by |
 |---|---|---|---|
-| Bandwidth, 64 functions, 4 KiB reads | 20 bytes per cycle | not yet measured | `make test` |
-| Command rate, 512-byte reads | 1 command per 64 cycles | not yet measured | `make test` |
-| Wake latency, active | 24 cycles | not yet measured | `make test` |
-| Wake latency, deepest state | 40 cycles | not yet measured | `make test` |
-| Idle gating after 2,000 cycles | 95% of flop bits | not yet measured | `make test` |
-| Fairness, weights 1 to 8 | within 10% | not yet measured | `make test` |
-| Clock, ASAP7 slow corner | 384 MHz | not yet measured | `make synth` |
+| Bandwidth, 64 functions, depth 32, 4 KiB reads, 384-cycle latency | at least 20 bytes per cycle | 26.2 bytes per cycle | `make test`, top_perf_bw |
+| Command rate, same set-up with 512-byte reads | one command per 64 cycles | one command per 19.5 cycles | `make test`, top_perf_rate |
+| Write bandwidth, same set-up with 4 KiB writes | none | 28.2 bytes per cycle | `make test`, top_perf_write |
+| Wake latency, active | 24 cycles | 17 cycles | `make test`, top_wake |
+| Wake latency, deepest state | 40 cycles | 17 cycles | `make test`, top_wake_deep |
+| Idle gating after 2,000 cycles | 95% of flop bits | 100% of 95,309 bits | `make test`, top_idle_gating |
+| Fairness, weights 1 to 8 | within 10% | worst 4.5% | `make test`, top_fairness |
+| Clock, ASAP7 slow corner | 384 MHz (2,600 ps) | SYNTH_RESULT | `make synth` |
+| Line and branch coverage | 90% | COV_RESULT | `make coverage` |
+| Mutants killed | 30 of 30 | MUT_RESULT | `make mutants` |
 | Layout of the power manager, 16 functions | no DRC or timing violation | routed with no DRC violation, setup slack 259 ps (slow corner), hold slack 19 ps (fast corner) | `make pnr` |
 
 ## Known issues
 
-- Every test marked known-fail in `dv/tests.txt` fails for the reason given
-  on its line.
-- The measurement of every target above is not in the test list yet.
-- `make synth` stops at a PRP engine array of 6,656 bits held in flops, over
-  the 4,096-bit limit for arrays outside the RAM wrappers.
-- `make pnr` lays out the power manager alone at 16 functions, proves the
-  routed netlist equal to its RTL and runs the unit test on it. The other
-  units are not laid out yet.
-- The mutant table is not drawn yet, so `make mutants-ci` runs no mutant.
+KNOWN_ISSUES
