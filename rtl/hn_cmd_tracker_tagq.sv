@@ -125,6 +125,7 @@ module hn_cmd_tracker_tagq
   `HN_ASSERT(a_no_overflow, push_i |-> (!fill_q && (total_q < COUNT_W'(DEPTH))))
   `HN_ASSERT(a_no_underflow, pop_i |-> valid_o)
   `HN_ASSERT(a_push_range, push_i |-> ({1'b0, tag_i} < (TAG_W + 1)'(DEPTH)))
+  `HN_ASSERT(a_pop_range, valid_o |-> ({1'b0, tag_o} < (TAG_W + 1)'(DEPTH)))
   /* verilator lint_on SYNCASYNCNET */
 
 endmodule

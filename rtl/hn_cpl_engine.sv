@@ -88,7 +88,8 @@ module hn_cpl_engine
     OP_HEAD    = 3'd1,
     OP_RELEASE = 3'd2,
     OP_FLUSH   = 3'd3,
-    OP_QEVT    = 3'd4
+    OP_QEVT    = 3'd4,
+    OP_ROTATE  = 3'd5
   } op_e;
 
   typedef struct packed {
@@ -159,6 +160,10 @@ module hn_cpl_engine
   logic                p2_keep_q;
   logic                p3_head_we_q;
   slot_t               p3_cq_q;
+  logic                rot_busy_q;
+  logic                rot_run_q;
+  slot_t               rot_cq_q;
+  tag_t                rot_stop_q;
 
   tag_t                link_rdata;
 
@@ -199,12 +204,14 @@ module hn_cpl_engine
 
   assign ops_need_ok = (ops_head.op == OP_RELEASE) ? (job_ok && free_ok) : free_ok;
 
-  assign qevt_ready_o = ops_ok;
+  // An SQ deletion holds context events and completions until its rotation ends
+  assign qevt_ready_o = ops_ok && !rot_busy_q;
   assign take_qevt = qevt_valid_i;
   assign take_ops = !take_qevt && !ops_empty && ops_need_ok;
   assign cq_head_ready_o = !take_qevt && !take_ops && ops_ok;
   assign take_head = cq_head_valid_i && cq_head_ready_o;
-  assign cpl_ready_o = !take_qevt && !take_ops && !cq_head_valid_i && job_ok && free_ok;
+  assign cpl_ready_o     = !take_qevt && !take_ops && !cq_head_valid_i && !rot_busy_q
+                         && job_ok && free_ok;
   assign take_cpl = cpl_valid_i && cpl_ready_o;
   assign take_walk       = walk_want && !take_qevt && !take_ops && !cq_head_valid_i
                          && !cpl_valid_i && free_ok && ops_ok;
@@ -219,6 +226,9 @@ module hn_cpl_engine
       p0.op       = OP_QEVT;
       p0.cq       = qevt_i.slot;
       p0.cred_ops = 1'b1;
+      if (qevt_i.op == QEVT_DELETE_SQ) begin
+        p0.cq = sq_cq_q[qevt_i.slot[SIDX_W-1:0]];
+      end
     end else if (take_ops) begin
       p0.op        = ops_head.op;
       p0.cq        = ops_head.cq;
@@ -269,7 +279,8 @@ module hn_cpl_engine
           vi: qevt_i.vi_slot,
           ien: qevt_i.ien
       };
-  assign park_re = take_ops && (ops_head.op == OP_RELEASE) && p0_snap_valid;
+  assign park_re = take_ops && ((ops_head.op == OP_RELEASE) || (ops_head.op == OP_ROTATE))
+                 && p0_snap_valid;
 
   hn_ram_1r1w #(
       .DEPTH(NUM_VQ),
@@ -367,6 +378,11 @@ module hn_cpl_engine
   logic               do_delete_cq;
   logic               do_delete_sq;
   logic               do_clear;
+  logic               do_append;
+  logic               rot_here;
+  logic               rot_start;
+  logic               rot_end;
+  tag_t               link_wdata;
   logic               link_we;
   logic               link_re;
 
@@ -379,6 +395,7 @@ module hn_cpl_engine
   assign s_tail_next  = (tail_q[c2] == p2_cfg_q.qsize) ? '0 : tail_q[c2] + 1'b1;
   assign s_phase_next = (tail_q[c2] == p2_cfg_q.qsize) ? !phase_q[c2] : phase_q[c2];
   assign s_full       = (s_tail_next == head_q[c2]);
+  assign rot_here     = rot_run_q && (rot_cq_q == p2_q.cq);
 
   always_comb begin
     do_post      = 1'b0;
@@ -396,6 +413,9 @@ module hn_cpl_engine
     do_delete_cq = 1'b0;
     do_delete_sq = 1'b0;
     do_clear     = 1'b0;
+    do_append    = 1'b0;
+    rot_start    = 1'b0;
+    rot_end      = 1'b0;
 
     if (p2_valid_q) begin
       unique case (p2_q.op)
@@ -425,8 +445,9 @@ module hn_cpl_engine
           end else if (!s_valid || s_fenced) begin
             do_pop  = 1'b1;
             do_free = 1'b1;
-          end else if (!p2_q.snap_valid || (p2_q.snap_tag != s_wl_head)) begin
-            // The head moved after P0 read its CQE, so read it again
+          end else if (rot_here || !p2_q.snap_valid || (p2_q.snap_tag != s_wl_head)) begin
+            // The head moved after P0 read its CQE, or a rotation is reordering
+            // the list, so wait and read again
             do_ops = 1'b1;
           end else if (!p2_keep_q) begin
             do_pop  = 1'b1;
@@ -459,10 +480,46 @@ module hn_cpl_engine
           end
         end
 
+        OP_ROTATE: begin
+          free_tag = s_wl_head;
+          if (!s_wl_valid || !s_valid || s_fenced) begin
+            // A flush takes over the whole list
+            rot_end = 1'b1;
+          end else if (!p2_q.snap_valid || (p2_q.snap_tag != s_wl_head)) begin
+            do_ops = 1'b1;
+            ops_op = OP_ROTATE;
+          end else begin
+            if (!p2_keep_q) begin
+              do_pop  = 1'b1;
+              do_free = 1'b1;
+            end else if (s_wl_head != s_wl_tail) begin
+              do_pop    = 1'b1;
+              do_append = 1'b1;
+            end
+            if ((s_wl_head == rot_stop_q) || (s_wl_head == s_wl_tail)) begin
+              rot_end = 1'b1;
+            end else begin
+              do_ops = 1'b1;
+              ops_op = OP_ROTATE;
+            end
+          end
+        end
+
         OP_QEVT: begin
           unique case (p2_q.qevt.op)
             QEVT_CREATE_CQ:  do_create = 1'b1;
-            QEVT_DELETE_SQ:  do_delete_sq = 1'b1;
+            QEVT_DELETE_SQ: begin
+              // Rotate the CQ's list once, so parked CQEs of the SQ leave at
+              // once and the others keep their order
+              do_delete_sq = 1'b1;
+              if (s_valid && s_wl_valid && !s_fenced) begin
+                rot_start = 1'b1;
+                do_ops    = 1'b1;
+                ops_op    = OP_ROTATE;
+              end else begin
+                rot_end = 1'b1;
+              end
+            end
             QEVT_DELETE_CQ: begin
               do_delete_cq = 1'b1;
               if (s_wl_valid) begin
@@ -495,8 +552,9 @@ module hn_cpl_engine
           sq_head: p2_chead_q,
           epoch: p2_q.epoch
       };
-  assign link_we = do_park && s_wl_valid;
+  assign link_we = (do_park && s_wl_valid) || do_append;
   assign link_re = do_pop;
+  assign link_wdata = do_append ? s_wl_head : p2_q.cpl.tag;
 
   // Slot and epoch of a parked CQE are checked in P1
   logic unused_park;
@@ -514,7 +572,7 @@ module hn_cpl_engine
       .rdata_o(link_rdata),
       .we_i   (link_we),
       .waddr_i(s_wl_tail[TIDX_W-1:0]),
-      .wdata_i(p2_q.cpl.tag)
+      .wdata_i(link_wdata)
   );
 
   // ==========================================================================
@@ -575,7 +633,25 @@ module hn_cpl_engine
       end
       p3_head_we_q <= 1'b0;
       p3_cq_q      <= '0;
+      rot_busy_q   <= 1'b0;
+      rot_run_q    <= 1'b0;
+      rot_cq_q     <= '0;
+      rot_stop_q   <= '0;
     end else begin
+      // Rotation after an SQ deletion
+      if (take_qevt && (qevt_i.op == QEVT_DELETE_SQ)) begin
+        rot_busy_q <= 1'b1;
+        rot_cq_q   <= p0.cq;
+      end
+      if (rot_start) begin
+        rot_run_q  <= 1'b1;
+        rot_stop_q <= s_wl_tail;
+      end
+      if (rot_end) begin
+        rot_busy_q <= 1'b0;
+        rot_run_q  <= 1'b0;
+      end
+
       // New list head from the link RAM
       p3_head_we_q <= do_pop && (s_wl_head != s_wl_tail);
       p3_cq_q      <= p2_q.cq;
@@ -605,6 +681,9 @@ module hn_cpl_engine
       if (do_pop && (s_wl_head == s_wl_tail)) begin
         wl_valid_q[c2] <= 1'b0;
       end
+      if (do_append) begin
+        wl_tail_q[c2] <= s_wl_head;
+      end
       if (set_rel_pend) begin
         rel_pend_q[c2] <= 1'b1;
       end
@@ -627,7 +706,7 @@ module hn_cpl_engine
         cq_valid_q[c2] <= 1'b0;
       end
       if (do_delete_sq) begin
-        sq_epoch_q[c2] <= sq_epoch_q[c2] + 1'b1;
+        sq_epoch_q[p2_q.qevt.slot[SIDX_W-1:0]] <= sq_epoch_q[p2_q.qevt.slot[SIDX_W-1:0]] + 1'b1;
       end
       if (do_clear) begin
         for (int c = 0; c < NUM_VQ; c++) begin
@@ -880,7 +959,8 @@ module hn_cpl_engine
   // Parked CQEs do not keep the unit awake, because only a head doorbell,
   // a fence or a context change can release them, and each of those wakes it.
 
-  assign idle_o = !p1_valid_q && !p2_valid_q && !p3_head_we_q && ops_empty && free_pipe_empty
+  assign idle_o = !p1_valid_q && !p2_valid_q && !p3_head_we_q && !rot_busy_q && ops_empty
+                && free_pipe_empty
                 && !tf_valid_q && write_idle && coal_idle && !walk_active_q
                 && (walk_req_q == '0) && (fence_q == func_fence_i);
 
@@ -914,9 +994,69 @@ module hn_cpl_engine
   `HN_ASSERT(a_free_credit, do_free |-> p2_q.cred_free)
   `HN_ASSERT(a_ops_credit, do_ops |-> p2_q.cred_ops)
   `HN_ASSERT(a_clear_lists_empty, do_clear |-> !clear_lists_busy)
+  `HN_ASSERT(a_rotate_alone, rot_here |-> !do_park && !(do_post && post_parked))
+  `HN_ASSERT(a_rotate_credit, do_append |-> p2_q.cred_ops)
+  `HN_ASSERT(a_rotate_one, (take_qevt && (qevt_i.op == QEVT_DELETE_SQ)) |-> !rot_busy_q)
+  `HN_COVER(c_rotate_free, (p2_q.op == OP_ROTATE) && do_free)
+  `HN_COVER(c_rotate_keep, do_append)
   `HN_COVER(c_park, do_park)
   `HN_COVER(c_release, post_parked)
   `HN_COVER(c_back_to_back, p2_valid_q && p1_valid_q && (p1_q.cq == p2_q.cq) && do_post)
+
+`ifndef SYNTHESIS
+  // Shadow of the wait lists: which tags are parked and how many per CQ
+  logic        shadow_parked_q   [NUM_TAGS];
+  int unsigned shadow_count_q    [  NUM_VQ];
+  int unsigned shadow_rot_left_q;
+  logic        rot_last;
+
+  assign rot_last = (p2_q.op == OP_ROTATE) && rot_end && s_wl_valid && s_valid && !s_fenced;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int t = 0; t < NUM_TAGS; t++) begin
+        shadow_parked_q[t] <= 1'b0;
+      end
+      for (int c = 0; c < NUM_VQ; c++) begin
+        shadow_count_q[c] <= 0;
+      end
+      shadow_rot_left_q <= 0;
+    end else begin
+      if (do_park) begin
+        shadow_parked_q[p2_q.cpl.tag[TIDX_W-1:0]] <= 1'b1;
+      end
+      if (do_pop && !do_append) begin
+        shadow_parked_q[s_wl_head[TIDX_W-1:0]] <= 1'b0;
+      end
+      if (do_park) begin
+        shadow_count_q[c2] <= shadow_count_q[c2] + 1;
+      end else if (do_pop && !do_append) begin
+        shadow_count_q[c2] <= shadow_count_q[c2] - 1;
+      end
+      if (rot_start) begin
+        shadow_rot_left_q <= shadow_count_q[c2];
+      end else if ((p2_q.op == OP_ROTATE) && (do_pop || rot_last)) begin
+        shadow_rot_left_q <= shadow_rot_left_q - 1;
+      end
+    end
+  end
+
+  // No tag is parked twice or freed twice, and lists match their counts
+  `HN_ASSERT(a_park_once, do_park |-> !shadow_parked_q[p2_q.cpl.tag[TIDX_W-1:0]])
+  `HN_ASSERT(a_pop_parked, do_pop |-> shadow_parked_q[s_wl_head[TIDX_W-1:0]])
+  `HN_ASSERT(a_free_not_parked, (do_free && !do_pop) |-> !shadow_parked_q[p2_q.cpl.tag[TIDX_W-1:0]])
+  `HN_ASSERT(a_wait_count, p2_valid_q |-> (wl_valid_q[c2] == (shadow_count_q[c2] != 0)))
+  `HN_ASSERT(
+      a_single_entry,
+      (p2_valid_q && wl_valid_q[c2] && (shadow_count_q[c2] == 1)) |-> (s_wl_head == s_wl_tail))
+
+  // A rotation visits exactly the entries present when it started, in order
+  `HN_ASSERT(
+      a_rotate_left,
+      ((p2_q.op == OP_ROTATE) && p2_valid_q && (do_pop || rot_last)) |-> (shadow_rot_left_q != 0))
+  `HN_ASSERT(a_rotate_order, (p2_valid_q && rot_last) |-> (shadow_rot_left_q == 1))
+  `HN_ASSERT(a_rotate_stop, (p2_valid_q && rot_last) |-> (s_wl_head == rot_stop_q))
+`endif
   /* verilator lint_on SYNCASYNCNET */
 
 endmodule

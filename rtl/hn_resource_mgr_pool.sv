@@ -437,6 +437,14 @@ module hn_resource_mgr_pool
 
   // Free list
   `HN_ASSERT(a_fl_underflow, grow_issue |-> (free_q != '0))
+
+  // Free-list window, move progress and the idle stage, as proved formally.
+  // The window form holds because FLEX is a power of two in both builds.
+  `HN_ASSERT(a_fl_window,
+             (state_q != POOL_INIT) |-> (tail_q == fl_ptr_t'(head_q + fl_ptr_t'(free_q))))
+  `HN_ASSERT(a_move_track,
+             ((state_q == POOL_MOVE) && !s1_valid_q) |-> (cur_q == count_q[move_func_q]))
+  `HN_ASSERT(a_idle_stage, (state_q != POOL_MOVE) |-> !s1_valid_q)
   `HN_ASSERT(a_fl_overflow, fl_we && (state_q == POOL_MOVE) |-> (32'(free_q) < FLEX))
   `HN_ASSERT(a_lookup_one, $onehot0(accept))
   `HN_ASSERT(a_query_idle, query_i |-> (state_q == POOL_IDLE))

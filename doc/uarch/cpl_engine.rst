@@ -44,6 +44,10 @@ The operations of the pipeline are listed below.
    * - Flush
      - Ops queue or fence walk. Free the oldest parked CQE's tag and requeue
        itself while CQEs remain.
+   * - Rotate
+     - Ops queue, after an SQ deletion. Pop the oldest parked CQE, free its
+       tag if its SQ was deleted or link it at the tail again, and requeue
+       itself until the last CQE parked before the deletion has been seen.
    * - Context event
      - ``qevt_i``. Create or delete a CQ, delete an SQ, clear a function.
 
@@ -56,10 +60,10 @@ The operations of the pipeline are listed below.
 Operations are admitted at P0 in the priority order context event, ops
 queue, head update, completion, fence walk. The context event is taken in
 every cycle its valid is high, and ``qevt_ready_o`` depends only on the
-ops-queue credit. At admission every operation reserves a place in each queue
-it may write (CQE jobs, freed tags, ops queue), so no stage after P0 ever
-stalls. A release or flush chain keeps its ops-queue place from one pass to
-the next.
+ops-queue credit and on a running SQ deletion (section 4.1). At admission
+every operation reserves a place in each queue it may write (CQE jobs, freed
+tags, ops queue), so no stage after P0 ever stalls. A release, flush or
+rotate chain keeps its ops-queue place from one pass to the next.
 
 .. list-table:: Stages
    :header-rows: 1
@@ -69,11 +73,12 @@ the next.
      - Work
    * - P0
      - Admission. The CQ of a completion is read from the SQ map flops.
-       The CQ configuration RAM is read. For a release, the current list
-       head is noted and its parked CQE is read.
+       The CQ configuration RAM is read. For a release or rotation, the
+       current list head is noted and its parked CQE is read.
    * - P1
      - ``chead_rd_slot_o`` presents the SQ slot, and the consumed head is
-       registered. For a release, the SQ epoch of the parked CQE is checked.
+       registered. For a release or rotation, the SQ epoch of the parked CQE
+       is checked.
    * - P2
      - Head, tail, phase and list update, full test, CQE build, job push,
        park write, link read or write, tag free, ops push
@@ -180,7 +185,7 @@ to 0, phase to 1 and the list to empty at P2. ``QEVT_CREATE_SQ`` writes the
 SQ map at P0, so every later completion of that SQ finds its CQ.
 ``QEVT_DELETE_CQ`` marks the CQ invalid and starts a flush chain.
 ``QEVT_DELETE_SQ`` advances the SQ's 4-bit epoch, and a parked CQE of an
-older epoch is discarded and its tag freed when it reaches the list head.
+older epoch is discarded and its tag freed (section 4.1).
 ``QEVT_CLEAR_FUNC`` marks every CQ of the function invalid and clears its
 held vector events.
 
@@ -191,6 +196,27 @@ a fenced function with parked CQEs. Several functions can be walked at once.
 The walk takes ``NUM_VQ`` cycles (514 in the large build), and each parked
 CQE then takes 3 cycles on its CQ's chain. A release chain on a fenced CQ
 frees its CQEs in the same way.
+
+4.1 SQ deletion
+---------------
+
+A deleted SQ's parked CQEs must leave without a head update, because the
+deletion waits for every command of the SQ and the host may never reap the
+CQ. The deletion reads the SQ's CQ from the SQ map at P0. At P2, if that CQ
+is valid, not fenced and has parked CQEs, it notes the list tail as the stop
+tag and starts a rotate chain. Each pass pops the list head and either frees
+its tag (older SQ epoch) or links it at the tail again. The chain ends after
+the pass that pops the stop tag, so every CQE parked before the deletion is
+visited once and the survivors keep their order. A pass takes 3 cycles, so
+a list of N CQEs is rotated in about 3 x N cycles.
+
+From the admission of the deletion to the end of its chain,
+``qevt_ready_o`` and ``cpl_ready_o`` are held low, so no new CQE is parked
+among CQEs that are still to be rotated, and only one rotation runs at a
+time. A release chain on the rotating CQ requeues itself without popping
+until the rotation ends, and a head update keeps its normal meaning. If the
+CQ is deleted or fenced during the rotation, the chain ends and the flush
+frees the rest.
 
 5. Ordering and collisions
 ==========================
@@ -213,7 +239,10 @@ The outcomes below hold inside the unit.
    * - Context event and other inputs in one cycle
      - The context event goes first
    * - SQ deleted while its CQEs are parked
-     - The CQEs are discarded at release and their tags freed
+     - The CQEs are discarded by a rotation of the wait list and their tags
+       freed at once. The other CQEs keep their order.
+   * - Release and rotation on one CQ
+     - The release waits on the ops queue until the rotation ends
    * - Release and flush chains on one CQ
      - Both pop the current head, so every parked CQE leaves once
 
@@ -223,7 +252,8 @@ The outcomes below hold inside the unit.
 ``idle_o`` is 1 when no operation is in P1, P2 or P3, the ops queue, the
 freed-tag queues and the ``tag_free`` register are empty, no CQE write is
 queued, presented or outstanding, no vector event is held or presented, no
-fence walk is running or requested, and every fence edge has been seen.
+fence walk is running or requested, no SQ deletion is running, and every
+fence edge has been seen.
 Parked CQEs do not keep the unit awake, because only a head update, a fence
 or a context event can move them, and each of those wakes it.
 
@@ -235,4 +265,5 @@ The items below are not built.
 - The SQ epoch has 4 bits. A CQE that stays parked while its SQ slot is
   deleted and created 16 times is posted instead of discarded.
 - Completion inputs wait while head updates arrive in every cycle.
+- Completions of every CQ wait while an SQ deletion rotates a wait list.
 - The unit has not been synthesized or timed.
