@@ -282,6 +282,18 @@ def cover_hits(points):
     return hits
 
 
+def second_simulator_known(root):
+    """Tests listed as failing under Verilator alone, each with its reason."""
+    path = Path(root) / "dv" / "coverage" / "verilator_known_fail.txt"
+    names = set()
+    if path.is_file():
+        for line in path.read_text().splitlines():
+            words = line.split("#")[0].split()
+            if words:
+                names.add(words[0])
+    return names
+
+
 def parse_args():
     parser = argparse.ArgumentParser(description=__doc__,
                                      formatter_class=argparse.RawDescriptionHelpFormatter)
@@ -380,7 +392,10 @@ def measure(args):
     failed = []
     no_data = []
     width = max(len(t["name"]) for t in tests)
+    second_sim = second_simulator_known(root)
     for test, verdict, why, seconds, data in results:
+        if test["name"] in second_sim:
+            test["known_fail"] = True
         mark = "KNOWN-FAIL " if test["known_fail"] else ""
         note = f"  ({why})" if why else ""
         if data is None:
