@@ -186,6 +186,7 @@ class hn_tb_env;
         found = 1'b0;
         run_perf_test(cfg.test_name, found);
         if (!found) run_reset_test(cfg.test_name, found);
+        if (!found) run_more_test(cfg.test_name, found);
         if (!found) model.fail($sformatf("unknown test %s", cfg.test_name));
       end
     endcase
@@ -946,5 +947,6 @@ class hn_tb_env;
 
   `include "hn_tb_tests_perf.svh"
   `include "hn_tb_tests_reset.svh"
+  `include "hn_tb_tests_more.svh"
 
 endclass
