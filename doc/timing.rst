@@ -249,6 +249,21 @@ compiled, with the front units replaced by each version.
      - 158,666
      - -180
      - ``be_xfer_valid_i`` to ``be_abort_ack_ready_o``
+   * - As above, with the tracker's same-tag hold of completions and the
+       CQ wait-list rotation
+     - 721,596
+     - 159,059
+     - -323
+     - ``be_xfer_valid_i`` to ``be_abort_ack_ready_o``
+
+The last row is the tree as it is handed over. Its latest path runs from a
+back-end input valid through the tracker's event arbiter, which now compares
+the tags of a transfer request and a completion offered together, to the
+readies of the back-end inputs. Registering the back-end inputs of the
+tracker in skid buffers would cut this path, with the same-tag hold looking
+at both skid entries, but it has not been done. The clock is therefore
+missed by 323 ps as handed over, and the best whole-design figure reached
+was 180 ps short.
 
 In the last run the latest path lies in the tracker alone, from the back-end
 transfer request to the abort acknowledge ready. The netlist timing of that
