@@ -84,8 +84,8 @@ because its assumptions exclude every interesting trace.
    * - mux fence_prove
      - hn_axi_master_mux
      - NUM_FUNC 4
-     - Unbounded (k-induction, k = 8)
-     - smtbmc yices
+     - Unbounded (PDR)
+     - abc pdr
    * - mux route_prove
      - hn_axi_master_mux
      - NUM_FUNC 4
@@ -157,12 +157,20 @@ The properties proved for each unit are listed below.
        not ended, unchanged and whole bursts at a time, and none pass without
        an open burst.
    * - Host master mux
-     - p_ar_presented, p_aw_presented, p_owed_bound
-     - Every AR and AW issued for a function was presented by a unit, once.
+     - p_w_dropped, p_w_pass
+     - The beats of a burst whose function was fenced when its AW was taken
+       are taken from the unit and never reach the host. Every other beat
+       is taken from the unit exactly when the host takes it.
    * - Host master mux
      - p_ar_fence, p_aw_fence
-     - Once the fence of a function rises, the mux issues for it only the
-       requests that units presented before the fence rose.
+     - While the fence of a function is up, the only address of that
+       function at the host port is the one that was already in the port
+       stage when the fence rose.
+   * - Host master mux
+     - p_rd_busy, p_wr_busy
+     - A request taken from a unit while its function is fenced keeps
+       ``dma_busy`` of the function high until an SLVERR response with its
+       ID (the last R beat, or the B) reaches a unit.
    * - Host master mux
      - p_r_count, p_b_count, p_r_route, p_b_route, p_r_flow, p_b_flow
      - Each R and B beat reaches exactly once, unchanged, the unit that its
@@ -183,11 +191,10 @@ The properties proved for each unit are listed below.
        state 0 unless firmware writes that function's state in the same
        cycle.
 
-The mux fence property rests on the units' own rule that a request is
-presented only while its function is not fenced and is held until it is
-accepted. The harness assumes that rule, and the units check it with their
-concurrent assertions in simulation (a_fetch_ar_fence and its neighbours in
-the mux).
+The mux fence proof assumes nothing about the fence. Units may present a
+request of a fenced function at any time, and the fence may rise and fall in
+any cycle. The route proof holds every fence low, so it covers host
+responses only, and the local answers are checked by the fence proof.
 
 4. Assumptions
 ==============
@@ -216,9 +223,9 @@ in reset and may reset again at any cycle.
        These are the rule checks of the resource manager.
    * - Host master mux
      - Address valids hold, with their function, until ready. Each unit
-       uses its own ID partition. No unit presents an address of a fenced
-       function. Response IDs name a reader or a writer. W data and the
-       host's ready signals are free.
+       uses its own ID partition. Response IDs name a reader or a writer.
+       W data, the fence and the host's ready signals are free, except in
+       the route proof, where no function is fenced.
    * - Power manager
      - A power state write names a function below NUM_FUNC.
 
@@ -248,9 +255,10 @@ the unit testbench scoreboards replace.
      - a_own_single, a_own_release, a_own_range, a_conserve, a_held on the
        owner table (hn_resource_mgr_pool)
    * - Mux p_ar_fence, p_aw_fence
-     - a_fetch_ar_fence, a_prp_ar_fence, a_dm_ar_fence, a_dm_aw_fence,
-       a_cpl_aw_fence (hn_axi_master_mux), which check the presentation
-       rule the proof assumes
+     - a_m_ar_fence, a_m_aw_fence, a_m_ar_fire_fence, a_m_aw_fire_fence
+       (hn_axi_master_mux)
+   * - Mux p_rd_busy, p_wr_busy
+     - a_lr_busy, a_lw_busy (hn_axi_master_mux)
    * - Mux write order
      - a_wfifo_overflow, a_wfifo_underflow (hn_axi_master_mux)
    * - Power p_wake, p_busy, p_off
@@ -265,8 +273,8 @@ the unit testbench scoreboards replace.
 
 All 19 runs passed in the last full run of ``make formal``, with the wall
 times below. The runs went eight at a time on an eight-core machine that was
-also busy with other jobs, so the wall times are several times those of a
-proof run alone. The whole run took 6 minutes 46 seconds.
+also busy with simulations, so the wall times are longer than those of a
+proof run alone. The whole run took 1 minute 43 seconds.
 
 .. list-table:: Results
    :header-rows: 1
@@ -277,61 +285,61 @@ proof run alone. The whole run took 6 minutes 46 seconds.
      - Wall time
    * - fifo prove
      - PASS
-     - 406 s
+     - 103 s
    * - fifo prove_d2
      - PASS
-     - 65 s
+     - 39 s
    * - fifo cover
      - PASS
-     - 20 s
+     - 6 s
    * - tagq order_prove
      - PASS
-     - 317 s
+     - 69 s
    * - tagq order_cover
      - PASS
-     - 24 s
+     - 8 s
    * - tagq fill_prove
      - PASS
-     - 371 s
+     - 58 s
    * - tagq fill_cover
      - PASS
-     - 25 s
+     - 7 s
    * - pool vq_prove
      - PASS
-     - 363 s
+     - 71 s
    * - pool vq_cover
      - PASS
-     - 95 s
+     - 39 s
    * - pool vi_prove
      - PASS
-     - 354 s
+     - 72 s
    * - pool vi_cover
      - PASS
-     - 150 s
+     - 42 s
    * - mux write_prove
      - PASS
-     - 176 s
+     - 37 s
    * - mux write_cover
      - PASS
-     - 34 s
+     - 6 s
    * - mux fence_prove
      - PASS
-     - 46 s
+     - 29 s
    * - mux fence_cover
      - PASS
-     - 32 s
+     - 8 s
    * - mux route_prove
      - PASS
-     - 134 s
+     - 12 s
    * - mux route_cover
      - PASS
-     - 36 s
+     - 4 s
    * - power prove
      - PASS
-     - 55 s
+     - 5 s
    * - power cover
      - PASS
-     - 24 s
+     - 2 s
 
 Each proof was also run once against a copy of its unit with a one-line
 fault, to show that it can fail. Every such run failed, as listed below.
@@ -358,8 +366,11 @@ These runs are not part of ``make formal``.
      - Write order entry popped on every beat instead of the last
      - p_w_payload
    * - mux fence_prove
-     - AR queue head not shifted on a pop
-     - l_owed
+     - Fence not checked where a read enters the port stage
+     - p_ar_fence, l_ar_allow
+   * - mux fence_prove
+     - Local read answer left out of ``dma_busy``
+     - p_rd_busy
    * - mux route_prove
      - R slice takes the fetch ready for PRP beats
      - p_r_count

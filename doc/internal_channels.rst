@@ -145,7 +145,9 @@ already issued when they land. It gives the tag reservations of every
 dropped SQE and unissued grant back with ``rsv_rel`` (``release_rsv`` = 1). An
 error response on an SQE read drops the read's SQEs, gives back their
 reservations, and reports ``fatal`` (function) to the controller state
-manager, which sets CSTS.CFS, plus ``EVT_SQE_FETCH_ERROR``.
+manager, which sets CSTS.CFS, plus ``EVT_SQE_FETCH_ERROR``. An error that
+the host master mux gives for a request of a fenced function only drops the
+SQEs and gives back the reservations.
 
 4. Tracker
 ==========
@@ -271,5 +273,9 @@ Units present AXI channels as ``axi_a_t`` (ID, address, length, function in
 user), ``axi_w_t``, ``axi_b_t`` and ``axi_r_t``. The mux fixes size to 32
 bytes and burst to INCR, routes R and B by the top two ID bits, and grants
 write bursts whole so W follows AW order. A unit checks the fence of the
-function before it presents AR or AW, and the mux asserts that no AR or AW of
-a fenced function is issued.
+function before it presents AR or AW. The mux checks it again when a request
+moves into its port stage: a request of a fenced function is taken from its
+unit but never issued, and the mux answers it itself with SLVERR (the read's
+beats, or the write's single B after its W beats are taken), so no unit has
+to withdraw a request and no request of a fenced function reaches the host.
+``dma_busy`` covers such a request until its answer is delivered.

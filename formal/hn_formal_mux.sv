@@ -164,9 +164,9 @@ module hn_formal_mux
   // ==========================================================================
   // Environment
   // ==========================================================================
-  // An address valid holds until ready. Write data and the host's ready
-  // signals are left free, and a response carries an ID whose top bits name
-  // a reader or writer.
+  // An address valid holds until ready. Write data, the fence and the host's
+  // ready signals are left free, and a response carries an ID whose top bits
+  // name a reader or writer.
 
   logic  first_q = 1'b1;
   func_t watch;
@@ -239,12 +239,8 @@ module hn_formal_mux
     assume (dm_aw_i.id[M_ID_W-1-:2] == MID_DATA);
     assume (cpl_aw_i.id[M_ID_W-1-:2] == MID_CPL);
 
-    // A unit presents no address of a fenced function
-    assume (!fetch_ar_valid_i || fetch_ar_held_q || !func_fence_i[fetch_ar_i.user[FIDX_W-1:0]]);
-    assume (!prp_ar_valid_i || prp_ar_held_q || !func_fence_i[prp_ar_i.user[FIDX_W-1:0]]);
-    assume (!dm_ar_valid_i || dm_ar_held_q || !func_fence_i[dm_ar_i.user[FIDX_W-1:0]]);
-    assume (!dm_aw_valid_i || dm_aw_held_q || !func_fence_i[dm_aw_i.user[FIDX_W-1:0]]);
-    assume (!cpl_aw_valid_i || cpl_aw_held_q || !func_fence_i[cpl_aw_i.user[FIDX_W-1:0]]);
+    // Units may present an address of a fenced function at any time, and the
+    // fence may rise and fall freely.
 
     // Host responses name a reader or writer
     assume (!m_rvalid_i || (m_rid_i[M_ID_W-1-:2] != 2'b11));
@@ -255,12 +251,18 @@ module hn_formal_mux
   // ==========================================================================
   // Write data follows AW order in whole bursts
   // ==========================================================================
-  // The shadow keeps the source of every AW the mux has taken, in order.
+  // The shadow keeps the source of every AW the mux has taken, in order, and
+  // whether its function was fenced then. The data of a fenced burst is
+  // taken from its unit and never reaches the host.
 
   localparam int unsigned SHADOW_DEPTH = 8;
   localparam int unsigned SHADOW_W = $clog2(SHADOW_DEPTH);
 
   logic [SHADOW_DEPTH-1:0] order_q;
+  logic [SHADOW_DEPTH-1:0] order_drop_q;
+  logic                    order_drop;
+  logic                    aw_taken_fenced;
+  logic                    w_unit_last;
   logic [    SHADOW_W-1:0] order_rd_q;
   logic [    SHADOW_W-1:0] order_wr_q;
   logic [      SHADOW_W:0] order_cnt_q;
@@ -270,6 +272,10 @@ module hn_formal_mux
   logic                    w_match;
 
   assign order_src = order_q[order_rd_q];
+  assign order_drop = order_drop_q[order_rd_q];
+  assign aw_taken_fenced = cpl_aw_ready_o ? func_fence_i[cpl_aw_i.user[FIDX_W-1:0]]
+                                          : func_fence_i[dm_aw_i.user[FIDX_W-1:0]];
+  assign w_unit_last = (w_from_dm && dm_w_i.last) || (w_from_cpl && cpl_w_i.last);
   assign w_from_dm = dm_w_valid_i && dm_w_ready_o;
   assign w_from_cpl = cpl_w_valid_i && cpl_w_ready_o;
   assign w_match    = order_src ? ((m_wdata_o == cpl_w_i.data) && (m_wstrb_o == cpl_w_i.strb)
@@ -279,20 +285,22 @@ module hn_formal_mux
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      order_q     <= '0;
-      order_rd_q  <= '0;
-      order_wr_q  <= '0;
-      order_cnt_q <= '0;
+      order_q      <= '0;
+      order_drop_q <= '0;
+      order_rd_q   <= '0;
+      order_wr_q   <= '0;
+      order_cnt_q  <= '0;
     end else begin
       if (dm_aw_ready_o || cpl_aw_ready_o) begin
-        order_q[order_wr_q] <= cpl_aw_ready_o;
-        order_wr_q          <= order_wr_q + 1'b1;
+        order_q[order_wr_q]      <= cpl_aw_ready_o;
+        order_drop_q[order_wr_q] <= aw_taken_fenced;
+        order_wr_q               <= order_wr_q + 1'b1;
       end
-      if (w_fire && m_wlast_o) begin
+      if (w_unit_last) begin
         order_rd_q <= order_rd_q + 1'b1;
       end
       order_cnt_q <= order_cnt_q + (SHADOW_W + 1)'(dm_aw_ready_o || cpl_aw_ready_o)
-                   - (SHADOW_W + 1)'(w_fire && m_wlast_o);
+                   - (SHADOW_W + 1)'(w_unit_last);
     end
   end
 
@@ -301,7 +309,12 @@ module hn_formal_mux
   assert property (@(posedge clk_i) !rst_ni || ((!w_from_dm || ((order_cnt_q != '0) && !order_src))
                                                 && (!w_from_cpl || ((order_cnt_q != '0) && order_src))));
   p_w_payload :
-  assert property (@(posedge clk_i) !rst_ni || (order_cnt_q == '0) || w_match);
+  assert property (@(posedge clk_i) !rst_ni || (order_cnt_q == '0) || order_drop || w_match);
+  p_w_dropped :
+  assert property (@(posedge clk_i) !rst_ni || (order_cnt_q == '0) || !order_drop || !m_wvalid_o);
+  p_w_pass :
+  assert property (@(posedge clk_i) !rst_ni || (order_cnt_q == '0) || order_drop
+                   || ((w_from_dm || w_from_cpl) == w_fire));
   p_w_idle :
   assert property (@(posedge clk_i) !rst_ni || (order_cnt_q != '0) || !m_wvalid_o);
   p_w_one :
@@ -309,6 +322,8 @@ module hn_formal_mux
   p_w_bound :
   assert property (@(posedge clk_i) !rst_ni || (order_cnt_q <= (SHADOW_W + 1)'(5)));
 
+  c_w_drop :
+  cover property (@(posedge clk_i) rst_ni && w_unit_last && order_drop && (order_rd_q == SHADOW_W'(2)));
   c_w_interleave :
   cover property (@(posedge clk_i) rst_ni && w_fire && m_wlast_o && order_src
                   && (order_cnt_q == (SHADOW_W + 1)'(3)));
@@ -318,101 +333,138 @@ module hn_formal_mux
   // ==========================================================================
   // Addresses issued for one watched function
   // ==========================================================================
-  // Owed counts the requests of the watched function presented to the mux
-  // and not yet issued to the host. Allowance is what was owed when the
-  // fence rose, less what has been issued since.
+  // Allowance marks a watched address that sat at the port when the fence
+  // rose. While the fence stays up, no other address of the watched function
+  // may be shown at the port. Owed marks a watched request taken from a unit
+  // under the fence, until an SLVERR beat with RLAST, or an SLVERR response,
+  // of its ID reaches a unit.
 
-  localparam int unsigned OWE_W = 3;
-
-  logic [OWE_W-1:0] ar_owed_q;
-  logic [OWE_W-1:0] aw_owed_q;
-  logic [OWE_W-1:0] ar_allow_q;
-  logic [OWE_W-1:0] aw_allow_q;
-  logic             fence_q;
-  logic             fence;
-  logic [OWE_W-1:0] ar_new;
-  logic [OWE_W-1:0] aw_new;
-  logic             ar_issue;
-  logic             aw_issue;
+  logic                fence_q;
+  logic                fence;
+  logic                ar_watch;
+  logic                aw_watch;
+  logic                ar_allow_q;
+  logic                aw_allow_q;
+  logic                rd_owed_q;
+  logic                wr_owed_q;
+  logic   [M_ID_W-1:0] rd_owed_id_q;
+  logic   [M_ID_W-1:0] wr_owed_id_q;
+  logic                rd_take;
+  logic                wr_take;
+  logic   [M_ID_W-1:0] rd_take_id;
+  logic   [M_ID_W-1:0] wr_take_id;
+  logic                rd_answered;
+  logic                wr_answered;
+  axi_r_t              r_given;
+  axi_b_t              b_given;
+  logic                r_give;
+  logic                b_give;
 
   assign fence = func_fence_i[watch[FIDX_W-1:0]];
-  assign ar_issue = ar_fire && (m_aruser_o == watch);
-  assign aw_issue = aw_fire && (m_awuser_o == watch);
-  assign ar_new   = OWE_W'(fetch_ar_valid_i && !fetch_ar_held_q && (fetch_ar_i.user == watch))
-                  + OWE_W'(prp_ar_valid_i && !prp_ar_held_q && (prp_ar_i.user == watch))
-                  + OWE_W'(dm_ar_valid_i && !dm_ar_held_q && (dm_ar_i.user == watch));
-  assign aw_new   = OWE_W'(dm_aw_valid_i && !dm_aw_held_q && (dm_aw_i.user == watch))
-                  + OWE_W'(cpl_aw_valid_i && !cpl_aw_held_q && (cpl_aw_i.user == watch));
+  assign ar_watch = m_arvalid_o && (m_aruser_o == watch);
+  assign aw_watch = m_awvalid_o && (m_awuser_o == watch);
+
+  assign rd_take = fence && ((fetch_ar_valid_i && fetch_ar_ready_o && (fetch_ar_i.user == watch))
+                          || (prp_ar_valid_i && prp_ar_ready_o && (prp_ar_i.user == watch))
+                          || (dm_ar_valid_i && dm_ar_ready_o && (dm_ar_i.user == watch)));
+  assign rd_take_id = fetch_ar_ready_o ? fetch_ar_i.id : prp_ar_ready_o ? prp_ar_i.id : dm_ar_i.id;
+  assign wr_take = fence && ((dm_aw_valid_i && dm_aw_ready_o && (dm_aw_i.user == watch))
+                          || (cpl_aw_valid_i && cpl_aw_ready_o && (cpl_aw_i.user == watch)));
+  assign wr_take_id = cpl_aw_ready_o ? cpl_aw_i.id : dm_aw_i.id;
+
+  assign r_give  = (fetch_r_valid_o && fetch_r_ready_i) || (prp_r_valid_o && prp_r_ready_i)
+                 || (dm_r_valid_o && dm_r_ready_i);
+  assign r_given = fetch_r_valid_o ? fetch_r_o : prp_r_valid_o ? prp_r_o : dm_r_o;
+  assign b_give = (dm_b_valid_o && dm_b_ready_i) || (cpl_b_valid_o && cpl_b_ready_i);
+  assign b_given = dm_b_valid_o ? dm_b_o : cpl_b_o;
+  assign rd_answered = r_give && (r_given.id == rd_owed_id_q) && r_given.last
+                     && (r_given.resp == AXI_RESP_SLVERR);
+  assign wr_answered = b_give && (b_given.id == wr_owed_id_q) && (b_given.resp == AXI_RESP_SLVERR);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      ar_owed_q  <= '0;
-      aw_owed_q  <= '0;
-      ar_allow_q <= '0;
-      aw_allow_q <= '0;
-      fence_q    <= 1'b0;
+      fence_q      <= 1'b0;
+      ar_allow_q   <= 1'b0;
+      aw_allow_q   <= 1'b0;
+      rd_owed_q    <= 1'b0;
+      wr_owed_q    <= 1'b0;
+      rd_owed_id_q <= '0;
+      wr_owed_id_q <= '0;
     end else begin
-      fence_q   <= fence;
-      ar_owed_q <= ar_owed_q + ar_new - OWE_W'(ar_issue);
-      aw_owed_q <= aw_owed_q + aw_new - OWE_W'(aw_issue);
+      fence_q <= fence;
       if (fence && !fence_q) begin
-        ar_allow_q <= ar_owed_q - OWE_W'(ar_issue);
-        aw_allow_q <= aw_owed_q - OWE_W'(aw_issue);
+        ar_allow_q <= ar_watch && !m_arready_i;
+        aw_allow_q <= aw_watch && !m_awready_i;
       end else begin
-        ar_allow_q <= ar_allow_q - OWE_W'(ar_issue);
-        aw_allow_q <= aw_allow_q - OWE_W'(aw_issue);
+        ar_allow_q <= ar_allow_q && !ar_fire;
+        aw_allow_q <= aw_allow_q && !aw_fire;
+      end
+      if (rd_take) begin
+        rd_owed_q    <= 1'b1;
+        rd_owed_id_q <= rd_take_id;
+      end else if (rd_answered) begin
+        rd_owed_q <= 1'b0;
+      end
+      if (wr_take) begin
+        wr_owed_q    <= 1'b1;
+        wr_owed_id_q <= wr_take_id;
+      end else if (wr_answered) begin
+        wr_owed_q <= 1'b0;
       end
     end
   end
 
-  // Nothing is issued that was not presented
-  p_ar_presented :
-  assert property (@(posedge clk_i) !rst_ni || !ar_issue || (ar_owed_q != '0));
-  p_aw_presented :
-  assert property (@(posedge clk_i) !rst_ni || !aw_issue || (aw_owed_q != '0));
-  // One request held at each source and two in each address queue
-  p_owed_bound :
-  assert property (@(posedge clk_i) !rst_ni || ((ar_owed_q <= OWE_W'(5)) && (aw_owed_q <= OWE_W'(4))));
-
-  // After the fence rises, only what was presented before it is issued
+  // After the fence rises, only the address already at the port is issued
   p_ar_fence :
-  assert property (@(posedge clk_i) !rst_ni || !fence_q || !fence || !ar_issue || (ar_allow_q != '0));
+  assert property (@(posedge clk_i) !rst_ni || !fence_q || !fence || !ar_watch || ar_allow_q);
   p_aw_fence :
-  assert property (@(posedge clk_i) !rst_ni || !fence_q || !fence || !aw_issue || (aw_allow_q != '0));
+  assert property (@(posedge clk_i) !rst_ni || !fence_q || !fence || !aw_watch || aw_allow_q);
 
-  // Lemmas: owed requests wait at a source or in the address queues, and the
-  // allowance equals what is owed while the fence stays up
-  logic [OWE_W-1:0] ar_waiting;
-  logic [OWE_W-1:0] aw_waiting;
+  // A request taken under the fence keeps the function busy until answered
+  p_rd_busy :
+  assert property (@(posedge clk_i) !rst_ni || !rd_owed_q || dma_busy_o[watch[FIDX_W-1:0]]);
+  p_wr_busy :
+  assert property (@(posedge clk_i) !rst_ni || !wr_owed_q || dma_busy_o[watch[FIDX_W-1:0]]);
 
-  always_comb begin
-    ar_waiting = OWE_W'(fetch_ar_held_q && (fetch_ar_last_q == watch))
-               + OWE_W'(prp_ar_held_q && (prp_ar_last_q == watch))
-               + OWE_W'(dm_ar_held_q && (dm_ar_last_q == watch));
-    aw_waiting = OWE_W'(dm_aw_held_q && (dm_aw_last_q == watch))
-               + OWE_W'(cpl_aw_held_q && (cpl_aw_last_q == watch));
-    for (int i = 0; i < 2; i++) begin
-      if (i < 32'(u_dut.ar_cnt_q)) begin
-        ar_waiting = ar_waiting + OWE_W'(u_dut.ar_q[i].user == watch);
-      end
-      if (i < 32'(u_dut.aw_cnt_q)) begin
-        aw_waiting = aw_waiting + OWE_W'(u_dut.aw_q[i].user == watch);
-      end
-    end
-  end
-
-  l_owed :
-  assert property (@(posedge clk_i) !rst_ni || ((ar_owed_q == ar_waiting) && (aw_owed_q == aw_waiting)
-                                                && (u_dut.ar_cnt_q <= 2'd2) && (u_dut.aw_cnt_q <= 2'd2)));
+  // Lemmas: the allowance is the watched address in the port stage, and an
+  // owed request is the one the mux is answering
+  l_ar_allow :
+  assert property (@(posedge clk_i) !rst_ni || !fence_q || !fence
+                   || (ar_allow_q == (u_dut.ar_valid_q && (u_dut.ar_q.user == watch))));
+  l_aw_allow :
+  assert property (@(posedge clk_i) !rst_ni || !fence_q || !fence
+                   || (aw_allow_q == (u_dut.aw_valid_q && (u_dut.aw_q.user == watch))));
+  l_rd_owed :
+  assert property (@(posedge clk_i) !rst_ni || !rd_owed_q
+                   || (u_dut.lr_busy_q && (u_dut.lr_func_q == watch) && (u_dut.lr_id_q == rd_owed_id_q)));
+  l_wr_owed :
+  assert property (@(posedge clk_i) !rst_ni || !wr_owed_q
+                   || (u_dut.lw_busy_q && (u_dut.lw_func_q == watch) && (u_dut.lw_id_q == wr_owed_id_q)));
   l_read_turn :
   assert property (@(posedge clk_i) !rst_ni || ((u_dut.rd_last_q != 3'b0)
                                                 && ((u_dut.rd_last_q & (u_dut.rd_last_q - 1'b1)) == 3'b0)));
-  l_allow :
-  assert property (@(posedge clk_i) !rst_ni || !fence_q || ((ar_allow_q == ar_owed_q)
-                                                           && (aw_allow_q == aw_owed_q)));
+  l_r_local :
+  assert property (@(posedge clk_i) !rst_ni || !(u_dut.r_valid_q && u_dut.r_local_q)
+                   || (u_dut.lr_busy_q && (u_dut.r_q.id == u_dut.lr_id_q)
+                       && (u_dut.r_q.resp == AXI_RESP_SLVERR) && (u_dut.r_q.last == !u_dut.lr_load_q)));
+  l_r_load :
+  assert property (@(posedge clk_i) !rst_ni || !u_dut.lr_load_q || u_dut.lr_busy_q);
+  l_r_loaded :
+  assert property (@(posedge clk_i) !rst_ni || !u_dut.lr_busy_q || u_dut.lr_load_q
+                   || (u_dut.r_valid_q && u_dut.r_local_q));
+  l_b_local :
+  assert property (@(posedge clk_i) !rst_ni || !(u_dut.b_valid_q && u_dut.b_local_q)
+                   || (u_dut.lw_busy_q && !u_dut.lw_b_q && (u_dut.b_q.id == u_dut.lw_id_q)
+                       && (u_dut.b_q.resp == AXI_RESP_SLVERR)));
+  l_b_pend :
+  assert property (@(posedge clk_i) !rst_ni || !u_dut.lw_b_q || u_dut.lw_busy_q);
 
   c_fence_drain :
-  cover property (@(posedge clk_i) rst_ni && fence && fence_q && ar_issue && aw_issue);
+  cover property (@(posedge clk_i) rst_ni && fence && fence_q && ar_fire && ar_allow_q && aw_fire && aw_allow_q);
+  c_rd_answer :
+  cover property (@(posedge clk_i) rst_ni && rd_owed_q && rd_answered && fence);
+  c_wr_answer :
+  cover property (@(posedge clk_i) rst_ni && wr_owed_q && wr_answered && fence);
 `endif
 
 `ifdef CHECK_ROUTE
@@ -420,7 +472,12 @@ module hn_formal_mux
   // Responses reach the unit named by their ID
   // ==========================================================================
   // The shadow holds the last beat the mux took from the host. Tallies count
-  // beats taken and delivered.
+  // beats taken and delivered. No function is fenced here, so every response
+  // comes from the host. Local answers are checked with the fence.
+
+  always_comb begin
+    assume (func_fence_i == '0);
+  end
 
   axi_r_t       r_shadow_q;
   axi_b_t       b_shadow_q;

@@ -15,7 +15,6 @@ write_prove: mode prove
 write_cover: mode cover
 write_cover: depth 24
 fence_prove: mode prove
-fence_prove: depth 8
 fence_cover: mode cover
 fence_cover: depth 24
 route_prove: mode prove
@@ -25,7 +24,7 @@ route_cover: depth 24
 [engines]
 write_prove: abc pdr
 write_cover: smtbmc yices
-fence_prove: smtbmc yices
+fence_prove: abc pdr
 fence_cover: smtbmc yices
 route_prove: abc pdr
 route_cover: smtbmc yices

@@ -855,10 +855,12 @@ module hn_cpl_engine
   logic     [$clog2(JOB_DEPTH+1)-1:0] job_count;
 
   hn_cpl_engine_write #(
+      .NUM_FUNC (NUM_FUNC),
       .JOB_DEPTH(JOB_DEPTH)
   ) u_write (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
+      .func_fence_i (func_fence_i),
       .job_push_i   (do_post),
       .job_tag_i    (post_tag),
       .job_func_i   (post_func),

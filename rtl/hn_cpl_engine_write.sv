@@ -7,11 +7,14 @@
 module hn_cpl_engine_write
   import hn_pkg::*;
 #(
+    parameter  int unsigned NUM_FUNC  = 64,
     parameter  int unsigned JOB_DEPTH = 4,
     localparam int unsigned JCNT_W    = $clog2(JOB_DEPTH + 1)
 ) (
     input logic clk_i,
     input logic rst_ni,
+
+    input logic [NUM_FUNC-1:0] func_fence_i,
 
     // Posted CQEs from the pipeline
     input  logic                job_push_i,
@@ -58,6 +61,7 @@ module hn_cpl_engine_write
   localparam int unsigned NUM_OUT = 32;
   localparam int unsigned OUT_W = 5;
   localparam int unsigned HALF_BYTES = 16;
+  localparam int unsigned FIDX_W = (NUM_FUNC > 1) ? $clog2(NUM_FUNC) : 1;
 
   typedef struct packed {
     tag_t             tag;
@@ -197,6 +201,7 @@ module hn_cpl_engine_write
   logic    [OUT_W-1:0] b_idx;
   out_t                b_entry;
   logic                b_error;
+  logic                b_report;
   logic                free_full;
   logic                free_empty;
   logic                evt_full;
@@ -208,6 +213,9 @@ module hn_cpl_engine_write
   assign b_idx     = b_i.id[OUT_W-1:0];
   assign b_entry   = out_q[b_idx];
   assign b_error   = (b_i.resp != AXI_RESP_OKAY);
+  // The host master answers a write of a fenced function with an error, so
+  // the tag is freed and nothing is reported.
+  assign b_report  = b_error && !func_fence_i[b_entry.func[FIDX_W-1:0]];
   assign b_ready_o = !free_full && !evt_full && coal_ready_i;
   assign b_fire    = b_valid_i && b_ready_o;
   assign b_evt     = '{code: EVT_CQE_WRITE_ERROR, func: b_entry.func, info: 16'(b_entry.sqid)};
@@ -235,8 +243,8 @@ module hn_cpl_engine_write
       if (b_fire) begin
         out_valid_q[b_idx] <= 1'b0;
       end
-      fatal_q <= b_fire && b_error;
-      if (b_fire && b_error) begin
+      fatal_q <= b_fire && b_report;
+      if (b_fire && b_report) begin
         fatal_func_q <= b_entry.func;
       end
     end
@@ -268,7 +276,7 @@ module hn_cpl_engine_write
   ) u_evt_fifo (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
-      .push_i (b_fire && b_error),
+      .push_i (b_fire && b_report),
       .data_i (b_evt),
       .pop_i  (evt_valid_o && evt_ready_i),
       .data_o (evt_o),
@@ -302,6 +310,8 @@ module hn_cpl_engine_write
   `HN_ASSERT(a_b_outstanding,
              b_valid_i |-> (out_valid_q[b_idx] && (b_i.id[M_ID_W-1:OUT_W] == MID_CPL)))
   `HN_ASSERT(a_free_pop, free_pop_i |-> !free_empty)
+
+  `HN_COVER(c_quiet_error, b_fire && b_error && !b_report)
   /* verilator lint_on SYNCASYNCNET */
 
 endmodule

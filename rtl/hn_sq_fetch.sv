@@ -97,6 +97,7 @@ module hn_sq_fetch
   slot_info_t  [FETCH_SLOTS-1:0]              info_q;
   logic        [FETCH_SLOTS-1:0][BEATS_W-1:0] beats_q;
   logic        [FETCH_SLOTS-1:0]              err_q;
+  logic        [FETCH_SLOTS-1:0]              err_loud_q;
   logic        [FETCH_SLOTS-1:0]              stale_q;
   logic        [FETCH_SLOTS-1:0]              youngest_q;
   logic        [FETCH_SLOTS-1:0]              has_pred_q;
@@ -566,6 +567,7 @@ module hn_sq_fetch
       info_q      <= '0;
       beats_q     <= '0;
       err_q       <= '0;
+      err_loud_q  <= '0;
       stale_q     <= '0;
       youngest_q  <= '0;
       has_pred_q  <= '0;
@@ -603,6 +605,7 @@ module hn_sq_fetch
         info_q[alloc_idx].count <= grant_i.count;
         beats_q[alloc_idx]      <= '0;
         err_q[alloc_idx]        <= 1'b0;
+        err_loud_q[alloc_idx]   <= 1'b0;
         stale_q[alloc_idx]      <= 1'b0;
         youngest_q[alloc_idx]   <= 1'b1;
         has_pred_q[alloc_idx]   <= |pred_match;
@@ -624,11 +627,16 @@ module hn_sq_fetch
         if (rq_err_q) begin
           err_q[rq_idx_q] <= 1'b1;
         end
+        // The host master answers a read of a fenced function with an
+        // error, so such an error is not reported.
+        if (rq_err_q && !fenced(func_fence_i, info_q[rq_idx_q].func)) begin
+          err_loud_q[rq_idx_q] <= 1'b1;
+        end
       end
 
       if (hand_drop) begin
         rel_count_q[hand_idx_q] <= hand_info.count - 4'(hand_pos_q);
-        need_evt_q[hand_idx_q]  <= err_q[hand_idx_q] && !stale_q[hand_idx_q];
+        need_evt_q[hand_idx_q]  <= err_loud_q[hand_idx_q] && !stale_q[hand_idx_q];
       end
 
       if (rel_load) begin
@@ -701,10 +709,12 @@ module hn_sq_fetch
   `HN_ASSERT(a_hand_state, hand_active_q |-> state_q[hand_idx_q] == FS_HAND)
   `HN_ASSERT(a_hand_order, hand_pick |-> !has_pred_q[hand_pick_idx])
   `HN_ASSERT(a_rel_count, rel_any |-> rel_count_q[rel_idx] <= 4'(MAX_BURST_SQE))
+  `HN_ASSERT(a_err_loud, (err_loud_q & ~err_q) == '0)
 
   `HN_COVER(c_bank_conflict, hand_active_q && bank_wr[0] && !got_q[0])
   `HN_COVER(c_cand_drop, cand_drop)
   `HN_COVER(c_hand_drop, hand_drop)
+  `HN_COVER(c_quiet_error, hand_drop && err_q[hand_idx_q] && !err_loud_q[hand_idx_q])
   `HN_COVER(c_ordered_wait, |(has_pred_q & ~slot_free))
   /* verilator lint_on SYNCASYNCNET */
 

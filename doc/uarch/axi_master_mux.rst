@@ -17,16 +17,54 @@ The three AR sources are granted in round robin after the last source taken,
 into a registered output stage. A source is taken only when the stage is
 empty, and the address is presented from the stage in the next cycle. A
 source's ready therefore never follows ARREADY, and ARs flow at one every
-two cycles, far above the rate of 512-byte reads. No more than one address
-waits in the stage, so a fence that rises meets at most one accepted read
-there. The AW stage works the same way.
+two cycles, far above the rate of 512-byte reads. The AW stage works the
+same way.
 
 R beats pass through one register slice and go to the consumer named by ID
 bits 6:5. Every consumer reserves its landing space before its AR, so the
 slice drains at once. A consumer that is not ready still holds the slice,
 and RREADY then falls.
 
-3. Write path
+3. Fence
+========
+
+The fence is checked where a request moves into its port stage. A request
+of a fenced function is still accepted from its unit, so no unit ever has to
+withdraw a presented valid, but it does not enter the port stage and the mux
+answers it itself. The only address of a fenced function that can reach the
+host is the one that was already in the port stage when the fence rose.
+
+A fenced read is answered with ARLEN + 1 beats with RRESP = SLVERR, zero data
+and the request's ID, with RLAST on the last beat. The beats are loaded into
+the R slice between host bursts, at one a cycle as the unit takes them, and
+RREADY is low while they are loaded. A fenced write takes a place in the
+write order FIFO like any other. When it reaches the head, its W beats are
+taken from the unit and dropped, and after WLAST the mux loads one B with
+BRESP = SLVERR and the request's ID into the B slice. BREADY is low in that
+cycle.
+
+One local read and one local write answer can be in progress at a time.
+While one is, the mux accepts no further address on that side, which holds
+every unit for at most the length of one burst. The units treat an error
+response of a fenced function as a drop, as listed below.
+
+.. list-table:: Error responses under the fence
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Unit
+     - Action
+   * - SQ fetch
+     - Drops the read's SQEs and gives back their reservations. Neither
+       ``fatal`` nor ``EVT_SQE_FETCH_ERROR`` is raised when the function was
+       fenced at the error beat.
+   * - Completion engine
+     - Frees the tag. Neither ``fatal`` nor ``EVT_CQE_WRITE_ERROR`` is
+       raised when the function is fenced at the B response.
+   * - PRP engine, data mover
+     - End the chunk with the error flag, as for any host error.
+
+4. Write path
 =============
 
 The two AW sources are granted in round robin into a registered output stage.
@@ -37,7 +75,7 @@ as AXI allows. The FIFO stops AW grants when full. B responses pass through
 one register slice and go to the data mover (``MID_DATA``) or the completion
 engine (``MID_CPL``).
 
-4. Outstanding transactions
+5. Outstanding transactions
 ===========================
 
 Responses carry no function, so the mux keeps the function and an
@@ -45,17 +83,17 @@ outstanding count of every read and every write ID (128 each, in flops),
 written at the AR or AW handshake. Each response with RLAST, and each B, is
 registered before the table lookup, and the per-function counter is decreased
 a cycle later. ``dma_busy_o`` of a function is high while its read or write
-counter is not zero, while its address sits in an output stage, or while its
-last response is on its way to the counter. The counters are 8 bits wide.
+counter is not zero, while its address sits in an output stage, while its
+last response is on its way to the counter, or while a local answer of the
+function has not yet been taken by its unit. The counters are 8 bits wide.
 
-5. Checks
-=========
+6. Checks
+==========
 
-The fence is the presenting unit's check. A unit may see the fence rise
-while its valid is already up, and must then hold the valid until it is
-taken. The mux therefore asserts that no AR or AW is presented for a fenced
-function in the first cycle of each valid, and not in the cycles after. The
-assertions are listed below.
+Units still check the fence when they first present a request, and may hold
+the valid after the fence rises. The mux asserts the unit rule on the first
+cycle of each valid and its own rule at the port. The assertions are listed
+below.
 
 .. list-table:: Assertions
    :header-rows: 1
@@ -63,8 +101,16 @@ assertions are listed below.
 
    * - Assertion
      - Rule
-   * - Fence
-     - First cycle of every AR and AW valid names an unfenced function
+   * - Unit fence
+     - First cycle of every unit AR and AW valid names an unfenced function
+   * - Port fence
+     - An address enters the port stage only in a cycle in which its
+       function is not fenced, so a fenced function at the port handshake
+       was already in the stage when the fence rose
+   * - Local answers
+     - One local read and one local write at a time, local beats only
+       between host bursts, ``dma_busy`` high for the function while its
+       answer is pending, and no dropped W beat at the port
    * - Length
      - ARLEN and AWLEN at most 15
    * - 4 KiB
@@ -81,7 +127,7 @@ assertions are listed below.
    * - Handshakes
      - Every valid driven by the mux holds with its payload until ready
 
-6. Not built
+7. Not built
 ============
 
 Every function of the unit is built.

@@ -123,7 +123,9 @@ tag is returned on ``tag_free`` within 2 cycles, and if the CQ has
 interrupts enabled one event goes to the coalescer. An error response pulses
 ``fatal_valid_o`` for the function, posts ``EVT_CQE_WRITE_ERROR`` with the SQ
 identifier in its info field, and still returns the tag, with no vector
-event. Tags from the pipeline and from B responses are merged into the
+event. An error response that arrives while the function is fenced is the
+host master's own answer to a write it did not issue, and it only returns
+the tag. Tags from the pipeline and from B responses are merged into the
 ``tag_free`` register in alternate order.
 
 2.5 Coalescing

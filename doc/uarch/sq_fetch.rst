@@ -60,7 +60,10 @@ every 2 cycles when no beat is in the way. Before each SQE the slot's error
 flag, stale flag and function fence are checked. If any is set, the rest of
 the read is dropped and the count not yet sent is given back on ``rsv_rel``.
 A read with an error response drops all its SQEs and posts
-``EVT_SQE_FETCH_ERROR`` with the qid and a one-cycle ``fatal`` pulse.
+``EVT_SQE_FETCH_ERROR`` with the qid and a one-cycle ``fatal`` pulse. An
+error beat that lands while the function is fenced is the host master's own
+answer to a read it did not issue, so the SQEs are dropped and their
+reservations given back without the event or the pulse.
 
 3. Memories
 ===========
