@@ -5,9 +5,10 @@
   task run_more_test(string name, output bit found);
     found = 1'b1;
     case (name)
-      "top_flr_msix": test_flr_msix();
-      "top_pf_flex":  test_pf_flex();
-      default:        found = 1'b0;
+      "top_flr_msix":     test_flr_msix();
+      "top_pf_flex":      test_pf_flex();
+      "top_pf_flex_wide": test_pf_flex_wide();
+      default:            found = 1'b0;
     endcase
   endtask
 
@@ -282,6 +283,99 @@
       key = hn_tb_model::q_key(0, v);
       if (!model.msg_count.exists(key) || model.msg_count[key] == 0) begin
         model.fail($sformatf("no MSI-X message on flexible vector %0d of the primary", v));
+      end
+    end
+    fw.check_pool(hn_pkg::RSC_VQ, cfg.vq_flex);
+    fw.check_pool(hn_pkg::RSC_VI, cfg.vi_flex);
+  endtask
+
+  // Primary I/O queues above 64 on a restore of 70 flexible VQ resources
+  task test_pf_flex_wide();
+    localparam int unsigned FlexVq = 70;
+    localparam int unsigned FlexVi = 6;
+    localparam int unsigned QidEnd = hn_pkg::PF_PRIV_VQ + FlexVq;
+    localparam int unsigned VecEnd = hn_pkg::PF_PRIV_VI + FlexVi;
+    int unsigned            qids    [4] = '{3, 66, 68, 71};
+    int unsigned            vectors [4] = '{2, 3, 5, 7};
+    hn_tb_host              pf;
+    bit              [31:0] data;
+    int unsigned            pool_vq;
+    int unsigned            pool_vi;
+    longint unsigned        key;
+    query(hn_pkg::RSC_QUERY_POOL, 0, hn_pkg::RSC_VQ, 0, data);
+    pool_vq = rsc_count(data);
+    query(hn_pkg::RSC_QUERY_POOL, 0, hn_pkg::RSC_VI, 0, data);
+    pool_vi = rsc_count(data);
+
+    // Restore before the first enable
+    model.step = "primary restore of 70 VQ and 6 VI resources";
+    fw.rsc_expect(hn_pkg::RSC_PRIMARY_RESTORE, 0, hn_pkg::RSC_VQ, FlexVq, hn_pkg::RSC_OK);
+    fw.rsc_expect(hn_pkg::RSC_PRIMARY_RESTORE, 0, hn_pkg::RSC_VI, FlexVi, hn_pkg::RSC_OK);
+    query(hn_pkg::RSC_QUERY_FUNC, 0, hn_pkg::RSC_VQ, 0, data);
+    if (rsc_count(data) != FlexVq || data[hn_regs_pkg::RSC_DATA_PEND_BIT]) begin
+      model.fail($sformatf("primary VQ query reads %h after a restore of %0d", data, FlexVq));
+    end
+    query(hn_pkg::RSC_QUERY_FUNC, 0, hn_pkg::RSC_VI, 0, data);
+    if (rsc_count(data) != FlexVi || data[hn_regs_pkg::RSC_DATA_PEND_BIT]) begin
+      model.fail($sformatf("primary VI query reads %h after a restore of %0d", data, FlexVi));
+    end
+    query(hn_pkg::RSC_QUERY_POOL, 0, hn_pkg::RSC_VQ, 0, data);
+    if (rsc_count(data) != pool_vq - FlexVq) begin
+      model.fail($sformatf(
+                 "VQ pool holds %0d after a restore of %0d from %0d",
+                 rsc_count(data),
+                 FlexVq,
+                 pool_vq
+                 ));
+    end
+    query(hn_pkg::RSC_QUERY_POOL, 0, hn_pkg::RSC_VI, 0, data);
+    if (rsc_count(data) != pool_vi - FlexVi) begin
+      model.fail($sformatf(
+                 "VI pool holds %0d after a restore of %0d from %0d",
+                 rsc_count(data),
+                 FlexVi,
+                 pool_vi
+                 ));
+    end
+
+    // Identifiers and vectors past the counts are refused
+    pf = host_of(0);
+    pf.enable();
+    model.step = "primary queues above identifier 64";
+    pf.create_cq(QidEnd, 16, 2, 1, 3'h1, hn_pkg::SC_INVALID_QID);
+    pf.create_cq(QidEnd + 28, 16, 2, 1, 3'h1, hn_pkg::SC_INVALID_QID);
+    pf.create_cq(QidEnd - 1, 16, VecEnd, 1, 3'h1, hn_pkg::SC_INVALID_IV);
+
+    // Queue pairs, each CQ on its own flexible vector
+    foreach (qids[i]) begin
+      pf.create_cq(qids[i], 32, vectors[i], 1);
+      pf.create_sq(qids[i], 32, qids[i]);
+    end
+    pf.create_sq(QidEnd, 16, qids[3], 0, 3'h1, hn_pkg::SC_INVALID_QID);
+    pf.create_sq(QidEnd + 1, 16, qids[0], 0, 3'h1, hn_pkg::SC_INVALID_QID);
+    foreach (vectors[i]) begin
+      check_msix_entry(0, vectors[i], hn_tb_model::msix_addr(0, vectors[i]),
+                       hn_tb_model::msix_data(0, vectors[i]), 0, "flexible vector");
+    end
+
+    // One read and one write per queue, then random traffic on all of them
+    foreach (qids[i]) begin
+      io_one(pf, qids[i], 8'h02, 4096 * (i + 1) + 512, 4 * (1 + $urandom % 1000));
+      io_one(pf, qids[i], 8'h01, 4096 * (i + 1) + 1024, 4 * (1 + $urandom % 1000));
+    end
+    fork
+      traffic(pf, qids[0], 40, 16, 16);
+      traffic(pf, qids[1], 40, 16, 8);
+      traffic(pf, qids[2], 40, 16, 24);
+      traffic(pf, qids[3], 40, 16, 4);
+    join
+
+    // Every CQ vector raised messages
+    drain();
+    foreach (vectors[i]) begin
+      key = hn_tb_model::q_key(0, vectors[i]);
+      if (!model.msg_count.exists(key) || model.msg_count[key] == 0) begin
+        model.fail($sformatf("no MSI-X message on flexible vector %0d of the primary", vectors[i]));
       end
     end
     fw.check_pool(hn_pkg::RSC_VQ, cfg.vq_flex);
