@@ -51,12 +51,19 @@ status is also written to ``build/cov/exit_status``.
 2. Results
 ==========
 
-The table below gives the figures of the last full run of ``make coverage``,
-on the 53 tests of the list at that time. The line and branch figures met the
-target, but only 25 of the 41 cover points were hit, so the target was
-missed. Eight tests outside known-fail failed under Verilator
-(``top_flr_many`` and the seven ``trk_`` tests of the command tracker), and
-the run exited with status 2.
+The table below gives the figures of an earlier full run of ``make
+coverage``, on the 53 tests of the list at that time. The line and branch
+figures met the target, but only 25 of the 41 cover points were hit, so the
+target was missed.
+
+The last run, on the 57 tests of the list as handed over, gave 96.8% of
+lines, 95.3% of branches and 26 of the 41 cover points, so the target is
+still missed. Eight command tracker unit tests stop on the tracker assertion
+``a_chunk_no_underflow`` under Verilator alone, though they pass in the
+simulator. They are listed with that reason in
+``dv/coverage/verilator_known_fail.txt``, count as known-fail in the
+coverage run and still add the coverage they reached. The cause has not been
+found. Every other test passes under Verilator.
 
 .. list-table:: Coverage per module
    :header-rows: 1

@@ -85,11 +85,57 @@ on the large build. Tests run under `make test`.
 | Wake latency, deepest state | 40 cycles | 17 cycles | `make test`, top_wake_deep |
 | Idle gating after 2,000 cycles | 95% of flop bits | 100% of 95,309 bits | `make test`, top_idle_gating |
 | Fairness, weights 1 to 8 | within 10% | worst 4.5% | `make test`, top_fairness |
-| Clock, ASAP7 slow corner | 384 MHz (2,600 ps) | SYNTH_RESULT | `make synth` |
-| Line and branch coverage | 90% | COV_RESULT | `make coverage` |
-| Mutants killed | 30 of 30 | MUT_RESULT | `make mutants` |
+| Clock, ASAP7 slow corner | 384 MHz (2,600 ps) | missed by 323 ps (best run 180 ps), 721,596 cells | `make synth` |
+| Line and branch coverage, test-plan cover points | 90%, all points | lines 96.8%, branches 95.3%, 26 of 41 points | `make coverage` |
+| Mutants killed | every one, at most two waived | 26 of 30 killed, 2 survived, 2 waived | `make mutants` |
 | Layout of the power manager, 16 functions | no DRC or timing violation | routed with no DRC violation, setup slack 259 ps (slow corner), hold slack 19 ps (fast corner) | `make pnr` |
 
 ## Known issues
 
-KNOWN_ISSUES
+- The whole design misses the 2,600 ps clock by 323 ps by the estimate of
+  `make synth` (best run 180 ps short). The latest path runs from a back-end
+  input valid through the tracker's event arbiter to the back-end readies.
+  Registering the tracker's back-end inputs would cut it. `doc/timing.rst`
+  has the figures per unit.
+- The tracker keeps some per-tag arrays in flops above 4,096 bits (its chunk
+  counts are 7,168 bits) instead of behind the RAM wrappers.
+  `hn_cmd_tracker.sv`, `hn_cpl_engine.sv` and `hn_axi_master_mux.sv` are
+  above the split size of about 600 lines of logic.
+- `dm_errors` (known-fail) expects the data mover to skip chunks of a tag
+  after an error response. That rule is kept by the tracker, which marks the
+  later requests failed, so the check belongs in a tracker or top-level test.
+- `trk_fence_admin` (known-fail) expects an admin command that was already
+  offered on the mailbox when its function was fenced to be withdrawn. The
+  design sends it and then reclaims it. The specification leaves the case
+  open.
+- There is no cap on the tags that parked CQEs of one CQ may hold, so one
+  full CQ can still stall every I/O queue of its function. The admin queue
+  keeps working through the admin tag reserve.
+- Mutants M023 and M031 survive. M023 changes the map row of primary queue
+  identifiers above 63 in a way that stays consistent below identifier 386,
+  and no test gives the primary that many queues. M031 corrupts the SQ fetch
+  unit's AR handshake only when AR is ready without a request, which the
+  host master mux never offers, and the fetch unit has no testbench of its
+  own. M002 and M030 are waived with their reasons in `dv/mutants/mutants.tsv`.
+- `make coverage` misses its target: lines 96.8% and branches 95.3% meet
+  90%, but only 26 of the 41 test-plan cover points are hit (the missed ones
+  are mostly collisions of section 13 of the specification that no test sets
+  up). Eight tracker unit tests (`dv/coverage/verilator_known_fail.txt`)
+  stop on the tracker assertion `a_chunk_no_underflow` under Verilator
+  alone, though they pass in the simulator; the cause has not been found.
+- Only the power manager has been laid out (`make pnr`), proved equal to its
+  RTL and simulated as a netlist. No other unit has been laid out, the
+  whole-design netlist has not been simulated from X, and the check that no
+  one-port macro takes two accesses a cycle has not been run.
+- An FLR of the primary resets its MSI-X table with internal BAR writes,
+  about 18,000 cycles. A VF takes about 700 to 1,200.
+- Firmware must act on `EVT_FUNC_RESET` before the reclaimed tag is reused 15
+  times, because the tag generation is 4 bits. A single-tag firmware abort
+  carries no generation. Firmware must post an admin completion only after
+  the status of its transfer shows done.
+- Runs from a random initial state are not part of `make test`, because the
+  test list carries plusargs only. `top_smoke` passed from random state on
+  seeds 1 to 4 in the simulator and 1 to 5 in Verilator when run by hand.
+- The idle gating test counts flop bits of the large build, so it is valid
+  on the large build only.
+- MODEL_LINE
