@@ -2391,20 +2391,20 @@ that runs it. Measured values are recorded in the README from those runs.
    * - Bandwidth, 64 functions, one queue each at depth 32 of 4 KiB reads,
        384-cycle host latency, ideal back end
      - At least 20 bytes per cycle written to the host
-     - ``make test`` (planned test: top_perf_bw)
+     - ``make test``, top_perf_bw
    * - Command rate, same set-up with 512-byte reads
      - One command completed every 64 cycles
-     - ``make test`` (planned test: top_perf_rate)
+     - ``make test``, top_perf_rate
    * - Wake latency, doorbell to first SQE read request
      - 24 cycles active, 40 from the deepest state
-     - ``make test`` (planned test: top_wake)
+     - ``make test``, top_wake and top_wake_deep
    * - Idle gating, every controller enabled and 2,000 idle cycles
      - At least 95% of flop bits of fetch, PRP, data mover and completion
        units behind a disabled enable
-     - ``make test`` (planned test: top_idle_gating)
+     - ``make test``, top_idle_gating
    * - Fairness, eight saturating VFs weighted 1 to 8
      - Each within 10% of its weighted share of commands
-     - ``make test`` (planned test: top_fairness)
+     - ``make test``, top_fairness
    * - Clock
      - 384 MHz (2.6 ns) at the ASAP7 slow corner
      - ``make synth``
