@@ -24,6 +24,9 @@ SLANG_LINT     := slang -f $(RTL_F) --top $(TOP) -q
 VERILATOR_RUN := verilator --binary --timing --assert -Wno-fatal --timescale 1ns/1ps \
                  -j 2 -f {filelist} --top-module {top} -Mdir obj -o sim \
                  && ./obj/sim +verilator+seed+{seed} {plusargs}
+VERILATOR_RUN_RANDOM := verilator --binary --timing --assert -Wno-fatal --timescale 1ns/1ps \
+                 --x-initial unique -j 2 -f {filelist} --top-module {top} -Mdir obj -o sim \
+                 && ./obj/sim +verilator+seed+{seed} +verilator+rand+reset+2 {plusargs}
 
 .PHONY: all ci tools-check lint lint-large lint-small elab test test-verilator model \
         mutants mutants-ci synth pnr clean
@@ -68,11 +71,13 @@ elab:
 # ============================================================================
 
 test:
-	python3 dv/run_tests.py --sim '$(HN_SIM_RUN)' --build-dir $(BUILD)/test \
+	python3 dv/run_tests.py --sim '$(HN_SIM_RUN)' --sim-random '$(HN_SIM_RUN_RANDOM)' \
+	  --build-dir $(BUILD)/test \
 	  --jobs $(TEST_JOBS) --tests '$(TESTS)'
 
 test-verilator:
-	python3 dv/run_tests.py --sim '$(VERILATOR_RUN)' --build-dir $(BUILD)/test-verilator \
+	python3 dv/run_tests.py --sim '$(VERILATOR_RUN)' --sim-random '$(VERILATOR_RUN_RANDOM)' \
+	  --build-dir $(BUILD)/test-verilator \
 	  --jobs $(TEST_JOBS) --tests '$(TESTS)'
 
 # ============================================================================

@@ -15,6 +15,12 @@ from pathlib import Path
 
 KNOWN_FAIL = "known-fail"
 
+# Option words between the seed and the plusargs
+RANDOM_STATE = "random-state"
+
+# Plusarg that fills the RAM macro models with random content at time zero
+RAM_RANDOM_PLUSARG = "+HN_RAM_RANDOM"
+
 
 def parse_list(path):
     tests = []
@@ -27,13 +33,22 @@ def parse_list(path):
         if known_fail:
             words = words[1:]
         if len(words) < 4 or not words[3].isdigit():
-            sys.exit(f"{path}:{number}: expected 'name filelist top seed [plusargs]'")
+            sys.exit(f"{path}:{number}: expected 'name filelist top seed [options] [plusargs]'")
+        state_module = ""
+        rest = words[4:]
+        while rest and not rest[0].startswith("+"):
+            option, _, value = rest.pop(0).partition("=")
+            if option != RANDOM_STATE or not value:
+                sys.exit(f"{path}:{number}: unknown option '{option}', "
+                         f"expected {RANDOM_STATE}=MODULE")
+            state_module = value
         tests.append({
             "name": words[0],
             "filelist": words[1],
             "top": words[2],
             "seed": words[3],
-            "plusargs": words[4:],
+            "state_module": state_module,
+            "plusargs": rest + ([RAM_RANDOM_PLUSARG] if state_module else []),
             "known_fail": known_fail,
             "reason": reason.strip(),
         })
@@ -52,6 +67,7 @@ def fill(template, test, root):
         filelist=shlex.quote(filelist),
         top=test["top"],
         seed=test["seed"],
+        state_module=test.get("state_module", ""),
         plusargs=" ".join(shlex.quote(p) for p in test["plusargs"]),
     )
 
@@ -66,7 +82,13 @@ def run_one(test, args, root):
     if not filelist.is_file():
         log.write_text(f"missing file list {filelist}\n")
         return test, "FAIL", "missing file list", 0.0
-    command = fill(args.sim, test, root)
+    template = args.sim
+    if test["state_module"]:
+        template = args.sim_random
+        if not template:
+            log.write_text("no command template for a random initial state (--sim-random)\n")
+            return test, "FAIL", "no random-state template", 0.0
+    command = fill(template, test, root)
     with log.open("w") as out:
         out.write(f"$ {command}\n")
         out.flush()
@@ -89,6 +111,9 @@ def main():
     parser.add_argument("--list", default="dv/tests.txt")
     parser.add_argument("--sim", required=True,
                         help="command template with {filelist} {top} {seed} {plusargs}")
+    parser.add_argument("--sim-random", default="",
+                        help="template for rows with a random initial state, which may also "
+                             "use {state_module}")
     parser.add_argument("--root", default=os.environ.get("HN_ROOT", "."))
     parser.add_argument("--build-dir", default="build/test")
     parser.add_argument("--tests", default="", help="names to run, blank-separated")

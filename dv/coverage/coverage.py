@@ -35,6 +35,10 @@ PLAN_COVERS = HERE / "hn_cov_points.sv"
 BIND_FILES = [HERE / "hn_cov_points.sv", HERE / "hn_cov_bind.sv"]
 MAIN_CPP = HERE / "coverage_main.cpp"
 
+# Rows with a random initial state get a build of their own
+RANDOM_BUILD = ["--x-initial", "unique"]
+RANDOM_RUN = ["+verilator+rand+reset+2"]
+
 VERILATOR_BUILD = [
     "verilator", "--cc", "--exe", "--build", "--timing", "--assert",
     "--coverage-line", "--coverage-user", "-Wno-fatal", "--timescale", "1ns/1ps",
@@ -66,7 +70,8 @@ def expand_filelist(path, root, seen=None):
 
 
 def group_name(test):
-    return f"{test['top']}_{Path(test['filelist']).stem}"
+    random = "_random" if test.get("state_module") else ""
+    return f"{test['top']}_{Path(test['filelist']).stem}{random}"
 
 
 # ============================================================================
@@ -92,7 +97,8 @@ def build(group, tests, args, root, env):
     filelist = root / tests[0]["filelist"]
     sources = expand_filelist(filelist, root)
     extra = [str(p) for p in BIND_FILES] if f"{TOP_MODULE}.sv" in sources else []
-    command = VERILATOR_BUILD + [
+    random = RANDOM_BUILD if tests[0].get("state_module") else []
+    command = VERILATOR_BUILD + random + [
         "--build-jobs", str(args.build_jobs), "-f", str(filelist), *extra, str(MAIN_CPP),
         "--top-module", tests[0]["top"],
     ]
@@ -109,7 +115,8 @@ def run_test(test, binary, args, env):
     data = folder / "coverage.dat"
     if data.exists():
         data.unlink()
-    command = [str(binary), f"+verilator+seed+{test['seed']}",
+    random = RANDOM_RUN if test.get("state_module") else []
+    command = [str(binary), f"+verilator+seed+{test['seed']}", *random,
                f"+verilator+coverage+file+{data}", *test["plusargs"]]
     start = time.monotonic()
     status = run_logged(command, folder, folder / "sim.log", env, timeout=args.timeout)

@@ -19,8 +19,18 @@ module hn_sim_fakeram #(
 
   logic [WIDTH-1:0] mem_q[DEPTH];
 
-  // The output is defined only after a read; writes and idle cycles leave it unknown
-  always_ff @(posedge clk) begin
+  // Power-up content
+  initial begin
+    if ($test$plusargs("HN_RAM_RANDOM")) begin
+      for (int unsigned row = 0; row < DEPTH; row++) begin
+        for (int unsigned column = 0; column < WIDTH; column++) mem_q[row][column] = 1'($urandom);
+      end
+    end
+  end
+
+  // The output is defined only after a read; writes and idle cycles leave it unknown. A plain
+  // always block, because the power-up fill above writes the array as well.
+  always @(posedge clk) begin
     if (ce_in && we_in) begin
       mem_q[addr_in] <= wd_in;
       rd_out         <= 'x;

@@ -22,8 +22,18 @@ module hn_sim_fakeregfile #(
 
   logic [WIDTH-1:0] mem_q[DEPTH];
 
-  // Write through the bit mask
-  always_ff @(posedge wclk) begin
+  // Power-up content
+  initial begin
+    if ($test$plusargs("HN_RAM_RANDOM")) begin
+      for (int unsigned row = 0; row < DEPTH; row++) begin
+        for (int unsigned column = 0; column < WIDTH; column++) mem_q[row][column] = 1'($urandom);
+      end
+    end
+  end
+
+  // Write through the bit mask. A plain always block, because the power-up fill above writes the
+  // array as well.
+  always @(posedge wclk) begin
     if (wen_in) begin
       mem_q[waddr_in] <= (mem_q[waddr_in] & ~wmask_in) | (wdata_in & wmask_in);
     end
