@@ -812,6 +812,10 @@ module tb_data_mover;
         chunk_c c;
         c = chunks.pop_front();
         by_handle.delete(int'(c.handle));
+        // The tag error flag ends with the tag's last held chunk
+        if (chunks.find_first_index(x) with (x.tag == c.tag).size() == 0) begin
+          tag_failed.delete(int'(c.tag));
+        end
         for (int s = 0; s < c.nseg; s++) by_page.delete(longint'(c.haddr[s]) / PAGE);
         outstanding--;
         done_count++;
@@ -940,20 +944,29 @@ module tb_data_mover;
     add_chunk(10'd305, 6'd5, DIR_FROM_HOST, 1'b1, 64, 8, CHUNK_DATA_ERR);
     wait_drained("skip segments");
 
-    // A read error, then later chunks of that tag skip DMA
+    // A read error, then later chunks of that tag. The tracker has recorded the error by then and
+    // forwards them failed, so they come as skipped segments.
     add_chunk(10'd310, 6'd5, DIR_FROM_HOST, 1'b0, 512, 12, CHUNK_OK, 1'b1);
     add_chunk(10'd311, 6'd6, DIR_FROM_HOST, 1'b0, 512, 12);
     wait_drained("read error");
-    add_chunk(10'd310, 6'd5, DIR_FROM_HOST, 1'b0, 512, 0);
-    add_chunk(10'd310, 6'd5, DIR_FROM_HOST, 1'b0, 64, 0);
+    add_chunk(10'd310, 6'd5, DIR_FROM_HOST, 1'b0, 512, 0, CHUNK_DATA_ERR);
+    add_chunk(10'd310, 6'd5, DIR_FROM_HOST, 1'b0, 64, 0, CHUNK_DATA_ERR);
     wait_drained("chunks after a read error");
 
-    // A write error, then later chunks of that tag skip DMA
+    // A write error on a back-end chunk, then a later chunk of that tag, forwarded failed
+    add_chunk(10'd314, 6'd8, DIR_TO_HOST, 1'b0, 512, PAGE - 100, CHUNK_OK, 1'b1);
+    add_chunk(10'd315, 6'd8, DIR_TO_HOST, 1'b0, 512, 8);
+    wait_drained("write error");
+    add_chunk(10'd314, 6'd8, DIR_TO_HOST, 1'b0, 256, 0, CHUNK_DATA_ERR);
+    wait_drained("chunks after a write error");
+
+    // A firmware chunk after an error is firmware's own choice. The tracker does not mark it and
+    // the unit keeps no error memory once the tag has no chunk held, so it moves its data.
     add_chunk(10'd312, 6'd7, DIR_TO_HOST, 1'b1, 512, PAGE - 100, CHUNK_OK, 1'b1);
     add_chunk(10'd313, 6'd7, DIR_TO_HOST, 1'b1, 512, 8);
-    wait_drained("write error");
+    wait_drained("firmware write error");
     add_chunk(10'd312, 6'd7, DIR_TO_HOST, 1'b1, 256, 0);
-    wait_drained("chunks after a write error");
+    wait_drained("firmware chunk after a write error");
   endtask
 
   // A function fenced under traffic issues no new DMA and every chunk ends
