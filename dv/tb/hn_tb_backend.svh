@@ -60,6 +60,9 @@ class hn_tb_backend;
   // Commands whose completion is withheld until an abort names them
   int unsigned               hold_next;
   bit                        race_abort;
+
+  // Chunks one tag may have open at once, 0 for no limit
+  int unsigned               chunk_window;
   hn_pkg::be_abort_t         abort_log              [$];
 
   // Figures
@@ -302,6 +305,10 @@ class hn_tb_backend;
           continue;
         end
         state  = tags[active[idx]];
+        if (chunk_window != 0 && state.chunks_open >= chunk_window) begin
+          vif.be_xfer_valid <= 1'b0;
+          continue;
+        end
         remain = state.cmd.total - state.next_off;
         bytes  = 4 * (1 + ($urandom % 128));
         if (($urandom % 4) == 0) bytes = 512;

@@ -1,0 +1,218 @@
+// ============================================================================
+// hn_tb_tests_misc.svh : doorbell stride and write error tests
+// ============================================================================
+
+  task run_misc_test(string name, output bit found);
+    found = 1'b1;
+    case (name)
+      "top_write_error": test_write_error();
+      default:           found = 1'b0;
+    endcase
+  endtask
+
+  // ==========================================================================
+  // Host errors on writes
+  // ==========================================================================
+
+  // Tags of commands under test with an injected host error
+  bit     error_tags[int unsigned];
+  longint first_error_r = -1;
+
+  // True when a host burst touches bytes offset to offset + bytes - 1 of the command's data
+  function bit data_overlaps(hn_tb_cmd cmd, int unsigned offset, int unsigned bytes,
+                             longint unsigned addr, int unsigned beats);
+    longint unsigned burst_end;
+    longint unsigned seg_start;
+    longint unsigned low;
+    longint unsigned high;
+    burst_end = (addr & ~64'h1f) + 32 * beats;
+    seg_start = 0;
+    foreach (cmd.seg_addr[s]) begin
+      low  = (offset > seg_start) ? offset : seg_start;
+      high = (offset + bytes < seg_start + cmd.seg_len[s]) ? offset + bytes :
+          seg_start + cmd.seg_len[s];
+      if (low < high) begin
+        low  = cmd.seg_addr[s] + (low - seg_start);
+        high = cmd.seg_addr[s] + (high - seg_start);
+        if (low < burst_end && addr < high) return 1;
+      end
+      seg_start += cmd.seg_len[s];
+    end
+    return 0;
+  endfunction
+
+  // No chunk outside a command with an injected error may end with the error flag, and none
+  // may do so before the host has answered any data access with an error
+  task watch_error_flags();
+    forever begin
+      @(posedge vif.clk);
+      if (!vif.rst_n) continue;
+      if (vif.m_rvalid && vif.m_rready && vif.m_rresp != hn_pkg::AXI_RESP_OKAY &&
+          vif.m_rid[hn_pkg::M_ID_W-1-:2] == hn_pkg::MID_DATA && first_error_r < 0) begin
+        first_error_r = model.cycle;
+      end
+      if (vif.be_done_valid && vif.be_done_ready && vif.be_done.error) begin
+        if (!error_tags.exists(vif.be_done.tag)) begin
+          model.fail($sformatf(
+                     "transfer done with the error flag on tag %0d, which met no host error",
+                     vif.be_done.tag
+                     ));
+        end else if (first_error_r < 0) begin
+          model.fail($sformatf(
+                     "transfer done with the error flag on tag %0d before any host error response",
+                     vif.be_done.tag
+                     ));
+        end
+      end
+    end
+  endtask
+
+  // One write command whose data page bad_page answers every read with resp. Every chunk the
+  // back end requests once it has seen a Transfer done with the error flag must end with the
+  // flag and read nothing from the host.
+  task write_error_case(hn_tb_host h, int unsigned sqid, int unsigned bytes, prp_form_e form,
+                        int unsigned bad_page, bit [1:0] resp);
+    hn_tb_cmd                 cmd;
+    int                       tag;
+    bit                       error_known;
+    bit                       stop;
+    int unsigned              late_offset[int unsigned];
+    int unsigned              late_bytes [int unsigned];
+    int unsigned              late_chunks;
+    int unsigned              late_flagged;
+    int unsigned              requested;
+    int unsigned              requested_before;
+    int unsigned              expected_late;
+    longint unsigned          ar_addr;
+    int unsigned              ar_beats;
+    model.step = $sformatf(
+        "write of %0d bytes with error response %0d on page %0d", bytes, resp, bad_page);
+    cmd = h.io_cmd(sqid, 8'h01, bytes, form, 0);
+    cmd.exp_sc = hn_pkg::SC_DATA_XFER_ERROR;
+    mem.inject_error(cmd.pages[bad_page].base, resp);
+    tag = -1;
+    fork
+      begin
+        while (!stop) begin
+          @(posedge vif.clk);
+
+          // Tag of the command, until the tag is given to another command
+          if (vif.be_cmd_valid && vif.be_cmd_ready) begin
+            if (vif.be_cmd.func == cmd.func && vif.be_cmd.qid == cmd.sqid &&
+                vif.be_cmd.sqe[31:16] == cmd.cid && tag < 0) begin
+              tag = vif.be_cmd.tag;
+              error_tags[tag] = 1;
+            end else if (int'(vif.be_cmd.tag) == tag) begin
+              error_tags.delete(tag);
+              tag = -2;
+            end
+          end
+          if (tag < 0) continue;
+
+          // Requests are taken before the Transfer done of the same cycle is known
+          if (vif.be_xfer_valid && vif.be_xfer_ready && vif.be_xfer.tag == tag) begin
+            requested++;
+            if (error_known) begin
+              late_offset[vif.be_xfer.handle] = vif.be_xfer.offset;
+              late_bytes[vif.be_xfer.handle]  = 4 * vif.be_xfer.len_dw;
+              late_chunks++;
+            end
+          end
+
+          if (vif.m_arvalid && vif.m_arready) begin
+            ar_addr  = vif.m_araddr;
+            ar_beats = vif.m_arlen + 1;
+            foreach (late_offset[handle]) begin
+              if (data_overlaps(cmd, late_offset[handle], late_bytes[handle], ar_addr, ar_beats)) begin
+                model.fail($sformatf(
+                           "host read at %h of %0d beats for the chunk at offset %0d of tag %0d, requested after the error",
+                           ar_addr,
+                           ar_beats,
+                           late_offset[handle],
+                           tag
+                           ));
+              end
+            end
+          end
+
+          if (vif.be_done_valid && vif.be_done_ready && vif.be_done.tag == tag) begin
+            if (late_offset.exists(vif.be_done.handle)) begin
+              if (!vif.be_done.error) begin
+                model.fail($sformatf(
+                           "chunk at offset %0d of tag %0d, requested after the error, ended without the error flag",
+                           late_offset[vif.be_done.handle],
+                           tag
+                           ));
+              end else begin
+                late_flagged++;
+              end
+              late_offset.delete(vif.be_done.handle);
+              late_bytes.delete(vif.be_done.handle);
+            end
+            if (vif.be_done.error && !error_known) begin
+              error_known      = 1;
+              requested_before = requested;
+            end
+          end
+        end
+      end
+    join_none
+
+    h.submit(cmd);
+    h.wait_done(cmd);
+    stop = 1;
+    if (tag >= 0) error_tags.delete(tag);
+    mem.clear_errors();
+
+    // With at most the window open, the error is seen before the request after the window
+    expected_late = bytes / 512 - (bad_page * 4096 / 512 + backend.chunk_window);
+    $display("[%0d] %s: %0d of %0d chunks requested after the error, %0d of them flagged",
+             model.cycle, cfg.test_name, late_chunks, bytes / 512, late_flagged);
+    if (tag == -1) model.fail("the write command with the host error never reached the back end");
+    if (!error_known) model.fail("no chunk of the write command ended with the error flag");
+    if (late_offset.size() != 0) begin
+      model.fail($sformatf("%0d chunks requested after the error got no transfer done",
+                           late_offset.size()));
+    end
+    if (late_chunks < expected_late) begin
+      model.fail($sformatf(
+                 "only %0d chunks requested after the error (%0d requested before it), expected at least %0d",
+                 late_chunks,
+                 requested_before,
+                 expected_late
+                 ));
+    end
+  endtask
+
+  task test_write_error();
+    hn_tb_host h;
+    fw.assign_vf(1, 4, 4);
+    h = host_of(1);
+    h.enable();
+    h.create_cq(1, 64, 1, 1);
+    h.create_sq(1, 16, 1);
+    h.create_sq(2, 32, 1);
+    fork
+      watch_error_flags();
+    join_none
+    io_one(h, 1, 8'h01, 8192, 0);
+
+    // Two chunks of a tag open at once, so most of each command is requested after its error
+    backend.chunk_window = 2;
+    write_error_case(h, 1, 16 * 4096, PRP_LIST, 1, hn_pkg::AXI_RESP_SLVERR);
+    write_error_case(h, 1, 8 * 4096, PRP_LIST, 0, hn_pkg::AXI_RESP_DECERR);
+    write_error_case(h, 1, 2 * 4096, PRP_TWO, 1, hn_pkg::AXI_RESP_SLVERR);
+
+    // The same beside clean traffic on another SQ
+    fork
+      traffic(h, 2, 60, 12, 8);
+      begin
+        write_error_case(h, 1, 12 * 4096, PRP_CHAIN, 2, hn_pkg::AXI_RESP_DECERR);
+        write_error_case(h, 1, 4 * 4096, PRP_LIST, 3, hn_pkg::AXI_RESP_SLVERR);
+      end
+    join
+    backend.chunk_window = 0;
+
+    // The queue keeps working
+    traffic(h, 1, 20, 8, 8);
+  endtask
