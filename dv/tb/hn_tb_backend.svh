@@ -304,7 +304,7 @@ class hn_tb_backend;
           vif.be_xfer_valid <= 1'b0;
           continue;
         end
-        state  = tags[active[idx]];
+        state = tags[active[idx]];
         if (chunk_window != 0 && state.chunks_open >= chunk_window) begin
           vif.be_xfer_valid <= 1'b0;
           continue;
