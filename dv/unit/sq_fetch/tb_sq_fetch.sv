@@ -1,0 +1,689 @@
+// ============================================================================
+// tb_sq_fetch.sv : SQ fetch unit testbench
+// ============================================================================
+
+`include "hn_assert.svh"
+
+module tb_sq_fetch;
+  import hn_pkg::*;
+
+  localparam int unsigned NUM_FUNC = 64;
+  localparam int unsigned NUM_VQ = 514;
+  localparam int unsigned NUM_SQ = 8;
+  localparam int unsigned SQE_BYTES = 64;
+  localparam int unsigned QUEUE_PAGE_SPAN = 256;  // 1 MiB between queue bases
+
+  // ==========================================================================
+  // Clock, reset and DUT
+  // ==========================================================================
+
+  logic clk;
+  logic rst_n;
+
+  grant_t grant;
+  logic grant_valid;
+  logic grant_ready;
+  qevt_t qevt;
+  logic qevt_valid;
+  logic qevt_ready;
+  logic [NUM_FUNC-1:0] fence;
+  axi_a_t ar;
+  logic ar_valid;
+  logic ar_ready;
+  axi_r_t r;
+  logic r_valid;
+  logic r_ready;
+  sqe_land_t sqe;
+  logic sqe_valid;
+  logic sqe_ready;
+  tag_rsv_t rsv_rel;
+  logic rsv_rel_valid;
+  logic rsv_rel_ready;
+  slot_t chead_slot;
+  qptr_t chead;
+  logic fatal_valid;
+  func_t fatal_func;
+  fw_evt_t evt;
+  logic evt_valid;
+  logic evt_ready;
+  logic idle;
+
+  hn_sq_fetch #(
+      .NUM_FUNC(NUM_FUNC),
+      .NUM_VQ  (NUM_VQ)
+  ) u_dut (
+      .clk_i          (clk),
+      .rst_ni         (rst_n),
+      .grant_i        (grant),
+      .grant_valid_i  (grant_valid),
+      .grant_ready_o  (grant_ready),
+      .qevt_i         (qevt),
+      .qevt_valid_i   (qevt_valid),
+      .qevt_ready_o   (qevt_ready),
+      .func_fence_i   (fence),
+      .ar_o           (ar),
+      .ar_valid_o     (ar_valid),
+      .ar_ready_i     (ar_ready),
+      .r_i            (r),
+      .r_valid_i      (r_valid),
+      .r_ready_o      (r_ready),
+      .sqe_o          (sqe),
+      .sqe_valid_o    (sqe_valid),
+      .sqe_ready_i    (sqe_ready),
+      .rsv_rel_o      (rsv_rel),
+      .rsv_rel_valid_o(rsv_rel_valid),
+      .rsv_rel_ready_i(rsv_rel_ready),
+      .chead_rd_slot_i(chead_slot),
+      .chead_rd_o     (chead),
+      .fatal_valid_o  (fatal_valid),
+      .fatal_func_o   (fatal_func),
+      .evt_o          (evt),
+      .evt_valid_o    (evt_valid),
+      .evt_ready_i    (evt_ready),
+      .idle_o         (idle)
+  );
+
+  initial begin
+    clk = 1'b0;
+    forever #1 clk = ~clk;
+  end
+
+  // ==========================================================================
+  // Interface assertions
+  // ==========================================================================
+
+  `HN_ASSERT_HANDSHAKE(a_ar_hold, ar_valid, ar_ready, ar, clk, rst_n)
+  `HN_ASSERT_HANDSHAKE(a_sqe_hold, sqe_valid, sqe_ready, sqe, clk, rst_n)
+  `HN_ASSERT_HANDSHAKE(a_rsv_rel_hold, rsv_rel_valid, rsv_rel_ready, rsv_rel, clk, rst_n)
+  `HN_ASSERT_HANDSHAKE(a_evt_hold, evt_valid, evt_ready, evt, clk, rst_n)
+  `HN_ASSERT_KNOWN(a_outputs_known, {grant_ready, qevt_ready, ar_valid, r_ready, sqe_valid,
+                                     rsv_rel_valid, fatal_valid, evt_valid, idle}, clk, rst_n)
+
+  // Landing space is reserved before the AR, so every beat is taken as it arrives
+  `HN_ASSERT(a_r_always_taken, r_valid |-> r_ready, clk, rst_n)
+
+  // ==========================================================================
+  // Queues and host memory
+  // ==========================================================================
+
+  typedef struct {
+    slot_t slot;
+    func_t func;
+    qid_t qid;
+    int unsigned entries;
+    longint unsigned base;
+  } sq_cfg_t;
+
+  typedef struct {
+    int sq;
+    int unsigned number;  // place in the SQ's grant sequence, from 1
+    int unsigned head;
+    int unsigned count;
+  } grant_rec_t;
+
+  typedef struct {
+    int sq;
+    int unsigned index;
+    int unsigned pass;
+  } entry_rec_t;
+
+  sq_cfg_t sqs[NUM_SQ];
+  int unsigned fetch_head[NUM_SQ];
+  int unsigned entry_pass[NUM_SQ][int unsigned];
+  int unsigned undelivered[NUM_SQ];
+
+  // Grants in acceptance order, waiting for their AR
+  grant_rec_t ar_due[$];
+
+  // Entries of each SQ in grant order, waiting for their hand-off
+  entry_rec_t expected[NUM_SQ][$];
+
+  // Consumed head positions of each SQ: the end of every grant in order, and how many of them
+  // have landed along with every earlier one
+  int unsigned head_after[NUM_SQ][$];
+  int unsigned grants_landed[NUM_SQ];
+  int unsigned head_seen[NUM_SQ];
+  bit read_done[NUM_SQ][int unsigned];
+
+  int cycle;
+  int errors;
+  int last_progress;
+  int grants_total;
+  int ars_total;
+  int sqes_total;
+  int idle_ready_cycles;
+
+  task automatic fail(string what);
+    errors++;
+    $error("cycle %0d: %s", cycle, what);
+    if (errors >= 20) begin
+      $display("TEST FAILED: stopped after %0d errors", errors);
+      $finish;
+    end
+  endtask
+
+  function automatic bit chance(int pct);
+    return $urandom_range(99) < pct;
+  endfunction
+
+  function automatic logic [31:0] sqe_dword(int sq, int unsigned index, int unsigned pass,
+                                            int unsigned dword);
+    logic [31:0] mix;
+    mix = 32'(sq) * 32'h9e37_79b9 ^ 32'(index) * 32'h85eb_ca6b ^ 32'(pass) * 32'hc2b2_ae35 ^
+        32'(dword) * 32'h27d4_eb2f;
+    return {mix[15:0], 4'(sq), 12'(index)} ^ {16'(pass), 16'(dword)};
+  endfunction
+
+  function automatic sqe_t sqe_content(int sq, int unsigned index, int unsigned pass);
+    sqe_t value;
+    for (int unsigned d = 0; d < 16; d++) value[32*d+:32] = sqe_dword(sq, index, pass, d);
+    return value;
+  endfunction
+
+  function automatic int sq_of_slot(slot_t slot);
+    foreach (sqs[s]) if (sqs[s].slot == slot) return s;
+    return -1;
+  endfunction
+
+  function automatic int sq_of_addr(longint unsigned addr);
+    foreach (sqs[s]) begin
+      if (addr >= sqs[s].base && addr < sqs[s].base + SQE_BYTES * sqs[s].entries) return s;
+    end
+    return -1;
+  endfunction
+
+  // ==========================================================================
+  // Queue creation
+  // ==========================================================================
+
+  task automatic create_sqs();
+    int unsigned entries[NUM_SQ] = '{32, 4096, 8, 100, 64, 16, 1000, 2};
+    int unsigned slots  [NUM_SQ] = '{0, 1, 2, 37, 130, 255, 400, 513};
+    int unsigned funcs  [NUM_SQ] = '{0, 0, 5, 5, 17, 33, 62, 63};
+    int unsigned qids   [NUM_SQ] = '{0, 1, 0, 3, 9, 1, 63, 2};
+    for (int s = 0; s < NUM_SQ; s++) begin
+      sqs[s].slot = slot_t'(slots[s]);
+      sqs[s].func = func_t'(funcs[s]);
+      sqs[s].qid = qid_t'(qids[s]);
+      sqs[s].entries = entries[s];
+      sqs[s].base = (longint'(64'h4_0000) + QUEUE_PAGE_SPAN * s) << 12;
+      fetch_head[s] = 0;
+      qevt <= '0;
+      @(negedge clk);
+      qevt.op = QEVT_CREATE_SQ;
+      qevt.slot = sqs[s].slot;
+      qevt.func = sqs[s].func;
+      qevt.qid = sqs[s].qid;
+      qevt.base_page = hpage_t'(sqs[s].base >> 12);
+      qevt.qsize = qptr_t'(sqs[s].entries - 1);
+      qevt.cq_slot = slot_t'(s);
+      qevt.is_admin = (qids[s] == 0);
+      qevt.prio = PRIO_MEDIUM;
+      qevt_valid = 1'b1;
+      do @(posedge clk); while (!qevt_ready);
+      @(negedge clk);
+      qevt_valid = 1'b0;
+      head_after[s].push_back(0);
+      grants_landed[s] = 0;
+      head_seen[s] = 0;
+    end
+  endtask
+
+  // ==========================================================================
+  // Grant source
+  // ==========================================================================
+
+  int grant_pct;
+  int grants_wanted;
+  int grants_made;
+
+  // Count of the next grant of an SQ: within its wrap, its 4 KiB block and the entries not yet
+  // handed off, so an entry is refilled only after its last fetch has been delivered
+  function automatic int unsigned grant_room(int s);
+    int unsigned room;
+    room = MAX_BURST_SQE;
+    if (sqs[s].entries - fetch_head[s] < room) room = sqs[s].entries - fetch_head[s];
+    if (64 - fetch_head[s] % 64 < room) room = 64 - fetch_head[s] % 64;
+    if (sqs[s].entries - 1 - undelivered[s] < room) room = sqs[s].entries - 1 - undelivered[s];
+    if (sqs[s].entries == 1) room = 0;
+    return room;
+  endfunction
+
+  task automatic grant_loop();
+    int s;
+    int unsigned room;
+    int unsigned count;
+    while (grants_made < grants_wanted) begin
+      @(negedge clk);
+      if (!chance(grant_pct)) continue;
+      s = $urandom_range(NUM_SQ - 1);
+      room = grant_room(s);
+      if (room == 0) continue;
+      count = $urandom_range(room, 1);
+      if (chance(30)) count = room;
+      grant.slot  = sqs[s].slot;
+      grant.func  = sqs[s].func;
+      grant.qid   = sqs[s].qid;
+      grant.head  = qptr_t'(fetch_head[s]);
+      grant.count = 4'(count);
+      grant_valid = 1'b1;
+      do @(posedge clk); while (!grant_ready);
+      begin
+        grant_rec_t rec;
+        rec.sq = s;
+        rec.number = head_after[s].size();
+        rec.head = fetch_head[s];
+        rec.count = count;
+        ar_due.push_back(rec);
+      end
+      for (int unsigned n = 0; n < count; n++) begin
+        entry_rec_t entry;
+        entry.sq = s;
+        entry.index = fetch_head[s] + n;
+        entry.pass = entry_pass[s].exists(entry.index) ? entry_pass[s][entry.index] + 1 : 0;
+        entry_pass[s][entry.index] = entry.pass;
+        expected[s].push_back(entry);
+      end
+      undelivered[s] += count;
+      fetch_head[s] = (fetch_head[s] + count) % sqs[s].entries;
+      head_after[s].push_back(fetch_head[s]);
+      grants_made++;
+      grants_total++;
+      last_progress = cycle;
+      @(negedge clk);
+      grant_valid = 1'b0;
+    end
+  endtask
+
+  // ==========================================================================
+  // Host read slave
+  // ==========================================================================
+
+  typedef struct {
+    int sq;
+    int grant_number;
+    longint unsigned addr;
+    int unsigned beats;
+    int unsigned beat;
+    int ready_at;
+  } read_t;
+
+  read_t reads_by_id[int][$];
+  int ar_ready_pct;
+  int lat_min;
+  int lat_max;
+  int r_valid_pct;
+  int ready_alone;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      r_valid  <= 1'b0;
+      ar_ready <= 1'b0;
+    end else begin
+      if (ar_valid && ar_ready) begin
+        read_t rd;
+        int fetch_slot;
+        int match;
+        ars_total++;
+        last_progress = cycle;
+        match = -1;
+        foreach (ar_due[i]) begin
+          if (match < 0 && ar.addr == sqs[ar_due[i].sq].base + SQE_BYTES * ar_due[i].head) begin
+            match = i;
+          end
+        end
+        if (match < 0) begin
+          fail($sformatf("AR at %h matches no grant waiting for its read", ar.addr));
+        end else begin
+          grant_rec_t due;
+          due = ar_due[match];
+          ar_due.delete(match);
+          rd.sq = due.sq;
+          if (ar.id[M_ID_W-1-:2] != MID_FETCH || ar.id[M_ID_W-3] != 1'b0) begin
+            fail($sformatf("AR ID %h outside the fetch range", ar.id));
+          end
+          if (int'(ar.len) != 2 * due.count - 1) begin
+            fail($sformatf("AR length %0d for a grant of %0d SQEs", ar.len, due.count));
+          end
+          if (ar.user != sqs[due.sq].func) begin
+            fail($sformatf("AR user %0d, the grant is of function %0d", ar.user, sqs[due.sq].func));
+          end
+          if (((ar.addr & 64'hfff) + 32 * (ar.len + 1)) > 4096) begin
+            fail($sformatf("AR at %h of %0d beats crosses 4 KiB", ar.addr, ar.len + 1));
+          end
+          fetch_slot = int'(ar.id);
+          if (reads_by_id.exists(fetch_slot) && reads_by_id[fetch_slot].size() != 0) begin
+            fail($sformatf("AR ID %h issued again while its earlier read is open", ar.id));
+          end
+          rd.grant_number = due.number;
+          rd.addr = ar.addr;
+          rd.beats = ar.len + 1;
+          rd.beat = 0;
+          rd.ready_at = cycle + $urandom_range(lat_max, lat_min);
+          reads_by_id[fetch_slot].push_back(rd);
+        end
+      end
+      if (ar_ready && !ar_valid) ready_alone++;
+      ar_ready <= chance(ar_ready_pct);
+
+      if (r_valid && r_ready) begin
+        int id;
+        read_t rd;
+        id = int'(r.id);
+        reads_by_id[id][0].beat++;
+        rd = reads_by_id[id][0];
+        if (rd.beat == rd.beats) begin
+          void'(reads_by_id[id].pop_front());
+          read_done[rd.sq][rd.grant_number] = 1'b1;
+          while (read_done[rd.sq].exists(
+              grants_landed[rd.sq] + 1
+          )) begin
+            read_done[rd.sq].delete(grants_landed[rd.sq] + 1);
+            grants_landed[rd.sq]++;
+          end
+        end
+        last_progress = cycle;
+      end
+      if (!r_valid || r_ready) begin
+        int ids[$];
+        ids.delete();
+        foreach (reads_by_id[i]) begin
+          if (reads_by_id[i].size() != 0 && reads_by_id[i][0].ready_at <= cycle) ids.push_back(i);
+        end
+        if (ids.size() != 0 && chance(r_valid_pct)) begin
+          int id;
+          read_t rd;
+          axi_r_t beat;
+          longint unsigned addr;
+          int s;
+          int unsigned index;
+          id = ids[$urandom_range(ids.size()-1)];
+          rd = reads_by_id[id][0];
+          addr = (rd.addr & ~longint'(31)) + 32 * rd.beat;
+          s = sq_of_addr(addr);
+          index = (addr - sqs[s].base) / SQE_BYTES;
+          beat.id = M_ID_W'(id);
+          beat.data = sqe_content(s, index, entry_pass[s][index]) >> (256 * ((addr / 32) % 2));
+          beat.resp = AXI_RESP_OKAY;
+          beat.last = (rd.beat + 1 == rd.beats);
+          r <= beat;
+          r_valid <= 1'b1;
+        end else begin
+          r <= 'x;
+          r_valid <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Hand-off and the outputs that must stay quiet
+  // ==========================================================================
+
+  int sqe_ready_pct;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      sqe_ready <= 1'b0;
+      rsv_rel_ready <= 1'b0;
+      evt_ready <= 1'b0;
+    end else begin
+      if (sqe_valid && sqe_ready) begin
+        int s;
+        sqes_total++;
+        last_progress = cycle;
+        s = sq_of_slot(sqe.slot);
+        if (s < 0) begin
+          fail($sformatf("SQE for slot %0d, which has no queue", sqe.slot));
+        end else if (expected[s].size() == 0) begin
+          fail($sformatf("SQE for slot %0d index %0d with no entry granted", sqe.slot, sqe.index));
+        end else begin
+          entry_rec_t entry;
+          entry = expected[s].pop_front();
+          undelivered[s]--;
+          if (sqe.func != sqs[s].func || sqe.qid != sqs[s].qid) begin
+            fail($sformatf(
+                 "SQE of slot %0d names function %0d qid %0d, expected %0d and %0d",
+                 sqe.slot,
+                 sqe.func,
+                 sqe.qid,
+                 sqs[s].func,
+                 sqs[s].qid
+                 ));
+          end
+          if (int'(sqe.index) != entry.index) begin
+            fail($sformatf(
+                 "SQE of slot %0d for index %0d, expected index %0d in grant order",
+                 sqe.slot,
+                 sqe.index,
+                 entry.index
+                 ));
+          end else if (sqe.sqe != sqe_content(s, entry.index, entry.pass)) begin
+            fail($sformatf(
+                 "SQE of slot %0d index %0d does not hold the host's entry", sqe.slot, sqe.index));
+          end
+        end
+      end
+      if (rsv_rel_valid && rsv_rel_ready) begin
+        fail($sformatf(
+             "reservation of %0d given back for function %0d with no fence or error",
+             rsv_rel.count,
+             rsv_rel.func
+             ));
+      end
+      if (fatal_valid) fail($sformatf("fatal report for function %0d with no error", fatal_func));
+      if (evt_valid && evt_ready) fail($sformatf("event %s with no error", evt.code.name()));
+      sqe_ready <= chance(sqe_ready_pct);
+      rsv_rel_ready <= chance(50);
+      evt_ready <= chance(50);
+    end
+  end
+
+  // idle_o stays low while a grant accepted at least two cycles ago is not handed off
+  always @(posedge clk) begin
+    if (rst_n) begin
+      bit busy;
+      busy = 1'b0;
+      foreach (expected[s]) begin
+        if (expected[s].size() != 0) busy = 1'b1;
+      end
+      if (busy && idle) idle_ready_cycles++;
+      else idle_ready_cycles = 0;
+      if (idle_ready_cycles > 2) fail("idle_o high while granted SQEs are not handed off");
+    end
+  end
+
+  // ==========================================================================
+  // Consumed head
+  // ==========================================================================
+  // The read is sampled only after its address has been held for two cycles, so a read with
+  // one register stage in it is checked the same way as a combinational one.
+
+  int chead_sq;
+  int chead_hold;
+  bit chead_pause;
+  slot_t chead_fixed_slot;
+  int chead_checks;
+  int chead_moved;
+
+  function automatic int head_position(int s, int unsigned value, int unsigned from);
+    for (int unsigned i = from; i <= grants_landed[s] && i < head_after[s].size(); i++) begin
+      if (head_after[s][i] == value) return i;
+    end
+    return -1;
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n || chead_pause) begin
+      chead_sq   <= 0;
+      chead_hold <= 0;
+      chead_slot <= chead_fixed_slot;
+    end else begin
+      if (chead_hold >= 2) begin
+        int position;
+        position = head_position(chead_sq, int'(chead), head_seen[chead_sq]);
+        if (position < 0) begin
+          fail($sformatf(
+               "consumed head of slot %0d reads %0d, last seen at %0d; grant %0d of %0d has landed, ending at %0d",
+               sqs[chead_sq].slot,
+               chead,
+               head_after[chead_sq][head_seen[chead_sq]],
+               grants_landed[chead_sq],
+               head_after[chead_sq].size() - 1,
+               head_after[chead_sq][grants_landed[chead_sq]]
+               ));
+        end else begin
+          head_seen[chead_sq] = position;
+          chead_checks++;
+          if (chead != 0) chead_moved++;
+        end
+      end
+      if (chead_hold >= 3) begin
+        int next;
+        next = $urandom_range(NUM_SQ - 1);
+        chead_sq   <= next;
+        chead_slot <= sqs[next].slot;
+        chead_hold <= 0;
+      end else begin
+        chead_hold <= chead_hold + 1;
+      end
+    end
+  end
+
+  // After a drain every SQ's consumed head has reached its fetch head
+  task automatic check_heads_final(string phase);
+    chead_pause = 1'b1;
+    for (int s = 0; s < NUM_SQ; s++) begin
+      @(negedge clk);
+      chead_fixed_slot = sqs[s].slot;
+      repeat (3) @(posedge clk);
+      if (int'(chead) != fetch_head[s]) begin
+        fail($sformatf(
+             "%s: consumed head of slot %0d is %0d after the drain, expected %0d",
+             phase,
+             sqs[s].slot,
+             chead,
+             fetch_head[s]
+             ));
+      end
+    end
+    chead_fixed_slot = sqs[0].slot;
+    repeat (2) @(negedge clk);
+    chead_pause = 1'b0;
+  endtask
+
+  // ==========================================================================
+  // Watchdog
+  // ==========================================================================
+
+  int max_cycles;
+  int watchdog_limit;
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > max_cycles) begin
+      fail($sformatf("cycle limit %0d reached", max_cycles));
+      $finish;
+    end
+    if (rst_n && cycle - last_progress > watchdog_limit) begin
+      fail($sformatf(
+           "watchdog: no progress for %0d cycles, %0d grants waiting for AR, %0d SQEs open",
+           watchdog_limit,
+           ar_due.size(),
+           open_entries()
+           ));
+      $finish;
+    end
+  end
+
+  function automatic int open_entries();
+    int total;
+    total = 0;
+    foreach (expected[s]) total += expected[s].size();
+    return total;
+  endfunction
+
+  // ==========================================================================
+  // Phases
+  // ==========================================================================
+
+  task automatic run_phase(string name, int grants, int ar_pct, int sqe_pct, int pct_grant);
+    int start;
+    start = cycle;
+    ar_ready_pct = ar_pct;
+    sqe_ready_pct = sqe_pct;
+    grant_pct = pct_grant;
+    grants_wanted = grants;
+    grants_made = 0;
+    grant_loop();
+    while (open_entries() != 0 || ar_due.size() != 0) @(posedge clk);
+    repeat (20) @(posedge clk);
+    foreach (reads_by_id[i]) begin
+      if (reads_by_id[i].size() != 0) fail($sformatf("%s: read on ID %0d still open", name, i));
+    end
+    if (!idle) fail($sformatf("%s: idle_o low with nothing granted", name));
+    check_heads_final(name);
+    $display("tb_sq_fetch: phase %s done at cycle %0d (%0d cycles, %0d grants)", name, cycle,
+             cycle - start, grants);
+  endtask
+
+  initial begin
+    string test;
+    cycle = 0;
+    errors = 0;
+    last_progress = 0;
+    if (!$value$plusargs("HN_MAX_CYCLES=%d", max_cycles)) max_cycles = 400000;
+    if (!$value$plusargs("HN_MAX_IDLE=%d", watchdog_limit)) watchdog_limit = 5000;
+    if (!$value$plusargs("HN_TEST=%s", test)) test = "traffic";
+    lat_min = 1;
+    lat_max = 80;
+    r_valid_pct = 70;
+    ar_ready_pct = 50;
+    sqe_ready_pct = 70;
+    fence = '0;
+    grant = '0;
+    grant_valid = 1'b0;
+    qevt = '0;
+    qevt_valid = 1'b0;
+    r = '0;
+    foreach (undelivered[s]) undelivered[s] = 0;
+    chead_pause = 1'b1;
+    chead_fixed_slot = '0;
+    rst_n = 1'b0;
+    repeat (5) @(posedge clk);
+    rst_n <= 1'b1;
+    repeat (2) @(posedge clk);
+
+    create_sqs();
+    last_progress = cycle;
+    chead_pause   = 1'b0;
+
+    if (test == "traffic") begin
+      // AR ready at random, high in cycles without a request as often as with one
+      run_phase("random ready", 1500, 50, 70, 60);
+      // AR ready held high, so it is high in every cycle without a request
+      run_phase("ready always", 600, 100, 90, 80);
+      // AR ready rare, so requests wait with valid held
+      run_phase("ready rare", 300, 8, 100, 90);
+      // Hand-off back-pressure
+      run_phase("slow hand-off", 300, 60, 15, 90);
+    end else begin
+      fail($sformatf("unknown test %s", test));
+    end
+
+    repeat (20) @(posedge clk);
+    $display("tb_sq_fetch: %0d grants, %0d reads, %0d SQEs handed off, %0d errors", grants_total,
+             ars_total, sqes_total, errors);
+    $display(
+        "tb_sq_fetch: AR ready alone in %0d cycles, consumed head checked %0d times (%0d not 0)",
+        ready_alone, chead_checks, chead_moved);
+    if (ars_total != grants_total)
+      fail($sformatf("%0d reads for %0d grants", ars_total, grants_total));
+    if (ready_alone == 0) fail("AR ready was never high without a request");
+    if (chead_moved == 0) fail("the consumed head was never seen to move");
+    if (errors == 0) $display("TEST PASSED");
+    else $display("TEST FAILED");
+    $finish;
+  end
+
+endmodule
