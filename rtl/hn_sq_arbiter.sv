@@ -260,6 +260,13 @@ module hn_sq_arbiter
   logic      op_valid;
   op_t       op;
   sq_flag_t  flag2_q;
+  sq_flag_t  flag2;
+  sq_flag_t  flag2_kept;
+  logic      flag_fwd_q;
+  sq_flag_t  flag_fwd_data_q;
+  logic      flag_clear_q;
+  fidx_t     flag_clear_func_q;
+  logic      pop_stall;
   logic      out_free;
   slot_t     pop_head;
   vqidx_t    rd_addr;
@@ -281,19 +288,27 @@ module hn_sq_arbiter
   sq_row_t   s2_row;
 
   logic      s2_writes;
+  logic      s2_tail;
+  sq_state_t s_state;
   sq_state_t s2_next;
   logic      s2_clear;
-  logic      s2_push_empty;
   fidx_t     s2_lfunc;
   cls_e      s2_lcls;
 
   assign out_free  = (!grant_valid_q || grant_ready_i) && (!rsv_valid_q || rsv_ready_i)
                   && !(op2_valid_q && op2_q.kind == OP_POP);
-  assign pop_go = ready_q && pop_valid && !qevt_valid_i && out_free;
-  assign tfifo_pop = ready_q && (tfifo_cnt_q != '0) && !qevt_valid_i && !pop_go;
 
-  assign pop_head = (s2_push_empty && s2_lfunc == pop_func && s2_lcls == pop_cls)
-                  ? op2_q.slot : lhead_q[pop_func][pop_cls];
+  // A tail event in stage two may push its slot onto the empty list that a
+  // pop is about to read. Whether it pushes depends on the fetch head read
+  // from the slot RAM, so a pop of an empty list waits a cycle behind any
+  // tail event instead of taking the head from stage two. Tail events are
+  // held in that cycle too, so the pop goes in the next one.
+  assign pop_stall = s2_tail && !lvalid_q[pop_func][pop_cls];
+  assign pop_go = ready_q && pop_valid && !qevt_valid_i && out_free && !pop_stall;
+  assign tfifo_pop = ready_q && (tfifo_cnt_q != '0) && !qevt_valid_i && !pop_go
+                  && !(pop_valid && out_free && pop_stall);
+
+  assign pop_head = lhead_q[pop_func][pop_cls];
 
   // Class of a new SQ: admin, its priority under weighted round robin, or
   // medium under plain round robin
@@ -335,18 +350,12 @@ module hn_sq_arbiter
 
   assign rd_addr = vqidx_t'(op.slot);
 
-  always_comb begin
-    s1_flag = sq_q[rd_addr];
-    if (s2_writes && op2_q.slot == op.slot) begin
-      s1_flag = sq_flag_t'({
-        s2_next.func, s2_next.cls, s2_next.valid, s2_next.dead, s2_next.listed
-      });
-    end
-    if (s2_clear && s1_flag.func == op2_q.func) begin
-      s1_flag.listed = 1'b0;
-      s1_flag.valid  = 1'b0;
-    end
-  end
+  // Flags written by stage two to the slot being read are forwarded from a
+  // register in the next cycle, as the row is, to keep the burst size off
+  // this read. A function clear in stage two is applied to the flags read
+  // here in the next cycle as well. A clear never writes a slot, so the two
+  // cannot meet.
+  assign s1_flag = sq_q[rd_addr];
 
   // The slot RAM is read here and written back by stage two. A write to the
   // slot being read returns the old row, so the new one is forwarded.
@@ -384,6 +393,10 @@ module hn_sq_arbiter
       op2_valid_q     <= 1'b0;
       op2_q           <= '0;
       flag2_q         <= '0;
+      flag_fwd_q      <= 1'b0;
+      flag_fwd_data_q <= '0;
+      flag_clear_q      <= 1'b0;
+      flag_clear_func_q <= '0;
       link_fwd_q      <= 1'b0;
       link_fwd_data_q <= '0;
       row_fwd_q       <= 1'b0;
@@ -395,6 +408,12 @@ module hn_sq_arbiter
         op2_q   <= op;
         flag2_q <= s1_flag;
       end
+      flag_fwd_q      <= s2_writes && (s2_slot == rd_addr);
+      flag_clear_q      <= s2_clear;
+      flag_clear_func_q <= op2_q.func;
+      flag_fwd_data_q <= sq_flag_t'({
+        s2_next.func, s2_next.cls, s2_next.valid, s2_next.dead, s2_next.listed
+      });
       link_fwd_q      <= link_we && (link_waddr == rd_addr);
       link_fwd_data_q <= link_wdata;
       row_fwd_q       <= row_we && (s2_slot == rd_addr);
@@ -407,12 +426,10 @@ module hn_sq_arbiter
   // ==========================================================================
 
   slot_t                s2_next_link;
-  sq_state_t            s_state;
   logic                 list_valid;
   logic                 list_single;
   vqidx_t               list_tail;
 
-  logic                 s2_tail;
   logic                 s2_create;
   logic                 s2_delete;
   logic                 s2_pop;
@@ -436,14 +453,24 @@ module hn_sq_arbiter
   assign s2_row       = row_fwd_q ? row_fwd_data_q : row_rdata;
 
   always_comb begin
+    flag2_kept = flag2_q;
+    if (flag_clear_q && flag2_q.func == flag_clear_func_q) begin
+      flag2_kept.listed = 1'b0;
+      flag2_kept.valid  = 1'b0;
+    end
+  end
+
+  assign flag2 = flag_fwd_q ? flag_fwd_data_q : flag2_kept;
+
+  always_comb begin
     s_state        = '0;
     s_state.tail   = s2_row.tail;
     s_state.head   = s2_row.head;
-    s_state.func   = flag2_q.func;
-    s_state.cls    = flag2_q.cls;
-    s_state.valid  = flag2_q.valid;
-    s_state.dead   = flag2_q.dead;
-    s_state.listed = flag2_q.listed;
+    s_state.func   = flag2.func;
+    s_state.cls    = flag2.cls;
+    s_state.valid  = flag2.valid;
+    s_state.dead   = flag2.dead;
+    s_state.listed = flag2.listed;
   end
 
   assign s2_tail     = op2_valid_q && op2_q.kind == OP_TAIL;
@@ -496,7 +523,6 @@ module hn_sq_arbiter
                && (op2_q.tail != s_state.head);
 
     s2_no_grant = s2_pop && !op2_q.drain && !pop_grant;
-    s2_push_empty = push_new && !list_valid;
     s2_writes = s2_tail || s2_create || s2_delete || (s2_pop && list_valid);
   end
 
@@ -762,15 +788,16 @@ module hn_sq_arbiter
   `HN_ASSERT(a_create_unlisted, s2_create |-> !s_state.listed)
   `HN_ASSERT(a_delete_once, s2_delete |-> !s_state.dead)
   `HN_ASSERT(a_dead_count, pop_discard && s_state.dead |-> dead_cnt_q[op2_q.func] != '0)
-  `HN_ASSERT(a_state_fresh, op2_valid_q && op2_q.kind != OP_CLEAR |-> flag2_q == sq_q[s2_slot])
+  `HN_ASSERT(a_state_fresh, op2_valid_q && op2_q.kind != OP_CLEAR |-> flag2 == sq_q[s2_slot])
+  `HN_ASSERT(a_pop_stall_once, pop_valid && out_free && pop_stall |=> !pop_stall)
   `HN_ASSERT(a_r2_listed, s2_writes |-> r2_ok)
   /* verilator lint_on SYNCASYNCNET */
 
   `HN_COVER(c_pop_rotate, pop_rotate && pop_grant)
   `HN_COVER(c_pop_discard_dead, pop_discard && s_state.dead)
   `HN_COVER(c_link_fwd, link_fwd_q && s2_pop)
-  `HN_COVER(c_head_fwd, pop_go && s2_push_empty && s2_lfunc == pop_func && s2_lcls == pop_cls)
-  `HN_COVER(c_state_fwd, op_valid && s2_writes && op2_q.slot == op.slot)
+  `HN_COVER(c_pop_stall, pop_valid && out_free && pop_stall)
+  `HN_COVER(c_state_fwd, flag_fwd_q && op2_valid_q)
   `HN_COVER(c_row_fwd, row_fwd_q && op2_valid_q)
 
 endmodule

@@ -53,11 +53,13 @@ The stages are listed below. Stage one reads the slot flags from flops and
 registers them, and starts the read of the slot row (tail, fetch head, size
 and qid) in the slot RAM. Stage two writes the flags and the whole row back.
 When stage two writes the same slot in the cycle of a stage one read, its
-flags are forwarded at once, and its row is registered and used in place of
-the RAM data in the next cycle, because the RAM returns the old row on that
-collision. A function clear in stage two clears the listed and valid bits of
-a slot of that function on the way. An operation therefore always sees the
-state left by the one before it.
+flags and its row are registered and used in place of the flags and the RAM
+data in the next cycle, because the RAM returns the old row on that
+collision. A function clear in stage two is registered in the same way and
+clears the listed and valid bits of a slot of that function when the slot
+reaches stage two. An operation therefore always sees the state left by the
+one before it. No result of stage two reaches the stage one read in the same
+cycle, so the burst size stays off the flag and RAM address paths.
 
 .. list-table:: Pipeline stages
    :header-rows: 1
@@ -73,8 +75,9 @@ state left by the one before it.
        the pop request. The function is held from here on.
    * - One
      - Operation select. Slot flags, slot RAM and link RAM are read with
-       the slot. For a pop the slot is the list head, forwarded from a push
-       onto the empty list in stage two.
+       the slot. For a pop the slot is the list head. A pop of an empty list
+       waits one cycle while stage two holds a tail event, which may push
+       onto that list, and tail events wait with it.
    * - Two
      - List heads and tails are read, the burst size is computed, and slot
        and list state are written. Grant and reservation are loaded
@@ -207,11 +210,13 @@ one cycle.
 ==========================
 
 Operations on one slot take effect in the order they enter stage one. Slot
-state written in stage two is forwarded to stage one, and a link written in
-stage two is forwarded to a read of the same address in stage one.
-A push onto an empty list in stage two is forwarded to a pop of that list in
-stage one. A tail event that meets the grant of the last entries of its SQ
-sees the new fetch head and pushes the SQ again. Two tail events to one empty
+state written in stage two is forwarded to the next operation on the slot,
+and a link written in stage two is forwarded to a read of the same address
+in stage one. A pop of an empty list does not enter stage one in a cycle in
+which stage two holds a tail event, because that event may push onto the
+list. No tail event enters in that cycle either, so the pop enters in the
+next one with the list head written. A tail event that meets the grant of
+the last entries of its SQ sees the new fetch head and pushes the SQ again. Two tail events to one empty
 SQ push it once, because the second sees the listed bit. Every valid,
 live slot whose tail differs from its fetch head is listed. This invariant
 is asserted on every write of stage two, which is the only place a tail, a
@@ -236,6 +241,6 @@ when two functions are granted within it, because the hold covers only each
 function's own reservations.
 
 Synthesis of the unit alone at the slow corner meets 2.6 ns with the
-layout estimate, with the latest path from the slot RAM read through the
-burst size and the listed bit forwarded to stage one. The figures are in the
+layout estimate, with the latest path from the pop request through the list
+head and the slot flag read to stage one. The figures are in the
 timing report.
