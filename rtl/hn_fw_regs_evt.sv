@@ -30,20 +30,52 @@ module hn_fw_regs_evt
 
   localparam int unsigned SRC_W = (NUM_SRC > 1) ? $clog2(NUM_SRC) : 1;
 
-  logic [PTR_W-1:0] head_q;
-  logic [PTR_W-1:0] tail_q;
-  logic [CNT_W-1:0] count_q;
-  logic [SRC_W-1:0] last_q;
-  logic [SRC_W-1:0] grant;
-  logic             grant_valid;
-  logic             room;
-  logic             push;
+  logic    [  PTR_W-1:0] head_q;
+  logic    [  PTR_W-1:0] tail_q;
+  logic    [  CNT_W-1:0] count_q;
+  logic    [  SRC_W-1:0] last_q;
+  logic    [  SRC_W-1:0] grant;
+  logic                  grant_valid;
+  logic                  room;
+  logic                  push;
+  logic    [NUM_SRC-1:0] held_q;
+  fw_evt_t [NUM_SRC-1:0] held_evt_q;
+  logic    [NUM_SRC-1:0] leave;
+  logic    [NUM_SRC-1:0] take;
+
+  // ==========================================================================
+  // Source registers
+  // ==========================================================================
+  // Each source hands its event to a register of its own, whose ready follows
+  // only registered state, so no source valid reaches a source ready. A
+  // source can post one event a cycle while its register drains into the
+  // FIFO.
+
+  for (genvar s = 0; s < NUM_SRC; s++) begin : g_src
+    assign leave[s]       = push && (grant == SRC_W'(s));
+    assign evt_ready_o[s] = !held_q[s] || leave[s];
+    assign take[s]        = evt_valid_i[s] && evt_ready_o[s];
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        held_q[s]     <= 1'b0;
+        held_evt_q[s] <= '0;
+      end else begin
+        if (take[s]) begin
+          held_q[s]     <= 1'b1;
+          held_evt_q[s] <= evt_i[s];
+        end else if (leave[s]) begin
+          held_q[s] <= 1'b0;
+        end
+      end
+    end
+  end
 
   // ==========================================================================
   // Round robin
   // ==========================================================================
-  // The source after the last winner has the first claim. A full FIFO holds
-  // every source, so no event is ever lost.
+  // The source after the last winner has the first claim. A full FIFO keeps
+  // every register full, so no event is ever lost.
 
   always_comb begin
     grant       = '0;
@@ -54,7 +86,7 @@ module hn_fw_regs_evt
       if (src >= NUM_SRC) begin
         src = src - NUM_SRC;
       end
-      if (evt_valid_i[src]) begin
+      if (held_q[src]) begin
         grant       = SRC_W'(src);
         grant_valid = 1'b1;
       end
@@ -64,9 +96,6 @@ module hn_fw_regs_evt
   assign room = (32'(count_q) < DEPTH);
   assign push = grant_valid && room;
 
-  for (genvar s = 0; s < NUM_SRC; s++) begin : g_ready
-    assign evt_ready_o[s] = room && grant_valid && (grant == SRC_W'(s));
-  end
 
   // ==========================================================================
   // FIFO
@@ -83,7 +112,7 @@ module hn_fw_regs_evt
       .rdata_o(head_o),
       .we_i   (push),
       .waddr_i(tail_q),
-      .wdata_i(evt_i[grant])
+      .wdata_i(held_evt_q[grant])
   );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -111,12 +140,13 @@ module hn_fw_regs_evt
   /* verilator lint_off SYNCASYNCNET */
   `HN_ASSERT(a_overflow, push |-> room)
   `HN_ASSERT(a_underflow, pop_i |-> (count_q != '0))
-  `HN_ASSERT(a_one_ready, $onehot0(evt_ready_o))
+  `HN_ASSERT(a_one_leave, $onehot0(leave))
   `HN_ASSERT(a_pow2, (1 << PTR_W) == DEPTH)
-  `HN_COVER(c_full_hold, |evt_valid_i && !room)
+  `HN_COVER(c_full_hold, |evt_valid_i && !room && (&held_q))
+  `HN_COVER(c_take_and_leave, |(take & leave))
 
 `ifndef SYNTHESIS
-  // A waiting source is taken within NUM_SRC pushes
+  // A held event is pushed within NUM_SRC pushes
   int unsigned passed_over[NUM_SRC];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -126,7 +156,7 @@ module hn_fw_regs_evt
       end
     end else begin
       for (int s = 0; s < NUM_SRC; s++) begin
-        if (!evt_valid_i[s] || evt_ready_o[s]) begin
+        if (!held_q[s] || leave[s]) begin
           passed_over[s] <= 0;
         end else if (push) begin
           passed_over[s] <= passed_over[s] + 1;

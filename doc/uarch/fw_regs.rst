@@ -82,10 +82,14 @@ register only, never on the APB inputs. The count and the push interrupt
 follow the RAM write. The head registers show the entry read in the setup
 phase of the same access, and read 0 when the mailbox was empty then.
 
-The event FIFO takes one event per cycle from the five sources in round
-robin, starting after the last source taken. A full FIFO holds every
-source's ready low, so no event is lost at the FIFO. The events of one
-source stay in order.
+Each of the five event sources hands its event to a register of its own.
+The register's ready is high while it is empty or while its event is being
+pushed, so it follows registered state only and never a source valid. The
+FIFO takes one event per cycle from the full registers in round robin,
+starting after the source taken last. While the FIFO is full the registers
+stay full and every source's ready is low, so no event is lost. An event is
+pushed at the earliest in the cycle after its handshake, and the events of
+one source stay in order.
 
 ``FW_IRQ_STATUS`` bits are set by a mailbox push, an event push, and the end
 of a transfer, a resource command or a queue command. A set in the cycle of
