@@ -792,7 +792,7 @@ PF and every VF. Offsets and fields are defined in ``hn_regs_pkg`` and
      - CAP
      - 64
      - RO
-     - 0x0000_0020_1403_0FFF in both builds
+     - 0x0000_0020_1403_0FFF in both builds at ``DSTRD`` = 0 (section 3.1)
    * - 0x0008
      - VS
      - 32
@@ -844,14 +844,48 @@ PF and every VF. Offsets and fields are defined in ``hn_regs_pkg`` and
      - WO
      - CQ y head doorbell, reads 0
 
-With CAP.DSTRD = 0 the doorbell of SQ y is at 0x1000 + 8y and that of CQ y at
-0x1000 + 8y + 4. The doorbell region covers queue identifiers 0 to 1023, up to
-offset 0x2FFF. Every other offset is undefined (section 3.5).
+CAP.DSTRD is set by the ``DSTRD`` parameter of ``hn_nvme_fe``, which is 0
+by default and may be 0 to 3. Doorbells lie at a stride of 4 << DSTRD bytes,
+so with DSTRD = 0 the doorbell of SQ y is at 0x1000 + 8y and that of CQ y at
+0x1000 + 8y + 4. The doorbell region covers queue identifiers 0 to 1023 and
+ends at the end of the 64 KiB BAR, as the table below gives.
+
+.. list-table:: Doorbell region by stride
+   :header-rows: 1
+   :widths: 15 20 25 40
+
+   * - DSTRD
+     - Stride (bytes)
+     - Last offset
+     - Queue identifiers
+   * - 0
+     - 4
+     - 0x2FFF
+     - 0 to 1023
+   * - 1
+     - 8
+     - 0x4FFF
+     - 0 to 1023
+   * - 2
+     - 16
+     - 0x8FFF
+     - 0 to 1023
+   * - 3
+     - 32
+     - 0xFFFF
+     - 0 to 959
+
+A function has at most 514 queues, so every queue it can create has its
+doorbells inside the region at each stride. With DSTRD above 0 the bytes of
+the region between one doorbell dword and the next are undefined offsets.
+Every other offset outside the table above is undefined as well
+(section 3.5).
 
 3.1 CAP
 -------
 
-CAP has the same value in both builds. Its fields are listed below.
+CAP has the same value in both builds, apart from DSTRD, which follows the
+``DSTRD`` parameter. Its fields are listed below.
 
 .. list-table:: CAP fields
    :header-rows: 1
@@ -879,8 +913,8 @@ CAP has the same value in both builds. Its fields are listed below.
      - 10 s in 500 ms units
    * - DSTRD
      - 35:32
-     - 0
-     - Doorbell stride of 4 bytes
+     - ``DSTRD``
+     - Doorbell stride of 4 << DSTRD bytes, 4 bytes by default
    * - NSSRS
      - 36
      - 0
@@ -931,6 +965,8 @@ read 0.
 A doorbell write is accepted when all four strobes of its dword are set. A
 write with some but not all of them is dropped, and an Invalid Doorbell
 Write Value event is posted. A write with no strobe in the dword does nothing.
+A write to the bytes between doorbells (DSTRD above 0) is dropped with no
+event, and a read of them returns 0, as for any undefined offset.
 A doorbell write is also dropped with an event in the cases below.
 
 .. list-table:: Dropped doorbell writes
@@ -968,8 +1004,8 @@ Accesses follow the rules below.
 - A beat accesses the aligned qword that holds its address. A beat of more
   than 8 bytes (AxSIZE above 3) accesses only that qword. Its other lanes
   read 0 and are not written.
-- An 8-byte write to a doorbell pair is two doorbell writes, the SQ tail
-  first and then the CQ head.
+- At DSTRD = 0 an 8-byte write to a doorbell pair is two doorbell writes,
+  the SQ tail first and then the CQ head.
 - Each beat of a burst is its own access at its own address. Beat
   addresses are counted as for INCR whatever the burst type.
 - Every response is OKAY.

@@ -19,7 +19,11 @@
 #define HN_REG_ASQ      0x0028u /* 64-bit */
 #define HN_REG_ACQ      0x0030u /* 64-bit */
 #define HN_REG_DB_BASE  0x1000u
-#define HN_REG_DB_LIMIT 0x2FFFu /* queue identifiers 0 to 1023 */
+/* Last doorbell offset: queue identifiers 0 to 1023, cut at the end of the
+ * 64 KiB BAR when the stride is 32 bytes */
+#define HN_REG_DB_LIMIT \
+  ((HN_REG_DB_BASE + 2048u * HN_DB_STRIDE - 1u) > 0xFFFFu \
+       ? 0xFFFFu : (HN_REG_DB_BASE + 2048u * HN_DB_STRIDE - 1u))
 
 /* CAP fields */
 #define HN_CAP_MQES_SHIFT   0
@@ -40,11 +44,17 @@
 #define HN_CAP_MPSMAX_SHIFT 52
 #define HN_CAP_MPSMAX_MASK  0x00F0000000000000ull
 
+/* DSTRD parameter of hn_nvme_fe, 0 to 3; define it to match a build that
+ * does not use the default */
+#ifndef HN_CAP_DSTRD_VAL
+#define HN_CAP_DSTRD_VAL    0u
+#endif
+
 /* Values of both builds */
-#define HN_CAP_VALUE        0x0000002014030FFFull
+#define HN_CAP_VALUE \
+  (0x0000002014030FFFull | ((unsigned long long)(HN_CAP_DSTRD_VAL) << HN_CAP_DSTRD_SHIFT))
 #define HN_CAP_MQES_VAL     4095u
 #define HN_CAP_TO_VAL       20u /* 500 ms units */
-#define HN_CAP_DSTRD_VAL    0u
 #define HN_VS_VALUE         0x00010300u
 
 /* CC fields */

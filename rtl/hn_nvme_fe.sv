@@ -11,6 +11,7 @@ module hn_nvme_fe
   parameter int unsigned VQ_FLEX  = 512,
   parameter int unsigned VI_FLEX  = 512,
   parameter int unsigned NUM_TAGS = 1024,
+  parameter int unsigned DSTRD    = 0,
   localparam int unsigned NUM_FUNC = NUM_VF + 1
 ) (
   input  logic                           clk_i,
@@ -652,7 +653,8 @@ module hn_nvme_fe
   // ==========================================================================
 
   hn_reg_decode #(
-    .NUM_FUNC(NUM_FUNC)
+    .NUM_FUNC(NUM_FUNC),
+    .DSTRD   (DSTRD)
   ) u_reg_decode (
     .clk_i             (clk_i),
     .rst_ni            (rst_ni),

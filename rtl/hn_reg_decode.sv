@@ -89,10 +89,15 @@ module hn_reg_decode
   // Vectors swept at an FLR, the most any function can hold
   localparam int unsigned FLR_VECTORS = 1 << QID_W;
 
-  localparam logic [63:0] CAP_BUILD = (CAP_VALUE & ~(64'hF << CAP_DSTRD_LSB))
-                                    | (64'(DSTRD) << CAP_DSTRD_LSB);
+  localparam logic [63:0] CAP_BUILD = cap_value(DSTRD);
 
   typedef logic [QADDR_W-1:0] qaddr_t;
+
+  // Strides above 32 bytes would push the doorbells of the largest queue
+  // counts past the end of the BAR
+  if (DSTRD > 3) begin : g_dstrd_range
+    $error("hn_reg_decode: DSTRD must be 0 to 3");
+  end
 
   // One function register row, writable bits only
   typedef struct packed {

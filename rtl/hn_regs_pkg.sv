@@ -25,7 +25,7 @@ package hn_regs_pkg;
   localparam host_addr_t REG_ASQ = 16'h0028;  // 64-bit
   localparam host_addr_t REG_ACQ = 16'h0030;  // 64-bit
   localparam host_addr_t REG_DB_BASE = 16'h1000;
-  localparam host_addr_t REG_DB_LIMIT = 16'h2FFF;  // queue identifiers 0 to 1023
+  localparam host_addr_t REG_DB_LIMIT = 16'h2FFF;  // queue identifiers 0 to 1023 at DSTRD 0
 
   // CAP fields
   localparam int unsigned CAP_MQES_LSB = 0;
@@ -51,7 +51,7 @@ package hn_regs_pkg;
   localparam logic CAP_CQR_VAL = 1'b1;
   localparam logic [1:0] CAP_AMS_VAL = 2'b01;  // weighted round robin with urgent
   localparam logic [7:0] CAP_TO_VAL = 8'd20;  // 500 ms units, 10 s
-  localparam logic [3:0] CAP_DSTRD_VAL = 4'd0;
+  localparam logic [3:0] CAP_DSTRD_VAL = 4'd0;  // default of the DSTRD parameter
   localparam logic [7:0] CAP_CSS_VAL = 8'h01;  // NVM command set
   localparam logic [3:0] CAP_MPSMIN_VAL = 4'd0;
   localparam logic [3:0] CAP_MPSMAX_VAL = 4'd0;
@@ -114,13 +114,20 @@ package hn_regs_pkg;
   localparam logic [63:0] ACQ_RESET = 64'h0;
   localparam logic [31:0] CSTS_RESET = 32'h0;
 
-  // Doorbell offsets at stride 4 << CAP.DSTRD
-  function automatic host_addr_t sq_tail_db(input int unsigned qid);
-    return host_addr_t'(int'(REG_DB_BASE) + (2 * qid) * (4 << CAP_DSTRD_VAL));
+  // CAP of a build whose DSTRD parameter is not the default
+  function automatic logic [63:0] cap_value(input int unsigned dstrd);
+    return (CAP_VALUE & ~(64'hF << CAP_DSTRD_LSB)) | (64'(dstrd) << CAP_DSTRD_LSB);
   endfunction
 
-  function automatic host_addr_t cq_head_db(input int unsigned qid);
-    return host_addr_t'(int'(REG_DB_BASE) + (2 * qid + 1) * (4 << CAP_DSTRD_VAL));
+  // Doorbell offsets at stride 4 << CAP.DSTRD
+  function automatic host_addr_t sq_tail_db(input int unsigned qid,
+                                            input int unsigned dstrd = 32'(CAP_DSTRD_VAL));
+    return host_addr_t'(int'(REG_DB_BASE) + (2 * qid) * (4 << dstrd));
+  endfunction
+
+  function automatic host_addr_t cq_head_db(input int unsigned qid,
+                                            input int unsigned dstrd = 32'(CAP_DSTRD_VAL));
+    return host_addr_t'(int'(REG_DB_BASE) + (2 * qid + 1) * (4 << dstrd));
   endfunction
 
   // ==========================================================================
