@@ -9,6 +9,7 @@ class hn_tb_cfg;
   int unsigned vq_flex        = 512;
   int unsigned vi_flex        = 512;
   int unsigned num_tags       = 1024;
+  int unsigned dstrd          = 0;  // doorbell stride parameter of the build
 
   // Host memory model
   int unsigned lat_min        = 20;

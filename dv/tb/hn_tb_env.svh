@@ -428,7 +428,7 @@ class hn_tb_env;
 
     // Beyond the primary's queues
     seen = fw.count_events(hn_pkg::EVT_INVALID_DB_REG, 0);
-    pf.reg_wr(hn_regs_pkg::sq_tail_db(5), 1);
+    pf.reg_wr(pf.sq_db(5), 1);
     wait_event(hn_pkg::EVT_INVALID_DB_REG, 0, seen);
     pf.wait_done(aer);
     if (aer.cqe_dw0[23:16] != 8'h01 || aer.cqe_dw0[2:0] != 3'h0 || aer.cqe_dw0[15:8] != 8'h00) begin
@@ -440,18 +440,18 @@ class hn_tb_env;
 
     // A queue the secondary holds but has not created, SQ and CQ
     seen = fw.count_events(hn_pkg::EVT_INVALID_DB_REG, 1);
-    vf.reg_wr(hn_regs_pkg::sq_tail_db(2), 3);
+    vf.reg_wr(vf.sq_db(2), 3);
     wait_event(hn_pkg::EVT_INVALID_DB_REG, 1, seen);
     seen = fw.count_events(hn_pkg::EVT_INVALID_DB_REG, 1);
-    vf.reg_wr(hn_regs_pkg::cq_head_db(3), 1);
+    vf.reg_wr(vf.cq_db(3), 1);
     wait_event(hn_pkg::EVT_INVALID_DB_REG, 1, seen);
 
     // Tail value at the queue size
     seen = fw.count_events(hn_pkg::EVT_INVALID_DB_VALUE, 0);
-    pf.reg_wr(hn_regs_pkg::sq_tail_db(1), 16);
+    pf.reg_wr(pf.sq_db(1), 16);
     wait_event(hn_pkg::EVT_INVALID_DB_VALUE, 0, seen);
     seen = fw.count_events(hn_pkg::EVT_INVALID_DB_VALUE, 1);
-    vf.reg_wr(hn_regs_pkg::cq_head_db(1), 200);
+    vf.reg_wr(vf.cq_db(1), 200);
     wait_event(hn_pkg::EVT_INVALID_DB_VALUE, 1, seen);
 
     // The queues still work and nothing was fetched from the dropped writes
@@ -639,7 +639,7 @@ class hn_tb_env;
         if (q == 0) pf.prepare(cmd, tail);
         else vf.prepare(cmd, tail);
         funcs.push_back((q == 0) ? 0 : 1);
-        addrs.push_back(hn_regs_pkg::sq_tail_db((q == 0) ? 1 : q));
+        addrs.push_back((q == 0) ? pf.sq_db(1) : vf.sq_db(q));
         tails.push_back(tail);
         all.push_back(cmd);
       end
@@ -891,7 +891,7 @@ class hn_tb_env;
     cmd = h.io_cmd(1, 8'h00, 0, PRP_SINGLE, 0);
     h.prepare(cmd, tail);
     key = hn_tb_model::q_key(h.func, 1);
-    h.reg_wr(hn_regs_pkg::sq_tail_db(1), tail);
+    h.reg_wr(h.sq_db(1), tail);
     start = model.cycle;
     while (!(model.last_sq_read.exists(
         key

@@ -43,6 +43,9 @@ class hn_tb_host;
   bit              hold_cq[int unsigned];
   int unsigned     reaped;
 
+  // Bytes between doorbells, 4 << CAP.DSTRD, read from CAP at enable
+  int unsigned     db_stride;
+
   function new(virtual hn_tb_if vif, hn_tb_cfg cfg, hn_tb_mem mem, hn_tb_model model,
                hn_tb_mmio mmio, int unsigned func);
     this.vif   = vif;
@@ -86,11 +89,7 @@ class hn_tb_host;
     bit [63:0] cap;
     bit [63:0] value;
     model.step = $sformatf("function %0d enable", func);
-    reg_rd(hn_regs_pkg::REG_CAP, cap, 8);
-    if (cap != hn_regs_pkg::CAP_VALUE) begin
-      model.fail($sformatf(
-                 "function %0d: CAP reads %h, expected %h", func, cap, hn_regs_pkg::CAP_VALUE));
-    end
+    read_stride(cap);
     reg_rd(hn_regs_pkg::REG_VS, value);
     if (value[31:0] != hn_regs_pkg::VS_VALUE) begin
       model.fail($sformatf("function %0d: VS reads %h", func, value[31:0]));
@@ -126,6 +125,29 @@ class hn_tb_host;
       join_none
     end
   endtask
+
+  // CAP is the fixed value but for DSTRD, which is the build's parameter
+  task read_stride(output bit [63:0] cap);
+    bit [63:0] expected;
+    reg_rd(hn_regs_pkg::REG_CAP, cap, 8);
+    expected = hn_regs_pkg::CAP_VALUE;
+    expected[hn_regs_pkg::CAP_DSTRD_LSB+:hn_regs_pkg::CAP_DSTRD_W] =
+        hn_regs_pkg::CAP_DSTRD_W'(cfg.dstrd);
+    if (cap != expected) begin
+      model.fail($sformatf("function %0d: CAP reads %h, expected %h", func, cap, expected));
+    end
+    db_stride = 4 << cap[hn_regs_pkg::CAP_DSTRD_LSB+:hn_regs_pkg::CAP_DSTRD_W];
+  endtask
+
+  function int unsigned sq_db(int unsigned qid);
+    if (db_stride == 0) model.fatal($sformatf("function %0d: doorbell before CAP was read", func));
+    return hn_regs_pkg::REG_DB_BASE + 2 * qid * db_stride;
+  endfunction
+
+  function int unsigned cq_db(int unsigned qid);
+    if (db_stride == 0) model.fatal($sformatf("function %0d: doorbell before CAP was read", func));
+    return hn_regs_pkg::REG_DB_BASE + (2 * qid + 1) * db_stride;
+  endfunction
 
   function hn_tb_hq new_queue(int unsigned qid, int unsigned depth, region_kind_e kind);
     hn_tb_hq q;
@@ -176,7 +198,7 @@ class hn_tb_host;
     for (int i = 0; i < 16; i++) mem.wr32(entry + 4 * i, cmd.sqe_dw[i]);
     model.submitted(cmd);
     sq.tail = (sq.tail + 1) % sq.size;
-    reg_wr(hn_regs_pkg::sq_tail_db(cmd.sqid), sq.tail);
+    reg_wr(sq_db(cmd.sqid), sq.tail);
     sq.lock.put();
   endtask
 
@@ -213,7 +235,7 @@ class hn_tb_host;
     foreach (cmds[c]) begin
       prepare(cmds[c], tail);
       funcs.push_back(func);
-      addrs.push_back(hn_regs_pkg::sq_tail_db(cmds[c].sqid));
+      addrs.push_back(sq_db(cmds[c].sqid));
       tails.push_back(tail);
     end
     mmio.write_stream(funcs, addrs, tails);
@@ -267,7 +289,7 @@ class hn_tb_host;
           end
         end
         if (found && ring_cq_db && !hold_cq.exists(cq.qid) && alive)
-          reg_wr(hn_regs_pkg::cq_head_db(cq.qid), cq.head);
+          reg_wr(cq_db(cq.qid), cq.head);
       end
     end
   endtask

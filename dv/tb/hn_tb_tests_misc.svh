@@ -5,9 +5,81 @@
   task run_misc_test(string name, output bit found);
     found = 1'b1;
     case (name)
-      "top_write_error": test_write_error();
-      default:           found = 1'b0;
+      "top_invalid_db_stride": test_invalid_db_stride();
+      "top_write_error":       test_write_error();
+      default:                 found = 1'b0;
     endcase
+  endtask
+
+  // ==========================================================================
+  // Doorbell stride
+  // ==========================================================================
+
+  // The invalid doorbell cases at the build's stride, then the unused bytes between doorbells
+  task test_invalid_db_stride();
+    hn_tb_host pf;
+    hn_tb_host vf;
+    test_invalid_db();
+    pf = host_of(0);
+    vf = host_of(1);
+    if (pf.db_stride <= 4) begin
+      model.fail($sformatf("a doorbell stride of %0d bytes leaves no bytes between doorbells",
+                           pf.db_stride));
+      return;
+    end
+    doorbell_gaps(pf, 2);
+    doorbell_gaps(vf, 4);
+    traffic(pf, 1, 20, 6, 4);
+    traffic(vf, 1, 20, 6, 4);
+  endtask
+
+  // Each unused dword after the doorbells of queues 0 to last_qid is written with a tail that SQ 1
+  // would take, and reads 0. The writes are dropped: no event, no fetch and no change of SQ 1.
+  task doorbell_gaps(hn_tb_host h, int unsigned last_qid);
+    int              reg_events;
+    int              value_events;
+    longint          fetched;
+    longint unsigned key;
+    int unsigned     addrs[$];
+    int unsigned     doorbell;
+    bit       [63:0] value;
+    bit       [31:0] tail;
+    model.step = $sformatf("function %0d: writes between doorbells", h.func);
+    key          = hn_tb_model::q_key(h.func, 1);
+    fetched      = model.last_sq_read.exists(key) ? model.last_sq_read[key] : -1;
+    reg_events   = fw.count_events(hn_pkg::EVT_INVALID_DB_REG, h.func);
+    value_events = fw.count_events(hn_pkg::EVT_INVALID_DB_VALUE, h.func);
+    tail         = (h.sqs[1].tail + 1) % h.sqs[1].size;
+    for (int unsigned qid = 0; qid <= last_qid; qid++) begin
+      for (int cq = 0; cq < 2; cq++) begin
+        doorbell = cq ? h.cq_db(qid) : h.sq_db(qid);
+        for (int unsigned offset = 4; offset < h.db_stride; offset += 4) begin
+          addrs.push_back(doorbell + offset);
+        end
+      end
+    end
+    foreach (addrs[i]) h.reg_wr(addrs[i], tail);
+    h.reg_wr(h.sq_db(1) + 8, {tail, tail}, 8);
+    mmio.wait_writes();
+    foreach (addrs[i]) begin
+      h.reg_rd(addrs[i], value);
+      if (value != 0) begin
+        model.fail($sformatf("function %0d: unused doorbell offset %h reads %h", h.func, addrs[i],
+                             value));
+      end
+    end
+    repeat (1000) @(posedge vif.clk);
+    if (fw.count_events(hn_pkg::EVT_INVALID_DB_REG, h.func) != reg_events ||
+        fw.count_events(hn_pkg::EVT_INVALID_DB_VALUE, h.func) != value_events) begin
+      model.fail($sformatf("function %0d: a write between doorbells posted a doorbell event",
+                           h.func));
+    end
+    if ((model.last_sq_read.exists(key) ? model.last_sq_read[key] : -1) != fetched) begin
+      model.fail($sformatf("function %0d: SQ 1 was fetched after writes between doorbells only",
+                           h.func));
+    end
+    $display("[%0d] %s: %0d unused doorbell dwords of function %0d written and read back",
+             model.cycle, cfg.test_name, addrs.size(), h.func);
   endtask
 
   // ==========================================================================

@@ -23,6 +23,13 @@ module tb_top;
 `endif
   localparam int unsigned TbNumFunc = TbNumVf + 1;
 
+  // Doorbell stride (CAP.DSTRD), left at the design's default unless the file list sets it
+`ifdef HN_TB_DSTRD
+  localparam int unsigned TbDstrd = `HN_TB_DSTRD;
+`else
+  localparam int unsigned TbDstrd = 0;
+`endif
+
   // ==========================================================================
   // Clock and pins
   // ==========================================================================
@@ -48,6 +55,10 @@ module tb_top;
       .VQ_FLEX (TbVqFlex),
       .VI_FLEX (TbViFlex),
       .NUM_TAGS(TbNumTags)
+`ifdef HN_TB_DSTRD
+      ,
+      .DSTRD   (TbDstrd)
+`endif
   ) dut (
       .clk_i               (clk),
       .rst_ni              (tb_if.rst_n),
@@ -347,6 +358,7 @@ module tb_top;
   initial begin
     tb_if.rst_n = 1'b1;
     env = new(tb_if, TbNumFunc, TbVqFlex, TbViFlex, TbNumTags);
+    env.cfg.dstrd = TbDstrd;
     env.run_test();
     $finish;
   end
