@@ -125,6 +125,7 @@ module tb_sq_fetch;
     int sq;
     int unsigned index;
     int unsigned pass;
+    bit lost;  // its read was answered with an error, so it must never be handed off
   } entry_rec_t;
 
   sq_cfg_t sqs[NUM_SQ];
@@ -144,6 +145,16 @@ module tb_sq_fetch;
   int unsigned grants_landed[NUM_SQ];
   int unsigned head_seen[NUM_SQ];
   bit read_done[NUM_SQ][int unsigned];
+
+  // SQs whose remaining entries may be dropped and given back, because their function is fenced
+  // or a read of theirs met an error. They take no grants and no consumed head checks.
+  bit dropping[NUM_SQ];
+  bit may_release[NUM_FUNC];
+  bit may_report[NUM_FUNC];
+  int unsigned released[NUM_FUNC];
+  int unsigned reports[NUM_FUNC];
+  int unsigned fatals[NUM_FUNC];
+  int error_read_sq;
 
   int cycle;
   int errors;
@@ -196,36 +207,53 @@ module tb_sq_fetch;
   // Queue creation
   // ==========================================================================
 
+  task automatic send_qevt(qevt_t event_value);
+    @(negedge clk);
+    qevt = event_value;
+    qevt_valid = 1'b1;
+    do @(posedge clk); while (!qevt_ready);
+    @(negedge clk);
+    qevt_valid = 1'b0;
+    qevt = '0;
+  endtask
+
+  // Creation sets the consumed head to 0
+  task automatic create_sq(int s);
+    qevt_t event_value;
+    event_value = '0;
+    event_value.op = QEVT_CREATE_SQ;
+    event_value.slot = sqs[s].slot;
+    event_value.func = sqs[s].func;
+    event_value.qid = sqs[s].qid;
+    event_value.base_page = hpage_t'(sqs[s].base >> 12);
+    event_value.qsize = qptr_t'(sqs[s].entries - 1);
+    event_value.cq_slot = slot_t'(s);
+    event_value.is_admin = (sqs[s].qid == 0);
+    event_value.prio = PRIO_MEDIUM;
+    send_qevt(event_value);
+    fetch_head[s]  = 0;
+    undelivered[s] = 0;
+    expected[s].delete();
+    head_after[s].delete();
+    head_after[s].push_back(0);
+    grants_landed[s] = 0;
+    head_seen[s] = 0;
+    read_done[s].delete();
+    dropping[s] = 1'b0;
+  endtask
+
   task automatic create_sqs();
     int unsigned entries[NUM_SQ] = '{32, 4096, 8, 100, 64, 16, 1000, 2};
-    int unsigned slots  [NUM_SQ] = '{0, 1, 2, 37, 130, 255, 400, 513};
-    int unsigned funcs  [NUM_SQ] = '{0, 0, 5, 5, 17, 33, 62, 63};
-    int unsigned qids   [NUM_SQ] = '{0, 1, 0, 3, 9, 1, 63, 2};
+    int unsigned slots[NUM_SQ] = '{0, 1, 2, 37, 130, 255, 400, 513};
+    int unsigned funcs[NUM_SQ] = '{0, 0, 5, 5, 17, 33, 62, 63};
+    int unsigned qids[NUM_SQ] = '{0, 1, 0, 3, 9, 1, 63, 2};
     for (int s = 0; s < NUM_SQ; s++) begin
       sqs[s].slot = slot_t'(slots[s]);
       sqs[s].func = func_t'(funcs[s]);
       sqs[s].qid = qid_t'(qids[s]);
       sqs[s].entries = entries[s];
       sqs[s].base = (longint'(64'h4_0000) + QUEUE_PAGE_SPAN * s) << 12;
-      fetch_head[s] = 0;
-      qevt <= '0;
-      @(negedge clk);
-      qevt.op = QEVT_CREATE_SQ;
-      qevt.slot = sqs[s].slot;
-      qevt.func = sqs[s].func;
-      qevt.qid = sqs[s].qid;
-      qevt.base_page = hpage_t'(sqs[s].base >> 12);
-      qevt.qsize = qptr_t'(sqs[s].entries - 1);
-      qevt.cq_slot = slot_t'(s);
-      qevt.is_admin = (qids[s] == 0);
-      qevt.prio = PRIO_MEDIUM;
-      qevt_valid = 1'b1;
-      do @(posedge clk); while (!qevt_ready);
-      @(negedge clk);
-      qevt_valid = 1'b0;
-      head_after[s].push_back(0);
-      grants_landed[s] = 0;
-      head_seen[s] = 0;
+      create_sq(s);
     end
   endtask
 
@@ -257,10 +285,18 @@ module tb_sq_fetch;
       @(negedge clk);
       if (!chance(grant_pct)) continue;
       s = $urandom_range(NUM_SQ - 1);
+      if (dropping[s]) continue;
       room = grant_room(s);
       if (room == 0) continue;
       count = $urandom_range(room, 1);
       if (chance(30)) count = room;
+      grant_one(s, count);
+      grants_made++;
+    end
+  endtask
+
+  task automatic grant_one(int s, int unsigned count);
+    begin
       grant.slot  = sqs[s].slot;
       grant.func  = sqs[s].func;
       grant.qid   = sqs[s].qid;
@@ -287,7 +323,6 @@ module tb_sq_fetch;
       undelivered[s] += count;
       fetch_head[s] = (fetch_head[s] + count) % sqs[s].entries;
       head_after[s].push_back(fetch_head[s]);
-      grants_made++;
       grants_total++;
       last_progress = cycle;
       @(negedge clk);
@@ -306,6 +341,7 @@ module tb_sq_fetch;
     int unsigned beats;
     int unsigned beat;
     int ready_at;
+    int error_beat;
   } read_t;
 
   read_t reads_by_id[int][$];
@@ -360,6 +396,12 @@ module tb_sq_fetch;
           rd.beats = ar.len + 1;
           rd.beat = 0;
           rd.ready_at = cycle + $urandom_range(lat_max, lat_min);
+          rd.error_beat = -1;
+          if (due.sq == error_read_sq) begin
+            rd.error_beat = $urandom_range(rd.beats - 1);
+            error_read_sq = -1;
+            for (int i = 0; i < expected[due.sq].size(); i++) expected[due.sq][i].lost = 1'b1;
+          end
           reads_by_id[fetch_slot].push_back(rd);
         end
       end
@@ -404,7 +446,11 @@ module tb_sq_fetch;
           index = (addr - sqs[s].base) / SQE_BYTES;
           beat.id = M_ID_W'(id);
           beat.data = sqe_content(s, index, entry_pass[s][index]) >> (256 * ((addr / 32) % 2));
+          // Beats of a fenced function may carry the host master's own error answer
           beat.resp = AXI_RESP_OKAY;
+          if (rd.beat == rd.error_beat || (fence[sqs[s].func] && chance(25))) begin
+            beat.resp = chance(50) ? AXI_RESP_SLVERR : AXI_RESP_DECERR;
+          end
           beat.last = (rd.beat + 1 == rd.beats);
           r <= beat;
           r_valid <= 1'b1;
@@ -413,6 +459,29 @@ module tb_sq_fetch;
           r_valid <= 1'b0;
         end
       end
+    end
+  end
+
+  // No AR is first presented for a function whose fence has been up for two cycles
+  logic [NUM_FUNC-1:0] fence_q;
+  logic [NUM_FUNC-1:0] fence_q2;
+  bit ar_fresh;
+  bit ar_fenced;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      fence_q  <= '0;
+      fence_q2 <= '0;
+      ar_fresh <= 1'b1;
+    end else begin
+      if (ar_valid && ar_fresh) ar_fenced = fence_q[ar.user] && fence_q2[ar.user];
+      if (ar_valid && ar_ready && ar_fenced) begin
+        fail($sformatf("AR at %h presented for function %0d after its fence rose", ar.addr, ar.user
+             ));
+      end
+      fence_q  <= fence;
+      fence_q2 <= fence_q;
+      ar_fresh <= !ar_valid || ar_ready;
     end
   end
 
@@ -441,6 +510,13 @@ module tb_sq_fetch;
           entry_rec_t entry;
           entry = expected[s].pop_front();
           undelivered[s]--;
+          if (entry.lost) begin
+            fail($sformatf(
+                 "SQE of slot %0d index %0d handed off from a read answered with an error",
+                 sqe.slot,
+                 sqe.index
+                 ));
+          end
           if (sqe.func != sqs[s].func || sqe.qid != sqs[s].qid) begin
             fail($sformatf(
                  "SQE of slot %0d names function %0d qid %0d, expected %0d and %0d",
@@ -465,19 +541,49 @@ module tb_sq_fetch;
         end
       end
       if (rsv_rel_valid && rsv_rel_ready) begin
-        fail($sformatf(
-             "reservation of %0d given back for function %0d with no fence or error",
-             rsv_rel.count,
-             rsv_rel.func
-             ));
+        if (!rsv_rel.release_rsv) fail("reservation message that does not give back");
+        if (!may_release[rsv_rel.func]) begin
+          fail($sformatf(
+               "reservation of %0d given back for function %0d with no fence or error",
+               rsv_rel.count,
+               rsv_rel.func
+               ));
+        end
+        released[rsv_rel.func] += rsv_rel.count;
+        last_progress = cycle;
       end
-      if (fatal_valid) fail($sformatf("fatal report for function %0d with no error", fatal_func));
-      if (evt_valid && evt_ready) fail($sformatf("event %s with no error", evt.code.name()));
+      if (fatal_valid) begin
+        if (!may_report[fatal_func]) begin
+          fail($sformatf("fatal report for function %0d, which had no fetch error", fatal_func));
+        end
+        fatals[fatal_func]++;
+      end
+      if (evt_valid && evt_ready) begin
+        if (evt.code != EVT_SQE_FETCH_ERROR || !may_report[evt.func]) begin
+          fail($sformatf(
+               "event %s for function %0d, which had no fetch error", evt.code.name(), evt.func));
+        end else if (evt.info != 16'(sqs[first_sq_of(evt.func)].qid)) begin
+          fail($sformatf(
+               "fetch error event of function %0d with info %h, the SQ is qid %0d",
+               evt.func,
+               evt.info,
+               sqs[first_sq_of(
+                   evt.func
+               )].qid
+               ));
+        end
+        reports[evt.func]++;
+      end
       sqe_ready <= chance(sqe_ready_pct);
       rsv_rel_ready <= chance(50);
       evt_ready <= chance(50);
     end
   end
+
+  function automatic int first_sq_of(func_t func);
+    foreach (sqs[s]) if (sqs[s].func == func) return s;
+    return 0;
+  endfunction
 
   // idle_o stays low while a grant accepted at least two cycles ago is not handed off
   always @(posedge clk) begin
@@ -485,7 +591,7 @@ module tb_sq_fetch;
       bit busy;
       busy = 1'b0;
       foreach (expected[s]) begin
-        if (expected[s].size() != 0) busy = 1'b1;
+        if (expected[s].size() != 0 && !dropping[s]) busy = 1'b1;
       end
       if (busy && idle) idle_ready_cycles++;
       else idle_ready_cycles = 0;
@@ -519,7 +625,7 @@ module tb_sq_fetch;
       chead_hold <= 0;
       chead_slot <= chead_fixed_slot;
     end else begin
-      if (chead_hold >= 2) begin
+      if (chead_hold >= 2 && !dropping[chead_sq]) begin
         int position;
         position = head_position(chead_sq, int'(chead), head_seen[chead_sq]);
         if (position < 0) begin
@@ -554,6 +660,7 @@ module tb_sq_fetch;
   task automatic check_heads_final(string phase);
     chead_pause = 1'b1;
     for (int s = 0; s < NUM_SQ; s++) begin
+      if (dropping[s]) continue;
       @(negedge clk);
       chead_fixed_slot = sqs[s].slot;
       repeat (3) @(posedge clk);
@@ -607,24 +714,162 @@ module tb_sq_fetch;
   // Phases
   // ==========================================================================
 
-  task automatic run_phase(string name, int grants, int ar_pct, int sqe_pct, int pct_grant);
-    int start;
-    start = cycle;
+  int grants_unissued;
+
+  function automatic bit drained();
+    foreach (expected[s]) if (expected[s].size() != 0 && !dropping[s]) return 1'b0;
+    foreach (ar_due[i]) if (!dropping[ar_due[i].sq]) return 1'b0;
+    foreach (reads_by_id[i]) if (reads_by_id[i].size() != 0) return 1'b0;
+    return 1'b1;
+  endfunction
+
+  // Every SQ that drops nothing handed off, every read landed, and then the unit idle
+  task automatic drain(string name);
+    int waited;
+    while (!drained()) @(posedge clk);
+    waited = 0;
+    while (!idle && waited < 200) begin
+      @(posedge clk);
+      waited++;
+    end
+    repeat (20) @(posedge clk);
+    if (!idle) fail($sformatf("%s: idle_o low with every read landed and handed off", name));
+  endtask
+
+  // Entries still open on a dropping SQ were dropped, and each function must have given back
+  // exactly that many reservations
+  task automatic settle(string name);
+    int unsigned dropped[NUM_FUNC];
+    foreach (sqs[s]) begin
+      if (dropping[s]) begin
+        dropped[sqs[s].func] += expected[s].size();
+        expected[s].delete();
+        undelivered[s] = 0;
+      end
+    end
+    for (int i = ar_due.size() - 1; i >= 0; i--) begin
+      if (dropping[ar_due[i].sq]) begin
+        ar_due.delete(i);
+        grants_unissued++;
+      end
+    end
+    for (int f = 0; f < NUM_FUNC; f++) begin
+      if (released[f] != dropped[f]) begin
+        fail($sformatf(
+             "%s: function %0d gave back %0d reservations for %0d SQEs not handed off",
+             name,
+             f,
+             released[f],
+             dropped[f]
+             ));
+      end
+      if (dropped[f] != 0) begin
+        $display("tb_sq_fetch: %s: function %0d dropped %0d SQEs and gave their reservations back",
+                 name, f, dropped[f]);
+      end
+      released[f] = 0;
+    end
+  endtask
+
+  task automatic set_knobs(int grants, int ar_pct, int sqe_pct, int pct_grant);
     ar_ready_pct = ar_pct;
     sqe_ready_pct = sqe_pct;
     grant_pct = pct_grant;
     grants_wanted = grants;
     grants_made = 0;
+  endtask
+
+  task automatic run_phase(string name, int grants, int ar_pct, int sqe_pct, int pct_grant);
+    int start;
+    start = cycle;
+    set_knobs(grants, ar_pct, sqe_pct, pct_grant);
     grant_loop();
-    while (open_entries() != 0 || ar_due.size() != 0) @(posedge clk);
-    repeat (20) @(posedge clk);
-    foreach (reads_by_id[i]) begin
-      if (reads_by_id[i].size() != 0) fail($sformatf("%s: read on ID %0d still open", name, i));
-    end
-    if (!idle) fail($sformatf("%s: idle_o low with nothing granted", name));
+    drain(name);
+    settle(name);
     check_heads_final(name);
     $display("tb_sq_fetch: phase %s done at cycle %0d (%0d cycles, %0d grants)", name, cycle,
              cycle - start, grants);
+  endtask
+
+  function automatic bit read_open_of(func_t func);
+    foreach (reads_by_id[i]) begin
+      for (int k = 0; k < reads_by_id[i].size(); k++) begin
+        if (sqs[reads_by_id[i][k].sq].func == func) return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  // Function 5 and its two SQs are fenced while a read of theirs is in flight. Its reads issue no
+  // more ARs, their SQEs are dropped and given back, and error beats that land for it are the
+  // host master's own answers, with no event. The reset then clears the function and its SQs
+  // are created again.
+  task automatic phase_fence();
+    func_t fenced;
+    qevt_t event_value;
+    int start;
+    start  = cycle;
+    fenced = func_t'(5);
+    set_knobs(400, 50, 70, 80);
+    fork
+      grant_loop();
+      begin
+        repeat (100) @(negedge clk);
+        while (!read_open_of(fenced)) @(negedge clk);
+        fence[fenced] = 1'b1;
+        may_release[fenced] = 1'b1;
+        foreach (sqs[s]) if (sqs[s].func == fenced) dropping[s] = 1'b1;
+      end
+    join
+    drain("fence");
+    settle("fence");
+    check_heads_final("fence");
+    event_value = '0;
+    event_value.op = QEVT_CLEAR_FUNC;
+    event_value.func = fenced;
+    send_qevt(event_value);
+    fence[fenced] = 1'b0;
+    may_release[fenced] = 1'b0;
+    foreach (sqs[s]) if (sqs[s].func == fenced) create_sq(s);
+    $display("tb_sq_fetch: phase fence done at cycle %0d (%0d cycles)", cycle, cycle - start);
+  endtask
+
+  // SQ 5 (function 33) is created again and its first read of eight SQEs is answered with an
+  // error on one beat. Its SQEs are dropped and given back, with one fetch error event naming the
+  // qid and one fatal pulse.
+  task automatic phase_fetch_error();
+    int sq;
+    func_t func;
+    int start;
+    start = cycle;
+    sq    = 5;
+    func  = sqs[sq].func;
+    set_knobs(300, 60, 80, 70);
+    may_release[func] = 1'b1;
+    may_report[func]  = 1'b1;
+    create_sq(sq);
+    error_read_sq = sq;
+    dropping[sq]  = 1'b1;
+    grant_one(sq, grant_room(sq));
+    grant_loop();
+    drain("fetch error");
+    settle("fetch error");
+    check_heads_final("fetch error");
+    if (error_read_sq >= 0)
+      fail("fetch error: the read to be answered with an error was not issued");
+    if (reports[func] != 1) begin
+      fail($sformatf(
+           "fetch error: %0d fetch error events for function %0d, expected one", reports[func], func
+           ));
+    end
+    if (fatals[func] != 1) begin
+      fail($sformatf(
+           "fetch error: fatal high for %0d cycles for function %0d, expected one",
+           fatals[func],
+           func
+           ));
+    end
+    $display("tb_sq_fetch: phase fetch error done at cycle %0d (%0d cycles)", cycle, cycle - start);
   endtask
 
   initial begin
@@ -647,6 +892,7 @@ module tb_sq_fetch;
     qevt_valid = 1'b0;
     r = '0;
     foreach (undelivered[s]) undelivered[s] = 0;
+    error_read_sq = -1;
     chead_pause = 1'b1;
     chead_fixed_slot = '0;
     rst_n = 1'b0;
@@ -667,6 +913,9 @@ module tb_sq_fetch;
       run_phase("ready rare", 300, 8, 100, 90);
       // Hand-off back-pressure
       run_phase("slow hand-off", 300, 60, 15, 90);
+      phase_fence();
+      run_phase("after fence", 300, 50, 70, 80);
+      phase_fetch_error();
     end else begin
       fail($sformatf("unknown test %s", test));
     end
@@ -677,8 +926,14 @@ module tb_sq_fetch;
     $display(
         "tb_sq_fetch: AR ready alone in %0d cycles, consumed head checked %0d times (%0d not 0)",
         ready_alone, chead_checks, chead_moved);
-    if (ars_total != grants_total)
-      fail($sformatf("%0d reads for %0d grants", ars_total, grants_total));
+    if (ars_total + grants_unissued != grants_total) begin
+      fail($sformatf(
+           "%0d reads and %0d grants dropped unissued for %0d grants",
+           ars_total,
+           grants_unissued,
+           grants_total
+           ));
+    end
     if (ready_alone == 0) fail("AR ready was never high without a request");
     if (chead_moved == 0) fail("the consumed head was never seen to move");
     if (errors == 0) $display("TEST PASSED");
