@@ -139,118 +139,140 @@
     end
   endtask
 
-  // One write command whose data page bad_page answers every read with resp. Every chunk the
-  // back end requests once it has seen a Transfer done with the error flag must end with the
-  // flag and read nothing from the host.
+  // State of the write under test, shared with its watcher
+  bit          watch_stop;
+  int          watch_tag;
+  bit          watch_error_known;
+  int unsigned watch_late_chunks;
+  int unsigned watch_late_flagged;
+  int unsigned watch_late_open;
+  int unsigned watch_requested_before;
+
+  // Follows the chunks of one command on the back-end and host master ports. Every chunk
+  // requested once a Transfer done with the error flag has been seen must end with the flag and
+  // must not be read from the host.
+  task watch_write_error(hn_tb_cmd cmd);
+    int unsigned     late_offset[int unsigned];
+    int unsigned     late_bytes [int unsigned];
+    int unsigned     requested;
+    longint unsigned ar_addr;
+    int unsigned     ar_beats;
+    while (!watch_stop) begin
+      @(posedge vif.clk);
+
+      // Tag of the command, until the tag is given to another command
+      if (vif.be_cmd_valid && vif.be_cmd_ready) begin
+        if (vif.be_cmd.func == cmd.func && vif.be_cmd.qid == cmd.sqid &&
+            vif.be_cmd.sqe[31:16] == cmd.cid && watch_tag < 0) begin
+          watch_tag = vif.be_cmd.tag;
+          error_tags[watch_tag] = 1;
+        end else if (int'(vif.be_cmd.tag) == watch_tag) begin
+          error_tags.delete(watch_tag);
+          watch_tag = -2;
+        end
+      end
+      if (watch_tag < 0) continue;
+
+      // Requests are taken before the Transfer done of the same cycle is known
+      if (vif.be_xfer_valid && vif.be_xfer_ready && vif.be_xfer.tag == watch_tag) begin
+        requested++;
+        if (watch_error_known) begin
+          late_offset[vif.be_xfer.handle] = vif.be_xfer.offset;
+          late_bytes[vif.be_xfer.handle]  = 4 * vif.be_xfer.len_dw;
+          watch_late_chunks++;
+        end
+      end
+
+      if (vif.m_arvalid && vif.m_arready) begin
+        ar_addr  = vif.m_araddr;
+        ar_beats = vif.m_arlen + 1;
+        foreach (late_offset[handle]) begin
+          if (data_overlaps(cmd, late_offset[handle], late_bytes[handle], ar_addr, ar_beats)) begin
+            model.fail($sformatf(
+                       {
+                         "host read at %h of %0d beats for the chunk at offset %0d of tag %0d, ",
+                         "requested after the error"
+                       },
+                       ar_addr,
+                       ar_beats,
+                       late_offset[handle],
+                       watch_tag
+                       ));
+          end
+        end
+      end
+
+      if (vif.be_done_valid && vif.be_done_ready && vif.be_done.tag == watch_tag) begin
+        if (late_offset.exists(vif.be_done.handle)) begin
+          if (!vif.be_done.error) begin
+            model.fail($sformatf(
+                       {
+                         "chunk at offset %0d of tag %0d, requested after the error, ended ",
+                         "without the error flag"
+                       },
+                       late_offset[vif.be_done.handle],
+                       watch_tag
+                       ));
+          end else begin
+            watch_late_flagged++;
+          end
+          late_offset.delete(vif.be_done.handle);
+          late_bytes.delete(vif.be_done.handle);
+        end
+        if (vif.be_done.error && !watch_error_known) begin
+          watch_error_known      = 1;
+          watch_requested_before = requested;
+        end
+      end
+      watch_late_open = late_offset.size();
+    end
+  endtask
+
+  // One write command whose data page bad_page answers every read with resp
   task write_error_case(hn_tb_host h, int unsigned sqid, int unsigned bytes, prp_form_e form,
                         int unsigned bad_page, bit [1:0] resp);
-    hn_tb_cmd                 cmd;
-    int                       tag;
-    bit                       error_known;
-    bit                       stop;
-    int unsigned              late_offset[int unsigned];
-    int unsigned              late_bytes [int unsigned];
-    int unsigned              late_chunks;
-    int unsigned              late_flagged;
-    int unsigned              requested;
-    int unsigned              requested_before;
-    int unsigned              expected_late;
-    longint unsigned          ar_addr;
-    int unsigned              ar_beats;
+    hn_tb_cmd    cmd;
+    int unsigned expected_late;
     model.step = $sformatf(
         "write of %0d bytes with error response %0d on page %0d", bytes, resp, bad_page);
     cmd = h.io_cmd(sqid, 8'h01, bytes, form, 0);
     cmd.exp_sc = hn_pkg::SC_DATA_XFER_ERROR;
     mem.inject_error(cmd.pages[bad_page].base, resp);
-    tag = -1;
+    watch_stop             = 0;
+    watch_tag              = -1;
+    watch_error_known      = 0;
+    watch_late_chunks      = 0;
+    watch_late_flagged     = 0;
+    watch_late_open        = 0;
+    watch_requested_before = 0;
     fork
-      begin
-        while (!stop) begin
-          @(posedge vif.clk);
-
-          // Tag of the command, until the tag is given to another command
-          if (vif.be_cmd_valid && vif.be_cmd_ready) begin
-            if (vif.be_cmd.func == cmd.func && vif.be_cmd.qid == cmd.sqid &&
-                vif.be_cmd.sqe[31:16] == cmd.cid && tag < 0) begin
-              tag = vif.be_cmd.tag;
-              error_tags[tag] = 1;
-            end else if (int'(vif.be_cmd.tag) == tag) begin
-              error_tags.delete(tag);
-              tag = -2;
-            end
-          end
-          if (tag < 0) continue;
-
-          // Requests are taken before the Transfer done of the same cycle is known
-          if (vif.be_xfer_valid && vif.be_xfer_ready && vif.be_xfer.tag == tag) begin
-            requested++;
-            if (error_known) begin
-              late_offset[vif.be_xfer.handle] = vif.be_xfer.offset;
-              late_bytes[vif.be_xfer.handle]  = 4 * vif.be_xfer.len_dw;
-              late_chunks++;
-            end
-          end
-
-          if (vif.m_arvalid && vif.m_arready) begin
-            ar_addr  = vif.m_araddr;
-            ar_beats = vif.m_arlen + 1;
-            foreach (late_offset[handle]) begin
-              if (data_overlaps(cmd, late_offset[handle], late_bytes[handle], ar_addr, ar_beats)) begin
-                model.fail($sformatf(
-                           "host read at %h of %0d beats for the chunk at offset %0d of tag %0d, requested after the error",
-                           ar_addr,
-                           ar_beats,
-                           late_offset[handle],
-                           tag
-                           ));
-              end
-            end
-          end
-
-          if (vif.be_done_valid && vif.be_done_ready && vif.be_done.tag == tag) begin
-            if (late_offset.exists(vif.be_done.handle)) begin
-              if (!vif.be_done.error) begin
-                model.fail($sformatf(
-                           "chunk at offset %0d of tag %0d, requested after the error, ended without the error flag",
-                           late_offset[vif.be_done.handle],
-                           tag
-                           ));
-              end else begin
-                late_flagged++;
-              end
-              late_offset.delete(vif.be_done.handle);
-              late_bytes.delete(vif.be_done.handle);
-            end
-            if (vif.be_done.error && !error_known) begin
-              error_known      = 1;
-              requested_before = requested;
-            end
-          end
-        end
-      end
+      watch_write_error(cmd);
     join_none
 
     h.submit(cmd);
     h.wait_done(cmd);
-    stop = 1;
-    if (tag >= 0) error_tags.delete(tag);
+    watch_stop = 1;
+    @(posedge vif.clk);
+    if (watch_tag >= 0) error_tags.delete(watch_tag);
     mem.clear_errors();
 
     // With at most the window open, the error is seen before the request after the window
     expected_late = bytes / 512 - (bad_page * 4096 / 512 + backend.chunk_window);
     $display("[%0d] %s: %0d of %0d chunks requested after the error, %0d of them flagged",
-             model.cycle, cfg.test_name, late_chunks, bytes / 512, late_flagged);
-    if (tag == -1) model.fail("the write command with the host error never reached the back end");
-    if (!error_known) model.fail("no chunk of the write command ended with the error flag");
-    if (late_offset.size() != 0) begin
-      model.fail($sformatf("%0d chunks requested after the error got no transfer done",
-                           late_offset.size()));
+             model.cycle, cfg.test_name, watch_late_chunks, bytes / 512, watch_late_flagged);
+    if (watch_tag == -1) begin
+      model.fail("the write command with a host error never reached the back end");
     end
-    if (late_chunks < expected_late) begin
+    if (!watch_error_known) model.fail("no chunk of the write command ended with the error flag");
+    if (watch_late_open != 0) begin
+      model.fail($sformatf("%0d chunks requested after the error got no transfer done",
+                           watch_late_open));
+    end
+    if (watch_late_chunks < expected_late) begin
       model.fail($sformatf(
-                 "only %0d chunks requested after the error (%0d requested before it), expected at least %0d",
-                 late_chunks,
-                 requested_before,
+                 "only %0d chunks requested after the error (%0d before it), expected at least %0d",
+                 watch_late_chunks,
+                 watch_requested_before,
                  expected_late
                  ));
     end

@@ -630,7 +630,7 @@ module tb_sq_fetch;
         position = head_position(chead_sq, int'(chead), head_seen[chead_sq]);
         if (position < 0) begin
           fail($sformatf(
-               "consumed head of slot %0d reads %0d, last seen at %0d; grant %0d of %0d has landed, ending at %0d",
+               "consumed head of slot %0d reads %0d after %0d; %0d of %0d grants landed, up to %0d",
                sqs[chead_sq].slot,
                chead,
                head_after[chead_sq][head_seen[chead_sq]],
