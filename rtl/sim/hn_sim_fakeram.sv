@@ -19,7 +19,8 @@ module hn_sim_fakeram #(
 
   logic [WIDTH-1:0] mem_q[DEPTH];
 
-  // Power-up content
+  // Power-up content, left out of synthesis and of the structural check
+`ifndef SYNTHESIS
   initial begin
     if ($test$plusargs("HN_RAM_RANDOM")) begin
       for (int unsigned row = 0; row < DEPTH; row++) begin
@@ -27,6 +28,7 @@ module hn_sim_fakeram #(
       end
     end
   end
+`endif
 
   // The output is defined only after a read; writes and idle cycles leave it unknown. A plain
   // always block, because the power-up fill above writes the array as well.

@@ -22,7 +22,8 @@ module hn_sim_fakeregfile #(
 
   logic [WIDTH-1:0] mem_q[DEPTH];
 
-  // Power-up content
+  // Power-up content, left out of synthesis and of the structural check
+`ifndef SYNTHESIS
   initial begin
     if ($test$plusargs("HN_RAM_RANDOM")) begin
       for (int unsigned row = 0; row < DEPTH; row++) begin
@@ -30,6 +31,7 @@ module hn_sim_fakeregfile #(
       end
     end
   end
+`endif
 
   // Write through the bit mask. A plain always block, because the power-up fill above writes the
   // array as well.
