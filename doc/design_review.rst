@@ -189,3 +189,51 @@ specification now states, in the section given.
      - ``RSC_PRIMARY_RESTORE`` applies at once and is accepted only until
        the primary first becomes ready after block reset (section 9.8).
      - top_review_restore
+
+3. Later findings
+=================
+
+The cases below were found after the specification review. Each rule is now
+stated in the interface specification, in the section given.
+
+.. list-table:: Later findings
+   :header-rows: 1
+   :widths: 5 8 30 32 25
+
+   * - Id
+     - Severity
+     - Failing case
+     - Rule now stated
+     - Test or run
+   * - L1
+     - High
+     - A reset takes back a tag from firmware, and the tag is reused 16
+       times while firmware is slow. The 4-bit generation comes round, a
+       late firmware transfer for the reclaimed command passes the
+       generation check, and it writes one tenant's data into another
+       tenant's memory.
+     - A tag taken back from firmware is quarantined and returns to the free
+       list only after firmware acknowledges its ``EVT_FUNC_RESET`` event
+       with ``FW_EVT_ACK``. The reset does not wait for the acknowledgement
+       (sections 7.3, 9.12 and 11.3).
+     - top_quarantine (not yet written)
+   * - L2
+     - Medium
+     - An admin command is in the mailbox output register when its function
+       is fenced. Withdrawing it would break the handshake, and sending it
+       without a reclaim would leave firmware a live command of a function
+       being reset.
+     - The command is delivered, then taken back by the reset's sweep with
+       ``EVT_FUNC_RESET``, and every firmware request for it is refused from
+       the reclaim on (section 13).
+     - trk_fence_admin
+   * - L3
+     - Medium
+     - The back-end readies depended on the valid of another channel in the
+       same cycle through the tracker's event arbiter, which set the latest
+       path of the whole design.
+     - Each back-end input and the firmware completion enter through a
+       buffer with a registered ready. A completion is still counted after
+       every request of its tag that was accepted or offered with it
+       (section 8.2).
+     - trk_race, trk_traffic, top_smoke

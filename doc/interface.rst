@@ -1273,13 +1273,16 @@ The arbiter issues a grant every 4 cycles or faster.
 Each command in flight holds one tag from 0 to ``NUM_TAGS`` - 1. Every tag
 has a 4-bit generation that is incremented when the tag is freed. A tag is
 freed after the B response of its CQE, or when its CQE is dropped, and never
-while an abort that names it is outstanding.
+while an abort that names it is outstanding. A tag that a function reset took
+back from firmware is quarantined (section 9.12). It is not free again until
+firmware acknowledges the reset event that named it.
 
 Each function keeps a reserve of two tags for its admin commands, so that
 they are fetched even when every I/O tag is held. The reserve is kept by the
 conditions below, where a function's used tags are those it holds or has
 reserved, its limit is L, and the free tags are those neither held nor
-reserved by any function.
+reserved by any function nor quarantined. A quarantined tag belongs to no
+function, so it counts neither in used nor against L.
 
 .. list-table:: Grant conditions
    :header-rows: 1
@@ -1326,13 +1329,18 @@ receives one Transfer done on ``be_done``. The rules below apply.
 - A request is made only for a tag that the back end holds, and none after
   the tag's completion. The completion is offered only once every request of
   the tag has been accepted, or in the same cycles as the last request while
-  that request is still offered. The block then takes the request first.
+  that request is still offered. The block may then accept the two in either
+  order, but it always counts the request before the completion.
 - The buffer named by ``handle`` holds the chunk's bytes from byte 0 and is
   owned by the block until Transfer done.
 - The completion may come before the chunks are done. The CQE then waits for
-  them. A transfer request counts against its tag from the cycle it is
-  accepted, so a completion accepted in the same cycle or later waits for
-  that chunk's Transfer done.
+  them. A completion waits for the Transfer done of every request of its tag
+  that was accepted before it, in the same cycle, or after it while the
+  request was already offered.
+- ``be_xfer_ready_o``, ``be_cpl_ready_o`` and ``be_abort_ack_ready_o`` come
+  from registers. Each channel enters the block through a buffer of two
+  entries and is ready while the buffer has room, so no back-end ready
+  depends on a valid of the same cycle.
 - The back end may forget a tag once it has sent the tag's completion. A
   Transfer done that arrives after that is matched to its chunk by
   ``handle``, because the tag can be given to a new command as soon as the
@@ -1412,8 +1420,11 @@ error. PPROT is ignored.
 
 Registers that name a command hold the tag in bits 9:0 and the generation in
 bits 19:16. Posting writes (``FW_CPL_STATUS``, ``FW_ABORT``,
-``FW_CFG_APPLY``, ``FW_COAL_VEC``, ``FW_SHN_ACK``) end when their request has
-been taken by the receiving unit.
+``FW_CFG_APPLY``, ``FW_COAL_VEC``, ``FW_SHN_ACK``, ``FW_EVT_ACK``) end when
+their request has been taken by the receiving unit. The tracker takes a
+firmware completion into a buffer of two entries whose ready comes from a
+register, so the wait states of ``FW_CPL_STATUS`` do not depend on the
+back-end channels.
 
 9.2 Register map
 ----------------
@@ -1657,6 +1668,11 @@ The firmware register map is listed below. Offsets and fields are defined in
      - ``FW_EVT_POP``
      - WO
      - Any write removes the head event
+   * - 0x2CC
+     - ``FW_EVT_ACK``
+     - WO
+     - Tag in bits 9:0, generation in bits 13:10. Acknowledges an
+       ``EVT_FUNC_RESET`` event (section 9.12). The write posts.
 
 RW registers reset to 0 unless the table gives another value. Bits not named
 read 0 and are ignored on write. Functions not below ``NUM_FUNC`` read 0 in
@@ -1713,7 +1729,8 @@ back further admin commands. I/O commands are not affected.
 Firmware completes an admin command by writing ``FW_CPL_TAG`` and
 ``FW_CPL_DW0`` and then ``FW_CPL_STATUS``. The status is the CQE status
 field without the phase tag, as in ``status_t``. A completion whose
-generation no longer matches the tag is dropped without notice.
+generation no longer matches the tag, or whose command has been taken back
+by a reset, is dropped without notice.
 
 Firmware moves an admin command's data by chunks, with the same rules as the
 back end (section 8.2): increasing contiguous offsets from 0, a length of 1
@@ -1723,7 +1740,9 @@ transfer registers and then ``FW_XFER_GO``. A go while the status shows busy,
 with a length of 0 or above 128, or with an offset that is not a multiple of
 4 ends with PSLVERR. ``FW_XFER_STATUS``
 then shows busy until the chunk ends with done set, or with refused set when
-the tag and generation do not name a live command. Error is set with done
+the tag and generation do not name a live command. A command taken back by a
+reset is not live, from the reclaim on and while its tag is quarantined.
+Error is set with done
 when the chunk finished without its full DMA. Done, error and refused stay
 until the next go. A firmware chunk produces no ``be_done``.
 
@@ -2002,8 +2021,8 @@ the FIFO is full, units that post events wait, except the doorbell path
      - Tag
    * - 6
      - ``EVT_FUNC_RESET``
-     - A reset took back an admin command held by firmware. Its generation
-       has moved on.
+     - A reset took back an admin command held by firmware. Its tag is
+       quarantined until firmware writes the info field to ``FW_EVT_ACK``.
      - Tag in bits 9:0, and the generation the command had in bits 13:10
    * - 7
      - ``EVT_CC_ENABLE``
@@ -2087,9 +2106,10 @@ Firmware also has these duties.
 - It drains the event FIFO and completes held Asynchronous Event Requests
   for invalid doorbell writes and other reportable events.
 - On ``EVT_FUNC_RESET`` it forgets the held command whose tag and
-  generation the event names, and keeps a newer command on the same tag. A
-  late completion or transfer for the forgotten command is refused by the
-  generation check.
+  generation the event names, and keeps a newer command on the same tag.
+  Once it will make no further request for the forgotten command, it writes
+  the event's info field to ``FW_EVT_ACK``, exactly once for each event
+  (section 9.12).
 - On ``EVT_SHUTDOWN`` it flushes and writes ``FW_SHN_ACK`` with the
   function.
 - It takes the secondaries offline where the NVM Express Base Specification,
@@ -2098,6 +2118,52 @@ Firmware also has these duties.
 - Before the primary is first enabled after block reset, it restores the
   primary allocation and assigns secondary resources as persisted.
 - It refuses Secondary Online itself while the primary is not ready.
+
+9.12 Quarantine of reclaimed tags
+---------------------------------
+
+A tag that a function reset takes back from firmware is quarantined. The
+command is completed with its CQE dropped, its tag is freed and its
+generation moves on as for any other command, but the tag is then held out
+of the free list. It returns to the free list only after firmware writes
+``FW_EVT_ACK`` with the tag and the generation that the ``EVT_FUNC_RESET``
+event gave. An acknowledgement may be written before the dropped CQE has
+freed the tag. The outcomes of a write to ``FW_EVT_ACK`` are listed below.
+
+.. list-table:: Acknowledgement outcomes
+   :header-rows: 1
+   :widths: 45 55
+
+   * - Write
+     - Outcome
+   * - Tag quarantined, generation as in its event
+     - The tag leaves quarantine. It is pushed to the free list when it is
+       freed, or at once if it has been freed already.
+   * - Tag not quarantined, or generation not the one in its event
+     - Dropped without notice
+   * - A second acknowledgement of the same event
+     - Dropped, because the tag is no longer quarantined
+
+A write to ``FW_EVT_ACK`` with every PSTRB bit set is a posting write. It
+ends without PSLVERR when the tracker has taken it, whatever its outcome. An
+acknowledgement that names a live command has no effect on it.
+
+A quarantined tag belongs to no function. It is not counted among the tags
+of the function for step 4 of section 11.3, for ``trk_busy``, for the
+shutdown drain or against the function's tag limit, so the reset ends
+without waiting for firmware. It is not free either. It is left out of the
+free tags of section 7.3, so it lowers the room of every function until it
+is acknowledged. There is no limit on the number of quarantined tags other
+than ``NUM_TAGS``. Firmware that never acknowledges loses those tags until
+block reset, and once fewer than 2 x ``NUM_FUNC`` + 8 tags are free no I/O
+SQ is granted. Block reset empties the quarantine.
+
+Every firmware request for the reclaimed command is refused from the reclaim
+on, while the tag is quarantined and after it leaves quarantine: a
+completion is dropped, a transfer ends with refused set and a queue command
+ends with refused set. After the acknowledgement firmware must make no
+request for the command. The generation check refuses such a request until
+the tag has been reused 16 times and its 4-bit generation comes round again.
 
 10. Power
 =========
@@ -2122,16 +2188,16 @@ the doorbell's W handshake.
 11.1 Block reset
 ----------------
 
-Block reset clears all control state. After ``rst_ni`` rises, the block
-initializes its RAMs. Until that ends, ``s_axi_awready_o``,
-``s_axi_wready_o``, ``s_axi_arready_o``, ``be_xfer_ready_o``,
-``be_cpl_ready_o`` and ``be_abort_ack_ready_o`` are low, APB accesses are held
-with PREADY low, and no valid output is high. Initialization ends within
-8,192 cycles. An ``flr_i`` strobe during initialization is recorded, and its
-FLR runs after initialization. After block reset every function is disabled,
-every secondary is offline with no flexible resources, the primary holds its
-private resources only, no primary allocation is pending, and every register
-has its reset value.
+Block reset clears all control state and empties the quarantine of section
+9.12. After ``rst_ni`` rises, the block initializes its RAMs. Until that
+ends, ``s_axi_awready_o``, ``s_axi_wready_o``, ``s_axi_arready_o``,
+``be_xfer_ready_o``, ``be_cpl_ready_o`` and ``be_abort_ack_ready_o`` are
+low, APB accesses are held with PREADY low, and no valid output is high.
+Initialization ends within 8,192 cycles. An ``flr_i`` strobe during
+initialization is recorded, and its FLR runs after initialization. After
+block reset every function is disabled, every secondary is offline with no
+flexible resources, the primary holds its private resources only, no primary
+allocation is pending, and every register has its reset value.
 
 11.2 Function resets
 --------------------
@@ -2185,10 +2251,12 @@ steps.
    are flushed and their tags freed, and vector events are dropped.
    Commands still queued for dispatch are dropped.
 3. The back end receives one whole-function abort. Admin commands held by
-   firmware are taken back, each with ``EVT_FUNC_RESET``, and their
-   generation moves on.
+   firmware are taken back, each with ``EVT_FUNC_RESET``. Their generation
+   moves on and their tags are quarantined (section 9.12).
 4. The reset waits until the function has no tag, no tag reservation, no
-   host transaction in flight and no unacknowledged abort.
+   host transaction in flight and no unacknowledged abort. A quarantined
+   tag is not a tag of the function, so the reset does not wait for
+   firmware's acknowledgement.
 5. The function's contexts, ready lists, listed bits and pending bits are
    cleared, the FLR resets the registers and MSI-X table, and the fence is
    dropped.
@@ -2226,19 +2294,21 @@ nothing to drain.
 When ``FW_TIMEOUT`` is not 0, a command that has not completed
 ``FW_TIMEOUT`` cycles after its dispatch is reported once with
 ``EVT_CMD_TIMEOUT``, no later than ``FW_TIMEOUT`` + 2 × ``NUM_TAGS`` cycles
-after dispatch. For a command held by the back end a single-tag abort is sent
-as well. Asynchronous Event Requests (admin opcode 0Ch) are never timed out.
+after dispatch while the event FIFO has room. For a command held by the
+back end a single-tag abort is sent as well. Asynchronous Event Requests
+(admin opcode 0Ch) are never timed out.
 
 11.6 Requests made for a command
 --------------------------------
 
 Every firmware request made on behalf of a command carries the tag and its
 generation: completions, transfers and queue commands. A request whose tag
-and generation no longer name a live command is refused, and a queue command
-for a function that is not ready or is being reset is refused with Invalid
-Queue Identifier. Single-tag aborts go only to commands dispatched to the
-back end. Asynchronous Event Requests are excluded from the shutdown drain
-and from the timeout.
+and generation no longer name a live command is refused. A command taken back
+by a reset is not live from the reclaim on, while its tag is quarantined and
+after (section 9.12). A queue command for a function that is not ready or
+is being reset is refused with Invalid Queue Identifier. Single-tag aborts go
+only to commands dispatched to the back end. Asynchronous Event Requests are
+excluded from the shutdown drain and from the timeout.
 
 12. Errors
 ==========
@@ -2338,6 +2408,22 @@ is free, either order is correct and the testbench must accept both.
        command that passed before the reclaim reaches the queue contexts
        while the function is fenced or not ready, and is refused, or is
        undone by the clear of step 5.
+   * - Fence and an admin command already offered on the mailbox
+     - The command stays offered until the mailbox takes it, as the
+       handshake requires, and firmware receives it. The sweep then takes it
+       back with ``EVT_FUNC_RESET`` and quarantines its tag. Before the
+       reclaim a transfer does no DMA and ends with error set, a queue
+       command is refused because the function is fenced, and a completion
+       is taken with its CQE dropped, after which the sweep has nothing to
+       take back and posts no event. From the reclaim on each request is
+       refused as in section 9.12.
+   * - ``FW_EVT_ACK`` and the free of the same quarantined tag
+     - The order is free. The tag reaches the free list once both have
+       happened.
+   * - Back-end completion and a transfer request of the same tag offered
+       together
+     - Either may be accepted first. The request is counted first, and the
+       CQE waits for its Transfer done.
    * - APB setting and host writes to one function's state
      - The order is free. Settings are kept across resets, and a queue
        command for a fenced function is refused.

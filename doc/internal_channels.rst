@@ -186,7 +186,18 @@ At a fence the tracker sends one whole-function abort on ``be_abort``,
 drops commands of the function still queued for dispatch, takes back the
 tags of admin commands held by firmware (their generation moves on, and
 ``EVT_FUNC_RESET`` is posted), and keeps ``trk_busy`` until no tag, no
-reservation and no unacknowledged abort remains. A timeout posts
+reservation and no unacknowledged abort remains. A tag taken back from
+firmware is quarantined when it is freed. It no longer counts for its
+function or as free, and it is pushed to the free list only after
+``evt_ack`` (firmware registers to tracker: tag and the generation of the
+event) names it with the generation its ``EVT_FUNC_RESET`` gave. Any other
+``evt_ack`` is taken and dropped. The tracker invalidates the PRP context of
+a reclaimed tag at the reclaim, so a firmware transfer checked after it is
+refused.
+
+``be_xfer``, ``be_cpl``, ``be_abort_ack`` and ``fw_cpl`` enter the tracker
+through buffers of two entries. Their readies come from the buffers' counts,
+so none depends on a valid of the same cycle. A timeout posts
 ``EVT_CMD_TIMEOUT`` and sends a single-tag abort for a command that was
 dispatched to the back end. Asynchronous Event Requests (admin opcode 0Ch) are
 never timed out.
@@ -201,9 +212,10 @@ A transfer request (``be_xfer`` from the back end, ``fw_xfer`` from firmware
 with a generation) names a tag, direction, buffer handle, byte offset in the
 command's data, length in dwords and total length. A back-end request enters
 the tracker first. The tracker counts the chunk against its tag in the same
-event order as ``be_cpl``, taking a request ahead of a completion offered in
-the same cycle, so a completion can never join before a chunk the back end
-requested earlier. It then forwards the request to the PRP engine as
+event order as ``be_cpl``. A buffered completion is held back while a
+request of its tag is buffered or offered on ``be_xfer``, so a completion can
+never join before a chunk the back end requested earlier or offered with
+it. It then forwards the request to the PRP engine as
 ``trk_xfer_t``, with ``failed`` set when the command already has an error
 status. The PRP engine checks a firmware request's generation against the
 context and refuses a mismatch with ``fw_xfer_refused``. For an accepted

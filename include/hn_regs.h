@@ -191,6 +191,7 @@
 #define HN_FW_EVT_STATUS    0x02C0u
 #define HN_FW_EVT_HEAD      0x02C4u
 #define HN_FW_EVT_POP       0x02C8u
+#define HN_FW_EVT_ACK       0x02CCu
 
 /* ==========================================================================
  * Firmware register fields
@@ -393,6 +394,14 @@
 #define HN_INFO_CQ          0x8000u
 #define HN_INFO_WHOLE_FUNC  0x8000u
 #define HN_INFO_KIND_MASK   0x0003u
+#define HN_INFO_TAG_MASK    0x03FFu
+#define HN_INFO_GEN_SHIFT   10
+#define HN_INFO_GEN_MASK    0x3C00u
+
+/* FW_EVT_ACK takes the info field of EVT_FUNC_RESET as it is */
+#define HN_EVT_ACK_TAG_MASK  0x000003FFu
+#define HN_EVT_ACK_GEN_SHIFT 10
+#define HN_EVT_ACK_GEN_MASK  0x00003C00u
 #define HN_RESET_KIND_CC      0u
 #define HN_RESET_KIND_FLR     1u
 #define HN_RESET_KIND_OFFLINE 2u

@@ -229,6 +229,9 @@ package hn_regs_pkg;
   localparam fw_addr_t FW_EVT_HEAD = 16'h02C4;
   localparam fw_addr_t FW_EVT_POP = 16'h02C8;
 
+  // Acknowledgement of EVT_FUNC_RESET, the write posts
+  localparam fw_addr_t FW_EVT_ACK = 16'h02CC;
+
   // ==========================================================================
   // Firmware register fields
   // ==========================================================================
@@ -390,6 +393,12 @@ package hn_regs_pkg;
   localparam int unsigned INFO_WHOLE_BIT = 15;
   localparam int unsigned INFO_KIND_LSB = 0;
   localparam int unsigned INFO_KIND_W = 2;
+
+  // FW_EVT_ACK, laid out as the info field of EVT_FUNC_RESET
+  localparam int unsigned EVT_ACK_TAG_LSB = 0;
+  localparam int unsigned EVT_ACK_TAG_W = 10;
+  localparam int unsigned EVT_ACK_GEN_LSB = 10;
+  localparam int unsigned EVT_ACK_GEN_W = 4;
 
   // Reset kinds in EVT_RESET_DONE
   localparam logic [1:0] RESET_KIND_CC = 2'd0;

@@ -17,7 +17,13 @@ The unit is built from the parts below.
    * - Module
      - Content
    * - ``hn_cmd_tracker``
-     - Per-tag flops, event stage, abort output, fence sweep
+     - Top of the unit, input buffers, PRP context invalidation, generation
+       check and idle
+   * - ``hn_cmd_tracker_event``
+     - Event arbiter, per-tag state and event pipeline, firmware event and
+       abort FIFOs
+   * - ``hn_cmd_tracker_sweep``
+     - Fence edges, whole-function aborts, abort output register and sweep
    * - ``hn_cmd_tracker_disp``
      - Landing register, PRP context, dispatch queues and output registers
    * - ``hn_cmd_tracker_join``
@@ -26,20 +32,19 @@ The unit is built from the parts below.
    * - ``hn_cmd_tracker_xfer``
      - Transfer request FIFO toward the PRP engine and stray table
    * - ``hn_cmd_tracker_count``
-     - Per-function and per-SQ counts, reservations, limits, room, busy and
-       SQ drain
+     - Per-function and per-SQ counts, reservations, limits, room, busy,
+       quarantine count and SQ drain
    * - ``hn_cmd_tracker_tagq``
      - Tag queue in a one-read one-write RAM with a three-entry read-ahead
        buffer, used for the free list and the join queue
    * - ``hn_cmd_tracker_fifo``
-     - Small flop FIFO
+     - Small flop FIFO, also used as the two-entry input buffers
 
-The state that the join and the abort rules look at in every cycle is held in
-flops per tag, listed below. It is written only by the landing path, the
-event stage and the two dispatch handshakes, and the landing path only ever
-writes a free tag.
+Each tag has the per-tag fields below. They are written only by the event
+pipeline, which also carries allocation and the two dispatch handshakes as
+events, so every field has one writer.
 
-.. list-table:: Per-tag flops
+.. list-table:: Per-tag state
    :header-rows: 1
    :widths: 20 10 70
 
@@ -77,6 +82,9 @@ writes a free tag.
    * - tout
      - 1
      - Timeout already reported
+   * - quar, acked
+     - 2
+     - Taken back from firmware and quarantined, acknowledgement seen
 
 2. Pipeline
 ===========
@@ -85,31 +93,53 @@ writes a free tag.
 ------------------------
 
 An SQE is accepted when the free list has a tag ready and the landing
-register is empty or leaving. In the accept cycle the tag is popped, its
-flops are set, the record is written and the counts move. The landing
-register then presents the PRP context, whose valid waits until the
-destination dispatch queue has room, so the command enters its queue in the
-cycle the PRP context is taken. A queue head is loaded into an output
-register and presented on ``be_cmd`` or ``mbox``. From ``sqe_valid_i`` taken
-to the dispatch valid takes 3 cycles with the PRP engine ready, and one SQE
-can be accepted per cycle. A command with PSDT or FUSE not 0 skips the PRP
-context and the queues and goes to the event stage as an immediate
-completion.
+register is empty or leaving. In the accept cycle the tag is popped, the
+record is written, the counts move and an allocation event is sent to the
+event pipeline. The free list carries the generation with each tag, so the
+landing needs no read of the per-tag state. The landing register then
+presents the PRP context, whose valid waits until the destination dispatch
+queue has room, so the command enters its queue in the cycle the PRP context
+is taken. A queue head is loaded into an output register and presented on
+``be_cmd`` or ``mbox``, and the handshake sends a dispatch event. From
+``sqe_valid_i`` taken to the dispatch valid takes 3 cycles with the PRP
+engine ready, and one SQE can be accepted per cycle. A command with PSDT or
+FUSE not 0 skips the PRP context and the queues and goes to the event
+pipeline as an immediate completion.
 
 The two dispatch queues hold two commands each, so a stalled back end never
 blocks the mailbox and the reverse. A queue head of a fenced function is not
-loaded. It is sent to the event stage as a drop, and its command completes
-with ``drop`` set. The queues see ``func_fence_i`` one cycle late, so a head
-loaded in the first fenced cycle is still sent.
+loaded. It is sent to the event pipeline as a drop, and its command
+completes with ``drop`` set. The queues see ``func_fence_i`` one cycle late,
+so a head loaded in the first fenced cycle is still sent. A command already
+in the mailbox output register when its function is fenced stays offered
+until the mailbox takes it. The sweep then takes it back like any other
+command held by firmware.
 
-2.2 Event stage
----------------
+2.2 Input buffers
+-----------------
 
-Every per-tag update other than allocation passes through one event stage,
-one event per cycle, chosen by round robin among the thirteen sources below.
-The event is registered in the cycle its input is taken and applied in the
-next, so the event stage reads the flops after every earlier event has
-written them and needs no forwarding.
+``be_xfer``, ``be_cpl``, ``be_abort_ack``, ``fw_cpl`` and ``evt_ack`` each
+enter through a FIFO of two entries. The ready of each is high while its FIFO
+is not full and the free list fill is done, and it comes from registers, so
+no ready of the unit depends on a valid of the same cycle. The FIFO heads are
+the event sources. A buffered completion takes one more cycle than before to
+reach the event pipeline.
+
+The head of the ``be_cpl`` buffer is held while a transfer request of the
+same tag is in the ``be_xfer`` buffer or offered on ``be_xfer_valid_i``.
+Because the back end offers a completion only after its last request has
+been accepted or while that request is still offered, every earlier request
+of the tag is selected first. The head of the ``fw_cpl`` buffer is held
+while ``chunk_start`` is offered, for the same reason. The comparison with
+the port reaches only the event arbiter's registers.
+
+2.3 Event pipeline
+------------------
+
+Every per-tag update passes through one event pipeline, which takes one
+event per cycle. The sources below are chosen by round robin, except
+allocation, which is taken in every cycle it is offered because the landing
+path has already popped the tag.
 
 .. list-table:: Event sources
    :header-rows: 1
@@ -117,6 +147,11 @@ written them and needs no forwarding.
 
    * - Source
      - Action
+   * - Allocation
+     - Sets busy, func, admin, aer and lstat (Invalid Field for an immediate
+       completion) and clears the other fields
+   * - ``be_fire``, ``mb_fire``
+     - Sets bedisp or fwheld
    * - ``be_cpl``
      - Completion arrived, status and dword 0 written. Dropped with
        ``EVT_STRAY_CPL`` (function 0, info = tag) and a simulation warning
@@ -127,15 +162,17 @@ written them and needs no forwarding.
        generation. Dropped without notice otherwise.
    * - ``be_xfer``
      - Chunk count up, and the request forwarded to the PRP engine
-       (section 2.3)
+       (section 2.4)
    * - ``chunk_start``
      - Chunk count up, while firmware holds the command and it is not
        complete. A later one (after a reclaim) is not counted and its tag
-       goes to the stray table (section 2.3).
+       goes to the stray table (section 2.4).
    * - ``chunk_done``
      - Chunk count down. An error status sets lstat if it is empty.
    * - ``tag_free``
-     - Free, or wait when an abort that names the tag is outstanding
+     - Free, or wait when an abort that names the tag is outstanding. A
+       quarantined tag is freed but not pushed to the free list unless its
+       acknowledgement has been seen.
    * - ``be_abort_ack``
      - Clears a single-tag abort and frees a waiting tag, or clears a
        whole-function abort and starts a release sweep. Posts
@@ -143,38 +180,52 @@ written them and needs no forwarding.
        with bit 15 set for a whole-function abort.
    * - ``fw_abort``
      - Single-tag abort to the back end, or a whole-function abort request
+   * - ``evt_ack``
+     - Ends the quarantine of its tag (section 2.7)
    * - Immediate, queue drops
      - Completion arrived with no chunks
    * - Sweep
-     - Reclaim or release one tag (section 2.5)
+     - Reclaim or release one tag (section 2.6)
    * - Timeout
-     - Timeout report and abort (section 2.6)
+     - Timeout report and abort (section 2.8)
 
-A ``be_cpl`` is not taken in a cycle where ``be_xfer`` is offered, and a
-``fw_cpl`` is not taken in a cycle where ``chunk_start`` is offered. The
-request is therefore counted first, and a completion that the back end sends
-in the cycle after its last transfer request still finds the chunk in
-flight.
+The pipeline has three stages. In the select stage an event is chosen and
+its tag is given to the read port of the state RAM. In the decide stage the
+row is read, the actions above are decided and the new row is formed. In
+the write stage the row is written back and the side effects (join, free
+list push, firmware event, abort, transfer forward, context invalidation,
+counts) take place. An event in the decide stage that names the tag of the
+event in the write stage, or of the row written in the cycle before, takes
+that row instead of the RAM data. The decision therefore always sees every
+earlier event, and two events on one tag may follow each other in
+consecutive cycles.
+
+The ``gen_chk`` port, the sweep and the timeout scan each read their own
+copy of the fields they need (section 3). The write stage writes every copy
+in the same cycle, and a ``gen_chk`` read of the tag written in that cycle
+takes the written value, so a generation moved in cycle n fails a check
+made in cycle n or later.
 
 A command joins when its completion has arrived and its chunk count is zero,
 in whichever event makes the second condition true. The tag then goes on the
-join queue, whose RAM holds every tag, so the event stage never stalls on
-it. Sources that may post a firmware event or an abort are taken only while
-the event FIFO and the abort FIFO (four entries each) have a free place.
-``tag_free`` is accepted within one round-robin turn unless the context
-invalidation FIFO (section 2.3) is full.
+join queue, whose RAM holds every tag, so the pipeline never stalls on it.
+Sources that may post a firmware event or an abort are taken only while the
+event FIFO and the abort FIFO (four entries each) have a free place for them
+and for the events already in the decide and write stages. ``tag_free`` is
+accepted within one round-robin turn unless the context invalidation FIFO
+(section 2.4) is full.
 
-2.3 Transfer requests
+2.4 Transfer requests
 ---------------------
 
-A back-end transfer request is taken by the event stage and counted in the
-cycle after it is accepted. It is accepted only while the forward FIFO (four
-entries) and the stray table (two entries) have room for it and for a
-request still in the event stage. The event stage pushes it into the FIFO as
-``trk_xfer_t``, with ``failed`` set when lstat already holds Data Transfer
-Error or PRP Offset Invalid, and the FIFO head is presented on ``xfer``. The
-PRP engine turns a failed request into skipped segments, so every chunk
-requested after the first error of a command does no DMA.
+A back-end transfer request is taken from its buffer by the event pipeline
+and counted in its write stage. It is taken only while the forward FIFO
+(four entries) and the stray table (two entries) have room for it and for
+the requests already in the pipeline. The write stage pushes it into the
+FIFO as ``trk_xfer_t``, with ``failed`` set when lstat already holds Data
+Transfer Error or PRP Offset Invalid, and the FIFO head is presented on
+``xfer``. The PRP engine turns a failed request into skipped segments, so
+every chunk requested after the first error of a command does no DMA.
 
 A request for a tag that is not busy, not dispatched to the back end, or
 already complete is a back-end protocol error. It is not counted. It is
@@ -186,25 +237,29 @@ that tag is retired there instead of being counted. A firmware
 when a transfer was accepted just before a reclaim, is handled the same way
 without a warning.
 
-A tag freed from an admin command is also sent to the PRP engine on the
-context channel, with the next generation and both PRPs 0, through a FIFO of
-four entries. The PRP engine then refuses a late firmware transfer that still
-names the old generation. This invalidation goes ahead of a landing's
-context unless that context is already being presented. Sources that may
-free a tag (``tag_free``, ``be_abort_ack`` and the sweep) are taken only
-while the FIFO has room.
+A tag freed from an admin command, and a tag reclaimed from firmware, is
+also sent to the PRP engine on the context channel, with the next
+generation and both PRPs 0, through a FIFO of four entries. The PRP engine
+then refuses a late firmware transfer that still names the old generation.
+The reclaim sends it at once rather than at the free, so a transfer checked
+after the reclaim is refused even while the dropped CQE is still in flight.
+This invalidation goes ahead of a landing's context unless that context is
+already being presented. Sources that may free or reclaim a tag
+(``tag_free``, ``be_abort_ack`` and the sweep) are taken only while the FIFO
+has room for them and for the events in the pipeline.
 
-2.4 Completion build
+2.5 Completion build
 --------------------
 
 The join queue head is popped when the build stage is empty or leaving. The
 record RAM and the status RAM are read in the pop cycle, the request is
 formed the next cycle into the ``cpl`` output register, and ``drop`` is set
-when the function is fenced. The per-SQ count falls when ``cpl`` is taken.
-From the joining event to ``cpl_valid_o`` takes 5 cycles, and one request
-can leave per cycle.
+when the function is fenced. The join queue carries lstat with the tag, so
+the build reads no per-tag state. The per-SQ count falls when ``cpl`` is
+taken. From the joining event to ``cpl_valid_o`` takes 6 cycles, and one
+request can leave per cycle.
 
-2.5 Fence, abort and sweep
+2.6 Fence, abort and sweep
 --------------------------
 
 A rising ``func_fence_i`` bit requests a whole-function abort and a reclaim
@@ -215,13 +270,14 @@ register holds a command of that function, so the abort follows every
 command the back end receives.
 
 The sweep walks the tags in a circle for the functions in its reclaim and
-release masks. It takes back a firmware-held command (its generation moves
-on when it is freed, and ``EVT_FUNC_RESET`` is posted with the tag), and it
-frees tags whose free waited for a whole-function acknowledgement. It probes
-one tag a cycle. A tag that needs one of these actions, or that the event
-stage or a mailbox dispatch writes in its probe cycle, is held in a register
-until its event is taken, and the probe waits meanwhile. The event decides
-again from the flops. Any other tag is passed without an event.
+release masks. It takes back a firmware-held command, posts
+``EVT_FUNC_RESET`` with the tag and the generation the command had, sets
+quar and sends the context invalidation. It also frees tags whose free
+waited for a whole-function acknowledgement. It reads one row of its copy a
+cycle. A tag that needs one of these actions, or that an event in the
+pipeline names, is held in a register until its event is taken, and the
+sweep waits meanwhile. The event decides again from the pipeline's row. Any
+other tag is passed without an event.
 
 Requests are taken into the masks only when the mailbox output register
 holds no command of a function to reclaim. A request joins a running sweep,
@@ -233,22 +289,44 @@ without waiting for the sweep, and keeps a sweep that is still running from
 reclaiming the function's next commands. A sweep with no competing source
 takes ``NUM_TAGS`` cycles from its last request (1,024 in the large build,
 256 in the small one), plus the wait for an event at each tag it acts on.
+Reading one row a cycle is what the flop version did, so the length of a
+function reset does not change.
 
-2.6 Timeout
+2.7 Quarantine
+--------------
+
+A reclaimed tag keeps quar set through its free. At the free its generation
+moves on and its function's counts fall as for any tag, and the quarantine
+count rises unless acked is already set. An ``evt_ack`` event is matched
+when quar is set and its generation equals the generation the command had,
+which is gen while the tag is still busy and gen - 1 once it has been freed.
+A matched acknowledgement of a busy tag sets acked, and the later free then
+pushes the tag to the free list. A matched acknowledgement of a freed tag
+clears quar, pushes the tag and lowers the quarantine count. Every other
+``evt_ack`` writes nothing. Allocation clears quar and acked, and a
+quarantined tag is never on the free list, so it cannot be allocated.
+
+The quarantine count is subtracted from the free tags in the room
+conditions of section 4. Block reset clears it with the rest of the state,
+and the free list fill puts every tag back.
+
+2.8 Timeout
 -----------
 
 The dispatch handshake writes the cycle count into one of two time RAMs, one
 for each dispatch path. When ``timeout_i`` is not 0, a scan reads one tag per
-cycle. A tag that is busy, dispatched, not complete, not an Asynchronous
-Event Request and not yet reported is compared two cycles later, and a
-command older than ``timeout_i`` cycles is sent to the event stage with its
-generation. The event stage posts ``EVT_CMD_TIMEOUT`` (info = tag) and, for
-a back-end command without an abort outstanding, a single-tag abort. A
-finding that meets a full candidate register rewinds the scan to its tag. A
-command is reported between ``timeout_i`` and ``timeout_i`` + ``NUM_TAGS`` +
-16 cycles after its dispatch while the event FIFO has room.
+cycle from its copy of the per-tag state. A tag that is busy, dispatched,
+not complete, not an Asynchronous Event Request and not yet reported is
+compared two cycles later, and a command older than ``timeout_i`` cycles is
+sent to the event pipeline with its generation. The pipeline decides again
+from its own row, posts ``EVT_CMD_TIMEOUT`` (info = tag) and, for a back-end
+command without an abort outstanding, a single-tag abort. A finding that
+meets a full candidate register rewinds the scan to its tag. A command is
+reported between ``timeout_i`` and ``timeout_i`` + ``NUM_TAGS`` + 16 cycles
+after its dispatch while the event FIFO has room, inside the bound of
+``timeout_i`` + 2 x ``NUM_TAGS`` of the interface specification.
 
-2.7 Other latencies
+2.9 Other latencies
 -------------------
 
 The latencies below are measured from the cycle the input is taken.
@@ -264,7 +342,7 @@ The latencies below are measured from the cycle the input is taken.
    * - ``arb_rsv`` to ``func_room_o`` and ``func_admin_room_o``
      - 2
    * - ``tag_free`` to the tag being ready for allocation
-     - 4
+     - 5
    * - Count of an SQ reaching 0 to ``sq_drain_done_o``
      - 0 (the first cycle the count is 0)
 
@@ -273,7 +351,9 @@ The arbiter must therefore not grant one function twice within 2 cycles.
 3. Memories
 ===========
 
-The arrays are listed below for the large build.
+The arrays are listed below for the large build. No per-tag array is kept in
+flops, because no rule needs every tag in the same cycle: the join, abort
+and sweep rules read one tag at a time.
 
 .. list-table:: Arrays
    :header-rows: 1
@@ -283,11 +363,12 @@ The arrays are listed below for the large build.
      - Size
      - Kind
    * - Free list
-     - 1,024 x 10
-     - 1R1W, filled with every tag by a sweep after reset
+     - 1,024 x 14
+     - 1R1W, tag and generation, filled with every tag by a sweep after
+       reset
    * - Join queue
-     - 1,024 x 10
-     - 1R1W
+     - 1,024 x 12
+     - 1R1W, tag and lstat
    * - Command record
      - 1,024 x 42
      - 1R1W: function, SQ slot, qid, CID
@@ -298,8 +379,21 @@ The arrays are listed below for the large build.
      - 2 x 1,024 x 32
      - 1R1W, back end and mailbox
    * - Per-tag state
-     - 1,024 x 28
-     - Flops
+     - 1,024 x 30
+     - 1R1W, read and written by the event pipeline
+   * - Sweep copy
+     - 1,024 x 10
+     - 1R1W: busy, func, fwheld, done, fwait
+   * - Scan copy
+     - 1,024 x 11
+     - 1R1W: busy, gen, admin, aer, bedisp, fwheld, done, tout
+   * - Generation copy
+     - 1,024 x 6
+     - 1R1W: busy, gen, done, for ``gen_chk``
+   * - Input buffers
+     - 2 entries each
+     - Flops, ``be_cpl``, ``be_xfer``, ``be_abort_ack``, ``fw_cpl`` and
+       ``evt_ack``
    * - Transfer request FIFO
      - 4 x 79
      - Flops
@@ -311,15 +405,15 @@ The arrays are listed below for the large build.
      - Flops
    * - Per-SQ counts
      - 514 x 11
-     - Flops
+     - Flops, the drain answers in the cycle a count reaches 0
    * - Per-function counts and limits
      - 64 x 44
-     - Flops
+     - Flops, every function's room is computed in every cycle
 
 The free list is filled with tags 0 to ``NUM_TAGS`` - 1 in ``NUM_TAGS``
-cycles after reset. No input is accepted and ``func_room_o`` stays 0 until
-the fill is done. Every other RAM is read only for a tag that has been
-written since reset.
+cycles after reset, and the per-tag RAMs are cleared in the same cycles. No
+input is accepted and ``func_room_o`` stays 0 until the fill is done. Every
+other RAM is read only for a tag that has been written since reset.
 
 4. Counts and room
 ==================
@@ -327,8 +421,9 @@ written since reset.
 Each function keeps the tags it holds, the tags reserved for it, the
 Asynchronous Event Requests it holds and its limit (reset value
 ``NUM_TAGS``). Reservations rise by the count of ``arb_rsv``, fall by the
-count of ``fetch_rel`` and fall by one for each landed SQE. The room outputs
-are registered from these conditions, with used = held + reserved.
+count of ``fetch_rel`` and fall by one for each landed SQE. The unit also
+keeps the count Q of quarantined tags. The room outputs are registered from
+these conditions, with used = held + reserved.
 
 .. list-table:: Room
    :header-rows: 1
@@ -337,15 +432,16 @@ are registered from these conditions, with used = held + reserved.
    * - Output
      - Condition
    * - ``func_room_o``
-     - used + 8 + 2 <= limit, and all used + 8 + 2 x ``NUM_FUNC`` <=
+     - used + 8 + 2 <= limit, and all used + Q + 8 + 2 x ``NUM_FUNC`` <=
        ``NUM_TAGS``
    * - ``func_admin_room_o``
-     - used + 1 <= limit, and all used < ``NUM_TAGS``
+     - used + 1 <= limit, and all used + Q < ``NUM_TAGS``
 
 ``trk_busy_o`` is set while the function holds or has reserved a tag, has a
 whole-function abort requested or unacknowledged, has a fence edge not yet
 taken or a reclaim sweep not yet finished. ``trk_drain_busy_o`` is the same
-without Asynchronous Event Requests and without the sweep.
+without Asynchronous Event Requests and without the sweep. A quarantined tag
+counts for no function.
 
 5. Ordering and collisions
 ==========================
@@ -358,12 +454,15 @@ The outcomes below hold inside the unit.
 
    * - Case
      - Outcome
-   * - ``be_xfer`` and ``be_cpl`` offered together
-     - The request is taken first. A completion of its tag then waits for
-       the chunk.
+   * - ``be_xfer`` and ``be_cpl`` of one tag offered together
+     - Both may be buffered in the same cycle. The completion is held until
+       the request has been selected, so the request is counted first and
+       the completion then waits for the chunk.
    * - ``be_cpl`` and ``chunk_done`` of one tag together
      - Taken in round-robin order. The command joins once, in the later
        event.
+   * - Two events of one tag in consecutive cycles
+     - The later one takes the earlier one's row by forwarding
    * - ``tag_free`` while an abort names the tag
      - The free waits, and the acknowledgement (or the release sweep after a
        whole-function acknowledgement) frees it
@@ -375,6 +474,10 @@ The outcomes below hold inside the unit.
        completes once.
    * - ``fw_cpl`` after the reclaim of its tag
      - Dropped, because the command is no longer held by firmware
+   * - ``evt_ack`` before the free of its quarantined tag
+     - acked is set, and the free pushes the tag
+   * - ``evt_ack`` repeated, or with another generation
+     - Writes nothing
    * - Fence while a command of the function waits in a dispatch queue
      - The command is dropped at the queue head and completes with ``drop``
    * - Fence while a command of the function is in a dispatch output
@@ -382,18 +485,20 @@ The outcomes below hold inside the unit.
      - The command is still sent. The whole-function abort or the reclaim
        sweep waits for it.
    * - Allocation and an event on the same tag
-     - Cannot happen, because events on a free tag write nothing
+     - Cannot happen, because events on a free tag write nothing, and a
+       quarantined tag is not on the free list
 
 6. Idle
 =======
 
 ``idle_o`` is 1 when the free list is filled and no event, landing,
-dispatch, join, build, abort, sweep, timeout candidate, ``gen_chk`` response,
-forwarded transfer request, context invalidation or SQ drain is pending, every fence edge has been seen, and either
+dispatch, join, build, abort, sweep, timeout candidate, ``gen_chk``
+response, buffered input, forwarded transfer request, context invalidation
+or SQ drain is pending, every fence edge has been seen, and either
 ``timeout_i`` is 0 or no command other than an Asynchronous Event Request is
-in flight. Tags held by the back end or firmware do not keep the unit awake,
-because their completions wake it. The timeout clock counts only while the
-unit is clocked.
+in flight. Tags held by the back end or firmware, and quarantined tags, do
+not keep the unit awake, because their completions and acknowledgements
+wake it. The timeout clock counts only while the unit is clocked.
 
 7. Not built
 ============
@@ -422,8 +527,10 @@ The items below are not built.
   retired by the first ``chunk_done`` of that tag, so one counted chunk is
   then retired by the stray chunk's done, and its error status may be taken
   for the command.
+- An acknowledgement repeated after its tag has been reused 16 times, and
+  quarantined again by a later reset with the same 4-bit generation, ends
+  that later quarantine.
 - Synthesis of the unit alone at the slow corner misses the 2.6 ns clock.
   The worst paths are the timeout age compare in ``hn_cmd_tracker_join``
-  (32-bit subtract behind the high fanout of the cycle count), the
-  per-function counts in ``hn_cmd_tracker_count``, and the input valids
-  through the event arbiter to the readies.
+  (32-bit subtract behind the high fanout of the cycle count) and the
+  per-function counts in ``hn_cmd_tracker_count``.
