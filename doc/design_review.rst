@@ -177,9 +177,8 @@ specification now states, in the section given.
        function's admin queue cannot be fetched and the host cannot delete
        the stuck queue.
      - Each function keeps two admin tags, and an SQ deletion discards that
-       SQ's parked CQEs and frees their tags (sections 7.3 and 9.7). Open:
-       there is no per-CQ cap on tags held by parked CQEs, so one full CQ can
-       still stall every I/O queue of its function.
+       SQ's parked CQEs and frees their tags (sections 7.3 and 9.7). One
+       full CQ stalling every I/O queue of its function is finding L2.
      - top_review_admin_reserve, cpl_delete_sq (known-fail)
    * - S6
      - Medium
@@ -189,3 +188,28 @@ specification now states, in the section given.
      - ``RSC_PRIMARY_RESTORE`` applies at once and is accepted only until
        the primary first becomes ready after block reset (section 9.8).
      - top_review_restore
+
+3. Review of the built block
+============================
+
+The finding below was raised on the block as built, and the specification
+now states its fix. The finding is not covered until the tests it names are
+in ``dv/tests.txt``.
+
+.. list-table:: Findings on the built block
+   :header-rows: 1
+   :widths: 5 8 32 30 25
+
+   * - Id
+     - Severity
+     - Failing case
+     - Fix
+     - Test or run
+   * - L2
+     - Medium
+     - One full CQ collects parked CQEs until they hold every I/O tag of its
+       function, and every other I/O queue of the function stalls.
+     - A per-CQ parking cap, set per function by ``FW_PARK_CAP``. SQs that
+       complete into a capped CQ are held aside by the arbiter and return
+       when it falls below the cap (sections 6.3, 7.2 and 9.9).
+     - top_park_cap_rate, top_park_cap_reap, top_park_cap_delete

@@ -1171,6 +1171,27 @@ entry. Parked CQEs of one CQ are written in the order they were parked, and a
 new CQE for a CQ that has parked CQEs waits behind them. A full CQ never
 holds back CQEs of other CQs. Many SQs may share one CQ.
 
+Each CQ counts its parked CQEs, and each function has a parking cap
+(section 9.9). A CQ is capped while the cap of its function is not 0 and the
+count is at or above the cap. While a CQ is capped, the I/O SQs that complete
+into it are not granted (section 7.2). Every other SQ of the function keeps
+its turn, and the admin SQ is never held back. Commands granted before the CQ
+became capped still complete into it and park, so the count can exceed the
+cap by the I/O commands of its SQs that were granted and not yet completed in
+the cycle the count reached the cap. The count can never exceed the tags the
+function may hold for I/O, which is its tag limit less the admin reserve of
+two.
+
+The count changes only when a CQE of the CQ is parked or leaves the wait
+list, and the capped state is decided again at every change with the cap the
+function has at that time. A CQ stops being capped when its count falls
+below the cap. This happens when a head doorbell lets a parked CQE be
+written, when an SQ deletion discards the SQ's parked CQEs (section 9.7), and
+when a fence or a CQ deletion flushes the wait list. A CQ is created with a
+count of 0 and uncapped, and a function clear (section 11.3) leaves none of
+its SQs held back. The SQs of a CQ that stops being capped take part in
+arbitration again within 2 x ``NUM_VQ`` cycles.
+
 The status codes the block itself produces are listed below. Every other
 status comes from the back end or from firmware and is written as given.
 
@@ -1267,6 +1288,13 @@ The count of one grant is the smallest of the values below.
 
 The arbiter issues a grant every 4 cycles or faster.
 
+An I/O SQ whose CQ is capped (section 6.3) is not granted. When it comes to
+the head of its ready list it is taken off the list without a grant and held
+aside. It costs that one turn each time its CQ becomes capped, and no turn
+while it is held aside, so a stuck CQ does not slow the other SQs of its
+function. The admin SQ is never held aside. An SQ held aside whose CQ is no
+longer capped is put back on its ready list if it still holds entries.
+
 7.3 Tags
 --------
 
@@ -1300,6 +1328,11 @@ Firmware sets a tag limit per function (1 to ``NUM_TAGS``, reset value
 ``NUM_TAGS``). It counts every tag the function holds or has reserved. A
 lower limit takes effect for later reservations and revokes no tag already
 held. A limit below 10 leaves the function no I/O grants.
+
+A parked CQE holds its command's tag until the CQE is written or discarded.
+The parking cap of section 6.3 bounds the tags that new grants can add to
+one CQ's parked CQEs, so that a full CQ cannot collect every I/O tag of its
+function.
 
 8. Back-end channels
 ====================
@@ -1612,6 +1645,11 @@ The firmware register map is listed below. Offsets and fields are defined in
      - ``FW_COAL_VEC``
      - WO
      - VI slot in bits 9:0, coalescing disable in bit 16. The write posts.
+   * - 0x264
+     - ``FW_PARK_CAP``
+     - RW
+     - Parking cap per CQ in bits 10:0, reset ``NUM_TAGS`` / 4, 0 turns the
+       cap off
    * - 0x280
      - ``FW_TIMEOUT``
      - RW
@@ -1924,7 +1962,8 @@ wait for an FLR.
 -------------------------
 
 Firmware stages settings in ``FW_ARB_CFG``, ``FW_ARB_PRIO``,
-``FW_TAG_LIMIT``, ``FW_COAL_CFG`` and ``FW_PS_SET``, selects the function in
+``FW_TAG_LIMIT``, ``FW_COAL_CFG``, ``FW_PS_SET`` and ``FW_PARK_CAP``, selects
+the function in
 ``FW_FUNC_SEL`` and writes ``FW_CFG_APPLY``. Each bit set in that write sends
 one group to the selected function, as listed below. The staging registers
 keep their values and read back what was written, not the function's
@@ -1949,10 +1988,20 @@ setting.
    * - 3
      - ``FW_PS_SET``
      - At once
+   * - 4
+     - ``FW_PARK_CAP``
+     - For each CQ of the function at its next change of parked count
+       (section 6.3)
 
 ``FW_COAL_VEC`` sets the coalescing disable bit of one VI slot. The reset
 values are weight 1, arbitration burst 3, LPW, MPW and HPW 0, tag limit
-``NUM_TAGS``, THR 0, TIME 0, power state 0 and coalescing enabled. The
+``NUM_TAGS``, THR 0, TIME 0, power state 0, coalescing enabled and parking
+cap ``NUM_TAGS`` / 4 (256 in the large build, 64 in the small one). The
+parking cap counts parked CQEs of one CQ (section 6.3), and a cap of 0 turns
+it off for the function. The reset value leaves three quarters of the tags
+to the function's other queues when one CQ is stuck with no command in
+flight, and it is far above what a CQ parks while its host reaps it. A CQ
+parks at all only while it is full. The
 settings are kept across every function reset, and firmware restores NVMe
 feature defaults where the NVM Express Base Specification requires it.
 
@@ -2189,9 +2238,9 @@ steps.
    generation moves on.
 4. The reset waits until the function has no tag, no tag reservation, no
    host transaction in flight and no unacknowledged abort.
-5. The function's contexts, ready lists, listed bits and pending bits are
-   cleared, the FLR resets the registers and MSI-X table, and the fence is
-   dropped.
+5. The function's contexts, ready lists, listed bits, held-aside bits and
+   pending bits are cleared, the FLR resets the registers and MSI-X table,
+   and the fence is dropped.
 
 CSTS.RDY keeps its value through steps 1 to 4 and reads 0 from the end of
 step 5, so a host that waits for CSTS.RDY = 0 after clearing CC.EN sees the
@@ -2312,6 +2361,19 @@ is free, either order is correct and the testbench must accept both.
        CQ has space.
    * - Two CQEs to one CQ back to back
      - Written in order with consecutive tail values and correct phase.
+   * - Head doorbell that brings a CQ below its parking cap and a turn of
+       an SQ of that CQ
+     - A turn that still sees the CQ capped holds the SQ aside, and the SQ
+       returns to its list as for any CQ that stops being capped. No SQ stays
+       held aside once its CQ is not capped.
+   * - CQE parked at the cap and a grant of an SQ of that CQ
+     - A grant made before the capped state reaches the arbiter stands, and
+       its commands park beyond the cap (section 6.3).
+   * - SQ deletion and the SQ held aside by the parking cap
+     - The SQ is on no ready list, so the deletion sees it leave at once.
+   * - ``FW_PARK_CAP`` apply and a capped CQ of the function
+     - The new cap decides the CQ's state at its next change of parked
+       count. Until then the CQ keeps the state decided with the old cap.
    * - RSC_SET_COUNT and RSC_ONLINE
      - Resource commands run one at a time, in the order firmware starts
        them.
@@ -2405,6 +2467,10 @@ that runs it. Measured values are recorded in the README from those runs.
    * - Fairness, eight saturating VFs weighted 1 to 8
      - Each within 10% of its weighted share of commands
      - ``make test``, top_fairness
+   * - Parking cap, one uncapped I/O SQ beside 15 SQs of its function whose
+       shared CQ is stuck at its cap
+     - The uncapped SQ keeps at least half of the command rate it has alone
+     - ``make test``, top_park_cap_rate
    * - Clock
      - 384 MHz (2.6 ns) at the ASAP7 slow corner
      - ``make synth``

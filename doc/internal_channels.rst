@@ -103,7 +103,8 @@ takes it in that cycle.
    * - ``QEVT_DELETE_SQ``
      - slot, func
      - Arbiter marks the slot dead. A dead slot is discarded when popped and
-       ``unlinked`` is then sent, or sent at once if the slot is not listed.
+       ``unlinked`` is then sent, or sent at once if the slot is not listed,
+       which includes a slot held aside by the parking cap.
        Completion engine drops the SQ's parked CQEs and frees their tags.
    * - ``QEVT_DELETE_CQ``
      - slot, func
@@ -137,8 +138,20 @@ issues the read of a grant, so R beats are always accepted. Its AR carries ID
 ``{MID_FETCH, 1'b0, slot}``. Every landed SQE goes to the tracker as
 ``sqe`` (slot, function, qid, queue index, 64 bytes). When every SQE of a
 read has landed, and every earlier read of the same SQ has done so, the
-consumed head of the SQ advances past it. ``chead_rd`` reads the consumed
-head array combinationally for the completion engine.
+consumed head of the SQ advances past it. ``chead_rd`` is a registered read
+of the consumed head array for the completion engine. The value for the slot
+presented in one cycle is valid in the next cycle and holds the consumed
+head as it was in the cycle of the address. Because the read register is
+clocked by the fetch unit's enable, the top takes a completion into the
+completion engine only in a cycle in which the fetch unit's clock runs, and
+a completion valid wakes the fetch unit.
+
+The arbiter holds back I/O SQs whose CQ is capped by the parking cap
+(section 6). It reads two levels from the completion engine. ``sq_cq``
+gives the CQ slot of every SQ slot, written by ``QEVT_CREATE_SQ``.
+``cq_capped`` holds one bit per CQ slot, set while the CQ's count of parked
+CQEs is at or above the cap of its function. Both are flops of the
+completion engine, so they keep their values while its clock is stopped.
 
 For a fenced function the fetch unit issues no read, and drops SQEs of reads
 already issued when they land. It gives the tag reservations of every
@@ -242,6 +255,14 @@ released by a later ``cq_head``. After the CQE's B response it sends
 interrupts are enabled. Coalescing holds events per vector against the
 function's threshold and time. An error response on a CQE write reports
 ``fatal`` and ``EVT_CQE_WRITE_ERROR``.
+
+The completion engine counts the parked CQEs of each CQ and sets the CQ's
+``cq_capped`` bit in the cycle after the parking that brings the count to the
+cap, and clears it in the cycle after the CQE that brings it below the cap
+has left the wait list. The cap of each function arrives from the firmware
+registers on ``park_cap_cfg`` (function, cap), a handshake sent by
+``FW_CFG_APPLY`` bit 4. A new cap is used from the next count change of each
+CQ. Creating or deleting a CQ clears its bit.
 
 The MSI-X unit sends a message for a ``vec`` event, or sets the pending bit
 when the entry or function is masked or MSI-X is disabled, and sends pending

@@ -18,8 +18,13 @@ below.
    * - Module
      - Content
    * - ``hn_cpl_engine``
-     - Pipeline P0 to P3, CQ and SQ state, wait lists, ops queue, fence walk,
-       tag free merge
+     - Admission P0, P1 registers, SQ map, ops and freed-tag queues,
+       credits, tag free merge
+   * - ``hn_cpl_engine_cq``
+     - P2 and P3, CQ state RAM and forwarding, wait lists, parking cap, CQE
+       build
+   * - ``hn_cpl_engine_walk``
+     - Fence walk
    * - ``hn_cpl_engine_write``
      - CQE job queue, AW and W registers, 32 outstanding writes, B handling
    * - ``hn_cpl_engine_coal``
@@ -73,15 +78,18 @@ rotate chain keeps its ops-queue place from one pass to the next.
      - Work
    * - P0
      - Admission. The CQ of a completion is read from the SQ map flops.
-       The CQ configuration RAM is read. For a release or rotation, the
-       current list head is noted and its parked CQE is read.
+       The CQ configuration RAM and the CQ state RAM are read.
+       ``chead_rd_slot_o`` presents the SQ slot of the completion. For a
+       release or rotation, the current list head is noted and its parked
+       CQE is read.
    * - P1
-     - ``chead_rd_slot_o`` presents the SQ slot, and the consumed head is
-       registered. For a release or rotation, the SQ epoch of the parked CQE
-       is checked.
+     - The CQ state row is taken from the RAM or forwarded (section 2.2),
+       and the consumed head from the fetch unit's read register. For a
+       release or rotation, the SQ epoch of the parked CQE is checked.
    * - P2
-     - Head, tail, phase and list update, full test, CQE build, job push,
-       park write, link read or write, tag free, ops push
+     - Head, tail, phase and list update, full test, parked count and
+       capped flag, CQE build, job push, park write, link read or write, tag
+       free, ops push, CQ state write
    * - P3
      - New list head from the link RAM after a pop
 
@@ -93,9 +101,16 @@ cycles.
 2.2 Same-CQ forwarding
 ----------------------
 
-P2 reads and writes the CQ flops in one cycle, so two operations on one CQ in
-consecutive cycles see each other without a stall. Back-to-back CQEs to one
-CQ get consecutive tails. A head update followed by a completion sees the new
+The CQ state row (head, tail, phase, list tail, release pending and parked
+count) is read at P0 and written at P2. The RAM returns the old row when it
+is read in the cycle of a write to the same address, and an operation in P1
+was read before the write of the operation ahead of it. P1 therefore takes
+the row, in this order of priority, from the P2 write of the same cycle,
+from the write register that holds the P2 write of the cycle before, or from
+the RAM, and registers it for P2. This is the forwarding of the arbiter's slot
+RAM with one more stage between read and write. Two operations on one CQ in
+consecutive cycles see each other without a stall, and back-to-back CQEs to
+one CQ get consecutive tails. A head update followed by a completion sees the new
 head, and a completion parked just before a head update is released by it.
 After a pop, the new list head arrives from the link RAM in P3 and is
 forwarded to P0 and P2 in that cycle. A release whose noted head no longer
@@ -113,7 +128,26 @@ unless one is already running. Each pass of the chain posts the oldest parked
 CQE while the CQ has room. A chain posts one CQE every 3 cycles, and chains
 of different CQs interleave, up to 4 at a time.
 
-2.4 Writes and vectors
+2.4 Parking cap
+---------------
+
+The parked count of a CQ is part of its state row. P2 adds one for a parked
+CQE and takes one off for every CQE that leaves the wait list, whether it is
+posted, flushed or discarded. A rotation that links a CQE at the tail again
+leaves the count alone. At each change P2 decides the capped flag of the CQ
+again from the new count and the cap of the CQ's function, which is held in
+flops per function (``park_cap_cfg_i``, reset ``NUM_TAGS`` / 4). A cap of 0
+never caps. The flags of all CQs are one flop vector, driven on
+``cq_capped_o`` together with the SQ map on ``sq_cq_o``, so the arbiter can
+look up the CQ of the SQ at the head of a ready list. A CQ creation or
+deletion clears its flag and its count.
+
+The flag is set in the cycle after the P2 of the parking that reaches the
+cap. The arbiter reads it in its stage two, so every pop that enters stage
+two from then on sees it, and only grants already made can still add to
+the count.
+
+2.5 Writes and vectors
 ----------------------
 
 A CQE job takes a free outstanding entry (32 entries, ID ``{MID_CPL, entry}``)
@@ -128,7 +162,7 @@ host master's own answer to a write it did not issue, and it only returns
 the tag. Tags from the pipeline and from B responses are merged into the
 ``tag_free`` register in alternate order.
 
-2.5 Coalescing
+2.6 Coalescing
 --------------
 
 Each vector holds a count of events and a time in 100 us units, counted by a
@@ -163,12 +197,18 @@ The arrays are listed below for the large build.
      - 1,024 x 10
      - 1R1W by tag
    * - CQ state
-     - 514 x 55
-     - Flops: valid, function, admin, head, tail, phase, list valid, list
-       head and tail, release pending
+     - 514 x 47
+     - 1R1W: head, tail, phase, list tail, release pending, parked count.
+       Read at P0, written at P2.
+   * - CQ flags
+     - 514 x 20
+     - Flops: valid, function, admin, list valid, list head, capped
    * - SQ map
      - 514 x 14
      - Flops: CQ slot and epoch
+   * - Parking caps
+     - 64 x 11
+     - Flops
    * - Coalescing
      - 514 x 25 and 64 x 16
      - Flops
@@ -177,13 +217,23 @@ The arrays are listed below for the large build.
      - Flops
 
 The RAMs are read only for a CQ or tag written since reset, because the CQ
-valid and list valid flops guard them.
+valid and list valid flops guard them. A row of the CQ state RAM read for a
+CQ that was never created is never written back, because P2 writes the row
+only for an operation that changes it on a valid CQ or for the creation.
+
+Some CQ state stays in flops for a reason. The list head is written at P3
+from the link RAM, a second write in the cycle of a P2 write, and the fence
+walk reads it with the list valid bit. Valid and function are cleared for
+every CQ of a function in one cycle at a function clear, and read by the
+fence walk. The SQ map is read at P0 to find the CQ before the CQ state can
+be read, and the arbiter reads it too.
 
 4. Context events and resets
 ============================
 
 ``QEVT_CREATE_CQ`` writes the configuration RAM at P0 and sets head and tail
-to 0, phase to 1 and the list to empty at P2. ``QEVT_CREATE_SQ`` writes the
+to 0, phase to 1, the list to empty, the parked count to 0 and the capped
+flag to 0 at P2. ``QEVT_CREATE_SQ`` writes the
 SQ map at P0, so every later completion of that SQ finds its CQ.
 ``QEVT_DELETE_CQ`` marks the CQ invalid and starts a flush chain.
 ``QEVT_DELETE_SQ`` advances the SQ's 4-bit epoch, and a parked CQE of an
@@ -269,3 +319,8 @@ The items below are not built.
 - Completion inputs wait while head updates arrive in every cycle.
 - Completions of every CQ wait while an SQ deletion rotates a wait list.
 - The unit has not been synthesized or timed.
+- The SQ map (514 x 14) stays in flops. Moving it to RAM would put its
+  read one stage ahead of admission.
+- A new parking cap is applied to a CQ only at its next count change, so a
+  CQ capped under the old cap stays capped until a CQE of it is parked or
+  leaves the wait list.

@@ -42,6 +42,11 @@ ready depends on its own fill level only.
      - The head of one list is granted, moved to the list tail, or discarded
        (section 4).
    * - 3
+     - Return
+     - A slot held aside by the parking cap whose CQ is no longer capped.
+       Its held bit is cleared, and it is pushed on its list when it is
+       valid, live, unlisted and its tail differs from its fetch head.
+   * - 4
      - Tail event
      - The tail is written. A valid, live, unlisted slot whose new tail
        differs from its fetch head is pushed on its list.
@@ -145,6 +150,8 @@ A pop of slot s from list L of function f ends in one of the outcomes below.
      - Outcome
    * - s is dead, invalid, or owned by another function
      - Discarded, listed bit cleared, ``unlinked`` sent when dead
+   * - L is an I/O list and the CQ of s is capped
+     - Removed, listed bit cleared, held bit set, no grant
    * - Drain pop, or f not fetch-enabled, or room gone
      - Moved to the tail of L, no grant
    * - Fetch head equal to tail
@@ -157,6 +164,18 @@ The count is the smallest of 8, 2^burst, the entries from the fetch head to
 the tail or to the end of the queue, the entries to the next 64-entry (4 KiB)
 boundary, and 1 for the admin class. The new fetch head wraps to 0 at the
 queue size. The reservation carries the same count.
+
+The CQ of s is looked up in stage one from ``sq_cq_i`` and registered, and
+its ``cq_capped_i`` bit is read in stage two, in parallel with the slot RAM
+read. A slot held aside is on no list, so it costs no pop until it returns.
+A return scan visits one slot a cycle, all ``NUM_VQ`` slots in turn. It
+registers the held bit and the CQ of the slot, reads the CQ's capped bit in
+the next cycle, and queues a return operation for a held slot whose CQ is no
+longer capped. The return waits in its own register, ahead of tail events,
+and the scan stops while it waits. A held slot therefore returns within
+2 x ``NUM_VQ`` cycles after its CQ stops being capped. A return of a slot
+whose CQ has been capped again puts it back on its list, and its next pop
+holds it aside again.
 
 A deleted slot that is still listed waits for a pop. Because its function
 may no longer be selected, a function holding such a slot (counted per
@@ -187,8 +206,8 @@ The arrays are listed below for the large build (514 slots, 64 functions).
    * - Function, class
      - 514 x 9
      - Flops
-   * - Valid, dead, listed, unlink pending
-     - 514 x 4
+   * - Valid, dead, listed, unlink pending, held
+     - 514 x 5
      - Flops
    * - List head, tail, valid
      - 320 x 21
@@ -216,14 +235,22 @@ SQ push it once, because the second sees the listed bit. Every valid,
 live slot whose tail differs from its fetch head is listed. This invariant
 is asserted on every write of stage two, which is the only place a tail, a
 fetch head or a listed bit changes, because the pointers sit in RAM. A
-function clear only drops valid bits, which keeps it.
+function clear only drops valid bits, which keeps it. A slot held aside by
+the parking cap is the one exception: it is valid and live with entries but
+not listed, and its held bit is asserted instead.
+
+A deletion of a held slot sends ``unlinked`` at once and clears its held
+bit, as for any slot that is not listed. A function clear clears the held
+bits of the function with its listed bits.
 
 7. Idle
 =======
 
 ``idle_o`` is high when every ready list is empty, the tail queue, both
-pipeline stages, the pick, the pop request, the grant, reservation and unlink
-registers are empty, no unlink report is pending and no function is held. A
+pipeline stages, the pick, the pop request, the grant, reservation, unlink
+and return registers are empty, no unlink report is pending, no function is
+held and no slot is held aside by the parking cap. A held slot keeps the
+unit awake so that the return scan sees its CQ leave the cap. A
 listed SQ keeps the unit awake even while its function has no room, because a
 change of room does not wake the unit.
 

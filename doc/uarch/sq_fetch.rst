@@ -85,7 +85,7 @@ The arrays are listed below for the large build.
      - One-port, written at create, read at grant
    * - Consumed head
      - 514 x 12
-     - Flops, combinational read on ``chead_rd``
+     - Flops, registered read on ``chead_rd``
    * - Slot records
      - 16 x 75
      - Flops
@@ -109,6 +109,13 @@ SQEs and gives its reservation back, and it never writes the consumed head.
 A creation in the same cycle as a slot's last SQE wins the consumed head
 write.
 
+The consumed head read (``chead_rd_slot_i`` to ``chead_rd_o``) is a
+514-to-1 selection into the ``chead_rd_o`` register, so the slot input has the
+cycle less its input budget and the output leaves a flop. The value is that
+of the cycle in which the slot was presented. An update of the same slot in
+that cycle is seen one read later. The consumed head only advances, so a
+CQE never reports a head beyond the entries that have landed.
+
 A beat and a hand-off read never meet on one bank. The beat takes the bank,
 and the hand-off reads the other half in that cycle. The delay is bounded
 because the beats in flight are bounded by the 16 slots.
@@ -124,9 +131,3 @@ register or output register (SQE, release, event, fatal) holds anything.
 
 The hand-off takes landed slots in fixed priority of slot index, not in
 round robin.
-
-The consumed head read (``chead_rd_slot_i`` to ``chead_rd_o``) is a
-514-to-1 selection with no register. Synthesis of the unit alone misses the
-generic port budgets of 40% in and 40% out by 97 ps on this path. Inside the
-block the completion engine drives the address from a register and
-registers the result, so the path has the whole cycle.
