@@ -2354,7 +2354,10 @@ Every firmware request made on behalf of a command carries the tag and its
 generation: completions, transfers and queue commands. A request whose tag
 and generation no longer name a live command is refused. A command taken back
 by a reset is not live from the reclaim on, while its tag is quarantined and
-after (section 9.12). A queue command for a function that is not ready or
+after (section 9.12). An admin command is live for these requests from its
+delivery on the mailbox until the tracker takes its completion, so a request
+made after the completion is refused even while the CQE is still being
+written. A queue command for a function that is not ready or
 is being reset is refused with Invalid Queue Identifier. Single-tag aborts go
 only to commands dispatched to the back end. Asynchronous Event Requests are
 excluded from the shutdown drain and from the timeout.
@@ -2494,8 +2497,11 @@ is free, either order is correct and the testbench must accept both.
        is then discarded. One after it is dropped with
        ``EVT_INVALID_DB_REG``.
    * - Queue creation and a doorbell to that queue
-     - A doorbell before the creation completes is dropped with
-       ``EVT_INVALID_DB_REG``.
+     - The doorbell path holds doorbells while a queue command changes the
+       contexts. A doorbell that reaches the queue contexts before the
+       creation starts is dropped with ``EVT_INVALID_DB_REG``. One that
+       arrives while the creation runs waits and then updates the new
+       queue.
    * - Queue creation and an FLR
      - No queue created for the function survives the FLR.
    * - Timeout and completion of the same tag
