@@ -1193,7 +1193,10 @@ its SQs held back. The SQs of a CQ that stops being capped take part in
 arbitration again within 2 x ``NUM_VQ`` cycles.
 
 The status codes the block itself produces are listed below. Every other
-status comes from the back end or from firmware and is written as given.
+status comes from the back end or from firmware and is written as given. A
+status that the block records for a command (Data Transfer Error or PRP
+Offset Invalid, the first one recorded) replaces the status and dword 0 of
+its completion, whether the completion arrived before or after the error.
 
 .. list-table:: Status codes produced by the block
    :header-rows: 1

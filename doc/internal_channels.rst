@@ -83,7 +83,8 @@ the value again.
 
 ``qevt`` broadcasts every context change to the arbiter, the fetch unit and
 the completion engine. It transfers only when all of them are ready, and each
-takes it in that cycle.
+takes it in that cycle. Its ``qsize`` is the queue's entry count less one, as
+in the QSIZE field of the creation command.
 
 .. list-table:: Context events
    :header-rows: 1
@@ -181,7 +182,9 @@ generation and are dropped when it does not match.
 A back-end chunk is counted in flight when the tracker accepts its
 ``be_xfer``, a firmware chunk when ``chunk_start`` arrives, and
 ``chunk_done`` counts either finished with its status. A data error or PRP error sets the
-command's status unless a status is already recorded. A command is complete
+command's status unless a status is already recorded, and the recorded status
+replaces the status and dword 0 of the completion at the build, in whichever
+order the two arrived. A command is complete
 when its completion has arrived (back end ``be_cpl``, firmware ``fw_cpl``, or
 an immediate status) and it has no chunk in flight. The tracker then sends
 ``cpl`` to the completion engine: tag, function, SQ slot, SQ identifier,
