@@ -47,13 +47,28 @@ because its assumptions exclude every interesting trace.
      - Method
      - Engine
    * - fifo prove
-     - hn_cmd_tracker_fifo
+     - hn_fifo
      - DEPTH 4, WIDTH 3
      - Unbounded (PDR)
      - abc pdr
    * - fifo prove_d2
-     - hn_cmd_tracker_fifo
+     - hn_fifo
      - DEPTH 2, WIDTH 3
+     - Unbounded (PDR)
+     - abc pdr
+   * - fifo prove_d3
+     - hn_fifo
+     - DEPTH 3, WIDTH 3
+     - Unbounded (PDR)
+     - abc pdr
+   * - fifo prove_bypass
+     - hn_fifo
+     - DEPTH 4, WIDTH 3, BYPASS
+     - Unbounded (PDR)
+     - abc pdr
+   * - fifo prove_bypass_d2
+     - hn_fifo
+     - DEPTH 2, WIDTH 3, BYPASS
      - Unbounded (PDR)
      - abc pdr
    * - tagq order_prove
@@ -119,14 +134,19 @@ The properties proved for each unit are listed below.
    * - Unit
      - Property
      - Statement
-   * - Tracker FIFO
+   * - FIFO
      - p_conserve, p_bound, p_flags
      - Pushes equal pops plus the occupancy, the occupancy never exceeds
-       DEPTH, and the empty and full flags follow it.
-   * - Tracker FIFO
+       DEPTH, and the empty and full flags follow it. With BYPASS a push
+       into an empty FIFO also clears the empty flag.
+   * - FIFO
      - p_token_a, p_token_b, p_order, p_once
      - A token leaves with its own value when every entry ahead of it has
        left, token A leaves before token B, and no token leaves twice.
+   * - FIFO, BYPASS
+     - p_pass_a, p_pass_b
+     - A token pushed and popped in one cycle at an empty FIFO leaves with
+       its own value, and token B does so only after token A has left.
    * - Tag queue, FILL 0
      - p_token_a, p_token_b, p_order, p_once, p_pop_bound
      - As for the FIFO, through the read-ahead buffer and the 1R1W RAM.
@@ -208,7 +228,7 @@ in reset and may reset again at any cycle.
 
    * - Harness
      - Assumption
-   * - Tracker FIFO
+   * - FIFO
      - No pop when empty, no push when full unless a pop is in the same
        cycle. Tokens A and B differ, each is pushed at most once, and A
        before B.
@@ -244,7 +264,7 @@ the unit testbench scoreboards replace.
    * - Proof property
      - Unit assertion
    * - FIFO p_bound, p_conserve
-     - a_no_overflow, a_no_underflow, a_count_range (hn_cmd_tracker_fifo)
+     - a_no_overflow, a_no_underflow, a_count_range (hn_fifo)
    * - FIFO and tag queue order
      - Proof only
    * - Tag queue p_bound, p_no_pop_empty
@@ -355,6 +375,9 @@ These runs are not part of ``make formal``.
    * - fifo prove
      - Storage written only when no pop is in the same cycle
      - p_once
+   * - fifo prove_bypass
+     - The head read from storage alone, without the bypass
+     - p_pass_a
    * - tagq order_prove
      - Read data lands in the read-ahead slot without the pop correction
      - p_order, p_token_a

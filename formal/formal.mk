@@ -9,7 +9,9 @@ FORMAL_JOBS  ?= $(shell nproc)
 FORMAL_DIR    = $(or $(BUILD),$(CURDIR)/build)/formal
 
 FORMAL_RUNS := \
-  fifo:prove        fifo:prove_d2     fifo:cover \
+  fifo:prove        fifo:prove_d2     fifo:prove_d3 \
+  fifo:prove_bypass fifo:prove_bypass_d2 \
+  fifo:cover        fifo:cover_bypass \
   tagq:order_prove  tagq:order_cover \
   tagq:fill_prove   tagq:fill_cover \
   pool:vq_prove     pool:vq_cover \

@@ -1,10 +1,11 @@
 // ============================================================================
-// hn_formal_fifo.sv : proof harness of the tracker flop FIFO
+// hn_formal_fifo.sv : proof harness of the flop FIFO
 // ============================================================================
 
 module hn_formal_fifo #(
-    parameter int unsigned DEPTH = 4,
-    parameter int unsigned WIDTH = 8
+    parameter int unsigned DEPTH  = 4,
+    parameter int unsigned WIDTH  = 8,
+    parameter bit          BYPASS = 1'b0
 ) (
     input logic             clk_i,
     input logic             rst_ni,
@@ -23,9 +24,10 @@ module hn_formal_fifo #(
   logic               full_o;
   logic [COUNT_W-1:0] count_o;
 
-  hn_cmd_tracker_fifo #(
-      .DEPTH(DEPTH),
-      .WIDTH(WIDTH)
+  hn_fifo #(
+      .DEPTH (DEPTH),
+      .WIDTH (WIDTH),
+      .BYPASS(BYPASS)
   ) u_dut (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
@@ -60,7 +62,9 @@ module hn_formal_fifo #(
   // ==========================================================================
   // Token A and token B are two distinct values, each pushed at most once and
   // A before B. Position counters follow how many entries sit ahead of each
-  // token, so a pop at position zero must return that token.
+  // token, so a pop at position zero must return that token. Under BYPASS a
+  // token pushed and popped in one cycle at an empty FIFO passes straight
+  // through and is in and out at once.
 
   logic [WIDTH-1:0] token_a;
   logic [WIDTH-1:0] token_b;
@@ -83,11 +87,15 @@ module hn_formal_fifo #(
   logic               push_b;
   logic               pop_a;
   logic               pop_b;
+  logic               pass_a;
+  logic               pass_b;
 
   assign push_a = push_i && (data_i == token_a);
   assign push_b = push_i && (data_i == token_b);
   assign pop_a  = pop_i && a_in_q && !a_out_q && (a_ahead_q == '0);
   assign pop_b  = pop_i && b_in_q && !b_out_q && (b_ahead_q == '0);
+  assign pass_a = BYPASS && push_a && pop_i && (count_o == '0);
+  assign pass_b = BYPASS && push_b && pop_i && (count_o == '0);
 
   always_comb begin
     assume (first_q || ((token_a_i == token_a) && (token_b_i == token_b)));
@@ -122,10 +130,10 @@ module hn_formal_fifo #(
       end else if (pop_i && (b_ahead_q != '0)) begin
         b_ahead_q <= b_ahead_q - 1'b1;
       end
-      if (pop_a) begin
+      if (pop_a || pass_a) begin
         a_out_q <= 1'b1;
       end
-      if (pop_b) begin
+      if (pop_b || pass_b) begin
         b_out_q <= 1'b1;
       end
     end
@@ -141,7 +149,8 @@ module hn_formal_fifo #(
   p_bound :
   assert property (@(posedge clk_i) !rst_ni || (count_o <= COUNT_W'(DEPTH)));
   p_flags :
-  assert property (@(posedge clk_i) !rst_ni || ((empty_o == (count_o == '0)) &&
+  assert property (@(posedge clk_i) !rst_ni || ((empty_o == ((count_o == '0) &&
+                                                              !(BYPASS && push_i))) &&
                                                 (full_o == (count_o == COUNT_W'(DEPTH)))));
 
   // Order and data kept
@@ -149,6 +158,10 @@ module hn_formal_fifo #(
   assert property (@(posedge clk_i) !rst_ni || !pop_a || (data_o == token_a));
   p_token_b :
   assert property (@(posedge clk_i) !rst_ni || !pop_b || (data_o == token_b));
+  p_pass_a :
+  assert property (@(posedge clk_i) !rst_ni || !pass_a || (data_o == token_a));
+  p_pass_b :
+  assert property (@(posedge clk_i) !rst_ni || !pass_b || ((data_o == token_b) && a_out_q));
   p_order :
   assert property (@(posedge clk_i) !rst_ni || !pop_i || (data_o != token_b) || a_out_q
                    || !b_in_q || b_out_q);
@@ -159,6 +172,10 @@ module hn_formal_fifo #(
   // Reachability
   c_both_out :
   cover property (@(posedge clk_i) rst_ni && a_out_q && b_out_q && full_o);
+  if (BYPASS) begin : g_pass_cover
+    c_pass :
+    cover property (@(posedge clk_i) rst_ni && pass_b && full_o == 1'b0 && a_out_q);
+  end
 `endif
 
 endmodule

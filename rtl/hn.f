@@ -5,6 +5,7 @@ ${HN_ROOT}/rtl/hn_clock_gate.sv
 -f ${HN_ROOT}/rtl/sim/macros.f
 ${HN_ROOT}/rtl/hn_ram_sp.sv
 ${HN_ROOT}/rtl/hn_ram_1r1w.sv
+${HN_ROOT}/rtl/hn_fifo.sv
 ${HN_ROOT}/rtl/hn_reg_decode_read.sv
 ${HN_ROOT}/rtl/hn_reg_decode.sv
 ${HN_ROOT}/rtl/hn_ctrl_state.sv
