@@ -234,25 +234,22 @@ module hn_reg_decode
   // Write address FIFO
   // ==========================================================================
 
-  aw_entry_t                        aw_mem_q      [AW_DEPTH];
-  logic      [$clog2(AW_DEPTH)-1:0] aw_wptr_q;
-  logic      [$clog2(AW_DEPTH)-1:0] aw_rptr_q;
-  logic      [  $clog2(AW_DEPTH):0] aw_count_q;
-  logic                             aw_push;
-  logic                             aw_pop;
-  logic                             aw_store;
-  logic                             aw_pop_mem;
-  logic                             aw_head_valid;
-  aw_entry_t                        aw_in;
-  aw_entry_t                        aw_head;
-  logic      [                 7:0] aw_beat_q;
-  logic      [        S_ADDR_W-1:0] aw_next_q;
+  logic                           aw_push;
+  logic                           aw_pop;
+  logic                           aw_empty;
+  logic                           aw_full;
+  logic      [$clog2(AW_DEPTH):0] aw_count;
+  logic                           aw_head_valid;
+  aw_entry_t                      aw_in;
+  aw_entry_t                      aw_head;
+  logic      [               7:0] aw_beat_q;
+  logic      [      S_ADDR_W-1:0] aw_next_q;
 
   logic                             wr_path_empty;
   logic                             rd_idle;
 
   // A waiting read stops new writes so that it can pass the write path
-  assign s_awready_o = init_done_q && (32'(aw_count_q) < AW_DEPTH) && !(s_arvalid_i && rd_idle);
+  assign s_awready_o = init_done_q && !aw_full && !(s_arvalid_i && rd_idle);
   assign aw_push = s_awvalid_i && s_awready_o;
   assign aw_in = '{
           id: s_awid_i,
@@ -263,32 +260,23 @@ module hn_reg_decode
       };
 
   // An address arriving at an empty FIFO is used by its first beat in the same cycle
-  assign aw_head_valid = (aw_count_q != '0) || aw_push;
-  assign aw_head = (aw_count_q != '0) ? aw_mem_q[aw_rptr_q] : aw_in;
-  assign aw_pop_mem = aw_pop && (aw_count_q != '0);
-  assign aw_store = aw_push && !(aw_pop && (aw_count_q == '0));
+  hn_fifo #(
+      .DEPTH (AW_DEPTH),
+      .WIDTH ($bits(aw_entry_t)),
+      .BYPASS(1'b1)
+  ) u_aw_fifo (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .push_i (aw_push),
+      .data_i (aw_in),
+      .pop_i  (aw_pop),
+      .data_o (aw_head),
+      .empty_o(aw_empty),
+      .full_o (aw_full),
+      .count_o(aw_count)
+  );
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      aw_wptr_q  <= '0;
-      aw_rptr_q  <= '0;
-      aw_count_q <= '0;
-    end else begin
-      if (aw_store) begin
-        aw_wptr_q <= aw_wptr_q + 1'b1;
-      end
-      if (aw_pop_mem) begin
-        aw_rptr_q <= aw_rptr_q + 1'b1;
-      end
-      aw_count_q <= aw_count_q + $bits(aw_count_q)'(aw_store) - $bits(aw_count_q)'(aw_pop_mem);
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (aw_store) begin
-      aw_mem_q[aw_wptr_q] <= aw_in;
-    end
-  end
+  assign aw_head_valid = !aw_empty;
 
   assign db_wake_o = aw_push && !s_awuser_i[FUNC_W] && qword_kind(
       1'b0, s_awuser_i[FUNC_W-1:0], s_awaddr_i[S_ADDR_W-1:3]
@@ -298,10 +286,9 @@ module hn_reg_decode
   // Write beat capture
   // ==========================================================================
 
-  beat_t                        bt_mem_q      [BT_DEPTH];
-  logic  [$clog2(BT_DEPTH)-1:0] bt_wptr_q;
-  logic  [$clog2(BT_DEPTH)-1:0] bt_rptr_q;
-  logic  [  $clog2(BT_DEPTH):0] bt_count_q;
+  logic                         bt_empty;
+  logic                         bt_full;
+  logic  [  $clog2(BT_DEPTH):0] bt_count;
   logic                         bt_push;
   logic                         bt_pop;
   beat_t                        bt_in;
@@ -313,7 +300,7 @@ module hn_reg_decode
   logic  [                 1:0] w_full;
   logic  [                 1:0] w_any;
 
-  assign s_wready_o = init_done_q && aw_head_valid && (32'(bt_count_q) < BT_DEPTH);
+  assign s_wready_o = init_done_q && aw_head_valid && !bt_full;
   assign bt_push    = s_wvalid_i && s_wready_o;
   assign aw_pop     = bt_push && s_wlast_i;
 
@@ -339,73 +326,64 @@ module hn_reg_decode
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      aw_beat_q  <= '0;
-      aw_next_q  <= '0;
-      bt_wptr_q  <= '0;
-      bt_rptr_q  <= '0;
-      bt_count_q <= '0;
-    end else begin
-      if (bt_push) begin
-        aw_beat_q <= s_wlast_i ? 8'd0 : aw_beat_q + 8'd1;
-        aw_next_q <= (w_addr & ~(w_step - 1'b1)) + w_step;
-        bt_wptr_q <= bt_wptr_q + 1'b1;
-      end
-      if (bt_pop) begin
-        bt_rptr_q <= bt_rptr_q + 1'b1;
-      end
-      bt_count_q <= bt_count_q + $bits(bt_count_q)'(bt_push) - $bits(bt_count_q)'(bt_pop);
+      aw_beat_q <= '0;
+      aw_next_q <= '0;
+    end else if (bt_push) begin
+      aw_beat_q <= s_wlast_i ? 8'd0 : aw_beat_q + 8'd1;
+      aw_next_q <= (w_addr & ~(w_step - 1'b1)) + w_step;
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    if (bt_push) begin
-      bt_mem_q[bt_wptr_q] <= bt_in;
-    end
-  end
+  hn_fifo #(
+      .DEPTH(BT_DEPTH),
+      .WIDTH($bits(beat_t))
+  ) u_beat_fifo (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .push_i (bt_push),
+      .data_i (bt_in),
+      .pop_i  (bt_pop),
+      .data_o (bt_head),
+      .empty_o(bt_empty),
+      .full_o (bt_full),
+      .count_o(bt_count)
+  );
 
-  assign bt_head       = bt_mem_q[bt_rptr_q];
-  assign bt_head_valid = bt_count_q != '0;
+  assign bt_head_valid = !bt_empty;
 
   // ==========================================================================
   // Write responses
   // ==========================================================================
 
-  logic [         S_ID_W-1:0] b_mem_q   [B_DEPTH];
-  logic [$clog2(B_DEPTH)-1:0] b_wptr_q;
-  logic [$clog2(B_DEPTH)-1:0] b_rptr_q;
-  logic [  $clog2(B_DEPTH):0] b_count_q;
-  logic                       b_push;
-  logic                       b_pop;
-  logic                       b_room;
+  logic                      b_push;
+  logic                      b_pop;
+  logic                      b_room;
+  logic                      b_empty;
+  logic                      b_full;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [$clog2(B_DEPTH):0] b_count;
+  /* verilator lint_on UNUSEDSIGNAL */
 
-  assign b_room     = 32'(b_count_q) < B_DEPTH;
+  assign b_room     = !b_full;
   assign b_push     = bt_pop && bt_head.last;
   assign b_pop      = s_bvalid_o && s_bready_i;
-  assign s_bvalid_o = b_count_q != '0;
-  assign s_bid_o    = b_mem_q[b_rptr_q];
+  assign s_bvalid_o = !b_empty;
   assign s_bresp_o  = AXI_RESP_OKAY;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      b_wptr_q  <= '0;
-      b_rptr_q  <= '0;
-      b_count_q <= '0;
-    end else begin
-      if (b_push) begin
-        b_wptr_q <= b_wptr_q + 1'b1;
-      end
-      if (b_pop) begin
-        b_rptr_q <= b_rptr_q + 1'b1;
-      end
-      b_count_q <= b_count_q + $bits(b_count_q)'(b_push) - $bits(b_count_q)'(b_pop);
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (b_push) begin
-      b_mem_q[b_wptr_q] <= bt_head.id;
-    end
-  end
+  hn_fifo #(
+      .DEPTH(B_DEPTH),
+      .WIDTH(S_ID_W)
+  ) u_b_fifo (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .push_i (b_push),
+      .data_i (bt_head.id),
+      .pop_i  (b_pop),
+      .data_o (s_bid_o),
+      .empty_o(b_empty),
+      .full_o (b_full),
+      .count_o(b_count)
+  );
 
   // ==========================================================================
   // Function register RAM port
@@ -798,7 +776,7 @@ module hn_reg_decode
   assign cc_evt_o       = cc_evt_q;
   assign cc_evt_valid_o = cc_evt_valid_q;
 
-  assign wr_path_empty  = (aw_count_q == '0) && (bt_count_q == '0) && (wr_state_q == WR_IDLE);
+  assign wr_path_empty  = (aw_count == '0) && bt_empty && (wr_state_q == WR_IDLE);
 
   // ==========================================================================
   // Read engine
@@ -879,8 +857,8 @@ module hn_reg_decode
   `HN_ASSERT_HANDSHAKE(a_cc_evt_hs, cc_evt_valid_o, cc_evt_ready_i, cc_evt_o)
   `HN_ASSERT_HANDSHAKE(a_msix_req_hs, msix_req_valid_o, msix_req_ready_i, msix_req_o)
   `HN_ASSERT_HANDSHAKE(a_b_hs, s_bvalid_o, s_bready_i, s_bid_o)
-  `HN_ASSERT(a_aw_overflow, aw_store |-> (32'(aw_count_q) < AW_DEPTH || aw_pop_mem))
-  `HN_ASSERT(a_bt_overflow, bt_push |-> (32'(bt_count_q) < BT_DEPTH || bt_pop))
+  `HN_ASSERT(a_aw_overflow, aw_push |-> !aw_full || aw_pop)
+  `HN_ASSERT(a_bt_overflow, bt_push |-> (32'(bt_count) < BT_DEPTH || bt_pop))
   `HN_ASSERT(a_bt_underflow, bt_pop |-> bt_head_valid)
   `HN_ASSERT(a_b_overflow, b_push |-> b_room)
   `HN_ASSERT(a_w_has_aw, bt_push |-> aw_head_valid)
