@@ -65,7 +65,7 @@ module hn_msix
   localparam int unsigned PF_LIMIT = (NUM_VI < (1 << QID_W)) ? NUM_VI : (1 << QID_W);
   localparam int unsigned PBA_QWORDS = (1 << QID_W) / 64;
   localparam int unsigned MSG_DEPTH = 4;
-  localparam int unsigned MSG_PW = $clog2(MSG_DEPTH);
+  localparam int unsigned MSG_CNT_W = $clog2(MSG_DEPTH + 1);
 
   typedef logic [FUNC_AW-1:0] fidx_t;
   typedef logic [VI_AW-1:0] vidx_t;
@@ -141,66 +141,81 @@ module hn_msix
   // Message FIFO
   // ==========================================================================
 
-  msg_t                msg_mem_q   [MSG_DEPTH];
-  logic   [MSG_PW-1:0] msg_wptr_q;
-  logic   [MSG_PW-1:0] msg_rptr_q;
-  logic   [  MSG_PW:0] msg_count_q;
-  logic                msg_push;
-  logic                msg_pop;
-  logic                msg_drop;
-  logic                msg_shown_q;
-  msg_t                msg_in;
-  msg_t                msg_head;
-  logic                msg_room;
-  entry_t              ram_rdata;
+  logic                 msg_push;
+  logic                 msg_pop;
+  logic                 msg_empty;
+  logic                 msg_full;
+  logic [MSG_CNT_W-1:0] msg_count;
+  logic                 msg_head_drop;
+  msg_t                 msg_in;
+  msg_t                 msg_head;
+  logic                 msg_room;
+  entry_t               ram_rdata;
+
+  logic                 out_valid_q;
+  msg_t                 out_q;
+  logic                 out_shown_q;
+  logic                 out_drop;
+  logic                 out_free;
+  logic                 out_load;
 
   // Room for one more message decided this cycle
-  assign msg_room = 32'(msg_count_q) + 32'(v1_valid_q) + 32'(es_valid_q) < MSG_DEPTH;
+  assign msg_room = 32'(msg_count) + 32'(v1_valid_q) + 32'(es_valid_q) < MSG_DEPTH;
   assign msg_push = v1_valid_q || es_valid_q;
   assign msg_in = es_valid_q ? es_msg_q : '{
           func: v1_func_q,
           addr: ram_rdata.addr,
           data: ram_rdata.data
       };
-  assign msg_drop = (msg_count_q != '0) && !msg_shown_q && func_fence_i[fidx_t'(msg_head.func)];
-  assign msg_pop = (msg_valid_o && msg_ready_i) || msg_drop;
-  assign msg_head = msg_mem_q[msg_rptr_q];
+
+  hn_fifo #(
+      .DEPTH(MSG_DEPTH),
+      .WIDTH($bits(msg_t))
+  ) u_msg_fifo (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .push_i (msg_push),
+      .data_i (msg_in),
+      .pop_i  (msg_pop),
+      .data_o (msg_head),
+      .empty_o(msg_empty),
+      .full_o (msg_full),
+      .count_o(msg_count)
+  );
+
+  // ==========================================================================
+  // Message port
+  // ==========================================================================
+  // The port is driven from a register, so the valid does not follow the
+  // FIFO read. A message of a fenced function is dropped at the FIFO head,
+  // and in the port register unless it is already shown on the port.
+
+  assign msg_head_drop = !msg_empty && func_fence_i[fidx_t'(msg_head.func)];
+  assign out_drop      = out_valid_q && !out_shown_q && func_fence_i[fidx_t'(out_q.func)];
+  assign out_free      = !out_valid_q || (msg_valid_o && msg_ready_i) || out_drop;
+  assign out_load      = !msg_empty && !msg_head_drop && out_free;
+  assign msg_pop       = msg_head_drop || out_load;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      msg_wptr_q  <= '0;
-      msg_rptr_q  <= '0;
-      msg_count_q <= '0;
+      out_valid_q <= 1'b0;
+      out_q       <= '0;
+      out_shown_q <= 1'b0;
     end else begin
-      if (msg_push) begin
-        msg_wptr_q <= msg_wptr_q + 1'b1;
+      if (out_free) begin
+        out_valid_q <= out_load;
       end
-      if (msg_pop) begin
-        msg_rptr_q <= msg_rptr_q + 1'b1;
+      if (out_load) begin
+        out_q <= msg_head;
       end
-      msg_count_q <= msg_count_q + $bits(msg_count_q)'(msg_push) - $bits(msg_count_q)'(msg_pop);
+      out_shown_q <= msg_valid_o && !msg_ready_i;
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    if (msg_push) begin
-      msg_mem_q[msg_wptr_q] <= msg_in;
-    end
-  end
-
-  // A message of a fenced function is dropped unless it is already on the port
-  assign msg_valid_o = (msg_count_q != '0) && (msg_shown_q || !func_fence_i[fidx_t'(msg_head.func)]);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      msg_shown_q <= 1'b0;
-    end else begin
-      msg_shown_q <= msg_valid_o && !msg_ready_i;
-    end
-  end
-  assign msg_func_o = msg_head.func;
-  assign msg_addr_o = msg_head.addr;
-  assign msg_data_o = msg_head.data;
+  assign msg_valid_o = out_valid_q && (out_shown_q || !func_fence_i[fidx_t'(out_q.func)]);
+  assign msg_func_o  = out_q.func;
+  assign msg_addr_o  = out_q.addr;
+  assign msg_data_o  = out_q.data;
 
   // ==========================================================================
   // Table RAM port
@@ -569,7 +584,7 @@ module hn_msix
 
   // Masked pending vectors keep the unit awake so that an unmask is seen
   assign idle_o = (ct_state_q == CT_IDLE) && !scan_any && !any_pending_q && !v1_valid_q
-                  && !es_valid_q && (msg_count_q == '0);
+                  && !es_valid_q && msg_empty && !out_valid_q;
 
   // ==========================================================================
   // Assertions
@@ -579,7 +594,8 @@ module hn_msix
   /* verilator lint_off SYNCASYNCNET */
   `HN_ASSERT_HANDSHAKE(a_vi_req_hs, vi_req_valid_o, vi_req_ready_i, vi_req_o)
   `HN_ASSERT_HANDSHAKE(a_msg_hs, msg_valid_o, msg_ready_i, {msg_func_o, msg_addr_o, msg_data_o})
-  `HN_ASSERT(a_msg_overflow, msg_push |-> (32'(msg_count_q) < MSG_DEPTH || msg_pop))
+  `HN_ASSERT(a_msg_overflow, msg_push |-> (!msg_full || msg_pop))
+  `HN_ASSERT(a_msg_fenced_shown, msg_valid_o && func_fence_i[fidx_t'(msg_func_o)] |-> out_shown_q)
   `HN_ASSERT(a_msg_one_push, !(v1_valid_q && es_valid_q))
   `HN_ASSERT(a_port_exclusive, vec_send |-> !ct_port)
   `HN_ASSERT(a_vec_slot_range, vec_valid_i |-> (32'(vec_i.vi_slot) < NUM_VI))
