@@ -10,14 +10,15 @@ data of every VI slot in one RAM, and the mask and pending bit of every slot
 in flops. Vector events name the physical slot and go straight to the RAM.
 BAR accesses, FLR and controller resets, new slots and unmask scans run in a
 control engine that looks vectors up in the VI map, one lookup at a time.
-Messages leave through a four-entry FIFO.
+Messages leave through a four-entry FIFO (``hn_fifo``) and a port register
+that drives the message port.
 
 2. Pipeline
 ===========
 
 A vector event is accepted when the RAM port is free and the message FIFO has
-room. A message leaves two cycles after the event, and one event per cycle
-is sustained. The control engine takes the RAM port ahead of vector events.
+room. A message reaches the port three cycles after the event, and one
+event per cycle is sustained. The control engine takes the RAM port ahead of vector events.
 
 The control engine operations are listed below with their cost.
 
@@ -80,12 +81,13 @@ The outcomes below hold inside the unit.
    * - Event while the function's reset walk runs
      - Dropped, like an event of a fenced function
    * - Function fenced with messages in the FIFO
-     - Messages not yet on the port are dropped. A message already presented
+     - Messages at the FIFO head, and a message in the port register that
+       has not been presented, are dropped. A message already presented
        stays until it is taken.
 
 The unit reports ``idle_o`` when the control engine is idle, no scan is
-requested, no pending bit is set in any slot and the message pipeline and
-FIFO are empty. A set pending bit keeps the unit awake, because a change of
+requested, no pending bit is set in any slot and the message pipeline,
+FIFO and port register are empty. A set pending bit keeps the unit awake, because a change of
 MSI-X Enable or Function Mask does not wake a stopped unit.
 
 5. Not built

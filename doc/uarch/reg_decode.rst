@@ -20,16 +20,19 @@ The blocks of the unit are listed below.
    * - Block
      - Function
    * - Write address FIFO
-     - Two entries of ID, address, length, size and AxUSER. An address that
-       arrives at an empty FIFO is used by its first W beat in the same cycle.
+     - Two entries of ID, address, length, size and AxUSER, in ``hn_fifo``
+       with its bypass. An address that arrives at an empty FIFO is used by
+       its first W beat in the same cycle.
    * - Beat FIFO
-     - Two entries, each one qword with its strobes, kind (doorbell, register,
-       MSI-X or undefined) and the doorbell dword mask.
+     - Two entries (``hn_fifo``), each one qword with its strobes, kind
+       (doorbell, register, MSI-X or undefined) and the doorbell dword mask.
+       Only dwords that start a doorbell at the stride of ``DSTRD`` are in
+       the mask.
    * - Write engine
      - Sends doorbells, performs register read-modify-write, forwards MSI-X
        writes and holds B until each access has taken effect.
    * - B FIFO
-     - Four write IDs. All responses are OKAY.
+     - Four write IDs (``hn_fifo``). All responses are OKAY.
    * - Read engine
      - One read burst at a time, one qword per beat, placed at its byte lanes.
    * - FLR sweep
