@@ -276,11 +276,11 @@ the unit testbench scoreboards replace.
        owner table (hn_resource_mgr_pool)
    * - Mux p_ar_fence, p_aw_fence
      - a_m_ar_fence, a_m_aw_fence, a_m_ar_fire_fence, a_m_aw_fire_fence
-       (hn_axi_master_mux)
+       (hn_axi_master_mux_rd and hn_axi_master_mux_wr)
    * - Mux p_rd_busy, p_wr_busy
      - a_lr_busy, a_lw_busy (hn_axi_master_mux)
    * - Mux write order
-     - a_wfifo_overflow, a_wfifo_underflow (hn_axi_master_mux)
+     - a_wfifo_overflow, a_wfifo_underflow (hn_axi_master_mux_wr)
    * - Power p_wake, p_busy, p_off
      - a_wake_enables, a_stop_when_idle, a_off_until_wake
    * - Power p_bank_wake, p_bank_busy

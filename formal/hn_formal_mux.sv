@@ -430,34 +430,34 @@ module hn_formal_mux
   // owed request is the one the mux is answering
   l_ar_allow :
   assert property (@(posedge clk_i) !rst_ni || !fence_q || !fence
-                   || (ar_allow_q == (u_dut.ar_valid_q && (u_dut.ar_q.user == watch))));
+                   || (ar_allow_q == (u_dut.u_rd.ar_valid_q && (u_dut.u_rd.ar_q.user == watch))));
   l_aw_allow :
   assert property (@(posedge clk_i) !rst_ni || !fence_q || !fence
-                   || (aw_allow_q == (u_dut.aw_valid_q && (u_dut.aw_q.user == watch))));
+                   || (aw_allow_q == (u_dut.u_wr.aw_valid_q && (u_dut.u_wr.aw_q.user == watch))));
   l_rd_owed :
   assert property (@(posedge clk_i) !rst_ni || !rd_owed_q
-                   || (u_dut.lr_busy_q && (u_dut.lr_func_q == watch) && (u_dut.lr_id_q == rd_owed_id_q)));
+                   || (u_dut.u_rd.lr_busy_q && (u_dut.u_rd.lr_func_q == watch) && (u_dut.u_rd.lr_id_q == rd_owed_id_q)));
   l_wr_owed :
   assert property (@(posedge clk_i) !rst_ni || !wr_owed_q
-                   || (u_dut.lw_busy_q && (u_dut.lw_func_q == watch) && (u_dut.lw_id_q == wr_owed_id_q)));
+                   || (u_dut.u_wr.lw_busy_q && (u_dut.u_wr.lw_func_q == watch) && (u_dut.u_wr.lw_id_q == wr_owed_id_q)));
   l_read_turn :
-  assert property (@(posedge clk_i) !rst_ni || ((u_dut.rd_last_q != 3'b0)
-                                                && ((u_dut.rd_last_q & (u_dut.rd_last_q - 1'b1)) == 3'b0)));
+  assert property (@(posedge clk_i) !rst_ni || ((u_dut.u_rd.rd_last_q != 3'b0)
+                                                && ((u_dut.u_rd.rd_last_q & (u_dut.u_rd.rd_last_q - 1'b1)) == 3'b0)));
   l_r_local :
-  assert property (@(posedge clk_i) !rst_ni || !(u_dut.r_valid_q && u_dut.r_local_q)
-                   || (u_dut.lr_busy_q && (u_dut.r_q.id == u_dut.lr_id_q)
-                       && (u_dut.r_q.resp == AXI_RESP_SLVERR) && (u_dut.r_q.last == !u_dut.lr_load_q)));
+  assert property (@(posedge clk_i) !rst_ni || !(u_dut.u_rd.r_valid_q && u_dut.u_rd.r_local_q)
+                   || (u_dut.u_rd.lr_busy_q && (u_dut.u_rd.r_q.id == u_dut.u_rd.lr_id_q)
+                       && (u_dut.u_rd.r_q.resp == AXI_RESP_SLVERR) && (u_dut.u_rd.r_q.last == !u_dut.u_rd.lr_load_q)));
   l_r_load :
-  assert property (@(posedge clk_i) !rst_ni || !u_dut.lr_load_q || u_dut.lr_busy_q);
+  assert property (@(posedge clk_i) !rst_ni || !u_dut.u_rd.lr_load_q || u_dut.u_rd.lr_busy_q);
   l_r_loaded :
-  assert property (@(posedge clk_i) !rst_ni || !u_dut.lr_busy_q || u_dut.lr_load_q
-                   || (u_dut.r_valid_q && u_dut.r_local_q));
+  assert property (@(posedge clk_i) !rst_ni || !u_dut.u_rd.lr_busy_q || u_dut.u_rd.lr_load_q
+                   || (u_dut.u_rd.r_valid_q && u_dut.u_rd.r_local_q));
   l_b_local :
-  assert property (@(posedge clk_i) !rst_ni || !(u_dut.b_valid_q && u_dut.b_local_q)
-                   || (u_dut.lw_busy_q && !u_dut.lw_b_q && (u_dut.b_q.id == u_dut.lw_id_q)
-                       && (u_dut.b_q.resp == AXI_RESP_SLVERR)));
+  assert property (@(posedge clk_i) !rst_ni || !(u_dut.u_wr.b_valid_q && u_dut.u_wr.b_local_q)
+                   || (u_dut.u_wr.lw_busy_q && !u_dut.u_wr.lw_b_q && (u_dut.u_wr.b_q.id == u_dut.u_wr.lw_id_q)
+                       && (u_dut.u_wr.b_q.resp == AXI_RESP_SLVERR)));
   l_b_pend :
-  assert property (@(posedge clk_i) !rst_ni || !u_dut.lw_b_q || u_dut.lw_busy_q);
+  assert property (@(posedge clk_i) !rst_ni || !u_dut.u_wr.lw_b_q || u_dut.u_wr.lw_busy_q);
 
   c_fence_drain :
   cover property (@(posedge clk_i) rst_ni && fence && fence_q && ar_fire && ar_allow_q && aw_fire && aw_allow_q);

@@ -18,6 +18,9 @@ ${HN_ROOT}/rtl/hn_fw_regs_evt.sv
 ${HN_ROOT}/rtl/hn_fw_regs_cmd.sv
 ${HN_ROOT}/rtl/hn_fw_regs.sv
 ${HN_ROOT}/rtl/hn_power_mgr.sv
+${HN_ROOT}/rtl/hn_axi_master_mux_rd.sv
+${HN_ROOT}/rtl/hn_axi_master_mux_wr.sv
+${HN_ROOT}/rtl/hn_axi_master_mux_outst.sv
 ${HN_ROOT}/rtl/hn_axi_master_mux.sv
 ${HN_ROOT}/rtl/hn_sq_arbiter_select.sv
 ${HN_ROOT}/rtl/hn_sq_arbiter.sv

@@ -587,6 +587,16 @@ package hn_pkg;
     logic        apst_en;
   } pwr_cfg_t;
 
+  // ==========================================================================
+  // Function fence
+  // ==========================================================================
+
+  // A function number beyond the build is never fenced
+  function automatic logic func_fenced(input logic [NUM_FUNC_MAX-1:0] fence,
+                                       input logic [FUNC_W-1:0] func, input int unsigned num_func);
+    return (32'(func) < num_func) && fence[func];
+  endfunction
+
   /* verilator lint_on UNUSEDPARAM */
 
 endpackage

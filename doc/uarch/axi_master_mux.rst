@@ -10,6 +10,25 @@ fetch, PRP list reads, data reads) and the write sources (data writes, CQE
 writes) onto the one AXI4 master. It is always on. Size is fixed at 32 bytes
 and burst at INCR.
 
+The unit is built from the three blocks below, which meet only in the top
+module.
+
+.. list-table:: Blocks
+   :header-rows: 1
+   :widths: 32 68
+
+   * - Module
+     - Function
+   * - ``hn_axi_master_mux_rd``
+     - AR arbitration and port stage, R slice and routing, local read
+       answers (sections 2 and 3)
+   * - ``hn_axi_master_mux_wr``
+     - AW arbitration and port stage, write order FIFO (``hn_fifo``), W
+       steering, B slice and routing, local write answers (sections 3
+       and 4)
+   * - ``hn_axi_master_mux_outst``
+     - ID tables, outstanding counters and ``dma_busy_o`` (section 5)
+
 2. Read path
 ============
 
