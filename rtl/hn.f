@@ -3,6 +3,7 @@ ${HN_ROOT}/rtl/hn_pkg.sv
 ${HN_ROOT}/rtl/hn_regs_pkg.sv
 ${HN_ROOT}/rtl/hn_clock_gate.sv
 -f ${HN_ROOT}/rtl/sim/macros.f
+${HN_ROOT}/rtl/hn_ram_tiles.sv
 ${HN_ROOT}/rtl/hn_ram_sp.sv
 ${HN_ROOT}/rtl/hn_ram_1r1w.sv
 ${HN_ROOT}/rtl/hn_fifo.sv

@@ -110,34 +110,42 @@ module hn_ram_sp #(
     localparam int unsigned MACRO_ADDR_W = $clog2(MACRO_DEPTH);
     localparam int unsigned ROWS = (DEPTH + MACRO_DEPTH - 1) / MACRO_DEPTH;
     localparam int unsigned COLS = (WIDTH + MACRO_WIDTH - 1) / MACRO_WIDTH;
-    localparam int unsigned ROW_W = (ROWS > 1) ? $clog2(ROWS) : 1;
     localparam int unsigned PAD_W = COLS * MACRO_WIDTH;
-    localparam int unsigned EXT_W = ADDR_W + MACRO_ADDR_W;
 
-    logic [       EXT_W-1:0]            addr_ext;
     logic [MACRO_ADDR_W-1:0]            macro_addr;
-    logic [       ROW_W-1:0]            row_sel;
-    logic [       ROW_W-1:0]            row_q;
+    /* verilator lint_off UNUSEDSIGNAL */
+    // The one port reads and writes at the same address
+    logic [MACRO_ADDR_W-1:0]            macro_waddr;
+    /* verilator lint_on UNUSEDSIGNAL */
+    logic [        ROWS-1:0]            tile_ren;
+    logic [        ROWS-1:0]            tile_wen;
     logic [        ROWS-1:0]            tile_ce;
     logic [       PAD_W-1:0]            wdata_pad;
-    /* verilator lint_off UNUSEDSIGNAL */
-    // Padding columns of the last tile are never read. Rows are padded to a
-    // power of two so that the row select never reads past the end.
-    logic [  (1<<ROW_W)-1:0][PAD_W-1:0] tile_rdata;
-    /* verilator lint_on UNUSEDSIGNAL */
-    logic                               rd_valid_q;
-    logic [       WIDTH-1:0]            macro_rdata;
-    logic [       WIDTH-1:0]            hold_q;
+    logic [        ROWS-1:0][PAD_W-1:0] tile_rdata;
 
-    // Address split
-    assign addr_ext   = EXT_W'(addr_i);
-    assign macro_addr = addr_ext[MACRO_ADDR_W-1:0];
-    assign row_sel    = ROW_W'(addr_ext >> MACRO_ADDR_W);
-    assign wdata_pad  = PAD_W'(wdata_i);
+    hn_ram_tiles #(
+        .DEPTH      (DEPTH),
+        .WIDTH      (WIDTH),
+        .MACRO_DEPTH(MACRO_DEPTH),
+        .MACRO_WIDTH(MACRO_WIDTH)
+    ) u_tiles (
+        .clk_i        (clk_i),
+        .rst_ni       (rst_ni),
+        .re_i         (req_i && !we_i),
+        .raddr_i      (addr_i),
+        .we_i         (req_i && we_i),
+        .waddr_i      (addr_i),
+        .wdata_i      (wdata_i),
+        .rdata_o      (rdata_o),
+        .tile_ren_o   (tile_ren),
+        .tile_wen_o   (tile_wen),
+        .macro_raddr_o(macro_addr),
+        .macro_waddr_o(macro_waddr),
+        .wdata_pad_o  (wdata_pad),
+        .tile_rdata_i (tile_rdata)
+    );
 
-    for (genvar r = 0; r < ROWS; r++) begin : g_ce
-      assign tile_ce[r] = req_i && (row_sel == ROW_W'(r));
-    end
+    assign tile_ce = tile_ren | tile_wen;
 
     // Tiles
     for (genvar r = 0; r < ROWS; r++) begin : g_row
@@ -191,33 +199,6 @@ module hn_ram_sp #(
       end
     end
 
-    for (genvar r = ROWS; r < (1 << ROW_W); r++) begin : g_pad_row
-      assign tile_rdata[r] = '0;
-    end
-
-    // Read hold
-    // The macro output is only defined the cycle after a read, so the wrapper
-    // keeps its own copy to hold read data until the next read.
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        rd_valid_q <= 1'b0;
-        row_q      <= '0;
-      end else begin
-        rd_valid_q <= req_i && !we_i;
-        if (req_i && !we_i) begin
-          row_q <= row_sel;
-        end
-      end
-    end
-
-    always_ff @(posedge clk_i) begin
-      if (rd_valid_q) begin
-        hold_q <= macro_rdata;
-      end
-    end
-
-    assign macro_rdata = tile_rdata[row_q][WIDTH-1:0];
-    assign rdata_o     = rd_valid_q ? macro_rdata : hold_q;
   end
 
   // ==========================================================================
