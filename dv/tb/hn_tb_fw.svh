@@ -33,6 +33,12 @@ class hn_tb_fw;
   bit              stop;
   int unsigned     admin_handled;
 
+  // Feature values kept per function, because the staging registers are shared
+  int unsigned     arb_feature[int unsigned];
+  int unsigned     arb_weight[int unsigned];
+  int unsigned     coal_value[int unsigned];
+  bit              cd_vector[int unsigned];
+
   function new(virtual hn_tb_if vif, hn_tb_cfg cfg, hn_tb_model model, hn_tb_backend backend);
     this.vif     = vif;
     this.cfg     = cfg;
@@ -503,34 +509,94 @@ class hn_tb_fw;
         dw0 = {16'(nq - 1), 16'(nq - 1)};
       end
       8'h01: begin
-        if (set) begin
-          wr(hn_regs_pkg::FW_FUNC_SEL, cmd.func);
-          wr(hn_regs_pkg::FW_ARB_CFG,
-             (32'd1 << hn_regs_pkg::ARB_WEIGHT_LSB) |
-             (32'(cmd.dw[11][2:0]) << hn_regs_pkg::ARB_BURST_LSB));
-          wr(hn_regs_pkg::FW_ARB_PRIO, {8'h0, cmd.dw[11][31:24], cmd.dw[11][23:16], cmd.dw[11][15:8]
-             });
-          wr(hn_regs_pkg::FW_CFG_APPLY, 32'h1 << hn_regs_pkg::APPLY_ARB_BIT);
-        end else begin
-          wr(hn_regs_pkg::FW_FUNC_SEL, cmd.func);
-          rd(hn_regs_pkg::FW_ARB_CFG, data);
-          dw0[2:0] = data[hn_regs_pkg::ARB_BURST_LSB+:3];
-          rd(hn_regs_pkg::FW_ARB_PRIO, data);
-          dw0[31:8] = data[23:0];
-        end
+        if (set) arbitration_set(cmd.func, cmd.dw[11]);
+        else dw0 = arbitration_of(cmd.func);
       end
       8'h08: begin
-        wr(hn_regs_pkg::FW_FUNC_SEL, cmd.func);
-        if (set) begin
-          wr(hn_regs_pkg::FW_COAL_CFG, cmd.dw[11][15:0]);
-          wr(hn_regs_pkg::FW_CFG_APPLY, 32'h1 << hn_regs_pkg::APPLY_COAL_BIT);
-        end else begin
-          rd(hn_regs_pkg::FW_COAL_CFG, data);
-          dw0 = data[15:0];
-        end
+        if (set) coalescing_set(cmd.func, cmd.dw[11][15:0]);
+        else if (coal_value.exists(cmd.func)) dw0 = coal_value[cmd.func];
       end
+      8'h09:   vector_config(cmd.func, set, cmd.dw[11], status, dw0);
       default: status = nvme_status(0, hn_pkg::SC_INVALID_FIELD);
     endcase
+  endtask
+
+  // ==========================================================================
+  // Per-function settings behind Set Features
+  // ==========================================================================
+
+  function bit [31:0] arbitration_of(int unsigned func);
+    if (arb_feature.exists(func)) return arb_feature[func];
+    return 32'(hn_regs_pkg::ARB_BURST_RESET);
+  endfunction
+
+  // Restages both arbitration registers, since one apply sends the pair
+  task apply_arbitration(int unsigned func);
+    bit [31:0] feature;
+    bit [ 7:0] weight;
+    feature = arbitration_of(func);
+    weight  = arb_weight.exists(func) ? arb_weight[func] : hn_regs_pkg::ARB_WEIGHT_RESET;
+    seq.get();
+    wr(hn_regs_pkg::FW_FUNC_SEL, func);
+    wr(hn_regs_pkg::FW_ARB_CFG,
+       (32'(weight) << hn_regs_pkg::ARB_WEIGHT_LSB) |
+       (32'(feature[2:0]) << hn_regs_pkg::ARB_BURST_LSB));
+    wr(hn_regs_pkg::FW_ARB_PRIO,
+       (32'(feature[15:8]) << hn_regs_pkg::ARB_LPW_LSB) |
+       (32'(feature[23:16]) << hn_regs_pkg::ARB_MPW_LSB) |
+       (32'(feature[31:24]) << hn_regs_pkg::ARB_HPW_LSB));
+    wr(hn_regs_pkg::FW_CFG_APPLY, 32'h1 << hn_regs_pkg::APPLY_ARB_BIT);
+    seq.put();
+  endtask
+
+  // Arbitration feature: AB in bits 2:0, LPW, MPW and HPW in the upper bytes
+  task arbitration_set(int unsigned func, bit [31:0] value);
+    arb_feature[func] = value & 32'hffff_ff07;
+    apply_arbitration(func);
+  endtask
+
+  // Function weight of the fair share across functions
+  task set_weight(int unsigned func, bit [7:0] weight);
+    arb_weight[func] = weight;
+    apply_arbitration(func);
+  endtask
+
+  task coalescing_set(int unsigned func, bit [15:0] value);
+    coal_value[func] = value;
+    seq.get();
+    wr(hn_regs_pkg::FW_FUNC_SEL, func);
+    wr(hn_regs_pkg::FW_COAL_CFG,
+       (32'(value[7:0]) << hn_regs_pkg::COAL_THR_LSB) |
+       (32'(value[15:8]) << hn_regs_pkg::COAL_TIME_LSB));
+    wr(hn_regs_pkg::FW_CFG_APPLY, 32'h1 << hn_regs_pkg::APPLY_COAL_BIT);
+    seq.put();
+  endtask
+
+  // Interrupt Vector Configuration: the vector's VI slot comes from the resource map
+  task vector_config(int unsigned func, bit set, bit [31:0] value, output bit [14:0] status,
+                     output bit [31:0] dw0);
+    hn_pkg::rsc_reason_e        reason;
+    bit                  [31:0] data;
+    int unsigned                key;
+    status = 0;
+    dw0    = 0;
+    rsc(hn_pkg::RSC_QUERY_MAP, func, hn_pkg::RSC_VI, value[15:0], reason, data);
+    if (reason != hn_pkg::RSC_OK || !data[hn_regs_pkg::RSC_DATA_HIT_BIT]) begin
+      status = nvme_status(0, hn_pkg::SC_INVALID_FIELD);
+      return;
+    end
+    key = (func << 16) | value[15:0];
+    if (set) begin
+      cd_vector[key] = value[16];
+      seq.get();
+      wr(hn_regs_pkg::FW_COAL_VEC,
+         (32'(data[hn_regs_pkg::RSC_DATA_COUNT_LSB+:hn_regs_pkg::RSC_DATA_FIELD_W]) <<
+          hn_regs_pkg::COAL_VEC_SLOT_LSB) |
+         (32'(value[16]) << hn_regs_pkg::COAL_VEC_CD_BIT));
+      seq.put();
+    end else begin
+      dw0 = {15'h0, cd_vector.exists(key) ? cd_vector[key] : 1'b0, value[15:0]};
+    end
   endtask
 
   // Virtualization Management onto resource commands
