@@ -64,6 +64,150 @@ class hn_tb_cq_state;
   hn_tb_region region;
 endclass
 
+// ============================================================================
+// Interrupt coalescing and vector masking, predicted per vector
+// ============================================================================
+
+class hn_tb_coal_msg;
+  int unsigned func;
+  int unsigned vector;
+  longint      due;  // earliest cycle of the message
+  longint      oldest;  // event of the oldest CQE it covers
+  string       cause;
+endclass
+
+class hn_tb_coal;
+
+  localparam longint TimeUnit = 38400;  // 100 us at 384 MHz
+
+  int unsigned     thr[int unsigned];
+  int unsigned     time_units[int unsigned];
+  bit              disabled[longint unsigned];
+  bit              masked[longint unsigned];
+  bit              pending[longint unsigned];
+  longint          pending_oldest[longint unsigned];
+  int unsigned     held[longint unsigned];
+  longint          first_held[longint unsigned];
+  hn_tb_coal_msg   expected[longint unsigned]       [$];
+  longint unsigned events[longint unsigned];
+  longint unsigned fires[longint unsigned];
+
+  // With exact clear, a held vector may also fire before its aggregation time is up
+  bit              exact                                 = 1;
+  longint unsigned early[longint unsigned];
+
+  static function longint unsigned key(int unsigned func, int unsigned vector);
+    return (longint'(func) << 16) | longint'(vector);
+  endfunction
+
+  // TIME 0 with a nonzero THR is left open by the specification, so it is refused here
+  function bit configure(int unsigned func, int unsigned threshold, int unsigned aggregation);
+    if (aggregation == 0 && threshold != 0) return 0;
+    thr[func]        = threshold;
+    time_units[func] = aggregation;
+    return 1;
+  endfunction
+
+  function void set_disabled(int unsigned func, int unsigned vector, bit value);
+    disabled[key(func, vector)] = value;
+  endfunction
+
+  function bit immediate(int unsigned func, int unsigned vector);
+    if (vector == 0) return 1;
+    if (disabled.exists(key(func, vector)) && disabled[key(func, vector)]) return 1;
+    if (!thr.exists(func)) return 1;
+    return thr[func] == 0;
+  endfunction
+
+  function void fire(longint unsigned k, longint cycle, longint oldest, string cause);
+    hn_tb_coal_msg msg;
+    fires[k]++;
+    if (masked.exists(k) && masked[k]) begin
+      if (!pending.exists(k) || !pending[k]) pending_oldest[k] = oldest;
+      pending[k] = 1;
+      return;
+    end
+    msg        = new();
+    msg.func   = k >> 16;
+    msg.vector = k & 16'hffff;
+    msg.due    = cycle;
+    msg.oldest = oldest;
+    msg.cause  = cause;
+    expected[k].push_back(msg);
+  endfunction
+
+  // One vector event, at the B response of a CQE
+  function void event_at(int unsigned func, int unsigned vector, longint cycle);
+    longint unsigned k;
+    k = key(func, vector);
+    events[k]++;
+    if (immediate(func, vector)) begin
+      fire(k, cycle, cycle, "event");
+      return;
+    end
+    if (!held.exists(k) || held[k] == 0) begin
+      held[k]       = 0;
+      first_held[k] = cycle;
+    end
+    held[k]++;
+    if (held[k] >= thr[func] + 1) begin
+      fire(k, cycle, first_held[k], "threshold");
+      held[k] = 0;
+    end
+  endfunction
+
+  function void tick(longint cycle);
+    int unsigned func;
+    foreach (held[k]) begin
+      if (held[k] == 0) continue;
+      func = k >> 16;
+      if (cycle - first_held[k] >= longint'(time_units[func]) * TimeUnit) begin
+        fire(k, cycle, first_held[k], "time");
+        held[k] = 0;
+      end
+    end
+  endfunction
+
+  // An unmasked vector with its pending bit set sends its message at once
+  function void set_mask(int unsigned func, int unsigned vector, bit value, longint cycle);
+    longint unsigned k;
+    hn_tb_coal_msg   msg;
+    k         = key(func, vector);
+    masked[k] = value;
+    if (value || !pending.exists(k) || !pending[k]) return;
+    pending[k] = 0;
+    msg        = new();
+    msg.func   = func;
+    msg.vector = vector;
+    msg.due    = cycle;
+    msg.oldest = pending_oldest[k];
+    msg.cause  = "unmask";
+    expected[k].push_back(msg);
+  endfunction
+
+  // Takes an unpredicted message as an early time fire of the events the vector holds
+  function bit early_fire(longint unsigned k, output longint oldest);
+    if (exact || !held.exists(k) || held[k] == 0 || immediate(k >> 16, k & 16'hffff)) return 0;
+    oldest  = first_held[k];
+    held[k] = 0;
+    fires[k]++;
+    early[k]++;
+    return 1;
+  endfunction
+
+  function bit holding();
+    foreach (held[k]) if (held[k] != 0) return 1;
+    return 0;
+  endfunction
+
+  function bit pending_of(int unsigned func, int unsigned vector);
+    longint unsigned k;
+    k = key(func, vector);
+    return pending.exists(k) && pending[k];
+  endfunction
+
+endclass
+
 class hn_tb_model;
 
   // Cycles a reset or offline request may take to fence new DMA
