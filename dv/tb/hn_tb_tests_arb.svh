@@ -6,7 +6,7 @@
   localparam real ArbShareError = 0.10;  // relative to the expected share
 
   // Fetches granted before a doorbell reaches the arbiter may still go out ahead of its SQ
-  localparam int unsigned ArbOrderSlack = 6;
+  localparam int unsigned ArbOrderSlack = 3;
 
   // An SQ counts as backlogged while this many rung entries are still unfetched
   localparam int unsigned ArbMinBacklog = 8;
@@ -822,8 +822,10 @@
     coal_expect_seen(1, 2, "eight events with THR 3");
     coal_expect_seen(3, 5, "five events with coalescing disabled");
 
-    // Full time unit on vector 2, threshold before the time on vector 1, masked vector 4
+    // Full time unit on vector 2, threshold before the time on vector 1, masked vector 4. The
+    // phase starts at a random point of the 100 us period.
     model.step = "coalescing time";
+    repeat ($urandom % hn_tb_coal::TimeUnit) @(posedge vif.clk);
     start = model.cycle;
     coal_mask(h, 4, 1);
     coal_flushes(h, 2, 2, all);
