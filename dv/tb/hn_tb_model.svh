@@ -88,7 +88,7 @@ class hn_tb_coal;
   longint          pending_oldest[longint unsigned];
   int unsigned     held[longint unsigned];
   longint          first_held[longint unsigned];
-  hn_tb_coal_msg   expected[longint unsigned]       [$];
+  hn_tb_coal_msg   expected                         [$];
   longint unsigned events[longint unsigned];
   longint unsigned fires[longint unsigned];
 
@@ -133,7 +133,7 @@ class hn_tb_coal;
     msg.due    = cycle;
     msg.oldest = oldest;
     msg.cause  = cause;
-    expected[k].push_back(msg);
+    expected.push_back(msg);
   endfunction
 
   // One vector event, at the B response of a CQE
@@ -182,7 +182,24 @@ class hn_tb_coal;
     msg.due    = cycle;
     msg.oldest = pending_oldest[k];
     msg.cause  = "unmask";
-    expected[k].push_back(msg);
+    expected.push_back(msg);
+  endfunction
+
+  // Predicted messages are kept in one list, oldest first
+  function int unsigned waiting(longint unsigned k);
+    waiting = 0;
+    foreach (expected[i]) if (key(expected[i].func, expected[i].vector) == k) waiting++;
+  endfunction
+
+  function hn_tb_coal_msg take(longint unsigned k);
+    foreach (expected[i]) begin
+      if (key(expected[i].func, expected[i].vector) == k) begin
+        take = expected[i];
+        expected.delete(i);
+        return take;
+      end
+    end
+    return null;
   endfunction
 
   // Takes an unpredicted message as an early time fire of the events the vector holds

@@ -2,8 +2,12 @@
 // hn_tb_tests_arb.svh : arbitration and interrupt coalescing tests
 // ============================================================================
 
-  // Requirement figures
+  // Requirement figure
   localparam real ArbShareError = 0.10;  // relative to the expected share
+
+  // ==========================================================================
+  // Test set-up
+  // ==========================================================================
 
   // Fetches granted before a doorbell reaches the arbiter may still go out ahead of its SQ
   localparam int unsigned ArbOrderSlack = 3;
@@ -33,7 +37,7 @@
   longint unsigned arb_fetched[longint unsigned];
   longint unsigned arb_rung[longint unsigned];
   longint unsigned arb_in_window[longint unsigned];
-  longint unsigned arb_min_backlog[longint unsigned];
+  longint          arb_min_backlog[longint unsigned];
   int unsigned     arb_burst_limit[int unsigned];
   int unsigned     arb_burst_max[longint unsigned];
   longint unsigned arb_watched                        [$];
@@ -70,7 +74,7 @@
     hn_tb_region     region;
     arb_fetch_t      fetch;
     longint unsigned key;
-    longint unsigned backlog;
+    longint          backlog;
     forever begin
       @(posedge vif.clk);
       if (vif.rst_n && vif.m_arvalid && vif.m_arready &&
@@ -103,7 +107,7 @@
       if (arb_counting) begin
         foreach (arb_watched[i]) begin
           key     = arb_watched[i];
-          backlog = arb_rung[key] - arb_fetched[key];
+          backlog = longint'(arb_rung[key]) - longint'(arb_fetched[key]);
           if (backlog < arb_min_backlog[key]) arb_min_backlog[key] = backlog;
         end
       end
@@ -131,7 +135,14 @@
     repeat (cycles) @(posedge vif.clk);
     arb_counting = 0;
     foreach (keys[i]) begin
-      if (arb_min_backlog[keys[i]] < ArbMinBacklog) begin
+      if (arb_min_backlog[keys[i]] < 0) begin
+        model.fail($sformatf(
+                   "function %0d SQ %0d: %0d SQEs fetched beyond the tail rung by the host",
+                   keys[i] >> 16,
+                   keys[i] & 16'hffff,
+                   -arb_min_backlog[keys[i]]
+                   ));
+      end else if (arb_min_backlog[keys[i]] < ArbMinBacklog) begin
         model.fail($sformatf(
                    "function %0d SQ %0d ran down to %0d unfetched SQEs in the window, so it was not kept backlogged",
                    keys[i] >> 16,
@@ -189,10 +200,6 @@
     foreach (arb_stop[k]) arb_stop[k] = 1;
     model.step = "arbitration streams drain";
     while (arb_running != 0) @(posedge vif.clk);
-  endtask
-
-  task arb_stop_one(int unsigned func, int unsigned sqid);
-    arb_stop[hn_tb_model::q_key(func, sqid)] = 1;
   endtask
 
   // ==========================================================================
@@ -585,6 +592,7 @@
     int unsigned     id;
     longint          wait_cycles;
     longint          oldest;
+    bit              predicted;
     forever begin
       @(posedge vif.clk);
       if (!vif.rst_n) continue;
@@ -607,24 +615,21 @@
       if (vif.msix_valid && vif.msix_ready) begin
         key = hn_tb_coal::key(vif.msix_func, vif.msix_data[15:0]);
         coal_seen[key]++;
-        if ((!coal.expected.exists(
-                key
-            ) || coal.expected[key].size() == 0) && coal.early_fire(
-                key, oldest
-            )) begin
+        predicted = coal.waiting(key) != 0;
+        if (!predicted && coal.early_fire(key, oldest)) begin
           wait_cycles = model.cycle - oldest;
           if (!coal_worst_wait.exists(key) || wait_cycles > coal_worst_wait[key])
             coal_worst_wait[key] = wait_cycles;
           if (!coal_first_early.exists(key) || wait_cycles < coal_first_early[key])
             coal_first_early[key] = wait_cycles;
-        end else if (!coal.expected.exists(key) || coal.expected[key].size() == 0) begin
+        end else if (!predicted) begin
           model.fail($sformatf(
                      "function %0d vector %0d: MSI-X message that the model does not predict",
                      key >> 16,
                      key & 16'hffff
                      ));
         end else begin
-          msg = coal.expected[key].pop_front();
+          msg = coal.take(key);
           if (model.cycle < msg.due - CoalEarly) begin
             model.fail($sformatf(
                        "function %0d vector %0d: message at %0d, predicted (%s) from %0d",
@@ -635,11 +640,12 @@
                        msg.due
                        ));
           end
+          // A pending message waits for the host to unmask, which is not the coalescing time
           wait_cycles = model.cycle - msg.oldest;
-          if (msg.cause != "unmask" && (!coal_worst_wait.exists(
-                  key
-              ) || wait_cycles > coal_worst_wait[key]))
-            coal_worst_wait[key] = wait_cycles;
+          if (msg.cause != "unmask") begin
+            if (!coal_worst_wait.exists(key) || wait_cycles > coal_worst_wait[key])
+              coal_worst_wait[key] = wait_cycles;
+          end
           if (cfg.trace)
             $display(
                 "[%0d] coalescing: function %0d vector %0d message (%s), due %0d, oldest event %0d",
@@ -655,9 +661,10 @@
       coal.tick(model.cycle);
 
       // A predicted message that is not seen in time is reported once
-      foreach (coal.expected[k]) begin
-        if (coal.expected[k].size() != 0 && model.cycle > coal.expected[k][0].due + CoalLate) begin
-          msg = coal.expected[k].pop_front();
+      for (int i = coal.expected.size() - 1; i >= 0; i--) begin
+        if (model.cycle > coal.expected[i].due + CoalLate) begin
+          msg = coal.expected[i];
+          coal.expected.delete(i);
           model.fail($sformatf(
                      "function %0d vector %0d: message (%s) due at %0d not sent by %0d",
                      msg.func,
@@ -752,16 +759,15 @@
   // Every predicted message so far has been matched
   task coal_settle(string when, int unsigned cycles);
     repeat (cycles) @(posedge vif.clk);
-    foreach (coal.expected[k]) begin
-      if (coal.expected[k].size() != 0) begin
-        model.fail($sformatf(
-                   "%s: function %0d vector %0d still waits for %0d predicted messages",
-                   when,
-                   k >> 16,
-                   k & 16'hffff,
-                   coal.expected[k].size()
-                   ));
-      end
+    foreach (coal.expected[i]) begin
+      model.fail($sformatf(
+                 "%s: function %0d vector %0d still waits for a predicted message (%s) due at %0d",
+                 when,
+                 coal.expected[i].func,
+                 coal.expected[i].vector,
+                 coal.expected[i].cause,
+                 coal.expected[i].due
+                 ));
     end
   endtask
 
@@ -792,10 +798,14 @@
   // VF 1 with CQ n on vector n: vector 1 and 2 coalesced, 3 with coalescing disabled, 4 masked
   task test_coalescing();
     hn_tb_host       h;
-    hn_tb_cmd        all   [$];
+    hn_tb_cmd        all    [$];
     longint          start;
     longint          limit;
     longint unsigned key;
+    longint unsigned events;
+    longint unsigned fires;
+    longint unsigned seen;
+    longint          waited;
     coal = new();
     coal.exact = !$test$plusargs("HN_COAL_EARLY_OK");
     model.irq_exact = 0;
@@ -843,7 +853,7 @@
 
     // A later event joins the group held since the first one, so it does not restart the time
     repeat (5000) @(posedge vif.clk);
-    if (coal.exact) coal_flushes(h, 2, 1, all);
+    coal_flushes(h, 2, 1, all);
     foreach (all[i]) h.wait_done(all[i]);
     limit = start + hn_tb_coal::TimeUnit + 2000;
     while ((model.cycle < limit || coal.holding()) && model.cycle < start + 4 * hn_tb_coal::TimeUnit)
@@ -867,23 +877,22 @@
 
     // Figures and the aggregation time bound
     for (int unsigned v = 0; v <= 4; v++) begin
-      key = hn_tb_coal::key(1, v);
-      $display(
-          "%s: vector %0d, %0d events, %0d fires predicted, %0d messages seen, longest wait %0d cycles",
-          cfg.test_name, v, coal.events.exists(key) ? coal.events[key] : 0, coal.fires.exists(key
-          ) ? coal.fires[key] : 0, coal_seen.exists(key) ? coal_seen[key] : 0,
-          coal_worst_wait.exists(key) ? coal_worst_wait[key] : 0);
+      key    = hn_tb_coal::key(1, v);
+      events = coal.events.exists(key) ? coal.events[key] : 0;
+      fires  = coal.fires.exists(key) ? coal.fires[key] : 0;
+      seen   = coal_seen.exists(key) ? coal_seen[key] : 0;
+      waited = coal_worst_wait.exists(key) ? coal_worst_wait[key] : 0;
+      $display("%s: vector %0d, %0d events, %0d fires predicted, %0d messages, longest wait %0d",
+               cfg.test_name, v, events, fires, seen, waited);
       if (coal_first_early.exists(key)) begin
         $display("%s: vector %0d fired on its time after %0d cycles at the earliest",
                  cfg.test_name, v, coal_first_early[key]);
       end
-      if (coal_worst_wait.exists(
-              key
-          ) && coal_worst_wait[key] > hn_tb_coal::TimeUnit + CoalLate) begin
+      if (waited > hn_tb_coal::TimeUnit + CoalLate) begin
         model.fail($sformatf(
                    "vector %0d: a CQE waited %0d cycles for its interrupt, aggregation time %0d",
                    v,
-                   coal_worst_wait[key],
+                   waited,
                    hn_tb_coal::TimeUnit
                    ));
       end
