@@ -440,6 +440,19 @@
     $display("[%0d] %s: %0d SQEs in %0d cycles, HPW 5, MPW 2, LPW 0, burst 4", model.cycle,
              cfg.test_name, high_sqes + medium_sqes + low_sqes, window);
 
+    // New weights set under load
+    feature = arb_feature(0, 1, 3, 2);
+    arb_set_features(h, feature);
+    repeat (warmup) @(posedge vif.clk);
+    arb_window(keys, window);
+    high_sqes   = arb_count(1, 2);
+    medium_sqes = arb_count(1, 3) + arb_count(1, 4);
+    low_sqes    = arb_count(1, 5);
+    arb_shares("class after the change", '{"high", "medium", "low"},
+               '{high_sqes, medium_sqes, low_sqes}, '{1.0, 2.0, 4.0});
+    $display("[%0d] %s: %0d SQEs in %0d cycles, HPW 0, MPW 1, LPW 3, burst 4", model.cycle,
+             cfg.test_name, high_sqes + medium_sqes + low_sqes, window);
+
     // Urgent bursts and a saturated urgent SQ
     arb_urgent_first(h, 1, 6, 8);
     arb_start(h, 1);
