@@ -168,8 +168,9 @@ class hn_tb_fw;
     do begin
       rd(hn_regs_pkg::FW_QCMD_STATUS, value);
       polls++;
-    end while (!value[hn_regs_pkg::QCMD_DONE_BIT] && polls < 4000);
-    if (!value[hn_regs_pkg::QCMD_DONE_BIT])
+    end while (!(value[hn_regs_pkg::QCMD_DONE_BIT] || value[hn_regs_pkg::QCMD_REFUSED_BIT]) &&
+               polls < 4000);
+    if (!(value[hn_regs_pkg::QCMD_DONE_BIT] || value[hn_regs_pkg::QCMD_REFUSED_BIT]))
       model.fail($sformatf("queue command %s never done", op.name()));
     wr(hn_regs_pkg::FW_IRQ_STATUS, 32'h1 << hn_regs_pkg::IRQ_QCMD_BIT);
     seq.put();
