@@ -750,6 +750,7 @@
     bit              [31:0] unused;
     bit                     slverr;
     int unsigned            target;
+    int unsigned            delay;
     pf = host_of(0);
     pf.enable();
     pf.create_cq(1, 64, 1, 1);
@@ -794,9 +795,11 @@
     pf.hold_cq.delete(1);
 
     // VI count of offline VF 2 changed while its table is read
-    for (int unsigned delay = 0; delay < 12; delay++) begin
-      model.step = $sformatf("MSI-X read %0d cycles after a VI change of VF 2", delay);
-      target = (delay % 2) ? 2 : 4;
+    for (int unsigned round = 0; round < 12; round++) begin
+      delay = round / 2;
+      target = (round % 2) ? 2 : 4;
+      model.step = $sformatf("MSI-X read %0d cycles after a change of VF 2 to %0d VI", delay,
+                             target);
       cov_done = 0;
       fork
         begin
