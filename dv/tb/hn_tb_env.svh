@@ -189,6 +189,7 @@ class hn_tb_env;
         if (!found) run_more_test(cfg.test_name, found);
         if (!found) run_arb_test(cfg.test_name, found);
         if (!found) run_misc_test(cfg.test_name, found);
+        if (!found) run_cov_test(cfg.test_name, found);
         if (!found) model.fail($sformatf("unknown test %s", cfg.test_name));
       end
     endcase
@@ -952,5 +953,6 @@ class hn_tb_env;
   `include "hn_tb_tests_more.svh"
   `include "hn_tb_tests_arb.svh"
   `include "hn_tb_tests_misc.svh"
+  `include "hn_tb_tests_cov.svh"
 
 endclass
