@@ -992,75 +992,241 @@ module tb_cpl_engine;
     if (evt_valid && evt_ready) last_evt = evt;
   end
 
-  // Coalescing: threshold, time, per-vector disable and the admin vector
-  task automatic phase_coalescing();
-    int v;
-    int count0;
-    int t0;
-    coal_cfg_t cc;
-    coal_vec_cfg_t vc;
-    pct_vec_ready = 100;
-    strict_vec = 1'b0;
+  // ==========================================================================
+  // Coalescing
+  // ==========================================================================
+  // A time fire raises vec_valid between COAL_EARLY and COAL_LATE cycles
+  // before TIME units have passed since the B response of the first held
+  // event. Every message sent in the meantime can make it one cycle later.
 
-    // Function 9: threshold 3 (four events), time 2 units
-    cc.func = 6'd9;
-    cc.thr = 8'd3;
-    cc.time_100us = 8'd2;
+  localparam int COAL_EARLY = NUM_VI + 4;
+  localparam int COAL_LATE = 5;
+  localparam int COAL_NEVER = 200;  // THR that a phase never reaches
+
+  task automatic coal_set(int func, int thr, int time_units);
+    coal_cfg_t cc;
+    cc.func = func_t'(func);
+    cc.thr = 8'(thr);
+    cc.time_100us = 8'(time_units);
     coal_queue.push_back(cc);
     wait_cycles(20);
-    v = 2 * 9 + 1;
+  endtask
+
+  // I/O vector and SQ of a function, as phase_setup makes them
+  function automatic int coal_vec_of(int func);
+    return 2 * func + 1;
+  endfunction
+
+  function automatic int coal_sq_of(int func);
+    return 41 + 2 * func;
+  endfunction
+
+  // One CQE on the function's I/O CQ, until its B response raises the event
+  task automatic coal_send(int func);
+    int v;
+    int events0;
+    v = coal_vec_of(func);
+    events0 = vec_events[v];
+    send_cpl(coal_sq_of(func));
+    while (vec_events[v] == events0) @(posedge clk);
+  endtask
+
+  task automatic coal_wait_fire(int v, int count0, int limit);
+    int start;
+    start = cycle;
+    while (vec_count[v] == count0 && cycle - start < limit) @(posedge clk);
+  endtask
+
+  // One time fire of vector v since count0, within the window of its units
+  task automatic coal_check_time(int v, int time_units, int count0, string what);
+    int waited;
+    int due;
+    due = time_units * TIME_UNIT;
+    if (vec_count[v] != count0 + 1) begin
+      fail($sformatf(
+           "%s: vector %0d sent %0d vector events, expected 1", what, v, vec_count[v] - count0));
+      return;
+    end
+    waited = vec_last_cycle[v] - vec_first_pending[v];
+    if (waited < due - COAL_EARLY || waited > due - COAL_LATE) begin
+      fail($sformatf(
+           "%s: vector %0d fired %0d cycles after its first held event, window %0d to %0d",
+           what,
+           v,
+           waited,
+           due - COAL_EARLY,
+           due - COAL_LATE
+           ));
+    end else begin
+      $display("tb_cpl_engine: %s, vector %0d fired %0d cycles after its first held event", what,
+               v, waited);
+    end
+  endtask
+
+  // Threshold, then two events left to the aggregation time of 2 units
+  task automatic coal_threshold_and_time();
+    int v;
+    int count0;
+    coal_set(9, 3, 2);
+    v = coal_vec_of(9);
     count0 = vec_count[v];
-    for (int n = 0; n < 3; n++) send_cpl(41 + 2 * 9);
+    for (int n = 0; n < 3; n++) send_cpl(coal_sq_of(9));
     wait_quiet("coalescing, three events");
     if (vec_count[v] != count0) fail("vector fired before its threshold");
-    send_cpl(41 + 2 * 9);
+    send_cpl(coal_sq_of(9));
     wait_quiet("coalescing, fourth event");
     if (vec_count[v] != count0 + 1) begin
       fail($sformatf("%0d vector events at the threshold, expected 1", vec_count[v] - count0));
     end
 
-    // Two events, then the aggregation time
     count0 = vec_count[v];
-    send_cpl(41 + 2 * 9);
-    send_cpl(41 + 2 * 9);
-    while (vec_pending[v] == 0) @(posedge clk);
-    t0 = vec_first_pending[v];
-    while (vec_count[v] == count0 && cycle - t0 < 4 * TIME_UNIT) @(posedge clk);
-    if (vec_count[v] != count0 + 1) begin
-      fail("vector never fired on its aggregation time");
-    end else if (vec_last_cycle[v] - t0 < TIME_UNIT ||
-                 vec_last_cycle[v] - t0 > 2 * TIME_UNIT + 200) begin
-      fail($sformatf("aggregation time of 2 units fired after %0d cycles", vec_last_cycle[v] - t0));
-    end else begin
-      $display("tb_cpl_engine: aggregation time of 2 units fired after %0d cycles",
-               vec_last_cycle[v] - t0);
-    end
+    coal_send(9);
+    wait_cycles($urandom_range(20000, 10));
+    coal_send(9);
+    coal_wait_fire(v, count0, 3 * TIME_UNIT);
+    coal_check_time(v, 2, count0, "aggregation time of 2 units");
+  endtask
 
-    // Admin vector of the same function fires at once
+  // Admin vector and a vector with coalescing disabled fire at once
+  task automatic coal_immediate();
+    int v;
+    int count0;
+    coal_vec_cfg_t vc;
     v = 2 * 9;
     count0 = vec_count[v];
     send_cpl(40 + 2 * 9);
     wait_quiet("coalescing, admin vector");
     if (vec_count[v] != count0 + 1) fail("admin vector held by coalescing");
 
-    // Coalescing disabled on the I/O vector
-    vc.vi_slot = slot_t'(2 * 9 + 1);
+    vc.vi_slot = slot_t'(coal_vec_of(9));
     vc.cd = 1'b1;
     coal_vec_queue.push_back(vc);
     wait_cycles(20);
-    v = 2 * 9 + 1;
+    v = coal_vec_of(9);
     count0 = vec_count[v];
-    send_cpl(41 + 2 * 9);
+    send_cpl(coal_sq_of(9));
     wait_quiet("coalescing, disabled vector");
     if (vec_count[v] != count0 + 1) fail("vector with coalescing disabled held its event");
-
-    // Back to the reset settings
-    cc.thr = 8'd0;
-    cc.time_100us = 8'd0;
-    coal_queue.push_back(cc);
     vc.cd = 1'b0;
     coal_vec_queue.push_back(vc);
     wait_cycles(20);
+  endtask
+
+  // TIME 0 with THR above 0 fires on every event
+  task automatic coal_time_zero();
+    int v;
+    int count0;
+    coal_set(9, 5, 0);
+    v = coal_vec_of(9);
+    for (int n = 0; n < 3; n++) begin
+      count0 = vec_count[v];
+      send_cpl(coal_sq_of(9));
+      wait_quiet("coalescing, TIME 0");
+      if (vec_count[v] != count0 + 1) fail("vector held an event with TIME 0 and THR 5");
+    end
+  endtask
+
+  // After a threshold fire the time starts again at the next held event
+  task automatic coal_after_threshold();
+    int v;
+    int count0;
+    coal_set(1, 1, 1);
+    v = coal_vec_of(1);
+    count0 = vec_count[v];
+    coal_send(1);
+    wait_cycles($urandom_range(20000, 5000));
+    coal_send(1);
+    wait_cycles(20);
+    if (vec_count[v] != count0 + 1) fail("vector did not fire at its threshold");
+
+    wait_cycles($urandom_range(15000, 5000));
+    count0 = vec_count[v];
+    coal_send(1);
+    coal_wait_fire(v, count0, 2 * TIME_UNIT);
+    coal_check_time(v, 1, count0, "time after a threshold fire");
+  endtask
+
+  // A function clear drops the held events, and the time starts again
+  // at the first event after the queues are made again
+  task automatic coal_after_clear();
+    int f;
+    int v;
+    int count0;
+    qevt_t e;
+    f = 13;
+    v = coal_vec_of(f);
+    coal_set(f, COAL_NEVER, 1);
+    count0 = vec_count[v];
+    coal_send(f);
+    wait_quiet("coalescing, event before a clear");
+
+    e = '0;
+    e.op = QEVT_CLEAR_FUNC;
+    e.func = func_t'(f);
+    qevt_queue.push_back(e);
+    while (qevt_queue.size() > 0 || qevt_want) @(posedge clk);
+    cqs[40+2*f].valid = 1'b0;
+    cqs[41+2*f].valid = 1'b0;
+    vec_pending[v] = 0;
+    wait_cycles(TIME_UNIT + 100);
+    if (vec_count[v] != count0) fail("vector fired for events that a function clear dropped");
+
+    create_cq(40 + 2 * f, f, 0, 8, 2 * f, 1'b1);
+    create_sq(40 + 2 * f, f, 0, 40 + 2 * f);
+    create_cq(41 + 2 * f, f, 1, 32 + f, v, 1'b1);
+    create_sq(41 + 2 * f, f, 1, 41 + 2 * f);
+    wait_quiet("coalescing, queues made again");
+    coal_send(f);
+    coal_wait_fire(v, count0, 2 * TIME_UNIT);
+    coal_check_time(v, 1, count0, "time after a function clear");
+  endtask
+
+  // TIME 1 on eight vectors whose first events are spread over one unit,
+  // far enough apart that no fire waits for another
+  task automatic coal_phases(int offset);
+    int funcs [8] = '{0, 1, 3, 4, 6, 7, 10, 12};
+    int count0[8];
+    int start;
+    foreach (funcs[i]) begin
+      coal_set(funcs[i], COAL_NEVER, 1);
+      count0[i] = vec_count[coal_vec_of(funcs[i])];
+    end
+    start = cycle;
+    foreach (funcs[i]) begin
+      fork
+        automatic int k = i;
+        begin
+          wait_cycles(offset + k * (TIME_UNIT / 8) + $urandom_range(300));
+          coal_send(funcs[k]);
+          wait_cycles($urandom_range(30000, 10));
+          coal_send(funcs[k]);
+        end
+      join_none
+    end
+    wait fork;
+    foreach (funcs[i]) coal_wait_fire(coal_vec_of(funcs[i]), count0[i], 2 * TIME_UNIT);
+    foreach (funcs[i]) begin
+      int v;
+      v = coal_vec_of(funcs[i]);
+      coal_check_time(v, 1, count0[i], $sformatf(
+                      "TIME 1, first event %0d cycles into the round", vec_first_pending[v] - start
+                      ));
+    end
+  endtask
+
+  task automatic phase_coalescing();
+    pct_vec_ready = 100;
+    strict_vec = 1'b0;
+    coal_threshold_and_time();
+    coal_immediate();
+    coal_time_zero();
+    coal_after_threshold();
+    coal_after_clear();
+    coal_phases($urandom_range(TIME_UNIT / 16));
+    coal_phases(TIME_UNIT / 16 + $urandom_range(TIME_UNIT / 16));
+
+    // Back to the reset settings
+    for (int f = 0; f < NUM_FUNC; f++) coal_set(f, 0, 0);
     strict_vec = 1'b1;
     set_pressure(70);
   endtask
