@@ -1246,11 +1246,28 @@ its CQE has reached host memory.
 Coalescing holds events per vector. Each function has an aggregation
 threshold (THR, 0-based) and an aggregation time (TIME, in 100 µs units of
 38,400 cycles). A vector with held events fires when THR + 1 events are held
-or when TIME units have passed since its first held event, whichever comes
-first, and fires at once when THR and TIME are both 0. Vector 0 of every
-function, which serves the admin CQ, and every vector whose coalescing is
-disabled (section 9.9) fire at once on each event. The reset values are THR
-= 0 and TIME = 0 with coalescing enabled on every vector.
+or when its aggregation time is up, whichever comes first, and one message
+then covers every event it holds. The time of a vector is counted from its
+first held event, which is its first event after it last fired or was
+cleared.
+
+A vector whose time is up sends its message no earlier than TIME x 38,400 -
+(S + 4) cycles and no later than TIME x 38,400 cycles after its first held
+event, where S is the number of VI slots (514 in the large build, 130 in the
+small). Both are counted from the B handshake of the CQE that raised the
+first held event to the cycle in which ``msix_valid_o`` rises. A message that
+waits behind other messages or MSI-X table accesses, or for
+``msix_ready_i``, is later by the cycles it waits. Otherwise no CQE waits
+longer than TIME units for its interrupt.
+
+Every event fires at once when THR is 0, and also when TIME is 0 whatever
+THR is, because TIME is the longest that an event may be held. Vector 0 of
+every function, which serves the admin CQ, and every vector whose coalescing
+is disabled (section 9.9) fire at once on each event as well. A new TIME
+applies to the events a vector already holds, and a new THR is compared with
+the held count at the vector's next event. A function clear (section 11.3)
+drops the held events of the function's vectors without a message. The reset
+values are THR = 0 and TIME = 0 with coalescing enabled on every vector.
 
 7. Arbitration and tags
 =======================

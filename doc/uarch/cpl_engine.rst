@@ -165,14 +165,75 @@ the tag. Tags from the pipeline and from B responses are merged into the
 2.6 Coalescing
 --------------
 
-Each vector holds a count of events and a time in 100 us units, counted by a
-prescaler of 38,400 cycles. An event fires at once for the admin CQ's vector,
-for a vector with coalescing disabled, when THR or TIME of the function is 0,
-or when THR events are already held. Otherwise it is held. A scan visits one
-vector per cycle and fires a held vector once TIME prescaler ticks have
-passed since its first held event, which is between TIME - 1 and TIME units
-after it, plus at most ``NUM_VI`` cycles. The ``vec`` output register
-sends one event every 2 cycles at most.
+Each vector keeps its held count, its tick count and its function in flops,
+and the prescaler value at its first held event in the phase RAM. The
+prescaler runs free with a period of 38,400 cycles and ticks when it wraps.
+An event fires at once for the admin CQ's vector, for a vector with
+coalescing disabled, when THR or TIME of the function is 0, or when THR
+events are already held. Otherwise it is held. A first held event writes the
+prescaler value to the phase RAM and sets the tick count to 0, or to 1 when
+the prescaler wraps in that cycle.
+
+The time since the first held event is ticks x 38,400 + prescaler - phase.
+A vector is due once this reaches TIME x 38,400 - ``LEAD``, with ``LEAD`` =
+``NUM_VI`` + 6 cycles. A lead counter runs ``LEAD`` cycles ahead of the
+prescaler, modulo 38,400, with a flag that is set while it has wrapped and
+the prescaler has not. The vector is then due when its ticks plus the flag
+exceed TIME, or equal TIME with the lead counter at or above the phase, so
+no adder follows the RAM read. The time scan visits one vector per cycle in
+the stages below.
+
+.. list-table:: Time scan
+   :header-rows: 1
+   :widths: 10 90
+
+   * - Stage
+     - Work
+   * - S0
+     - Phase RAM read at the scan address, function of the vector
+   * - S1
+     - Ticks the vector will have in S2 compared with TIME (above, equal,
+       one below)
+   * - S2
+     - Phase registered from the RAM and compared with the lead counter,
+       held bit read, due flag
+   * - S3
+     - Fire into the ``vec`` output register
+
+A due vector in S3 waits while the output register is full, and the scan
+waits with it. The stages behind it keep their entries, and a tick during
+the wait moves the S2 tick compare up by one. ``ready_o`` is low while S3
+holds a due vector, so a fire from the scan never meets an event, and a B
+response waits until S3 is empty. An entry is dropped when its vector
+fires on an event or is cleared while it is in S2, when its function is
+cleared while it is in S3, and when a first held event of its vector is
+written at or after the RAM read of its phase. No vector therefore fires
+on the phase of an earlier hold.
+
+The window of a time fire is given below. It is counted from the B
+handshake on ``b_i`` that raised the first held event to the rise of
+``vec_valid_o``, while ``vec_ready_i`` stays high and no other message is
+sent in the meantime.
+
+.. list-table:: Time fire window at the unit
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Bound
+     - Cycles
+   * - Earliest
+     - TIME x 38,400 - (``NUM_VI`` + 4)
+   * - Latest
+     - TIME x 38,400 - 5
+
+Each message sent while the vector is due holds S3 for one cycle, and each
+cycle that ``vec_ready_i`` is low while a message waits holds it for one
+more, so the fire is later by that many cycles. The 5 cycles left before
+TIME units are for the B register of the host master mux (1 cycle) and for
+the MSI-X unit, which must raise ``msix_valid_o`` within 4 cycles of the
+rise of ``vec_valid_o``, including the wake of its gated clock. This
+gives the window of section 6.4 of the specification. The ``vec`` output
+register sends one event every 2 cycles at most.
 
 3. Memories
 ===========
@@ -211,7 +272,11 @@ The arrays are listed below for the large build.
      - Flops
    * - Coalescing
      - 514 x 25 and 64 x 16
-     - Flops
+     - Flops: held bit, held count, ticks, function and disable bit of each
+       vector, THR and TIME of each function
+   * - Coalescing phase
+     - 514 x 16
+     - 1R1W: prescaler value at the first held event, read by the time scan
    * - Outstanding writes
      - 32 x 38
      - Flops
