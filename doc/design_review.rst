@@ -177,9 +177,8 @@ specification now states, in the section given.
        function's admin queue cannot be fetched and the host cannot delete
        the stuck queue.
      - Each function keeps two admin tags, and an SQ deletion discards that
-       SQ's parked CQEs and frees their tags (sections 7.3 and 9.7). Open:
-       there is no per-CQ cap on tags held by parked CQEs, so one full CQ can
-       still stall every I/O queue of its function.
+       SQ's parked CQEs and frees their tags (sections 7.3 and 9.7). One
+       full CQ stalling every I/O queue of its function is finding L2.
      - top_review_admin_reserve, cpl_delete_sq (known-fail)
    * - S6
      - Medium
@@ -189,3 +188,61 @@ specification now states, in the section given.
      - ``RSC_PRIMARY_RESTORE`` applies at once and is accepted only until
        the primary first becomes ready after block reset (section 9.8).
      - top_review_restore
+
+3. Later findings
+=================
+
+The cases below were found on the block as built, after the specification
+review. Each rule is now stated in the interface specification, in the
+section given. A finding is not covered until the tests it names are in
+``dv/tests.txt``.
+
+.. list-table:: Later findings
+   :header-rows: 1
+   :widths: 5 8 30 32 25
+
+   * - Id
+     - Severity
+     - Failing case
+     - Rule now stated
+     - Test or run
+   * - L1
+     - High
+     - A reset takes back a tag from firmware, and the tag is reused 16
+       times while firmware is slow. The 4-bit generation comes round, a
+       late firmware transfer for the reclaimed command passes the
+       generation check, and it writes one tenant's data into another
+       tenant's memory.
+     - A tag taken back from firmware is quarantined and returns to the free
+       list only after firmware acknowledges its ``EVT_FUNC_RESET`` event
+       with ``FW_EVT_ACK``. The reset does not wait for the acknowledgement
+       (sections 7.3, 9.12 and 11.3).
+     - top_quarantine
+   * - L2
+     - High
+     - One full CQ collects parked CQEs until they hold every I/O tag of its
+       function, and every other I/O queue of the function stalls.
+     - A per-CQ parking cap, set per function by ``FW_PARK_CAP``. SQs that
+       complete into a capped CQ are held aside by the arbiter and return
+       when it falls below the cap (sections 6.3, 7.2 and 9.9).
+     - top_park_cap_rate, top_park_cap_reap, top_park_cap_delete
+   * - L3
+     - Medium
+     - An admin command is in the mailbox output register when its function
+       is fenced. Withdrawing it would break the handshake, and sending it
+       without a reclaim would leave firmware a live command of a function
+       being reset.
+     - The command is delivered, then taken back by the reset's sweep with
+       ``EVT_FUNC_RESET``, and every firmware request for it is refused from
+       the reclaim on (section 13).
+     - trk_fence_admin
+   * - L4
+     - Medium
+     - The back-end readies depended on the valid of another channel in the
+       same cycle through the tracker's event arbiter, which set the latest
+       path of the whole design.
+     - Each back-end input and the firmware completion enter through a
+       buffer with a registered ready. A completion is still counted after
+       every request of its tag that was accepted or offered with it
+       (section 8.2).
+     - trk_race, trk_traffic, top_smoke

@@ -18,8 +18,13 @@ below.
    * - Module
      - Content
    * - ``hn_cpl_engine``
-     - Pipeline P0 to P3, CQ and SQ state, wait lists, ops queue, fence walk,
-       tag free merge
+     - Admission P0, P1 registers, SQ map, ops and freed-tag queues,
+       credits, tag free merge
+   * - ``hn_cpl_engine_cq``
+     - P2 and P3, CQ state RAM and forwarding, wait lists, parking cap, CQE
+       build
+   * - ``hn_cpl_engine_walk``
+     - Fence walk
    * - ``hn_cpl_engine_write``
      - CQE job queue, AW and W registers, 32 outstanding writes, B handling
    * - ``hn_cpl_engine_coal``
@@ -73,15 +78,18 @@ rotate chain keeps its ops-queue place from one pass to the next.
      - Work
    * - P0
      - Admission. The CQ of a completion is read from the SQ map flops.
-       The CQ configuration RAM is read. For a release or rotation, the
-       current list head is noted and its parked CQE is read.
+       The CQ configuration RAM and the CQ state RAM are read.
+       ``chead_rd_slot_o`` presents the SQ slot of the completion. For a
+       release or rotation, the current list head is noted and its parked
+       CQE is read.
    * - P1
-     - ``chead_rd_slot_o`` presents the SQ slot, and the consumed head is
-       registered. For a release or rotation, the SQ epoch of the parked CQE
-       is checked.
+     - The CQ state row is taken from the RAM or forwarded (section 2.2),
+       and the consumed head from the fetch unit's read register. For a
+       release or rotation, the SQ epoch of the parked CQE is checked.
    * - P2
-     - Head, tail, phase and list update, full test, CQE build, job push,
-       park write, link read or write, tag free, ops push
+     - Head, tail, phase and list update, full test, parked count and
+       capped flag, CQE build, job push, park write, link read or write, tag
+       free, ops push, CQ state write
    * - P3
      - New list head from the link RAM after a pop
 
@@ -93,9 +101,16 @@ cycles.
 2.2 Same-CQ forwarding
 ----------------------
 
-P2 reads and writes the CQ flops in one cycle, so two operations on one CQ in
-consecutive cycles see each other without a stall. Back-to-back CQEs to one
-CQ get consecutive tails. A head update followed by a completion sees the new
+The CQ state row (head, tail, phase, list tail, release pending and parked
+count) is read at P0 and written at P2. The RAM returns the old row when it
+is read in the cycle of a write to the same address, and an operation in P1
+was read before the write of the operation ahead of it. P1 therefore takes
+the row, in this order of priority, from the P2 write of the same cycle,
+from the write register that holds the P2 write of the cycle before, or from
+the RAM, and registers it for P2. This is the forwarding of the arbiter's slot
+RAM with one more stage between read and write. Two operations on one CQ in
+consecutive cycles see each other without a stall, and back-to-back CQEs to
+one CQ get consecutive tails. A head update followed by a completion sees the new
 head, and a completion parked just before a head update is released by it.
 After a pop, the new list head arrives from the link RAM in P3 and is
 forwarded to P0 and P2 in that cycle. A release whose noted head no longer
@@ -113,7 +128,26 @@ unless one is already running. Each pass of the chain posts the oldest parked
 CQE while the CQ has room. A chain posts one CQE every 3 cycles, and chains
 of different CQs interleave, up to 4 at a time.
 
-2.4 Writes and vectors
+2.4 Parking cap
+---------------
+
+The parked count of a CQ is part of its state row. P2 adds one for a parked
+CQE and takes one off for every CQE that leaves the wait list, whether it is
+posted, flushed or discarded. A rotation that links a CQE at the tail again
+leaves the count alone. At each change P2 decides the capped flag of the CQ
+again from the new count and the cap of the CQ's function, which is held in
+flops per function (``park_cap_cfg_i``, reset ``NUM_TAGS`` / 4). A cap of 0
+never caps. The flags of all CQs are one flop vector, driven on
+``cq_capped_o`` together with the SQ map on ``sq_cq_o``, so the arbiter can
+look up the CQ of the SQ at the head of a ready list. A CQ creation or
+deletion clears its flag and its count.
+
+The flag is set in the cycle after the P2 of the parking that reaches the
+cap. The arbiter reads it in its stage two, so every pop that enters stage
+two from then on sees it, and only grants already made can still add to
+the count.
+
+2.5 Writes and vectors
 ----------------------
 
 A CQE job takes a free outstanding entry (32 entries, ID ``{MID_CPL, entry}``)
@@ -128,17 +162,78 @@ host master's own answer to a write it did not issue, and it only returns
 the tag. Tags from the pipeline and from B responses are merged into the
 ``tag_free`` register in alternate order.
 
-2.5 Coalescing
+2.6 Coalescing
 --------------
 
-Each vector holds a count of events and a time in 100 us units, counted by a
-prescaler of 38,400 cycles. An event fires at once for the admin CQ's vector,
-for a vector with coalescing disabled, when THR or TIME of the function is 0,
-or when THR events are already held. Otherwise it is held. A scan visits one
-vector per cycle and fires a held vector once TIME prescaler ticks have
-passed since its first held event, which is between TIME - 1 and TIME units
-after it, plus at most ``NUM_VI`` cycles. The ``vec`` output register
-sends one event every 2 cycles at most.
+Each vector keeps its held count, its tick count and its function in flops,
+and the prescaler value at its first held event in the phase RAM. The
+prescaler runs free with a period of 38,400 cycles and ticks when it wraps.
+An event fires at once for the admin CQ's vector, for a vector with
+coalescing disabled, when THR or TIME of the function is 0, or when THR
+events are already held. Otherwise it is held. A first held event writes the
+prescaler value to the phase RAM and sets the tick count to 0, or to 1 when
+the prescaler wraps in that cycle.
+
+The time since the first held event is ticks x 38,400 + prescaler - phase.
+A vector is due once this reaches TIME x 38,400 - ``LEAD``, with ``LEAD`` =
+``NUM_VI`` + 6 cycles. A lead counter runs ``LEAD`` cycles ahead of the
+prescaler, modulo 38,400, with a flag that is set while it has wrapped and
+the prescaler has not. The vector is then due when its ticks plus the flag
+exceed TIME, or equal TIME with the lead counter at or above the phase, so
+no adder follows the RAM read. The time scan visits one vector per cycle in
+the stages below.
+
+.. list-table:: Time scan
+   :header-rows: 1
+   :widths: 10 90
+
+   * - Stage
+     - Work
+   * - S0
+     - Phase RAM read at the scan address, function of the vector
+   * - S1
+     - Ticks the vector will have in S2 compared with TIME (above, equal,
+       one below)
+   * - S2
+     - Phase registered from the RAM and compared with the lead counter,
+       held bit read, due flag
+   * - S3
+     - Fire into the ``vec`` output register
+
+A due vector in S3 waits while the output register is full, and the scan
+waits with it. The stages behind it keep their entries, and a tick during
+the wait moves the S2 tick compare up by one. ``ready_o`` is low while S3
+holds a due vector, so a fire from the scan never meets an event, and a B
+response waits until S3 is empty. An entry is dropped when its vector
+fires on an event or is cleared while it is in S2, when its function is
+cleared while it is in S3, and when a first held event of its vector is
+written at or after the RAM read of its phase. No vector therefore fires
+on the phase of an earlier hold.
+
+The window of a time fire is given below. It is counted from the B
+handshake on ``b_i`` that raised the first held event to the rise of
+``vec_valid_o``, while ``vec_ready_i`` stays high and no other message is
+sent in the meantime.
+
+.. list-table:: Time fire window at the unit
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Bound
+     - Cycles
+   * - Earliest
+     - TIME x 38,400 - (``NUM_VI`` + 4)
+   * - Latest
+     - TIME x 38,400 - 5
+
+Each message sent while the vector is due holds S3 for one cycle, and each
+cycle that ``vec_ready_i`` is low while a message waits holds it for one
+more, so the fire is later by that many cycles. The 5 cycles left before
+TIME units are for the B register of the host master mux (1 cycle) and for
+the MSI-X unit, which must raise ``msix_valid_o`` within 4 cycles of the
+rise of ``vec_valid_o``, including the wake of its gated clock. This
+gives the window of section 6.4 of the specification. The ``vec`` output
+register sends one event every 2 cycles at most.
 
 3. Memories
 ===========
@@ -163,27 +258,47 @@ The arrays are listed below for the large build.
      - 1,024 x 10
      - 1R1W by tag
    * - CQ state
-     - 514 x 55
-     - Flops: valid, function, admin, head, tail, phase, list valid, list
-       head and tail, release pending
+     - 514 x 47
+     - 1R1W: head, tail, phase, list tail, release pending, parked count.
+       Read at P0, written at P2.
+   * - CQ flags
+     - 514 x 20
+     - Flops: valid, function, admin, list valid, list head, capped
    * - SQ map
      - 514 x 14
      - Flops: CQ slot and epoch
+   * - Parking caps
+     - 64 x 11
+     - Flops
    * - Coalescing
      - 514 x 25 and 64 x 16
-     - Flops
+     - Flops: held bit, held count, ticks, function and disable bit of each
+       vector, THR and TIME of each function
+   * - Coalescing phase
+     - 514 x 16
+     - 1R1W: prescaler value at the first held event, read by the time scan
    * - Outstanding writes
      - 32 x 38
      - Flops
 
 The RAMs are read only for a CQ or tag written since reset, because the CQ
-valid and list valid flops guard them.
+valid and list valid flops guard them. A row of the CQ state RAM read for a
+CQ that was never created is never written back, because P2 writes the row
+only for an operation that changes it on a valid CQ or for the creation.
+
+Some CQ state stays in flops for a reason. The list head is written at P3
+from the link RAM, a second write in the cycle of a P2 write, and the fence
+walk reads it with the list valid bit. Valid and function are cleared for
+every CQ of a function in one cycle at a function clear, and read by the
+fence walk. The SQ map is read at P0 to find the CQ before the CQ state can
+be read, and the arbiter reads it too.
 
 4. Context events and resets
 ============================
 
 ``QEVT_CREATE_CQ`` writes the configuration RAM at P0 and sets head and tail
-to 0, phase to 1 and the list to empty at P2. ``QEVT_CREATE_SQ`` writes the
+to 0, phase to 1, the list to empty, the parked count to 0 and the capped
+flag to 0 at P2. ``QEVT_CREATE_SQ`` writes the
 SQ map at P0, so every later completion of that SQ finds its CQ.
 ``QEVT_DELETE_CQ`` marks the CQ invalid and starts a flush chain.
 ``QEVT_DELETE_SQ`` advances the SQ's 4-bit epoch, and a parked CQE of an
@@ -269,3 +384,8 @@ The items below are not built.
 - Completion inputs wait while head updates arrive in every cycle.
 - Completions of every CQ wait while an SQ deletion rotates a wait list.
 - The unit has not been synthesized or timed.
+- The SQ map (514 x 14) stays in flops. Moving it to RAM would put its
+  read one stage ahead of admission.
+- A new parking cap is applied to a CQ only at its next count change, so a
+  CQ capped under the old cap stays capped until a CQE of it is parked or
+  leaves the wait list.
