@@ -63,6 +63,9 @@ class hn_tb_backend;
 
   // Chunks one tag may have open at once, 0 for no limit
   int unsigned               chunk_window;
+
+  // Completions report Success even for a tag that saw a chunk with the error flag
+  bit                        cpl_success;
   hn_pkg::be_abort_t         abort_log              [$];
 
   // Figures
@@ -253,7 +256,7 @@ class hn_tb_backend;
     cpl.dw0    = 32'h0;
     if (state.aborted) begin
       cpl.status.sc = hn_pkg::SC_ABORT_REQUESTED;
-    end else if (state.error) begin
+    end else if (state.error && !cpl_success) begin
       cpl.status.sc = hn_pkg::SC_DATA_XFER_ERROR;
     end
     cpl_q.push_back(cpl);

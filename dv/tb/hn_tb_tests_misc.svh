@@ -7,6 +7,7 @@
     case (name)
       "top_invalid_db_stride": test_invalid_db_stride();
       "top_write_error":       test_write_error();
+      "top_write_error_status": test_write_error_status();
       default:                 found = 1'b0;
     endcase
   endtask
@@ -147,6 +148,8 @@
   int unsigned watch_late_flagged;
   int unsigned watch_late_open;
   int unsigned watch_requested_before;
+  longint      watch_error_cycle;
+  longint      watch_cpl_cycle;
 
   // Follows the chunks of one command on the back-end and host master ports. Every chunk
   // requested once a Transfer done with the error flag has been seen must end with the flag and
@@ -172,6 +175,11 @@
         end
       end
       if (watch_tag < 0) continue;
+
+      if (vif.be_cpl_valid && vif.be_cpl_ready && vif.be_cpl.tag == watch_tag &&
+          watch_cpl_cycle < 0) begin
+        watch_cpl_cycle = model.cycle;
+      end
 
       // Requests are taken before the Transfer done of the same cycle is known
       if (vif.be_xfer_valid && vif.be_xfer_ready && vif.be_xfer.tag == watch_tag) begin
@@ -222,6 +230,7 @@
         if (vif.be_done.error && !watch_error_known) begin
           watch_error_known      = 1;
           watch_requested_before = requested;
+          watch_error_cycle      = model.cycle;
         end
       end
       watch_late_open = late_offset.size();
@@ -245,6 +254,8 @@
     watch_late_flagged     = 0;
     watch_late_open        = 0;
     watch_requested_before = 0;
+    watch_error_cycle      = -1;
+    watch_cpl_cycle        = -1;
     fork
       watch_write_error(cmd);
     join_none
@@ -257,7 +268,10 @@
     mem.clear_errors();
 
     // With at most the window open, the error is seen before the request after the window
-    expected_late = bytes / 512 - (bad_page * 4096 / 512 + backend.chunk_window);
+    expected_late = 0;
+    if (backend.chunk_window != 0) begin
+      expected_late = bytes / 512 - (bad_page * 4096 / 512 + backend.chunk_window);
+    end
     $display("[%0d] %s: %0d of %0d chunks requested after the error, %0d of them flagged",
              model.cycle, cfg.test_name, watch_late_chunks, bytes / 512, watch_late_flagged);
     if (watch_tag == -1) begin
@@ -276,6 +290,44 @@
                  expected_late
                  ));
     end
+  endtask
+
+  // The back end completes every command with Success, so Data Transfer Error in the CQE must be
+  // the block's own status, taken whether the completion came after the error or ahead of it
+  task test_write_error_status();
+    hn_tb_host h;
+    fw.assign_vf(1, 4, 4);
+    h = host_of(1);
+    h.enable();
+    h.create_cq(1, 64, 1, 1);
+    h.create_sq(1, 16, 1);
+    fork
+      watch_error_flags();
+    join_none
+    backend.cpl_success = 1;
+
+    // Completion once every chunk is done, so after the error
+    cfg.be_early_cpl     = 0;
+    backend.chunk_window = 2;
+    write_error_case(h, 1, 8 * 4096, PRP_LIST, 1, hn_pkg::AXI_RESP_SLVERR);
+    if (watch_cpl_cycle < watch_error_cycle) begin
+      model.fail($sformatf("completion at cycle %0d came ahead of the error at cycle %0d",
+                           watch_cpl_cycle, watch_error_cycle));
+    end
+
+    // Completion as soon as the last chunk is requested, error on the last page
+    cfg.be_early_cpl     = 100;
+    backend.chunk_window = 0;
+    write_error_case(h, 1, 4 * 4096, PRP_LIST, 3, hn_pkg::AXI_RESP_DECERR);
+    if (watch_cpl_cycle < 0 || watch_cpl_cycle > watch_error_cycle) begin
+      model.fail($sformatf("completion at cycle %0d did not come ahead of the error at cycle %0d",
+                           watch_cpl_cycle, watch_error_cycle));
+    end
+    $display("[%0d] %s: completion %0d cycles ahead of the error in the second case", model.cycle,
+             cfg.test_name, watch_error_cycle - watch_cpl_cycle);
+    backend.cpl_success = 0;
+    cfg.be_early_cpl = 50;
+    traffic(h, 1, 20, 8, 8);
   endtask
 
   task test_write_error();
