@@ -236,7 +236,8 @@ it. It then forwards the request to the PRP engine as
 status. The PRP engine checks a firmware request's generation against the
 context and refuses a mismatch with ``fw_xfer_refused``. For an accepted
 firmware request it sends ``chunk_start``, which the tracker counts. A
-failed back-end request becomes a skipped segment. The PRP engine then splits the chunk at page boundaries into one or two ``seg`` segments
+failed back-end request becomes a skipped segment with ``CHUNK_DATA_ERR``, or
+``CHUNK_FENCED`` when its function is fenced. The PRP engine then splits the chunk at page boundaries into one or two ``seg`` segments
 with host addresses. ``seg.buf_off`` is the byte offset of the segment within
 the chunk's buffer (buffers are filled from byte 0). PRP list entries are
 read with ID ``{MID_PRP, index}``. A bad PRP entry offset gives a segment with
