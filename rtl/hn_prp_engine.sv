@@ -55,7 +55,8 @@ module hn_prp_engine
   localparam int unsigned FENCE_W = (NUM_FUNC > 1) ? $clog2(NUM_FUNC) : 1;
   localparam int unsigned TAG_IDX_W = $clog2(NUM_TAGS);
   localparam int unsigned NUM_LINES = 8;
-  localparam int unsigned NUM_PARK = 4;
+  localparam int unsigned NUM_PARK = 5;
+  localparam int unsigned NUM_HELD = 4;
   localparam int unsigned PARK_W = $clog2(NUM_PARK);
   localparam int unsigned SEQ_W = 6;
   localparam int unsigned IDX_W = 10;
@@ -97,7 +98,7 @@ module hn_prp_engine
     seg_t             seg1;
   } out_rec_t;
 
-  // Stage 2 view of one chunk
+  // Stage 3 view of one chunk
   typedef struct packed {
     req_t             req;
     ctx_row_t         row;
@@ -123,7 +124,7 @@ module hn_prp_engine
     logic [2:0]       pos0;
     logic [2:0]       pos1;
     logic             adv;
-  } s2_t;
+  } s3_t;
 
   // ==========================================================================
   // Context RAM
@@ -159,8 +160,14 @@ module hn_prp_engine
   logic                     s1_advance;
 
   logic                     s2_valid_q;
-  s2_t                      s2_q;
+  req_t                     s2_req_q;
+  ctx_row_t                 s2_row_q;
+  logic                     s2_fenced_q;
   logic                     s2_advance;
+
+  logic                     s3_valid_q;
+  s3_t                      s3_q;
+  logic                     s3_advance;
 
   logic                     wb_valid_q;
   tag_t                     wb_tag_q;
@@ -184,17 +191,17 @@ module hn_prp_engine
   // Stage 0: request select
   // ==========================================================================
   // Order: walk write-back, context write, replay of a parked chunk, firmware,
-  // back end. A chunk or context whose tag is already in stage 1, stage 2 or
-  // the write-back register waits, so the walk state is never read stale. A
-  // new chunk enters only if a park slot is free for it, so stage 2 never
-  // stalls on parking.
+  // back end. A chunk or context whose tag is already in stages 1 to 3 or the
+  // write-back register waits, so the walk state is never read stale. A new
+  // chunk enters only if a park slot is free for it, so stage 3 never stalls
+  // on parking.
 
   // Tags in flight are passed in, so the call is re-evaluated when they move
-  function automatic logic tag_busy(input tag_t tag, input logic [2:0] held_valid,
-                                    input tag_t [2:0] held_tag);
+  function automatic logic tag_busy(input tag_t tag, input logic [NUM_HELD-1:0] held_valid,
+                                    input tag_t [NUM_HELD-1:0] held_tag);
     logic hit;
     hit = 1'b0;
-    for (int i = 0; i < 3; i++) begin
+    for (int i = 0; i < NUM_HELD; i++) begin
       if (held_valid[i] && (held_tag[i] == tag)) begin
         hit = 1'b1;
       end
@@ -202,13 +209,14 @@ module hn_prp_engine
     return hit;
   endfunction
 
-  logic [2:0] busy_valid;
-  tag_t [2:0] busy_tag;
+  logic [NUM_HELD-1:0] busy_valid;
+  tag_t [NUM_HELD-1:0] busy_tag;
 
-  assign busy_valid  = {wb_valid_q, s2_valid_q, s1_valid_q};
+  assign busy_valid  = {wb_valid_q, s3_valid_q, s2_valid_q, s1_valid_q};
   assign busy_tag[0] = s1_req_q.xfer.tag;
-  assign busy_tag[1] = s2_q.req.xfer.tag;
-  assign busy_tag[2] = wb_tag_q;
+  assign busy_tag[1] = s2_req_q.xfer.tag;
+  assign busy_tag[2] = s3_q.req.xfer.tag;
+  assign busy_tag[3] = wb_tag_q;
 
   logic                 s0_go;
   logic [          2:0] new_inflight;
@@ -232,7 +240,10 @@ module hn_prp_engine
     if (s1_valid_q && !s1_req_q.replay) begin
       new_inflight = new_inflight + 3'd1;
     end
-    if (s2_valid_q && !s2_q.req.replay) begin
+    if (s2_valid_q && !s2_req_q.replay) begin
+      new_inflight = new_inflight + 3'd1;
+    end
+    if (s3_valid_q && !s3_q.req.replay) begin
       new_inflight = new_inflight + 3'd1;
     end
   end
@@ -328,7 +339,7 @@ module hn_prp_engine
   end
 
   // ==========================================================================
-  // Stage 1: context read and page arithmetic
+  // Stage 1: context read
   // ==========================================================================
   // Firmware requests are accepted here, once the generation has been read,
   // and only they push a chunk start. The tracker has already counted every
@@ -337,7 +348,6 @@ module hn_prp_engine
   logic fw_refuse;
   logic s1_drop;
   logic s1_push_start;
-  s2_t  s1_calc;
 
   assign fw_refuse         = (s1_src_q == SRC_FW) && (ram_rdata.gen != s1_gen_q);
   assign s1_advance        = !s2_valid_q || s2_advance;
@@ -347,70 +357,93 @@ module hn_prp_engine
   assign fw_xfer_ready_o   = s1_valid_q && (s1_src_q == SRC_FW) && s1_advance;
   assign fw_xfer_refused_o = fw_xfer_ready_o && fw_refuse;
 
-  logic [LSLOT_W-1:0] cur_next_slot;
-  logic [        4:0] geom_n;
-
-  hn_prp_engine_geom u_geom (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .valid_i     (s1_valid_q),
-      .prp1_off_i  (ram_rdata.prp1[11:2]),
-      .prp2_off_i  (ram_rdata.prp2[11:0]),
-      .widx_i      (ram_rdata.widx),
-      .werr_i      (ram_rdata.werr),
-      .offset_i    (s1_req_q.xfer.offset),
-      .len_dw_i    (s1_req_q.xfer.len_dw),
-      .total_i     (s1_req_q.xfer.total),
-      .in0_o       (s1_calc.in0),
-      .list_o      (s1_calc.list),
-      .nent_o      (s1_calc.nent),
-      .off0_o      (s1_calc.off0),
-      .e0_o        (s1_calc.e0),
-      .e1_o        (s1_calc.e1),
-      .split_o     (s1_calc.split),
-      .len0_o      (s1_calc.len0),
-      .len1_o      (s1_calc.len1),
-      .chain_o     (s1_calc.chain_c),
-      .cnt_o       (s1_calc.cnt_c),
-      .idx_next_o  (s1_calc.idx_n),
-      .list_err_o  (s1_calc.list_err),
-      .use0_cur_o  (s1_calc.use0_c),
-      .use0_next_o (s1_calc.use0_n),
-      .use1_cur_o  (s1_calc.use1_c),
-      .use1_next_o (s1_calc.use1_n),
-      .pos0_o      (s1_calc.pos0),
-      .pos1_o      (s1_calc.pos1),
-      .range_err_o (s1_calc.range_err),
-      .advance_o   (s1_calc.adv),
-      .next_slot_i (cur_next_slot[8:0]),
-      .next_rem_i  (s2_q.nent - s2_q.idx_n),
-      .next_chain_o(geom_n[4]),
-      .next_cnt_o  (geom_n[3:0])
-  );
-
-  always_comb begin
-    s1_calc.req    = s1_req_q;
-    s1_calc.row    = ram_rdata;
-    s1_calc.fenced = func_fence_i[FENCE_W'(ram_rdata.func)];
-    if (s1_push_start) begin
-      s1_calc.req.seq = start_seq;
-    end
-  end
-
+  // The row is registered before any arithmetic, because the RAM output
+  // arrives late through the wrapper's read-hold multiplexer.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      s2_valid_q <= 1'b0;
-      s2_q       <= '0;
+      s2_valid_q  <= 1'b0;
+      s2_req_q    <= '0;
+      s2_row_q    <= '0;
+      s2_fenced_q <= 1'b0;
     end else if (s1_advance) begin
       s2_valid_q <= s1_valid_q && !s1_drop;
       if (s1_valid_q) begin
-        s2_q <= s1_calc;
+        s2_req_q    <= s1_req_q;
+        s2_row_q    <= ram_rdata;
+        s2_fenced_q <= func_fence_i[FENCE_W'(ram_rdata.func)];
+        if (s1_push_start) begin
+          s2_req_q.seq <= start_seq;
+        end
       end
     end
   end
 
   // ==========================================================================
-  // Stage 2: list lookup, emit or park
+  // Stage 2: page arithmetic
+  // ==========================================================================
+
+  s3_t                s2_calc;
+  logic [LSLOT_W-1:0] cur_next_slot;
+  logic [        4:0] geom_n;
+
+  assign s2_advance = !s3_valid_q || s3_advance;
+
+  hn_prp_engine_geom u_geom (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .valid_i     (s2_valid_q),
+      .prp1_off_i  (s2_row_q.prp1[11:2]),
+      .prp2_off_i  (s2_row_q.prp2[11:0]),
+      .widx_i      (s2_row_q.widx),
+      .werr_i      (s2_row_q.werr),
+      .offset_i    (s2_req_q.xfer.offset),
+      .len_dw_i    (s2_req_q.xfer.len_dw),
+      .total_i     (s2_req_q.xfer.total),
+      .in0_o       (s2_calc.in0),
+      .list_o      (s2_calc.list),
+      .nent_o      (s2_calc.nent),
+      .off0_o      (s2_calc.off0),
+      .e0_o        (s2_calc.e0),
+      .e1_o        (s2_calc.e1),
+      .split_o     (s2_calc.split),
+      .len0_o      (s2_calc.len0),
+      .len1_o      (s2_calc.len1),
+      .chain_o     (s2_calc.chain_c),
+      .cnt_o       (s2_calc.cnt_c),
+      .idx_next_o  (s2_calc.idx_n),
+      .list_err_o  (s2_calc.list_err),
+      .use0_cur_o  (s2_calc.use0_c),
+      .use0_next_o (s2_calc.use0_n),
+      .use1_cur_o  (s2_calc.use1_c),
+      .use1_next_o (s2_calc.use1_n),
+      .pos0_o      (s2_calc.pos0),
+      .pos1_o      (s2_calc.pos1),
+      .range_err_o (s2_calc.range_err),
+      .advance_o   (s2_calc.adv),
+      .next_slot_i (cur_next_slot[8:0]),
+      .next_rem_i  (s3_q.nent - s3_q.idx_n),
+      .next_chain_o(geom_n[4]),
+      .next_cnt_o  (geom_n[3:0])
+  );
+
+  assign s2_calc.req    = s2_req_q;
+  assign s2_calc.row    = s2_row_q;
+  assign s2_calc.fenced = s2_fenced_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s3_valid_q <= 1'b0;
+      s3_q       <= '0;
+    end else if (s2_advance) begin
+      s3_valid_q <= s2_valid_q;
+      if (s2_valid_q) begin
+        s3_q <= s2_calc;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Stage 3: list lookup, emit or park
   // ==========================================================================
 
   logic          cur_full;
@@ -442,11 +475,11 @@ module hn_prp_engine
   ) u_lines (
       .clk_i             (clk_i),
       .rst_ni            (rst_ni),
-      .lk_tag_i          (s2_q.req.xfer.tag),
-      .lk_idx_cur_i      (s2_q.row.widx),
-      .lk_idx_next_i     (s2_q.idx_n),
-      .lk_pos_a_i        (s2_q.pos0),
-      .lk_pos_b_i        (s2_q.pos1),
+      .lk_tag_i          (s3_q.req.xfer.tag),
+      .lk_idx_cur_i      (s3_q.row.widx),
+      .lk_idx_next_i     (s3_q.idx_n),
+      .lk_pos_a_i        (s3_q.pos0),
+      .lk_pos_b_i        (s3_q.pos1),
       .cur_full_o        (cur_full),
       .cur_page_a_o      (cur_page_a),
       .cur_err_a_o       (cur_err_a),
@@ -461,17 +494,17 @@ module hn_prp_engine
       .emit_i            (go_emit),
       .need_cur_i        (need_c),
       .need_next_i       (need_n),
-      .more_i            (s2_q.idx_n < s2_q.nent),
-      .func_i            (s2_q.row.func),
-      .cur_slot_i        (s2_q.row.prp2[63:3]),
-      .cur_cnt_i         (s2_q.cnt_c),
-      .cur_chain_i       (s2_q.chain_c),
+      .more_i            (s3_q.idx_n < s3_q.nent),
+      .func_i            (s3_q.row.func),
+      .cur_slot_i        (s3_q.row.prp2[63:3]),
+      .cur_cnt_i         (s3_q.cnt_c),
+      .cur_chain_i       (s3_q.chain_c),
       .next_cnt_i        (geom_n[3:0]),
       .next_chain_i      (geom_n[4]),
       .wait_o            (wait_mask),
       .prefetch_o        (prefetch),
-      .clr_demand_valid_i(s2_valid_q && go_emit),
-      .clr_demand_tag_i  (s2_q.req.xfer.tag),
+      .clr_demand_valid_i(s3_valid_q && go_emit),
+      .clr_demand_tag_i  (s3_q.req.xfer.tag),
       .inval_valid_i     (ctx_take),
       .inval_tag_i       (ctx_i.tag),
       .func_fence_i      (func_fence_i),
@@ -487,82 +520,82 @@ module hn_prp_engine
 
   // Lines the chunk needs. The line after the current one is addressed from
   // the current line, so it can only be fetched once that line has landed.
-  assign need_c     = s2_q.use0_c || s2_q.use1_c || s2_q.adv;
-  assign need_n     = s2_q.use0_n || s2_q.use1_n;
+  assign need_c     = s3_q.use0_c || s3_q.use1_c || s3_q.adv;
+  assign need_n     = s3_q.use0_n || s3_q.use1_n;
   assign n_err_only = cur_full && (cur_next_err != CHUNK_OK);
   assign ok_c       = !need_c || cur_full;
   assign ok_n       = !need_n || nxt_full || n_err_only;
 
   logic direct;
 
-  assign direct = s2_q.fenced || s2_q.req.failed || !s2_q.list || (s2_q.list_err != CHUNK_OK)
-                || s2_q.range_err;
+  assign direct = s3_q.fenced || s3_q.req.failed || !s3_q.list || (s3_q.list_err != CHUNK_OK)
+                || s3_q.range_err;
   assign go_emit = !older_parked && (direct || (ok_c && ok_n));
   assign go_park = !go_emit;
 
-  assign chunk_valid = s2_valid_q && !direct && !older_parked;
+  assign chunk_valid = s3_valid_q && !direct && !older_parked;
 
   always_comb begin
     page0 = cur_page_a;
     err0  = cur_err_a;
-    page1 = s2_q.use1_c ? cur_page_b : nxt_page;
-    err1  = s2_q.use1_c ? cur_err_b : nxt_err;
-    if (s2_q.use1_n && n_err_only) begin
+    page1 = s3_q.use1_c ? cur_page_b : nxt_page;
+    err1  = s3_q.use1_c ? cur_err_b : nxt_err;
+    if (s3_q.use1_n && n_err_only) begin
       err1 = cur_next_err;
     end
-    if (!s2_q.list) begin
-      page0 = s2_q.row.prp2[63:12];
-      page1 = s2_q.row.prp2[63:12];
-      err0  = (s2_q.e0 == '0) && (s2_q.row.prp2[11:0] == 12'b0) ? CHUNK_OK : CHUNK_PRP_ERR;
-      err1  = (s2_q.e1 == '0) && (s2_q.row.prp2[11:0] == 12'b0) ? CHUNK_OK : CHUNK_PRP_ERR;
-    end else if (s2_q.list_err != CHUNK_OK) begin
-      err0 = s2_q.list_err;
-      err1 = s2_q.list_err;
-    end else if (s2_q.range_err) begin
+    if (!s3_q.list) begin
+      page0 = s3_q.row.prp2[63:12];
+      page1 = s3_q.row.prp2[63:12];
+      err0  = (s3_q.e0 == '0) && (s3_q.row.prp2[11:0] == 12'b0) ? CHUNK_OK : CHUNK_PRP_ERR;
+      err1  = (s3_q.e1 == '0) && (s3_q.row.prp2[11:0] == 12'b0) ? CHUNK_OK : CHUNK_PRP_ERR;
+    end else if (s3_q.list_err != CHUNK_OK) begin
+      err0 = s3_q.list_err;
+      err1 = s3_q.list_err;
+    end else if (s3_q.range_err) begin
       err0 = CHUNK_PRP_ERR;
       err1 = CHUNK_PRP_ERR;
     end
-    if (s2_q.in0) begin
-      page0 = s2_q.row.prp1[63:12];
+    if (s3_q.in0) begin
+      page0 = s3_q.row.prp1[63:12];
       err0  = CHUNK_OK;
     end
-    if (s2_q.row.prp1[1:0] != 2'b0) begin
+    if (s3_q.row.prp1[1:0] != 2'b0) begin
       err0 = CHUNK_PRP_ERR;
       err1 = CHUNK_PRP_ERR;
     end
-    if (s2_q.req.failed) begin
+    if (s3_q.req.failed) begin
       err0 = CHUNK_DATA_ERR;
       err1 = CHUNK_DATA_ERR;
     end
-    if (s2_q.fenced) begin
+    if (s3_q.fenced) begin
       err0 = CHUNK_FENCED;
       err1 = CHUNK_FENCED;
     end
 
     rec              = '0;
-    rec.seq          = s2_q.req.seq;
-    rec.has1         = s2_q.split;
-    rec.seg0.tag     = s2_q.req.xfer.tag;
-    rec.seg0.func    = s2_q.row.func;
-    rec.seg0.dir     = s2_q.req.xfer.dir;
-    rec.seg0.handle  = s2_q.req.xfer.handle;
-    rec.seg0.from_fw = s2_q.req.from_fw;
-    rec.seg0.haddr   = {page0, s2_q.off0};
-    rec.seg0.len     = s2_q.len0;
+    rec.seq          = s3_q.req.seq;
+    rec.has1         = s3_q.split;
+    rec.seg0.tag     = s3_q.req.xfer.tag;
+    rec.seg0.func    = s3_q.row.func;
+    rec.seg0.dir     = s3_q.req.xfer.dir;
+    rec.seg0.handle  = s3_q.req.xfer.handle;
+    rec.seg0.from_fw = s3_q.req.from_fw;
+    rec.seg0.haddr   = {page0, s3_q.off0};
+    rec.seg0.len     = s3_q.len0;
     rec.seg0.buf_off = '0;
     rec.seg0.first   = 1'b1;
-    rec.seg0.last    = !s2_q.split;
+    rec.seg0.last    = !s3_q.split;
     rec.seg0.skip    = err0;
     rec.seg1         = rec.seg0;
     rec.seg1.haddr   = {page1, 12'b0};
-    rec.seg1.len     = s2_q.len1;
-    rec.seg1.buf_off = s2_q.len0[8:0];
+    rec.seg1.len     = s3_q.len1;
+    rec.seg1.buf_off = s3_q.len0[8:0];
     rec.seg1.first   = 1'b0;
     rec.seg1.last    = 1'b1;
     rec.seg1.skip    = err1;
   end
 
-  assign s2_advance = !s2_valid_q || go_park || !out_full;
+  assign s3_advance = !s3_valid_q || go_park || !out_full;
 
   // Walk write-back when the next chunk starts in the next line, or when a
   // list entry failed. A failed entry is kept in werr, so every later chunk
@@ -572,16 +605,16 @@ module hn_prp_engine
 
   always_comb begin
     entry_err = CHUNK_OK;
-    if ((s2_q.use1_c || s2_q.use1_n) && (err1 != CHUNK_OK)) begin
+    if ((s3_q.use1_c || s3_q.use1_n) && (err1 != CHUNK_OK)) begin
       entry_err = err1;
     end
-    if (s2_q.use0_c && (err0 != CHUNK_OK)) begin
+    if (s3_q.use0_c && (err0 != CHUNK_OK)) begin
       entry_err = err0;
     end
   end
 
-  assign wb_load = s2_valid_q && go_emit && !out_full && !direct
-                && (s2_q.adv || (entry_err != CHUNK_OK));
+  assign wb_load = s3_valid_q && go_emit && !out_full && !direct
+                && (s3_q.adv || (entry_err != CHUNK_OK));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -591,11 +624,11 @@ module hn_prp_engine
     end else begin
       wb_valid_q <= wb_load;
       if (wb_load) begin
-        wb_tag_q <= s2_q.req.xfer.tag;
-        wb_row_q <= s2_q.row;
-        if (s2_q.adv) begin
+        wb_tag_q <= s3_q.req.xfer.tag;
+        wb_row_q <= s3_q.row;
+        if (s3_q.adv) begin
           wb_row_q.prp2 <= {cur_next_slot, 3'b0};
-          wb_row_q.widx <= s2_q.idx_n;
+          wb_row_q.widx <= s3_q.idx_n;
           wb_row_q.werr <= cur_next_err;
         end
         if (entry_err != CHUNK_OK) begin
@@ -613,13 +646,14 @@ module hn_prp_engine
   logic park_again;
   logic park_release;
 
-  assign park_new     = s2_valid_q && go_park && !s2_q.req.replay;
-  assign park_again   = s2_valid_q && go_park && s2_q.req.replay;
-  assign park_release = s2_valid_q && go_emit && !out_full && s2_q.req.replay;
+  assign park_new     = s3_valid_q && go_park && !s3_q.req.replay;
+  assign park_again   = s3_valid_q && go_park && s3_q.req.replay;
+  assign park_release = s3_valid_q && go_emit && !out_full && s3_q.req.replay;
 
   hn_prp_engine_park #(
       .NUM_LINES(NUM_LINES),
       .NUM_PARK (NUM_PARK),
+      .NUM_HELD (NUM_HELD),
       .REQ_W    ($bits(req_t))
   ) u_park (
       .clk_i         (clk_i),
@@ -632,12 +666,12 @@ module hn_prp_engine
       .replay_req_o  (replay_req),
       .replay_take_i (replay_take),
       .free_count_o  (park_free),
-      .s2_tag_i      (s2_q.req.xfer.tag),
-      .s2_replay_i   (s2_q.req.replay),
-      .s2_slot_i     (s2_q.req.park),
+      .s3_tag_i      (s3_q.req.xfer.tag),
+      .s3_replay_i   (s3_q.req.replay),
+      .s3_slot_i     (s3_q.req.park),
       .older_parked_o(older_parked),
       .park_new_i    (park_new),
-      .park_req_i    (s2_q.req),
+      .park_req_i    (s3_q.req),
       .park_wait_i   (wait_mask),
       .repark_i      (park_again),
       .release_i     (park_release),
@@ -653,7 +687,7 @@ module hn_prp_engine
   logic out_push;
   logic out_busy;
 
-  assign out_push = s2_valid_q && go_emit && !out_full;
+  assign out_push = s3_valid_q && go_emit && !out_full;
 
   hn_prp_engine_out #(
       .SEQ_W(SEQ_W)
@@ -685,15 +719,30 @@ module hn_prp_engine
   // Idle when no request is in the pipeline or parked, no list read is
   // pending or queued, and no chunk_start or segment waits to leave.
 
-  assign idle_o = !s1_valid_q && !s2_valid_q && !wb_valid_q && park_empty
+  assign idle_o = !s1_valid_q && !s2_valid_q && !s3_valid_q && !wb_valid_q && park_empty
                 && !out_busy && !lines_busy;
 
   // ==========================================================================
   // Assertions
   // ==========================================================================
 
+  // One tag at most in stages 1 to 3 and the write-back register
+  logic tag_twice;
+
+  always_comb begin
+    tag_twice = 1'b0;
+    for (int i = 0; i < NUM_HELD; i++) begin
+      for (int j = i + 1; j < NUM_HELD; j++) begin
+        if (busy_valid[i] && busy_valid[j] && (busy_tag[i] == busy_tag[j])) begin
+          tag_twice = 1'b1;
+        end
+      end
+    end
+  end
+
   // disable iff reads the asynchronous reset, which Verilator takes for a synchronous use
   /* verilator lint_off SYNCASYNCNET */
+  `HN_ASSERT(a_tag_once, !tag_twice)
   `HN_ASSERT_HANDSHAKE(a_start_hs, chunk_start_valid_o, chunk_start_ready_i, chunk_start_tag_o)
   `HN_ASSERT_HANDSHAKE(a_seg_hs, seg_valid_o, seg_ready_i, seg_o)
   `HN_ASSERT(a_refused_with_ready, fw_xfer_refused_o |-> fw_xfer_ready_o)
@@ -711,7 +760,7 @@ module hn_prp_engine
   `HN_COVER(c_prefetch, prefetch)
   `HN_COVER(c_walk_adv, wb_valid_q)
   `HN_COVER(c_refused, fw_xfer_refused_o)
-  `HN_COVER(c_failed_skip, out_push && s2_q.req.failed)
+  `HN_COVER(c_failed_skip, out_push && s3_q.req.failed)
   /* verilator lint_on SYNCASYNCNET */
 
 endmodule

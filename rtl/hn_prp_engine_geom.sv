@@ -12,7 +12,7 @@ module hn_prp_engine_geom
     input logic clk_i,
     input logic rst_ni,
 
-    // Chunk and walk state, read in stage 1
+    // Chunk and walk state, read in stage 2
     input logic                         valid_i,
     input logic          [        11:2] prp1_off_i,
     input logic          [        11:0] prp2_off_i,
@@ -47,7 +47,7 @@ module hn_prp_engine_geom
     output logic                      range_err_o,
     output logic                      advance_o,
 
-    // Line after the current one, for stage 2
+    // Line after the current one, for stage 3
     input  logic [      8:0] next_slot_i,
     input  logic [IDX_W-1:0] next_rem_i,
     output logic             next_chain_o,

@@ -33,7 +33,7 @@ module hn_prp_engine_lines
     output hpage_t                      nxt_page_o,
     output chunk_status_e               nxt_err_o,
 
-    // Line demand of the chunk in stage 2
+    // Line demand of the chunk in stage 3
     input  logic                  chunk_valid_i,
     input  logic                  emit_i,
     input  logic                  need_cur_i,

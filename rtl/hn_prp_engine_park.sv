@@ -9,6 +9,7 @@ module hn_prp_engine_park
 #(
     parameter  int unsigned NUM_LINES = 8,
     parameter  int unsigned NUM_PARK  = 4,
+    parameter  int unsigned NUM_HELD  = 3,
     parameter  int unsigned REQ_W     = 8,
     localparam int unsigned PARK_W    = $clog2(NUM_PARK),
     localparam int unsigned COUNT_W   = $clog2(NUM_PARK + 1)
@@ -18,18 +19,18 @@ module hn_prp_engine_park
 
     // Replay toward stage 0
     input  logic [NUM_LINES-1:0] line_pend_i,
-    input  logic [          2:0] held_valid_i,
-    input  tag_t [          2:0] held_tag_i,
+    input  logic [ NUM_HELD-1:0] held_valid_i,
+    input  tag_t [ NUM_HELD-1:0] held_tag_i,
     output logic                 replay_valid_o,
     output logic [   PARK_W-1:0] replay_slot_o,
     output logic [    REQ_W-1:0] replay_req_o,
     input  logic                 replay_take_i,
     output logic [  COUNT_W-1:0] free_count_o,
 
-    // Stage 2 lookup and updates
-    input  tag_t                 s2_tag_i,
-    input  logic                 s2_replay_i,
-    input  logic [   PARK_W-1:0] s2_slot_i,
+    // Stage 3 lookup and updates
+    input  tag_t                 s3_tag_i,
+    input  logic                 s3_replay_i,
+    input  logic [   PARK_W-1:0] s3_slot_i,
     output logic                 older_parked_o,
     input  logic                 park_new_i,
     input  logic [    REQ_W-1:0] park_req_i,
@@ -67,7 +68,7 @@ module hn_prp_engine_park
   always_comb begin
     for (int p = 0; p < NUM_PARK; p++) begin
       elig[p] = valid_q[p] && !busy_q[p] && ((wait_q[p] & line_pend_i) == '0);
-      for (int h = 0; h < 3; h++) begin
+      for (int h = 0; h < NUM_HELD; h++) begin
         if (held_valid_i[h] && (held_tag_i[h] == tag_q[p])) begin
           elig[p] = 1'b0;
         end
@@ -98,7 +99,7 @@ module hn_prp_engine_park
   end
 
   // ==========================================================================
-  // Stage 2 lookup
+  // Stage 3 lookup
   // ==========================================================================
   // A new chunk waits behind any parked chunk of its tag, and a replayed one
   // behind the parked chunks that are older than it.
@@ -106,7 +107,7 @@ module hn_prp_engine_park
   always_comb begin
     older_parked_o = 1'b0;
     for (int p = 0; p < NUM_PARK; p++) begin
-      if (valid_q[p] && (tag_q[p] == s2_tag_i) && (!s2_replay_i || older_q[s2_slot_i][p])) begin
+      if (valid_q[p] && (tag_q[p] == s3_tag_i) && (!s3_replay_i || older_q[s3_slot_i][p])) begin
         older_parked_o = 1'b1;
       end
     end
@@ -141,13 +142,13 @@ module hn_prp_engine_park
       end
 
       if (repark_i) begin
-        busy_q[s2_slot_i] <= 1'b0;
-        wait_q[s2_slot_i] <= park_wait_i;
+        busy_q[s3_slot_i] <= 1'b0;
+        wait_q[s3_slot_i] <= park_wait_i;
       end
 
       if (release_i) begin
-        valid_q[s2_slot_i] <= 1'b0;
-        busy_q[s2_slot_i]  <= 1'b0;
+        valid_q[s3_slot_i] <= 1'b0;
+        busy_q[s3_slot_i]  <= 1'b0;
       end
 
       if (park_new_i) begin
@@ -157,7 +158,7 @@ module hn_prp_engine_park
         valid_q[new_slot] <= 1'b1;
         busy_q[new_slot]  <= 1'b0;
         req_q[new_slot]   <= park_req_i;
-        tag_q[new_slot]   <= s2_tag_i;
+        tag_q[new_slot]   <= s3_tag_i;
         wait_q[new_slot]  <= park_wait_i;
         older_q[new_slot] <= valid_q;
       end
@@ -184,7 +185,8 @@ module hn_prp_engine_park
   // disable iff reads the asynchronous reset, which Verilator takes for a synchronous use
   /* verilator lint_off SYNCASYNCNET */
   `HN_ASSERT(a_park_room, park_new_i |-> !valid_q[new_slot])
-  `HN_ASSERT(a_repark_busy, (repark_i || release_i) |-> (valid_q[s2_slot_i] && busy_q[s2_slot_i]))
+  `HN_ASSERT(a_slot_range, (repark_i || release_i) |-> (32'(s3_slot_i) < NUM_PARK))
+  `HN_ASSERT(a_repark_busy, (repark_i || release_i) |-> (valid_q[s3_slot_i] && busy_q[s3_slot_i]))
   `HN_ASSERT(a_no_ctx_for_parked, ctx_take_i |-> !ctx_tag_parked)
   `HN_COVER(c_park_full, valid_q == '1)
   /* verilator lint_on SYNCASYNCNET */
