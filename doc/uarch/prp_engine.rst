@@ -22,11 +22,11 @@ built from the parts below.
      - Context RAM (one port, one row per tag), request select, pipeline
        registers, line demand and segment build, walk write-back
    * - ``hn_prp_engine_geom``
-     - Page split and list line geometry of stage 1
+     - Page split and list line geometry of stage 2
    * - ``hn_prp_engine_lines``
      - Cache of eight PRP list lines and the list reads
    * - ``hn_prp_engine_park``
-     - Four park slots for chunks that wait for a list line
+     - Five park slots for chunks that wait for a list line
    * - ``hn_prp_engine_out``
      - Start queue and segment queue, four entries each
 
@@ -102,8 +102,8 @@ latency of 384 cycles consumes at 32 bytes a cycle.
 4. Pipeline
 ===========
 
-Each request passes the stages below. Without a list, one chunk enters every
-cycle that the context RAM is not written.
+Each request passes the stages below. Without a list, one chunk of a
+different tag enters every cycle that the context RAM is not written.
 
 .. list-table:: Pipeline stages
    :header-rows: 1
@@ -117,12 +117,25 @@ cycle that the context RAM is not written.
        write the context RAM.
    * - S1
      - Context available. Check a firmware request's generation and answer
-       it, and push its ``chunk_start``. Compute pages, lengths, entries and
-       the current line's geometry.
+       it, and push its ``chunk_start``. Sample the function's fence and
+       register the context row.
    * - S2
+     - Compute pages, lengths, entries and the current line's geometry from
+       the registered row.
+   * - S3
      - Look up the current and next line, then emit the chunk to the segment
        queue, or park it and allocate the missing line. Queue a read-ahead
        line and the walk write-back.
+
+The context row is registered in S1 and no arithmetic is done on the RAM
+output, because that output arrives late through the RAM wrapper's read-hold
+multiplexer. A request waits in S0 while its tag is in S1 to S3 or in the
+write-back register, so chunks of one tag enter at most once every four
+cycles, or every five when the walk is written back.
+
+Up to three new requests can be in S1 to S3, and each of them may park in
+S3. With five park slots, one request still enters every cycle while one
+chunk is parked.
 
 A firmware chunk's segments leave the segment queue only after its
 ``chunk_start`` has been taken. ``chunk_start`` leaves in the order of
@@ -141,8 +154,8 @@ The outcomes below hold inside the engine.
    * - Case
      - Outcome
    * - Two requests of one tag in flight
-     - S0 holds a request, context write or replay whose tag is in S1, S2
-       or the write-back register, so each reads the walk state its
+     - S0 holds a request, context write or replay whose tag is in S1, S2,
+       S3 or the write-back register, so each reads the walk state its
        predecessor wrote.
    * - Request of a tag that has a parked chunk
      - It parks behind it. A parked chunk replays only when no older parked
@@ -152,7 +165,7 @@ The outcomes below hold inside the engine.
        freed when they land.
    * - Park slot exhaustion
      - A new request enters S1 only when a park slot is free for it and for
-       every new request ahead of it, so S2 never stalls on parking.
+       every new request ahead of it, so S3 never stalls on parking.
    * - Line exhaustion
      - A chunk that cannot get a line parks without a wait set and retries.
 
@@ -194,9 +207,9 @@ The error rules below give each segment's ``skip``.
 7. Idle
 =======
 
-``idle_o`` is high when no request is in S1, S2 or the write-back register,
-no chunk is parked, no line read is queued or outstanding, and the start and
-segment queues are empty. Landed lines may stay cached while idle.
+``idle_o`` is high when no request is in S1, S2, S3 or the write-back
+register, no chunk is parked, no line read is queued or outstanding, and the
+start and segment queues are empty. Landed lines may stay cached while idle.
 
 8. Not built
 ============
