@@ -349,6 +349,19 @@ module hn_cpl_engine_coal
   `HN_ASSERT(a_lead_wrap, lead_wrap_q == ((32'(prescale_q) + LEAD) >= TICK_CYCLES))
   `HN_ASSERT(a_due_held, due3_q |-> pend_q[a3_q])
   `HN_ASSERT(a_fire_alone, scan_fire |-> !event_i)
+
+  // Phase of the current hold, kept beside the RAM to check the scan entries
+`ifndef SYNTHESIS
+  phase_t phase_shadow[NUM_VI];
+
+  always_ff @(posedge clk_i) begin
+    if (ev_first) begin
+      phase_shadow[ev] <= prescale_q;
+    end
+  end
+
+  `HN_ASSERT(a_phase_current, (v2_q && pend_q[a2_q]) |-> (phase2_q == phase_shadow[a2_q]))
+`endif
   /* verilator lint_on SYNCASYNCNET */
 
 endmodule
