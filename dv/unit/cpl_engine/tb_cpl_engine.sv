@@ -1214,6 +1214,152 @@ module tb_cpl_engine;
     end
   endtask
 
+  // Random traffic against a reference model of the held vectors. A vector
+  // that reaches THR + 1 events fires the cycle after that event's B
+  // response. A time fire comes in its window, later by one cycle for every
+  // message sent while it was due.
+  localparam int COAL_THR = 2;
+
+  typedef struct {
+    int cycle;
+    int vector;
+  } coal_msg_t;
+
+  int coal_tracked[4] = '{0, 1, 3, 4};
+  bit coal_model_on;
+  bit coal_is_tracked[NUM_VI];
+  coal_msg_t coal_msgs[$];
+  int coal_msg_cycles[$];
+  int coal_seen_events[NUM_VI];
+  int coal_held[NUM_VI];
+  int coal_first[NUM_VI];
+  int coal_thr_due[NUM_VI];
+  int coal_time_fires;
+  int coal_thr_fires;
+
+  always @(posedge clk) begin
+    if (coal_model_on && vec_valid && vec_ready) begin
+      coal_msgs.push_back('{cycle: cycle, vector: int'(vec.vi_slot)});
+      coal_msg_cycles.push_back(cycle);
+    end
+  end
+
+  function automatic int coal_msgs_between(int from, int to);
+    int n;
+    n = 0;
+    foreach (coal_msg_cycles[i]) if (coal_msg_cycles[i] >= from && coal_msg_cycles[i] < to) n++;
+    return n;
+  endfunction
+
+  task automatic coal_model_message(int v, int t);
+    int waited;
+    int late;
+    if (coal_thr_due[v] >= 0) begin
+      if (t != coal_thr_due[v]) begin
+        fail($sformatf(
+             "vector %0d: threshold message at %0d, expected at %0d", v, t, coal_thr_due[v]));
+      end
+      coal_thr_due[v] = -1;
+      coal_thr_fires++;
+    end else if (coal_held[v] > 0) begin
+      waited = t - coal_first[v];
+      late = TIME_UNIT - COAL_LATE +
+          coal_msgs_between(coal_first[v] + TIME_UNIT - COAL_EARLY - 2, t);
+      if (waited < TIME_UNIT - COAL_EARLY || waited > late) begin
+        fail($sformatf(
+             "vector %0d: time fire %0d cycles after its first held event, window %0d to %0d",
+             v,
+             waited,
+             TIME_UNIT - COAL_EARLY,
+             late
+             ));
+      end
+      coal_held[v] = 0;
+      coal_time_fires++;
+    end else begin
+      fail($sformatf("vector %0d: message at %0d with no event held", v, t));
+    end
+  endtask
+
+  // The counters read here were written at the rising edge of cycle t, so
+  // messages of that cycle are taken before its events, which they cannot cover
+  always @(negedge clk) begin
+    if (coal_model_on) begin
+      int t;
+      t = cycle - 1;
+      while (coal_msgs.size() > 0) begin
+        coal_msg_t m;
+        m = coal_msgs.pop_front();
+        if (coal_is_tracked[m.vector]) coal_model_message(m.vector, m.cycle);
+      end
+      foreach (coal_tracked[i]) begin
+        int v;
+        v = coal_vec_of(coal_tracked[i]);
+        while (coal_seen_events[v] < vec_events[v]) begin
+          coal_seen_events[v]++;
+          coal_held[v]++;
+          if (coal_held[v] == 1) coal_first[v] = t;
+          if (coal_held[v] == COAL_THR + 1) begin
+            coal_thr_due[v] = t + 1;
+            coal_held[v] = 0;
+          end
+        end
+      end
+    end
+  end
+
+  function automatic bit coal_model_busy();
+    foreach (coal_tracked[i]) begin
+      int v;
+      v = coal_vec_of(coal_tracked[i]);
+      if (coal_held[v] > 0 || coal_thr_due[v] >= 0) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  // Tracked vectors with THR 2 and TIME 1, and bursts on admin vectors
+  task automatic coal_traffic(int length);
+    int stop;
+    foreach (coal_tracked[i]) coal_set(coal_tracked[i], COAL_THR, 1);
+    wait_quiet("coalescing, traffic setup");
+    for (int v = 0; v < NUM_VI; v++) begin
+      coal_is_tracked[v] = 1'b0;
+      coal_seen_events[v] = vec_events[v];
+      coal_held[v] = 0;
+      coal_thr_due[v] = -1;
+    end
+    foreach (coal_tracked[i]) coal_is_tracked[coal_vec_of(coal_tracked[i])] = 1'b1;
+    coal_time_fires = 0;
+    coal_thr_fires = 0;
+    coal_model_on = 1'b1;
+
+    stop = cycle + length;
+    while (cycle < stop) begin
+      if (chance(5)) begin
+        repeat ($urandom_range(30, 5)) send_cpl(40 + 2 * $urandom_range(NUM_FUNC - 1));
+      end else begin
+        send_cpl(coal_sq_of(coal_tracked[$urandom_range(3)]));
+      end
+      wait_cycles($urandom_range(6000));
+    end
+    wait_quiet("coalescing, traffic");
+    stop = cycle + 2 * TIME_UNIT;
+    while (coal_model_busy() && cycle < stop) @(posedge clk);
+    wait_cycles(2);
+    if (coal_model_busy()) fail("traffic: held events never fired");
+    coal_model_on = 1'b0;
+
+    if (coal_time_fires == 0 || coal_thr_fires == 0) begin
+      fail($sformatf(
+           "traffic: %0d time fires and %0d threshold fires, expected some of each",
+           coal_time_fires,
+           coal_thr_fires
+           ));
+    end
+    $display("tb_cpl_engine: traffic, %0d time fires and %0d threshold fires as predicted",
+             coal_time_fires, coal_thr_fires);
+  endtask
+
   task automatic phase_coalescing();
     pct_vec_ready = 100;
     strict_vec = 1'b0;
@@ -1224,6 +1370,7 @@ module tb_cpl_engine;
     coal_after_clear();
     coal_phases($urandom_range(TIME_UNIT / 16));
     coal_phases(TIME_UNIT / 16 + $urandom_range(TIME_UNIT / 16));
+    coal_traffic(6 * TIME_UNIT);
 
     // Back to the reset settings
     for (int f = 0; f < NUM_FUNC; f++) coal_set(f, 0, 0);
