@@ -153,13 +153,21 @@ module hn_cpl_engine_coal
   //
   // A due vector in S3 holds the scan while the output register is full,
   // and the stages behind it keep their places. No event is taken during the
-  // hold, and a tick moves the tick compare of S2 up by one. An event or clear
-  // on a vector in S2 kills its entry, and a first held event kills an entry
-  // whose phase was read before it.
+  // hold, and a tick moves the tick compare of S2 up by one.
+  //
+  // Events reach the scan through the registers below, one cycle late, to
+  // keep the scan compares off the event path. A first held event kills the
+  // entry of its vector in S1 or S2, whose phase was read before the write,
+  // and an event fire kills the entry in S3 that S2 found due in the same
+  // cycle. A clear kills entries in S2 and S3 at once.
+
+  vidx_t              ev_q;
+  logic               ev_first_q;
+  logic               ev_fire_q;
 
   logic               stall;
   logic               scan_fire;
-  logic               clear3;
+  logic               kill3;
 
   logic               v1_q;
   vidx_t              a1_q;
@@ -183,9 +191,9 @@ module hn_cpl_engine_coal
   vidx_t              a3_q;
   func_t              f3_q;
 
-  assign clear3 = clear_i && (f3_q == clear_func_i);
-  assign stall = due3_q && vec_valid_q && !clear3;
-  assign scan_fire = due3_q && !vec_valid_q && !clear3;
+  assign kill3 = (ev_fire_q && (ev_q == a3_q)) || (clear_i && (f3_q == clear_func_i));
+  assign stall = due3_q && vec_valid_q && !kill3;
+  assign scan_fire = due3_q && !vec_valid_q && !kill3;
   assign scan_re = !stall;
 
   // Ticks at S2
@@ -195,11 +203,23 @@ module hn_cpl_engine_coal
   assign eq1 = ticks1 == time1;
   assign lt1 = (ticks1 + 1'b1) == time1;
 
-  assign kill2 = (ev_fire && (ev == a2_q)) || (clear_i && (vfunc_q[a2_q] == clear_func_i));
+  assign kill2 = (ev_first_q && (ev_q == a2_q)) || (clear_i && (vfunc_q[a2_q] == clear_func_i));
   assign phase_reached = lead_q >= phase2_q;
   assign due2 = v2_q && pend_q[a2_q] && !kill2
               && (gt2_q || (eq2_q && (lead_wrap_q || phase_reached))
                   || (lt2_q && lead_wrap_q && phase_reached));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ev_q       <= '0;
+      ev_first_q <= 1'b0;
+      ev_fire_q  <= 1'b0;
+    end else begin
+      ev_q       <= ev;
+      ev_first_q <= ev_first;
+      ev_fire_q  <= ev_fire;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -224,10 +244,10 @@ module hn_cpl_engine_coal
       end
     end else begin
       scan_q   <= next_vi(scan_q);
-      v1_q     <= !(ev_first && (ev == scan_q));
+      v1_q     <= 1'b1;
       a1_q     <= scan_q;
       f1_q     <= vfunc_q[scan_q][FIDX_W-1:0];
-      v2_q     <= v1_q && !(ev_first && (ev == a1_q));
+      v2_q     <= v1_q && !(ev_first_q && (ev_q == a1_q));
       a2_q     <= a1_q;
       phase2_q <= phase_rdata;
       gt2_q    <= gt1;
@@ -347,8 +367,9 @@ module hn_cpl_engine_coal
   `HN_ASSERT(a_scan_range, {1'b0, scan_q} < (VIDX_W + 1)'(NUM_VI))
   `HN_ASSERT(a_lead_phase, lead_q == phase_t'((32'(prescale_q) + LEAD) % TICK_CYCLES))
   `HN_ASSERT(a_lead_wrap, lead_wrap_q == ((32'(prescale_q) + LEAD) >= TICK_CYCLES))
-  `HN_ASSERT(a_due_held, due3_q |-> pend_q[a3_q])
+  `HN_ASSERT(a_due_held, (due3_q && !kill3) |-> pend_q[a3_q])
   `HN_ASSERT(a_fire_alone, scan_fire |-> !event_i)
+  `HN_ASSERT(a_stall_quiet, stall |-> !ev_first_q)
 
   // Phase of the current hold, kept beside the RAM to check the scan entries
 `ifndef SYNTHESIS
@@ -360,7 +381,7 @@ module hn_cpl_engine_coal
     end
   end
 
-  `HN_ASSERT(a_phase_current, (v2_q && pend_q[a2_q]) |-> (phase2_q == phase_shadow[a2_q]))
+  `HN_ASSERT(a_phase_current, (v2_q && pend_q[a2_q] && !kill2) |-> (phase2_q == phase_shadow[a2_q]))
 `endif
   /* verilator lint_on SYNCASYNCNET */
 

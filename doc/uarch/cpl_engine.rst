@@ -204,11 +204,14 @@ A due vector in S3 waits while the output register is full, and the scan
 waits with it. The stages behind it keep their entries, and a tick during
 the wait moves the S2 tick compare up by one. ``ready_o`` is low while S3
 holds a due vector, so a fire from the scan never meets an event, and a B
-response waits until S3 is empty. An entry is dropped when its vector
-fires on an event or is cleared while it is in S2, when its function is
-cleared while it is in S3, and when a first held event of its vector is
-written at or after the RAM read of its phase. No vector therefore fires
-on the phase of an earlier hold.
+response waits until S3 is empty.
+
+Events reach the scan through a register, one cycle late, so that the scan
+compares stay off the event path. An event fire drops the entry that S2
+found due in the same cycle, from S3. A first held event drops the entry of
+its vector that was in S0 or S1 when the phase was written, from S1 or S2.
+A function clear drops the entries of its vectors in S2 and S3 at once. No
+vector therefore fires on the phase of an earlier hold.
 
 The window of a time fire is given below. It is counted from the B
 handshake on ``b_i`` that raised the first held event to the rise of
