@@ -1233,6 +1233,7 @@ module tb_cpl_engine;
   int coal_seen_events[NUM_VI];
   int coal_held[NUM_VI];
   int coal_first[NUM_VI];
+  int coal_last_event[NUM_VI];
   int coal_thr_due[NUM_VI];
   int coal_time_fires;
   int coal_thr_fires;
@@ -1297,6 +1298,7 @@ module tb_cpl_engine;
         v = coal_vec_of(coal_tracked[i]);
         while (coal_seen_events[v] < vec_events[v]) begin
           coal_seen_events[v]++;
+          coal_last_event[v] = t;
           coal_held[v]++;
           if (coal_held[v] == 1) coal_first[v] = t;
           if (coal_held[v] == COAL_THR + 1) begin
@@ -1317,11 +1319,9 @@ module tb_cpl_engine;
     return 1'b0;
   endfunction
 
-  // Tracked vectors with THR 2 and TIME 1, and bursts on admin vectors
-  task automatic coal_traffic(int length);
-    int stop;
+  task automatic coal_model_start();
     foreach (coal_tracked[i]) coal_set(coal_tracked[i], COAL_THR, 1);
-    wait_quiet("coalescing, traffic setup");
+    wait_quiet("coalescing, model start");
     for (int v = 0; v < NUM_VI; v++) begin
       coal_is_tracked[v] = 1'b0;
       coal_seen_events[v] = vec_events[v];
@@ -1330,9 +1330,24 @@ module tb_cpl_engine;
     end
     foreach (coal_tracked[i]) coal_is_tracked[coal_vec_of(coal_tracked[i])] = 1'b1;
     coal_time_fires = 0;
-    coal_thr_fires = 0;
-    coal_model_on = 1'b1;
+    coal_thr_fires  = 0;
+    coal_model_on   = 1'b1;
+  endtask
 
+  task automatic coal_model_stop(string what);
+    int stop;
+    wait_quiet(what);
+    stop = cycle + 2 * TIME_UNIT;
+    while (coal_model_busy() && cycle < stop) @(posedge clk);
+    wait_cycles(2);
+    if (coal_model_busy()) fail($sformatf("%s: held events never fired", what));
+    coal_model_on = 1'b0;
+  endtask
+
+  // Tracked vectors with THR 2 and TIME 1, and bursts on admin vectors
+  task automatic coal_traffic(int length);
+    int stop;
+    coal_model_start();
     stop = cycle + length;
     while (cycle < stop) begin
       if (chance(5)) begin
@@ -1342,13 +1357,7 @@ module tb_cpl_engine;
       end
       wait_cycles($urandom_range(6000));
     end
-    wait_quiet("coalescing, traffic");
-    stop = cycle + 2 * TIME_UNIT;
-    while (coal_model_busy() && cycle < stop) @(posedge clk);
-    wait_cycles(2);
-    if (coal_model_busy()) fail("traffic: held events never fired");
-    coal_model_on = 1'b0;
-
+    coal_model_stop("coalescing, traffic");
     if (coal_time_fires == 0 || coal_thr_fires == 0) begin
       fail($sformatf(
            "traffic: %0d time fires and %0d threshold fires, expected some of each",
@@ -1358,6 +1367,44 @@ module tb_cpl_engine;
     end
     $display("tb_cpl_engine: traffic, %0d time fires and %0d threshold fires as predicted",
              coal_time_fires, coal_thr_fires);
+  endtask
+
+  // The event that reaches THR + 1 meets the scan visit that finds the vector
+  // due, or a cycle next to it. Only the stimulus reads the scan inside the
+  // unit, to time that B response. The model checks the outcome as before.
+  task automatic coal_collision(int offset);
+    int f;
+    int v;
+    int due_from;
+    int visit;
+    int target;
+    int found;
+    int events0;
+    f = coal_tracked[0];
+    v = coal_vec_of(f);
+    coal_send(f);
+    coal_send(f);
+    due_from = coal_first[v] + TIME_UNIT - (NUM_VI + 6);
+    while (!(u_dut.u_coal.v2_q && int'(u_dut.u_coal.a2_q) == v)) @(posedge clk);
+    visit  = cycle;
+    target = visit + ((due_from - visit + NUM_VI - 1) / NUM_VI) * NUM_VI;
+    while (cycle < target - 400) @(posedge clk);
+
+    events0 = vec_events[v];
+    send_cpl(coal_sq_of(f));
+    found = -1;
+    while (found < 0) begin
+      @(posedge clk);
+      foreach (b_queue[i]) if (int'(tag_cq[b_queue[i].tag]) == coal_sq_of(f)) found = i;
+    end
+    b_queue[found].ready_at = target + offset - 1;
+    while (vec_events[v] == events0) @(posedge clk);
+    @(posedge clk);
+    $display("tb_cpl_engine: collision, event %0d cycles from the due visit, %0d held after it",
+             coal_last_event[v] - target, coal_held[v]);
+    while (coal_held[v] != 0) coal_send(f);
+    while (coal_thr_due[v] >= 0) @(posedge clk);
+    wait_quiet("coalescing, collision");
   endtask
 
   task automatic phase_coalescing();
@@ -1371,6 +1418,9 @@ module tb_cpl_engine;
     coal_phases($urandom_range(TIME_UNIT / 16));
     coal_phases(TIME_UNIT / 16 + $urandom_range(TIME_UNIT / 16));
     coal_traffic(6 * TIME_UNIT);
+    coal_model_start();
+    for (int offset = -1; offset <= 1; offset++) coal_collision(offset);
+    coal_model_stop("coalescing, collisions");
 
     // Back to the reset settings
     for (int f = 0; f < NUM_FUNC; f++) coal_set(f, 0, 0);
