@@ -50,6 +50,11 @@ module hn_cpl_engine_coal
   // host master's B register and the MSI-X unit.
   localparam int unsigned LEAD = NUM_VI + 6;
 
+  // The due test takes the lead counter to be at most one wrap ahead
+  if (LEAD >= TICK_CYCLES) begin : g_lead_check
+    $error("hn_cpl_engine_coal needs NUM_VI below %0d", TICK_CYCLES - 6);
+  end
+
   typedef logic [TICK_W-1:0] phase_t;
   typedef logic [VIDX_W-1:0] vidx_t;
   typedef logic [FIDX_W-1:0] fidx_t;
