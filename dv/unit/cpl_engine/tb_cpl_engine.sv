@@ -1003,6 +1003,10 @@ module tb_cpl_engine;
   localparam int COAL_LATE = 5;
   localparam int COAL_NEVER = 200;  // THR that a phase never reaches
 
+  // VI slots that no other phase gives a CQ with interrupts enabled
+  localparam int COAL_FREE_LO = (2 * NUM_FUNC > 104) ? 2 * NUM_FUNC : 36;
+  localparam int COAL_FREE_HI = (2 * NUM_FUNC > 104) ? NUM_VI - 2 : 98;
+
   task automatic coal_set(int func, int thr, int time_units);
     coal_cfg_t cc;
     cc.func = func_t'(func);
@@ -1228,6 +1232,8 @@ module tb_cpl_engine;
   int coal_tracked[4] = '{0, 1, 3, 4};
   bit coal_model_on;
   bit coal_is_tracked[NUM_VI];
+  int coal_vectors[$];
+  int coal_vec_thr[NUM_VI];
   coal_msg_t coal_msgs[$];
   int coal_msg_cycles[$];
   int coal_seen_events[NUM_VI];
@@ -1293,15 +1299,15 @@ module tb_cpl_engine;
         m = coal_msgs.pop_front();
         if (coal_is_tracked[m.vector]) coal_model_message(m.vector, m.cycle);
       end
-      foreach (coal_tracked[i]) begin
+      foreach (coal_vectors[i]) begin
         int v;
-        v = coal_vec_of(coal_tracked[i]);
+        v = coal_vectors[i];
         while (coal_seen_events[v] < vec_events[v]) begin
           coal_seen_events[v]++;
           coal_last_event[v] = t;
           coal_held[v]++;
           if (coal_held[v] == 1) coal_first[v] = t;
-          if (coal_held[v] == COAL_THR + 1) begin
+          if (coal_held[v] == coal_vec_thr[v] + 1) begin
             coal_thr_due[v] = t + 1;
             coal_held[v] = 0;
           end
@@ -1311,13 +1317,17 @@ module tb_cpl_engine;
   end
 
   function automatic bit coal_model_busy();
-    foreach (coal_tracked[i]) begin
-      int v;
-      v = coal_vec_of(coal_tracked[i]);
-      if (coal_held[v] > 0 || coal_thr_due[v] >= 0) return 1'b1;
+    foreach (coal_vectors[i]) begin
+      if (coal_held[coal_vectors[i]] > 0 || coal_thr_due[coal_vectors[i]] >= 0) return 1'b1;
     end
     return 1'b0;
   endfunction
+
+  task automatic coal_model_track(int v, int thr);
+    coal_is_tracked[v] = 1'b1;
+    coal_vec_thr[v] = thr;
+    coal_vectors.push_back(v);
+  endtask
 
   task automatic coal_model_start();
     foreach (coal_tracked[i]) coal_set(coal_tracked[i], COAL_THR, 1);
@@ -1328,7 +1338,8 @@ module tb_cpl_engine;
       coal_held[v] = 0;
       coal_thr_due[v] = -1;
     end
-    foreach (coal_tracked[i]) coal_is_tracked[coal_vec_of(coal_tracked[i])] = 1'b1;
+    coal_vectors.delete();
+    foreach (coal_tracked[i]) coal_model_track(coal_vec_of(coal_tracked[i]), COAL_THR);
     coal_time_fires = 0;
     coal_thr_fires  = 0;
     coal_model_on   = 1'b1;
@@ -1369,6 +1380,21 @@ module tb_cpl_engine;
              coal_time_fires, coal_thr_fires);
   endtask
 
+  // One CQE on an SQ whose B response is held for cycle t. The response
+  // queue is read at the falling edge, after the rising edge that filled it.
+  task automatic coal_b_at(int sq, int t);
+    int cq;
+    int found;
+    cq = cq_of_sq(slot_t'(sq));
+    send_cpl(sq);
+    found = -1;
+    while (found < 0) begin
+      @(negedge clk);
+      foreach (b_queue[i]) if (int'(tag_cq[b_queue[i].tag]) == cq) found = i;
+    end
+    b_queue[found].ready_at = t - 1;
+  endtask
+
   // The event that reaches THR + 1 meets the scan visit that finds the vector
   // due, or a cycle next to it. Only the stimulus reads the scan inside the
   // unit, to time that B response. The model checks the outcome as before.
@@ -1378,7 +1404,6 @@ module tb_cpl_engine;
     int due_from;
     int visit;
     int target;
-    int found;
     int events0;
     f = coal_tracked[0];
     v = coal_vec_of(f);
@@ -1391,13 +1416,7 @@ module tb_cpl_engine;
     while (cycle < target - 400) @(posedge clk);
 
     events0 = vec_events[v];
-    send_cpl(coal_sq_of(f));
-    found = -1;
-    while (found < 0) begin
-      @(posedge clk);
-      foreach (b_queue[i]) if (int'(tag_cq[b_queue[i].tag]) == coal_sq_of(f)) found = i;
-    end
-    b_queue[found].ready_at = target + offset - 1;
+    coal_b_at(coal_sq_of(f), target + offset);
     while (vec_events[v] == events0) @(posedge clk);
     @(posedge clk);
     $display("tb_cpl_engine: collision, event %0d cycles from the due visit, %0d held after it",
@@ -1405,6 +1424,61 @@ module tb_cpl_engine;
     while (coal_held[v] != 0) coal_send(f);
     while (coal_thr_due[v] >= 0) @(posedge clk);
     wait_quiet("coalescing, collision");
+  endtask
+
+  // The scan stalls in the cycle of a prescaler wrap. Vector v is due in S3
+  // while the output register holds a message of an admin vector, and v + 1
+  // is due in S2 across the wrap. Only the stimulus reads the prescaler and
+  // the scan inside the unit, to place the B responses.
+  task automatic coal_stall_at_wrap();
+    int f;
+    int wrap;
+    int slot0;
+    int target;
+    int first;
+    int v;
+    bit seen;
+    f = 14;
+    coal_set(f, COAL_NEVER, 1);
+    wait_quiet("coalescing, stall setup");
+    while (!u_dut.u_coal.tick) @(posedge clk);
+    wrap = cycle;
+    while (!(u_dut.u_coal.v2_q && u_dut.u_coal.a2_q == '0)) @(posedge clk);
+    slot0 = cycle;
+    v = -1;
+    for (int k = 2; v < 0; k++) begin
+      target = wrap + k * TIME_UNIT;
+      v = (target - 1 - slot0) % NUM_VI;
+      if (v < COAL_FREE_LO || v > COAL_FREE_HI) v = -1;
+    end
+
+    create_cq(36, f, 2, 16, v, 1'b1);
+    create_sq(36, f, 2, 36);
+    create_cq(37, f, 3, 16, v + 1, 1'b1);
+    create_sq(37, f, 3, 37);
+    reap_en[36] = 1'b1;
+    reap_en[37] = 1'b1;
+    wait_quiet("coalescing, stall queues");
+    coal_model_track(v, COAL_NEVER);
+    coal_model_track(v + 1, COAL_NEVER);
+
+    // Half a scan past the first visit that finds each vector due
+    first = target - 1 - (TIME_UNIT - (NUM_VI + 6)) - NUM_VI / 2;
+    while (cycle < first - 400) @(posedge clk);
+    coal_b_at(36, first);
+    coal_b_at(37, first + 1);
+    while (cycle < target - 400) @(posedge clk);
+    coal_b_at(40, target - 1);
+    seen = 1'b0;
+    while (cycle <= target) begin
+      @(posedge clk);
+      if (cycle == target && u_dut.u_coal.stall && u_dut.u_coal.tick) seen = 1'b1;
+    end
+    if (!seen) fail("the scan did not stall in the cycle of a prescaler wrap");
+    while (coal_held[v] != 0 || coal_held[v+1] != 0) @(posedge clk);
+    $display(
+        "tb_cpl_engine: stall at a prescaler wrap, vectors %0d and %0d fired %0d and %0d cycles after their first held events",
+        v, v + 1, vec_last_cycle[v] - coal_first[v], vec_last_cycle[v+1] - coal_first[v+1]);
   endtask
 
   task automatic phase_coalescing();
@@ -1420,6 +1494,7 @@ module tb_cpl_engine;
     coal_traffic(6 * TIME_UNIT);
     coal_model_start();
     for (int offset = -1; offset <= 1; offset++) coal_collision(offset);
+    coal_stall_at_wrap();
     coal_model_stop("coalescing, collisions");
 
     // Back to the reset settings
