@@ -1294,10 +1294,11 @@ A vector whose time is up sends its message no earlier than TIME x 38,400 -
 (S + 4) cycles and no later than TIME x 38,400 cycles after its first held
 event, where S is the number of VI slots (514 in the large build, 130 in the
 small). Both are counted from the B handshake of the CQE that raised the
-first held event to the cycle in which ``msix_valid_o`` rises. A message that
-waits behind other messages or MSI-X table accesses, or for
-``msix_ready_i``, is later by the cycles it waits. Otherwise no CQE waits
-longer than TIME units for its interrupt.
+first held event to the cycle in which ``msix_valid_o`` rises. The message is
+later by every cycle that it waits behind other messages or MSI-X table
+accesses or for ``msix_ready_i``, and by every cycle that the B response of
+its first held event waits inside the block. Otherwise no CQE waits longer
+than TIME units for its interrupt.
 
 Every event fires at once when THR is 0, and also when TIME is 0 whatever
 THR is, because TIME is the longest that an event may be held. Vector 0 of
