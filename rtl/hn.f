@@ -39,6 +39,8 @@ ${HN_ROOT}/rtl/hn_data_mover_rd.sv
 ${HN_ROOT}/rtl/hn_data_mover.sv
 ${HN_ROOT}/rtl/hn_cpl_engine_coal.sv
 ${HN_ROOT}/rtl/hn_cpl_engine_write.sv
+${HN_ROOT}/rtl/hn_cpl_engine_walk.sv
+${HN_ROOT}/rtl/hn_cpl_engine_cq.sv
 ${HN_ROOT}/rtl/hn_cpl_engine.sv
 ${HN_ROOT}/rtl/hn_msix.sv
 ${HN_ROOT}/rtl/hn_nvme_fe.sv

@@ -562,6 +562,60 @@ package hn_pkg;
   } axi_r_t;
 
   // ==========================================================================
+  // Completion engine pipeline
+  // ==========================================================================
+
+  localparam int unsigned CPL_EPOCH_W = 4;
+
+  typedef logic [CPL_EPOCH_W-1:0] cpl_epoch_t;
+
+  typedef enum logic [2:0] {
+    CPL_OP_CPL     = 3'd0,
+    CPL_OP_HEAD    = 3'd1,
+    CPL_OP_RELEASE = 3'd2,
+    CPL_OP_FLUSH   = 3'd3,
+    CPL_OP_QEVT    = 3'd4,
+    CPL_OP_ROTATE  = 3'd5
+  } cpl_op_e;
+
+  typedef struct packed {
+    cpl_op_e    op;
+    slot_t      cq;
+    cpl_req_t   cpl;
+    qptr_t      head;
+    qevt_t      qevt;
+    cpl_epoch_t epoch;
+    logic       snap_valid;
+    tag_t       snap_tag;
+    logic       cred_job;
+    logic       cred_free;
+    logic       cred_ops;
+  } cpl_pipe_t;
+
+  typedef struct packed {
+    hpage_t base;
+    qptr_t  qsize;
+    slot_t  vi;
+    logic   ien;
+  } cpl_cfg_t;
+
+  typedef struct packed {
+    func_t       func;
+    slot_t       sq_slot;
+    qid_t        sqid;
+    cid_t        cid;
+    status_t     status;
+    logic [31:0] dw0;
+    qptr_t       sq_head;
+    cpl_epoch_t  epoch;
+  } cpl_park_t;
+
+  typedef struct packed {
+    cpl_op_e op;
+    slot_t   cq;
+  } cpl_ops_t;
+
+  // ==========================================================================
   // Power
   // ==========================================================================
 

@@ -1,0 +1,570 @@
+// ============================================================================
+// hn_cpl_engine_cq.sv : CQ pointers, wait lists and CQE build
+// ============================================================================
+
+`include "hn_assert.svh"
+
+module hn_cpl_engine_cq
+  import hn_pkg::*;
+#(
+    parameter int unsigned NUM_FUNC = 64,
+    parameter int unsigned NUM_VQ   = 514,
+    parameter int unsigned NUM_TAGS = 1024
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    input logic [NUM_FUNC-1:0] func_fence_i,
+
+    // Wait-list head noted at admission
+    input  slot_t p0_cq_i,
+    output logic  p0_snap_valid_o,
+    output tag_t  p0_snap_tag_o,
+
+    // SQ deletion taken at admission
+    input  logic  rot_begin_i,
+    input  slot_t rot_cq_i,
+    output logic  rot_busy_o,
+
+    // Operation in P2
+    input logic      p2_valid_i,
+    input cpl_pipe_t p2_i,
+    input qptr_t     p2_qsize_i,
+    input qptr_t     p2_chead_i,
+    input cpl_park_t p2_park_i,
+    input logic      p2_keep_i,
+
+    // Actions of P2
+    output logic                  do_post_o,
+    output tag_t                  post_tag_o,
+    output func_t                 post_func_o,
+    output qid_t                  post_sqid_o,
+    output qptr_t                 post_tail_o,
+    output logic                  post_admin_o,
+    output logic      [CQE_W-1:0] cqe_o,
+    output logic                  do_free_o,
+    output tag_t                  free_tag_o,
+    output logic                  do_ops_o,
+    output cpl_op_e               ops_op_o,
+    output logic                  do_clear_o,
+    output logic                  do_delete_sq_o,
+    output logic                  park_we_o,
+    output tag_t                  park_wtag_o,
+    output cpl_park_t             park_wdata_o,
+    output logic                  p3_busy_o,
+
+    // Fence walk lookup
+    input  slot_t                walk_cq_i,
+    input  logic  [NUM_FUNC-1:0] walk_mask_i,
+    output logic                 walk_match_o
+);
+
+  localparam int unsigned FIDX_W = $clog2(NUM_FUNC);
+  localparam int unsigned SIDX_W = $clog2(NUM_VQ);
+  localparam int unsigned TIDX_W = $clog2(NUM_TAGS);
+
+  // ==========================================================================
+  // CQ state
+  // ==========================================================================
+  // The P2 stage alone writes the CQ pointers and the wait lists, so two
+  // back-to-back operations on one CQ see each other without a stall. The
+  // new head of a list after a pop comes from the link RAM one cycle later
+  // and is forwarded to P0 and P2 in that cycle.
+
+  logic               cq_valid_q   [NUM_VQ];
+  func_t              cq_func_q    [NUM_VQ];
+  logic               cq_admin_q   [NUM_VQ];
+  qptr_t              head_q       [NUM_VQ];
+  qptr_t              tail_q       [NUM_VQ];
+  logic               phase_q      [NUM_VQ];
+  logic               wl_valid_q   [NUM_VQ];
+  tag_t               wl_head_q    [NUM_VQ];
+  tag_t               wl_tail_q    [NUM_VQ];
+  logic               rel_pend_q   [NUM_VQ];
+
+  logic               p3_head_we_q;
+  slot_t              p3_cq_q;
+  logic               rot_busy_q;
+  logic               rot_run_q;
+  slot_t              rot_cq_q;
+  tag_t               rot_stop_q;
+  tag_t               link_rdata;
+
+  // ==========================================================================
+  // P0 snapshot and walk lookup
+  // ==========================================================================
+
+  logic  [SIDX_W-1:0] c0;
+  logic  [SIDX_W-1:0] cw;
+
+  assign c0 = p0_cq_i[SIDX_W-1:0];
+  assign p0_snap_valid_o = wl_valid_q[c0];
+  assign p0_snap_tag_o = (p3_head_we_q && (p3_cq_q == p0_cq_i)) ? link_rdata : wl_head_q[c0];
+
+  assign cw = walk_cq_i[SIDX_W-1:0];
+  assign walk_match_o = cq_valid_q[cw] && wl_valid_q[cw] && walk_mask_i[cq_func_q[cw][FIDX_W-1:0]];
+
+  // ==========================================================================
+  // P2: pointers, full test, parking and release
+  // ==========================================================================
+
+  logic    [SIDX_W-1:0] c2;
+  logic                 s_valid;
+  logic                 s_fenced;
+  logic                 s_wl_valid;
+  tag_t                 s_wl_head;
+  tag_t                 s_wl_tail;
+  qptr_t                s_tail_next;
+  logic                 s_phase_next;
+  logic                 s_full;
+
+  logic                 do_post;
+  logic                 post_parked;
+  logic                 do_park;
+  logic                 do_pop;
+  logic                 do_free;
+  tag_t                 free_tag;
+  logic                 do_ops;
+  cpl_op_e              ops_op;
+  logic                 set_rel_pend;
+  logic                 clr_rel_pend;
+  logic                 set_head;
+  logic                 do_create;
+  logic                 do_delete_cq;
+  logic                 do_delete_sq;
+  logic                 do_clear;
+  logic                 do_append;
+  logic                 rot_here;
+  logic                 rot_start;
+  logic                 rot_end;
+  tag_t                 link_wdata;
+  logic                 link_we;
+  logic                 link_re;
+
+  assign c2           = p2_i.cq[SIDX_W-1:0];
+  assign s_valid      = cq_valid_q[c2];
+  assign s_fenced     = func_fence_i[cq_func_q[c2][FIDX_W-1:0]];
+  assign s_wl_valid   = wl_valid_q[c2];
+  assign s_wl_head    = (p3_head_we_q && (p3_cq_q == p2_i.cq)) ? link_rdata : wl_head_q[c2];
+  assign s_wl_tail    = wl_tail_q[c2];
+  assign s_tail_next  = (tail_q[c2] == p2_qsize_i) ? '0 : tail_q[c2] + 1'b1;
+  assign s_phase_next = (tail_q[c2] == p2_qsize_i) ? !phase_q[c2] : phase_q[c2];
+  assign s_full       = (s_tail_next == head_q[c2]);
+  assign rot_here     = rot_run_q && (rot_cq_q == p2_i.cq);
+
+  always_comb begin
+    do_post      = 1'b0;
+    post_parked  = 1'b0;
+    do_park      = 1'b0;
+    do_pop       = 1'b0;
+    do_free      = 1'b0;
+    free_tag     = p2_i.cpl.tag;
+    do_ops       = 1'b0;
+    ops_op       = CPL_OP_RELEASE;
+    set_rel_pend = 1'b0;
+    clr_rel_pend = 1'b0;
+    set_head     = 1'b0;
+    do_create    = 1'b0;
+    do_delete_cq = 1'b0;
+    do_delete_sq = 1'b0;
+    do_clear     = 1'b0;
+    do_append    = 1'b0;
+    rot_start    = 1'b0;
+    rot_end      = 1'b0;
+
+    if (p2_valid_i) begin
+      unique case (p2_i.op)
+        CPL_OP_CPL: begin
+          if (!s_valid || s_fenced || p2_i.cpl.drop) begin
+            do_free = 1'b1;
+          end else if (s_wl_valid || s_full) begin
+            do_park = 1'b1;
+          end else begin
+            do_post = 1'b1;
+          end
+        end
+
+        CPL_OP_HEAD: begin
+          set_head = 1'b1;
+          if (s_valid && s_wl_valid && !rel_pend_q[c2]) begin
+            do_ops       = 1'b1;
+            ops_op       = CPL_OP_RELEASE;
+            set_rel_pend = 1'b1;
+          end
+        end
+
+        CPL_OP_RELEASE: begin
+          free_tag = s_wl_head;
+          if (!s_wl_valid) begin
+            clr_rel_pend = 1'b1;
+          end else if (!s_valid || s_fenced) begin
+            do_pop  = 1'b1;
+            do_free = 1'b1;
+          end else if (rot_here || !p2_i.snap_valid || (p2_i.snap_tag != s_wl_head)) begin
+            // The head moved after P0 read its CQE, or a rotation is reordering
+            // the list, so wait and read again
+            do_ops = 1'b1;
+          end else if (!p2_keep_i) begin
+            do_pop  = 1'b1;
+            do_free = 1'b1;
+          end else if (s_full) begin
+            clr_rel_pend = 1'b1;
+          end else begin
+            do_pop      = 1'b1;
+            do_post     = 1'b1;
+            post_parked = 1'b1;
+          end
+          if (do_pop) begin
+            if (s_wl_head != s_wl_tail) begin
+              do_ops = 1'b1;
+            end else begin
+              clr_rel_pend = 1'b1;
+            end
+          end
+        end
+
+        CPL_OP_FLUSH: begin
+          free_tag = s_wl_head;
+          if (s_wl_valid) begin
+            do_pop  = 1'b1;
+            do_free = 1'b1;
+            if (s_wl_head != s_wl_tail) begin
+              do_ops = 1'b1;
+              ops_op = CPL_OP_FLUSH;
+            end
+          end
+        end
+
+        CPL_OP_ROTATE: begin
+          free_tag = s_wl_head;
+          if (!s_wl_valid || !s_valid || s_fenced) begin
+            // A flush takes over the whole list
+            rot_end = 1'b1;
+          end else if (!p2_i.snap_valid || (p2_i.snap_tag != s_wl_head)) begin
+            do_ops = 1'b1;
+            ops_op = CPL_OP_ROTATE;
+          end else begin
+            if (!p2_keep_i) begin
+              do_pop  = 1'b1;
+              do_free = 1'b1;
+            end else if (s_wl_head != s_wl_tail) begin
+              do_pop    = 1'b1;
+              do_append = 1'b1;
+            end
+            if ((s_wl_head == rot_stop_q) || (s_wl_head == s_wl_tail)) begin
+              rot_end = 1'b1;
+            end else begin
+              do_ops = 1'b1;
+              ops_op = CPL_OP_ROTATE;
+            end
+          end
+        end
+
+        CPL_OP_QEVT: begin
+          unique case (p2_i.qevt.op)
+            QEVT_CREATE_CQ:  do_create = 1'b1;
+            QEVT_DELETE_SQ: begin
+              // Rotate the CQ's list once, so parked CQEs of the SQ leave at
+              // once and the others keep their order
+              do_delete_sq = 1'b1;
+              if (s_valid && s_wl_valid && !s_fenced) begin
+                rot_start = 1'b1;
+                do_ops    = 1'b1;
+                ops_op    = CPL_OP_ROTATE;
+              end else begin
+                rot_end = 1'b1;
+              end
+            end
+            QEVT_DELETE_CQ: begin
+              do_delete_cq = 1'b1;
+              if (s_wl_valid) begin
+                do_ops = 1'b1;
+                ops_op = CPL_OP_FLUSH;
+              end
+            end
+            QEVT_CLEAR_FUNC: do_clear = 1'b1;
+            default: begin
+            end
+          endcase
+        end
+
+        default: begin
+        end
+      endcase
+    end
+  end
+
+  // Park entry and link writes
+  assign park_we_o = do_park;
+  assign park_wtag_o = p2_i.cpl.tag;
+  assign park_wdata_o = '{
+          func: p2_i.cpl.func,
+          sq_slot: p2_i.cpl.sq_slot,
+          sqid: p2_i.cpl.sqid,
+          cid: p2_i.cpl.cid,
+          status: p2_i.cpl.status,
+          dw0: p2_i.cpl.dw0,
+          sq_head: p2_chead_i,
+          epoch: p2_i.epoch
+      };
+  assign link_we = (do_park && s_wl_valid) || do_append;
+  assign link_re = do_pop;
+  assign link_wdata = do_append ? s_wl_head : p2_i.cpl.tag;
+
+  // Slot and epoch of a parked CQE are checked in P1, and the walk slot is
+  // narrower than a slot in the small build
+  logic unused_bits;
+
+  assign unused_bits = ^{p2_park_i.sq_slot, p2_park_i.epoch, walk_cq_i};
+
+  hn_ram_1r1w #(
+      .DEPTH(NUM_TAGS),
+      .WIDTH(TAG_W)
+  ) u_link_ram (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .re_i   (link_re),
+      .raddr_i(s_wl_head[TIDX_W-1:0]),
+      .rdata_o(link_rdata),
+      .we_i   (link_we),
+      .waddr_i(s_wl_tail[TIDX_W-1:0]),
+      .wdata_i(link_wdata)
+  );
+
+  // ==========================================================================
+  // CQE build
+  // ==========================================================================
+
+
+  always_comb begin
+    qid_t           sqid;
+    qptr_t          sq_head;
+    cid_t           cid;
+    status_t        status;
+    logic    [31:0] dw0;
+    if (post_parked) begin
+      sqid        = p2_park_i.sqid;
+      sq_head     = p2_park_i.sq_head;
+      cid         = p2_park_i.cid;
+      status      = p2_park_i.status;
+      dw0         = p2_park_i.dw0;
+      post_tag_o  = s_wl_head;
+      post_func_o = p2_park_i.func;
+    end else begin
+      sqid        = p2_i.cpl.sqid;
+      sq_head     = p2_chead_i;
+      cid         = p2_i.cpl.cid;
+      status      = p2_i.cpl.status;
+      dw0         = p2_i.cpl.dw0;
+      post_tag_o  = p2_i.cpl.tag;
+      post_func_o = p2_i.cpl.func;
+    end
+    post_sqid_o = sqid;
+    cqe_o = {status, phase_q[c2], cid, 16'(sqid), 16'(sq_head), 32'h0, dw0};
+  end
+
+  // ==========================================================================
+  // State update
+  // ==========================================================================
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int c = 0; c < NUM_VQ; c++) begin
+        cq_valid_q[c] <= 1'b0;
+        cq_func_q[c]  <= '0;
+        cq_admin_q[c] <= 1'b0;
+        head_q[c]     <= '0;
+        tail_q[c]     <= '0;
+        phase_q[c]    <= 1'b1;
+        wl_valid_q[c] <= 1'b0;
+        wl_head_q[c]  <= '0;
+        wl_tail_q[c]  <= '0;
+        rel_pend_q[c] <= 1'b0;
+      end
+      p3_head_we_q <= 1'b0;
+      p3_cq_q      <= '0;
+      rot_busy_q   <= 1'b0;
+      rot_run_q    <= 1'b0;
+      rot_cq_q     <= '0;
+      rot_stop_q   <= '0;
+    end else begin
+      // Rotation after an SQ deletion
+      if (rot_begin_i) begin
+        rot_busy_q <= 1'b1;
+        rot_cq_q   <= rot_cq_i;
+      end
+      if (rot_start) begin
+        rot_run_q  <= 1'b1;
+        rot_stop_q <= s_wl_tail;
+      end
+      if (rot_end) begin
+        rot_busy_q <= 1'b0;
+        rot_run_q  <= 1'b0;
+      end
+
+      // New list head from the link RAM
+      p3_head_we_q <= do_pop && (s_wl_head != s_wl_tail);
+      p3_cq_q      <= p2_i.cq;
+      if (p3_head_we_q) begin
+        wl_head_q[p3_cq_q[SIDX_W-1:0]] <= link_rdata;
+      end
+
+      if (do_post) begin
+        tail_q[c2]  <= s_tail_next;
+        phase_q[c2] <= s_phase_next;
+      end
+      if (set_head) begin
+        head_q[c2] <= p2_i.head;
+      end
+      if (do_park) begin
+        wl_valid_q[c2] <= 1'b1;
+        wl_tail_q[c2]  <= p2_i.cpl.tag;
+        if (!s_wl_valid) begin
+          wl_head_q[c2] <= p2_i.cpl.tag;
+        end
+      end
+      if (do_pop && (s_wl_head == s_wl_tail)) begin
+        wl_valid_q[c2] <= 1'b0;
+      end
+      if (do_append) begin
+        wl_tail_q[c2] <= s_wl_head;
+      end
+      if (set_rel_pend) begin
+        rel_pend_q[c2] <= 1'b1;
+      end
+      if (clr_rel_pend) begin
+        rel_pend_q[c2] <= 1'b0;
+      end
+
+      // Context events
+      if (do_create) begin
+        cq_valid_q[c2] <= 1'b1;
+        cq_func_q[c2]  <= p2_i.qevt.func;
+        cq_admin_q[c2] <= (p2_i.qevt.qid == '0);
+        head_q[c2]     <= '0;
+        tail_q[c2]     <= '0;
+        phase_q[c2]    <= 1'b1;
+        wl_valid_q[c2] <= 1'b0;
+        rel_pend_q[c2] <= 1'b0;
+      end
+      if (do_delete_cq) begin
+        cq_valid_q[c2] <= 1'b0;
+      end
+      if (do_clear) begin
+        for (int c = 0; c < NUM_VQ; c++) begin
+          if (cq_func_q[c] == p2_i.qevt.func) begin
+            cq_valid_q[c] <= 1'b0;
+          end
+        end
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Outputs
+  // ==========================================================================
+
+  assign do_post_o      = do_post;
+  assign post_tail_o    = tail_q[c2];
+  assign post_admin_o   = cq_admin_q[c2];
+  assign do_free_o      = do_free;
+  assign free_tag_o     = free_tag;
+  assign do_ops_o       = do_ops;
+  assign ops_op_o       = ops_op;
+  assign do_clear_o     = do_clear;
+  assign do_delete_sq_o = do_delete_sq;
+  assign p3_busy_o      = p3_head_we_q;
+  assign rot_busy_o     = rot_busy_q;
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+
+  // disable iff reads the asynchronous reset, which Verilator takes for a synchronous use
+  /* verilator lint_off SYNCASYNCNET */
+
+  // A function is cleared only after its reset freed every parked tag
+  logic clear_lists_busy;
+
+  always_comb begin
+    clear_lists_busy = 1'b0;
+    for (int c = 0; c < NUM_VQ; c++) begin
+      if (wl_valid_q[c] && (cq_func_q[c] == p2_i.qevt.func)) begin
+        clear_lists_busy = 1'b1;
+      end
+    end
+  end
+
+  `HN_ASSERT(a_one_action, $onehot0({do_post, do_park, do_free && !do_pop}))
+  `HN_ASSERT(a_pop_has_entry, do_pop |-> s_wl_valid)
+  `HN_ASSERT(a_park_order, (do_park && !s_full) |-> (rel_pend_q[c2] || s_fenced))
+  `HN_ASSERT(a_post_credit, do_post |-> p2_i.cred_job)
+  `HN_ASSERT(a_free_credit, do_free |-> p2_i.cred_free)
+  `HN_ASSERT(a_ops_credit, do_ops |-> p2_i.cred_ops)
+  `HN_ASSERT(a_clear_lists_empty, do_clear |-> !clear_lists_busy)
+  `HN_ASSERT(a_rotate_alone, rot_here |-> !do_park && !(do_post && post_parked))
+  `HN_ASSERT(a_rotate_credit, do_append |-> p2_i.cred_ops)
+  `HN_ASSERT(a_rotate_one, rot_begin_i |-> !rot_busy_q)
+  `HN_COVER(c_rotate_free, (p2_i.op == CPL_OP_ROTATE) && do_free)
+  `HN_COVER(c_rotate_keep, do_append)
+  `HN_COVER(c_park, do_park)
+  `HN_COVER(c_release, post_parked)
+
+
+`ifndef SYNTHESIS
+  // Shadow of the wait lists: which tags are parked and how many per CQ
+  logic        shadow_parked_q   [NUM_TAGS];
+  int unsigned shadow_count_q    [  NUM_VQ];
+  int unsigned shadow_rot_left_q;
+  logic        rot_last;
+
+  assign rot_last = (p2_i.op == CPL_OP_ROTATE) && rot_end && s_wl_valid && s_valid && !s_fenced;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int t = 0; t < NUM_TAGS; t++) begin
+        shadow_parked_q[t] <= 1'b0;
+      end
+      for (int c = 0; c < NUM_VQ; c++) begin
+        shadow_count_q[c] <= 0;
+      end
+      shadow_rot_left_q <= 0;
+    end else begin
+      if (do_park) begin
+        shadow_parked_q[p2_i.cpl.tag[TIDX_W-1:0]] <= 1'b1;
+      end
+      if (do_pop && !do_append) begin
+        shadow_parked_q[s_wl_head[TIDX_W-1:0]] <= 1'b0;
+      end
+      if (do_park) begin
+        shadow_count_q[c2] <= shadow_count_q[c2] + 1;
+      end else if (do_pop && !do_append) begin
+        shadow_count_q[c2] <= shadow_count_q[c2] - 1;
+      end
+      if (rot_start) begin
+        shadow_rot_left_q <= shadow_count_q[c2];
+      end else if ((p2_i.op == CPL_OP_ROTATE) && (do_pop || rot_last)) begin
+        shadow_rot_left_q <= shadow_rot_left_q - 1;
+      end
+    end
+  end
+
+  // No tag is parked twice or freed twice, and lists match their counts
+  `HN_ASSERT(a_park_once, do_park |-> !shadow_parked_q[p2_i.cpl.tag[TIDX_W-1:0]])
+  `HN_ASSERT(a_pop_parked, do_pop |-> shadow_parked_q[s_wl_head[TIDX_W-1:0]])
+  `HN_ASSERT(a_free_not_parked, (do_free && !do_pop) |-> !shadow_parked_q[p2_i.cpl.tag[TIDX_W-1:0]])
+  `HN_ASSERT(a_wait_count, p2_valid_i |-> (wl_valid_q[c2] == (shadow_count_q[c2] != 0)))
+  `HN_ASSERT(
+      a_single_entry,
+      (p2_valid_i && wl_valid_q[c2] && (shadow_count_q[c2] == 1)) |-> (s_wl_head == s_wl_tail))
+
+  // A rotation visits exactly the entries present when it started, in order
+  `HN_ASSERT(
+      a_rotate_left,
+      ((p2_i.op == CPL_OP_ROTATE) && p2_valid_i && (do_pop || rot_last)) |-> (shadow_rot_left_q != 0))
+  `HN_ASSERT(a_rotate_order, (p2_valid_i && rot_last) |-> (shadow_rot_left_q == 1))
+  `HN_ASSERT(a_rotate_stop, (p2_valid_i && rot_last) |-> (s_wl_head == rot_stop_q))
+`endif
+  /* verilator lint_on SYNCASYNCNET */
+
+endmodule
