@@ -29,7 +29,7 @@ module hn_cpl_engine
     output logic                        cq_head_ready_o,
     input  logic         [NUM_FUNC-1:0] func_fence_i,
 
-    // Consumed SQ head, combinational read in the fetch unit
+    // Consumed SQ head, read register in the fetch unit
     output slot_t chead_rd_slot_o,
     input  qptr_t chead_rd_i,
 
@@ -211,6 +211,9 @@ module hn_cpl_engine
 
   assign p0_cq = p0.cq[SIDX_W-1:0];
 
+  // The fetch unit's read register returns the consumed head in P1
+  assign chead_rd_slot_o = cpl_i.sq_slot;
+
   // ==========================================================================
   // Configuration and parked CQE RAMs
   // ==========================================================================
@@ -269,8 +272,6 @@ module hn_cpl_engine
   // ==========================================================================
 
   logic p1_keep;
-
-  assign chead_rd_slot_o = p1_q.cpl.sq_slot;
 
   // A parked CQE whose SQ was deleted after it was parked is discarded
   assign p1_keep = (park_rdata.epoch == sq_epoch_q[park_rdata.sq_slot[SIDX_W-1:0]])

@@ -511,7 +511,8 @@ module hn_nvme_fe
   assign prp_ctx_valid     = prp_ctx_valid_u & en_trk;
   assign chunk_start_ready = chunk_start_ready_u & en_trk;
   assign chunk_done_ready  = chunk_done_ready_u & en_trk;
-  assign cpl_req_valid     = cpl_req_valid_u & en_trk;
+  // The completion engine sees a completion only while the fetch clock runs
+  assign cpl_req_valid     = cpl_req_valid_u & en_trk & en_fetch;
   assign tag_free_ready    = tag_free_ready_u & en_trk;
   assign sq_drain_ready    = sq_drain_ready_u & en_trk;
   assign sq_drain_done     = sq_drain_done_u & en_trk;
@@ -576,7 +577,9 @@ module hn_nvme_fe
   logic fatal_cpl_valid_u;
   logic evt_cpl_valid_u;
 
-  assign cpl_req_ready      = cpl_req_ready_u & en_cpl;
+  // A completion is taken only while the fetch clock runs, because the fetch
+  // unit's read register returns its consumed head in the next cycle
+  assign cpl_req_ready      = cpl_req_ready_u & en_cpl & en_fetch;
   assign cq_head_ready      = cq_head_ready_u & en_cpl;
   assign cpl_aw_valid       = cpl_aw_valid_u & en_cpl;
   assign cpl_w_valid        = cpl_w_valid_u & en_cpl;
@@ -632,7 +635,7 @@ module hn_nvme_fe
   assign msix_cfg_change = |((msix_enable_q ^ cfg_msix_enable_i) | (msix_fmask_q ^ cfg_msix_fmask_i));
 
   assign unit_wake[UNIT_FETCH] = db_wake | sq_tail_valid | qevt_valid | arb_cfg_valid
-                               | grant_valid_u | fetch_r_valid | any_fence;
+                               | grant_valid_u | fetch_r_valid | cpl_req_valid_u | any_fence;
   assign unit_wake[UNIT_TRK]   = sqe_land_valid_u | arb_rsv_valid_u | fetch_rel_valid_u
                                | be_cpl_valid_i | be_xfer_valid_i | be_abort_ack_valid_i | fw_cpl_valid
                                | fw_abort_valid | gen_chk_valid | tag_cfg_valid

@@ -667,7 +667,19 @@ module hn_sq_fetch
     end
   end
 
-  assign chead_rd_o = (chead_rd_slot_i < slot_t'(NUM_VQ)) ? chead_q[VQ_IDX_W'(chead_rd_slot_i)] : '0;
+  // Registered read for the completion engine, which presents the slot one
+  // cycle ahead
+  qptr_t chead_rd_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      chead_rd_q <= '0;
+    end else begin
+      chead_rd_q <= (chead_rd_slot_i < slot_t'(NUM_VQ)) ? chead_q[VQ_IDX_W'(chead_rd_slot_i)] : '0;
+    end
+  end
+
+  assign chead_rd_o = chead_rd_q;
 
   // ==========================================================================
   // Idle

@@ -218,7 +218,8 @@ module tb_cpl_engine;
   int reap_pct;
   bit error_cq[NUM_VQ];
 
-  assign chead = chead_of[chead_slot];
+  // The fetch unit answers the slot one cycle later from a register
+  always_ff @(posedge clk) chead <= chead_of[chead_slot];
 
   int pct_cpl_valid;
   int pct_aw_ready;
