@@ -16,8 +16,11 @@ module hn_cpl_engine_cq
 
     input logic [NUM_FUNC-1:0] func_fence_i,
 
-    // Wait-list head noted at admission
+    // CQ state read at admission and taken in P1
+    input  logic  p0_take_i,
     input  slot_t p0_cq_i,
+    input  logic  p1_valid_i,
+    input  slot_t p1_cq_i,
     output logic  p0_snap_valid_o,
     output tag_t  p0_snap_tag_o,
 
@@ -66,36 +69,39 @@ module hn_cpl_engine_cq
   // ==========================================================================
   // CQ state
   // ==========================================================================
-  // The P2 stage alone writes the CQ pointers and the wait lists, so two
-  // back-to-back operations on one CQ see each other without a stall. The
-  // new head of a list after a pop comes from the link RAM one cycle later
-  // and is forwarded to P0 and P2 in that cycle.
+  // The P2 stage alone writes the CQ pointers and the wait lists. The new
+  // head of a list after a pop comes from the link RAM one cycle later and is
+  // forwarded to P0 and P2 in that cycle.
 
-  logic               cq_valid_q   [NUM_VQ];
-  func_t              cq_func_q    [NUM_VQ];
-  logic               cq_admin_q   [NUM_VQ];
-  qptr_t              head_q       [NUM_VQ];
-  qptr_t              tail_q       [NUM_VQ];
-  logic               phase_q      [NUM_VQ];
-  logic               wl_valid_q   [NUM_VQ];
-  tag_t               wl_head_q    [NUM_VQ];
-  tag_t               wl_tail_q    [NUM_VQ];
-  logic               rel_pend_q   [NUM_VQ];
+  logic                     cq_valid_q   [NUM_VQ];
+  func_t                    cq_func_q    [NUM_VQ];
+  logic                     cq_admin_q   [NUM_VQ];
+  logic                     wl_valid_q   [NUM_VQ];
+  tag_t                     wl_head_q    [NUM_VQ];
 
-  logic               p3_head_we_q;
-  slot_t              p3_cq_q;
-  logic               rot_busy_q;
-  logic               rot_run_q;
-  slot_t              rot_cq_q;
-  tag_t               rot_stop_q;
-  tag_t               link_rdata;
+  logic                     p3_head_we_q;
+  slot_t                    p3_cq_q;
+  logic                     rot_busy_q;
+  logic                     rot_run_q;
+  slot_t                    rot_cq_q;
+  tag_t                     rot_stop_q;
+  tag_t                     link_rdata;
+
+  cpl_cq_row_t              row_rdata;
+  cpl_cq_row_t              row_next;
+  logic                     row_we;
+  cpl_cq_row_t              p1_row;
+  cpl_cq_row_t              p2_row_q;
+  logic                     fwd_valid_q;
+  slot_t                    fwd_cq_q;
+  cpl_cq_row_t              fwd_row_q;
 
   // ==========================================================================
   // P0 snapshot and walk lookup
   // ==========================================================================
 
-  logic  [SIDX_W-1:0] c0;
-  logic  [SIDX_W-1:0] cw;
+  logic        [SIDX_W-1:0] c0;
+  logic        [SIDX_W-1:0] cw;
 
   assign c0 = p0_cq_i[SIDX_W-1:0];
   assign p0_snap_valid_o = wl_valid_q[c0];
@@ -146,10 +152,10 @@ module hn_cpl_engine_cq
   assign s_fenced     = func_fence_i[cq_func_q[c2][FIDX_W-1:0]];
   assign s_wl_valid   = wl_valid_q[c2];
   assign s_wl_head    = (p3_head_we_q && (p3_cq_q == p2_i.cq)) ? link_rdata : wl_head_q[c2];
-  assign s_wl_tail    = wl_tail_q[c2];
-  assign s_tail_next  = (tail_q[c2] == p2_qsize_i) ? '0 : tail_q[c2] + 1'b1;
-  assign s_phase_next = (tail_q[c2] == p2_qsize_i) ? !phase_q[c2] : phase_q[c2];
-  assign s_full       = (s_tail_next == head_q[c2]);
+  assign s_wl_tail    = p2_row_q.wl_tail;
+  assign s_tail_next  = (p2_row_q.tail == p2_qsize_i) ? '0 : p2_row_q.tail + 1'b1;
+  assign s_phase_next = (p2_row_q.tail == p2_qsize_i) ? !p2_row_q.phase : p2_row_q.phase;
+  assign s_full       = (s_tail_next == p2_row_q.head);
   assign rot_here     = rot_run_q && (rot_cq_q == p2_i.cq);
 
   always_comb begin
@@ -186,7 +192,7 @@ module hn_cpl_engine_cq
 
         CPL_OP_HEAD: begin
           set_head = 1'b1;
-          if (s_valid && s_wl_valid && !rel_pend_q[c2]) begin
+          if (s_valid && s_wl_valid && !p2_row_q.rel_pend) begin
             do_ops       = 1'b1;
             ops_op       = CPL_OP_RELEASE;
             set_rel_pend = 1'b1;
@@ -294,6 +300,88 @@ module hn_cpl_engine_cq
     end
   end
 
+  // ==========================================================================
+  // CQ state RAM
+  // ==========================================================================
+  // The row is read at P0 and written at P2. An operation in P1 takes the
+  // row written by P2 in the same cycle, or the one written in the cycle
+  // before, which its read missed, before the RAM data. Back-to-back
+  // operations on one CQ therefore see each other without a stall.
+
+  hn_ram_1r1w #(
+      .DEPTH(NUM_VQ),
+      .WIDTH($bits(cpl_cq_row_t))
+  ) u_row_ram (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .re_i   (p0_take_i),
+      .raddr_i(c0),
+      .rdata_o(row_rdata),
+      .we_i   (row_we),
+      .waddr_i(c2),
+      .wdata_i(row_next)
+  );
+
+  always_comb begin
+    if (row_we && (p2_i.cq == p1_cq_i)) begin
+      p1_row = row_next;
+    end else if (fwd_valid_q && (fwd_cq_q == p1_cq_i)) begin
+      p1_row = fwd_row_q;
+    end else begin
+      p1_row = row_rdata;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      p2_row_q    <= '0;
+      fwd_valid_q <= 1'b0;
+      fwd_cq_q    <= '0;
+      fwd_row_q   <= '0;
+    end else begin
+      if (p1_valid_i) begin
+        p2_row_q <= p1_row;
+      end
+      fwd_valid_q <= row_we;
+      if (row_we) begin
+        fwd_cq_q  <= p2_i.cq;
+        fwd_row_q <= row_next;
+      end
+    end
+  end
+
+  always_comb begin
+    row_next = p2_row_q;
+    if (do_post) begin
+      row_next.tail  = s_tail_next;
+      row_next.phase = s_phase_next;
+    end
+    if (set_head) begin
+      row_next.head = p2_i.head;
+    end
+    if (do_park) begin
+      row_next.wl_tail = p2_i.cpl.tag;
+    end
+    if (do_append) begin
+      row_next.wl_tail = s_wl_head;
+    end
+    if (set_rel_pend) begin
+      row_next.rel_pend = 1'b1;
+    end
+    if (clr_rel_pend) begin
+      row_next.rel_pend = 1'b0;
+    end
+    if (do_create) begin
+      row_next.head     = '0;
+      row_next.tail     = '0;
+      row_next.phase    = 1'b1;
+      row_next.rel_pend = 1'b0;
+    end
+  end
+
+  assign row_we = do_post || set_head || do_park || do_append || set_rel_pend || clr_rel_pend
+                || do_create;
+
   // Park entry and link writes
   assign park_we_o = do_park;
   assign park_wtag_o = p2_i.cpl.tag;
@@ -360,7 +448,7 @@ module hn_cpl_engine_cq
       post_func_o = p2_i.cpl.func;
     end
     post_sqid_o = sqid;
-    cqe_o = {status, phase_q[c2], cid, 16'(sqid), 16'(sq_head), 32'h0, dw0};
+    cqe_o = {status, p2_row_q.phase, cid, 16'(sqid), 16'(sq_head), 32'h0, dw0};
   end
 
   // ==========================================================================
@@ -373,13 +461,8 @@ module hn_cpl_engine_cq
         cq_valid_q[c] <= 1'b0;
         cq_func_q[c]  <= '0;
         cq_admin_q[c] <= 1'b0;
-        head_q[c]     <= '0;
-        tail_q[c]     <= '0;
-        phase_q[c]    <= 1'b1;
         wl_valid_q[c] <= 1'b0;
         wl_head_q[c]  <= '0;
-        wl_tail_q[c]  <= '0;
-        rel_pend_q[c] <= 1'b0;
       end
       p3_head_we_q <= 1'b0;
       p3_cq_q      <= '0;
@@ -409,16 +492,8 @@ module hn_cpl_engine_cq
         wl_head_q[p3_cq_q[SIDX_W-1:0]] <= link_rdata;
       end
 
-      if (do_post) begin
-        tail_q[c2]  <= s_tail_next;
-        phase_q[c2] <= s_phase_next;
-      end
-      if (set_head) begin
-        head_q[c2] <= p2_i.head;
-      end
       if (do_park) begin
         wl_valid_q[c2] <= 1'b1;
-        wl_tail_q[c2]  <= p2_i.cpl.tag;
         if (!s_wl_valid) begin
           wl_head_q[c2] <= p2_i.cpl.tag;
         end
@@ -426,26 +501,13 @@ module hn_cpl_engine_cq
       if (do_pop && (s_wl_head == s_wl_tail)) begin
         wl_valid_q[c2] <= 1'b0;
       end
-      if (do_append) begin
-        wl_tail_q[c2] <= s_wl_head;
-      end
-      if (set_rel_pend) begin
-        rel_pend_q[c2] <= 1'b1;
-      end
-      if (clr_rel_pend) begin
-        rel_pend_q[c2] <= 1'b0;
-      end
 
       // Context events
       if (do_create) begin
         cq_valid_q[c2] <= 1'b1;
         cq_func_q[c2]  <= p2_i.qevt.func;
         cq_admin_q[c2] <= (p2_i.qevt.qid == '0);
-        head_q[c2]     <= '0;
-        tail_q[c2]     <= '0;
-        phase_q[c2]    <= 1'b1;
         wl_valid_q[c2] <= 1'b0;
-        rel_pend_q[c2] <= 1'b0;
       end
       if (do_delete_cq) begin
         cq_valid_q[c2] <= 1'b0;
@@ -465,7 +527,7 @@ module hn_cpl_engine_cq
   // ==========================================================================
 
   assign do_post_o      = do_post;
-  assign post_tail_o    = tail_q[c2];
+  assign post_tail_o    = p2_row_q.tail;
   assign post_admin_o   = cq_admin_q[c2];
   assign do_free_o      = do_free;
   assign free_tag_o     = free_tag;
@@ -497,7 +559,7 @@ module hn_cpl_engine_cq
 
   `HN_ASSERT(a_one_action, $onehot0({do_post, do_park, do_free && !do_pop}))
   `HN_ASSERT(a_pop_has_entry, do_pop |-> s_wl_valid)
-  `HN_ASSERT(a_park_order, (do_park && !s_full) |-> (rel_pend_q[c2] || s_fenced))
+  `HN_ASSERT(a_park_order, (do_park && !s_full) |-> (p2_row_q.rel_pend || s_fenced))
   `HN_ASSERT(a_post_credit, do_post |-> p2_i.cred_job)
   `HN_ASSERT(a_free_credit, do_free |-> p2_i.cred_free)
   `HN_ASSERT(a_ops_credit, do_ops |-> p2_i.cred_ops)

@@ -615,6 +615,14 @@ package hn_pkg;
     slot_t   cq;
   } cpl_ops_t;
 
+  typedef struct packed {
+    qptr_t head;
+    qptr_t tail;
+    logic  phase;
+    tag_t  wl_tail;
+    logic  rel_pend;
+  } cpl_cq_row_t;
+
   // ==========================================================================
   // Power
   // ==========================================================================
