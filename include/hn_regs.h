@@ -176,6 +176,7 @@
 #define HN_FW_CFG_APPLY     0x0258u
 #define HN_FW_FUNC_STATE    0x025Cu
 #define HN_FW_COAL_VEC      0x0260u
+#define HN_FW_PARK_CAP      0x0264u
 
 /* Global settings and function state */
 #define HN_FW_TIMEOUT       0x0280u
@@ -352,6 +353,8 @@
 #define HN_APPLY_TAG        0x00000002u
 #define HN_APPLY_COAL       0x00000004u
 #define HN_APPLY_PS         0x00000008u
+#define HN_APPLY_PARK       0x00000010u
+#define HN_PARK_CAP_MASK    0x000007FFu
 #define HN_STATE_ONLINE     0x00000001u
 #define HN_STATE_RDY        0x00000002u
 #define HN_STATE_PS_SHIFT   8

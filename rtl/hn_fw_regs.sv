@@ -90,6 +90,9 @@ module hn_fw_regs
     output coal_vec_cfg_t        coal_vec_cfg_o,
     output logic                 coal_vec_cfg_valid_o,
     input  logic                 coal_vec_cfg_ready_i,
+    output park_cap_cfg_t        park_cap_cfg_o,
+    output logic                 park_cap_cfg_valid_o,
+    input  logic                 park_cap_cfg_ready_i,
     output pwr_cfg_t             pwr_cfg_o,
     output ps_cfg_t              ps_cfg_o,
     output logic                 ps_cfg_valid_o,
@@ -119,7 +122,7 @@ module hn_fw_regs
   localparam int unsigned MBOX_CNT_W = $clog2(MBOX_DEPTH) + 1;
   localparam int unsigned EVT_CNT_W = $clog2(EVT_DEPTH) + 1;
   localparam int unsigned FIDX_W = (NUM_FUNC > 1) ? $clog2(NUM_FUNC) : 1;
-  localparam int unsigned NUM_APPLY = 4;
+  localparam int unsigned NUM_APPLY = 5;
 
   typedef enum logic [5:0] {
     R_NONE,
@@ -168,6 +171,7 @@ module hn_fw_regs
     R_CFG_APPLY,
     R_FUNC_STATE,
     R_COAL_VEC,
+    R_PARK_CAP,
     R_TIMEOUT,
     R_PWR_IDLE,
     R_PWR_APST,
@@ -241,6 +245,7 @@ module hn_fw_regs
         hn_regs_pkg::FW_CFG_APPLY:    r = R_CFG_APPLY;
         hn_regs_pkg::FW_FUNC_STATE:   r = R_FUNC_STATE;
         hn_regs_pkg::FW_COAL_VEC:     r = R_COAL_VEC;
+        hn_regs_pkg::FW_PARK_CAP:     r = R_PARK_CAP;
         hn_regs_pkg::FW_TIMEOUT:      r = R_TIMEOUT;
         hn_regs_pkg::FW_PWR_IDLE:     r = R_PWR_IDLE;
         hn_regs_pkg::FW_PWR_APST:     r = R_PWR_APST;
@@ -270,7 +275,7 @@ module hn_fw_regs
       R_XFER_OFFSET, R_XFER_LEN, R_XFER_TOTAL, R_RSC_CMD, R_QCMD_TAG, R_QCMD_OP,
       R_QCMD_BASE_LO, R_QCMD_BASE_HI, R_QCMD_SIZE, R_QCMD_ATTR, R_FUNC_SEL, R_ARB_CFG,
       R_ARB_PRIO, R_TAG_LIMIT, R_COAL_CFG, R_PS_SET, R_TIMEOUT, R_PWR_IDLE,
-      R_PWR_APST:
+      R_PWR_APST, R_PARK_CAP:
       a = ACC_RW;
       R_MBOX_POP, R_CPL_STATUS, R_XFER_GO, R_ABORT, R_RSC_GO, R_QCMD_GO, R_CFG_APPLY,
       R_COAL_VEC, R_SHN_ACK, R_EVT_POP:
@@ -341,6 +346,7 @@ module hn_fw_regs
   logic      [                   7:0] arb_mpw_q;
   logic      [                   7:0] arb_hpw_q;
   logic      [                  10:0] tag_limit_q;
+  park_cnt_t                          park_cap_q;
   logic      [                   7:0] coal_thr_q;
   logic      [                   7:0] coal_time_q;
   logic      [                   4:0] ps_q;
@@ -521,6 +527,7 @@ module hn_fw_regs
         rdata_d[hn_regs_pkg::ARB_HPW_LSB+:8] = arb_hpw_q;
       end
       R_TAG_LIMIT: rdata_d = 32'(tag_limit_q);
+      R_PARK_CAP: rdata_d = 32'(park_cap_q);
       R_COAL_CFG: begin
         rdata_d[hn_regs_pkg::COAL_THR_LSB+:8]  = coal_thr_q;
         rdata_d[hn_regs_pkg::COAL_TIME_LSB+:8] = coal_time_q;
@@ -722,6 +729,7 @@ module hn_fw_regs
       arb_mpw_q    <= hn_regs_pkg::ARB_PRIO_RESET;
       arb_hpw_q    <= hn_regs_pkg::ARB_PRIO_RESET;
       tag_limit_q  <= 11'(NUM_TAGS);
+      park_cap_q   <= park_cnt_t'(NUM_TAGS / 4);
       coal_thr_q   <= hn_regs_pkg::COAL_THR_RESET;
       coal_time_q  <= hn_regs_pkg::COAL_TIME_RESET;
       ps_q         <= '0;
@@ -742,6 +750,7 @@ module hn_fw_regs
           arb_hpw_q <= pwdata_i[hn_regs_pkg::ARB_HPW_LSB+:8];
         end
         R_TAG_LIMIT: tag_limit_q <= pwdata_i[hn_regs_pkg::TAG_LIMIT_W-1:0];
+        R_PARK_CAP:  park_cap_q <= pwdata_i[hn_regs_pkg::PARK_CAP_W-1:0];
         R_COAL_CFG: begin
           coal_thr_q  <= pwdata_i[hn_regs_pkg::COAL_THR_LSB+:8];
           coal_time_q <= pwdata_i[hn_regs_pkg::COAL_TIME_LSB+:8];
@@ -763,11 +772,13 @@ module hn_fw_regs
   assign apply_want[hn_regs_pkg::APPLY_TAG_BIT] = pwdata_i[hn_regs_pkg::APPLY_TAG_BIT];
   assign apply_want[hn_regs_pkg::APPLY_COAL_BIT] = pwdata_i[hn_regs_pkg::APPLY_COAL_BIT];
   assign apply_want[hn_regs_pkg::APPLY_PS_BIT] = pwdata_i[hn_regs_pkg::APPLY_PS_BIT];
+  assign apply_want[hn_regs_pkg::APPLY_PARK_BIT] = pwdata_i[hn_regs_pkg::APPLY_PARK_BIT];
 
   assign apply_ready[hn_regs_pkg::APPLY_ARB_BIT] = arb_cfg_ready_i;
   assign apply_ready[hn_regs_pkg::APPLY_TAG_BIT] = tag_cfg_ready_i;
   assign apply_ready[hn_regs_pkg::APPLY_COAL_BIT] = coal_cfg_ready_i;
   assign apply_ready[hn_regs_pkg::APPLY_PS_BIT] = ps_cfg_ready_i;
+  assign apply_ready[hn_regs_pkg::APPLY_PARK_BIT] = park_cap_cfg_ready_i;
 
   assign apply_valid = {NUM_APPLY{access && pwrite_i && !err && (reg_q == R_CFG_APPLY)}}
                        & apply_want & ~apply_sent_q;
@@ -803,6 +814,10 @@ module hn_fw_regs
   assign ps_cfg_o.func         = func_sel_q;
   assign ps_cfg_o.ps           = ps_q;
 
+  assign park_cap_cfg_valid_o  = apply_valid[hn_regs_pkg::APPLY_PARK_BIT];
+  assign park_cap_cfg_o.func   = func_sel_q;
+  assign park_cap_cfg_o.cap    = park_cap_q;
+
   assign timeout_o             = timeout_q;
   assign pwr_cfg_o.idle_cycles = pwr_idle_q;
   assign pwr_cfg_o.apst_idle   = apst_idle_q;
@@ -820,6 +835,7 @@ module hn_fw_regs
   `HN_ASSERT_HANDSHAKE(a_tag_cfg_hs, tag_cfg_valid_o, tag_cfg_ready_i, tag_cfg_o)
   `HN_ASSERT_HANDSHAKE(a_coal_cfg_hs, coal_cfg_valid_o, coal_cfg_ready_i, coal_cfg_o)
   `HN_ASSERT_HANDSHAKE(a_coal_vec_hs, coal_vec_cfg_valid_o, coal_vec_cfg_ready_i, coal_vec_cfg_o)
+  `HN_ASSERT_HANDSHAKE(a_park_cap_hs, park_cap_cfg_valid_o, park_cap_cfg_ready_i, park_cap_cfg_o)
   `HN_ASSERT_HANDSHAKE(a_ps_cfg_hs, ps_cfg_valid_o, ps_cfg_ready_i, ps_cfg_o)
 
   // The APB master holds an access until PREADY

@@ -330,6 +330,11 @@ module hn_nvme_fe
   coal_cfg_t                          coal_cfg;
   logic                               coal_cfg_valid;
   logic                               coal_cfg_ready;
+  park_cap_cfg_t                      park_cap_cfg;
+  logic                               park_cap_cfg_valid;
+  logic                               park_cap_cfg_ready;
+  slot_t         [NUM_VQ-1:0]         sq_cq;
+  logic          [NUM_VQ-1:0]         cq_capped;
   coal_vec_cfg_t                      coal_vec_cfg;
   logic                               coal_vec_cfg_valid;
   logic                               coal_vec_cfg_ready;
@@ -573,6 +578,7 @@ module hn_nvme_fe
   logic tag_free_valid_u;
   logic vec_valid_u;
   logic coal_cfg_ready_u;
+  logic park_cap_cfg_ready_u;
   logic coal_vec_cfg_ready_u;
   logic fatal_cpl_valid_u;
   logic evt_cpl_valid_u;
@@ -587,6 +593,7 @@ module hn_nvme_fe
   assign tag_free_valid     = tag_free_valid_u & en_cpl;
   assign vec_valid          = vec_valid_u & en_cpl;
   assign coal_cfg_ready     = coal_cfg_ready_u & en_cpl;
+  assign park_cap_cfg_ready = park_cap_cfg_ready_u & en_cpl;
   assign coal_vec_cfg_ready = coal_vec_cfg_ready_u & en_cpl;
   assign fatal_cpl_valid    = fatal_cpl_valid_u & en_cpl;
   assign evt_valid[EVT_CPL] = evt_cpl_valid_u & en_cpl;
@@ -646,7 +653,8 @@ module hn_nvme_fe
   assign unit_wake[UNIT_DM]    = seg_valid_u | dm_r_valid | dm_b_valid | be_buf_rdata_valid_i
                                | any_fence;
   assign unit_wake[UNIT_CPL]   = cpl_req_valid_u | cq_head_valid | qevt_valid
-                               | coal_cfg_valid | coal_vec_cfg_valid | cpl_b_valid | any_fence;
+                               | coal_cfg_valid | coal_vec_cfg_valid | park_cap_cfg_valid
+                               | cpl_b_valid | any_fence;
   assign unit_wake[UNIT_MSIX]  = msix_bar_req_valid | vi_init_valid | msix_reset_valid
                                | vec_valid_u | msix_cfg_change | any_fence;
 
@@ -905,6 +913,9 @@ module hn_nvme_fe
     .coal_cfg_o          (coal_cfg),
     .coal_cfg_valid_o    (coal_cfg_valid),
     .coal_cfg_ready_i    (coal_cfg_ready),
+    .park_cap_cfg_o      (park_cap_cfg),
+    .park_cap_cfg_valid_o(park_cap_cfg_valid),
+    .park_cap_cfg_ready_i(park_cap_cfg_ready),
     .coal_vec_cfg_o      (coal_vec_cfg),
     .coal_vec_cfg_valid_o(coal_vec_cfg_valid),
     .coal_vec_cfg_ready_i(coal_vec_cfg_ready),
@@ -1057,6 +1068,8 @@ module hn_nvme_fe
     .rsv_ready_i    (arb_rsv_ready),
     .unlinked_slot_o(unlinked_slot),
     .unlinked_valid_o(unlinked_valid_u),
+    .sq_cq_i         (sq_cq),
+    .cq_capped_i     (cq_capped),
     .idle_o         (arb_idle)
   );
 
@@ -1293,6 +1306,11 @@ module hn_nvme_fe
     .coal_cfg_i          (coal_cfg),
     .coal_cfg_valid_i    (coal_cfg_valid),
     .coal_cfg_ready_o    (coal_cfg_ready_u),
+    .park_cap_cfg_i      (park_cap_cfg),
+    .park_cap_cfg_valid_i(park_cap_cfg_valid),
+    .park_cap_cfg_ready_o(park_cap_cfg_ready_u),
+    .sq_cq_o             (sq_cq),
+    .cq_capped_o         (cq_capped),
     .coal_vec_cfg_i      (coal_vec_cfg),
     .coal_vec_cfg_valid_i(coal_vec_cfg_valid),
     .coal_vec_cfg_ready_o(coal_vec_cfg_ready_u),

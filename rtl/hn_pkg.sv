@@ -615,13 +615,24 @@ package hn_pkg;
     slot_t   cq;
   } cpl_ops_t;
 
+  // Parked CQEs of one CQ, up to every tag of the block
+  localparam int unsigned PARK_CNT_W = TAG_W + 1;
+
+  typedef logic [PARK_CNT_W-1:0] park_cnt_t;
+
   typedef struct packed {
-    qptr_t head;
-    qptr_t tail;
-    logic  phase;
-    tag_t  wl_tail;
-    logic  rel_pend;
+    qptr_t     head;
+    qptr_t     tail;
+    logic      phase;
+    tag_t      wl_tail;
+    logic      rel_pend;
+    park_cnt_t park_cnt;
   } cpl_cq_row_t;
+
+  typedef struct packed {
+    func_t     func;
+    park_cnt_t cap;  // 0 turns the cap off
+  } park_cap_cfg_t;
 
   // ==========================================================================
   // Power

@@ -213,6 +213,7 @@ package hn_regs_pkg;
   localparam fw_addr_t FW_CFG_APPLY = 16'h0258;
   localparam fw_addr_t FW_FUNC_STATE = 16'h025C;
   localparam fw_addr_t FW_COAL_VEC = 16'h0260;
+  localparam fw_addr_t FW_PARK_CAP = 16'h0264;
 
   // Global settings and function state
   localparam fw_addr_t FW_TIMEOUT = 16'h0280;
@@ -349,6 +350,8 @@ package hn_regs_pkg;
   localparam int unsigned APPLY_TAG_BIT = 1;
   localparam int unsigned APPLY_COAL_BIT = 2;
   localparam int unsigned APPLY_PS_BIT = 3;
+  localparam int unsigned APPLY_PARK_BIT = 4;
+  localparam int unsigned PARK_CAP_W = 11;
   localparam int unsigned STATE_ONLINE_BIT = 0;
   localparam int unsigned STATE_RDY_BIT = 1;
   localparam int unsigned STATE_PS_LSB = 8;

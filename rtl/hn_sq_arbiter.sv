@@ -46,6 +46,10 @@ module hn_sq_arbiter
     output slot_t unlinked_slot_o,
     output logic  unlinked_valid_o,
 
+    // CQ of every SQ and CQs at their parking cap
+    input slot_t [NUM_VQ-1:0] sq_cq_i,
+    input logic  [NUM_VQ-1:0] cq_capped_i,
+
     output logic idle_o
 );
 
@@ -79,7 +83,8 @@ module hn_sq_arbiter
     OP_CREATE,
     OP_DELETE,
     OP_CLEAR,
-    OP_POP
+    OP_POP,
+    OP_RETURN
   } op_e;
 
   typedef struct packed {
@@ -159,6 +164,17 @@ module hn_sq_arbiter
   vqidx_t                                             unl_scan_slot;
   logic                                               unl_valid_q;
   slot_t                                              unl_slot_q;
+
+  // SQs held aside while their CQ is at its parking cap
+  logic     [              NUM_VQ-1:0]                held_q;
+  logic                                               s1_held;
+  logic                                               held2_q;
+  vqidx_t                                             cq2_q;
+  logic                                               ret_valid_q;
+  slot_t                                              ret_slot_q;
+  logic                                               ret_take;
+  logic                                               pop_hold;
+  logic                                               s2_unhold;
 
   always_comb begin
     for (int unsigned f = 0; f < NUM_FUNC; f++) begin
@@ -290,7 +306,8 @@ module hn_sq_arbiter
   assign out_free  = (!grant_valid_q || grant_ready_i) && (!rsv_valid_q || rsv_ready_i)
                   && !(op2_valid_q && op2_q.kind == OP_POP);
   assign pop_go = ready_q && pop_valid && !qevt_valid_i && out_free;
-  assign tfifo_pop = ready_q && (tfifo_cnt_q != '0) && !qevt_valid_i && !pop_go;
+  assign ret_take = ready_q && ret_valid_q && !qevt_valid_i && !pop_go;
+  assign tfifo_pop = ready_q && (tfifo_cnt_q != '0) && !qevt_valid_i && !pop_go && !ret_take;
 
   assign pop_head = (s2_push_empty && s2_lfunc == pop_func && s2_lcls == pop_cls)
                   ? op2_q.slot : lhead_q[pop_func][pop_cls];
@@ -324,6 +341,9 @@ module hn_sq_arbiter
       op.func  = pop_func;
       op.cls   = pop_cls;
       op.drain = pop_drain;
+    end else if (ret_take) begin
+      op.kind = OP_RETURN;
+      op.slot = ret_slot_q;
     end else if (tfifo_pop) begin
       op.kind = OP_TAIL;
       op.slot = tfifo_q[0].slot;
@@ -345,6 +365,22 @@ module hn_sq_arbiter
     if (s2_clear && s1_flag.func == op2_q.func) begin
       s1_flag.listed = 1'b0;
       s1_flag.valid  = 1'b0;
+    end
+  end
+
+  // The held bit is forwarded from stage two like the flags
+  always_comb begin
+    s1_held = held_q[rd_addr];
+    if (op2_valid_q && op2_q.slot == op.slot) begin
+      if (pop_hold) begin
+        s1_held = 1'b1;
+      end
+      if (s2_unhold) begin
+        s1_held = 1'b0;
+      end
+    end
+    if (s2_clear && s1_flag.func == op2_q.func) begin
+      s1_held = 1'b0;
     end
   end
 
@@ -384,6 +420,8 @@ module hn_sq_arbiter
       op2_valid_q     <= 1'b0;
       op2_q           <= '0;
       flag2_q         <= '0;
+      held2_q         <= 1'b0;
+      cq2_q           <= '0;
       link_fwd_q      <= 1'b0;
       link_fwd_data_q <= '0;
       row_fwd_q       <= 1'b0;
@@ -394,6 +432,8 @@ module hn_sq_arbiter
       if (op_valid) begin
         op2_q   <= op;
         flag2_q <= s1_flag;
+        held2_q <= s1_held;
+        cq2_q   <= vqidx_t'(sq_cq_i[rd_addr]);
       end
       link_fwd_q      <= link_we && (link_waddr == rd_addr);
       link_fwd_data_q <= link_wdata;
@@ -422,6 +462,8 @@ module hn_sq_arbiter
   logic                 pop_remove;
   logic                 pop_grant;
   logic                 push_new;
+  logic                 s2_return;
+  logic                 push_return;
 
   logic      [QPTR_W:0] lin_avail;
   logic      [     6:0] to_page;
@@ -451,6 +493,7 @@ module hn_sq_arbiter
   assign s2_delete   = op2_valid_q && op2_q.kind == OP_DELETE;
   assign s2_clear    = op2_valid_q && op2_q.kind == OP_CLEAR;
   assign s2_pop      = op2_valid_q && op2_q.kind == OP_POP;
+  assign s2_return   = op2_valid_q && op2_q.kind == OP_RETURN;
 
   // A pop works on its own list, a push on the list of its slot
   assign s2_lfunc    = s2_pop ? op2_q.func : s_state.func;
@@ -486,18 +529,23 @@ module hn_sq_arbiter
   always_comb begin
     pop_discard = s2_pop && list_valid
                && (s_state.dead || !s_state.valid || s_state.func != op2_q.func);
+    pop_hold    = s2_pop && list_valid && !pop_discard && (op2_q.cls != CLS_ADMIN)
+               && cq_capped_i[cq2_q];
     pop_grant   = s2_pop && list_valid && !pop_discard && !op2_q.drain
-               && func_fetch_en_i[op2_q.func] && room && (count != '0);
-    pop_rotate  = s2_pop && list_valid && !pop_discard
+               && func_fetch_en_i[op2_q.func] && room && (count != '0) && !pop_hold;
+    pop_rotate  = s2_pop && list_valid && !pop_discard && !pop_hold
                && (pop_grant ? (new_head != s_state.tail)
                              : (op2_q.drain || !func_fetch_en_i[op2_q.func] || !room));
     pop_remove = s2_pop && list_valid && !pop_rotate;
-    push_new    = s2_tail && s_state.valid && !s_state.dead && !s_state.listed
-               && (op2_q.tail != s_state.head);
+    push_return = s2_return && held2_q && s_state.valid && !s_state.dead && !s_state.listed
+               && (s_state.tail != s_state.head);
+    push_new    = (s2_tail && s_state.valid && !s_state.dead && !s_state.listed && !held2_q
+                   && (op2_q.tail != s_state.head)) || push_return;
+    s2_unhold = held2_q && (s2_return || s2_delete || s2_create);
 
     s2_no_grant = s2_pop && !op2_q.drain && !pop_grant;
     s2_push_empty = push_new && !list_valid;
-    s2_writes = s2_tail || s2_create || s2_delete || (s2_pop && list_valid);
+    s2_writes = s2_tail || s2_create || s2_delete || (s2_pop && list_valid) || s2_return;
   end
 
   // Slot state after this operation
@@ -526,6 +574,9 @@ module hn_sq_arbiter
     end
     if (pop_remove) begin
       s2_next.listed = 1'b0;
+    end
+    if (push_return) begin
+      s2_next.listed = 1'b1;
     end
   end
 
@@ -620,6 +671,63 @@ module hn_sq_arbiter
 
       if (unl_scan) begin
         unl_pend_q[unl_scan_slot] <= 1'b0;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Parking cap
+  // ==========================================================================
+  // A pop that finds the CQ of an I/O SQ capped takes the SQ off its list
+  // and holds it aside. The return scan visits one slot a cycle, reads the
+  // capped bit of a held slot's CQ in the next cycle, and queues a return
+  // for it once the CQ is no longer capped. The scan stops while a return
+  // waits.
+
+  logic   [VQ_IDX_W-1:0] ret_ptr_q;
+  logic                  ret_seen_q;
+  slot_t                 ret_seen_slot_q;
+  vqidx_t                ret_seen_cq_q;
+  logic                  ret_found;
+
+  assign ret_found = ret_seen_q && held_q[vqidx_t'(ret_seen_slot_q)] && !cq_capped_i[ret_seen_cq_q];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      held_q          <= '0;
+      ret_ptr_q       <= '0;
+      ret_seen_q      <= 1'b0;
+      ret_seen_slot_q <= '0;
+      ret_seen_cq_q   <= '0;
+      ret_valid_q     <= 1'b0;
+      ret_slot_q      <= '0;
+    end else begin
+      if (pop_hold) begin
+        held_q[s2_slot] <= 1'b1;
+      end
+      if (s2_unhold) begin
+        held_q[s2_slot] <= 1'b0;
+      end
+      if (s2_clear) begin
+        for (int unsigned s = 0; s < NUM_VQ; s++) begin
+          if (sq_q[s].func == op2_q.func) begin
+            held_q[s] <= 1'b0;
+          end
+        end
+      end
+
+      if (ret_take) begin
+        ret_valid_q <= 1'b0;
+      end
+      if (!ret_valid_q) begin
+        ret_seen_q      <= held_q[ret_ptr_q];
+        ret_seen_slot_q <= slot_t'(ret_ptr_q);
+        ret_seen_cq_q   <= vqidx_t'(sq_cq_i[ret_ptr_q]);
+        ret_ptr_q       <= (ret_ptr_q == VQ_IDX_W'(NUM_VQ - 1)) ? '0 : ret_ptr_q + 1'b1;
+        if (ret_found) begin
+          ret_valid_q <= 1'b1;
+          ret_slot_q  <= ret_seen_slot_q;
+        end
       end
     end
   end
@@ -721,7 +829,7 @@ module hn_sq_arbiter
 
   assign idle_o = !(|lvalid_q) && (tfifo_cnt_q == '0) && !op2_valid_q && sel_idle
                && !grant_valid_q && !rsv_valid_q && !unl_valid_q && !(|unl_pend_q)
-               && !debit_valid_q;
+               && !debit_valid_q && !(|held_q) && !ret_valid_q;
 
   // ==========================================================================
   // Assertions
@@ -732,7 +840,8 @@ module hn_sq_arbiter
   // drops valid bits, which keeps it.
   logic r2_ok;
 
-  assign r2_ok = !s2_next.valid || s2_next.dead || (s2_next.tail == s2_next.head) || s2_next.listed;
+  assign r2_ok = !s2_next.valid || s2_next.dead || (s2_next.tail == s2_next.head) || s2_next.listed
+              || (held2_q && !s2_unhold) || pop_hold;
 
   // disable iff reads the asynchronous reset, which Verilator takes for a synchronous use
   /* verilator lint_off SYNCASYNCNET */
@@ -764,6 +873,9 @@ module hn_sq_arbiter
   `HN_ASSERT(a_dead_count, pop_discard && s_state.dead |-> dead_cnt_q[op2_q.func] != '0)
   `HN_ASSERT(a_state_fresh, op2_valid_q && op2_q.kind != OP_CLEAR |-> flag2_q == sq_q[s2_slot])
   `HN_ASSERT(a_r2_listed, s2_writes |-> r2_ok)
+  `HN_ASSERT(a_held_fresh, op2_valid_q && op2_q.kind != OP_CLEAR |-> held2_q == held_q[s2_slot])
+  `HN_ASSERT(a_held_unlisted, pop_hold |-> pop_remove && !pop_grant)
+  `HN_ASSERT(a_held_not_admin, pop_hold |-> op2_q.cls != CLS_ADMIN)
   /* verilator lint_on SYNCASYNCNET */
 
   `HN_COVER(c_pop_rotate, pop_rotate && pop_grant)
@@ -772,5 +884,7 @@ module hn_sq_arbiter
   `HN_COVER(c_head_fwd, pop_go && s2_push_empty && s2_lfunc == pop_func && s2_lcls == pop_cls)
   `HN_COVER(c_state_fwd, op_valid && s2_writes && op2_q.slot == op.slot)
   `HN_COVER(c_row_fwd, row_fwd_q && op2_valid_q)
+  `HN_COVER(c_pop_hold, pop_hold)
+  `HN_COVER(c_return_push, push_return)
 
 endmodule

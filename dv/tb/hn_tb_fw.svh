@@ -99,6 +99,13 @@ class hn_tb_fw;
     if (err) model.fail($sformatf("APB read of %h answered PSLVERR", addr));
   endtask
 
+  // Parking cap of one function, staged and applied
+  task park_cap(int unsigned func, int unsigned cap);
+    wr(hn_regs_pkg::FW_FUNC_SEL, func);
+    wr(hn_regs_pkg::FW_PARK_CAP, cap);
+    wr(hn_regs_pkg::FW_CFG_APPLY, 32'h1 << hn_regs_pkg::APPLY_PARK_BIT);
+  endtask
+
   // ==========================================================================
   // Resource and queue commands
   // ==========================================================================

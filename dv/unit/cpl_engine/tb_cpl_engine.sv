@@ -66,6 +66,11 @@ module tb_cpl_engine;
   logic evt_valid;
   logic evt_ready;
   logic idle;
+  park_cap_cfg_t park_cap_cfg;
+  logic park_cap_cfg_valid;
+  logic park_cap_cfg_ready;
+  slot_t [NUM_VQ-1:0] sq_cq;
+  logic [NUM_VQ-1:0] cq_capped;
 
   // The top qualifies the broadcast with the combined ready
   assign qevt_valid = qevt_want && qevt_ready;
@@ -111,6 +116,11 @@ module tb_cpl_engine;
       .coal_vec_cfg_i      (coal_vec_cfg),
       .coal_vec_cfg_valid_i(coal_vec_cfg_valid),
       .coal_vec_cfg_ready_o(coal_vec_cfg_ready),
+      .park_cap_cfg_i      (park_cap_cfg),
+      .park_cap_cfg_valid_i(park_cap_cfg_valid),
+      .park_cap_cfg_ready_o(park_cap_cfg_ready),
+      .sq_cq_o             (sq_cq),
+      .cq_capped_o         (cq_capped),
       .fatal_valid_o       (fatal_valid),
       .fatal_func_o        (fatal_func),
       .evt_o               (evt),
@@ -932,6 +942,93 @@ module tb_cpl_engine;
     wait_quiet("delete SQ");
   endtask
 
+  // Parking cap: the capped flag of one CQ follows its parked count
+  task automatic set_park_cap(int func, int cap);
+    park_cap_cfg.func <= func_t'(func);
+    park_cap_cfg.cap <= park_cnt_t'(cap);
+    park_cap_cfg_valid <= 1'b1;
+    do @(posedge clk); while (!park_cap_cfg_ready);
+    park_cap_cfg_valid <= 1'b0;
+  endtask
+
+  task automatic reap_cq(int q);
+    cq_head_evt_t h;
+    cqs[q].reaped = cqs[q].written;
+    h.slot = slot_t'(q);
+    h.head = qptr_t'(cqs[q].reaped % cqs[q].entries);
+    head_queue.push_back(h);
+  endtask
+
+  task automatic check_capped(int q, bit want, string what);
+    logic [NUM_VQ-1:0] expect_vec;
+    while (cpl_queue.size() > 0 || cpl_valid || head_queue.size() > 0) @(posedge clk);
+    wait_cycles(60);
+    expect_vec = '0;
+    expect_vec[q] = want;
+    if (cq_capped !== expect_vec) begin
+      fail($sformatf("%s: CQ %0d capped %0b with %0d CQEs parked, expected %0b", what, q,
+                     cq_capped[q], cq_exp[q].size(), want));
+    end
+  endtask
+
+  task automatic phase_park_cap();
+    int cap_reset;
+    int cap;
+    cap_reset = NUM_TAGS / 4;
+    create_cq(36, 9, 16, 4, 104, 1'b1);
+    create_sq(37, 9, 16, 36);
+    create_sq(38, 9, 17, 36);
+    reap_en[36] = 1'b0;
+    wait_quiet("cap setup");
+    if (sq_cq[37] != slot_t'(36) || sq_cq[38] != slot_t'(36)) fail("SQ map not driven to the arbiter");
+
+    // Reset cap: the CQ is capped at exactly NUM_TAGS / 4 parked CQEs
+    for (int n = 0; n < 3 + cap_reset - 1; n++) send_cpl(37 + n % 2);
+    check_capped(36, 1'b0, "one below the reset cap");
+    send_cpl(37);
+    check_capped(36, 1'b1, "at the reset cap");
+    send_cpl(38);
+    check_capped(36, 1'b1, "beyond the reset cap");
+    reap_cq(36);
+    check_capped(36, 1'b0, "below the reset cap after a head update");
+
+    // A new cap decides at the next count change
+    cap = 5;
+    set_park_cap(9, cap);
+    check_capped(36, 1'b0, "cap lowered, no count change yet");
+    send_cpl(37);
+    check_capped(36, 1'b1, "cap lowered, one more CQE parked");
+    while (cq_exp[36].size() > 0) begin
+      reap_cq(36);
+      while (head_queue.size() > 0) @(posedge clk);
+      wait_cycles(60);
+      check_capped(36, cq_exp[36].size() >= cap, "releases down to the cap");
+    end
+
+    // A cap of 0 never caps
+    set_park_cap(9, 0);
+    for (int n = 0; n < 8; n++) send_cpl(37);
+    check_capped(36, 1'b0, "cap 0");
+    reap_en[36] = 1'b1;
+    wait_quiet("cap 0 drained");
+
+    // An SQ deletion that discards parked CQEs leaves the cap
+    reap_en[36] = 1'b0;
+    set_park_cap(9, 2);
+    for (int n = 0; n < 3; n++) send_cpl(37);
+    while (cqs[36].written < 3) @(posedge clk);
+    send_cpl(38);
+    send_cpl(38);
+    check_capped(36, 1'b1, "two CQEs parked at cap 2");
+    cq_parked_sure[36] = cq_exp[36].size();
+    delete_sq(38, 9);
+    check_capped(36, 1'b0, "parked CQEs of a deleted SQ discarded");
+    cq_parked_sure[36] = 0;
+    set_park_cap(9, cap_reset);
+    reap_en[36] = 1'b1;
+    wait_quiet("park cap");
+  endtask
+
   // A fence drops new and parked CQEs of the function
   task automatic phase_fence();
     int f;
@@ -1126,6 +1223,8 @@ module tb_cpl_engine;
     coal_cfg_valid = 1'b0;
     coal_vec_cfg = '0;
     coal_vec_cfg_valid = 1'b0;
+    park_cap_cfg = '0;
+    park_cap_cfg_valid = 1'b0;
     evt_ready = 1'b0;
     rst_n = 1'b0;
     repeat (5) @(posedge clk);
@@ -1150,6 +1249,10 @@ module tb_cpl_engine;
     end
     if (test == "delete" || test == "all") begin
       phase_delete_sq();
+      phase_random(count / 8);
+    end
+    if (test == "cap" || test == "all") begin
+      phase_park_cap();
       phase_random(count / 8);
     end
     if (test == "coalescing" || test == "all") begin
