@@ -211,5 +211,9 @@ in ``dv/tests.txt``.
        function, and every other I/O queue of the function stalls.
      - A per-CQ parking cap, set per function by ``FW_PARK_CAP``. SQs that
        complete into a capped CQ are held aside by the arbiter and return
-       when it falls below the cap (sections 6.3, 7.2 and 9.9).
+       when it falls below the cap (sections 6.3, 7.2 and 9.9). Open: the
+       cap counts parked CQEs only, so commands in flight park beyond it,
+       and a tag limit below the cap plus those commands, or several stuck
+       CQs, still stall the function (section 9.11 gives the rule firmware
+       must keep).
      - top_park_cap_rate, top_park_cap_reap, top_park_cap_delete

@@ -1182,15 +1182,27 @@ the cycle the count reached the cap. The count can never exceed the tags the
 function may hold for I/O, which is its tag limit less the admin reserve of
 two.
 
-The count changes only when a CQE of the CQ is parked or leaves the wait
-list, and the capped state is decided again at every change with the cap the
-function has at that time. A CQ stops being capped when its count falls
-below the cap. This happens when a head doorbell lets a parked CQE be
+The capped state of a CQ is decided again whenever its count changes, with
+the cap the function has at that time. The count changes only when a CQE of
+the CQ is parked or leaves the wait list. A new cap (section 9.9) is applied
+to every CQ of the function that has parked CQEs by a walk over the CQs,
+which takes one cycle per CQ slot and yields to every other operation of the
+completion engine. A CQ stops being capped when its count falls below the
+cap or the cap is raised above it or turned off. This happens when a head doorbell lets a parked CQE be
 written, when an SQ deletion discards the SQ's parked CQEs (section 9.7), and
 when a fence or a CQ deletion flushes the wait list. A CQ is created with a
 count of 0 and uncapped, and a function clear (section 11.3) leaves none of
 its SQs held back. The SQs of a CQ that stops being capped take part in
 arbitration again within 2 x ``NUM_VQ`` cycles.
+
+The cap bounds parking only where its function has the tags to reach it.
+Parked CQEs hold I/O tags of the function, and I/O grants stop once the
+function's used tags reach its tag limit less 10 (section 7.3). For one
+stuck CQ to leave the function's other SQs their grants, the cap plus the
+commands of the CQ's SQs in flight when it reaches the cap must stay below
+that point, and with several stuck CQs their sum must. The commands in
+flight are not bounded by the block. Firmware sets the cap for the tag limit
+it gives the function (section 9.11).
 
 The status codes the block itself produces are listed below. Every other
 status comes from the back end or from firmware and is written as given.
@@ -1990,18 +2002,19 @@ setting.
      - At once
    * - 4
      - ``FW_PARK_CAP``
-     - For each CQ of the function at its next change of parked count
-       (section 6.3)
+     - For each CQ of the function with parked CQEs, after a walk over the
+       CQs (section 6.3)
 
 ``FW_COAL_VEC`` sets the coalescing disable bit of one VI slot. The reset
 values are weight 1, arbitration burst 3, LPW, MPW and HPW 0, tag limit
 ``NUM_TAGS``, THR 0, TIME 0, power state 0, coalescing enabled and parking
 cap ``NUM_TAGS`` / 4 (256 in the large build, 64 in the small one). The
 parking cap counts parked CQEs of one CQ (section 6.3), and a cap of 0 turns
-it off for the function. The reset value leaves three quarters of the tags
-to the function's other queues when one CQ is stuck with no command in
-flight, and it is far above what a CQ parks while its host reaps it. A CQ
-parks at all only while it is full. The
+it off for the function. The reset value suits the reset tag limit of
+``NUM_TAGS``. One CQ that is stuck at it holds a quarter of the tags plus
+the commands that were in flight into it, which leaves the rest to the
+function's other queues, while a CQ that its host reaps parks only for as
+long as it is full. The
 settings are kept across every function reset, and firmware restores NVMe
 feature defaults where the NVM Express Base Specification requires it.
 
@@ -2147,6 +2160,17 @@ Firmware also has these duties.
 - Before the primary is first enabled after block reset, it restores the
   primary allocation and assigns secondary resources as persisted.
 - It refuses Secondary Online itself while the primary is not ready.
+- It sets each function's parking cap with its tag limit. With a tag limit
+  of L, k stuck CQs that each park C + F CQEs, where F is the commands of
+  the CQ's SQs in flight when it reached the cap C, leave the function's
+  other SQs their grants only while k x (C + F) is at most L - 10, and
+  while the free tags of the pool stay at 2 x ``NUM_FUNC`` + 8 or more
+  (section 7.3). In the large build a function alone at the reset tag limit
+  may therefore hold 888 tags, which the reset cap of 256 meets for one
+  stuck CQ while F stays at 632 or less. A function whose tag limit is below
+  10 + C + F is not protected by the cap. The pool condition is shared, so
+  the sum of the tag limits decides whether stuck CQs of one function can
+  hold back I/O of the others.
 
 10. Power
 =========
@@ -2372,8 +2396,9 @@ is free, either order is correct and the testbench must accept both.
    * - SQ deletion and the SQ held aside by the parking cap
      - The SQ is on no ready list, so the deletion sees it leave at once.
    * - ``FW_PARK_CAP`` apply and a capped CQ of the function
-     - The new cap decides the CQ's state at its next change of parked
-       count. Until then the CQ keeps the state decided with the old cap.
+     - The walk applies the new cap to the count as it stands. A CQE parked
+       or released on that CQ before the walk reaches it is decided with the
+       new cap already, because the cap is stored at the apply.
    * - RSC_SET_COUNT and RSC_ONLINE
      - Resource commands run one at a time, in the order firmware starts
        them.

@@ -261,8 +261,12 @@ The completion engine counts the parked CQEs of each CQ and sets the CQ's
 cap, and clears it in the cycle after the CQE that brings it below the cap
 has left the wait list. The cap of each function arrives from the firmware
 registers on ``park_cap_cfg`` (function, cap), a handshake sent by
-``FW_CFG_APPLY`` bit 4. A new cap is used from the next count change of each
-CQ. Creating or deleting a CQ clears its bit.
+``FW_CFG_APPLY`` bit 4. The new cap is stored at once and applied to every
+CQ of the function with parked CQEs by a walk over the CQs. Creating or
+deleting a CQ clears its bit. ``cap_release`` pulses in every cycle in which
+a capped bit is cleared, other than by a function clear. The top holds it in
+a flop until the fetch clock runs, uses it as a wake of the fetch side, and
+gives it to the arbiter, which then looks at every held SQ once.
 
 The MSI-X unit sends a message for a ``vec`` event, or sets the pending bit
 when the entry or function is masked or MSI-X is disabled, and sends pending

@@ -66,6 +66,7 @@ module hn_cpl_engine
     output logic                       park_cap_cfg_ready_o,
     output slot_t         [NUM_VQ-1:0] sq_cq_o,
     output logic          [NUM_VQ-1:0] cq_capped_o,
+    output logic                       cap_release_o,
 
     // CQE write errors
     output logic    fatal_valid_o,
@@ -94,8 +95,8 @@ module hn_cpl_engine
   // The map is written at admission, so every later completion of a new SQ
   // finds its CQ.
 
-  slot_t                     sq_cq_q       [NUM_VQ];
-  cpl_epoch_t                sq_epoch_q    [NUM_VQ];
+  slot_t                     sq_cq_q         [NUM_VQ];
+  cpl_epoch_t                sq_epoch_q      [NUM_VQ];
 
   cpl_pipe_t                 p1_q;
   logic                      p1_valid_q;
@@ -126,6 +127,9 @@ module hn_cpl_engine
   cpl_park_t                 park_wdata;
   logic       [NUM_FUNC-1:0] walk_mask;
   logic                      walk_match;
+  logic                      walk_flush;
+  logic       [NUM_FUNC-1:0] walk_recap_mask;
+  logic       [NUM_FUNC-1:0] recap_req;
   logic                      walk_idle;
 
   // ==========================================================================
@@ -206,11 +210,14 @@ module hn_cpl_engine
       p0.epoch     = sq_epoch_q[cpl_i.sq_slot[SIDX_W-1:0]];
       p0.cred_job  = 1'b1;
       p0.cred_free = 1'b1;
-    end else begin
+    end else if (walk_flush) begin
       p0.op        = CPL_OP_FLUSH;
       p0.cq        = walk_cq;
       p0.cred_free = 1'b1;
       p0.cred_ops  = 1'b1;
+    end else begin
+      p0.op = CPL_OP_RECAP;
+      p0.cq = walk_cq;
     end
     p0.snap_valid = p0_snap_valid;
     p0.snap_tag   = p0_snap_tag;
@@ -373,11 +380,14 @@ module hn_cpl_engine
       .p3_busy_o           (p3_busy),
       .walk_cq_i           (walk_cq),
       .walk_mask_i         (walk_mask),
+      .walk_recap_mask_i   (walk_recap_mask),
       .walk_match_o        (walk_match),
+      .walk_flush_o        (walk_flush),
       .park_cap_cfg_i      (park_cap_cfg_i),
       .park_cap_cfg_valid_i(park_cap_cfg_valid_i),
       .park_cap_cfg_ready_o(park_cap_cfg_ready_o),
-      .cq_capped_o         (cq_capped_o)
+      .cq_capped_o         (cq_capped_o),
+      .cap_release_o       (cap_release_o)
   );
 
   always_comb begin
@@ -460,22 +470,31 @@ module hn_cpl_engine
 
 
   // ==========================================================================
-  // Fence walk
+  // Fence and parking cap walk
   // ==========================================================================
+
+  always_comb begin
+    recap_req = '0;
+    if (park_cap_cfg_valid_i) begin
+      recap_req[park_cap_cfg_i.func[$clog2(NUM_FUNC)-1:0]] = 1'b1;
+    end
+  end
 
   hn_cpl_engine_walk #(
       .NUM_FUNC(NUM_FUNC),
       .NUM_VQ  (NUM_VQ)
   ) u_walk (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .func_fence_i(func_fence_i),
-      .walk_cq_o   (walk_cq),
-      .walk_mask_o (walk_mask),
-      .walk_match_i(walk_match),
-      .walk_want_o (walk_want),
-      .take_walk_i (take_walk),
-      .idle_o      (walk_idle)
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .func_fence_i     (func_fence_i),
+      .walk_cq_o        (walk_cq),
+      .recap_req_i      (recap_req),
+      .walk_mask_o      (walk_mask),
+      .walk_recap_mask_o(walk_recap_mask),
+      .walk_match_i     (walk_match),
+      .walk_want_o      (walk_want),
+      .take_walk_i      (take_walk),
+      .idle_o           (walk_idle)
   );
 
   // ==========================================================================

@@ -59,13 +59,16 @@ module hn_cpl_engine_cq
     // Fence walk lookup
     input  slot_t                walk_cq_i,
     input  logic  [NUM_FUNC-1:0] walk_mask_i,
+    input  logic  [NUM_FUNC-1:0] walk_recap_mask_i,
     output logic                 walk_match_o,
+    output logic                 walk_flush_o,
 
     // Parking cap
     input  park_cap_cfg_t              park_cap_cfg_i,
     input  logic                       park_cap_cfg_valid_i,
     output logic                       park_cap_cfg_ready_o,
-    output logic          [NUM_VQ-1:0] cq_capped_o
+    output logic          [NUM_VQ-1:0] cq_capped_o,
+    output logic                       cap_release_o
 );
 
   localparam int unsigned FIDX_W = $clog2(NUM_FUNC);
@@ -108,6 +111,7 @@ module hn_cpl_engine_cq
   logic                     cnt_down;
   park_cnt_t                cnt_new;
   park_cnt_t                cap2;
+  logic                     cap_next;
 
   // ==========================================================================
   // P0 snapshot and walk lookup
@@ -121,7 +125,9 @@ module hn_cpl_engine_cq
   assign p0_snap_tag_o = (p3_head_we_q && (p3_cq_q == p0_cq_i)) ? link_rdata : wl_head_q[c0];
 
   assign cw = walk_cq_i[SIDX_W-1:0];
-  assign walk_match_o = cq_valid_q[cw] && wl_valid_q[cw] && walk_mask_i[cq_func_q[cw][FIDX_W-1:0]];
+  assign walk_flush_o = walk_mask_i[cq_func_q[cw][FIDX_W-1:0]];
+  assign walk_match_o = cq_valid_q[cw] && wl_valid_q[cw]
+                      && (walk_flush_o || walk_recap_mask_i[cq_func_q[cw][FIDX_W-1:0]]);
 
   // ==========================================================================
   // P2: pointers, full test, parking and release
@@ -152,6 +158,7 @@ module hn_cpl_engine_cq
   logic                 do_delete_cq;
   logic                 do_delete_sq;
   logic                 do_clear;
+  logic                 do_recap;
   logic                 do_append;
   logic                 rot_here;
   logic                 rot_start;
@@ -187,6 +194,7 @@ module hn_cpl_engine_cq
     do_delete_cq = 1'b0;
     do_delete_sq = 1'b0;
     do_clear     = 1'b0;
+    do_recap     = 1'b0;
     do_append    = 1'b0;
     rot_start    = 1'b0;
     rot_end      = 1'b0;
@@ -278,6 +286,9 @@ module hn_cpl_engine_cq
             end
           end
         end
+
+        // A new cap is applied to the CQ's count as it stands
+        CPL_OP_RECAP: do_recap = s_valid;
 
         CPL_OP_QEVT: begin
           unique case (p2_i.qevt.op)
@@ -415,6 +426,7 @@ module hn_cpl_engine_cq
   assign cnt_down             = do_pop && !do_append;
   assign cnt_new              = row_next.park_cnt;
   assign cap2                 = park_cap_q[cq_func_q[c2][FIDX_W-1:0]];
+  assign cap_next             = (cap2 != '0) && (cnt_new >= cap2);
 
   assign park_cap_cfg_ready_o = 1'b1;
 
@@ -428,8 +440,8 @@ module hn_cpl_engine_cq
       if (park_cap_cfg_valid_i) begin
         park_cap_q[park_cap_cfg_i.func[FIDX_W-1:0]] <= park_cap_cfg_i.cap;
       end
-      if (cnt_up || cnt_down) begin
-        capped_q[c2] <= (cap2 != '0) && (cnt_new >= cap2);
+      if (cnt_up || cnt_down || do_recap) begin
+        capped_q[c2] <= cap_next;
       end
       if (do_create || do_delete_cq) begin
         capped_q[c2] <= 1'b0;
@@ -445,6 +457,10 @@ module hn_cpl_engine_cq
   end
 
   assign cq_capped_o = capped_q;
+
+  // The arbiter looks for held SQs after every flag that clears
+  assign cap_release_o = capped_q[c2] && (((cnt_up || cnt_down || do_recap) && !cap_next)
+                                        || do_create || do_delete_cq);
 
   // Park entry and link writes
   assign park_we_o = do_park;

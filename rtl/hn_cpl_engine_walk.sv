@@ -1,5 +1,5 @@
 // ============================================================================
-// hn_cpl_engine_walk.sv : fence walk over the CQs
+// hn_cpl_engine_walk.sv : fence and parking cap walk over the CQs
 // ============================================================================
 
 `include "hn_assert.svh"
@@ -14,10 +14,12 @@ module hn_cpl_engine_walk
     input logic rst_ni,
 
     input logic [NUM_FUNC-1:0] func_fence_i,
+    input logic [NUM_FUNC-1:0] recap_req_i,
 
     // CQ under the walk and its lookup
     output slot_t                walk_cq_o,
     output logic  [NUM_FUNC-1:0] walk_mask_o,
+    output logic  [NUM_FUNC-1:0] walk_recap_mask_o,
     input  logic                 walk_match_i,
 
     // Flush request at admission
@@ -33,7 +35,9 @@ module hn_cpl_engine_walk
   // Walk
   // ==========================================================================
   // On a fence the walk visits every CQ once, one a cycle, and starts a
-  // flush chain on each CQ of a fenced function that has parked CQEs.
+  // flush chain on each CQ of a fenced function that has parked CQEs. A new
+  // parking cap sends one recap operation through the pipeline for each CQ of
+  // its function that has parked CQEs, in the same walk.
 
   logic [NUM_FUNC-1:0] fence_q;
   logic [NUM_FUNC-1:0] fence_rise;
@@ -42,12 +46,15 @@ module hn_cpl_engine_walk
   logic                walk_active_q;
   logic [  SIDX_W-1:0] walk_ptr_q;
   logic                walk_step;
+  logic [NUM_FUNC-1:0] recap_req_q;
+  logic [NUM_FUNC-1:0] recap_mask_q;
 
-  assign fence_rise  = func_fence_i & ~fence_q;
+  assign fence_rise = func_fence_i & ~fence_q;
   assign walk_want_o = walk_active_q && walk_match_i;
-  assign walk_cq_o   = slot_t'(walk_ptr_q);
+  assign walk_cq_o = slot_t'(walk_ptr_q);
   assign walk_mask_o = walk_mask_q;
-  assign walk_step   = walk_active_q && (!walk_match_i || take_walk_i);
+  assign walk_recap_mask_o = recap_mask_q;
+  assign walk_step = walk_active_q && (!walk_match_i || take_walk_i);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -56,15 +63,20 @@ module hn_cpl_engine_walk
       walk_mask_q   <= '0;
       walk_active_q <= 1'b0;
       walk_ptr_q    <= '0;
+      recap_req_q   <= '0;
+      recap_mask_q  <= '0;
     end else begin
       fence_q <= func_fence_i;
-      if (!walk_active_q && (walk_req_q != '0)) begin
+      if (!walk_active_q && ((walk_req_q != '0) || (recap_req_q != '0))) begin
         walk_mask_q   <= walk_req_q;
         walk_req_q    <= fence_rise;
+        recap_mask_q  <= recap_req_q;
+        recap_req_q   <= recap_req_i;
         walk_active_q <= 1'b1;
         walk_ptr_q    <= '0;
       end else begin
-        walk_req_q <= walk_req_q | fence_rise;
+        walk_req_q  <= walk_req_q | fence_rise;
+        recap_req_q <= recap_req_q | recap_req_i;
       end
       if (walk_step) begin
         if (walk_ptr_q == SIDX_W'(NUM_VQ - 1)) begin
@@ -76,7 +88,8 @@ module hn_cpl_engine_walk
     end
   end
 
-  assign idle_o = !walk_active_q && (walk_req_q == '0) && (fence_q == func_fence_i);
+  assign idle_o = !walk_active_q && (walk_req_q == '0) && (recap_req_q == '0)
+                && (fence_q == func_fence_i) && (recap_req_i == '0);
 
   // ==========================================================================
   // Assertions

@@ -575,7 +575,8 @@ package hn_pkg;
     CPL_OP_RELEASE = 3'd2,
     CPL_OP_FLUSH   = 3'd3,
     CPL_OP_QEVT    = 3'd4,
-    CPL_OP_ROTATE  = 3'd5
+    CPL_OP_ROTATE  = 3'd5,
+    CPL_OP_RECAP   = 3'd6
   } cpl_op_e;
 
   typedef struct packed {

@@ -49,6 +49,7 @@ module hn_sq_arbiter
     // CQ of every SQ and CQs at their parking cap
     input slot_t [NUM_VQ-1:0] sq_cq_i,
     input logic  [NUM_VQ-1:0] cq_capped_i,
+    input logic               cap_wake_i,
 
     output logic idle_o
 );
@@ -679,16 +680,17 @@ module hn_sq_arbiter
   // Parking cap
   // ==========================================================================
   // A pop that finds the CQ of an I/O SQ capped takes the SQ off its list
-  // and holds it aside. The return scan visits one slot a cycle, reads the
-  // capped bit of a held slot's CQ in the next cycle, and queues a return
-  // for it once the CQ is no longer capped. The scan stops while a return
-  // waits.
+  // and holds it aside. After each wake from a CQ leaving its cap, the return
+  // scan visits every slot once, one a cycle, reads the capped bit of a held
+  // slot's CQ in the next cycle, and queues a return for it once the CQ is no
+  // longer capped. The scan stops while a return waits.
 
   logic   [VQ_IDX_W-1:0] ret_ptr_q;
   logic                  ret_seen_q;
   slot_t                 ret_seen_slot_q;
   vqidx_t                ret_seen_cq_q;
   logic                  ret_found;
+  logic   [  VQ_IDX_W:0] ret_pass_q;
 
   assign ret_found = ret_seen_q && held_q[vqidx_t'(ret_seen_slot_q)] && !cq_capped_i[ret_seen_cq_q];
 
@@ -701,6 +703,7 @@ module hn_sq_arbiter
       ret_seen_cq_q   <= '0;
       ret_valid_q     <= 1'b0;
       ret_slot_q      <= '0;
+      ret_pass_q      <= '0;
     end else begin
       if (pop_hold) begin
         held_q[s2_slot] <= 1'b1;
@@ -719,7 +722,13 @@ module hn_sq_arbiter
       if (ret_take) begin
         ret_valid_q <= 1'b0;
       end
-      if (!ret_valid_q) begin
+      // One more slot than a full pass, so the last one read is also decided
+      if (cap_wake_i) begin
+        ret_pass_q <= (VQ_IDX_W + 1)'(NUM_VQ + 1);
+      end else if (!ret_valid_q && (ret_pass_q != '0)) begin
+        ret_pass_q <= ret_pass_q - 1'b1;
+      end
+      if (!ret_valid_q && (ret_pass_q != '0)) begin
         ret_seen_q      <= held_q[ret_ptr_q];
         ret_seen_slot_q <= slot_t'(ret_ptr_q);
         ret_seen_cq_q   <= vqidx_t'(sq_cq_i[ret_ptr_q]);
@@ -829,7 +838,7 @@ module hn_sq_arbiter
 
   assign idle_o = !(|lvalid_q) && (tfifo_cnt_q == '0) && !op2_valid_q && sel_idle
                && !grant_valid_q && !rsv_valid_q && !unl_valid_q && !(|unl_pend_q)
-               && !debit_valid_q && !(|held_q) && !ret_valid_q;
+               && !debit_valid_q && (ret_pass_q == '0) && !ret_valid_q;
 
   // ==========================================================================
   // Assertions

@@ -24,7 +24,7 @@ below.
      - P2 and P3, CQ state RAM and forwarding, wait lists, parking cap, CQE
        build
    * - ``hn_cpl_engine_walk``
-     - Fence walk
+     - Fence walk and parking cap walk
    * - ``hn_cpl_engine_write``
      - CQE job queue, AW and W registers, 32 outstanding writes, B handling
    * - ``hn_cpl_engine_coal``
@@ -55,6 +55,9 @@ The operations of the pipeline are listed below.
        itself until the last CQE parked before the deletion has been seen.
    * - Context event
      - ``qevt_i``. Create or delete a CQ, delete an SQ, clear a function.
+   * - Recap
+     - Parking cap walk. Decide the capped flag again from the parked count
+       and the function's current cap.
 
 2. Pipeline
 ===========
@@ -137,7 +140,13 @@ posted, flushed or discarded. A rotation that links a CQE at the tail again
 leaves the count alone. At each change P2 decides the capped flag of the CQ
 again from the new count and the cap of the CQ's function, which is held in
 flops per function (``park_cap_cfg_i``, reset ``NUM_TAGS`` / 4). A cap of 0
-never caps. The flags of all CQs are one flop vector, driven on
+never caps. A new cap is stored at once and requests a walk for its
+function. The fence walk logic visits every CQ, one a cycle, and admits a
+recap operation for each valid CQ of the function with parked CQEs, at the
+lowest priority of admission. The recap reserves no queue place, reads the
+state row like every operation and sets the flag from the count in P2.
+``cap_release_o`` pulses in the P2 cycle that clears a flag, so the arbiter
+can look for SQs held on that CQ. The flags of all CQs are one flop vector, driven on
 ``cq_capped_o`` together with the SQ map on ``sq_cq_o``, so the arbiter can
 look up the CQ of the SQ at the head of a ready list. A CQ creation or
 deletion clears its flag and its count.
@@ -321,6 +330,3 @@ The items below are not built.
 - The unit has not been synthesized or timed.
 - The SQ map (514 x 14) stays in flops. Moving it to RAM would put its
   read one stage ahead of admission.
-- A new parking cap is applied to a CQ only at its next count change, so a
-  CQ capped under the old cap stays capped until a CQE of it is parked or
-  leaves the wait list.

@@ -48,8 +48,10 @@ ready depends on its own fill level only.
        valid, live, unlisted and its tail differs from its fetch head.
    * - 4
      - Tail event
-     - The tail is written. A valid, live, unlisted slot whose new tail
-       differs from its fetch head is pushed on its list.
+     - The tail is written. A valid, live, unlisted slot that is not held
+       aside and whose new tail differs from its fetch head is pushed on its
+       list. A held slot keeps its new tail and returns only by a return
+       operation.
 
 2. Pipeline
 ===========
@@ -167,8 +169,12 @@ queue size. The reservation carries the same count.
 
 The CQ of s is looked up in stage one from ``sq_cq_i`` and registered, and
 its ``cq_capped_i`` bit is read in stage two, in parallel with the slot RAM
-read. A slot held aside is on no list, so it costs no pop until it returns.
-A return scan visits one slot a cycle, all ``NUM_VQ`` slots in turn. It
+read. A slot held aside is on no list, and tail events do not push it, so
+it costs no pop until it returns. The completion engine pulses
+``cap_release`` when it clears a capped bit. The top keeps the request in a
+flop on the free-running clock, wakes the fetch side with it and passes it
+to the arbiter in the first cycle its clock runs. The arbiter then runs one
+pass of the return scan, which visits every slot once, one a cycle. It
 registers the held bit and the CQ of the slot, reads the CQ's capped bit in
 the next cycle, and queues a return operation for a held slot whose CQ is no
 longer capped. The return waits in its own register, ahead of tail events,
@@ -237,7 +243,8 @@ is asserted on every write of stage two, which is the only place a tail, a
 fetch head or a listed bit changes, because the pointers sit in RAM. A
 function clear only drops valid bits, which keeps it. A slot held aside by
 the parking cap is the one exception: it is valid and live with entries but
-not listed, and its held bit is asserted instead.
+not listed, and its held bit is set instead. Every valid, live slot with
+entries is therefore listed or held, and never both.
 
 A deletion of a held slot sends ``unlinked`` at once and clears its held
 bit, as for any slot that is not listed. A function clear clears the held
@@ -249,8 +256,8 @@ bits of the function with its listed bits.
 ``idle_o`` is high when every ready list is empty, the tail queue, both
 pipeline stages, the pick, the pop request, the grant, reservation, unlink
 and return registers are empty, no unlink report is pending, no function is
-held and no slot is held aside by the parking cap. A held slot keeps the
-unit awake so that the return scan sees its CQ leave the cap. A
+held and no pass of the return scan is running. A slot held aside does not
+keep the unit awake, because the release request of section 4 wakes it. A
 listed SQ keeps the unit awake even while its function has no room, because a
 change of room does not wake the unit.
 

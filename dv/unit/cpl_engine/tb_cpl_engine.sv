@@ -71,6 +71,9 @@ module tb_cpl_engine;
   logic park_cap_cfg_ready;
   slot_t [NUM_VQ-1:0] sq_cq;
   logic [NUM_VQ-1:0] cq_capped;
+  logic cap_release;
+  logic [NUM_VQ-1:0] cq_capped_last;
+  int cap_release_count;
 
   // The top qualifies the broadcast with the combined ready
   assign qevt_valid = qevt_want && qevt_ready;
@@ -121,6 +124,7 @@ module tb_cpl_engine;
       .park_cap_cfg_ready_o(park_cap_cfg_ready),
       .sq_cq_o             (sq_cq),
       .cq_capped_o         (cq_capped),
+      .cap_release_o       (cap_release),
       .fatal_valid_o       (fatal_valid),
       .fatal_func_o        (fatal_func),
       .evt_o               (evt),
@@ -943,13 +947,31 @@ module tb_cpl_engine;
   endtask
 
   // Parking cap: the capped flag of one CQ follows its parked count
+  // The new cap reaches every CQ of the function within one walk of the CQs
   task automatic set_park_cap(int func, int cap);
     park_cap_cfg.func <= func_t'(func);
     park_cap_cfg.cap <= park_cnt_t'(cap);
     park_cap_cfg_valid <= 1'b1;
     do @(posedge clk); while (!park_cap_cfg_ready);
     park_cap_cfg_valid <= 1'b0;
+    wait_cycles(NUM_VQ + 20);
   endtask
+
+  // A release pulse comes with every capped flag that clears, and a flag
+  // clears only with a pulse or a function clear
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      cq_capped_last <= '0;
+      cap_release_count <= 0;
+    end else begin
+      cq_capped_last <= cq_capped;
+      if (cap_release) cap_release_count <= cap_release_count + 1;
+      if ($past(cap_release) && ((cq_capped_last & ~cq_capped) == '0))
+        fail("release pulse without a capped flag clearing");
+      if (((cq_capped_last & ~cq_capped) != '0) && !$past(cap_release) && !$past(u_dut.do_clear))
+        fail("capped flag cleared without a release pulse");
+    end
+  end
 
   task automatic reap_cq(int q);
     cq_head_evt_t h;
@@ -992,12 +1014,23 @@ module tb_cpl_engine;
     reap_cq(36);
     check_capped(36, 1'b0, "below the reset cap after a head update");
 
-    // A new cap decides at the next count change
+    // A new cap is applied to the count as it stands
     cap = 5;
     set_park_cap(9, cap);
-    check_capped(36, 1'b0, "cap lowered, no count change yet");
-    send_cpl(37);
-    check_capped(36, 1'b1, "cap lowered, one more CQE parked");
+    check_capped(36, 1'b1, "cap lowered below the parked count");
+    set_park_cap(9, 0);
+    check_capped(36, 1'b0, "cap 0 releases a capped CQ");
+    set_park_cap(9, cap);
+    check_capped(36, 1'b1, "cap set again");
+    begin
+      int releases;
+      releases = cap_release_count;
+      set_park_cap(9, NUM_TAGS);
+      check_capped(36, 1'b0, "cap raised above the parked count");
+      if (cap_release_count != releases + 1) fail("no release pulse for a raised cap");
+    end
+    set_park_cap(9, cap);
+    check_capped(36, 1'b1, "cap lowered again");
     while (cq_exp[36].size() > 0) begin
       reap_cq(36);
       while (head_queue.size() > 0) @(posedge clk);
