@@ -189,24 +189,37 @@ specification now states, in the section given.
        the primary first becomes ready after block reset (section 9.8).
      - top_review_restore
 
-3. Review of the built block
-============================
+3. Later findings
+=================
 
-The finding below was raised on the block as built, and the specification
-now states its fix. The finding is not covered until the tests it names are
-in ``dv/tests.txt``.
+The cases below were found on the block as built, after the specification
+review. Each rule is now stated in the interface specification, in the
+section given. A finding is not covered until the tests it names are in
+``dv/tests.txt``.
 
-.. list-table:: Findings on the built block
+.. list-table:: Later findings
    :header-rows: 1
-   :widths: 5 8 32 30 25
+   :widths: 5 8 30 32 25
 
    * - Id
      - Severity
      - Failing case
-     - Fix
+     - Rule now stated
      - Test or run
+   * - L1
+     - High
+     - A reset takes back a tag from firmware, and the tag is reused 16
+       times while firmware is slow. The 4-bit generation comes round, a
+       late firmware transfer for the reclaimed command passes the
+       generation check, and it writes one tenant's data into another
+       tenant's memory.
+     - A tag taken back from firmware is quarantined and returns to the free
+       list only after firmware acknowledges its ``EVT_FUNC_RESET`` event
+       with ``FW_EVT_ACK``. The reset does not wait for the acknowledgement
+       (sections 7.3, 9.12 and 11.3).
+     - top_quarantine
    * - L2
-     - Medium
+     - High
      - One full CQ collects parked CQEs until they hold every I/O tag of its
        function, and every other I/O queue of the function stalls.
      - A per-CQ parking cap, set per function by ``FW_PARK_CAP``. SQs that
@@ -217,3 +230,23 @@ in ``dv/tests.txt``.
        CQs, still stall the function (section 9.11 gives the rule firmware
        must keep).
      - top_park_cap_rate, top_park_cap_reap, top_park_cap_delete
+   * - L3
+     - Medium
+     - An admin command is in the mailbox output register when its function
+       is fenced. Withdrawing it would break the handshake, and sending it
+       without a reclaim would leave firmware a live command of a function
+       being reset.
+     - The command is delivered, then taken back by the reset's sweep with
+       ``EVT_FUNC_RESET``, and every firmware request for it is refused from
+       the reclaim on (section 13).
+     - trk_fence_admin
+   * - L4
+     - Medium
+     - The back-end readies depended on the valid of another channel in the
+       same cycle through the tracker's event arbiter, which set the latest
+       path of the whole design.
+     - Each back-end input and the firmware completion enter through a
+       buffer with a registered ready. A completion is still counted after
+       every request of its tag that was accepted or offered with it
+       (section 8.2).
+     - trk_race, trk_traffic, top_smoke

@@ -83,7 +83,8 @@ the value again.
 
 ``qevt`` broadcasts every context change to the arbiter, the fetch unit and
 the completion engine. It transfers only when all of them are ready, and each
-takes it in that cycle.
+takes it in that cycle. Its ``qsize`` is the queue's entry count less one, as
+in the QSIZE field of the creation command.
 
 .. list-table:: Context events
    :header-rows: 1
@@ -181,7 +182,9 @@ generation and are dropped when it does not match.
 A back-end chunk is counted in flight when the tracker accepts its
 ``be_xfer``, a firmware chunk when ``chunk_start`` arrives, and
 ``chunk_done`` counts either finished with its status. A data error or PRP error sets the
-command's status unless a status is already recorded. A command is complete
+command's status unless a status is already recorded, and the recorded status
+replaces the status and dword 0 of the completion at the build, in whichever
+order the two arrived. A command is complete
 when its completion has arrived (back end ``be_cpl``, firmware ``fw_cpl``, or
 an immediate status) and it has no chunk in flight. The tracker then sends
 ``cpl`` to the completion engine: tag, function, SQ slot, SQ identifier,
@@ -199,7 +202,18 @@ At a fence the tracker sends one whole-function abort on ``be_abort``,
 drops commands of the function still queued for dispatch, takes back the
 tags of admin commands held by firmware (their generation moves on, and
 ``EVT_FUNC_RESET`` is posted), and keeps ``trk_busy`` until no tag, no
-reservation and no unacknowledged abort remains. A timeout posts
+reservation and no unacknowledged abort remains. A tag taken back from
+firmware is quarantined when it is freed. It no longer counts for its
+function or as free, and it is pushed to the free list only after
+``evt_ack`` (firmware registers to tracker: tag and the generation of the
+event) names it with the generation its ``EVT_FUNC_RESET`` gave. Any other
+``evt_ack`` is taken and dropped. The tracker invalidates the PRP context of
+a reclaimed tag at the reclaim, so a firmware transfer checked after it is
+refused.
+
+``be_xfer``, ``be_cpl``, ``be_abort_ack`` and ``fw_cpl`` enter the tracker
+through buffers of two entries. Their readies come from the buffers' counts,
+so none depends on a valid of the same cycle. A timeout posts
 ``EVT_CMD_TIMEOUT`` and sends a single-tag abort for a command that was
 dispatched to the back end. Asynchronous Event Requests (admin opcode 0Ch) are
 never timed out.
@@ -214,9 +228,10 @@ A transfer request (``be_xfer`` from the back end, ``fw_xfer`` from firmware
 with a generation) names a tag, direction, buffer handle, byte offset in the
 command's data, length in dwords and total length. A back-end request enters
 the tracker first. The tracker counts the chunk against its tag in the same
-event order as ``be_cpl``, taking a request ahead of a completion offered in
-the same cycle, so a completion can never join before a chunk the back end
-requested earlier. It then forwards the request to the PRP engine as
+event order as ``be_cpl``. A buffered completion is held back while a
+request of its tag is buffered or offered on ``be_xfer``, so a completion can
+never join before a chunk the back end requested earlier or offered with
+it. It then forwards the request to the PRP engine as
 ``trk_xfer_t``, with ``failed`` set when the command already has an error
 status. The PRP engine checks a firmware request's generation against the
 context and refuses a mismatch with ``fw_xfer_refused``. For an accepted
