@@ -65,13 +65,13 @@ The operations of the pipeline are listed below.
 2.1 Stages
 ----------
 
-Operations are admitted at P0 in the priority order context event, ops
-queue, head update, completion, fence walk. The context event is taken in
+Operations are admitted at P0 in the priority order context event, ops queue,
+head update, completion, fence and cap walk. The context event is taken in
 every cycle its valid is high, and ``qevt_ready_o`` depends only on the
 ops-queue credit and on a running SQ deletion (section 4.1). At admission
 every operation reserves a place in each queue it may write (CQE jobs, freed
-tags, ops queue), so no stage after P0 ever stalls. A release, flush or
-rotate chain keeps its ops-queue place from one pass to the next.
+tags, ops queue), so no stage after P0 ever stalls. A release, flush or rotate
+chain keeps its ops-queue place from one pass to the next.
 
 .. list-table:: Stages
    :header-rows: 1
@@ -105,19 +105,19 @@ cycles.
 ----------------------
 
 The CQ state row (head, tail, phase, list tail, release pending and parked
-count) is read at P0 and written at P2. The RAM returns the old row when it
-is read in the cycle of a write to the same address, and an operation in P1
-was read before the write of the operation ahead of it. P1 therefore takes
-the row, in this order of priority, from the P2 write of the same cycle,
-from the write register that holds the P2 write of the cycle before, or from
-the RAM, and registers it for P2. This is the forwarding of the arbiter's slot
-RAM with one more stage between read and write. Two operations on one CQ in
-consecutive cycles see each other without a stall, and back-to-back CQEs to
-one CQ get consecutive tails. A head update followed by a completion sees the new
-head, and a completion parked just before a head update is released by it.
-After a pop, the new list head arrives from the link RAM in P3 and is
-forwarded to P0 and P2 in that cycle. A release whose noted head no longer
-matches in P2 puts itself back on the ops queue and reads again.
+count) is read at P0 and written at P2. The RAM returns the old row when it is
+read in the cycle of a write to the same address, and an operation in P1 was
+read before the write of the operation ahead of it. P1 therefore takes the
+row, in this order of priority, from the P2 write of the same cycle, from the
+write register that holds the P2 write of the cycle before, or from the RAM,
+and registers it for P2. This is the forwarding of the arbiter's slot RAM with
+one more stage between read and write. Two operations on one CQ in consecutive
+cycles see each other without a stall, and back-to-back CQEs to one CQ get
+consecutive tails. A head update followed by a completion sees the new head,
+and a completion parked just before a head update is released by it. After a
+pop, the new list head arrives from the link RAM in P3 and is forwarded to P0
+and P2 in that cycle. A release whose noted head no longer matches in P2 puts
+itself back on the ops queue and reads again.
 
 2.3 Parking and release
 -----------------------
@@ -140,16 +140,16 @@ posted, flushed or discarded. A rotation that links a CQE at the tail again
 leaves the count alone. At each change P2 decides the capped flag of the CQ
 again from the new count and the cap of the CQ's function, which is held in
 flops per function (``park_cap_cfg_i``, reset ``NUM_TAGS`` / 4). A cap of 0
-never caps. A new cap is stored at once and requests a walk for its
-function. The fence walk logic visits every CQ, one a cycle, and admits a
-recap operation for each valid CQ of the function with parked CQEs, at the
-lowest priority of admission. The recap reserves no queue place, reads the
-state row like every operation and sets the flag from the count in P2.
-``cap_release_o`` pulses in the P2 cycle that clears a flag, so the arbiter
-can look for SQs held on that CQ. The flags of all CQs are one flop vector, driven on
+never caps. A new cap is stored at once and requests a walk for its function.
+The fence walk logic visits every CQ, one a cycle, and admits a recap
+operation for each valid CQ of the function with parked CQEs, at the lowest
+priority of admission. The recap reserves no queue place, reads the state row
+like every operation and sets the flag from the count in P2. ``cap_release_o``
+pulses in the P2 cycle that clears a flag, so the arbiter can look for SQs
+held on that CQ. The flags of all CQs are one flop vector, driven on
 ``cq_capped_o`` together with the SQ map on ``sq_cq_o``, so the arbiter can
-look up the CQ of the SQ at the head of a ready list. A CQ creation or
-deletion clears its flag and its count.
+look up the CQ of the SQ at the head of a ready list. A CQ creation clears its
+flag and its count, and a CQ deletion clears its flag.
 
 The flag is set in the cycle after the P2 of the parking that reaches the
 cap. The arbiter reads it in its stage two, so every pop that enters stage
