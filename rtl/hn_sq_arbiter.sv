@@ -170,6 +170,10 @@ module hn_sq_arbiter
   logic     [              NUM_VQ-1:0]                held_q;
   logic                                               s1_held;
   logic                                               held2_q;
+  logic                                               held2;
+  logic                                               held_next;
+  logic                                               held_fwd_data_q;
+  logic                                               s2_return;
   vqidx_t                                             cq2_q;
   logic                                               ret_valid_q;
   slot_t                                              ret_slot_q;
@@ -277,6 +281,13 @@ module hn_sq_arbiter
   logic      op_valid;
   op_t       op;
   sq_flag_t  flag2_q;
+  sq_flag_t  flag2;
+  sq_flag_t  flag2_kept;
+  logic      flag_fwd_q;
+  sq_flag_t  flag_fwd_data_q;
+  logic      flag_clear_q;
+  fidx_t     flag_clear_func_q;
+  logic      pop_stall;
   logic      out_free;
   slot_t     pop_head;
   vqidx_t    rd_addr;
@@ -298,20 +309,30 @@ module hn_sq_arbiter
   sq_row_t   s2_row;
 
   logic      s2_writes;
+  logic      s2_tail;
+  sq_state_t s_state;
   sq_state_t s2_next;
   logic      s2_clear;
-  logic      s2_push_empty;
   fidx_t     s2_lfunc;
   cls_e      s2_lcls;
 
   assign out_free  = (!grant_valid_q || grant_ready_i) && (!rsv_valid_q || rsv_ready_i)
                   && !(op2_valid_q && op2_q.kind == OP_POP);
-  assign pop_go = ready_q && pop_valid && !qevt_valid_i && out_free;
-  assign ret_take = ready_q && ret_valid_q && !qevt_valid_i && !pop_go;
-  assign tfifo_pop = ready_q && (tfifo_cnt_q != '0) && !qevt_valid_i && !pop_go && !ret_take;
 
-  assign pop_head = (s2_push_empty && s2_lfunc == pop_func && s2_lcls == pop_cls)
-                  ? op2_q.slot : lhead_q[pop_func][pop_cls];
+  // A tail event in stage two may push its slot onto the empty list that a
+  // pop is about to read. Whether it pushes depends on the fetch head read
+  // from the slot RAM, so a pop of an empty list waits a cycle behind any
+  // tail event instead of taking the head from stage two. Tail events are
+  // held in that cycle too, so the pop goes in the next one. A return pushes
+  // like a tail event and is handled the same way.
+  assign pop_stall = (s2_tail || s2_return) && !lvalid_q[pop_func][pop_cls];
+  assign pop_go = ready_q && pop_valid && !qevt_valid_i && out_free && !pop_stall;
+  assign ret_take = ready_q && ret_valid_q && !qevt_valid_i && !pop_go
+                 && !(pop_valid && out_free && pop_stall);
+  assign tfifo_pop = ready_q && (tfifo_cnt_q != '0) && !qevt_valid_i && !pop_go && !ret_take
+                  && !(pop_valid && out_free && pop_stall);
+
+  assign pop_head = lhead_q[pop_func][pop_cls];
 
   // Class of a new SQ: admin, its priority under weighted round robin, or
   // medium under plain round robin
@@ -356,34 +377,15 @@ module hn_sq_arbiter
 
   assign rd_addr = vqidx_t'(op.slot);
 
-  always_comb begin
-    s1_flag = sq_q[rd_addr];
-    if (s2_writes && op2_q.slot == op.slot) begin
-      s1_flag = sq_flag_t'({
-        s2_next.func, s2_next.cls, s2_next.valid, s2_next.dead, s2_next.listed
-      });
-    end
-    if (s2_clear && s1_flag.func == op2_q.func) begin
-      s1_flag.listed = 1'b0;
-      s1_flag.valid  = 1'b0;
-    end
-  end
+  // Flags written by stage two to the slot being read are forwarded from a
+  // register in the next cycle, as the row is, to keep the burst size off
+  // this read. A function clear in stage two is applied to the flags read
+  // here in the next cycle as well. A clear never writes a slot, so the two
+  // cannot meet.
+  assign s1_flag = sq_q[rd_addr];
 
-  // The held bit is forwarded from stage two like the flags
-  always_comb begin
-    s1_held = held_q[rd_addr];
-    if (op2_valid_q && op2_q.slot == op.slot) begin
-      if (pop_hold) begin
-        s1_held = 1'b1;
-      end
-      if (s2_unhold) begin
-        s1_held = 1'b0;
-      end
-    end
-    if (s2_clear && s1_flag.func == op2_q.func) begin
-      s1_held = 1'b0;
-    end
-  end
+  // The held bit goes the same way as the flags
+  assign s1_held = held_q[rd_addr];
 
   // The slot RAM is read here and written back by stage two. A write to the
   // slot being read returns the old row, so the new one is forwarded.
@@ -417,16 +419,21 @@ module hn_sq_arbiter
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      ready_q         <= 1'b0;
-      op2_valid_q     <= 1'b0;
-      op2_q           <= '0;
-      flag2_q         <= '0;
-      held2_q         <= 1'b0;
-      cq2_q           <= '0;
-      link_fwd_q      <= 1'b0;
-      link_fwd_data_q <= '0;
-      row_fwd_q       <= 1'b0;
-      row_fwd_data_q  <= '0;
+      ready_q           <= 1'b0;
+      op2_valid_q       <= 1'b0;
+      op2_q             <= '0;
+      flag2_q           <= '0;
+      flag_fwd_q        <= 1'b0;
+      flag_fwd_data_q   <= '0;
+      flag_clear_q      <= 1'b0;
+      flag_clear_func_q <= '0;
+      held2_q           <= 1'b0;
+      held_fwd_data_q   <= 1'b0;
+      cq2_q             <= '0;
+      link_fwd_q        <= 1'b0;
+      link_fwd_data_q   <= '0;
+      row_fwd_q         <= 1'b0;
+      row_fwd_data_q    <= '0;
     end else begin
       ready_q     <= 1'b1;
       op2_valid_q <= op_valid;
@@ -436,10 +443,17 @@ module hn_sq_arbiter
         held2_q <= s1_held;
         cq2_q   <= vqidx_t'(sq_cq_i[rd_addr]);
       end
-      link_fwd_q      <= link_we && (link_waddr == rd_addr);
+      flag_fwd_q <= s2_writes && (s2_slot == rd_addr);
+      flag_clear_q <= s2_clear;
+      flag_clear_func_q <= op2_q.func;
+      flag_fwd_data_q <= sq_flag_t'({
+        s2_next.func, s2_next.cls, s2_next.valid, s2_next.dead, s2_next.listed
+      });
+      held_fwd_data_q <= held_next;
+      link_fwd_q <= link_we && (link_waddr == rd_addr);
       link_fwd_data_q <= link_wdata;
-      row_fwd_q       <= row_we && (s2_slot == rd_addr);
-      row_fwd_data_q  <= row_wdata;
+      row_fwd_q <= row_we && (s2_slot == rd_addr);
+      row_fwd_data_q <= row_wdata;
     end
   end
 
@@ -447,46 +461,60 @@ module hn_sq_arbiter
   // List stage two: membership, grant and list update
   // ==========================================================================
 
-  slot_t                s2_next_link;
-  sq_state_t            s_state;
-  logic                 list_valid;
-  logic                 list_single;
-  vqidx_t               list_tail;
+  slot_t             s2_next_link;
+  logic              list_valid;
+  logic              list_single;
+  vqidx_t            list_tail;
 
-  logic                 s2_tail;
-  logic                 s2_create;
-  logic                 s2_delete;
-  logic                 s2_pop;
-  logic                 room;
-  logic                 pop_discard;
-  logic                 pop_rotate;
-  logic                 pop_remove;
-  logic                 pop_grant;
-  logic                 push_new;
-  logic                 s2_return;
-  logic                 push_return;
+  logic              s2_create;
+  logic              s2_delete;
+  logic              s2_pop;
+  logic              room;
+  logic              pop_discard;
+  logic              pop_rotate;
+  logic              pop_remove;
+  logic              pop_grant;
+  logic              push_new;
+  logic              push_return;
 
-  logic      [QPTR_W:0] lin_avail;
-  logic      [     6:0] to_page;
-  logic      [     3:0] burst_lim;
-  logic      [     3:0] count;
-  logic      [QPTR_W:0] head_sum;
-  qptr_t                new_head;
-  logic                 unl_s2;
+  logic   [QPTR_W:0] lin_avail;
+  logic   [     6:0] to_page;
+  logic   [     3:0] burst_lim;
+  logic   [     3:0] count;
+  logic   [QPTR_W:0] head_sum;
+  qptr_t             new_head;
+  logic              unl_s2;
 
   assign s2_slot      = vqidx_t'(op2_q.slot);
   assign s2_next_link = link_fwd_q ? link_fwd_data_q : link_rdata;
   assign s2_row       = row_fwd_q ? row_fwd_data_q : row_rdata;
 
   always_comb begin
+    flag2_kept = flag2_q;
+    if (flag_clear_q && flag2_q.func == flag_clear_func_q) begin
+      flag2_kept.listed = 1'b0;
+      flag2_kept.valid  = 1'b0;
+    end
+  end
+
+  assign flag2 = flag_fwd_q ? flag_fwd_data_q : flag2_kept;
+
+  always_comb begin
+    held2 = flag_fwd_q ? held_fwd_data_q : held2_q;
+    if (!flag_fwd_q && flag_clear_q && flag2_q.func == flag_clear_func_q) begin
+      held2 = 1'b0;
+    end
+  end
+
+  always_comb begin
     s_state        = '0;
     s_state.tail   = s2_row.tail;
     s_state.head   = s2_row.head;
-    s_state.func   = flag2_q.func;
-    s_state.cls    = flag2_q.cls;
-    s_state.valid  = flag2_q.valid;
-    s_state.dead   = flag2_q.dead;
-    s_state.listed = flag2_q.listed;
+    s_state.func   = flag2.func;
+    s_state.cls    = flag2.cls;
+    s_state.valid  = flag2.valid;
+    s_state.dead   = flag2.dead;
+    s_state.listed = flag2.listed;
   end
 
   assign s2_tail     = op2_valid_q && op2_q.kind == OP_TAIL;
@@ -538,14 +566,14 @@ module hn_sq_arbiter
                && (pop_grant ? (new_head != s_state.tail)
                              : (op2_q.drain || !func_fetch_en_i[op2_q.func] || !room));
     pop_remove = s2_pop && list_valid && !pop_rotate;
-    push_return = s2_return && held2_q && s_state.valid && !s_state.dead && !s_state.listed
+    push_return = s2_return && held2 && s_state.valid && !s_state.dead && !s_state.listed
                && (s_state.tail != s_state.head);
-    push_new    = (s2_tail && s_state.valid && !s_state.dead && !s_state.listed && !held2_q
+    push_new    = (s2_tail && s_state.valid && !s_state.dead && !s_state.listed && !held2
                    && (op2_q.tail != s_state.head)) || push_return;
-    s2_unhold = held2_q && (s2_return || s2_delete || s2_create);
+    s2_unhold = held2 && (s2_return || s2_delete || s2_create);
+    held_next = (held2 || pop_hold) && !s2_unhold;
 
     s2_no_grant = s2_pop && !op2_q.drain && !pop_grant;
-    s2_push_empty = push_new && !list_valid;
     s2_writes = s2_tail || s2_create || s2_delete || (s2_pop && list_valid) || s2_return;
   end
 
@@ -850,7 +878,7 @@ module hn_sq_arbiter
   logic r2_ok;
 
   assign r2_ok = !s2_next.valid || s2_next.dead || (s2_next.tail == s2_next.head) || s2_next.listed
-              || (held2_q && !s2_unhold) || pop_hold;
+              || held_next;
 
   // disable iff reads the asynchronous reset, which Verilator takes for a synchronous use
   /* verilator lint_off SYNCASYNCNET */
@@ -880,9 +908,10 @@ module hn_sq_arbiter
   `HN_ASSERT(a_create_unlisted, s2_create |-> !s_state.listed)
   `HN_ASSERT(a_delete_once, s2_delete |-> !s_state.dead)
   `HN_ASSERT(a_dead_count, pop_discard && s_state.dead |-> dead_cnt_q[op2_q.func] != '0)
-  `HN_ASSERT(a_state_fresh, op2_valid_q && op2_q.kind != OP_CLEAR |-> flag2_q == sq_q[s2_slot])
+  `HN_ASSERT(a_state_fresh, op2_valid_q && op2_q.kind != OP_CLEAR |-> flag2 == sq_q[s2_slot])
+  `HN_ASSERT(a_pop_stall_once, pop_valid && out_free && pop_stall |=> !pop_stall)
   `HN_ASSERT(a_r2_listed, s2_writes |-> r2_ok)
-  `HN_ASSERT(a_held_fresh, op2_valid_q && op2_q.kind != OP_CLEAR |-> held2_q == held_q[s2_slot])
+  `HN_ASSERT(a_held_fresh, op2_valid_q && op2_q.kind != OP_CLEAR |-> held2 == held_q[s2_slot])
   `HN_ASSERT(a_held_unlisted, pop_hold |-> pop_remove && !pop_grant)
   `HN_ASSERT(a_held_not_admin, pop_hold |-> op2_q.cls != CLS_ADMIN)
   /* verilator lint_on SYNCASYNCNET */
@@ -890,8 +919,8 @@ module hn_sq_arbiter
   `HN_COVER(c_pop_rotate, pop_rotate && pop_grant)
   `HN_COVER(c_pop_discard_dead, pop_discard && s_state.dead)
   `HN_COVER(c_link_fwd, link_fwd_q && s2_pop)
-  `HN_COVER(c_head_fwd, pop_go && s2_push_empty && s2_lfunc == pop_func && s2_lcls == pop_cls)
-  `HN_COVER(c_state_fwd, op_valid && s2_writes && op2_q.slot == op.slot)
+  `HN_COVER(c_pop_stall, pop_valid && out_free && pop_stall)
+  `HN_COVER(c_state_fwd, flag_fwd_q && op2_valid_q)
   `HN_COVER(c_row_fwd, row_fwd_q && op2_valid_q)
   `HN_COVER(c_pop_hold, pop_hold)
   `HN_COVER(c_return_push, push_return)
