@@ -160,8 +160,8 @@ module hn_cpl_engine
 
   cpl_pipe_t                 p0;
   logic       [  SIDX_W-1:0] p0_cq;
-  tag_t                      p0_snap_tag;
-  logic                      p0_snap_valid;
+  tag_t                      ops_snap_tag;
+  logic                      ops_snap_valid;
 
   assign job_ok = (job_cred_q != '0);
   assign free_ok = (free_cred_q != '0);
@@ -219,8 +219,8 @@ module hn_cpl_engine
       p0.op = CPL_OP_RECAP;
       p0.cq = walk_cq;
     end
-    p0.snap_valid = p0_snap_valid;
-    p0.snap_tag   = p0_snap_tag;
+    p0.snap_valid = ops_snap_valid;
+    p0.snap_tag   = ops_snap_tag;
   end
 
   assign p0_cq = p0.cq[SIDX_W-1:0];
@@ -245,8 +245,8 @@ module hn_cpl_engine
           vi: qevt_i.vi_slot,
           ien: qevt_i.ien
       };
-  assign park_re = take_ops && ((ops_head.op == CPL_OP_RELEASE) || (ops_head.op == CPL_OP_ROTATE))
-                 && p0_snap_valid;
+  assign park_re = !ops_empty && ((ops_head.op == CPL_OP_RELEASE) || (ops_head.op == CPL_OP_ROTATE))
+                 && ops_snap_valid;
 
   hn_ram_1r1w #(
       .DEPTH(NUM_VQ),
@@ -269,7 +269,7 @@ module hn_cpl_engine
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
       .re_i   (park_re),
-      .raddr_i(p0_snap_tag[TIDX_W-1:0]),
+      .raddr_i(ops_snap_tag[TIDX_W-1:0]),
       .rdata_o(park_rdata),
       .we_i   (park_we),
       .waddr_i(park_wtag[TIDX_W-1:0]),
@@ -348,10 +348,11 @@ module hn_cpl_engine
       .func_fence_i        (func_fence_i),
       .p0_take_i           (take_any),
       .p0_cq_i             (p0.cq),
+      .ops_cq_i            (ops_head.cq),
       .p1_valid_i          (p1_valid_q),
       .p1_cq_i             (p1_q.cq),
-      .p0_snap_valid_o     (p0_snap_valid),
-      .p0_snap_tag_o       (p0_snap_tag),
+      .ops_snap_valid_o    (ops_snap_valid),
+      .ops_snap_tag_o      (ops_snap_tag),
       .rot_begin_i         (take_qevt && (qevt_i.op == QEVT_DELETE_SQ)),
       .rot_cq_i            (p0.cq),
       .rot_busy_o          (rot_busy),

@@ -19,10 +19,11 @@ module hn_cpl_engine_cq
     // CQ state read at admission and taken in P1
     input  logic  p0_take_i,
     input  slot_t p0_cq_i,
+    input  slot_t ops_cq_i,
     input  logic  p1_valid_i,
     input  slot_t p1_cq_i,
-    output logic  p0_snap_valid_o,
-    output tag_t  p0_snap_tag_o,
+    output logic  ops_snap_valid_o,
+    output tag_t  ops_snap_tag_o,
 
     // SQ deletion taken at admission
     input  logic  rot_begin_i,
@@ -118,11 +119,16 @@ module hn_cpl_engine_cq
   // ==========================================================================
 
   logic        [SIDX_W-1:0] c0;
+  logic        [SIDX_W-1:0] co;
   logic        [SIDX_W-1:0] cw;
 
   assign c0 = p0_cq_i[SIDX_W-1:0];
-  assign p0_snap_valid_o = wl_valid_q[c0];
-  assign p0_snap_tag_o = (p3_head_we_q && (p3_cq_q == p0_cq_i)) ? link_rdata : wl_head_q[c0];
+  // The list head is noted for the operation at the head of the ops queue,
+  // whether or not it is admitted, so the parked CQE read does not wait for
+  // the admission priority
+  assign co = ops_cq_i[SIDX_W-1:0];
+  assign ops_snap_valid_o = wl_valid_q[co];
+  assign ops_snap_tag_o = (p3_head_we_q && (p3_cq_q == ops_cq_i)) ? link_rdata : wl_head_q[co];
 
   assign cw = walk_cq_i[SIDX_W-1:0];
   assign walk_flush_o = walk_mask_i[cq_func_q[cw][FIDX_W-1:0]];
@@ -483,7 +489,7 @@ module hn_cpl_engine_cq
   // narrower than a slot in the small build
   logic unused_bits;
 
-  assign unused_bits = ^{p2_park_i.sq_slot, p2_park_i.epoch, walk_cq_i, park_cap_cfg_i.func};
+  assign unused_bits = ^{p2_park_i.sq_slot, p2_park_i.epoch, walk_cq_i, park_cap_cfg_i.func, p0_cq_i};
 
   hn_ram_1r1w #(
       .DEPTH(NUM_TAGS),

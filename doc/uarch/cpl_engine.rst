@@ -82,9 +82,10 @@ chain keeps its ops-queue place from one pass to the next.
    * - P0
      - Admission. The CQ of a completion is read from the SQ map flops.
        The CQ configuration RAM and the CQ state RAM are read.
-       ``chead_rd_slot_o`` presents the SQ slot of the completion. For a
-       release or rotation, the current list head is noted and its parked
-       CQE is read.
+       ``chead_rd_slot_o`` presents the SQ slot of the completion. When a
+       release or rotation is at the head of the ops queue, its list head is
+       noted and its parked CQE is read, whether or not it is admitted in
+       that cycle, so the read does not wait for the admission priority.
    * - P1
      - The CQ state row is taken from the RAM or forwarded (section 2.2),
        and the consumed head from the fetch unit's read register. For a
