@@ -142,10 +142,12 @@ read has landed, and every earlier read of the same SQ has done so, the
 consumed head of the SQ advances past it. ``chead_rd`` is a registered read
 of the consumed head array for the completion engine. The value for the slot
 presented in one cycle is valid in the next cycle and holds the consumed
-head as it was in the cycle of the address. Because the read register is
-clocked by the fetch unit's enable, the top takes a completion into the
-completion engine only in a cycle in which the fetch unit's clock runs, and
-a completion valid wakes the fetch unit.
+head as it was in the cycle of the address. The completion engine presents
+the slot one cycle after it takes the completion and uses the value in the
+cycle after that. Because the read register is clocked by the fetch unit's
+enable, the top takes a completion into the completion engine only in a
+cycle in which the fetch unit's clock runs, and a completion valid wakes the
+fetch unit, so its clock also runs in the cycle of the address.
 
 The arbiter holds back I/O SQs whose CQ is capped by the parking cap
 (section 6). It reads two levels from the completion engine. ``sq_cq``

@@ -103,7 +103,6 @@ module hn_cpl_engine
   cpl_pipe_t                 p2_q;
   logic                      p2_valid_q;
   cpl_cfg_t                  p2_cfg_q;
-  qptr_t                     p2_chead_q;
   cpl_park_t                 p2_park_q;
   logic                      p2_keep_q;
 
@@ -225,9 +224,6 @@ module hn_cpl_engine
 
   assign p0_cq = p0.cq[SIDX_W-1:0];
 
-  // The fetch unit's read register returns the consumed head in P1
-  assign chead_rd_slot_o = cpl_i.sq_slot;
-
   // ==========================================================================
   // Configuration and parked CQE RAMs
   // ==========================================================================
@@ -287,6 +283,10 @@ module hn_cpl_engine
 
   logic p1_keep;
 
+  // The fetch unit registers the consumed head of this slot, and P2 takes it
+  // from that register
+  assign chead_rd_slot_o = p1_q.cpl.sq_slot;
+
   // A parked CQE whose SQ was deleted after it was parked is discarded
   assign p1_keep = (park_rdata.epoch == sq_epoch_q[park_rdata.sq_slot[SIDX_W-1:0]])
                  && !(p2_valid_q && (p2_q.op == CPL_OP_QEVT) && (p2_q.qevt.op == QEVT_DELETE_SQ)
@@ -299,7 +299,6 @@ module hn_cpl_engine
       p2_q       <= '0;
       p2_valid_q <= 1'b0;
       p2_cfg_q   <= '0;
-      p2_chead_q <= '0;
       p2_park_q  <= '0;
       p2_keep_q  <= 1'b0;
     end else begin
@@ -309,11 +308,10 @@ module hn_cpl_engine
       end
       p2_valid_q <= p1_valid_q;
       if (p1_valid_q) begin
-        p2_q       <= p1_q;
-        p2_cfg_q   <= cfg_rdata;
-        p2_chead_q <= chead_rd_i;
-        p2_park_q  <= park_rdata;
-        p2_keep_q  <= p1_keep;
+        p2_q      <= p1_q;
+        p2_cfg_q  <= cfg_rdata;
+        p2_park_q <= park_rdata;
+        p2_keep_q <= p1_keep;
       end
     end
   end
@@ -359,7 +357,7 @@ module hn_cpl_engine
       .p2_valid_i          (p2_valid_q),
       .p2_i                (p2_q),
       .p2_qsize_i          (p2_cfg_q.qsize),
-      .p2_chead_i          (p2_chead_q),
+      .p2_chead_i          (chead_rd_i),
       .p2_park_i           (p2_park_q),
       .p2_keep_i           (p2_keep_q),
       .do_post_o           (do_post),
@@ -620,7 +618,7 @@ module hn_cpl_engine
   // Parked CQEs do not keep the unit awake, because only a head doorbell,
   // a fence or a context change can release them, and each of those wakes it.
 
-  assign idle_o = !p1_valid_q && !p2_valid_q && !p3_busy && !rot_busy && ops_empty
+  assign idle_o = !p1_valid_q && !p2_valid_q && !p3_busy && !rot_busy && ops_empty && !cap_release_o
                 && free_pipe_empty
                 && !tf_valid_q && write_idle && coal_idle && walk_idle;
 

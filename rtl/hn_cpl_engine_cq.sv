@@ -464,9 +464,21 @@ module hn_cpl_engine_cq
 
   assign cq_capped_o = capped_q;
 
-  // The arbiter looks for held SQs after every flag that clears
-  assign cap_release_o = capped_q[c2] && (((cnt_up || cnt_down || do_recap) && !cap_next)
-                                        || do_create || do_delete_cq);
+  // The arbiter looks for held SQs after every flag that clears. The pulse
+  // leaves a register, a cycle after the flag, to keep the fence input off
+  // the output port.
+  logic cap_release_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cap_release_q <= 1'b0;
+    end else begin
+      cap_release_q <= capped_q[c2] && (((cnt_up || cnt_down || do_recap) && !cap_next)
+                                      || do_create || do_delete_cq);
+    end
+  end
+
+  assign cap_release_o = cap_release_q;
 
   // Park entry and link writes
   assign park_we_o = do_park;

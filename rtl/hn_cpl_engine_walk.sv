@@ -88,8 +88,10 @@ module hn_cpl_engine_walk
     end
   end
 
+  // A cap setting that arrives wakes the unit at the top, so its request
+  // needs to count for idle only once it is registered
   assign idle_o = !walk_active_q && (walk_req_q == '0) && (recap_req_q == '0)
-                && (fence_q == func_fence_i) && (recap_req_i == '0);
+                && (fence_q == func_fence_i);
 
   // ==========================================================================
   // Assertions

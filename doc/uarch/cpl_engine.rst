@@ -81,19 +81,20 @@ chain keeps its ops-queue place from one pass to the next.
      - Work
    * - P0
      - Admission. The CQ of a completion is read from the SQ map flops.
-       The CQ configuration RAM and the CQ state RAM are read.
-       ``chead_rd_slot_o`` presents the SQ slot of the completion. When a
+       The CQ configuration RAM and the CQ state RAM are read. When a
        release or rotation is at the head of the ops queue, its list head is
        noted and its parked CQE is read, whether or not it is admitted in
        that cycle, so the read does not wait for the admission priority.
    * - P1
-     - The CQ state row is taken from the RAM or forwarded (section 2.2),
-       and the consumed head from the fetch unit's read register. For a
-       release or rotation, the SQ epoch of the parked CQE is checked.
+     - The CQ state row is taken from the RAM or forwarded (section 2.2).
+       ``chead_rd_slot_o`` presents the SQ slot of the completion to the
+       fetch unit's read register. For a release or rotation, the SQ epoch
+       of the parked CQE is checked.
    * - P2
-     - Head, tail, phase and list update, full test, parked count and
-       capped flag, CQE build, job push, park write, link read or write, tag
-       free, ops push, CQ state write
+     - Consumed head taken from the fetch unit's read register. Head, tail,
+       phase and list update, full test, parked count and capped flag, CQE
+       build, job push, park write, link read or write, tag free, ops push,
+       CQ state write
    * - P3
      - New list head from the link RAM after a pop
 
@@ -384,7 +385,17 @@ fence edge has been seen.
 Parked CQEs do not keep the unit awake, because only a head update, a fence
 or a context event can move them, and each of those wakes it.
 
-7. Not built
+7. Timing
+=========
+
+Synthesis of the unit alone at the slow corner (the script of ``make synth``
+with ``TOP=hn_cpl_engine``) meets 2,600 ps by the layout estimate with 29 ps
+to spare, with 176,966 cells of which 35,809 are registers. The latest path
+runs from ``b_i`` to the tick counters of the coalescer. The margin is about
+1% of the period, less than the 3% by which a layout can differ from the
+estimate.
+
+8. Not built
 ============
 
 The items below are not built.
@@ -393,6 +404,5 @@ The items below are not built.
   deleted and created 16 times is posted instead of discarded.
 - Completion inputs wait while head updates arrive in every cycle.
 - Completions of every CQ wait while an SQ deletion rotates a wait list.
-- The unit has not been synthesized or timed.
 - The SQ map (514 x 14) stays in flops. Moving it to RAM would put its
   read one stage ahead of admission.

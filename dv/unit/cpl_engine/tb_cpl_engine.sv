@@ -966,9 +966,9 @@ module tb_cpl_engine;
     end else begin
       cq_capped_last <= cq_capped;
       if (cap_release) cap_release_count <= cap_release_count + 1;
-      if ($past(cap_release) && ((cq_capped_last & ~cq_capped) == '0))
+      if (cap_release && ((cq_capped_last & ~cq_capped) == '0))
         fail("release pulse without a capped flag clearing");
-      if (((cq_capped_last & ~cq_capped) != '0) && !$past(cap_release) && !$past(u_dut.do_clear))
+      if (((cq_capped_last & ~cq_capped) != '0) && !cap_release && !$past(u_dut.do_clear))
         fail("capped flag cleared without a release pulse");
     end
   end
