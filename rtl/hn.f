@@ -27,6 +27,9 @@ ${HN_ROOT}/rtl/hn_cmd_tracker_join.sv
 ${HN_ROOT}/rtl/hn_cmd_tracker_xfer.sv
 ${HN_ROOT}/rtl/hn_cmd_tracker_count.sv
 ${HN_ROOT}/rtl/hn_cmd_tracker_disp.sv
+${HN_ROOT}/rtl/hn_cmd_tracker_state.sv
+${HN_ROOT}/rtl/hn_cmd_tracker_event.sv
+${HN_ROOT}/rtl/hn_cmd_tracker_sweep.sv
 ${HN_ROOT}/rtl/hn_cmd_tracker.sv
 ${HN_ROOT}/rtl/hn_prp_engine_lines.sv
 ${HN_ROOT}/rtl/hn_prp_engine_out.sv

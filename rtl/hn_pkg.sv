@@ -587,6 +587,25 @@ package hn_pkg;
     logic        apst_en;
   } pwr_cfg_t;
 
+  // Tracker per-tag state, one row a tag
+  localparam int unsigned TRK_CHUNK_W = 7;
+
+  typedef struct packed {
+    logic                   busy;
+    gen_t                   gen;
+    func_t                  func;
+    logic                   admin;
+    logic                   aer;
+    logic                   bedisp;  // dispatched to the back end
+    logic                   fwheld;  // held by firmware
+    logic                   done;  // completion arrived
+    logic [TRK_CHUNK_W-1:0] chunks;  // chunks in flight
+    logic [1:0]             lstat;  // status set by the block
+    logic                   tag_abort;  // single-tag abort outstanding
+    logic                   fwait;  // free waits for an abort acknowledgement
+    logic                   tout;  // timeout reported
+  } trk_row_t;
+
   /* verilator lint_on UNUSEDPARAM */
 
 endpackage

@@ -20,8 +20,10 @@ The unit is built from the parts below.
      - Top of the unit, input buffers, PRP context invalidation, generation
        check and idle
    * - ``hn_cmd_tracker_event``
-     - Event arbiter, per-tag state and event pipeline, firmware event and
-       abort FIFOs
+     - Event arbiter, event pipeline decisions, firmware event and abort
+       FIFOs
+   * - ``hn_cmd_tracker_state``
+     - Per-tag state and its copies for the other readers
    * - ``hn_cmd_tracker_sweep``
      - Fence edges, whole-function aborts, abort output register and sweep
    * - ``hn_cmd_tracker_disp``
