@@ -27,6 +27,7 @@ ${HN_ROOT}/rtl/hn_cmd_tracker_join.sv
 ${HN_ROOT}/rtl/hn_cmd_tracker_xfer.sv
 ${HN_ROOT}/rtl/hn_cmd_tracker_count.sv
 ${HN_ROOT}/rtl/hn_cmd_tracker_disp.sv
+${HN_ROOT}/rtl/hn_cmd_tracker_inbuf.sv
 ${HN_ROOT}/rtl/hn_cmd_tracker_state.sv
 ${HN_ROOT}/rtl/hn_cmd_tracker_event.sv
 ${HN_ROOT}/rtl/hn_cmd_tracker_sweep.sv

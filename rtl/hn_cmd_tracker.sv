@@ -264,6 +264,55 @@ module hn_cmd_tracker
   );
 
   // ==========================================================================
+  // Input buffers
+  // ==========================================================================
+
+  be_xfer_t  buf_xfer;
+  logic      buf_xfer_valid;
+  logic      buf_xfer_take;
+  be_cpl_t   buf_cpl;
+  logic      buf_cpl_valid;
+  logic      buf_cpl_take;
+  be_abort_t buf_ack;
+  logic      buf_ack_valid;
+  logic      buf_ack_take;
+  fw_cpl_t   buf_fw_cpl;
+  logic      buf_fw_cpl_valid;
+  logic      buf_fw_cpl_take;
+  logic      inbuf_empty;
+
+  hn_cmd_tracker_inbuf u_inbuf (
+      .clk_i               (clk_i),
+      .rst_ni              (rst_ni),
+      .enable_i            (fl_ready),
+      .be_xfer_i           (be_xfer_i),
+      .be_xfer_valid_i     (be_xfer_valid_i),
+      .be_xfer_ready_o     (be_xfer_ready_o),
+      .be_cpl_i            (be_cpl_i),
+      .be_cpl_valid_i      (be_cpl_valid_i),
+      .be_cpl_ready_o      (be_cpl_ready_o),
+      .be_abort_ack_i      (be_abort_ack_i),
+      .be_abort_ack_valid_i(be_abort_ack_valid_i),
+      .be_abort_ack_ready_o(be_abort_ack_ready_o),
+      .fw_cpl_i            (fw_cpl_i),
+      .fw_cpl_valid_i      (fw_cpl_valid_i),
+      .fw_cpl_ready_o      (fw_cpl_ready_o),
+      .xfer_o              (buf_xfer),
+      .xfer_valid_o        (buf_xfer_valid),
+      .xfer_take_i         (buf_xfer_take),
+      .cpl_o               (buf_cpl),
+      .cpl_valid_o         (buf_cpl_valid),
+      .cpl_take_i          (buf_cpl_take),
+      .ack_o               (buf_ack),
+      .ack_valid_o         (buf_ack_valid),
+      .ack_take_i          (buf_ack_take),
+      .fw_cpl_o            (buf_fw_cpl),
+      .fw_cpl_valid_o      (buf_fw_cpl_valid),
+      .fw_cpl_take_i       (buf_fw_cpl_take),
+      .empty_o             (inbuf_empty)
+  );
+
+  // ==========================================================================
   // Event arbiter and event stage
   // ==========================================================================
 
@@ -309,12 +358,12 @@ module hn_cmd_tracker
       .clk_i               (clk_i),
       .rst_ni              (rst_ni),
       .enable_i            (fl_ready),
-      .be_cpl_i            (be_cpl_i),
-      .be_cpl_valid_i      (be_cpl_valid_i),
-      .be_cpl_ready_o      (be_cpl_ready_o),
-      .fw_cpl_i            (fw_cpl_i),
-      .fw_cpl_valid_i      (fw_cpl_valid_i),
-      .fw_cpl_ready_o      (fw_cpl_ready_o),
+      .be_cpl_i            (buf_cpl),
+      .be_cpl_valid_i      (buf_cpl_valid),
+      .be_cpl_ready_o      (buf_cpl_take),
+      .fw_cpl_i            (buf_fw_cpl),
+      .fw_cpl_valid_i      (buf_fw_cpl_valid),
+      .fw_cpl_ready_o      (buf_fw_cpl_take),
       .chunk_start_tag_i   (chunk_start_tag_i),
       .chunk_start_valid_i (chunk_start_valid_i),
       .chunk_start_ready_o (chunk_start_ready_o),
@@ -324,15 +373,15 @@ module hn_cmd_tracker
       .tag_free_i          (tag_free_i),
       .tag_free_valid_i    (tag_free_valid_i),
       .tag_free_ready_o    (tag_free_ready_o),
-      .be_abort_ack_i      (be_abort_ack_i),
-      .be_abort_ack_valid_i(be_abort_ack_valid_i),
-      .be_abort_ack_ready_o(be_abort_ack_ready_o),
+      .be_abort_ack_i      (buf_ack),
+      .be_abort_ack_valid_i(buf_ack_valid),
+      .be_abort_ack_ready_o(buf_ack_take),
       .fw_abort_i          (fw_abort_i),
       .fw_abort_valid_i    (fw_abort_valid_i),
       .fw_abort_ready_o    (fw_abort_ready_o),
-      .be_xfer_i           (be_xfer_i),
-      .be_xfer_valid_i     (be_xfer_valid_i),
-      .be_xfer_ready_o     (be_xfer_ready_o),
+      .be_xfer_i           (buf_xfer),
+      .be_xfer_valid_i     (buf_xfer_valid),
+      .be_xfer_ready_o     (buf_xfer_take),
       .imm_valid_i         (imm_valid),
       .imm_tag_i           (imm_tag),
       .imm_take_o          (imm_take),
@@ -674,7 +723,7 @@ module hn_cmd_tracker
   // awake, because their completions wake it, except that the timeout clock
   // must run while a timed command is outstanding.
 
-  assign idle_o = fl_ready && !ev_valid && disp_idle && xfer_empty && inval_empty
+  assign idle_o = fl_ready && inbuf_empty && !ev_valid && disp_idle && xfer_empty && inval_empty
                 && !join_busy && !tout_busy && !evt_valid_o && abt_empty && sweep_idle
                 && !gen_rsp_q && !drain_busy && ((timeout_i == '0) || !timed_busy);
 

@@ -257,13 +257,10 @@ module hn_cmd_tracker_event
 
   always_comb begin
     src_valid             = '0;
-    // A transfer request goes ahead of a completion of the same tag offered
-    // in the same cycle, and a firmware chunk start ahead of a firmware
-    // completion, so a completion never joins before a chunk requested
-    // earlier. Other tags are not held back, to avoid starving completions
-    // under a steady stream of requests.
-    src_valid[S_BE_CPL]   = be_cpl_valid_i && evt_room
-                            && !(be_xfer_valid_i && (be_xfer_i.tag == be_cpl_i.tag));
+    // The input buffers hold a back-end completion behind the requests of its
+    // tag. A firmware chunk start goes ahead of a firmware completion, so a
+    // completion never joins before a chunk requested earlier.
+    src_valid[S_BE_CPL]   = be_cpl_valid_i && evt_room;
     src_valid[S_FW_CPL]   = fw_cpl_valid_i && !chunk_start_valid_i;
     src_valid[S_CSTART]   = chunk_start_valid_i && stray_room_i;
     src_valid[S_CDONE]    = chunk_done_valid_i;

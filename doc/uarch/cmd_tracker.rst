@@ -17,8 +17,10 @@ The unit is built from the parts below.
    * - Module
      - Content
    * - ``hn_cmd_tracker``
-     - Top of the unit, input buffers, PRP context invalidation, generation
-       check and idle
+     - Top of the unit, PRP context invalidation, generation check and idle
+   * - ``hn_cmd_tracker_inbuf``
+     - Input buffers with registered readies, and the hold of a completion
+       behind the requests of its tag
    * - ``hn_cmd_tracker_event``
      - Event arbiter, event pipeline decisions, firmware event and abort
        FIFOs

@@ -486,8 +486,12 @@ class hn_tb_backend;
     end
   endtask
 
+  // The block may take a completion while the tag's last request is still
+  // offered, so a tag with a request on be_xfer is kept until it is taken
   function void retire(hn_tb_be_tag state);
-    if (state.cpl_sent && state.chunks_open == 0) tags.delete(state.tag);
+    if (state.cpl_sent && state.chunks_open == 0 && !(xfer_busy && xfer_cur.tag == state.tag)) begin
+      tags.delete(state.tag);
+    end
   endfunction
 
   task run_cpl();

@@ -250,6 +250,7 @@ module tb_cmd_tracker;
     bit gen_known;
     bit be_cpl_sent;
     int abort_count;
+    bit xfer_owed;
   endclass
 
   int cycle;
@@ -342,6 +343,7 @@ module tb_cmd_tracker;
   int rsv_taken;
   int start_taken;
   int xfer_taken;
+  int cpl_before_xfer;
   int xfer_put;
   int xfer_forwarded;
   int done_taken;
@@ -524,6 +526,10 @@ module tb_cmd_tracker;
            c.qid
            ));
     end
+    if (c.xfer_owed) begin
+      fail($sformatf("tag %0d joined ahead of a transfer request offered with its completion",
+                     r.tag));
+    end
     if (c.fenced) begin
       if (!r.drop && cycle - c.fence_cycle > 3) begin
         fail($sformatf("tag %0d of fenced function %0d completed without drop", r.tag, c.func));
@@ -699,16 +705,21 @@ module tb_cmd_tracker;
         void'(xfer_q.pop_front());
         c = cmd_by_tag[be_xfer.tag];
         if (c == null) fail($sformatf("TB sent a transfer request for free tag %0d", be_xfer.tag));
-        else c.chunks++;
+        else begin
+          c.chunks++;
+          c.xfer_owed = 1'b0;
+        end
         xfer_fwd_q.push_back(be_xfer);
         xfer_fwd_failed.push_back(c != null && c.chunk_err != CHUNK_OK);
         xfer_taken++;
         last_progress = cycle;
       end
+      // A completion may be taken while a request of its tag is still
+      // offered, but the request must be counted before the completion joins
       if (be_cpl_valid && be_cpl_ready && be_xfer_valid && !be_xfer_ready &&
-          be_xfer.tag == be_cpl.tag) begin
-        fail($sformatf(
-             "tag %0d completion taken ahead of a transfer request offered with it", be_cpl.tag));
+          be_xfer.tag == be_cpl.tag && cmd_by_tag[be_cpl.tag] != null) begin
+        cmd_by_tag[be_cpl.tag].xfer_owed = 1'b1;
+        cpl_before_xfer++;
       end
       if (xfer_valid && xfer_ready) begin
         if (xfer_fwd_q.size() == 0) begin
@@ -2147,6 +2158,8 @@ module tb_cmd_tracker;
     end
     if (!idle) fail("idle_o low at the end");
     $display("tb_cmd_tracker: %0d PRP contexts of zeros for free tags", prp_clear_count);
+    $display("tb_cmd_tracker: %0d completions taken while a request of their tag was offered",
+             cpl_before_xfer);
     $display(
         "tb_cmd_tracker: %0d commands, %0d cpl (%0d dropped), %0d gen checks, %0d level checks, %0d errors",
         sent_cmds, cpl_count, drop_count, gen_chk_count, room_checks, errors);

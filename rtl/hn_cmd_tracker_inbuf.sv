@@ -1,0 +1,196 @@
+// ============================================================================
+// hn_cmd_tracker_inbuf.sv : tracker input buffers with registered readies
+// ============================================================================
+
+`include "hn_assert.svh"
+
+module hn_cmd_tracker_inbuf
+  import hn_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+    input logic enable_i,
+
+    // Ports
+    input  be_xfer_t  be_xfer_i,
+    input  logic      be_xfer_valid_i,
+    output logic      be_xfer_ready_o,
+    input  be_cpl_t   be_cpl_i,
+    input  logic      be_cpl_valid_i,
+    output logic      be_cpl_ready_o,
+    input  be_abort_t be_abort_ack_i,
+    input  logic      be_abort_ack_valid_i,
+    output logic      be_abort_ack_ready_o,
+    input  fw_cpl_t   fw_cpl_i,
+    input  logic      fw_cpl_valid_i,
+    output logic      fw_cpl_ready_o,
+
+    // Heads toward the event arbiter
+    output be_xfer_t  xfer_o,
+    output logic      xfer_valid_o,
+    input  logic      xfer_take_i,
+    output be_cpl_t   cpl_o,
+    output logic      cpl_valid_o,
+    input  logic      cpl_take_i,
+    output be_abort_t ack_o,
+    output logic      ack_valid_o,
+    input  logic      ack_take_i,
+    output fw_cpl_t   fw_cpl_o,
+    output logic      fw_cpl_valid_o,
+    input  logic      fw_cpl_take_i,
+
+    output logic empty_o
+);
+
+  localparam int unsigned DEPTH = 2;
+
+  // ==========================================================================
+  // Transfer requests
+  // ==========================================================================
+  // Two entries kept apart rather than in the common FIFO, because a buffered
+  // completion compares its tag with both.
+
+  be_xfer_t       xfer_q     [DEPTH];
+  logic     [1:0] xfer_vld_q;
+  logic           xfer_rptr_q;
+  logic           xfer_wptr_q;
+  logic           xfer_push;
+  logic           xfer_full;
+
+  assign xfer_full       = xfer_vld_q[0] && xfer_vld_q[1];
+  assign be_xfer_ready_o = enable_i && !xfer_full;
+  assign xfer_push       = be_xfer_valid_i && be_xfer_ready_o;
+  assign xfer_o          = xfer_q[xfer_rptr_q];
+  assign xfer_valid_o    = xfer_vld_q[xfer_rptr_q];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      xfer_q[0]   <= '0;
+      xfer_q[1]   <= '0;
+      xfer_vld_q  <= '0;
+      xfer_rptr_q <= 1'b0;
+      xfer_wptr_q <= 1'b0;
+    end else begin
+      if (xfer_take_i) begin
+        xfer_vld_q[xfer_rptr_q] <= 1'b0;
+        xfer_rptr_q             <= !xfer_rptr_q;
+      end
+      if (xfer_push) begin
+        xfer_q[xfer_wptr_q]     <= be_xfer_i;
+        xfer_vld_q[xfer_wptr_q] <= 1'b1;
+        xfer_wptr_q             <= !xfer_wptr_q;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Completions
+  // ==========================================================================
+  // The head completion waits while a request of its tag is buffered or
+  // offered, so every request the back end made before or with it is counted
+  // first. The port compare ends at the arbiter's registers and reaches no
+  // ready.
+
+  logic cpl_empty;
+  logic cpl_full;
+  logic cpl_hold;
+
+  // The counts are not needed beside the flags
+  /* verilator lint_off PINCONNECTEMPTY */
+  hn_cmd_tracker_fifo #(
+      .DEPTH(DEPTH),
+      .WIDTH($bits(be_cpl_t))
+  ) u_cpl_fifo (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .push_i (be_cpl_valid_i && be_cpl_ready_o),
+      .data_i (be_cpl_i),
+      .pop_i  (cpl_take_i),
+      .data_o (cpl_o),
+      .empty_o(cpl_empty),
+      .full_o (cpl_full),
+      .count_o()
+  );
+
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  assign cpl_hold = (xfer_vld_q[0] && (xfer_q[0].tag == cpl_o.tag))
+                  || (xfer_vld_q[1] && (xfer_q[1].tag == cpl_o.tag))
+                  || (be_xfer_valid_i && (be_xfer_i.tag == cpl_o.tag));
+  assign be_cpl_ready_o = enable_i && !cpl_full;
+  assign cpl_valid_o = !cpl_empty && !cpl_hold;
+
+  // ==========================================================================
+  // Abort acknowledgements and firmware completions
+  // ==========================================================================
+
+  logic ack_empty;
+  logic ack_full;
+  logic fw_empty;
+  logic fw_full;
+
+  // The counts are not needed beside the flags
+  /* verilator lint_off PINCONNECTEMPTY */
+  hn_cmd_tracker_fifo #(
+      .DEPTH(DEPTH),
+      .WIDTH($bits(be_abort_t))
+  ) u_ack_fifo (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .push_i (be_abort_ack_valid_i && be_abort_ack_ready_o),
+      .data_i (be_abort_ack_i),
+      .pop_i  (ack_take_i),
+      .data_o (ack_o),
+      .empty_o(ack_empty),
+      .full_o (ack_full),
+      .count_o()
+  );
+
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  assign be_abort_ack_ready_o = enable_i && !ack_full;
+  assign ack_valid_o = !ack_empty;
+
+  /* verilator lint_off PINCONNECTEMPTY */
+  hn_cmd_tracker_fifo #(
+      .DEPTH(DEPTH),
+      .WIDTH($bits(fw_cpl_t))
+  ) u_fw_cpl_fifo (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .push_i (fw_cpl_valid_i && fw_cpl_ready_o),
+      .data_i (fw_cpl_i),
+      .pop_i  (fw_cpl_take_i),
+      .data_o (fw_cpl_o),
+      .empty_o(fw_empty),
+      .full_o (fw_full),
+      .count_o()
+  );
+
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  assign fw_cpl_ready_o = enable_i && !fw_full;
+  assign fw_cpl_valid_o = !fw_empty;
+
+  assign empty_o = (xfer_vld_q == '0) && cpl_empty && ack_empty && fw_empty;
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+
+  // disable iff reads the asynchronous reset, which Verilator takes for a synchronous use
+  /* verilator lint_off SYNCASYNCNET */
+  `HN_ASSERT_HANDSHAKE(a_xfer_in_hs, be_xfer_valid_i, be_xfer_ready_o, be_xfer_i)
+  `HN_ASSERT_HANDSHAKE(a_cpl_in_hs, be_cpl_valid_i, be_cpl_ready_o, be_cpl_i)
+  `HN_ASSERT_HANDSHAKE(a_ack_in_hs, be_abort_ack_valid_i, be_abort_ack_ready_o, be_abort_ack_i)
+  `HN_ASSERT_HANDSHAKE(a_fw_cpl_in_hs, fw_cpl_valid_i, fw_cpl_ready_o, fw_cpl_i)
+  `HN_ASSERT(a_xfer_take_valid, xfer_take_i |-> xfer_valid_o)
+  `HN_ASSERT(a_cpl_take_valid, cpl_take_i |-> cpl_valid_o)
+  `HN_ASSERT(a_ack_take_valid, ack_take_i |-> ack_valid_o)
+  `HN_ASSERT(a_fw_cpl_take_valid, fw_cpl_take_i |-> fw_cpl_valid_o)
+  `HN_ASSERT(a_xfer_in_order, (xfer_vld_q == 2'b11) |-> (xfer_rptr_q == xfer_wptr_q))
+  `HN_COVER(c_cpl_held, !cpl_empty && cpl_hold)
+  `HN_COVER(c_cpl_held_port, !cpl_empty && be_xfer_valid_i && (be_xfer_i.tag == cpl_o.tag))
+  /* verilator lint_on SYNCASYNCNET */
+
+endmodule
