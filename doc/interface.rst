@@ -1419,7 +1419,8 @@ PSLVERR and change nothing. A read of a write-only register returns 0 without
 error. PPROT is ignored.
 
 Registers that name a command hold the tag in bits 9:0 and the generation in
-bits 19:16. Posting writes (``FW_CPL_STATUS``, ``FW_ABORT``,
+bits 19:16, except ``FW_EVT_ACK``, which takes the info field of
+``EVT_FUNC_RESET`` as it is (generation in bits 13:10). Posting writes (``FW_CPL_STATUS``, ``FW_ABORT``,
 ``FW_CFG_APPLY``, ``FW_COAL_VEC``, ``FW_SHN_ACK``, ``FW_EVT_ACK``) end when
 their request has been taken by the receiving unit. The tracker takes a
 firmware completion into a buffer of two entries whose ready comes from a
@@ -2151,7 +2152,10 @@ acknowledgement that names a live command has no effect on it.
 A quarantined tag belongs to no function. It is not counted among the tags
 of the function for step 4 of section 11.3, for ``trk_busy``, for the
 shutdown drain or against the function's tag limit, so the reset ends
-without waiting for firmware. It is not free either. It is left out of the
+without waiting for the acknowledgement. The reset still waits for room in
+the event FIFO to post each ``EVT_FUNC_RESET``, and for the mailbox to take
+a command of the function that it offers at the fence, so firmware that
+stops draining the event FIFO or the mailbox holds up a reset. It is not free either. It is left out of the
 free tags of section 7.3, so it lowers the room of every function until it
 is acknowledged. There is no limit on the number of quarantined tags other
 than ``NUM_TAGS``. Firmware that never acknowledges loses those tags until
@@ -2256,7 +2260,8 @@ steps.
 4. The reset waits until the function has no tag, no tag reservation, no
    host transaction in flight and no unacknowledged abort. A quarantined
    tag is not a tag of the function, so the reset does not wait for
-   firmware's acknowledgement.
+   firmware's acknowledgement. It does wait for room in the event FIFO and
+   in the mailbox (section 9.12).
 5. The function's contexts, ready lists, listed bits and pending bits are
    cleared, the FLR resets the registers and MSI-X table, and the fence is
    dropped.

@@ -104,7 +104,8 @@ landing needs no read of the per-tag state. The landing register then
 presents the PRP context, whose valid waits until the destination dispatch
 queue has room, so the command enters its queue in the cycle the PRP context
 is taken. A queue head is loaded into an output register and presented on
-``be_cmd`` or ``mbox``, and the handshake sends a dispatch event. From
+``be_cmd`` or ``mbox``, and the handshake sends a dispatch event (section
+2.3). From
 ``sqe_valid_i`` taken to the dispatch valid takes 3 cycles with the PRP
 engine ready, and one SQE can be accepted per cycle. A command with PSDT or
 FUSE not 0 skips the PRP context and the queues and goes to the event
@@ -142,8 +143,19 @@ the port reaches only the event arbiter's registers.
 
 Every per-tag update passes through one event pipeline, which takes one
 event per cycle. The sources below are chosen by round robin, except
-allocation, which is taken in every cycle it is offered because the landing
-path has already popped the tag.
+allocation and the two dispatch events, which go first in that order.
+
+Allocation is taken in every cycle it is offered, because the landing path
+has already popped the tag. Each dispatch path holds its dispatch event in a
+register until the pipeline takes it, and its output register is not
+reloaded while that register is full, so at most one dispatch event per path
+waits. While a dispatch event waits, the heads of the ``be_cpl``,
+``be_xfer`` and ``fw_cpl`` buffers and ``chunk_start`` are not selected if
+they name its tag. A completion or transfer request that follows the
+handshake by one cycle is therefore decided after bedisp or fwheld is set.
+Landing and dispatch share the pipeline, so a steady stream of SQEs is taken
+at one per two cycles, which the 64-byte SQE on the 256-bit fetch path does
+not exceed.
 
 .. list-table:: Event sources
    :header-rows: 1
@@ -278,13 +290,17 @@ release masks. It takes back a firmware-held command, posts
 ``EVT_FUNC_RESET`` with the tag and the generation the command had, sets
 quar and sends the context invalidation. It also frees tags whose free
 waited for a whole-function acknowledgement. It reads one row of its copy a
-cycle. A tag that needs one of these actions, or that an event in the
-pipeline names, is held in a register until its event is taken, and the
-sweep waits meanwhile. The event decides again from the pipeline's row. Any
-other tag is passed without an event.
+cycle. A tag that needs one of these actions, or that a waiting dispatch
+event or an event in the decide or write stage names in the cycle of its
+read or the cycle after, is held in a register until its event is taken, and
+the sweep waits meanwhile. The sweep and scan copies take the write-through
+bypass of the generation copy, so a read in the cycle of a write returns the
+written row. The event decides again from the pipeline's row. Any other tag
+is passed without an event.
 
-Requests are taken into the masks only when the mailbox output register
-holds no command of a function to reclaim. A request joins a running sweep,
+Requests are taken into the masks only when neither the mailbox output
+register nor a waiting mailbox dispatch event holds a command of a function
+to reclaim. A request joins a running sweep,
 which then goes on for ``NUM_TAGS`` more tags from where it stands, so every
 tag is visited after every request it carries. A function that holds no tag
 and no reservation, and has no abort outstanding, leaves the reclaim mask at
@@ -300,15 +316,26 @@ function reset does not change.
 --------------
 
 A reclaimed tag keeps quar set through its free. At the free its generation
-moves on and its function's counts fall as for any tag, and the quarantine
-count rises unless acked is already set. An ``evt_ack`` event is matched
-when quar is set and its generation equals the generation the command had,
-which is gen while the tag is still busy and gen - 1 once it has been freed.
-A matched acknowledgement of a busy tag sets acked, and the later free then
-pushes the tag to the free list. A matched acknowledgement of a freed tag
-clears quar, pushes the tag and lowers the quarantine count. Every other
-``evt_ack`` writes nothing. Allocation clears quar and acked, and a
-quarantined tag is never on the free list, so it cannot be allocated.
+moves on and its function's counts fall as for any tag. If acked is clear,
+the tag stays out of the free list and the quarantine count rises. If acked
+is set, the free clears quar and acked in the same write and pushes the tag.
+An ``evt_ack`` event is matched when quar is set, acked is clear and its
+generation equals the generation the command had, which is gen while the
+tag is still busy and gen - 1 once it has been freed. A matched
+acknowledgement of a busy tag sets acked. A matched acknowledgement of a
+freed tag clears quar, pushes the tag and lowers the quarantine count. Every
+other ``evt_ack`` writes nothing, so a repeated acknowledgement can never
+push a tag twice. No tag on the free list has quar set.
+
+The pipeline asserts the rules below in its decide stage, on the row after
+forwarding.
+
+- An allocation event finds busy and quar clear.
+- A dispatch event finds busy set.
+- Every push to the free list is one of these: the free of a busy, complete
+  tag with quar clear; the free of a tag with quar and acked set; a matched
+  acknowledgement of a freed tag with quar set and acked clear.
+- The quarantine count never falls below 0 nor rises above ``NUM_TAGS``.
 
 The quarantine count is subtracted from the free tags in the room
 conditions of section 4. Block reset clears it with the rest of the state,
