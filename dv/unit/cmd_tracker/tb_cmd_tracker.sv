@@ -931,17 +931,24 @@ module tb_cmd_tracker;
     repeat (n) @(posedge clk);
   endtask
 
-  task automatic send_start(cmd_c c);
-    int ticket;
+  // Each request is split into a put, which returns its ticket, and a wait, so
+  // the race phases need no fork inside a job
+  function automatic int put_start(cmd_c c);
     start_q.push_back(tag_t'(c.tag));
     start_put++;
-    ticket = start_put;
+    return start_put;
+  endfunction
+
+  task automatic wait_start(int ticket);
     while (start_taken < ticket) @(posedge clk);
   endtask
 
+  task automatic send_start(cmd_c c);
+    wait_start(put_start(c));
+  endtask
+
   // A back-end chunk: the request, then its forward to the PRP engine
-  task automatic send_xfer(cmd_c c, int index, int count);
-    int ticket;
+  function automatic int put_xfer(cmd_c c, int index, int count);
     be_xfer_t x;
     x.tag = tag_t'(c.tag);
     x.dir = xfer_dir_e'(c.opcode == 8'h01);
@@ -951,9 +958,16 @@ module tb_cmd_tracker;
     x.total = XTOT_W'(512 * count);
     xfer_q.push_back(x);
     xfer_put++;
-    ticket = xfer_put;
+    return xfer_put;
+  endfunction
+
+  task automatic wait_xfer(int ticket);
     while (xfer_taken < ticket) @(posedge clk);
     while (xfer_forwarded < ticket) @(posedge clk);
+  endtask
+
+  task automatic send_xfer(cmd_c c, int index, int count);
+    wait_xfer(put_xfer(c, index, count));
   endtask
 
   task automatic send_done(cmd_c c, chunk_status_e st);
@@ -1013,13 +1027,11 @@ module tb_cmd_tracker;
       if (c.abort_named) break;
       if (race_mode && last) begin
         // The request and the completion close together, the request first
-        fork
-          send_xfer(c, i, n);
-          begin
-            wait_cycles(race_offset);
-            send_be_cpl(c);
-          end
-        join
+        int ticket;
+        ticket = put_xfer(c, i, n);
+        wait_cycles(race_offset);
+        send_be_cpl(c);
+        wait_xfer(ticket);
       end else begin
         send_xfer(c, i, n);
         if (early && last) send_be_cpl(c);
@@ -1073,13 +1085,11 @@ module tb_cmd_tracker;
     end
     if (race_mode && !c.reclaimed && c.opcode != OPC_AER) begin
       // The chunk start and the completion close together, the start first
-      fork
-        send_start(c);
-        begin
-          wait_cycles(race_offset);
-          send_fw_cpl(c);
-        end
-      join
+      int ticket;
+      ticket = put_start(c);
+      wait_cycles(race_offset);
+      send_fw_cpl(c);
+      wait_start(ticket);
       wait_cycles($urandom_range(12, 4));
       send_done(c, CHUNK_OK);
       return;
@@ -1603,6 +1613,7 @@ module tb_cmd_tracker;
   // I/O and admin dispatch do not wait on each other
   task automatic phase_independent();
     int count_before;
+    int sent_before;
     be_cmd_block = 1'b1;
     func_admin_only[1] = 1'b0;
     for (int n = 0; n < 3; n++) grant(1, 1, 1'b0);
@@ -1622,12 +1633,15 @@ module tb_cmd_tracker;
     for (int n = 0; n < 2; n++) grant(3, 1, 1'b1);
     wait_cycles(40);
     count_before = be_cmd_seen;
+    // A grant may land fewer SQEs than it reserved, so only those landed count
+    sent_before = sent_cmds;
     for (int n = 0; n < 3; n++) grant(4, 1, 1'b0);
     wait_cycles(60);
-    if (be_cmd_seen - count_before != 3)
+    if (be_cmd_seen - count_before != sent_cmds - sent_before)
       fail($sformatf(
-           "%0d of 3 I/O commands reached the back end while the mailbox was stalled",
-           be_cmd_seen - count_before
+           "%0d of %0d I/O commands reached the back end while the mailbox was stalled",
+           be_cmd_seen - count_before,
+           sent_cmds - sent_before
            ));
     mbox_block = 1'b0;
     wait_quiet("I/O past a stalled mailbox");
