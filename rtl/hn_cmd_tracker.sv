@@ -56,6 +56,9 @@ module hn_cmd_tracker
     input  fw_abort_t        fw_abort_i,
     input  logic             fw_abort_valid_i,
     output logic             fw_abort_ready_o,
+    input  evt_ack_t         evt_ack_i,
+    input  logic             evt_ack_valid_i,
+    output logic             evt_ack_ready_o,
     input  gen_chk_t         gen_chk_i,
     input  logic             gen_chk_valid_i,
     output logic             gen_chk_ready_o,
@@ -279,6 +282,9 @@ module hn_cmd_tracker
   fw_cpl_t   buf_fw_cpl;
   logic      buf_fw_cpl_valid;
   logic      buf_fw_cpl_take;
+  evt_ack_t  buf_evt_ack;
+  logic      buf_evt_ack_valid;
+  logic      buf_evt_ack_take;
   logic      inbuf_empty;
 
   hn_cmd_tracker_inbuf u_inbuf (
@@ -297,6 +303,9 @@ module hn_cmd_tracker
       .fw_cpl_i            (fw_cpl_i),
       .fw_cpl_valid_i      (fw_cpl_valid_i),
       .fw_cpl_ready_o      (fw_cpl_ready_o),
+      .evt_ack_i           (evt_ack_i),
+      .evt_ack_valid_i     (evt_ack_valid_i),
+      .evt_ack_ready_o     (evt_ack_ready_o),
       .xfer_o              (buf_xfer),
       .xfer_valid_o        (buf_xfer_valid),
       .xfer_take_i         (buf_xfer_take),
@@ -309,6 +318,9 @@ module hn_cmd_tracker
       .fw_cpl_o            (buf_fw_cpl),
       .fw_cpl_valid_o      (buf_fw_cpl_valid),
       .fw_cpl_take_i       (buf_fw_cpl_take),
+      .evt_ack_o           (buf_evt_ack),
+      .evt_ack_valid_o     (buf_evt_ack_valid),
+      .evt_ack_take_i      (buf_evt_ack_take),
       .empty_o             (inbuf_empty)
   );
 
@@ -339,6 +351,10 @@ module hn_cmd_tracker
   logic [31:0]         ev_dw0;
   be_xfer_t            ev_xfer;
   logic                ev_free;
+  logic                ev_push;
+  logic                ev_inval;
+  logic                ev_quar_inc;
+  logic                ev_quar_dec;
   logic                ev_join;
   logic                ev_sts_we;
   logic                ev_xfer_push;
@@ -382,6 +398,9 @@ module hn_cmd_tracker
       .be_xfer_i           (buf_xfer),
       .be_xfer_valid_i     (buf_xfer_valid),
       .be_xfer_ready_o     (buf_xfer_take),
+      .evt_ack_i           (buf_evt_ack),
+      .evt_ack_valid_i     (buf_evt_ack_valid),
+      .evt_ack_ready_o     (buf_evt_ack_take),
       .imm_valid_i         (imm_valid),
       .imm_tag_i           (imm_tag),
       .imm_take_o          (imm_take),
@@ -418,6 +437,10 @@ module hn_cmd_tracker
       .ev_dw0_o            (ev_dw0),
       .ev_xfer_o           (ev_xfer),
       .ev_free_o           (ev_free),
+      .ev_push_o           (ev_push),
+      .ev_inval_o          (ev_inval),
+      .ev_quar_inc_o       (ev_quar_inc),
+      .ev_quar_dec_o       (ev_quar_dec),
       .ev_join_o           (ev_join),
       .ev_sts_we_o         (ev_sts_we),
       .ev_xfer_push_o      (ev_xfer_push),
@@ -435,7 +458,7 @@ module hn_cmd_tracker
       .abt_pop_i           (abt_pop)
   );
 
-  assign fl_push     = ev_free;
+  assign fl_push     = ev_push;
   assign fl_push_tag = ev_tag;
 
   // ==========================================================================
@@ -526,8 +549,10 @@ module hn_cmd_tracker
   // ==========================================================================
   // A freed admin tag gets a context with the next generation and no PRPs, so
   // the PRP engine refuses a late firmware transfer that still names the old
-  // generation. The invalidation goes ahead of the next landing's context
-  // unless that context is already being presented.
+  // generation. A firmware completion and a reclaim send the same context at
+  // once, because the command stops being live for firmware there. The
+  // invalidation goes ahead of the next landing's context unless that context
+  // is already being presented.
 
   localparam int unsigned INVAL_DEPTH = 4;
 
@@ -545,7 +570,7 @@ module hn_cmd_tracker
   logic                               ctx_hold_q;
   logic   [$clog2(INVAL_DEPTH+1)-1:0] inval_count;
 
-  assign inval_push = ev_free && rd.admin;
+  assign inval_push = (ev_free && rd.admin) || ev_inval;
   assign inval_in   = '{tag: ev_tag, gen: rd.gen + 1'b1, func: rd.func};
   assign inval_room = (32'(inval_count) + 32'(ev_may_free)) < INVAL_DEPTH;
 
@@ -675,6 +700,8 @@ module hn_cmd_tracker
       .free_aer_i       (rd.aer),
       .sq_dec_i         (sq_dec),
       .sq_dec_slot_i    (sq_dec_slot),
+      .quar_inc_i       (ev_quar_inc),
+      .quar_dec_i       (ev_quar_dec),
       .func_pending_i   (func_pending),
       .func_reclaim_i   (func_reclaim),
       .func_empty_o     (func_empty),

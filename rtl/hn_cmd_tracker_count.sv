@@ -35,6 +35,8 @@ module hn_cmd_tracker_count
     input logic  free_aer_i,
     input logic  sq_dec_i,
     input slot_t sq_dec_slot_i,
+    input logic  quar_inc_i,
+    input logic  quar_dec_i,
 
     // Function state
     input logic [NUM_FUNC-1:0] func_pending_i,  // abort or fence work left
@@ -81,6 +83,7 @@ module hn_cmd_tracker_count
   logic [   CNT_W-1:0] used_total_q;
   logic [   CNT_W-1:0] rsv_total_q;
   logic [   CNT_W-1:0] aer_total_q;
+  logic [   CNT_W-1:0] quar_total_q;
 
   logic                arb_fire;
   logic                rel_fire;
@@ -129,6 +132,7 @@ module hn_cmd_tracker_count
       used_total_q <= '0;
       rsv_total_q  <= '0;
       aer_total_q  <= '0;
+      quar_total_q <= '0;
     end else begin
       for (int f = 0; f < NUM_FUNC; f++) begin
         used_q[f] <= used_q[f] + CNT_W'(alloc_hit[f]) - CNT_W'(free_hit[f]);
@@ -155,6 +159,7 @@ module hn_cmd_tracker_count
 
       used_total_q <= used_total_q + CNT_W'(alloc_i) - CNT_W'(free_i);
       aer_total_q <= aer_total_q + CNT_W'(alloc_i && alloc_aer_i) - CNT_W'(free_aer);
+      quar_total_q <= quar_total_q + CNT_W'(quar_inc_i) - CNT_W'(quar_dec_i);
       rsv_total_q  <= rsv_total_q
                     + (arb_fire && !arb_rsv_i.release_rsv ? CNT_W'(arb_rsv_i.count) : '0)
                     + (rel_fire && !fetch_rel_i.release_rsv ? CNT_W'(fetch_rel_i.count) : '0)
@@ -176,10 +181,12 @@ module hn_cmd_tracker_count
   logic                admin_pool_room;
 
   // The last ADMIN_RSV tags of every limit, and ADMIN_RSV tags per function
-  // of the pool, are kept for admin commands.
-  assign io_pool_room = (SUM_W'(used_total_q) + SUM_W'(rsv_total_q) + SUM_W'(ROOM_TAGS)
-                         + SUM_W'(ADMIN_RSV * NUM_FUNC)) <= SUM_W'(NUM_TAGS);
-  assign admin_pool_room = (SUM_W'(used_total_q) + SUM_W'(rsv_total_q)) < SUM_W'(NUM_TAGS);
+  // of the pool, are kept for admin commands. Quarantined tags are in no
+  // function's count and are not free.
+  assign io_pool_room = (SUM_W'(used_total_q) + SUM_W'(rsv_total_q) + SUM_W'(quar_total_q)
+                         + SUM_W'(ROOM_TAGS) + SUM_W'(ADMIN_RSV * NUM_FUNC)) <= SUM_W'(NUM_TAGS);
+  assign admin_pool_room = (SUM_W'(used_total_q) + SUM_W'(rsv_total_q) + SUM_W'(quar_total_q))
+                         < SUM_W'(NUM_TAGS);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -243,6 +250,9 @@ module hn_cmd_tracker_count
   /* verilator lint_off SYNCASYNCNET */
 
   `HN_ASSERT(a_used_total, used_total_q <= CNT_W'(NUM_TAGS))
+  `HN_ASSERT(a_quar_range, (SUM_W'(used_total_q) + SUM_W'(quar_total_q)) <= SUM_W'(NUM_TAGS))
+  `HN_ASSERT(a_quar_no_underflow, quar_dec_i |-> (quar_total_q != '0))
+  `HN_ASSERT(a_quar_one_way, !(quar_inc_i && quar_dec_i))
   `HN_ASSERT(a_alloc_reserved, alloc_i |-> (rsv_q[alloc_fidx] != '0))
   `HN_ASSERT(a_rsv_no_underflow,
              rel_fire |-> (rsv_q[fetch_rel_i.func[FIDX_W-1:0]] >= CNT_W'(fetch_rel_i.count)))

@@ -38,6 +38,9 @@ module hn_cmd_tracker_event
     input  be_xfer_t    be_xfer_i,
     input  logic        be_xfer_valid_i,
     output logic        be_xfer_ready_o,
+    input  evt_ack_t    evt_ack_i,
+    input  logic        evt_ack_valid_i,
+    output logic        evt_ack_ready_o,
     input  logic        imm_valid_i,
     input  tag_t        imm_tag_i,
     output logic        imm_take_o,
@@ -82,6 +85,10 @@ module hn_cmd_tracker_event
     output logic [31:0] ev_dw0_o,
     output be_xfer_t    ev_xfer_o,
     output logic        ev_free_o,
+    output logic        ev_push_o,
+    output logic        ev_inval_o,
+    output logic        ev_quar_inc_o,
+    output logic        ev_quar_dec_o,
     output logic        ev_join_o,
     output logic        ev_sts_we_o,
     output logic        ev_xfer_push_o,
@@ -129,10 +136,11 @@ module hn_cmd_tracker_event
     EV_MBOX_DROP   = 4'd9,
     EV_SWEEP       = 4'd10,
     EV_TIMEOUT     = 4'd11,
-    EV_BE_XFER     = 4'd12
+    EV_BE_XFER     = 4'd12,
+    EV_EVT_ACK     = 4'd13
   } event_e;
 
-  localparam int unsigned NUM_SRC = 13;
+  localparam int unsigned NUM_SRC = 14;
   localparam int unsigned SRC_W = 4;
 
   typedef struct packed {
@@ -168,6 +176,7 @@ module hn_cmd_tracker_event
   localparam int unsigned S_SWEEP = 10;
   localparam int unsigned S_TIMEOUT = 11;
   localparam int unsigned S_BE_XFER = 12;
+  localparam int unsigned S_EVT_ACK = 13;
 
   tag_event_t                           ev_q;
   logic                                 ev_valid_q;
@@ -253,6 +262,10 @@ module hn_cmd_tracker_event
     src_event[S_BE_XFER].ev     = EV_BE_XFER;
     src_event[S_BE_XFER].tag    = be_xfer_i.tag;
     src_event[S_BE_XFER].xfer   = be_xfer_i;
+
+    src_event[S_EVT_ACK].ev     = EV_EVT_ACK;
+    src_event[S_EVT_ACK].tag    = evt_ack_i.tag;
+    src_event[S_EVT_ACK].gen    = evt_ack_i.gen;
   end
 
   always_comb begin
@@ -261,7 +274,7 @@ module hn_cmd_tracker_event
     // tag. A firmware chunk start goes ahead of a firmware completion, so a
     // completion never joins before a chunk requested earlier.
     src_valid[S_BE_CPL]   = be_cpl_valid_i && evt_room;
-    src_valid[S_FW_CPL]   = fw_cpl_valid_i && !chunk_start_valid_i;
+    src_valid[S_FW_CPL]   = fw_cpl_valid_i && !chunk_start_valid_i && inval_room_i;
     src_valid[S_CSTART]   = chunk_start_valid_i && stray_room_i;
     src_valid[S_CDONE]    = chunk_done_valid_i;
     src_valid[S_FREE]     = tag_free_valid_i && inval_room_i;
@@ -273,6 +286,7 @@ module hn_cmd_tracker_event
     src_valid[S_SWEEP]    = sweep_valid_i && evt_room && inval_room_i;
     src_valid[S_TIMEOUT]  = tout_valid_i && evt_room && abt_room;
     src_valid[S_BE_XFER]  = be_xfer_valid_i && xfer_room_i;
+    src_valid[S_EVT_ACK]  = evt_ack_valid_i;
     if (!enable_i) begin
       src_valid = '0;
     end
@@ -324,6 +338,7 @@ module hn_cmd_tracker_event
   assign sweep_take_o         = src_grant[S_SWEEP];
   assign tout_take_o          = src_grant[S_TIMEOUT];
   assign be_xfer_ready_o      = src_grant[S_BE_XFER];
+  assign evt_ack_ready_o      = src_grant[S_EVT_ACK];
 
   // ==========================================================================
   // Event stage
@@ -343,6 +358,9 @@ module hn_cmd_tracker_event
   logic                    ev_set_fwait;
   logic                    ev_set_tout;
   logic                    ev_free;
+  logic                    ev_set_quar;
+  logic                    ev_set_acked;
+  logic                    ev_release;
   logic                    ev_abort_push;
   logic                    ev_evt_push;
   evt_code_e               ev_evt_code;
@@ -365,6 +383,10 @@ module hn_cmd_tracker_event
     ev_set_fwait     = 1'b0;
     ev_set_tout      = 1'b0;
     ev_free          = 1'b0;
+    ev_set_quar      = 1'b0;
+    ev_set_acked     = 1'b0;
+    ev_release       = 1'b0;
+    ev_inval_o       = 1'b0;
     ev_join_o        = 1'b0;
     ev_sts_we_o      = 1'b0;
     ev_abort_push    = 1'b0;
@@ -394,11 +416,14 @@ module hn_cmd_tracker_event
         end
 
         EV_FW_CPL: begin
+          // The command stops being live for firmware here, so its context
+          // is invalidated now rather than at the free
           if (rd.busy && rd.fwheld && !rd.done && (rd.gen == ev_q.gen)) begin
             ev_set_done   = 1'b1;
             ev_clr_fwheld = 1'b1;
             ev_sts_we_o   = 1'b1;
             ev_join_o     = (rd.chunks == '0);
+            ev_inval_o    = 1'b1;
           end
         end
 
@@ -475,6 +500,8 @@ module hn_cmd_tracker_event
             ev_join_o     = (rd.chunks == '0);
             ev_evt_push   = 1'b1;
             ev_evt_code   = EVT_FUNC_RESET;
+            ev_set_quar   = 1'b1;
+            ev_inval_o    = 1'b1;
           end else if (rd.busy && release_mask_i[rd_fidx] && rd.fwait && !held_by_abort) begin
             ev_free = 1'b1;
           end
@@ -488,6 +515,18 @@ module hn_cmd_tracker_event
             if (rd.bedisp && !rd.tag_abort) begin
               ev_abort_push = 1'b1;
               ev_set_abort  = 1'b1;
+            end
+          end
+        end
+
+        // The generation the command had is gen while the tag is busy and
+        // gen - 1 once it has been freed
+        EV_EVT_ACK: begin
+          if (rd.quar && !rd.acked) begin
+            if (rd.busy && (rd.gen == ev_q.gen)) begin
+              ev_set_acked = 1'b1;
+            end else if (!rd.busy && (gen_t'(rd.gen - 1'b1) == ev_q.gen)) begin
+              ev_release = 1'b1;
             end
           end
         end
@@ -529,25 +568,47 @@ module hn_cmd_tracker_event
     if (ev_set_tout) begin
       ev_row_o.tout = 1'b1;
     end
+    if (ev_set_quar) begin
+      ev_row_o.quar  = 1'b1;
+      ev_row_o.acked = 1'b0;
+    end
+    if (ev_set_acked) begin
+      ev_row_o.acked = 1'b1;
+    end
+    if (ev_release) begin
+      ev_row_o.quar = 1'b0;
+    end
     if (ev_free) begin
       ev_row_o.busy   = 1'b0;
       ev_row_o.gen    = rd.gen + 1'b1;
       ev_row_o.bedisp = 1'b0;
       ev_row_o.fwheld = 1'b0;
       ev_row_o.done   = 1'b0;
-      ev_row_o.tag_abort  = 1'b0;
+      ev_row_o.tag_abort = 1'b0;
       ev_row_o.fwait  = 1'b0;
+      if (rd.acked) begin
+        ev_row_o.quar  = 1'b0;
+        ev_row_o.acked = 1'b0;
+      end
     end
   end
 
   assign ev_we_o = ev_set_done || ev_clr_fwheld || ev_chunk_inc || ev_chunk_dec || ev_lstat_we
-                 || ev_set_abort || ev_clr_abort || ev_set_fwait || ev_set_tout || ev_free;
+                 || ev_set_abort || ev_clr_abort || ev_set_fwait || ev_set_tout || ev_free
+                 || ev_set_quar || ev_set_acked || ev_release;
+
+  // A quarantined tag goes to the free list only once firmware has
+  // acknowledged its reset event
+  assign ev_push_o     = (ev_free && (!rd.quar || rd.acked)) || ev_release;
+  assign ev_quar_inc_o = ev_free && rd.quar && !rd.acked;
+  assign ev_quar_dec_o = ev_release;
 
   assign ev_valid_o    = ev_valid_q;
   assign ev_is_xfer_o  = ev_valid_q && (ev_q.ev == EV_BE_XFER);
   assign ev_is_start_o = ev_valid_q && (ev_q.ev == EV_CHUNK_START);
   assign ev_is_done_o  = ev_valid_q && (ev_q.ev == EV_CHUNK_DONE);
-  assign ev_may_free_o = ev_valid_q && (ev_q.ev inside {EV_TAG_FREE, EV_ABORT_ACK, EV_SWEEP});
+  assign ev_may_free_o = ev_valid_q
+                       && (ev_q.ev inside {EV_TAG_FREE, EV_ABORT_ACK, EV_SWEEP, EV_FW_CPL});
   assign ev_func_o     = ev_q.func;
   assign ev_status_o   = ev_q.status;
   assign ev_dw0_o      = ev_q.dw0;
@@ -650,7 +711,15 @@ module hn_cmd_tracker_event
   `HN_ASSERT(
       a_drop_no_chunks,
       (ev_valid_q && ev_q.ev inside {EV_IMMEDIATE, EV_BE_DROP, EV_MBOX_DROP}) |-> (rd.busy && rd.chunks == '0))
-  `HN_ASSERT(a_write_live, ev_we_o |-> rd.busy)
+  `HN_ASSERT(a_write_live, ev_we_o |-> (rd.busy || ev_release))
+  `HN_ASSERT(a_push_not_quarantined, ev_push_o |-> !ev_row_o.quar && !ev_row_o.busy)
+  `HN_ASSERT(a_quar_only_admin, ev_set_quar |-> rd.admin)
+  `HN_ASSERT(a_release_freed, ev_release |-> (!rd.busy && rd.quar && !rd.acked))
+  `HN_ASSERT(a_acked_quarantined, (ev_we_o && ev_row_o.acked) |-> ev_row_o.quar)
+  `HN_COVER(c_quarantine_enter, ev_quar_inc_o)
+  `HN_COVER(c_ack_before_free, ev_set_acked)
+  `HN_COVER(c_ack_after_free, ev_release)
+  `HN_COVER(c_ack_dropped, ev_valid_q && (ev_q.ev == EV_EVT_ACK) && !ev_we_o)
 
   // Aborts
   `HN_ASSERT(

@@ -24,6 +24,9 @@ module hn_cmd_tracker_inbuf
     input  fw_cpl_t   fw_cpl_i,
     input  logic      fw_cpl_valid_i,
     output logic      fw_cpl_ready_o,
+    input  evt_ack_t  evt_ack_i,
+    input  logic      evt_ack_valid_i,
+    output logic      evt_ack_ready_o,
 
     // Heads toward the event arbiter
     output be_xfer_t  xfer_o,
@@ -38,6 +41,9 @@ module hn_cmd_tracker_inbuf
     output fw_cpl_t   fw_cpl_o,
     output logic      fw_cpl_valid_o,
     input  logic      fw_cpl_take_i,
+    output evt_ack_t  evt_ack_o,
+    output logic      evt_ack_valid_o,
+    input  logic      evt_ack_take_i,
 
     output logic empty_o
 );
@@ -121,13 +127,15 @@ module hn_cmd_tracker_inbuf
   assign cpl_valid_o = !cpl_empty && !cpl_hold;
 
   // ==========================================================================
-  // Abort acknowledgements and firmware completions
+  // Abort acknowledgements, firmware completions and event acknowledgements
   // ==========================================================================
 
   logic ack_empty;
   logic ack_full;
   logic fw_empty;
   logic fw_full;
+  logic evt_ack_empty;
+  logic evt_ack_full;
 
   // The counts are not needed beside the flags
   /* verilator lint_off PINCONNECTEMPTY */
@@ -172,7 +180,28 @@ module hn_cmd_tracker_inbuf
   assign fw_cpl_ready_o = enable_i && !fw_full;
   assign fw_cpl_valid_o = !fw_empty;
 
-  assign empty_o = (xfer_vld_q == '0) && cpl_empty && ack_empty && fw_empty;
+  // The counts are not needed beside the flags
+  /* verilator lint_off PINCONNECTEMPTY */
+  hn_cmd_tracker_fifo #(
+      .DEPTH(DEPTH),
+      .WIDTH($bits(evt_ack_t))
+  ) u_evt_ack_fifo (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .push_i (evt_ack_valid_i && evt_ack_ready_o),
+      .data_i (evt_ack_i),
+      .pop_i  (evt_ack_take_i),
+      .data_o (evt_ack_o),
+      .empty_o(evt_ack_empty),
+      .full_o (evt_ack_full),
+      .count_o()
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  assign evt_ack_ready_o = enable_i && !evt_ack_full;
+  assign evt_ack_valid_o = !evt_ack_empty;
+
+  assign empty_o = (xfer_vld_q == '0) && cpl_empty && ack_empty && fw_empty && evt_ack_empty;
 
   // ==========================================================================
   // Assertions
@@ -188,6 +217,7 @@ module hn_cmd_tracker_inbuf
   `HN_ASSERT(a_cpl_take_valid, cpl_take_i |-> cpl_valid_o)
   `HN_ASSERT(a_ack_take_valid, ack_take_i |-> ack_valid_o)
   `HN_ASSERT(a_fw_cpl_take_valid, fw_cpl_take_i |-> fw_cpl_valid_o)
+  `HN_ASSERT(a_evt_ack_take_valid, evt_ack_take_i |-> evt_ack_valid_o)
   `HN_ASSERT(a_xfer_in_order, (xfer_vld_q == 2'b11) |-> (xfer_rptr_q == xfer_wptr_q))
   `HN_COVER(c_cpl_held, !cpl_empty && cpl_hold)
   `HN_COVER(c_cpl_held_port, !cpl_empty && be_xfer_valid_i && (be_xfer_i.tag == cpl_o.tag))

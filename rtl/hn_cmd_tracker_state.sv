@@ -97,6 +97,8 @@ module hn_cmd_tracker_state
         row_q[at].tag_abort <= 1'b0;
         row_q[at].fwait  <= 1'b0;
         row_q[at].tout   <= 1'b0;
+        row_q[at].quar   <= 1'b0;
+        row_q[at].acked  <= 1'b0;
       end
 
       // Event stage
@@ -121,6 +123,7 @@ module hn_cmd_tracker_state
   // disable iff reads the asynchronous reset, which Verilator takes for a synchronous use
   /* verilator lint_off SYNCASYNCNET */
   `HN_ASSERT(a_alloc_free_tag, alloc_i |-> !row_q[at].busy)
+  `HN_ASSERT(a_alloc_not_quarantined, alloc_i |-> !row_q[at].quar)
   `HN_ASSERT(a_alloc_not_event_tag, (alloc_i && ev_we_i) |-> (at != et) || !row_q[et].busy)
   `HN_ASSERT(a_dispatch_live, be_fire_i |-> row_q[be_fire_tag_i[TIDX_W-1:0]].busy)
   `HN_ASSERT(a_mbox_live, mb_fire_i |-> row_q[mb_fire_tag_i[TIDX_W-1:0]].busy)

@@ -42,6 +42,9 @@ module hn_fw_regs
     output fw_abort_t fw_abort_o,
     output logic      fw_abort_valid_o,
     input  logic      fw_abort_ready_i,
+    output evt_ack_t  evt_ack_o,
+    output logic      evt_ack_valid_o,
+    input  logic      evt_ack_ready_i,
 
     // Tag generation check
     output gen_chk_t gen_chk_o,
@@ -178,7 +181,8 @@ module hn_fw_regs
     R_RDY_HI,
     R_EVT_STATUS,
     R_EVT_HEAD,
-    R_EVT_POP
+    R_EVT_POP,
+    R_EVT_ACK
   } reg_e;
 
   typedef enum logic [1:0] {
@@ -252,6 +256,7 @@ module hn_fw_regs
         hn_regs_pkg::FW_EVT_STATUS:   r = R_EVT_STATUS;
         hn_regs_pkg::FW_EVT_HEAD:     r = R_EVT_HEAD;
         hn_regs_pkg::FW_EVT_POP:      r = R_EVT_POP;
+        hn_regs_pkg::FW_EVT_ACK:      r = R_EVT_ACK;
         default: begin
           if ((addr >= hn_regs_pkg::FW_MBOX_SQE)
               && (addr < hn_regs_pkg::FW_MBOX_SQE + APB_ADDR_W'(4 * hn_regs_pkg::MBOX_SQE_DW))) begin
@@ -273,7 +278,7 @@ module hn_fw_regs
       R_PWR_APST:
       a = ACC_RW;
       R_MBOX_POP, R_CPL_STATUS, R_XFER_GO, R_ABORT, R_RSC_GO, R_QCMD_GO, R_CFG_APPLY,
-      R_COAL_VEC, R_SHN_ACK, R_EVT_POP:
+      R_COAL_VEC, R_SHN_ACK, R_EVT_POP, R_EVT_ACK:
       a = ACC_WO;
       default: a = ACC_RO;
     endcase
@@ -418,7 +423,7 @@ module hn_fw_regs
     post_wait = 1'b0;
     if (access && pwrite_i && !err) begin
       unique case (reg_q)
-        R_CPL_STATUS, R_ABORT, R_COAL_VEC: post_wait = !post_sent_q;
+        R_CPL_STATUS, R_ABORT, R_COAL_VEC, R_EVT_ACK: post_wait = !post_sent_q;
         R_CFG_APPLY:                       post_wait = |(apply_want & ~apply_sent_q);
         default:                           post_wait = 1'b0;
       endcase
@@ -652,8 +657,14 @@ module hn_fw_regs
   assign coal_vec_cfg_o.vi_slot = pwdata_i[hn_regs_pkg::COAL_VEC_SLOT_LSB+:SLOT_W];
   assign coal_vec_cfg_o.cd = pwdata_i[hn_regs_pkg::COAL_VEC_CD_BIT];
 
+  // Acknowledgement of a reset event, taken whatever it names
+  assign evt_ack_valid_o = access && pwrite_i && !err && (reg_q == R_EVT_ACK) && !post_sent_q;
+  assign evt_ack_o.tag = pwdata_i[hn_regs_pkg::EVT_ACK_TAG_LSB+:TAG_W];
+  assign evt_ack_o.gen = pwdata_i[hn_regs_pkg::EVT_ACK_GEN_LSB+:GEN_W];
+
   assign post_taken = (fw_cpl_valid_o && fw_cpl_ready_i) || (fw_abort_valid_o && fw_abort_ready_i)
-                    || (coal_vec_cfg_valid_o && coal_vec_cfg_ready_i);
+                    || (coal_vec_cfg_valid_o && coal_vec_cfg_ready_i)
+                    || (evt_ack_valid_o && evt_ack_ready_i);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -816,6 +827,7 @@ module hn_fw_regs
   /* verilator lint_off SYNCASYNCNET */
   `HN_ASSERT_HANDSHAKE(a_cpl_hs, fw_cpl_valid_o, fw_cpl_ready_i, fw_cpl_o)
   `HN_ASSERT_HANDSHAKE(a_abort_hs, fw_abort_valid_o, fw_abort_ready_i, fw_abort_o)
+  `HN_ASSERT_HANDSHAKE(a_evt_ack_hs, evt_ack_valid_o, evt_ack_ready_i, evt_ack_o)
   `HN_ASSERT_HANDSHAKE(a_arb_cfg_hs, arb_cfg_valid_o, arb_cfg_ready_i, arb_cfg_o)
   `HN_ASSERT_HANDSHAKE(a_tag_cfg_hs, tag_cfg_valid_o, tag_cfg_ready_i, tag_cfg_o)
   `HN_ASSERT_HANDSHAKE(a_coal_cfg_hs, coal_cfg_valid_o, coal_cfg_ready_i, coal_cfg_o)
@@ -828,7 +840,7 @@ module hn_fw_regs
   `HN_ASSUME(m_apb_setup, psel_i && penable_i |-> $past(psel_i))
 
   `HN_ASSERT(a_one_post, $onehot0({fw_cpl_valid_o, fw_abort_valid_o, coal_vec_cfg_valid_o,
-                                   |apply_valid}))
+                                   evt_ack_valid_o, |apply_valid}))
   `HN_ASSERT_KNOWN(a_pready_known, pready_o)
   `HN_ASSERT_KNOWN(a_irq_known, fw_irq_o)
   `HN_COVER(c_post_wait, access && post_wait)

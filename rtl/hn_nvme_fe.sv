@@ -283,6 +283,9 @@ module hn_nvme_fe
   fw_abort_t                          fw_abort;
   logic                               fw_abort_valid;
   logic                               fw_abort_ready;
+  evt_ack_t                           evt_ack;
+  logic                               evt_ack_valid;
+  logic                               evt_ack_ready;
   gen_chk_t                           gen_chk;
   logic                               gen_chk_valid;
   logic                               gen_chk_ready;
@@ -481,6 +484,7 @@ module hn_nvme_fe
   logic mbox_valid_u;
   logic fw_cpl_ready_u;
   logic fw_abort_ready_u;
+  logic evt_ack_ready_u;
   logic gen_chk_ready_u;
   logic gen_chk_rsp_valid_u;
   logic tag_cfg_ready_u;
@@ -505,6 +509,7 @@ module hn_nvme_fe
   assign mbox_valid        = mbox_valid_u & en_trk;
   assign fw_cpl_ready      = fw_cpl_ready_u & en_trk;
   assign fw_abort_ready    = fw_abort_ready_u & en_trk;
+  assign evt_ack_ready     = evt_ack_ready_u & en_trk;
   assign gen_chk_ready     = gen_chk_ready_u & en_trk;
   assign gen_chk_rsp_valid = gen_chk_rsp_valid_u & en_trk;
   assign tag_cfg_ready     = tag_cfg_ready_u & en_trk;
@@ -635,7 +640,7 @@ module hn_nvme_fe
                                | grant_valid_u | fetch_r_valid | any_fence;
   assign unit_wake[UNIT_TRK]   = sqe_land_valid_u | arb_rsv_valid_u | fetch_rel_valid_u
                                | be_cpl_valid_i | be_xfer_valid_i | be_abort_ack_valid_i | fw_cpl_valid
-                               | fw_abort_valid | gen_chk_valid | tag_cfg_valid
+                               | fw_abort_valid | gen_chk_valid | tag_cfg_valid | evt_ack_valid
                                | chunk_start_valid_u | chunk_done_valid_u
                                | tag_free_valid_u | sq_drain_valid | any_fence;
   assign unit_wake[UNIT_PRP]   = prp_ctx_valid_u | trk_xfer_valid_u | fw_xfer_valid
@@ -870,6 +875,9 @@ module hn_nvme_fe
     .fw_abort_o          (fw_abort),
     .fw_abort_valid_o    (fw_abort_valid),
     .fw_abort_ready_i    (fw_abort_ready),
+    .evt_ack_o           (evt_ack),
+    .evt_ack_valid_o     (evt_ack_valid),
+    .evt_ack_ready_i     (evt_ack_ready),
     .gen_chk_o           (gen_chk),
     .gen_chk_valid_o     (gen_chk_valid),
     .gen_chk_ready_i     (gen_chk_ready),
@@ -1136,6 +1144,9 @@ module hn_nvme_fe
     .fw_abort_i          (fw_abort),
     .fw_abort_valid_i    (fw_abort_valid),
     .fw_abort_ready_o    (fw_abort_ready_u),
+    .evt_ack_i           (evt_ack),
+    .evt_ack_valid_i     (evt_ack_valid),
+    .evt_ack_ready_o     (evt_ack_ready_u),
     .gen_chk_i           (gen_chk),
     .gen_chk_valid_i     (gen_chk_valid),
     .gen_chk_ready_o     (gen_chk_ready_u),

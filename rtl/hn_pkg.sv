@@ -604,7 +604,15 @@ package hn_pkg;
     logic                   tag_abort;  // single-tag abort outstanding
     logic                   fwait;  // free waits for an abort acknowledgement
     logic                   tout;  // timeout reported
+    logic                   quar;  // taken back from firmware, quarantined
+    logic                   acked;  // quarantine acknowledged before the free
   } trk_row_t;
+
+  // Acknowledgement of EVT_FUNC_RESET from firmware
+  typedef struct packed {
+    tag_t tag;
+    gen_t gen;
+  } evt_ack_t;
 
   /* verilator lint_on UNUSEDPARAM */
 

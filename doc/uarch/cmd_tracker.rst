@@ -253,16 +253,20 @@ that tag is retired there instead of being counted. A firmware
 when a transfer was accepted just before a reclaim, is handled the same way
 without a warning.
 
-A tag freed from an admin command, and a tag reclaimed from firmware, is
-also sent to the PRP engine on the context channel, with the next
-generation and both PRPs 0, through a FIFO of four entries. The PRP engine
-then refuses a late firmware transfer that still names the old generation.
-The reclaim sends it at once rather than at the free, so a transfer checked
-after the reclaim is refused even while the dropped CQE is still in flight.
+A tag freed from an admin command is also sent to the PRP engine on the
+context channel, with the next generation and both PRPs 0, through a FIFO of
+four entries. The PRP engine then refuses a late firmware transfer that
+still names the old generation. A firmware completion and a reclaim send the
+same context at once rather than at the free, because the command stops
+being live for firmware there (interface specification, section 11.6). A
+transfer checked once that context has reached the PRP engine is refused
+even while the CQE is still in flight. One checked in the few cycles between
+the completion event and the context write is still accepted, and its chunk
+is absorbed as stray.
 This invalidation goes ahead of a landing's context unless that context is
 already being presented. Sources that may free or reclaim a tag
-(``tag_free``, ``be_abort_ack`` and the sweep) are taken only while the FIFO
-has room for them and for the events in the pipeline.
+(``tag_free``, ``be_abort_ack``, ``fw_cpl`` and the sweep) are taken only
+while the FIFO has room for them and for the events in the pipeline.
 
 2.5 Completion build
 --------------------
@@ -536,6 +540,16 @@ wake it. The timeout clock counts only while the unit is clocked.
 
 The items below are not built.
 
+- The per-tag state is still held in flops (``hn_cmd_tracker_state``, 1,024
+  x 30 bits in the large build), read combinationally by one event stage
+  that takes one event a cycle, by the sweep, the scan, the generation check
+  and the completion build. Allocation and the two dispatch handshakes write
+  it directly rather than as events. The RAM copies, the three-stage
+  pipeline with forwarding, the fixed priority of allocation and dispatch
+  events, the holds behind a waiting dispatch event, the free list carrying
+  the generation and the join queue carrying lstat (sections 2.1, 2.3, 2.6
+  and 3) are the planned form. The behaviour at the ports is the same in
+  both, except the latencies of section 2.9 and the SQE rate.
 - A single-tag ``fw_abort`` of a command that has not yet been dispatched,
   or of one already complete, is ignored.
 - A timeout of a command still queued for dispatch is not reported. The time

@@ -355,6 +355,8 @@ class hn_tb_fw;
             held_aer[i].gen == evt.info[13:10])
           held_aer.delete(i);
       end
+      // The tag stays quarantined until the event is acknowledged
+      wr(hn_regs_pkg::FW_EVT_ACK, 32'(evt.info));
     end
     // Doorbell errors complete a held Asynchronous Event Request of the function
     if (evt.code == hn_pkg::EVT_INVALID_DB_REG || evt.code == hn_pkg::EVT_INVALID_DB_VALUE) begin

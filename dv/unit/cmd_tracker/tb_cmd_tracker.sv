@@ -60,6 +60,9 @@ module tb_cmd_tracker;
   logic fw_cpl_valid;
   logic fw_cpl_ready;
   fw_abort_t fw_abort;
+  evt_ack_t evt_ack;
+  logic evt_ack_valid;
+  logic evt_ack_ready;
   logic fw_abort_valid;
   logic fw_abort_ready;
   gen_chk_t gen_chk;
@@ -143,6 +146,9 @@ module tb_cmd_tracker;
       .fw_abort_i          (fw_abort),
       .fw_abort_valid_i    (fw_abort_valid),
       .fw_abort_ready_o    (fw_abort_ready),
+      .evt_ack_i           (evt_ack),
+      .evt_ack_valid_i     (evt_ack_valid),
+      .evt_ack_ready_o     (evt_ack_ready),
       .gen_chk_i           (gen_chk),
       .gen_chk_valid_i     (gen_chk_valid),
       .gen_chk_ready_o     (gen_chk_ready),
@@ -283,6 +289,22 @@ module tb_cmd_tracker;
   int evt_abort_done_exp;
   int evt_abort_done_seen;
   int evt_func_reset_exp[NUM_TAGS];
+
+  // Quarantine: a reset event is owed an acknowledgement, and its tag must not
+  // be given out again before the acknowledgement is taken
+  bit quar_open[NUM_TAGS];
+  gen_t quar_gen[NUM_TAGS];
+  bit quar_freed[NUM_TAGS];
+  bit quar_acked_early[NUM_TAGS];
+  bit quar_reuse_watch[NUM_TAGS];
+  int quar_out;
+  int quar_events;
+  int quar_acks;
+  int quar_bad_acks;
+  int quar_reuses;
+  int quar_ack_max;
+  evt_ack_t evt_ack_q[$];
+  int evt_ack_at[$];
   int evt_stray_exp[NUM_TAGS];
   int fw_held_aer[$];
 
@@ -308,9 +330,11 @@ module tb_cmd_tracker;
     return $urandom_range(99) < pct;
   endfunction
 
+  // A tag taken back from firmware stays out of the pool from its free until
+  // its acknowledgement is taken
   function automatic int free_tags();
     int used;
-    used = 0;
+    used = quar_out;
     for (int f = 0; f < NUM_FUNC; f++) used += reserved[f] + held[f];
     return NUM_TAGS - used;
   endfunction
@@ -344,6 +368,7 @@ module tb_cmd_tracker;
   int start_taken;
   int xfer_taken;
   int cpl_before_xfer;
+  int prp_clear_live;
   int xfer_put;
   int xfer_forwarded;
   int done_taken;
@@ -394,6 +419,13 @@ module tb_cmd_tracker;
     if (tag_abort_pending[tag] > 0) begin
       fail($sformatf("tag %0d reused while an abort names it", tag));
     end
+    if (quar_open[tag] || quar_freed[tag]) begin
+      fail($sformatf("tag %0d reused before its reset event was acknowledged", tag));
+    end
+    if (quar_reuse_watch[tag]) begin
+      quar_reuse_watch[tag] = 1'b0;
+      quar_reuses++;
+    end
     if (gen_valid && tag_was_used[tag] && !tag_reclaimed[tag] && gen != gen_t'(tag_last_gen[tag] + 1))
         begin
       fail($sformatf(
@@ -431,6 +463,21 @@ module tb_cmd_tracker;
     if (c == null && cmd_by_tag[p.tag] == null && p.prp1 == '0 && p.prp2 == '0) begin
       prp_clear_count++;
       return;
+    end
+    // An admin command stops being live for firmware when its completion is
+    // taken or the reset takes it back, and its context is cleared then
+    if (c == null && cmd_by_tag[p.tag] != null && p.prp1 == '0 && p.prp2 == '0) begin
+      cmd_c h;
+      h = cmd_by_tag[p.tag];
+      if (h.admin && (h.cpl_arrived || h.reclaimed)) begin
+        if (h.gen_known && p.gen != gen_t'(h.gen + 1)) begin
+          fail($sformatf("tag %0d context cleared with generation %0d, expected %0d", p.tag,
+                         p.gen, gen_t'(h.gen + 1)));
+        end
+        prp_clear_count++;
+        prp_clear_live++;
+        return;
+      end
     end
     if (c == null) begin
       string held;
@@ -478,13 +525,12 @@ module tb_cmd_tracker;
       fail($sformatf(
            "tag %0d of function %0d dispatched after its whole-function abort", tag, c.func));
     end
-    if (c.fenced && whole_aborts_seen[c.func] > 0 && to_fw) begin
-      fail(
-          $sformatf(
-          "admin tag %0d of function %0d sent to the mailbox after its fence and abort", tag, c.func
-          ));
+    // A command offered on the mailbox when its function is fenced is still
+    // delivered, and the reset then takes it back
+    if (c.fenced && to_fw && !c.reclaimed) begin
       evt_func_reset_exp[tag]++;
       c.reclaimed = 1'b1;
+      fenced_mbox_delivered++;
     end
     c.state = to_fw ? C_FW : C_BE;
     c.dispatch_cycle = cycle;
@@ -568,6 +614,11 @@ module tb_cmd_tracker;
   task automatic release_tag(int tag);
     cmd_c c;
     c = cmd_by_tag[tag];
+    if (c.reclaimed && !quar_acked_early[tag]) begin
+      quar_freed[tag] = 1'b1;
+      quar_out++;
+    end
+    quar_acked_early[tag] = 1'b0;
     cmd_by_tag[tag] = null;
     tag_was_used[tag] = 1'b1;
     tag_reclaimed[tag] = c.reclaimed;
@@ -652,6 +703,7 @@ module tb_cmd_tracker;
       be_abort_ack_valid <= 1'b0;
       fw_cpl_valid <= 1'b0;
       fw_abort_valid <= 1'b0;
+      evt_ack_valid <= 1'b0;
       gen_chk_valid <= 1'b0;
       tag_cfg_valid <= 1'b0;
       tag_free_valid <= 1'b0;
@@ -780,6 +832,12 @@ module tb_cmd_tracker;
         on_ack(be_abort_ack);
         last_progress = cycle;
       end
+      if (evt_ack_valid && evt_ack_ready) begin
+        void'(evt_ack_q.pop_front());
+        void'(evt_ack_at.pop_front());
+        on_evt_ack(evt_ack);
+        last_progress = cycle;
+      end
       if (sq_drain_valid && sq_drain_ready) begin
         void'(drain_q.pop_front());
         drain_slot_open = int'(sq_drain_slot);
@@ -885,6 +943,10 @@ module tb_cmd_tracker;
     if (!fw_cpl_valid || fw_cpl_ready) begin
       fw_cpl_valid <= fw_cpl_q.size() > 0 && chance(pct_valid);
       if (fw_cpl_q.size() > 0) fw_cpl <= fw_cpl_q[0];
+    end
+    if (!evt_ack_valid || evt_ack_ready) begin
+      evt_ack_valid <= evt_ack_q.size() > 0 && evt_ack_at[0] <= cycle;
+      if (evt_ack_q.size() > 0) evt_ack <= evt_ack_q[0];
     end
     if (!fw_abort_valid || fw_abort_ready) begin
       fw_abort_valid <= fw_abort_q.size() > 0;
@@ -1110,6 +1172,56 @@ module tb_cmd_tracker;
     join_none
   endtask
 
+  // Firmware acknowledges a reset event after a random delay. Now and then it
+  // first writes one with the wrong generation, or writes the right one twice,
+  // and both extra writes must be dropped.
+  int fenced_mbox_delivered;
+
+  task automatic queue_evt_ack(int tag, gen_t gen, int delay);
+    evt_ack_t a;
+    a.tag = tag_t'(tag);
+    a.gen = gen;
+    evt_ack_q.push_back(a);
+    evt_ack_at.push_back(cycle + delay);
+  endtask
+
+  task automatic on_func_reset_evt(int tag, gen_t gen);
+    cmd_c c;
+    int delay;
+    c = cmd_by_tag[tag];
+    if (c == null || !c.gen_known || c.gen != gen) begin
+      fail($sformatf("EVT_FUNC_RESET for tag %0d names generation %0d", tag, gen));
+    end
+    if (quar_open[tag]) fail($sformatf("tag %0d quarantined twice", tag));
+    quar_open[tag] = 1'b1;
+    quar_gen[tag] = gen;
+    quar_events++;
+    delay = $urandom_range(quar_ack_max);
+    if (chance(20)) queue_evt_ack(tag, gen_t'(gen + 1), 0);
+    queue_evt_ack(tag, gen, delay);
+    if (chance(20)) queue_evt_ack(tag, gen, delay);
+    state_change = cycle;
+  endtask
+
+  task automatic on_evt_ack(evt_ack_t a);
+    int t;
+    t = int'(a.tag);
+    if (quar_open[t] && quar_gen[t] == a.gen) begin
+      quar_open[t] = 1'b0;
+      quar_reuse_watch[t] = 1'b1;
+      if (quar_freed[t]) begin
+        quar_freed[t] = 1'b0;
+        quar_out--;
+      end else begin
+        quar_acked_early[t] = 1'b1;
+      end
+      quar_acks++;
+    end else begin
+      quar_bad_acks++;
+    end
+    state_change = cycle;
+  endtask
+
   // Aborts: complete every named command, then acknowledge
   task automatic on_abort(be_abort_t a);
     cmd_c named[$];
@@ -1221,6 +1333,7 @@ module tb_cmd_tracker;
                  ));
           end else begin
             evt_func_reset_exp[t]--;
+            on_func_reset_evt(t, gen_t'(evt.info[TAG_W+:GEN_W]));
           end
         end
         EVT_STRAY_CPL: begin
@@ -1240,6 +1353,16 @@ module tb_cmd_tracker;
   // ==========================================================================
 
   int room_checks;
+
+  // The quarantine count is read inside the unit, because the room outputs
+  // show it only near their thresholds
+  always @(posedge clk) begin
+    if (rst_n && cycle - state_change >= STABLE &&
+        int'(u_dut.u_count.quar_total_q) != quar_out) begin
+      fail($sformatf("%0d tags quarantined in the unit, %0d expected",
+                     u_dut.u_count.quar_total_q, quar_out));
+    end
+  end
 
   always @(posedge clk) begin
     if (rst_n && cycle - state_change >= STABLE && room_check_en) begin
@@ -2014,6 +2137,10 @@ module tb_cmd_tracker;
     trace = $test$plusargs("HN_TRACE");
     drain_slot_open = -1;
     ack_delay = 60;
+    quar_out = 0;
+    quar_ack_max = 40;
+    if ($value$plusargs("HN_QUAR_ACK_MAX=%d", quar_ack_max)) begin
+    end
     grant_which = -1;
     invalid_pct = 3;
     aer_pct = 0;
@@ -2025,6 +2152,10 @@ module tb_cmd_tracker;
       tag_was_used[t] = 1'b0;
       tag_reclaimed[t] = 1'b0;
       evt_func_reset_exp[t] = 0;
+      quar_open[t] = 1'b0;
+      quar_freed[t] = 1'b0;
+      quar_acked_early[t] = 1'b0;
+      quar_reuse_watch[t] = 1'b0;
       evt_stray_exp[t] = 0;
       fw_abort_sent[t] = 1'b0;
     end
@@ -2171,9 +2302,16 @@ module tb_cmd_tracker;
            ));
     end
     if (!idle) fail("idle_o low at the end");
-    $display("tb_cmd_tracker: %0d PRP contexts of zeros for free tags", prp_clear_count);
+    $display("tb_cmd_tracker: %0d PRP contexts of zeros, %0d of them for admin commands no longer live",
+             prp_clear_count, prp_clear_live);
     $display("tb_cmd_tracker: %0d completions taken while a request of their tag was offered",
              cpl_before_xfer);
+    $display(
+        "tb_cmd_tracker: %0d reset events, %0d acknowledged, %0d extra acknowledgements dropped, %0d reclaimed tags reused, %0d fenced mailbox commands delivered",
+        quar_events, quar_acks, quar_bad_acks, quar_reuses, fenced_mbox_delivered);
+    for (int t = 0; t < NUM_TAGS; t++) begin
+      if (quar_open[t] || quar_freed[t]) fail($sformatf("tag %0d still quarantined at the end", t));
+    end
     $display(
         "tb_cmd_tracker: %0d commands, %0d cpl (%0d dropped), %0d gen checks, %0d level checks, %0d errors",
         sent_cmds, cpl_count, drop_count, gen_chk_count, room_checks, errors);
