@@ -160,6 +160,7 @@ module hn_cmd_tracker
   trk_row_t chk_row;
   tag_t     join_head;
   trk_row_t join_row;
+  trk_row_t mb_fire_row;
 
   hn_cmd_tracker_state #(
       .NUM_TAGS(NUM_TAGS)
@@ -188,7 +189,8 @@ module hn_cmd_tracker
       .chk_tag_i    (gen_chk_i.tag),
       .chk_row_o    (chk_row),
       .join_tag_i   (join_head),
-      .join_row_o   (join_row)
+      .join_row_o   (join_row),
+      .mb_fire_row_o(mb_fire_row)
   );
 
   // ==========================================================================
@@ -666,7 +668,7 @@ module hn_cmd_tracker
   // Fields each reader leaves unused
   logic unused_row;
 
-  assign unused_row = ^{alloc_row, scan_row, probe_row, chk_row, join_row};
+  assign unused_row = ^{alloc_row, scan_row, probe_row, chk_row, join_row, mb_fire_row};
 
   // ==========================================================================
   // Counts, room and busy
@@ -694,10 +696,12 @@ module hn_cmd_tracker
       .alloc_i          (land_fire),
       .alloc_func_i     (sqe_i.func),
       .alloc_slot_i     (sqe_i.slot),
-      .alloc_aer_i      (land_aer),
       .free_i           (ev_free),
       .free_func_i      (rd.func),
-      .free_aer_i       (rd.aer),
+      .aer_hold_i       (mb_fire && mb_fire_row.aer),
+      .aer_hold_func_i  (mb_fire_row.func),
+      .aer_unhold_i     (ev_free && rd.aer && rd.mbdisp),
+      .aer_unhold_func_i(rd.func),
       .sq_dec_i         (sq_dec),
       .sq_dec_slot_i    (sq_dec_slot),
       .quar_inc_i       (ev_quar_inc),

@@ -29,10 +29,12 @@ module hn_cmd_tracker_count
     input logic  alloc_i,
     input func_t alloc_func_i,
     input slot_t alloc_slot_i,
-    input logic  alloc_aer_i,
     input logic  free_i,
     input func_t free_func_i,
-    input logic  free_aer_i,
+    input logic  aer_hold_i,  // an Asynchronous Event Request reaches firmware
+    input func_t aer_hold_func_i,
+    input logic  aer_unhold_i,  // its tag is freed
+    input func_t aer_unhold_func_i,
     input logic  sq_dec_i,
     input slot_t sq_dec_slot_i,
     input logic  quar_inc_i,
@@ -90,7 +92,8 @@ module hn_cmd_tracker_count
   logic [  FIDX_W-1:0] alloc_fidx;
   logic [  SIDX_W-1:0] alloc_sidx;
   logic [  SIDX_W-1:0] dec_sidx;
-  logic                free_aer;
+  logic [  FIDX_W-1:0] aer_hold_fidx;
+  logic [  FIDX_W-1:0] aer_unhold_fidx;
   logic [NUM_FUNC-1:0] alloc_hit;
   logic [NUM_FUNC-1:0] free_hit;
 
@@ -101,7 +104,8 @@ module hn_cmd_tracker_count
   assign alloc_fidx = alloc_func_i[FIDX_W-1:0];
   assign alloc_sidx = alloc_slot_i[SIDX_W-1:0];
   assign dec_sidx = sq_dec_slot_i[SIDX_W-1:0];
-  assign free_aer = free_i && free_aer_i;
+  assign aer_hold_fidx   = aer_hold_func_i[FIDX_W-1:0];
+  assign aer_unhold_fidx = aer_unhold_func_i[FIDX_W-1:0];
 
   always_comb begin
     for (int f = 0; f < NUM_FUNC; f++) begin
@@ -136,8 +140,8 @@ module hn_cmd_tracker_count
     end else begin
       for (int f = 0; f < NUM_FUNC; f++) begin
         used_q[f] <= used_q[f] + CNT_W'(alloc_hit[f]) - CNT_W'(free_hit[f]);
-        aer_used_q[f] <= aer_used_q[f] + CNT_W'(alloc_hit[f] && alloc_aer_i)
-                       - CNT_W'(free_hit[f] && free_aer_i);
+        aer_used_q[f] <= aer_used_q[f] + CNT_W'(aer_hold_i && (aer_hold_fidx == FIDX_W'(f)))
+                       - CNT_W'(aer_unhold_i && (aer_unhold_fidx == FIDX_W'(f)));
         rsv_q[f] <= rsv_q[f] + rsv_delta(
             arb_rsv_i, arb_fire, func_t'(f), 1'b1
         ) + rsv_delta(
@@ -158,7 +162,7 @@ module hn_cmd_tracker_count
       end
 
       used_total_q <= used_total_q + CNT_W'(alloc_i) - CNT_W'(free_i);
-      aer_total_q <= aer_total_q + CNT_W'(alloc_i && alloc_aer_i) - CNT_W'(free_aer);
+      aer_total_q <= aer_total_q + CNT_W'(aer_hold_i) - CNT_W'(aer_unhold_i);
       quar_total_q <= quar_total_q + CNT_W'(quar_inc_i) - CNT_W'(quar_dec_i);
       rsv_total_q  <= rsv_total_q
                     + (arb_fire && !arb_rsv_i.release_rsv ? CNT_W'(arb_rsv_i.count) : '0)
@@ -240,7 +244,8 @@ module hn_cmd_tracker_count
   // Index bits above the small build's counts
   logic unused_slot;
 
-  assign unused_slot = ^{sq_dec_slot_i, drain_slot_q, alloc_func_i, alloc_slot_i, free_func_i};
+  assign unused_slot = ^{sq_dec_slot_i, drain_slot_q, alloc_func_i, alloc_slot_i, free_func_i,
+                         aer_hold_func_i, aer_unhold_func_i};
 
   // ==========================================================================
   // Assertions
@@ -257,6 +262,8 @@ module hn_cmd_tracker_count
   `HN_ASSERT(a_rsv_no_underflow,
              rel_fire |-> (rsv_q[fetch_rel_i.func[FIDX_W-1:0]] >= CNT_W'(fetch_rel_i.count)))
   `HN_ASSERT(a_free_counted, free_i |-> (used_q[free_fidx] != '0))
+  `HN_ASSERT(a_aer_unhold_counted, aer_unhold_i |-> (aer_used_q[aer_unhold_fidx] != '0))
+  `HN_ASSERT(a_aer_within_used, aer_total_q <= used_total_q)
   `HN_ASSERT(a_sq_dec_counted, sq_dec_i |-> (sq_count_q[dec_sidx] != '0))
   `HN_ASSERT_KNOWN(a_busy_known, trk_busy_o)
   /* verilator lint_on SYNCASYNCNET */

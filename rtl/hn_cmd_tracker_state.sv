@@ -41,7 +41,8 @@ module hn_cmd_tracker_state
     input  tag_t     chk_tag_i,
     output trk_row_t chk_row_o,
     input  tag_t     join_tag_i,
-    output trk_row_t join_row_o
+    output trk_row_t join_row_o,
+    output trk_row_t mb_fire_row_o
 );
 
   localparam int unsigned TIDX_W = $clog2(NUM_TAGS);
@@ -72,6 +73,7 @@ module hn_cmd_tracker_state
   assign sweep_row_o = row_q[sweep_tag_i[TIDX_W-1:0]];
   assign chk_row_o   = row_q[chk_tag_i[TIDX_W-1:0]];
   assign join_row_o  = row_q[join_tag_i[TIDX_W-1:0]];
+  assign mb_fire_row_o = row_q[mb_fire_tag_i[TIDX_W-1:0]];
 
   // ==========================================================================
   // Writes
@@ -99,6 +101,7 @@ module hn_cmd_tracker_state
         row_q[at].tout   <= 1'b0;
         row_q[at].quar   <= 1'b0;
         row_q[at].acked  <= 1'b0;
+        row_q[at].mbdisp <= 1'b0;
       end
 
       // Event stage
@@ -112,6 +115,7 @@ module hn_cmd_tracker_state
       end
       if (mb_fire_i) begin
         row_q[mb_fire_tag_i[TIDX_W-1:0]].fwheld <= 1'b1;
+        row_q[mb_fire_tag_i[TIDX_W-1:0]].mbdisp <= 1'b1;
       end
     end
   end

@@ -265,7 +265,7 @@ module hn_cmd_tracker_sweep
   assign unused_probe = ^{probe_row_i.gen, probe_row_i.admin, probe_row_i.aer,
                           probe_row_i.bedisp, probe_row_i.chunks, probe_row_i.lstat,
                           probe_row_i.tag_abort, probe_row_i.tout, probe_row_i.quar,
-                          probe_row_i.acked};
+                          probe_row_i.acked, probe_row_i.mbdisp};
 
   assign idle_o = !abort_valid_q && (abort_req_q == '0) && !sweep_active
                 && ((reclaim_req_q | release_req_q) == '0) && (fence_q == func_fence_i);

@@ -606,6 +606,7 @@ package hn_pkg;
     logic                   tout;  // timeout reported
     logic                   quar;  // taken back from firmware, quarantined
     logic                   acked;  // quarantine acknowledged before the free
+    logic                   mbdisp;  // delivered to the mailbox
   } trk_row_t;
 
   // Acknowledgement of EVT_FUNC_RESET from firmware

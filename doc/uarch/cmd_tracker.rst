@@ -89,6 +89,9 @@ events, so every field has one writer.
    * - quar, acked
      - 2
      - Taken back from firmware and quarantined, acknowledgement seen
+   * - mbdisp
+     - 1
+     - Delivered to the mailbox
 
 2. Pipeline
 ===========
@@ -414,7 +417,7 @@ and sweep rules read one tag at a time.
      - 2 x 1,024 x 32
      - 1R1W, back end and mailbox
    * - Per-tag state
-     - 1,024 x 30
+     - 1,024 x 31
      - 1R1W, read and written by the event pipeline
    * - Sweep copy
      - 1,024 x 10
@@ -475,7 +478,10 @@ these conditions, with used = held + reserved.
 ``trk_busy_o`` is set while the function holds or has reserved a tag, has a
 whole-function abort requested or unacknowledged, has a fence edge not yet
 taken or a reclaim sweep not yet finished. ``trk_drain_busy_o`` is the same
-without Asynchronous Event Requests and without the sweep. A quarantined tag
+without the sweep and without Asynchronous Event Requests that have been
+delivered to the mailbox. An Asynchronous Event Request still waiting for
+dispatch counts, and one that firmware has completed is left out until its
+tag is freed. A quarantined tag
 counts for no function.
 
 5. Ordering and collisions
@@ -541,7 +547,7 @@ wake it. The timeout clock counts only while the unit is clocked.
 The items below are not built.
 
 - The per-tag state is still held in flops (``hn_cmd_tracker_state``, 1,024
-  x 30 bits in the large build), read combinationally by one event stage
+  x 31 bits in the large build), read combinationally by one event stage
   that takes one event a cycle, by the sweep, the scan, the generation check
   and the completion build. Allocation and the two dispatch handshakes write
   it directly rather than as events. The RAM copies, the three-stage
