@@ -265,6 +265,10 @@ module hn_cmd_tracker_join
   tag_t               age_tag_q;
   gen_t               age_gen_q;
   logic               age_admin_q;
+  logic               stamp_valid_q;
+  tag_t               stamp_tag_q;
+  gen_t               stamp_gen_q;
+  logic [STAMP_W-1:0] stamp_q;
   logic               cmp_valid_q;
   tag_t               cmp_tag_q;
   gen_t               cmp_gen_q;
@@ -313,19 +317,23 @@ module hn_cmd_tracker_join
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      now_q        <= '0;
-      scan_ptr_q   <= '0;
-      age_valid_q  <= 1'b0;
-      age_tag_q    <= '0;
-      age_gen_q    <= '0;
-      age_admin_q  <= 1'b0;
-      cmp_valid_q  <= 1'b0;
-      cmp_tag_q    <= '0;
-      cmp_gen_q    <= '0;
-      cmp_age_q    <= '0;
-      cand_valid_q <= 1'b0;
-      cand_tag_q   <= '0;
-      cand_gen_q   <= '0;
+      now_q         <= '0;
+      scan_ptr_q    <= '0;
+      age_valid_q   <= 1'b0;
+      age_tag_q     <= '0;
+      age_gen_q     <= '0;
+      age_admin_q   <= 1'b0;
+      stamp_valid_q <= 1'b0;
+      stamp_tag_q   <= '0;
+      stamp_gen_q   <= '0;
+      stamp_q       <= '0;
+      cmp_valid_q   <= 1'b0;
+      cmp_tag_q     <= '0;
+      cmp_gen_q     <= '0;
+      cmp_age_q     <= '0;
+      cand_valid_q  <= 1'b0;
+      cand_tag_q    <= '0;
+      cand_gen_q    <= '0;
     end else begin
       now_q <= now_q + 1'b1;
 
@@ -347,11 +355,20 @@ module hn_cmd_tracker_join
         age_gen_q   <= scan_gen_i;
         age_admin_q <= scan_admin_i;
       end
-      cmp_valid_q <= age_valid_q && !rewind;
+      // The stamp is registered before the subtract, which keeps the RAM
+      // output off the 32-bit carry chain. The age is then taken a cycle
+      // later and is still exact for that cycle.
+      stamp_valid_q <= age_valid_q && !rewind;
       if (age_valid_q) begin
-        cmp_tag_q <= age_tag_q;
-        cmp_gen_q <= age_gen_q;
-        cmp_age_q <= now_q - (age_admin_q ? mb_stamp_rdata : be_stamp_rdata);
+        stamp_tag_q <= age_tag_q;
+        stamp_gen_q <= age_gen_q;
+        stamp_q     <= age_admin_q ? mb_stamp_rdata : be_stamp_rdata;
+      end
+      cmp_valid_q <= stamp_valid_q && !rewind;
+      if (stamp_valid_q) begin
+        cmp_tag_q <= stamp_tag_q;
+        cmp_gen_q <= stamp_gen_q;
+        cmp_age_q <= now_q - stamp_q;
       end
 
       // Compare against the limit
@@ -369,7 +386,7 @@ module hn_cmd_tracker_join
   assign tout_valid_o = cand_valid_q;
   assign tout_tag_o   = cand_tag_q;
   assign tout_gen_o   = cand_gen_q;
-  assign tout_busy_o  = age_valid_q || cmp_valid_q || cand_valid_q;
+  assign tout_busy_o  = age_valid_q || stamp_valid_q || cmp_valid_q || cand_valid_q;
 
   // ==========================================================================
   // Assertions
