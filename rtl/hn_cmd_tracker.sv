@@ -330,45 +330,45 @@ module hn_cmd_tracker
   // Event arbiter and event stage
   // ==========================================================================
 
-  logic                xfer_room;
-  logic                stray_room;
-  logic                inval_room;
-  logic                need_valid;
-  tag_t                need_tag;
-  logic                need_take;
-  logic                tout_valid;
-  tag_t                tout_tag;
-  gen_t                tout_gen;
-  logic                tout_take;
-  logic [NUM_FUNC-1:0] abort_out;
-  logic [NUM_FUNC-1:0] reclaim_mask;
-  logic [NUM_FUNC-1:0] release_mask;
-  logic                ev_valid;
-  logic                ev_is_xfer;
-  logic                ev_is_start;
-  logic                ev_is_done;
-  logic                ev_may_free;
-  func_t               ev_func;
-  status_t             ev_status;
-  logic [31:0]         ev_dw0;
-  be_xfer_t            ev_xfer;
-  logic                ev_free;
-  logic                ev_push;
-  logic                ev_inval;
-  logic                ev_quar_inc;
-  logic                ev_quar_dec;
-  logic                ev_join;
-  logic                ev_sts_we;
-  logic                ev_xfer_push;
-  logic                ev_xfer_failed;
-  logic                ev_xfer_stray;
-  logic                ev_start_stray;
-  logic                ev_stray_retire;
-  logic                ev_func_abort;
-  logic                ev_func_ack;
-  be_abort_t           abt_head;
-  logic                abt_empty;
-  logic                abt_pop;
+  logic                     xfer_room;
+  logic                     stray_room;
+  logic                     inval_room;
+  logic                     need_valid;
+  tag_t                     need_tag;
+  logic                     need_take;
+  logic                     tout_valid;
+  tag_t                     tout_tag;
+  gen_t                     tout_gen;
+  logic                     tout_take;
+  logic      [NUM_FUNC-1:0] abort_out;
+  logic      [NUM_FUNC-1:0] reclaim_mask;
+  logic      [NUM_FUNC-1:0] release_mask;
+  logic                     ev_valid;
+  logic                     ev_is_xfer;
+  logic                     ev_is_start;
+  logic                     ev_is_done;
+  logic                     ev_may_free;
+  func_t                    ev_func;
+  status_t                  ev_status;
+  logic      [        31:0] ev_dw0;
+  be_xfer_t                 ev_xfer;
+  logic                     ev_free;
+  logic                     ev_push;
+  logic                     ev_inval;
+  logic                     ev_quar_inc;
+  logic                     ev_quar_dec;
+  logic                     ev_join;
+  logic                     ev_sts_we;
+  logic                     ev_xfer_push;
+  logic                     ev_xfer_failed;
+  logic                     ev_xfer_stray;
+  logic                     ev_start_stray;
+  logic                     ev_stray_retire;
+  logic                     ev_func_abort;
+  logic                     ev_func_ack;
+  be_abort_t                abt_head;
+  logic                     abt_empty;
+  logic                     abt_pop;
 
   hn_cmd_tracker_event #(
       .NUM_FUNC(NUM_FUNC)
@@ -613,11 +613,11 @@ module hn_cmd_tracker
   // Records, completion build and timeout scan
   // ==========================================================================
 
-  logic               scan_live;
-  logic               join_busy;
-  logic               tout_busy;
-  logic               sq_dec;
-  slot_t              sq_dec_slot;
+  logic  scan_live;
+  logic  join_busy;
+  logic  tout_busy;
+  logic  sq_dec;
+  slot_t sq_dec_slot;
 
   assign scan_live = scan_row.busy && (scan_row.bedisp || scan_row.fwheld) && !scan_row.aer
                    && !scan_row.done && !scan_row.tout;
@@ -674,8 +674,8 @@ module hn_cmd_tracker
   // Counts, room and busy
   // ==========================================================================
 
-  logic                timed_busy;
-  logic                drain_busy;
+  logic timed_busy;
+  logic drain_busy;
 
   hn_cmd_tracker_count #(
       .NUM_FUNC(NUM_FUNC),

@@ -26,19 +26,19 @@ module hn_cmd_tracker_count
     input  logic     tag_cfg_valid_i,
 
     // Tag allocation and free
-    input logic  alloc_i,
+    input logic alloc_i,
     input func_t alloc_func_i,
     input slot_t alloc_slot_i,
-    input logic  free_i,
+    input logic free_i,
     input func_t free_func_i,
-    input logic  aer_hold_i,  // an Asynchronous Event Request reaches firmware
+    input logic aer_hold_i,  // an Asynchronous Event Request reaches firmware
     input func_t aer_hold_func_i,
-    input logic  aer_unhold_i,  // its tag is freed
+    input logic aer_unhold_i,  // its tag is freed
     input func_t aer_unhold_func_i,
-    input logic  sq_dec_i,
+    input logic sq_dec_i,
     input slot_t sq_dec_slot_i,
-    input logic  quar_inc_i,
-    input logic  quar_dec_i,
+    input logic quar_inc_i,
+    input logic quar_dec_i,
 
     // Function state
     input logic [NUM_FUNC-1:0] func_pending_i,  // abort or fence work left
@@ -77,11 +77,11 @@ module hn_cmd_tracker_count
   // Counts
   // ==========================================================================
 
-  logic [   CNT_W-1:0] used_q       [NUM_FUNC];
-  logic [   CNT_W-1:0] aer_used_q   [NUM_FUNC];
-  logic [   CNT_W-1:0] rsv_q        [NUM_FUNC];
-  logic [        10:0] limit_q      [NUM_FUNC];
-  logic [   CNT_W-1:0] sq_count_q   [  NUM_VQ];
+  logic [   CNT_W-1:0] used_q          [NUM_FUNC];
+  logic [   CNT_W-1:0] aer_used_q      [NUM_FUNC];
+  logic [   CNT_W-1:0] rsv_q           [NUM_FUNC];
+  logic [        10:0] limit_q         [NUM_FUNC];
+  logic [   CNT_W-1:0] sq_count_q      [  NUM_VQ];
   logic [   CNT_W-1:0] used_total_q;
   logic [   CNT_W-1:0] rsv_total_q;
   logic [   CNT_W-1:0] aer_total_q;
@@ -104,7 +104,7 @@ module hn_cmd_tracker_count
   assign alloc_fidx = alloc_func_i[FIDX_W-1:0];
   assign alloc_sidx = alloc_slot_i[SIDX_W-1:0];
   assign dec_sidx = sq_dec_slot_i[SIDX_W-1:0];
-  assign aer_hold_fidx   = aer_hold_func_i[FIDX_W-1:0];
+  assign aer_hold_fidx = aer_hold_func_i[FIDX_W-1:0];
   assign aer_unhold_fidx = aer_unhold_func_i[FIDX_W-1:0];
 
   always_comb begin

@@ -75,29 +75,29 @@ module hn_cmd_tracker_event
     input logic [NUM_FUNC-1:0] release_mask_i,
 
     // Event stage results
-    output logic        ev_valid_o,
-    output logic        ev_is_xfer_o,
-    output logic        ev_is_start_o,
-    output logic        ev_is_done_o,
-    output logic        ev_may_free_o,
-    output func_t       ev_func_o,
-    output status_t     ev_status_o,
-    output logic [31:0] ev_dw0_o,
-    output be_xfer_t    ev_xfer_o,
-    output logic        ev_free_o,
-    output logic        ev_push_o,
-    output logic        ev_inval_o,
-    output logic        ev_quar_inc_o,
-    output logic        ev_quar_dec_o,
-    output logic        ev_join_o,
-    output logic        ev_sts_we_o,
-    output logic        ev_xfer_push_o,
-    output logic        ev_xfer_failed_o,
-    output logic        ev_xfer_stray_o,
-    output logic        ev_start_stray_o,
-    input  logic        ev_stray_retire_i,
-    output logic        ev_func_abort_o,
-    output logic        ev_func_ack_o,
+    output logic            ev_valid_o,
+    output logic            ev_is_xfer_o,
+    output logic            ev_is_start_o,
+    output logic            ev_is_done_o,
+    output logic            ev_may_free_o,
+    output func_t           ev_func_o,
+    output status_t         ev_status_o,
+    output logic     [31:0] ev_dw0_o,
+    output be_xfer_t        ev_xfer_o,
+    output logic            ev_free_o,
+    output logic            ev_push_o,
+    output logic            ev_inval_o,
+    output logic            ev_quar_inc_o,
+    output logic            ev_quar_dec_o,
+    output logic            ev_join_o,
+    output logic            ev_sts_we_o,
+    output logic            ev_xfer_push_o,
+    output logic            ev_xfer_failed_o,
+    output logic            ev_xfer_stray_o,
+    output logic            ev_start_stray_o,
+    input  logic            ev_stray_retire_i,
+    output logic            ev_func_abort_o,
+    output logic            ev_func_ack_o,
 
     // Firmware events
     output fw_evt_t evt_o,
@@ -344,27 +344,27 @@ module hn_cmd_tracker_event
   // Event stage
   // ==========================================================================
 
-  trk_row_t                rd;
-  logic     [  FIDX_W-1:0] rd_fidx;
+  trk_row_t               rd;
+  logic      [FIDX_W-1:0] rd_fidx;
 
-  logic                    ev_set_done;
-  logic                    ev_clr_fwheld;
-  logic                    ev_chunk_inc;
-  logic                    ev_chunk_dec;
-  logic                    ev_lstat_we;
-  logic     [         1:0] ev_lstat;
-  logic                    ev_set_abort;
-  logic                    ev_clr_abort;
-  logic                    ev_set_fwait;
-  logic                    ev_set_tout;
-  logic                    ev_free;
-  logic                    ev_set_quar;
-  logic                    ev_set_acked;
-  logic                    ev_release;
-  logic                    ev_abort_push;
-  logic                    ev_evt_push;
-  evt_code_e               ev_evt_code;
-  logic                    ev_stray;
+  logic                   ev_set_done;
+  logic                   ev_clr_fwheld;
+  logic                   ev_chunk_inc;
+  logic                   ev_chunk_dec;
+  logic                   ev_lstat_we;
+  logic      [       1:0] ev_lstat;
+  logic                   ev_set_abort;
+  logic                   ev_clr_abort;
+  logic                   ev_set_fwait;
+  logic                   ev_set_tout;
+  logic                   ev_free;
+  logic                   ev_set_quar;
+  logic                   ev_set_acked;
+  logic                   ev_release;
+  logic                   ev_abort_push;
+  logic                   ev_evt_push;
+  evt_code_e              ev_evt_code;
+  logic                   ev_stray;
 
   assign ev_tag_o = ev_q.tag;
   assign rd       = ev_row_i;
@@ -599,21 +599,21 @@ module hn_cmd_tracker_event
 
   // A quarantined tag goes to the free list only once firmware has
   // acknowledged its reset event
-  assign ev_push_o     = (ev_free && (!rd.quar || rd.acked)) || ev_release;
+  assign ev_push_o = (ev_free && (!rd.quar || rd.acked)) || ev_release;
   assign ev_quar_inc_o = ev_free && rd.quar && !rd.acked;
   assign ev_quar_dec_o = ev_release;
 
-  assign ev_valid_o    = ev_valid_q;
-  assign ev_is_xfer_o  = ev_valid_q && (ev_q.ev == EV_BE_XFER);
+  assign ev_valid_o = ev_valid_q;
+  assign ev_is_xfer_o = ev_valid_q && (ev_q.ev == EV_BE_XFER);
   assign ev_is_start_o = ev_valid_q && (ev_q.ev == EV_CHUNK_START);
-  assign ev_is_done_o  = ev_valid_q && (ev_q.ev == EV_CHUNK_DONE);
+  assign ev_is_done_o = ev_valid_q && (ev_q.ev == EV_CHUNK_DONE);
   assign ev_may_free_o = ev_valid_q
                        && (ev_q.ev inside {EV_TAG_FREE, EV_ABORT_ACK, EV_SWEEP, EV_FW_CPL});
-  assign ev_func_o     = ev_q.func;
-  assign ev_status_o   = ev_q.status;
-  assign ev_dw0_o      = ev_q.dw0;
-  assign ev_xfer_o     = ev_q.xfer;
-  assign ev_free_o     = ev_free;
+  assign ev_func_o = ev_q.func;
+  assign ev_status_o = ev_q.status;
+  assign ev_dw0_o = ev_q.dw0;
+  assign ev_xfer_o = ev_q.xfer;
+  assign ev_free_o = ev_free;
 
   // ==========================================================================
   // Firmware events and single-tag aborts

@@ -56,7 +56,7 @@ module hn_cmd_tracker_inbuf
   // Two entries kept apart rather than in the common FIFO, because a buffered
   // completion compares its tag with both.
 
-  be_xfer_t       xfer_q     [DEPTH];
+  be_xfer_t       xfer_q      [DEPTH];
   logic     [1:0] xfer_vld_q;
   logic           xfer_rptr_q;
   logic           xfer_wptr_q;

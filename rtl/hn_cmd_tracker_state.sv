@@ -13,12 +13,12 @@ module hn_cmd_tracker_state
     input logic rst_ni,
 
     // Allocation
-    input  logic  alloc_i,
-    input  tag_t  alloc_tag_i,
-    input  func_t alloc_func_i,
-    input  logic  alloc_admin_i,
-    input  logic  alloc_aer_i,
-    input  logic  alloc_imm_i,
+    input logic alloc_i,
+    input tag_t alloc_tag_i,
+    input func_t alloc_func_i,
+    input logic alloc_admin_i,
+    input logic alloc_aer_i,
+    input logic alloc_imm_i,
     output trk_row_t alloc_row_o,
 
     // Event stage
@@ -68,11 +68,11 @@ module hn_cmd_tracker_state
   // ==========================================================================
 
   assign alloc_row_o = row_q[at];
-  assign ev_row_o    = row_q[et];
-  assign scan_row_o  = row_q[scan_tag_i[TIDX_W-1:0]];
+  assign ev_row_o = row_q[et];
+  assign scan_row_o = row_q[scan_tag_i[TIDX_W-1:0]];
   assign sweep_row_o = row_q[sweep_tag_i[TIDX_W-1:0]];
-  assign chk_row_o   = row_q[chk_tag_i[TIDX_W-1:0]];
-  assign join_row_o  = row_q[join_tag_i[TIDX_W-1:0]];
+  assign chk_row_o = row_q[chk_tag_i[TIDX_W-1:0]];
+  assign join_row_o = row_q[join_tag_i[TIDX_W-1:0]];
   assign mb_fire_row_o = row_q[mb_fire_tag_i[TIDX_W-1:0]];
 
   // ==========================================================================

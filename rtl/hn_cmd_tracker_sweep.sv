@@ -30,14 +30,14 @@ module hn_cmd_tracker_sweep
     input tag_t  mb_fire_tag_i,
 
     // Event stage
-    input  logic                ev_valid_i,
-    input  tag_t                ev_tag_i,
-    input  func_t               ev_func_i,
-    input  logic                ev_func_abort_i,
-    input  logic                ev_func_ack_i,
-    output logic [NUM_FUNC-1:0] abort_out_o,
-    output logic [NUM_FUNC-1:0] reclaim_mask_o,
-    output logic [NUM_FUNC-1:0] release_mask_o,
+    input  logic                 ev_valid_i,
+    input  tag_t                 ev_tag_i,
+    input  func_t                ev_func_i,
+    input  logic                 ev_func_abort_i,
+    input  logic                 ev_func_ack_i,
+    output logic  [NUM_FUNC-1:0] abort_out_o,
+    output logic  [NUM_FUNC-1:0] reclaim_mask_o,
+    output logic  [NUM_FUNC-1:0] release_mask_o,
 
     // Probe of one tag a cycle
     output tag_t     probe_tag_o,
@@ -60,13 +60,13 @@ module hn_cmd_tracker_sweep
   localparam int unsigned TIDX_W = $clog2(NUM_TAGS);
   localparam int unsigned FIDX_W = $clog2(NUM_FUNC);
 
-  logic [NUM_FUNC-1:0] fence_q;
-  logic [NUM_FUNC-1:0] abort_req_q;
-  logic [NUM_FUNC-1:0] abort_out_q;
-  logic [NUM_FUNC-1:0] reclaim_req_q;
-  logic [NUM_FUNC-1:0] release_req_q;
-  logic [NUM_FUNC-1:0] reclaim_mask_q;
-  logic [NUM_FUNC-1:0] release_mask_q;
+  logic      [NUM_FUNC-1:0] fence_q;
+  logic      [NUM_FUNC-1:0] abort_req_q;
+  logic      [NUM_FUNC-1:0] abort_out_q;
+  logic      [NUM_FUNC-1:0] reclaim_req_q;
+  logic      [NUM_FUNC-1:0] release_req_q;
+  logic      [NUM_FUNC-1:0] reclaim_mask_q;
+  logic      [NUM_FUNC-1:0] release_mask_q;
 
   // ==========================================================================
   // Abort output
@@ -173,7 +173,7 @@ module hn_cmd_tracker_sweep
   // does not wait for the rest of the sweep, and a sweep still running can
   // never reclaim the function's next commands.
   assign func_pending_o = abort_req_q | abort_out_q | fence_rise;
-  assign reclaim_drop   = func_empty_i & ~func_pending_o;
+  assign reclaim_drop = func_empty_i & ~func_pending_o;
 
   assign sweep_load = enable_i && ((reclaim_req_q | release_req_q) != '0)
                     && ((reclaim_req_q & mb_block) == '0);

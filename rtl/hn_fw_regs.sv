@@ -424,8 +424,8 @@ module hn_fw_regs
     if (access && pwrite_i && !err) begin
       unique case (reg_q)
         R_CPL_STATUS, R_ABORT, R_COAL_VEC, R_EVT_ACK: post_wait = !post_sent_q;
-        R_CFG_APPLY:                       post_wait = |(apply_want & ~apply_sent_q);
-        default:                           post_wait = 1'b0;
+        R_CFG_APPLY:                                  post_wait = |(apply_want & ~apply_sent_q);
+        default:                                      post_wait = 1'b0;
       endcase
     end
   end
