@@ -83,7 +83,8 @@ the value again.
 
 ``qevt`` broadcasts every context change to the arbiter, the fetch unit and
 the completion engine. It transfers only when all of them are ready, and each
-takes it in that cycle.
+takes it in that cycle. Its ``qsize`` is the queue's entry count less one, as
+in the QSIZE field of the creation command.
 
 .. list-table:: Context events
    :header-rows: 1
@@ -181,7 +182,9 @@ generation and are dropped when it does not match.
 A back-end chunk is counted in flight when the tracker accepts its
 ``be_xfer``, a firmware chunk when ``chunk_start`` arrives, and
 ``chunk_done`` counts either finished with its status. A data error or PRP error sets the
-command's status unless a status is already recorded. A command is complete
+command's status unless a status is already recorded, and the recorded status
+replaces the status and dword 0 of the completion at the build, in whichever
+order the two arrived. A command is complete
 when its completion has arrived (back end ``be_cpl``, firmware ``fw_cpl``, or
 an immediate status) and it has no chunk in flight. The tracker then sends
 ``cpl`` to the completion engine: tag, function, SQ slot, SQ identifier,
@@ -233,7 +236,8 @@ it. It then forwards the request to the PRP engine as
 status. The PRP engine checks a firmware request's generation against the
 context and refuses a mismatch with ``fw_xfer_refused``. For an accepted
 firmware request it sends ``chunk_start``, which the tracker counts. A
-failed back-end request becomes a skipped segment. The PRP engine then splits the chunk at page boundaries into one or two ``seg`` segments
+failed back-end request becomes a skipped segment with ``CHUNK_DATA_ERR``, or
+``CHUNK_FENCED`` when its function is fenced. The PRP engine then splits the chunk at page boundaries into one or two ``seg`` segments
 with host addresses. ``seg.buf_off`` is the byte offset of the segment within
 the chunk's buffer (buffers are filled from byte 0). PRP list entries are
 read with ID ``{MID_PRP, index}``. A bad PRP entry offset gives a segment with

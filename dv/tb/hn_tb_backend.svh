@@ -60,6 +60,12 @@ class hn_tb_backend;
   // Commands whose completion is withheld until an abort names them
   int unsigned               hold_next;
   bit                        race_abort;
+
+  // Chunks one tag may have open at once, 0 for no limit
+  int unsigned               chunk_window;
+
+  // Completions report Success even for a tag that saw a chunk with the error flag
+  bit                        cpl_success;
   hn_pkg::be_abort_t         abort_log              [$];
 
   // Figures
@@ -250,7 +256,7 @@ class hn_tb_backend;
     cpl.dw0    = 32'h0;
     if (state.aborted) begin
       cpl.status.sc = hn_pkg::SC_ABORT_REQUESTED;
-    end else if (state.error) begin
+    end else if (state.error && !cpl_success) begin
       cpl.status.sc = hn_pkg::SC_DATA_XFER_ERROR;
     end
     cpl_q.push_back(cpl);
@@ -301,7 +307,11 @@ class hn_tb_backend;
           vif.be_xfer_valid <= 1'b0;
           continue;
         end
-        state  = tags[active[idx]];
+        state = tags[active[idx]];
+        if (chunk_window != 0 && state.chunks_open >= chunk_window) begin
+          vif.be_xfer_valid <= 1'b0;
+          continue;
+        end
         remain = state.cmd.total - state.next_off;
         bytes  = 4 * (1 + ($urandom % 128));
         if (($urandom % 4) == 0) bytes = 512;
