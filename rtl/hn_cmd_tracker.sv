@@ -578,7 +578,7 @@ module hn_cmd_tracker
 
   // The fullness flag is not needed beside the count
   /* verilator lint_off PINCONNECTEMPTY */
-  hn_cmd_tracker_fifo #(
+  hn_fifo #(
       .DEPTH(INVAL_DEPTH),
       .WIDTH($bits(inval_t))
   ) u_inval_fifo (

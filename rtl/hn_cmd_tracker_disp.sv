@@ -177,7 +177,7 @@ module hn_cmd_tracker_disp
 
   // Unused FIFO outputs are left open
   /* verilator lint_off PINCONNECTEMPTY */
-  hn_cmd_tracker_fifo #(
+  hn_fifo #(
       .DEPTH(DISP_DEPTH),
       .WIDTH($bits(disp_t))
   ) u_be_fifo (
@@ -195,7 +195,7 @@ module hn_cmd_tracker_disp
 
   // Unused FIFO outputs are left open
   /* verilator lint_off PINCONNECTEMPTY */
-  hn_cmd_tracker_fifo #(
+  hn_fifo #(
       .DEPTH(DISP_DEPTH),
       .WIDTH($bits(disp_t))
   ) u_mbox_fifo (

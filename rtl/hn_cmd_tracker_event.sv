@@ -641,7 +641,7 @@ module hn_cmd_tracker_event
 
   // Unused FIFO outputs are left open
   /* verilator lint_off PINCONNECTEMPTY */
-  hn_cmd_tracker_fifo #(
+  hn_fifo #(
       .DEPTH(EVT_DEPTH),
       .WIDTH($bits(fw_evt_t))
   ) u_evt_fifo (
@@ -661,7 +661,7 @@ module hn_cmd_tracker_event
 
   // Unused FIFO outputs are left open
   /* verilator lint_off PINCONNECTEMPTY */
-  hn_cmd_tracker_fifo #(
+  hn_fifo #(
       .DEPTH(ABT_DEPTH),
       .WIDTH($bits(be_abort_t))
   ) u_abort_fifo (

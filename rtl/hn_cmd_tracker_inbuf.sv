@@ -103,7 +103,7 @@ module hn_cmd_tracker_inbuf
 
   // The counts are not needed beside the flags
   /* verilator lint_off PINCONNECTEMPTY */
-  hn_cmd_tracker_fifo #(
+  hn_fifo #(
       .DEPTH(DEPTH),
       .WIDTH($bits(be_cpl_t))
   ) u_cpl_fifo (
@@ -139,7 +139,7 @@ module hn_cmd_tracker_inbuf
 
   // The counts are not needed beside the flags
   /* verilator lint_off PINCONNECTEMPTY */
-  hn_cmd_tracker_fifo #(
+  hn_fifo #(
       .DEPTH(DEPTH),
       .WIDTH($bits(be_abort_t))
   ) u_ack_fifo (
@@ -160,7 +160,7 @@ module hn_cmd_tracker_inbuf
   assign ack_valid_o = !ack_empty;
 
   /* verilator lint_off PINCONNECTEMPTY */
-  hn_cmd_tracker_fifo #(
+  hn_fifo #(
       .DEPTH(DEPTH),
       .WIDTH($bits(fw_cpl_t))
   ) u_fw_cpl_fifo (
@@ -182,7 +182,7 @@ module hn_cmd_tracker_inbuf
 
   // The counts are not needed beside the flags
   /* verilator lint_off PINCONNECTEMPTY */
-  hn_cmd_tracker_fifo #(
+  hn_fifo #(
       .DEPTH(DEPTH),
       .WIDTH($bits(evt_ack_t))
   ) u_evt_ack_fifo (

@@ -57,7 +57,7 @@ module hn_cmd_tracker_xfer
 
   // The fullness flag is not needed beside the count
   /* verilator lint_off PINCONNECTEMPTY */
-  hn_cmd_tracker_fifo #(
+  hn_fifo #(
       .DEPTH(DEPTH),
       .WIDTH($bits(trk_xfer_t))
   ) u_fifo (

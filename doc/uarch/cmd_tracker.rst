@@ -41,8 +41,9 @@ The unit is built from the parts below.
    * - ``hn_cmd_tracker_tagq``
      - Tag queue in a one-read one-write RAM with a three-entry read-ahead
        buffer, used for the free list and the join queue
-   * - ``hn_cmd_tracker_fifo``
-     - Small flop FIFO, also used as the two-entry input buffers
+   * - ``hn_fifo``
+     - Shared small flop FIFO, used without bypass for the event, abort,
+       invalidation and dispatch queues and the two-entry input buffers
 
 Each tag has the per-tag fields below. They are written only by the event
 pipeline, which also carries allocation and the two dispatch handshakes as
@@ -355,7 +356,7 @@ The dispatch handshake writes the cycle count into one of two time RAMs, one
 for each dispatch path. When ``timeout_i`` is not 0, a scan reads one tag per
 cycle from its copy of the per-tag state. A tag that is busy, dispatched,
 not complete, not an Asynchronous Event Request and not yet reported is
-compared two cycles later, and a command older than ``timeout_i`` cycles is
+compared three cycles later, and a command older than ``timeout_i`` cycles is
 sent to the event pipeline with its generation. The pipeline decides again
 from its own row, posts ``EVT_CMD_TIMEOUT`` (info = tag) and, for a back-end
 command without an abort outstanding, a single-tag abort. A finding that
