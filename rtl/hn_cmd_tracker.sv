@@ -371,7 +371,8 @@ module hn_cmd_tracker
   logic                     abt_pop;
 
   hn_cmd_tracker_event #(
-      .NUM_FUNC(NUM_FUNC)
+      .NUM_FUNC(NUM_FUNC),
+      .NUM_TAGS(NUM_TAGS)
   ) u_event (
       .clk_i               (clk_i),
       .rst_ni              (rst_ni),

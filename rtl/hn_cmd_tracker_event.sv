@@ -7,7 +7,8 @@
 module hn_cmd_tracker_event
   import hn_pkg::*;
 #(
-    parameter int unsigned NUM_FUNC = 64
+    parameter int unsigned NUM_FUNC = 64,
+    parameter int unsigned NUM_TAGS = 1024
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -115,6 +116,7 @@ module hn_cmd_tracker_event
   // ==========================================================================
 
   localparam int unsigned FIDX_W = $clog2(NUM_FUNC);
+  localparam int unsigned TIDX_W = $clog2(NUM_TAGS);
   localparam int unsigned CHUNK_W = TRK_CHUNK_W;
   localparam int unsigned EVT_DEPTH = 4;
   localparam int unsigned ABT_DEPTH = 4;
@@ -193,6 +195,7 @@ module hn_cmd_tracker_event
   logic                                 abt_room;
   logic                                 ev_may_evt;
   logic                                 ev_may_abort;
+  logic                                 init_done_q;
 
   assign ev_may_evt = ev_valid_q && (ev_q.ev inside {EV_BE_CPL, EV_SWEEP, EV_TIMEOUT, EV_ABORT_ACK});
   assign ev_may_abort = ev_valid_q && (ev_q.ev inside {EV_FW_ABORT, EV_TIMEOUT});
@@ -287,7 +290,7 @@ module hn_cmd_tracker_event
     src_valid[S_TIMEOUT]  = tout_valid_i && evt_room && abt_room;
     src_valid[S_BE_XFER]  = be_xfer_valid_i && xfer_room_i;
     src_valid[S_EVT_ACK]  = evt_ack_valid_i;
-    if (!enable_i) begin
+    if (!enable_i || !init_done_q) begin
       src_valid = '0;
     end
   end
@@ -368,7 +371,67 @@ module hn_cmd_tracker_event
 
   assign ev_tag_o = ev_q.tag;
   assign rd       = ev_row_i;
-  assign rd_fidx  = rd.func[FIDX_W-1:0];
+
+  // ==========================================================================
+  // Chunk counts
+  // ==========================================================================
+  // The chunk counts are the largest per-tag field and only the event stage
+  // reads them, so they sit in a RAM read in the grant cycle. The row written
+  // at the end of the previous cycle is forwarded, because the RAM returns
+  // the old word for a read of the address written in the same cycle. A tag
+  // is freed with no chunk in flight, so allocation need not clear its count,
+  // and after reset the counts are cleared while the free list fills.
+
+  logic [ TIDX_W-1:0] grant_tidx;
+  logic [CHUNK_W-1:0] chunk_rdata;
+  logic [CHUNK_W-1:0] rd_chunks;
+  logic [CHUNK_W-1:0] chunk_next;
+  logic               chunk_we;
+  logic               fwd_valid_q;
+  logic [ TIDX_W-1:0] fwd_tidx_q;
+  logic [CHUNK_W-1:0] fwd_chunks_q;
+  logic [ TIDX_W-1:0] init_ptr_q;
+
+  assign grant_tidx = src_event[grant_idx].tag[TIDX_W-1:0];
+  assign chunk_we = ev_chunk_inc || ev_chunk_dec;
+  assign chunk_next = ev_chunk_inc ? rd_chunks + 1'b1 : rd_chunks - 1'b1;
+  assign rd_chunks  = (fwd_valid_q && (fwd_tidx_q == ev_q.tag[TIDX_W-1:0])) ? fwd_chunks_q
+                    : chunk_rdata;
+
+  hn_ram_1r1w #(
+      .DEPTH(NUM_TAGS),
+      .WIDTH(CHUNK_W)
+  ) u_chunk_ram (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .re_i   (grant_any),
+      .raddr_i(grant_tidx),
+      .rdata_o(chunk_rdata),
+      .we_i   (chunk_we || !init_done_q),
+      .waddr_i(init_done_q ? ev_q.tag[TIDX_W-1:0] : init_ptr_q),
+      .wdata_i(init_done_q ? chunk_next : '0)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fwd_valid_q  <= 1'b0;
+      fwd_tidx_q   <= '0;
+      fwd_chunks_q <= '0;
+      init_done_q  <= 1'b0;
+      init_ptr_q   <= '0;
+    end else begin
+      fwd_valid_q <= chunk_we;
+      if (chunk_we) begin
+        fwd_tidx_q   <= ev_q.tag[TIDX_W-1:0];
+        fwd_chunks_q <= chunk_next;
+      end
+      if (!init_done_q) begin
+        init_ptr_q  <= init_ptr_q + 1'b1;
+        init_done_q <= (init_ptr_q == TIDX_W'(NUM_TAGS - 1));
+      end
+    end
+  end
+  assign rd_fidx = rd.func[FIDX_W-1:0];
 
   always_comb begin
     logic held_by_abort;
@@ -407,7 +470,7 @@ module hn_cmd_tracker_event
           if (rd.busy && rd.bedisp && !rd.done) begin
             ev_set_done = 1'b1;
             ev_sts_we_o = 1'b1;
-            ev_join_o   = (rd.chunks == '0);
+            ev_join_o   = (rd_chunks == '0);
           end else begin
             ev_stray    = 1'b1;
             ev_evt_push = 1'b1;
@@ -422,7 +485,7 @@ module hn_cmd_tracker_event
             ev_set_done   = 1'b1;
             ev_clr_fwheld = 1'b1;
             ev_sts_we_o   = 1'b1;
-            ev_join_o     = (rd.chunks == '0);
+            ev_join_o     = (rd_chunks == '0);
             ev_inval_o    = 1'b1;
           end
         end
@@ -452,7 +515,7 @@ module hn_cmd_tracker_event
           // A stray chunk finishing is absorbed by the stray table
           if (rd.busy && !ev_stray_retire_i) begin
             ev_chunk_dec = 1'b1;
-            ev_join_o    = rd.done && (rd.chunks == CHUNK_W'(1));
+            ev_join_o    = rd.done && (rd_chunks == CHUNK_W'(1));
             if ((ev_q.cstat != CHUNK_OK) && (rd.lstat == LS_NONE)) begin
               ev_lstat_we = 1'b1;
               ev_lstat    = (ev_q.cstat == CHUNK_PRP_ERR) ? LS_PRP_ERROR : LS_DATA_ERROR;
@@ -497,7 +560,7 @@ module hn_cmd_tracker_event
           if (rd.busy && reclaim_mask_i[rd_fidx] && rd.fwheld && !rd.done) begin
             ev_set_done   = 1'b1;
             ev_clr_fwheld = 1'b1;
-            ev_join_o     = (rd.chunks == '0);
+            ev_join_o     = (rd_chunks == '0);
             ev_evt_push   = 1'b1;
             ev_evt_code   = EVT_FUNC_RESET;
             ev_set_quar   = 1'b1;
@@ -547,12 +610,6 @@ module hn_cmd_tracker_event
     if (ev_clr_fwheld) begin
       ev_row_o.fwheld = 1'b0;
     end
-    if (ev_chunk_inc) begin
-      ev_row_o.chunks = rd.chunks + 1'b1;
-    end
-    if (ev_chunk_dec) begin
-      ev_row_o.chunks = rd.chunks - 1'b1;
-    end
     if (ev_lstat_we) begin
       ev_row_o.lstat = ev_lstat;
     end
@@ -593,7 +650,7 @@ module hn_cmd_tracker_event
     end
   end
 
-  assign ev_we_o = ev_set_done || ev_clr_fwheld || ev_chunk_inc || ev_chunk_dec || ev_lstat_we
+  assign ev_we_o = ev_set_done || ev_clr_fwheld || ev_lstat_we
                  || ev_set_abort || ev_clr_abort || ev_set_fwait || ev_set_tout || ev_free
                  || ev_set_quar || ev_set_acked || ev_release;
 
@@ -705,12 +762,14 @@ module hn_cmd_tracker_event
   `HN_ASSERT(a_chunk_live,
              (ev_valid_q && (ev_q.ev == EV_CHUNK_DONE) && !ev_stray_retire_i) |-> rd.busy)
   `HN_COVER(c_late_start, ev_start_stray_o)
-  `HN_ASSERT(a_chunk_no_overflow, ev_chunk_inc |-> (rd.chunks != '1))
-  `HN_ASSERT(a_chunk_no_underflow, ev_chunk_dec |-> (rd.chunks != '0))
+  `HN_ASSERT(a_chunk_no_overflow, ev_chunk_inc |-> (rd_chunks != '1))
+  `HN_ASSERT(a_chunk_no_underflow, ev_chunk_dec |-> (rd_chunks != '0))
+  `HN_ASSERT(a_free_no_chunks, ev_free |-> (rd_chunks == '0))
+  `HN_ASSERT(a_chunk_init_first, (ev_valid_q || grant_any) |-> init_done_q)
   `HN_ASSERT(a_join_once, ev_join_o |-> (rd.busy && (rd.done == (ev_q.ev == EV_CHUNK_DONE))))
   `HN_ASSERT(
       a_drop_no_chunks,
-      (ev_valid_q && ev_q.ev inside {EV_IMMEDIATE, EV_BE_DROP, EV_MBOX_DROP}) |-> (rd.busy && rd.chunks == '0))
+      (ev_valid_q && ev_q.ev inside {EV_IMMEDIATE, EV_BE_DROP, EV_MBOX_DROP}) |-> (rd.busy && rd_chunks == '0))
   `HN_ASSERT(a_write_live, ev_we_o |-> (rd.busy || ev_release))
   `HN_ASSERT(a_push_not_quarantined, ev_push_o |-> !ev_row_o.quar && !ev_row_o.busy)
   `HN_ASSERT(a_quar_only_admin, ev_set_quar |-> rd.admin)

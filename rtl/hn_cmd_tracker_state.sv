@@ -49,6 +49,7 @@ module hn_cmd_tracker_state
   localparam logic [1:0] LS_NONE = 2'd0;
   localparam logic [1:0] LS_INVALID_FIELD = 2'd1;
 
+  // Read at up to six tags a cycle (event, sweep, scan, check, build, dispatch)
   trk_row_t row_q[NUM_TAGS];
 
   logic [TIDX_W-1:0] at;
@@ -94,7 +95,6 @@ module hn_cmd_tracker_state
         row_q[at].bedisp <= 1'b0;
         row_q[at].fwheld <= 1'b0;
         row_q[at].done   <= 1'b0;
-        row_q[at].chunks <= '0;
         row_q[at].lstat  <= alloc_imm_i ? LS_INVALID_FIELD : LS_NONE;
         row_q[at].tag_abort <= 1'b0;
         row_q[at].fwait  <= 1'b0;

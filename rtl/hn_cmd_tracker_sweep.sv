@@ -263,7 +263,7 @@ module hn_cmd_tracker_sweep
   assign unused_index = ^{be_out_func_i, mb_out_func_i, mb_fire_tag_i, ev_tag_i, ev_func_i};
 
   assign unused_probe = ^{probe_row_i.gen, probe_row_i.admin, probe_row_i.aer,
-                          probe_row_i.bedisp, probe_row_i.chunks, probe_row_i.lstat,
+                          probe_row_i.bedisp, probe_row_i.lstat,
                           probe_row_i.tag_abort, probe_row_i.tout, probe_row_i.quar,
                           probe_row_i.acked, probe_row_i.mbdisp};
 

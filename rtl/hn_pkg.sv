@@ -609,7 +609,6 @@ package hn_pkg;
     logic                   bedisp;  // dispatched to the back end
     logic                   fwheld;  // held by firmware
     logic                   done;  // completion arrived
-    logic [TRK_CHUNK_W-1:0] chunks;  // chunks in flight
     logic [1:0]             lstat;  // status set by the block
     logic                   tag_abort;  // single-tag abort outstanding
     logic                   fwait;  // free waits for an abort acknowledgement

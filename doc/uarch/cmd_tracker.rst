@@ -547,12 +547,17 @@ wake it. The timeout clock counts only while the unit is clocked.
 
 The items below are not built.
 
-- The per-tag state is still held in flops (``hn_cmd_tracker_state``, 1,024
-  x 31 bits in the large build), read combinationally by one event stage
-  that takes one event a cycle, by the sweep, the scan, the generation check
-  and the completion build. Allocation and the two dispatch handshakes write
-  it directly rather than as events. The RAM copies, the three-stage
-  pipeline with forwarding, the fixed priority of allocation and dispatch
+- Only the chunk counts are behind a RAM wrapper so far. They sit in a 1R1W
+  RAM of ``NUM_TAGS`` x 7 in ``hn_cmd_tracker_event``, read with the tag of
+  the event granted in each cycle and written by the event stage, with the
+  word written in the cycle before forwarded. Allocation never writes them,
+  because a tag is freed with no chunk in flight, and they are cleared while
+  the free list fills after reset. The other fields, 24 bits a tag, are still
+  flops in ``hn_cmd_tracker_state``, read combinationally at up to six tags a
+  cycle (the event stage, the sweep, the scan, the generation check, the
+  completion build and the mailbox dispatch). Allocation and the two dispatch
+  handshakes write them directly rather than as events. The RAM copies, the
+  three-stage pipeline, the fixed priority of allocation and dispatch
   events, the holds behind a waiting dispatch event, the free list carrying
   the generation and the join queue carrying lstat (sections 2.1, 2.3, 2.6
   and 3) are the planned form. The behaviour at the ports is the same in
