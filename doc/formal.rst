@@ -275,8 +275,8 @@ the unit testbench scoreboards replace.
      - a_own_single, a_own_release, a_own_range, a_conserve, a_held on the
        owner table (hn_resource_mgr_pool)
    * - Mux p_ar_fence, p_aw_fence
-     - a_m_ar_fence, a_m_aw_fence, a_m_ar_fire_fence, a_m_aw_fire_fence
-       (hn_axi_master_mux_rd and hn_axi_master_mux_wr)
+     - a_port_fence, a_port_fire_fence (hn_axi_master_mux_fence, one
+       instance on AR and one on AW)
    * - Mux p_rd_busy, p_wr_busy
      - a_lr_busy, a_lw_busy (hn_axi_master_mux)
    * - Mux write order

@@ -30,18 +30,19 @@ route_prove: abc pdr
 route_cover: smtbmc yices
 
 [script]
-write_prove: read_slang -D FORMAL -D SYNTHESIS -D CHECK_WRITE hn_pkg.sv hn_fifo.sv hn_axi_master_mux_rd.sv hn_axi_master_mux_wr.sv hn_axi_master_mux_outst.sv hn_axi_master_mux.sv hn_formal_mux.sv --top hn_formal_mux
-write_cover: read_slang -D FORMAL -D SYNTHESIS -D CHECK_WRITE hn_pkg.sv hn_fifo.sv hn_axi_master_mux_rd.sv hn_axi_master_mux_wr.sv hn_axi_master_mux_outst.sv hn_axi_master_mux.sv hn_formal_mux.sv --top hn_formal_mux
-fence_prove: read_slang -D FORMAL -D SYNTHESIS -D CHECK_FENCE hn_pkg.sv hn_fifo.sv hn_axi_master_mux_rd.sv hn_axi_master_mux_wr.sv hn_axi_master_mux_outst.sv hn_axi_master_mux.sv hn_formal_mux.sv --top hn_formal_mux
-fence_cover: read_slang -D FORMAL -D SYNTHESIS -D CHECK_FENCE hn_pkg.sv hn_fifo.sv hn_axi_master_mux_rd.sv hn_axi_master_mux_wr.sv hn_axi_master_mux_outst.sv hn_axi_master_mux.sv hn_formal_mux.sv --top hn_formal_mux
-route_prove: read_slang -D FORMAL -D SYNTHESIS -D CHECK_ROUTE hn_pkg.sv hn_fifo.sv hn_axi_master_mux_rd.sv hn_axi_master_mux_wr.sv hn_axi_master_mux_outst.sv hn_axi_master_mux.sv hn_formal_mux.sv --top hn_formal_mux
-route_cover: read_slang -D FORMAL -D SYNTHESIS -D CHECK_ROUTE hn_pkg.sv hn_fifo.sv hn_axi_master_mux_rd.sv hn_axi_master_mux_wr.sv hn_axi_master_mux_outst.sv hn_axi_master_mux.sv hn_formal_mux.sv --top hn_formal_mux
+write_prove: read_slang -D FORMAL -D SYNTHESIS -D CHECK_WRITE hn_pkg.sv hn_fifo.sv hn_axi_master_mux_fence.sv hn_axi_master_mux_rd.sv hn_axi_master_mux_wr.sv hn_axi_master_mux_outst.sv hn_axi_master_mux.sv hn_formal_mux.sv --top hn_formal_mux
+write_cover: read_slang -D FORMAL -D SYNTHESIS -D CHECK_WRITE hn_pkg.sv hn_fifo.sv hn_axi_master_mux_fence.sv hn_axi_master_mux_rd.sv hn_axi_master_mux_wr.sv hn_axi_master_mux_outst.sv hn_axi_master_mux.sv hn_formal_mux.sv --top hn_formal_mux
+fence_prove: read_slang -D FORMAL -D SYNTHESIS -D CHECK_FENCE hn_pkg.sv hn_fifo.sv hn_axi_master_mux_fence.sv hn_axi_master_mux_rd.sv hn_axi_master_mux_wr.sv hn_axi_master_mux_outst.sv hn_axi_master_mux.sv hn_formal_mux.sv --top hn_formal_mux
+fence_cover: read_slang -D FORMAL -D SYNTHESIS -D CHECK_FENCE hn_pkg.sv hn_fifo.sv hn_axi_master_mux_fence.sv hn_axi_master_mux_rd.sv hn_axi_master_mux_wr.sv hn_axi_master_mux_outst.sv hn_axi_master_mux.sv hn_formal_mux.sv --top hn_formal_mux
+route_prove: read_slang -D FORMAL -D SYNTHESIS -D CHECK_ROUTE hn_pkg.sv hn_fifo.sv hn_axi_master_mux_fence.sv hn_axi_master_mux_rd.sv hn_axi_master_mux_wr.sv hn_axi_master_mux_outst.sv hn_axi_master_mux.sv hn_formal_mux.sv --top hn_formal_mux
+route_cover: read_slang -D FORMAL -D SYNTHESIS -D CHECK_ROUTE hn_pkg.sv hn_fifo.sv hn_axi_master_mux_fence.sv hn_axi_master_mux_rd.sv hn_axi_master_mux_wr.sv hn_axi_master_mux_outst.sv hn_axi_master_mux.sv hn_formal_mux.sv --top hn_formal_mux
 prep -top hn_formal_mux
 
 [files]
 ../rtl/include/hn_assert.svh
 ../rtl/hn_pkg.sv
 ../rtl/hn_fifo.sv
+../rtl/hn_axi_master_mux_fence.sv
 ../rtl/hn_axi_master_mux_rd.sv
 ../rtl/hn_axi_master_mux_wr.sv
 ../rtl/hn_axi_master_mux_outst.sv

@@ -19,6 +19,7 @@ ${HN_ROOT}/rtl/hn_fw_regs_evt.sv
 ${HN_ROOT}/rtl/hn_fw_regs_cmd.sv
 ${HN_ROOT}/rtl/hn_fw_regs.sv
 ${HN_ROOT}/rtl/hn_power_mgr.sv
+${HN_ROOT}/rtl/hn_axi_master_mux_fence.sv
 ${HN_ROOT}/rtl/hn_axi_master_mux_rd.sv
 ${HN_ROOT}/rtl/hn_axi_master_mux_wr.sv
 ${HN_ROOT}/rtl/hn_axi_master_mux_outst.sv

@@ -69,8 +69,6 @@ module hn_axi_master_mux_rd
   localparam int unsigned RD_PRP = 1;
   localparam int unsigned RD_DM = 2;
 
-  localparam int unsigned FIDX_W = (NUM_FUNC > 1) ? $clog2(NUM_FUNC) : 1;
-
   localparam logic [2:0] AXI_SIZE_32B = 3'd5;
   localparam logic [1:0] AXI_BURST_INCR = 2'b01;
   localparam logic [7:0] AXI_MAX_LEN = 8'd15;
@@ -274,52 +272,20 @@ module hn_axi_master_mux_rd
   // disable iff reads the asynchronous reset, which Verilator takes for a synchronous use
   /* verilator lint_off SYNCASYNCNET */
 `ifndef SYNTHESIS
-  // A unit checks the fence when it first presents an address, and may then
-  // hold its valid even if the fence rises. The mux answers such a request
-  // itself, so the unit check is made on the first cycle of each valid only.
-  logic                fetch_ar_held_q;
-  logic                prp_ar_held_q;
-  logic                dm_ar_held_q;
-
-  // A port address that is new in this cycle was taken in the last one, and
-  // its function must not have been fenced then.
-  logic                m_ar_held_q;
-  logic [NUM_FUNC-1:0] fence_q;
-  logic                m_ar_fenced;
-  logic                m_ar_was_fenced;
-  logic                ar_fire;
-
-  assign m_ar_fenced     = func_fenced(NUM_FUNC_MAX'(func_fence_i), m_aruser_o, NUM_FUNC);
-  assign m_ar_was_fenced = func_fenced(NUM_FUNC_MAX'(fence_q), m_aruser_o, NUM_FUNC);
-  assign ar_fire         = m_arvalid_o && m_arready_i;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      fetch_ar_held_q <= 1'b0;
-      prp_ar_held_q   <= 1'b0;
-      dm_ar_held_q    <= 1'b0;
-      m_ar_held_q     <= 1'b0;
-      fence_q         <= '0;
-    end else begin
-      fetch_ar_held_q <= fetch_ar_valid_i && !fetch_ar_ready_o;
-      prp_ar_held_q   <= prp_ar_valid_i && !prp_ar_ready_o;
-      dm_ar_held_q    <= dm_ar_valid_i && !dm_ar_ready_o;
-      m_ar_held_q     <= m_arvalid_o && !m_arready_i;
-      fence_q         <= func_fence_i;
-    end
-  end
-
-  `HN_ASSERT(a_fetch_ar_fence,
-             fetch_ar_valid_i && !fetch_ar_held_q |-> !func_fence_i[fetch_ar_i.user[FIDX_W-1:0]])
-  `HN_ASSERT(a_prp_ar_fence,
-             prp_ar_valid_i && !prp_ar_held_q |-> !func_fence_i[prp_ar_i.user[FIDX_W-1:0]])
-  `HN_ASSERT(a_dm_ar_fence,
-             dm_ar_valid_i && !dm_ar_held_q |-> !func_fence_i[dm_ar_i.user[FIDX_W-1:0]])
-
-  // No address enters the port stage for a fenced function, and a fenced
-  // function at the handshake was already in the stage at the rise
-  `HN_ASSERT(a_m_ar_fence, m_arvalid_o && !m_ar_held_q |-> !m_ar_was_fenced)
-  `HN_ASSERT(a_m_ar_fire_fence, ar_fire && m_ar_fenced |-> m_ar_held_q || !m_ar_was_fenced)
+  hn_axi_master_mux_fence #(
+      .NUM_FUNC(NUM_FUNC),
+      .NUM_SRC (NUM_RD_SRC)
+  ) u_ar_fence (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .src_valid_i (rd_req),
+      .src_ready_i ({dm_ar_ready_o, prp_ar_ready_o, fetch_ar_ready_o}),
+      .src_func_i  ({dm_ar_i.user, prp_ar_i.user, fetch_ar_i.user}),
+      .port_valid_i(m_arvalid_o),
+      .port_ready_i(m_arready_i),
+      .port_func_i (m_aruser_o),
+      .func_fence_i(func_fence_i)
+  );
 `endif
 
   // Local answers

@@ -69,7 +69,6 @@ module hn_axi_master_mux_wr
   localparam int unsigned WR_DM = 0;
   localparam int unsigned WR_CPL = 1;
 
-  localparam int unsigned FIDX_W = (NUM_FUNC > 1) ? $clog2(NUM_FUNC) : 1;
   localparam int unsigned WFIFO_DEPTH = 4;
   localparam int unsigned WFIFO_CNT_W = $clog2(WFIFO_DEPTH + 1);
 
@@ -292,39 +291,20 @@ module hn_axi_master_mux_wr
   // disable iff reads the asynchronous reset, which Verilator takes for a synchronous use
   /* verilator lint_off SYNCASYNCNET */
 `ifndef SYNTHESIS
-  // Unit and port fence rules, as on the read side
-  logic                dm_aw_held_q;
-  logic                cpl_aw_held_q;
-  logic                m_aw_held_q;
-  logic [NUM_FUNC-1:0] fence_q;
-  logic                m_aw_fenced;
-  logic                m_aw_was_fenced;
-  logic                aw_fire;
-
-  assign m_aw_fenced     = func_fenced(NUM_FUNC_MAX'(func_fence_i), m_awuser_o, NUM_FUNC);
-  assign m_aw_was_fenced = func_fenced(NUM_FUNC_MAX'(fence_q), m_awuser_o, NUM_FUNC);
-  assign aw_fire         = m_awvalid_o && m_awready_i;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      dm_aw_held_q  <= 1'b0;
-      cpl_aw_held_q <= 1'b0;
-      m_aw_held_q   <= 1'b0;
-      fence_q       <= '0;
-    end else begin
-      dm_aw_held_q  <= dm_aw_valid_i && !dm_aw_ready_o;
-      cpl_aw_held_q <= cpl_aw_valid_i && !cpl_aw_ready_o;
-      m_aw_held_q   <= m_awvalid_o && !m_awready_i;
-      fence_q       <= func_fence_i;
-    end
-  end
-
-  `HN_ASSERT(a_dm_aw_fence,
-             dm_aw_valid_i && !dm_aw_held_q |-> !func_fence_i[dm_aw_i.user[FIDX_W-1:0]])
-  `HN_ASSERT(a_cpl_aw_fence,
-             cpl_aw_valid_i && !cpl_aw_held_q |-> !func_fence_i[cpl_aw_i.user[FIDX_W-1:0]])
-  `HN_ASSERT(a_m_aw_fence, m_awvalid_o && !m_aw_held_q |-> !m_aw_was_fenced)
-  `HN_ASSERT(a_m_aw_fire_fence, aw_fire && m_aw_fenced |-> m_aw_held_q || !m_aw_was_fenced)
+  hn_axi_master_mux_fence #(
+      .NUM_FUNC(NUM_FUNC),
+      .NUM_SRC (NUM_WR_SRC)
+  ) u_aw_fence (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .src_valid_i (wr_req),
+      .src_ready_i ({cpl_aw_ready_o, dm_aw_ready_o}),
+      .src_func_i  ({cpl_aw_i.user, dm_aw_i.user}),
+      .port_valid_i(m_awvalid_o),
+      .port_ready_i(m_awready_i),
+      .port_func_i (m_awuser_o),
+      .func_fence_i(func_fence_i)
+  );
 `endif
 
   // Local answers

@@ -28,6 +28,9 @@ module.
        and 4)
    * - ``hn_axi_master_mux_outst``
      - ID tables, outstanding counters and ``dma_busy_o`` (section 5)
+   * - ``hn_axi_master_mux_fence``
+     - Unit and port fence assertions of one address channel (section 6),
+       in simulation only
 
 2. Read path
 ============
