@@ -350,6 +350,7 @@ module hn_fw_regs
   logic      [                  31:0] apst_idle_q;
   logic      [         NUM_APPLY-1:0] apply_sent_q;
   logic      [         NUM_APPLY-1:0] apply_want;
+  logic      [         NUM_APPLY-1:0] apply_want_q;
   logic      [         NUM_APPLY-1:0] apply_ready;
   logic      [         NUM_APPLY-1:0] apply_valid;
   logic      [                  63:0] online_all;
@@ -374,6 +375,7 @@ module hn_fw_regs
       rdata_q      <= '0;
       mbox_snap_q  <= '0;
       evt_snap_q   <= '0;
+      apply_want_q <= '0;
     end else if (setup) begin
       reg_q <= decode(paddr_i);
       addr_q <= paddr_i;
@@ -386,6 +388,7 @@ module hn_fw_regs
       rdata_q <= rdata_d;
       mbox_snap_q <= mbox_count;
       evt_snap_q <= evt_count;
+      apply_want_q <= apply_want;
     end
   end
 
@@ -419,7 +422,7 @@ module hn_fw_regs
     if (access && pwrite_i && !err) begin
       unique case (reg_q)
         R_CPL_STATUS, R_ABORT, R_COAL_VEC: post_wait = !post_sent_q;
-        R_CFG_APPLY:                       post_wait = |(apply_want & ~apply_sent_q);
+        R_CFG_APPLY:                       post_wait = |(apply_want_q & ~apply_sent_q);
         default:                           post_wait = 1'b0;
       endcase
     end
@@ -758,7 +761,9 @@ module hn_fw_regs
     end
   end
 
-  // Apply groups, each its own handshake within one posting write
+  // Apply groups, each its own handshake within one posting write. The
+  // groups are taken from PWDATA in the setup phase, so PREADY does not
+  // follow PWDATA.
   assign apply_want[hn_regs_pkg::APPLY_ARB_BIT] = pwdata_i[hn_regs_pkg::APPLY_ARB_BIT];
   assign apply_want[hn_regs_pkg::APPLY_TAG_BIT] = pwdata_i[hn_regs_pkg::APPLY_TAG_BIT];
   assign apply_want[hn_regs_pkg::APPLY_COAL_BIT] = pwdata_i[hn_regs_pkg::APPLY_COAL_BIT];
@@ -770,7 +775,7 @@ module hn_fw_regs
   assign apply_ready[hn_regs_pkg::APPLY_PS_BIT] = ps_cfg_ready_i;
 
   assign apply_valid = {NUM_APPLY{access && pwrite_i && !err && (reg_q == R_CFG_APPLY)}}
-                       & apply_want & ~apply_sent_q;
+                       & apply_want_q & ~apply_sent_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

@@ -59,7 +59,8 @@ request as taken, so PREADY never follows the ready of another unit in the
 same cycle. The posting writes are ``FW_CPL_STATUS``, ``FW_ABORT``,
 ``FW_COAL_VEC`` and ``FW_CFG_APPLY``. An apply with several bits sends each
 group on its own channel, remembers the groups already taken, and ends when
-the last is taken. ``FW_SHN_ACK`` is a one-cycle pulse.
+the last is taken. The groups of an apply are registered from PWDATA in the
+setup phase, so PREADY does not follow PWDATA either. ``FW_SHN_ACK`` is a one-cycle pulse.
 
 PSLVERR ends, with no change, an access to an undefined address, a write to
 a read-only register, a write whose PSTRB is not all ones, a pop of an empty
