@@ -3,7 +3,7 @@
 # synth.sh : gatesyn synthesis to ASAP7 with timing report
 # ============================================================================
 # Usage: synth.sh TOP OUT_DIR [-G NAME=VALUE ...]
-# Writes OUT_DIR/TOP.v, cells.rpt, timing.rpt and synth.log.
+# Writes OUT_DIR/TOP.v, cells.rpt, estimate.rpt, timing.rpt and synth.log.
 
 set -euo pipefail
 
@@ -30,14 +30,21 @@ done
 grep -v 'rtl/sim/macros.f' "$HN_ROOT/rtl/hn.f" > "$out/design.f"
 printf '%s %s\n' "${libs[@]}" > "$out/libs.txt"
 
-# Fake macros keep no model in synthesis; their Liberty cells stand in.
-gatesyn --run-record "$out/run.json" --top "$top" "${libs[@]}" \
-  --sdc "$HN_ROOT/syn/constraints.sdc" \
-  --dont-use '*x1p*_ASAP7*' --dont-use '*xp*_ASAP7*' --dont-use 'SDF*' --dont-use 'ICG*' \
-  --same-polarity --threads "$(nproc)" \
-  --stat "$out/cells.rpt" \
-  --stages "$out/stages" \
-  "$@" -f "$out/design.f" -o "$out/$top.v" 2>&1 | tee "$out/synth.log"
+# Parameters given as -G NAME=VALUE or -GNAME=VALUE
+params=()
+while [ $# -gt 0 ]; do
+  case $1 in
+    -G) params+=("$2"); shift 2 ;;
+    -G*) params+=("${1#-G}"); shift ;;
+    *) echo "synth.sh: unknown option $1" >&2; exit 2 ;;
+  esac
+done
+
+# Fake macros keep no model in synthesis; their Liberty cells stand in. The
+# script also writes estimate.rpt, the paths behind the layout estimate.
+gatesyn --run-record "$out/run.json" "$HN_ROOT/tools/synth.tcl" "$top" "$out" \
+  "$out/design.f" "$out/libs.txt" "$HN_ROOT/syn/constraints.sdc" "$(nproc)" "${params[@]}" \
+  2>&1 | tee "$out/synth.log"
 
 # Timing of the netlist at the slow corner
 gatesyn -e "
