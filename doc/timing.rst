@@ -15,7 +15,9 @@ repository with ``HN_ROOT`` and ``FLOW_HOME`` set:
 
    bash tools/synth.sh hn_sq_arbiter build/synth/hn_sq_arbiter
 
-The whole design is synthesized with ``make synth``.
+The whole design is synthesized with ``make synth``. The script writes
+``estimate.rpt``, the latest paths behind the estimate of each kind (from a
+port or a register, to a port or a register), and ``timing.rpt``.
 
 Two slacks are given for every run. The estimate slack is the one that
 synthesis reports at the end of its run, with the wires, the clock tree and
@@ -23,13 +25,15 @@ the buffers that layout adds. The netlist slack is the worst path of
 ``timing.rpt``, which the script times on the netlist as written, with ideal
 clocks and no buffering of wide nets. It is lower wherever one net drives
 hundreds of pins, and it is given to show those nets, not as the sign-off
-figure. Flops are the register cells of the netlist. Macros are not counted
-as cells or flops.
+figure. Flops are the register cells of the netlist. In sections 2 to 4
+macros are not counted as cells or flops. In sections 5 and 6 the cells are
+the count that synthesis reports, which includes the macros, and the macros
+are also given on their own.
 
 After the changes every unit meets 2,600 ps alone by the estimate, except
 ``hn_sq_fetch``, whose combinational consumed head read misses the generic
 port budgets (section 4). The whole design still misses the clock
-(section 5).
+(section 6).
 
 2. Results before the changes
 =============================
@@ -210,8 +214,116 @@ completion engine drives ``chead_rd_slot_i`` from a register and registers
 ``chead_rd_o``, so the path has the whole period there. No timing exception
 is set for it.
 
-5. Whole design
+5. Second round
 ===============
+
+5.1 Changes
+-----------
+
+A second round cut the paths that the whole-design run still showed in the
+front units, and moved shared structure into common modules. The changes
+are listed below. Each keeps the behaviour of every channel, apart from wait
+cycles that its handshake allows.
+
+.. list-table:: Changes of the second round
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Unit
+     - Change
+   * - ``hn_sq_arbiter``
+     - Flags written by stage two to the slot that stage one reads, and a
+       function clear in stage two, are registered and applied when the
+       next operation reaches stage two, as the slot row already was. A pop
+       of an empty list waits one cycle while stage two holds a tail event,
+       because that event may push onto the list, and tail events wait with
+       it. The pop formerly took the pushed slot from stage two as its head.
+       No result computed from the slot RAM now reaches the stage one read.
+   * - ``hn_fw_regs_evt``
+     - Each event source hands its event to a holding register of its own.
+       The source's ready follows that register and the push from it, so
+       ``evt_valid_i`` no longer reaches ``evt_ready_o`` through the round
+       robin. A source can still post one event a cycle.
+   * - ``hn_fw_regs``
+     - The groups of an ``FW_CFG_APPLY`` write are registered from PWDATA
+       in the APB setup phase, so PREADY no longer follows PWDATA.
+   * - ``hn_msix``
+     - The message queue is an ``hn_fifo`` followed by a port register that
+       drives the message port. A message of a fenced function is dropped
+       at the FIFO head, or in the port register while it is not yet shown.
+       The message valid no longer follows the FIFO read and the fence
+       level of the head's function. A message reaches the port one cycle
+       later than before.
+   * - ``hn_reg_decode``, ``hn_axi_master_mux``
+     - Structure only. The decode's AW, beat and B queues and the mux's
+       write order FIFO are ``hn_fifo`` instances, and the mux is split into
+       read, write and outstanding-count blocks.
+   * - ``hn_ram_sp``, ``hn_ram_1r1w``
+     - Structure only. Both wrappers take their address split, row enables
+       and read hold from ``hn_ram_tiles``.
+
+5.2 Results
+-----------
+
+The table below gives the units changed in the second round, each
+synthesized alone as in section 1 with ``tools/synth.sh``.
+
+.. list-table:: Units after the second round
+   :header-rows: 1
+   :widths: 22 12 10 12 12 32
+
+   * - Unit
+     - Cells
+     - Flops
+     - Estimate slack (ps)
+     - Netlist slack (ps)
+     - Latest path by the estimate
+   * - ``hn_sq_arbiter``
+     - 85,426
+     - 18,062
+     - 6
+     - -298
+     - Pop request through the list head and the slot flag read to stage
+       one
+   * - ``hn_fw_regs``
+     - 14,211
+     - 3,796
+     - 57
+     - -506
+     - ``pwrite_i`` to ``pready_o``
+   * - ``hn_msix``
+     - 13,001
+     - 2,244
+     - 22
+     - 5
+     - ``vec_i`` to the pending summary register
+   * - ``hn_axi_master_mux``
+     - 12,660
+     - 3,085
+     - 20
+     - -89
+     - ``prp_ar_valid_i`` to ``fetch_ar_ready_o``
+   * - ``hn_reg_decode``
+     - 5,400
+     - 1,353
+     - 163
+     - 237
+     - ``s_arvalid_i`` to ``db_wake_o``
+
+Synthesis spends the time that a unit has to spare on area, so an estimate
+slack of a few picoseconds on a unit alone is no sign of a near miss. The
+figures that matter are those of the whole design (section 6), where the
+slot RAM path of the arbiter, the event ready and the MSI-X valid no longer
+appear among the latest paths. The arbiter's remaining stage one path runs
+from the registered pop request through the list head selection and the
+514-to-1 flag read. The netlist slack of ``hn_fw_regs`` is still set by the
+mailbox count behind the APB decode, on nets that layout buffers.
+
+6. Whole design
+===============
+
+6.1 First round
+---------------
 
 The whole design was synthesized with ``make synth`` several times while
 the command-path units were being changed, so the runs below differ in those
@@ -276,3 +388,64 @@ firmware registers by issuing the posting request from a register set in the
 APB setup phase, or in the tracker by registering the firmware completion
 before its arbitration. Neither is done yet. Differences of some 10 ps
 between runs are within the spread of synthesis.
+
+6.2 Second round
+----------------
+
+The runs of the second round are listed below, in order. The first two
+were made by hand on the working tree with the settings of ``make synth``
+and its estimate report, the others with ``make synth``. The estimate of
+the base run on the tree of section 6.1, repeated at the start of this
+round, was 727,964 cells, 159,145 flops and a miss of 200 ps, with the
+same latest path as the last row of section 6.1.
+
+.. list-table:: Whole design, large build, second round
+   :header-rows: 1
+   :widths: 30 12 10 8 10 30
+
+   * - Tree
+     - Cells
+     - Flops
+     - Macros
+     - Estimate slack (ps)
+     - Latest path by the estimate
+   * - Arbiter and event ready changes
+     - 727,261
+     - 159,251
+     - 232
+     - -204
+     - ``be_xfer_i`` to ``be_cpl_ready_o``
+   * - All front unit changes but the apply groups, with the specification
+       updates of the other units
+     - 727,844
+     - 159,354
+     - 232
+     - -230
+     - ``be_xfer_i`` to ``be_xfer_ready_o``
+   * - All front unit changes, with the coalescing and macro model changes
+       of the other units
+     - 739,599
+     - 159,456
+     - 237
+     - -212
+     - ``be_xfer_i`` to ``be_abort_ack_ready_o``
+
+In the last run only three paths miss the clock by the estimate, all from
+the back-end transfer request ``be_xfer_i`` through the tracker's event
+arbiter to the readies ``be_abort_ack_ready_o`` (-212 ps),
+``be_cpl_ready_o`` (-210 ps) and ``be_xfer_ready_o`` (-203 ps). The next
+paths meet with 73 ps and more: the tracker's completion join age compare,
+the data mover's write reservation, ``apb_pwrite_i`` to ``apb_pready_o`` and
+the mailbox read data to ``apb_prdata_o``. The paths of the second run that
+lay in the front units are gone: the completion engine's park RAM enable
+behind the context event (-73 ps) changed with that unit, and
+``apb_pwdata_i`` to ``apb_pready_o`` (-39 ps) was cut by the apply groups.
+The back-end input paths are being cut in the tracker with skid buffers on
+its back-end inputs.
+
+The worst netlist paths of the last run run from the queue contexts' job
+registers through the context event into the completion engine's first
+pipeline register (-956 ps) and to the address pins of its park RAM
+(-757 ps). Both pass an unbuffered net of 24 loads with a slew of about
+1,600 ps, which layout buffers, and the estimate meets them.
+
