@@ -394,7 +394,8 @@ between runs are within the spread of synthesis.
 
 The runs of the second round are listed below, in order. The first two
 were made by hand on the working tree with the settings of ``make synth``
-and its estimate report, the others with ``make synth``. The estimate of
+and its estimate report, the others with ``make synth``. The cell report of
+the first run was not kept, so its macros are not given. The estimate of
 the base run on the tree of section 6.1, repeated at the start of this
 round, was 727,964 cells, 159,145 flops and a miss of 200 ps, with the
 same latest path as the last row of section 6.1.
@@ -412,7 +413,7 @@ same latest path as the last row of section 6.1.
    * - Arbiter and event ready changes
      - 727,261
      - 159,251
-     - 232
+     - Not kept
      - -204
      - ``be_xfer_i`` to ``be_cpl_ready_o``
    * - All front unit changes but the apply groups, with the specification
