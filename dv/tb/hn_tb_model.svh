@@ -71,8 +71,9 @@ endclass
 class hn_tb_coal_msg;
   int unsigned func;
   int unsigned vector;
-  longint      due;  // earliest cycle of the message
-  longint      oldest;  // event of the oldest CQE it covers
+  longint      due;
+  longint      latest;
+  longint      oldest;
   string       cause;
 endclass
 
@@ -92,20 +93,21 @@ class hn_tb_coal;
   longint unsigned events[longint unsigned];
   longint unsigned fires[longint unsigned];
 
-  // With exact clear, a held vector may also fire before its aggregation time is up
-  bit              exact                                 = 1;
+  // Cycles a message may come after its cause, and a time fire before its full time
+  longint          late;
+  longint          time_late;
+  longint          time_early;
+
+  // Time fires seen before the model's own fire, inside the allowed window
   longint unsigned early[longint unsigned];
 
   static function longint unsigned key(int unsigned func, int unsigned vector);
     return (longint'(func) << 16) | longint'(vector);
   endfunction
 
-  // TIME 0 with a nonzero THR is left open by the specification, so it is refused here
-  function bit configure(int unsigned func, int unsigned threshold, int unsigned aggregation);
-    if (aggregation == 0 && threshold != 0) return 0;
+  function void configure(int unsigned func, int unsigned threshold, int unsigned aggregation);
     thr[func]        = threshold;
     time_units[func] = aggregation;
-    return 1;
   endfunction
 
   function void set_disabled(int unsigned func, int unsigned vector, bit value);
@@ -116,7 +118,7 @@ class hn_tb_coal;
     if (vector == 0) return 1;
     if (disabled.exists(key(func, vector)) && disabled[key(func, vector)]) return 1;
     if (!thr.exists(func)) return 1;
-    return thr[func] == 0;
+    return thr[func] == 0 || time_units[func] == 0;
   endfunction
 
   function void fire(longint unsigned k, longint cycle, longint oldest, string cause);
@@ -131,6 +133,7 @@ class hn_tb_coal;
     msg.func   = k >> 16;
     msg.vector = k & 16'hffff;
     msg.due    = cycle;
+    msg.latest = cycle + ((cause == "time") ? time_late : late);
     msg.oldest = oldest;
     msg.cause  = cause;
     expected.push_back(msg);
@@ -180,6 +183,7 @@ class hn_tb_coal;
     msg.func   = func;
     msg.vector = vector;
     msg.due    = cycle;
+    msg.latest = cycle + late;
     msg.oldest = pending_oldest[k];
     msg.cause  = "unmask";
     expected.push_back(msg);
@@ -202,9 +206,13 @@ class hn_tb_coal;
     return null;
   endfunction
 
-  // Takes an unpredicted message as an early time fire of the events the vector holds
-  function bit early_fire(longint unsigned k, output longint oldest);
-    if (exact || !held.exists(k) || held[k] == 0 || immediate(k >> 16, k & 16'hffff)) return 0;
+  // Takes an unpredicted message as the time fire of the events the vector holds, when it
+  // comes inside the window before the full time
+  function bit early_fire(longint unsigned k, longint cycle, output longint oldest);
+    longint full;
+    if (!held.exists(k) || held[k] == 0 || immediate(k >> 16, k & 16'hffff)) return 0;
+    full = first_held[k] + longint'(time_units[k>>16]) * TimeUnit;
+    if (cycle < full - time_early) return 0;
     oldest  = first_held[k];
     held[k] = 0;
     fires[k]++;

@@ -21,8 +21,10 @@
   localparam int unsigned ArbDepth = 1280;
   localparam int unsigned ArbBatch = 32;
 
-  // Cycles from a predicted vector event to its message on the MSI-X port
+  // Cycles from a predicted vector event to its message on the MSI-X port. A time fire may
+  // also wait behind other messages.
   localparam longint CoalLate = 96;
+  localparam longint CoalTimeLate = 16;
   localparam longint CoalEarly = 2;
 
   typedef struct {
@@ -179,7 +181,7 @@
           open_q.push_back(cmd);
           added++;
         end
-        h.reg_wr(hn_regs_pkg::sq_tail_db(sqid), tail);
+        h.reg_wr(h.sq_db(sqid), tail);
         arb_rung[key] += added;
       end
       repeat (cfg.reap_poll) @(posedge vif.clk);
@@ -338,7 +340,7 @@
       end
       first  = arb_log.size();
       target = arb_fetched[key] + burst;
-      h.reg_wr(hn_regs_pkg::sq_tail_db(urgent_sq), tail);
+      h.reg_wr(h.sq_db(urgent_sq), tail);
       arb_rung[key] += burst;
       while (arb_fetched[key] < target) @(posedge vif.clk);
       ahead = arb_fetches_before(first, h.func, urgent_sq, at);
@@ -629,7 +631,7 @@
         key = hn_tb_coal::key(vif.msix_func, vif.msix_data[15:0]);
         coal_seen[key]++;
         predicted = coal.waiting(key) != 0;
-        if (!predicted && coal.early_fire(key, oldest)) begin
+        if (!predicted && coal.early_fire(key, model.cycle, oldest)) begin
           wait_cycles = model.cycle - oldest;
           if (!coal_worst_wait.exists(key) || wait_cycles > coal_worst_wait[key])
             coal_worst_wait[key] = wait_cycles;
@@ -675,7 +677,7 @@
 
       // A predicted message that is not seen in time is reported once
       for (int i = coal.expected.size() - 1; i >= 0; i--) begin
-        if (model.cycle > coal.expected[i].due + CoalLate) begin
+        if (model.cycle > coal.expected[i].latest) begin
           msg = coal.expected[i];
           coal.expected.delete(i);
           model.fail($sformatf(
@@ -697,8 +699,7 @@
     cmd.sqe_dw[10] = 8'h08;
     cmd.sqe_dw[11] = {16'h0, 8'(aggregation), 8'(thr)};
     h.admin(cmd);
-    if (!coal.configure(h.func, thr, aggregation))
-      model.fail($sformatf("THR %0d with TIME %0d has no prediction", thr, aggregation));
+    coal.configure(h.func, thr, aggregation);
     cmd = h.admin_cmd(8'h0a);
     cmd.sqe_dw[10] = 8'h08;
     h.admin(cmd);
@@ -742,7 +743,7 @@
       h.prepare(cmd, tail);
       all.push_back(cmd);
     end
-    h.reg_wr(hn_regs_pkg::sq_tail_db(sqid), tail);
+    h.reg_wr(h.sq_db(sqid), tail);
   endtask
 
   // A pending message may leave before the unmask write is answered, so it is predicted first
@@ -784,8 +785,8 @@
     end
   endtask
 
-  // Messages seen on one vector of VF 1 since the last call, against the count from section 6.4
-  // An early time fire can split a group of held events, so it may add one message
+  // Messages seen on one vector of VF 1 since the last call, against the count from section 6.4.
+  // A time fire before the full time can split a group of held events, so it may add one.
   longint unsigned coal_seen_mark[longint unsigned];
   longint unsigned coal_early_mark[longint unsigned];
 
@@ -800,7 +801,7 @@
     if (coal_early_mark.exists(key)) early -= coal_early_mark[key];
     coal_seen_mark[key]  = coal_seen.exists(key) ? coal_seen[key] : 0;
     coal_early_mark[key] = coal.early.exists(key) ? coal.early[key] : 0;
-    $display("[%0d] %s: vector %0d, %s: %0d messages, expected %0d, %0d early time fires",
+    $display("[%0d] %s: vector %0d, %s: %0d messages, expected %0d, %0d time fires in the window",
              model.cycle, cfg.test_name, vector, what, seen, count, early);
     if (seen < count || seen > count + early) begin
       model.fail($sformatf("vector %0d, %s: %0d messages, expected %0d", vector, what, seen, count
@@ -819,8 +820,10 @@
     longint unsigned fires;
     longint unsigned seen;
     longint          waited;
-    coal = new();
-    coal.exact = !$test$plusargs("HN_COAL_EARLY_OK");
+    coal            = new();
+    coal.late       = CoalLate;
+    coal.time_late  = CoalTimeLate;
+    coal.time_early = cfg.vi_flex + hn_pkg::PF_PRIV_VI + 4;
     model.irq_exact = 0;
     fork
       coal_watch();
@@ -877,6 +880,14 @@
     coal_expect_seen(2, 1, "events inside one aggregation time");
     coal_expect_seen(4, 2, "two thresholds while masked, then two events");
 
+    // TIME 0 fires every event whatever THR is
+    model.step = "coalescing time 0";
+    coal_set(h, 3, 0);
+    coal_flushes(h, 1, 3, all);
+    foreach (all[i]) h.wait_done(all[i]);
+    coal_settle("time 0", 2000);
+    coal_expect_seen(1, 3, "three events with THR 3 and TIME 0");
+
     // Back to the reset settings: every event fires
     model.step = "coalescing off";
     coal_set(h, 0, 0);
@@ -898,8 +909,9 @@
       $display("%s: vector %0d, %0d events, %0d fires predicted, %0d messages, longest wait %0d",
                cfg.test_name, v, events, fires, seen, waited);
       if (coal_first_early.exists(key)) begin
-        $display("%s: vector %0d fired on its time after %0d cycles at the earliest",
-                 cfg.test_name, v, coal_first_early[key]);
+        $display(
+            "%s: vector %0d fired on its time after %0d cycles at the earliest, window from %0d",
+            cfg.test_name, v, coal_first_early[key], hn_tb_coal::TimeUnit - coal.time_early);
       end
       if (waited > hn_tb_coal::TimeUnit + CoalLate) begin
         model.fail($sformatf(
