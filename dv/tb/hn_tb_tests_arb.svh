@@ -880,6 +880,26 @@
     coal_expect_seen(2, 1, "events inside one aggregation time");
     coal_expect_seen(4, 2, "two thresholds while masked, then two events");
 
+    // New settings while vectors hold events: THR is compared at the next event, and TIME
+    // applies to the events already held
+    model.step = "coalescing settings while held";
+    coal_set(h, 3, 2);
+    start = model.cycle;
+    coal_flushes(h, 1, 2, all);
+    coal_flushes(h, 2, 2, all);
+    foreach (all[i]) h.wait_done(all[i]);
+    repeat (2000) @(posedge vif.clk);
+    coal_set(h, 1, 2);
+    repeat (2000) @(posedge vif.clk);
+    coal_expect_seen(1, 0, "two events held when THR drops to 1");
+    coal_flushes(h, 1, 1, all);
+    foreach (all[i]) h.wait_done(all[i]);
+    coal_set(h, 1, 1);
+    while (coal.holding() && model.cycle < start + 4 * hn_tb_coal::TimeUnit) @(posedge vif.clk);
+    coal_settle("settings while held", 2 * CoalLate);
+    coal_expect_seen(1, 1, "a third event after THR dropped to 1");
+    coal_expect_seen(2, 1, "two events held when TIME dropped from 2 to 1");
+
     // TIME 0 fires every event whatever THR is
     model.step = "coalescing time 0";
     coal_set(h, 3, 0);
