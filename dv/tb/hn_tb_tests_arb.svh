@@ -403,7 +403,7 @@
   // Weighted round robin with urgent class
   // ==========================================================================
 
-  // SQ 1 urgent, SQ 2 high, SQs 3 and 4 medium, SQ 5 low
+  // SQs 1 and 6 urgent, SQ 2 high, SQs 3 and 4 medium, SQ 5 low
   task test_arb_wrr();
     hn_tb_host              h;
     bit              [31:0] feature;
@@ -420,11 +420,11 @@
     fork
       arb_watch();
     join_none
-    fw.assign_vf(1, 6, 2);
+    fw.assign_vf(1, 7, 2);
     h = host_of(1);
     h.enable(32, 1);
     arb_set_features(h, feature);
-    arb_queues(h, '{0, 1, 2, 2, 3});
+    arb_queues(h, '{0, 1, 2, 2, 3, 0});
 
     // Weighted classes alone
     for (int unsigned q = 2; q <= 5; q++) begin
@@ -455,19 +455,21 @@
     $display("[%0d] %s: %0d SQEs in %0d cycles, HPW 0, MPW 1, LPW 3, burst 4", model.cycle,
              cfg.test_name, high_sqes + medium_sqes + low_sqes, window);
 
-    // Urgent bursts and a saturated urgent SQ
+    // Urgent bursts, then two saturated urgent SQs in round robin
     arb_urgent_first(h, 1, 6, 8);
     arb_start(h, 1);
+    arb_start(h, 6);
     repeat (1000) @(posedge vif.clk);
     keys.push_back(hn_tb_model::q_key(1, 1));
-    arb_window(keys, window / 4);
+    keys.push_back(hn_tb_model::q_key(1, 6));
+    arb_window(keys, window / 2);
     weighted = arb_count(1, 2) + arb_count(1, 3) + arb_count(1, 4) + arb_count(1, 5);
-    $display("[%0d] %s: saturated urgent SQ took %0d SQEs, the weighted classes %0d", model.cycle,
-             cfg.test_name, arb_count(1, 1), weighted);
-    if (arb_count(1, 1) == 0) model.fail("saturated urgent SQ got no fetch in its window");
+    $display("[%0d] %s: saturated urgent SQs took %0d and %0d SQEs, the weighted classes %0d",
+             model.cycle, cfg.test_name, arb_count(1, 1), arb_count(1, 6), weighted);
+    arb_shares("urgent SQ", '{"SQ 1", "SQ 6"}, '{arb_count(1, 1), arb_count(1, 6)}, '{1.0, 1.0});
     if (weighted != 0) begin
       model.fail($sformatf(
-                 "weighted classes took %0d SQEs while the urgent SQ was backlogged", weighted));
+                 "weighted classes took %0d SQEs while the urgent SQs were backlogged", weighted));
     end
 
     // The admin SQ goes ahead of the urgent one
