@@ -220,6 +220,12 @@ class hn_tb_coal;
     return 1;
   endfunction
 
+  // A function clear drops held events and pending bits without a message
+  function void clear_function(int unsigned func);
+    foreach (held[k]) if ((k >> 16) == func) held[k] = 0;
+    foreach (pending[k]) if ((k >> 16) == func) pending[k] = 0;
+  endfunction
+
   function bit holding();
     foreach (held[k]) if (held[k] != 0) return 1;
     return 0;

@@ -814,7 +814,7 @@
   // VF 1 with CQ n on vector n: vector 1 and 2 coalesced, 3 with coalescing disabled, 4 masked
   task test_coalescing();
     hn_tb_host       h;
-    hn_tb_cmd        all    [$];
+    hn_tb_cmd        all          [$];
     longint          start;
     longint          limit;
     longint unsigned key;
@@ -822,6 +822,7 @@
     longint unsigned fires;
     longint unsigned seen;
     longint          waited;
+    int unsigned     reset_cycles;
     coal            = new();
     coal.late       = CoalLate;
     coal.time_late  = CoalTimeLate;
@@ -920,6 +921,22 @@
     coal_settle("reset settings", 2000);
     coal_expect_seen(1, 3, "three events with THR 0 and TIME 0");
     coal_expect_seen(3, 3, "three events with THR 0 and TIME 0");
+
+    // A controller reset drops held events without a message
+    model.step = "coalescing through a controller reset";
+    coal_set(h, 3, 1);
+    coal_flushes(h, 1, 2, all);
+    foreach (all[i]) h.wait_done(all[i]);
+    repeat (500) @(posedge vif.clk);
+    if (!coal.holding())
+      model.fail("vector 1 is not predicted to hold two events before the reset");
+    ctrl_reset(h, reset_cycles);
+    coal.clear_function(1);
+    model.unfence(1);
+    start = model.cycle;
+    while (model.cycle < start + hn_tb_coal::TimeUnit + 2000) @(posedge vif.clk);
+    coal_settle("controller reset", 0);
+    coal_expect_seen(1, 0, "two events held when the controller was reset");
 
     // Figures and the aggregation time bound
     for (int unsigned v = 0; v <= 4; v++) begin
