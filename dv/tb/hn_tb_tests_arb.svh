@@ -6,7 +6,7 @@
   localparam real ArbShareError = 0.10;  // relative to the expected share
 
   // ==========================================================================
-  // Test set-up
+  // Allowances and sizes
   // ==========================================================================
 
   // Fetches granted before a doorbell reaches the arbiter may still go out ahead of its SQ
