@@ -187,6 +187,7 @@ class hn_tb_env;
         run_perf_test(cfg.test_name, found);
         if (!found) run_reset_test(cfg.test_name, found);
         if (!found) run_more_test(cfg.test_name, found);
+        if (!found) run_life_test(cfg.test_name, found);
         if (!found) model.fail($sformatf("unknown test %s", cfg.test_name));
       end
     endcase
@@ -948,5 +949,6 @@ class hn_tb_env;
   `include "hn_tb_tests_perf.svh"
   `include "hn_tb_tests_reset.svh"
   `include "hn_tb_tests_more.svh"
+  `include "hn_tb_tests_life.svh"
 
 endclass
