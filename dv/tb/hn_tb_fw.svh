@@ -33,6 +33,16 @@ class hn_tb_fw;
   bit              stop;
   int unsigned     admin_handled;
 
+  // Admin commands kept unanswered, counted per function and opcode
+  int unsigned     hold_admin[int unsigned];
+  hn_tb_fw_cmd     held_cmds                 [$];
+
+  // Acknowledgement of EVT_FUNC_RESET, held back for the tags a test names
+  localparam hn_regs_pkg::fw_addr_t EvtAckAddr = 16'h02CC;
+  bit              evt_ack;
+  bit              ack_hold[int unsigned];
+  bit        [15:0] acks_waiting              [$];
+
   function new(virtual hn_tb_if vif, hn_tb_cfg cfg, hn_tb_model model, hn_tb_backend backend);
     this.vif     = vif;
     this.cfg     = cfg;
@@ -355,6 +365,12 @@ class hn_tb_fw;
             held_aer[i].gen == evt.info[13:10])
           held_aer.delete(i);
       end
+      for (int i = held_cmds.size() - 1; i >= 0; i--) begin
+        if (held_cmds[i].func == evt.func && held_cmds[i].tag == evt.info[9:0] &&
+            held_cmds[i].gen == evt.info[13:10])
+          held_cmds.delete(i);
+      end
+      if (evt_ack) ack_reset(evt.info);
     end
     // Doorbell errors complete a held Asynchronous Event Request of the function
     if (evt.code == hn_pkg::EVT_INVALID_DB_REG || evt.code == hn_pkg::EVT_INVALID_DB_VALUE) begin
@@ -366,6 +382,23 @@ class hn_tb_fw;
                    8'h0, 8'h01, (evt.code == hn_pkg::EVT_INVALID_DB_REG) ? 8'h00 : 8'h01, 8'h00});
           break;
         end
+      end
+    end
+  endtask
+
+  task ack_reset(bit [15:0] info);
+    if (ack_hold.exists(info[9:0])) acks_waiting.push_back(info);
+    else wr(EvtAckAddr, 32'(info[13:0]));
+  endtask
+
+  // Writes the acknowledgements held back for one tag
+  task release_ack(int unsigned tag);
+    ack_hold.delete(tag);
+    for (int i = 0; i < acks_waiting.size(); i++) begin
+      if (acks_waiting[i][9:0] == tag) begin
+        wr(EvtAckAddr, 32'(acks_waiting[i][13:0]));
+        acks_waiting.delete(i);
+        i--;
       end
     end
   endtask
@@ -424,6 +457,11 @@ class hn_tb_fw;
     opcode = cmd.dw[0][7:0];
     dw0    = 0;
     status = 0;
+    if (hold_admin.exists((cmd.func << 8) | opcode) && hold_admin[(cmd.func<<8)|opcode] != 0) begin
+      hold_admin[(cmd.func<<8)|opcode]--;
+      held_cmds.push_back(cmd);
+      return;
+    end
     case (opcode)
       8'h06: begin
         if (ref_cmd == null) status = nvme_status(0, hn_pkg::SC_INVALID_FIELD);
