@@ -5,6 +5,7 @@
   task run_life_test(string name, output bit found);
     found = 1'b1;
     case (name)
+      "top_quarantine":     test_quarantine();
       "top_pf_many_queues": test_pf_many_queues();
       default:              found = 1'b0;
     endcase
@@ -147,4 +148,289 @@
              model.cycle, cfg.test_name, $size(qids), QidEnd - 1, 2 * (VfVq - 1));
     fw.check_pool(hn_pkg::RSC_VQ, cfg.vq_flex);
     fw.check_pool(hn_pkg::RSC_VI, cfg.vi_flex);
+  endtask
+
+  // ==========================================================================
+  // Quarantine of reclaimed firmware tags
+  // ==========================================================================
+
+  localparam byte unsigned LateMarker = 8'h3c;
+
+  int          watch_func         = -1;
+  int          watch_tag          = -1;
+  int unsigned tag_uses           [int unsigned];
+  longint      watch_tag_cycles   [$];
+  bit          late_watch;
+  int          late_handle        = -1;
+  int unsigned late_marker_beats;
+  int unsigned late_buf_reads;
+
+  // Back-end commands per tag of the watched function, and every use of the watched tag
+  task be_cmd_monitor();
+    forever begin
+      @(posedge vif.clk);
+      if (!vif.rst_n || !(vif.be_cmd_valid && vif.be_cmd_ready)) continue;
+      if (int'(vif.be_cmd.func) == watch_func) tag_uses[vif.be_cmd.tag]++;
+      if (int'(vif.be_cmd.tag) == watch_tag) watch_tag_cycles.push_back(model.cycle);
+    end
+  endtask
+
+  // Host writes carrying the late transfer's data, and buffer reads of its handle
+  task late_monitor();
+    int unsigned hits;
+    forever begin
+      @(posedge vif.clk);
+      if (!vif.rst_n || !late_watch) continue;
+      if (vif.be_buf_rd_valid && vif.be_buf_rd_ready && int'(vif.be_buf_rd.handle) == late_handle)
+        late_buf_reads++;
+      if (vif.m_wvalid && vif.m_wready) begin
+        hits = 0;
+        for (int i = 0; i < 32; i++) begin
+          if (vif.m_wstrb[i] && vif.m_wdata[8*i+:8] == LateMarker) hits++;
+        end
+        if (hits >= 8) late_marker_beats++;
+      end
+    end
+  endtask
+
+  // Runs of the marker in host pages of one function
+  function int unsigned marker_runs(int unsigned func);
+    int unsigned run;
+    marker_runs = 0;
+    foreach (mem.page_region[page]) begin
+      if (mem.page_region[page].func != int'(func)) continue;
+      run = 0;
+      for (longint unsigned a = page << 12; a < (page << 12) + 4096; a++) begin
+        run = (mem.rd8(a) == LateMarker) ? run + 1 : 0;
+        if (run == 8) marker_runs++;
+      end
+    end
+  endfunction
+
+  function int unsigned fewest_uses(output int unsigned tags);
+    fewest_uses = '1;
+    tags = tag_uses.size();
+    foreach (tag_uses[t]) if (tag_uses[t] < fewest_uses) fewest_uses = tag_uses[t];
+    if (tags == 0) fewest_uses = 0;
+  endfunction
+
+  // Late transfer toward the host and late CQ creation for a reclaimed command, with
+  // both go writes issued back to back. The transfer buffer holds the marker.
+  task late_requests(hn_tb_fw_cmd cmd, output bit [31:0] xfer_status,
+                     output bit [31:0] qcmd_status);
+    hn_tb_be_chunk chunk;
+    hn_tb_region   queue;
+    int unsigned   polls;
+    do begin
+      late_handle = backend.alloc_handle();
+      if (late_handle < 0) @(posedge vif.clk);
+    end while (late_handle < 0);
+    chunk                         = new();
+    chunk.tag                     = cmd.tag;
+    chunk.bytes                   = 512;
+    chunk.firmware                = 1;
+    backend.chunk_of[late_handle] = chunk;
+    for (int unsigned i = 0; i < 512; i++) backend.buf_write_byte(late_handle, i, LateMarker);
+    queue = mem.alloc(cmd.func, 4096, REGION_CQ, 1);
+    fw.seq.get();
+    fw.wr(hn_regs_pkg::FW_XFER_TAG, (cmd.gen << hn_regs_pkg::GEN_LSB) | cmd.tag);
+    fw.wr(hn_regs_pkg::FW_XFER_HANDLE, late_handle);
+    fw.wr(hn_regs_pkg::FW_XFER_OFFSET, 0);
+    fw.wr(hn_regs_pkg::FW_XFER_LEN, 128);
+    fw.wr(hn_regs_pkg::FW_XFER_TOTAL, 4096);
+    fw.wr(hn_regs_pkg::FW_QCMD_TAG, (cmd.gen << hn_regs_pkg::GEN_LSB) | cmd.tag);
+    fw.wr(hn_regs_pkg::FW_QCMD_OP,
+          (32'(hn_pkg::QCMD_CREATE_CQ) << hn_regs_pkg::QCMD_OP_LSB) |
+          (cmd.func << hn_regs_pkg::QCMD_FUNC_LSB) | (32'd1 << hn_regs_pkg::QCMD_QID_LSB));
+    fw.wr(hn_regs_pkg::FW_QCMD_BASE_LO, queue.base[31:0]);
+    fw.wr(hn_regs_pkg::FW_QCMD_BASE_HI, queue.base[63:32]);
+    fw.wr(hn_regs_pkg::FW_QCMD_SIZE, 32'd15 << hn_regs_pkg::QCMD_QSIZE_LSB);
+    fw.wr(hn_regs_pkg::FW_QCMD_ATTR,
+          (32'h1 << hn_regs_pkg::QCMD_PC_BIT) | (32'h1 << hn_regs_pkg::QCMD_IEN_BIT));
+
+    late_watch = 1;
+    fw.wr(hn_regs_pkg::FW_XFER_GO, 32'h1);
+    fw.wr(hn_regs_pkg::FW_QCMD_GO, 32'h1);
+    polls = 0;
+    do begin
+      fw.rd(hn_regs_pkg::FW_XFER_STATUS, xfer_status);
+      polls++;
+    end while (!(xfer_status[hn_regs_pkg::XFER_DONE_BIT] ||
+                 xfer_status[hn_regs_pkg::XFER_REFUSED_BIT]) && polls < 4000);
+    polls = 0;
+    do begin
+      fw.rd(hn_regs_pkg::FW_QCMD_STATUS, qcmd_status);
+      polls++;
+    end while (!qcmd_status[hn_regs_pkg::QCMD_DONE_BIT] && polls < 4000);
+    fw.wr(hn_regs_pkg::FW_IRQ_STATUS,
+          (32'h1 << hn_regs_pkg::IRQ_XFER_BIT) | (32'h1 << hn_regs_pkg::IRQ_QCMD_BIT));
+    fw.seq.put();
+    repeat (2000) @(posedge vif.clk);
+    late_watch = 0;
+    backend.free_handle(late_handle);
+  endtask
+
+  // VF 3's Identify is held by firmware across an FLR of VF 3. Its tag stays out of use
+  // until firmware acknowledges EVT_FUNC_RESET, while VF 5 reuses every tag it gets
+  // more than 16 times, and late firmware requests for the command are refused.
+  task test_quarantine();
+    localparam int unsigned TagLimit = 32;
+    localparam int unsigned Reuses = 17;
+    localparam longint ReuseBudget = 1_000_000;
+    localparam longint ReturnBudget = 300_000;
+    hn_tb_host          vf3;
+    hn_tb_host          vf5;
+    hn_tb_cmd           ident;
+    hn_tb_fw_cmd        held;
+    bit          [31:0] xfer_status;
+    bit          [31:0] qcmd_status;
+    int unsigned        cycles;
+    int unsigned        fewest;
+    int unsigned        tags;
+    int unsigned        mbox_at_flr;
+    int unsigned        mbox_at_ack;
+    int unsigned        waited;
+    int                 seen_reclaim;
+    longint             flr_cycle;
+    longint             ack_cycle;
+    longint             start;
+    fork
+      be_cmd_monitor();
+      late_monitor();
+    join_none
+    fw.evt_ack = 1;
+    fw.assign_vf(3, 2, 1);
+    fw.assign_vf(5, 2, 1);
+    vf3 = host_of(3);
+    vf5 = host_of(5);
+    vf3.enable();
+    vf5.enable();
+    vf5.create_cq(1, 64, 0, 1);
+    vf5.create_sq(1, 32, 1);
+    set_tag_limit(5, TagLimit);
+    set_tag_limit(3, TagLimit);
+
+    // Identify held by firmware
+    model.step = "Identify of VF 3 held by firmware";
+    fw.hold_admin[(3 << 8) | 8'h06] = 1;
+    ident = vf3.admin_cmd(8'h06);
+    ident.sqe_dw[10] = 1;
+    vf3.build_data(ident, 4096, DIR_TO, PRP_TWO, 0);
+    vf3.submit(ident);
+    waited = 0;
+    while (fw.held_cmds.size() == 0 && waited < 20000) begin
+      @(posedge vif.clk);
+      waited++;
+    end
+    if (fw.held_cmds.size() == 0) model.fatal("firmware never received VF 3's Identify");
+    held = fw.held_cmds[0];
+    fw.ack_hold[held.tag] = 1;
+    watch_tag = held.tag;
+    $display("[%0d] Identify of VF 3 held by firmware on tag %0d generation %0d", model.cycle,
+             held.tag, held.gen);
+
+    // FLR of VF 3 ends without the acknowledgement
+    vf3.alive = 0;
+    model.fence(3);
+    seen_reclaim = fw.count_events(hn_pkg::EVT_FUNC_RESET, 3);
+    flr_cycle = model.cycle;
+    mbox_at_flr = fw.mbox_log.size();
+    watch_tag_cycles.delete();
+    flr(3, cycles);
+    $display("[%0d] FLR of VF 3 took %0d cycles", model.cycle, cycles);
+    check_quiet(3, "FLR");
+    wait_event(hn_pkg::EVT_FUNC_RESET, 3, seen_reclaim);
+    if (last_info(hn_pkg::EVT_FUNC_RESET, 3) != int'({held.gen[3:0], held.tag[9:0]})) begin
+      model.fail($sformatf("EVT_FUNC_RESET of VF 3 has info %h, expected tag %0d generation %0d",
+                           last_info(hn_pkg::EVT_FUNC_RESET, 3), held.tag, held.gen));
+    end
+    if (fw.acks_waiting.size() != 1) begin
+      model.fail($sformatf("%0d acknowledgements wait for tag %0d, expected one",
+                           fw.acks_waiting.size(), held.tag));
+    end
+    forget_function(3);
+    vf3 = host_of(3);
+    vf3.enable();
+
+    // VF 5 reuses every tag it gets
+    model.step = "VF 5 reuses its tags";
+    watch_func = 5;
+    tag_uses.delete();
+    start = model.cycle;
+    fork
+      load(vf5, 1, 30, 1, 8'h02);
+    join_none
+    do begin
+      repeat (1000) @(posedge vif.clk);
+      fewest = fewest_uses(tags);
+    end while (fewest < Reuses && model.cycle - start < ReuseBudget);
+    $display("[%0d] VF 5 ran %0d tags in %0d cycles, each at least %0d times", model.cycle, tags,
+             model.cycle - start, fewest);
+    if (fewest < Reuses) begin
+      model.fail($sformatf("VF 5 used some of its %0d tags only %0d times in %0d cycles", tags,
+                           fewest, ReuseBudget));
+    end
+    if (tag_uses.exists(held.tag)) begin
+      model.fail($sformatf("VF 5 got quarantined tag %0d %0d times before the acknowledgement",
+                           held.tag, tag_uses[held.tag]));
+    end
+
+    // Late transfer and queue creation for the reclaimed command
+    model.step = "late firmware requests for the reclaimed Identify";
+    late_requests(held, xfer_status, qcmd_status);
+    $display("[%0d] late transfer status %h, late queue command status %h", model.cycle,
+             xfer_status, qcmd_status);
+    if (!xfer_status[hn_regs_pkg::XFER_REFUSED_BIT] || xfer_status[hn_regs_pkg::XFER_DONE_BIT])
+      model.fail($sformatf("late transfer for reclaimed tag %0d ends with status %h", held.tag,
+                           xfer_status));
+    if (!qcmd_status[hn_regs_pkg::QCMD_REFUSED_BIT])
+      model.fail($sformatf("late queue creation for reclaimed tag %0d ends with status %h",
+                           held.tag, qcmd_status));
+    if (late_buf_reads != 0 || late_marker_beats != 0) begin
+      model.fail($sformatf("late transfer read its buffer %0d times and wrote %0d host beats",
+                           late_buf_reads, late_marker_beats));
+    end
+    if (marker_runs(5) != 0 || marker_runs(3) != 0) begin
+      model.fail($sformatf("late transfer data found in host memory of VF 5 (%0d) or VF 3 (%0d)",
+                           marker_runs(5), marker_runs(3)));
+    end
+
+    // The tag is given out again only after the acknowledgement
+    model.step = "acknowledgement of EVT_FUNC_RESET";
+    mbox_at_ack = fw.mbox_log.size();
+    ack_cycle = model.cycle;
+    fw.release_ack(held.tag);
+    foreach (watch_tag_cycles[i]) begin
+      if (watch_tag_cycles[i] > flr_cycle && watch_tag_cycles[i] <= ack_cycle) begin
+        model.fail($sformatf("back-end command on tag %0d at cycle %0d, before its acknowledgement",
+                             held.tag, watch_tag_cycles[i]));
+        break;
+      end
+    end
+    for (int unsigned i = mbox_at_flr; i < mbox_at_ack; i++) begin
+      if (fw.mbox_log[i].tag == held.tag) begin
+        model.fail($sformatf("mailbox entry of function %0d on tag %0d before its acknowledgement",
+                             fw.mbox_log[i].func, held.tag));
+      end
+    end
+    waited = 0;
+    while (!(watch_tag_cycles.size() != 0 && watch_tag_cycles[$] > ack_cycle) &&
+           waited < ReturnBudget) begin
+      @(posedge vif.clk);
+      waited++;
+    end
+    if (watch_tag_cycles.size() != 0 && watch_tag_cycles[$] > ack_cycle) begin
+      $display("[%0d] tag %0d back on the back end %0d cycles after its acknowledgement",
+               model.cycle, held.tag, watch_tag_cycles[$] - ack_cycle);
+    end else begin
+      model.fail($sformatf("tag %0d not used in %0d cycles after its acknowledgement", held.tag,
+                           ReturnBudget));
+    end
+    halt_load(5);
+
+    // VF 3 goes on, and its CQ 1 was never created by the late request
+    model.step = "VF 3 after the quarantine";
+    vf3.create_cq(1, 16, 0, 1);
+    vf3.create_sq(1, 16, 1);
+    traffic(vf3, 1, 20, 8, 4);
   endtask
