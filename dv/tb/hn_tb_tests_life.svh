@@ -6,6 +6,9 @@
     found = 1'b1;
     case (name)
       "top_quarantine":     test_quarantine();
+      "top_park_cap_rate":  test_park_cap_rate();
+      "top_park_cap_reap":  test_park_cap_reap();
+      "top_park_cap_delete": test_park_cap_delete();
       "top_pf_many_queues": test_pf_many_queues();
       default:              found = 1'b0;
     endcase
@@ -433,4 +436,234 @@
     vf3.create_cq(1, 16, 0, 1);
     vf3.create_sq(1, 16, 1);
     traffic(vf3, 1, 20, 8, 4);
+  endtask
+
+  // ==========================================================================
+  // Parking cap
+  // ==========================================================================
+
+  localparam hn_regs_pkg::fw_addr_t ParkCapAddr = 16'h0264;
+  localparam int unsigned ApplyParkBit = 4;
+  localparam int unsigned ParkCap = 16;
+  localparam int unsigned ParkTagLimit = 64;
+  localparam int unsigned StuckSqs = 15;
+  localparam int unsigned StuckPerSq = 6;
+  localparam int unsigned FreeSq = 16;
+  localparam int unsigned FreeDepth = 16;
+  localparam longint RateWindow = 20000;
+
+  hn_tb_host   park_vf;
+  hn_tb_cmd    park_stuck   [$];
+  hn_tb_cmd    stream_log   [$];
+  bit          stream_stop;
+  int unsigned stream_running;
+  real         rate_alone;
+  real         rate_stuck;
+
+  // Single-block reads kept at a fixed depth on one SQ until stopped
+  task stream(hn_tb_host h, int unsigned sqid, int unsigned depth);
+    hn_tb_cmd open_q[$];
+    hn_tb_cmd cmd;
+    stream_running++;
+    while (!stream_stop) begin
+      for (int i = open_q.size() - 1; i >= 0; i--) begin
+        if (open_q[i].completed) begin
+          h.release_cmd(open_q[i]);
+          open_q.delete(i);
+        end
+      end
+      if (open_q.size() >= depth) begin
+        @(posedge vif.clk);
+        continue;
+      end
+      cmd = h.io_cmd(sqid, 8'h02, 512, PRP_SINGLE, 4 * ($urandom % 896));
+      h.submit(cmd);
+      open_q.push_back(cmd);
+      stream_log.push_back(cmd);
+    end
+    foreach (open_q[i]) h.wait_done(open_q[i]);
+    stream_running--;
+  endtask
+
+  task stop_stream();
+    stream_stop = 1;
+    while (stream_running != 0) @(posedge vif.clk);
+    stream_stop = 0;
+  endtask
+
+  // Commands of the stream per 1,000 cycles over one window
+  task stream_rate(output real rate);
+    longint      from;
+    int unsigned count;
+    from = model.cycle;
+    repeat (RateWindow) @(posedge vif.clk);
+    count = 0;
+    foreach (stream_log[i]) begin
+      if (stream_log[i].completed && stream_log[i].cpl_cycle >= from &&
+          stream_log[i].cpl_cycle < from + RateWindow)
+        count++;
+    end
+    rate = 1000.0 * count / RateWindow;
+  endtask
+
+  function void count_stuck(output int unsigned dispatched, output int unsigned posted);
+    dispatched = 0;
+    posted = 0;
+    foreach (park_stuck[i]) begin
+      if (park_stuck[i].dispatched) dispatched++;
+      if (park_stuck[i].completed) posted++;
+    end
+  endfunction
+
+  // VF 1 with a tag limit of 64 and a parking cap of 16: CQ 1 of 16 entries shared by
+  // SQs 1 to 15 is never reaped, and SQ 16 on CQ 2 runs at depth 16 throughout. The
+  // rate of SQ 16 is measured alone and then with CQ 1 stuck.
+  task park_setup();
+    bit          [31:0] value;
+    int unsigned        dispatched;
+    int unsigned        posted;
+    int unsigned        dispatched_after;
+    hn_tb_cmd           cmd;
+    fw.assign_vf(1, FreeSq + 1, 3);
+    park_vf = host_of(1);
+    park_vf.enable();
+    fw.wr(hn_regs_pkg::FW_FUNC_SEL, 1);
+    fw.rd(ParkCapAddr, value);
+    if (value[10:0] != cfg.num_tags / 4) begin
+      model.fail($sformatf("FW_PARK_CAP reads %0d after block reset, expected %0d", value[10:0],
+                           cfg.num_tags / 4));
+    end
+    fw.wr(ParkCapAddr, ParkCap);
+    fw.rd(ParkCapAddr, value);
+    if (value[10:0] != ParkCap)
+      model.fail($sformatf("FW_PARK_CAP reads %0d after writing %0d", value[10:0], ParkCap));
+    fw.wr(hn_regs_pkg::FW_CFG_APPLY, 32'h1 << ApplyParkBit);
+    set_tag_limit(1, ParkTagLimit);
+    park_vf.create_cq(1, 16, 1, 1);
+    for (int unsigned q = 1; q <= StuckSqs; q++) park_vf.create_sq(q, 16, 1);
+    park_vf.create_cq(2, 64, 2, 1);
+    park_vf.create_sq(FreeSq, 32, 2);
+    park_vf.hold_cq[1] = 1;
+
+    // SQ 16 alone
+    model.step = "SQ 16 alone";
+    fork
+      stream(park_vf, FreeSq, FreeDepth);
+    join_none
+    repeat (3000) @(posedge vif.clk);
+    stream_rate(rate_alone);
+
+    // CQ 1 fills and reaches its cap
+    model.step = "CQ 1 stuck at its parking cap";
+    park_stuck.delete();
+    for (int unsigned n = 0; n < StuckPerSq; n++) begin
+      for (int unsigned q = 1; q <= StuckSqs; q++) begin
+        cmd = park_vf.io_cmd(q, (n % 2) ? 8'h00 : 8'h02, 512, PRP_SINGLE, 0);
+        park_vf.submit(cmd);
+        park_stuck.push_back(cmd);
+      end
+    end
+    repeat (6000) @(posedge vif.clk);
+    count_stuck(dispatched, posted);
+    stream_rate(rate_stuck);
+    count_stuck(dispatched_after, posted);
+    $display(
+        "[%0d] %s: SQ 16 completes %0.2f commands per 1000 cycles alone and %0.2f with CQ 1 stuck (%0d of %0d stuck commands dispatched, %0d posted, %0d parked)",
+        model.cycle, cfg.test_name, rate_alone, rate_stuck, dispatched_after, park_stuck.size(),
+        posted, dispatched_after - posted);
+    if (posted != 15) begin
+      model.fail($sformatf("%0d CQEs written to a 16-entry CQ whose head never moved", posted));
+    end
+    if (dispatched_after - posted < ParkCap) begin
+      model.fail($sformatf("CQ 1 holds %0d parked CQEs, below its cap of %0d, with commands left",
+                           dispatched_after - posted, ParkCap));
+    end
+    if (dispatched_after - posted > ParkTagLimit - hn_regs_pkg::ADMIN_TAG_RSV) begin
+      model.fail($sformatf("CQ 1 holds %0d parked CQEs, over the %0d I/O tags of VF 1",
+                           dispatched_after - posted, ParkTagLimit - hn_regs_pkg::ADMIN_TAG_RSV));
+    end
+    if (dispatched_after != dispatched) begin
+      model.fail($sformatf("SQs of capped CQ 1 got %0d commands dispatched during the window",
+                           dispatched_after - dispatched));
+    end
+  endtask
+
+  // The host reaps CQ 1 and rings its head doorbell from now on
+  task park_release();
+    model.step = "CQ 1 reaped";
+    park_vf.hold_cq.delete(1);
+    park_vf.reg_wr(hn_regs_pkg::cq_head_db(1), park_vf.cqs[1].head);
+    foreach (park_stuck[i]) park_vf.wait_done(park_stuck[i]);
+  endtask
+
+  task test_park_cap_rate();
+    park_setup();
+    if (rate_stuck < 0.5 * rate_alone) begin
+      model.fail($sformatf(
+                 "SQ 16 completes %0.2f commands per 1000 cycles with CQ 1 stuck, under half its %0.2f alone",
+                 rate_stuck, rate_alone));
+    end
+    park_release();
+    stop_stream();
+  endtask
+
+  // Every parked CQE is posted once, in CQ 1's order, then SQs 1 to 15 run again
+  task test_park_cap_reap();
+    hn_tb_cq_state cq;
+    int unsigned   running;
+    park_setup();
+
+    // The admin queue runs while CQ 1 is capped
+    model.step = "Get Features with CQ 1 capped";
+    begin
+      hn_tb_cmd cmd;
+      cmd = park_vf.admin_cmd(8'h0a);
+      cmd.sqe_dw[10] = 8'h07;
+      park_vf.admin(cmd);
+    end
+    park_release();
+    cq = model.cqs[hn_tb_model::q_key(1, 1)];
+    $display("[%0d] %s: %0d CQEs of SQs 1 to 15 posted, CQ 1 tail %0d phase %0b", model.cycle,
+             cfg.test_name, park_stuck.size(), cq.tail, cq.phase);
+    if (cq.tail != park_stuck.size() % 16 || cq.phase != ((park_stuck.size() / 16) % 2 == 0)) begin
+      model.fail($sformatf("CQ 1 ends at tail %0d phase %0b after %0d CQEs", cq.tail, cq.phase,
+                           park_stuck.size()));
+    end
+    running = StuckSqs;
+    for (int unsigned q = 1; q <= StuckSqs; q++) begin
+      automatic int unsigned sq = q;
+      fork
+        begin
+          traffic(park_vf, sq, 8, 4, 2);
+          running--;
+        end
+      join_none
+    end
+    while (running != 0) @(posedge vif.clk);
+    stop_stream();
+  endtask
+
+  // SQs 1 to 15 and CQ 1 deleted through the admin queue while CQ 1 is capped
+  task test_park_cap_delete();
+    int unsigned seen_db;
+    park_setup();
+    model.step = "delete SQs 1 to 15 and CQ 1 while capped";
+    for (int unsigned q = 1; q <= StuckSqs; q++) begin
+      park_vf.delete_sq(q);
+      forget_sq(1, q);
+    end
+    park_vf.delete_cq(1);
+    park_vf.hold_cq.delete(1);
+    seen_db = fw.count_events(hn_pkg::EVT_INVALID_DB_REG, 1);
+    park_vf.reg_wr(hn_regs_pkg::cq_head_db(1), 1);
+    wait_event(hn_pkg::EVT_INVALID_DB_REG, 1, seen_db);
+
+    // SQ 16 and a new SQ on CQ 2 go on
+    model.step = "SQ 16 and a new SQ 1 on CQ 2";
+    park_vf.create_sq(1, 32, 2);
+    traffic(park_vf, 1, 60, 16, 4);
+    stop_stream();
+    traffic(park_vf, FreeSq, 40, 16, 4);
+    $display("[%0d] %s: %0d commands of SQ 16 completed in all", model.cycle, cfg.test_name,
+             stream_log.size());
   endtask
