@@ -355,6 +355,10 @@
     vf3 = host_of(3);
     vf3.enable();
 
+    // An acknowledgement with the generation the tag has now is not the event's, so the
+    // tag stays quarantined
+    fw.wr(fw.EvtAckAddr, 32'({4'(held.gen + 1), 10'(held.tag)}));
+
     // VF 5 reuses every tag it gets
     model.step = "VF 5 reuses its tags";
     watch_func = 5;
@@ -403,6 +407,9 @@
     mbox_at_ack = fw.mbox_log.size();
     ack_cycle = model.cycle;
     fw.release_ack(held.tag);
+
+    // A repeated acknowledgement is dropped without PSLVERR
+    fw.wr(fw.EvtAckAddr, 32'({4'(held.gen), 10'(held.tag)}));
     foreach (watch_tag_cycles[i]) begin
       if (watch_tag_cycles[i] > flr_cycle && watch_tag_cycles[i] <= ack_cycle) begin
         model.fail($sformatf("back-end command on tag %0d at cycle %0d, before its acknowledgement",
