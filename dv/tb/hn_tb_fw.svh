@@ -38,7 +38,6 @@ class hn_tb_fw;
   hn_tb_fw_cmd     held_cmds                 [$];
 
   // Acknowledgement of EVT_FUNC_RESET, held back for the tags a test names
-  localparam hn_regs_pkg::fw_addr_t EvtAckAddr = 16'h02CC;
   bit              evt_ack;
   bit              ack_hold[int unsigned];
   bit        [15:0] acks_waiting              [$];
@@ -388,7 +387,7 @@ class hn_tb_fw;
 
   task ack_reset(bit [15:0] info);
     if (ack_hold.exists(info[9:0])) acks_waiting.push_back(info);
-    else wr(EvtAckAddr, 32'(info[13:0]));
+    else wr(hn_regs_pkg::FW_EVT_ACK, 32'(info[13:0]));
   endtask
 
   // Writes the acknowledgements held back for one tag
@@ -396,7 +395,7 @@ class hn_tb_fw;
     ack_hold.delete(tag);
     for (int i = 0; i < acks_waiting.size(); i++) begin
       if (acks_waiting[i][9:0] == tag) begin
-        wr(EvtAckAddr, 32'(acks_waiting[i][13:0]));
+        wr(hn_regs_pkg::FW_EVT_ACK, 32'(acks_waiting[i][13:0]));
         acks_waiting.delete(i);
         i--;
       end

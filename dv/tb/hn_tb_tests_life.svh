@@ -357,7 +357,7 @@
 
     // An acknowledgement with the generation the tag has now is not the event's, so the
     // tag stays quarantined
-    fw.wr(fw.EvtAckAddr, 32'({4'(held.gen + 1), 10'(held.tag)}));
+    fw.wr(hn_regs_pkg::FW_EVT_ACK, 32'({4'(held.gen + 1), 10'(held.tag)}));
 
     // VF 5 reuses every tag it gets
     model.step = "VF 5 reuses its tags";
@@ -409,7 +409,7 @@
     fw.release_ack(held.tag);
 
     // A repeated acknowledgement is dropped without PSLVERR
-    fw.wr(fw.EvtAckAddr, 32'({4'(held.gen), 10'(held.tag)}));
+    fw.wr(hn_regs_pkg::FW_EVT_ACK, 32'({4'(held.gen), 10'(held.tag)}));
     foreach (watch_tag_cycles[i]) begin
       if (watch_tag_cycles[i] > flr_cycle && watch_tag_cycles[i] <= ack_cycle) begin
         model.fail($sformatf("back-end command on tag %0d at cycle %0d, before its acknowledgement",
