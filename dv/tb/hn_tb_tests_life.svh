@@ -449,8 +449,6 @@
   // Parking cap
   // ==========================================================================
 
-  localparam hn_regs_pkg::fw_addr_t ParkCapAddr = 16'h0264;
-  localparam int unsigned ApplyParkBit = 4;
   localparam int unsigned ParkCap = 16;
   localparam int unsigned ParkTagLimit = 64;
   localparam int unsigned StuckSqs = 15;
@@ -535,16 +533,18 @@
     park_vf = host_of(1);
     park_vf.enable();
     fw.wr(hn_regs_pkg::FW_FUNC_SEL, 1);
-    fw.rd(ParkCapAddr, value);
-    if (value[10:0] != cfg.num_tags / 4) begin
-      model.fail($sformatf("FW_PARK_CAP reads %0d after block reset, expected %0d", value[10:0],
-                           cfg.num_tags / 4));
+    fw.rd(hn_regs_pkg::FW_PARK_CAP, value);
+    if (value[hn_regs_pkg::PARK_CAP_W-1:0] != cfg.num_tags / 4) begin
+      model.fail($sformatf("FW_PARK_CAP reads %0d after block reset, expected %0d",
+                           value[hn_regs_pkg::PARK_CAP_W-1:0], cfg.num_tags / 4));
     end
-    fw.wr(ParkCapAddr, ParkCap);
-    fw.rd(ParkCapAddr, value);
-    if (value[10:0] != ParkCap)
-      model.fail($sformatf("FW_PARK_CAP reads %0d after writing %0d", value[10:0], ParkCap));
-    fw.wr(hn_regs_pkg::FW_CFG_APPLY, 32'h1 << ApplyParkBit);
+    fw.wr(hn_regs_pkg::FW_PARK_CAP, ParkCap);
+    fw.rd(hn_regs_pkg::FW_PARK_CAP, value);
+    if (value[hn_regs_pkg::PARK_CAP_W-1:0] != ParkCap) begin
+      model.fail($sformatf("FW_PARK_CAP reads %0d after writing %0d",
+                           value[hn_regs_pkg::PARK_CAP_W-1:0], ParkCap));
+    end
+    fw.wr(hn_regs_pkg::FW_CFG_APPLY, 32'h1 << hn_regs_pkg::APPLY_PARK_BIT);
     set_tag_limit(1, ParkTagLimit);
     park_vf.create_cq(1, 16, 1, 1);
     for (int unsigned q = 1; q <= StuckSqs; q++) park_vf.create_sq(q, 16, 1);
