@@ -792,7 +792,7 @@ PF and every VF. Offsets and fields are defined in ``hn_regs_pkg`` and
      - CAP
      - 64
      - RO
-     - 0x0000_0020_1403_0FFF in both builds
+     - 0x0000_0020_1403_0FFF in both builds at ``DSTRD`` = 0 (section 3.1)
    * - 0x0008
      - VS
      - 32
@@ -844,14 +844,48 @@ PF and every VF. Offsets and fields are defined in ``hn_regs_pkg`` and
      - WO
      - CQ y head doorbell, reads 0
 
-With CAP.DSTRD = 0 the doorbell of SQ y is at 0x1000 + 8y and that of CQ y at
-0x1000 + 8y + 4. The doorbell region covers queue identifiers 0 to 1023, up to
-offset 0x2FFF. Every other offset is undefined (section 3.5).
+CAP.DSTRD is set by the ``DSTRD`` parameter of ``hn_nvme_fe``, which is 0
+by default and may be 0 to 3. Doorbells lie at a stride of 4 << DSTRD bytes,
+so with DSTRD = 0 the doorbell of SQ y is at 0x1000 + 8y and that of CQ y at
+0x1000 + 8y + 4. The doorbell region covers queue identifiers 0 to 1023 and
+ends at the end of the 64 KiB BAR, as the table below gives.
+
+.. list-table:: Doorbell region by stride
+   :header-rows: 1
+   :widths: 15 20 25 40
+
+   * - DSTRD
+     - Stride (bytes)
+     - Last offset
+     - Queue identifiers
+   * - 0
+     - 4
+     - 0x2FFF
+     - 0 to 1023
+   * - 1
+     - 8
+     - 0x4FFF
+     - 0 to 1023
+   * - 2
+     - 16
+     - 0x8FFF
+     - 0 to 1023
+   * - 3
+     - 32
+     - 0xFFFF
+     - 0 to 959
+
+A function has at most 514 queues, so every queue it can create has its
+doorbells inside the region at each stride. With DSTRD above 0 the bytes of
+the region between one doorbell dword and the next are undefined offsets.
+Every other offset outside the table above is undefined as well
+(section 3.5).
 
 3.1 CAP
 -------
 
-CAP has the same value in both builds. Its fields are listed below.
+CAP has the same value in both builds, apart from DSTRD, which follows the
+``DSTRD`` parameter. Its fields are listed below.
 
 .. list-table:: CAP fields
    :header-rows: 1
@@ -879,8 +913,8 @@ CAP has the same value in both builds. Its fields are listed below.
      - 10 s in 500 ms units
    * - DSTRD
      - 35:32
-     - 0
-     - Doorbell stride of 4 bytes
+     - ``DSTRD``
+     - Doorbell stride of 4 << DSTRD bytes, 4 bytes by default
    * - NSSRS
      - 36
      - 0
@@ -931,6 +965,8 @@ read 0.
 A doorbell write is accepted when all four strobes of its dword are set. A
 write with some but not all of them is dropped, and an Invalid Doorbell
 Write Value event is posted. A write with no strobe in the dword does nothing.
+A write to the bytes between doorbells (DSTRD above 0) is dropped with no
+event, and a read of them returns 0, as for any undefined offset.
 A doorbell write is also dropped with an event in the cases below.
 
 .. list-table:: Dropped doorbell writes
@@ -968,8 +1004,8 @@ Accesses follow the rules below.
 - A beat accesses the aligned qword that holds its address. A beat of more
   than 8 bytes (AxSIZE above 3) accesses only that qword. Its other lanes
   read 0 and are not written.
-- An 8-byte write to a doorbell pair is two doorbell writes, the SQ tail
-  first and then the CQ head.
+- At DSTRD = 0 an 8-byte write to a doorbell pair is two doorbell writes,
+  the SQ tail first and then the CQ head.
 - Each beat of a burst is its own access at its own address. Beat
   addresses are counted as for INCR whatever the burst type.
 - Every response is OKAY.
@@ -1182,18 +1218,33 @@ the cycle the count reached the cap. The count can never exceed the tags the
 function may hold for I/O, which is its tag limit less the admin reserve of
 two.
 
-The count changes only when a CQE of the CQ is parked or leaves the wait
-list, and the capped state is decided again at every change with the cap the
-function has at that time. A CQ stops being capped when its count falls
-below the cap. This happens when a head doorbell lets a parked CQE be
+The capped state of a CQ is decided again whenever its count changes, with
+the cap the function has at that time. The count changes only when a CQE of
+the CQ is parked or leaves the wait list. A new cap (section 9.9) is applied
+to every CQ of the function that has parked CQEs by a walk over the CQs,
+which takes one cycle per CQ slot and yields to every other operation of the
+completion engine. A CQ stops being capped when its count falls below the
+cap or the cap is raised above it or turned off. This happens when a head doorbell lets a parked CQE be
 written, when an SQ deletion discards the SQ's parked CQEs (section 9.7), and
 when a fence or a CQ deletion flushes the wait list. A CQ is created with a
 count of 0 and uncapped, and a function clear (section 11.3) leaves none of
 its SQs held back. The SQs of a CQ that stops being capped take part in
 arbitration again within 2 x ``NUM_VQ`` cycles.
 
+The cap bounds parking only where its function has the tags to reach it.
+Parked CQEs hold I/O tags of the function, and I/O grants stop once the
+function's used tags reach its tag limit less 10 (section 7.3). For one
+stuck CQ to leave the function's other SQs their grants, the cap plus the
+commands of the CQ's SQs in flight when it reaches the cap must stay below
+that point, and with several stuck CQs their sum must. The commands in
+flight are not bounded by the block. Firmware sets the cap for the tag limit
+it gives the function (section 9.11).
+
 The status codes the block itself produces are listed below. Every other
-status comes from the back end or from firmware and is written as given.
+status comes from the back end or from firmware and is written as given. A
+status that the block records for a command (Data Transfer Error or PRP
+Offset Invalid, the first one recorded) replaces the status and dword 0 of
+its completion, whether the completion arrived before or after the error.
 
 .. list-table:: Status codes produced by the block
    :header-rows: 1
@@ -1246,11 +1297,28 @@ its CQE has reached host memory.
 Coalescing holds events per vector. Each function has an aggregation
 threshold (THR, 0-based) and an aggregation time (TIME, in 100 µs units of
 38,400 cycles). A vector with held events fires when THR + 1 events are held
-or when TIME units have passed since its first held event, whichever comes
-first, and fires at once when THR and TIME are both 0. Vector 0 of every
-function, which serves the admin CQ, and every vector whose coalescing is
-disabled (section 9.9) fire at once on each event. The reset values are THR
-= 0 and TIME = 0 with coalescing enabled on every vector.
+or when its aggregation time is up, whichever comes first, and one message
+then covers every event it holds. The time of a vector is counted from its
+first held event, which is its first event after it last fired or was
+cleared.
+
+A vector whose time is up sends its message no earlier than TIME x 38,400 -
+(S + 4) cycles and no later than TIME x 38,400 cycles after its first held
+event, where S is the number of VI slots (514 in the large build, 130 in the
+small). Both are counted from the B handshake of the CQE that raised the
+first held event to the cycle in which ``msix_valid_o`` rises. A message that
+waits behind other messages or MSI-X table accesses, or for
+``msix_ready_i``, is later by the cycles it waits. Otherwise no CQE waits
+longer than TIME units for its interrupt.
+
+Every event fires at once when THR is 0, and also when TIME is 0 whatever
+THR is, because TIME is the longest that an event may be held. Vector 0 of
+every function, which serves the admin CQ, and every vector whose coalescing
+is disabled (section 9.9) fire at once on each event as well. A new TIME
+applies to the events a vector already holds, and a new THR is compared with
+the held count at the vector's next event. A function clear (section 11.3)
+drops the held events of the function's vectors without a message. The reset
+values are THR = 0 and TIME = 0 with coalescing enabled on every vector.
 
 7. Arbitration and tags
 =======================
@@ -2009,18 +2077,19 @@ setting.
      - At once
    * - 4
      - ``FW_PARK_CAP``
-     - For each CQ of the function at its next change of parked count
-       (section 6.3)
+     - For each CQ of the function with parked CQEs, after a walk over the
+       CQs (section 6.3)
 
 ``FW_COAL_VEC`` sets the coalescing disable bit of one VI slot. The reset
 values are weight 1, arbitration burst 3, LPW, MPW and HPW 0, tag limit
 ``NUM_TAGS``, THR 0, TIME 0, power state 0, coalescing enabled and parking
 cap ``NUM_TAGS`` / 4 (256 in the large build, 64 in the small one). The
 parking cap counts parked CQEs of one CQ (section 6.3), and a cap of 0 turns
-it off for the function. The reset value leaves three quarters of the tags
-to the function's other queues when one CQ is stuck with no command in
-flight, and it is far above what a CQ parks while its host reaps it. A CQ
-parks at all only while it is full. The
+it off for the function. The reset value suits the reset tag limit of
+``NUM_TAGS``. One CQ that is stuck at it holds a quarter of the tags plus
+the commands that were in flight into it, which leaves the rest to the
+function's other queues, while a CQ that its host reaps parks only for as
+long as it is full. The
 settings are kept across every function reset, and firmware restores NVMe
 feature defaults where the NVM Express Base Specification requires it.
 
@@ -2167,6 +2236,17 @@ Firmware also has these duties.
 - Before the primary is first enabled after block reset, it restores the
   primary allocation and assigns secondary resources as persisted.
 - It refuses Secondary Online itself while the primary is not ready.
+- It sets each function's parking cap with its tag limit. With a tag limit
+  of L, k stuck CQs that each park C + F CQEs, where F is the commands of
+  the CQ's SQs in flight when it reached the cap C, leave the function's
+  other SQs their grants only while k x (C + F) is at most L - 10, and
+  while the free tags of the pool stay at 2 x ``NUM_FUNC`` + 8 or more
+  (section 7.3). In the large build a function alone at the reset tag limit
+  may therefore hold 888 tags, which the reset cap of 256 meets for one
+  stuck CQ while F stays at 632 or less. A function whose tag limit is below
+  10 + C + F is not protected by the cap. The pool condition is shared, so
+  the sum of the tag limits decides whether stuck CQs of one function can
+  hold back I/O of the others.
 
 9.12 Quarantine of reclaimed tags
 ---------------------------------
@@ -2445,8 +2525,9 @@ is free, either order is correct and the testbench must accept both.
    * - SQ deletion and the SQ held aside by the parking cap
      - The SQ is on no ready list, so the deletion sees it leave at once.
    * - ``FW_PARK_CAP`` apply and a capped CQ of the function
-     - The new cap decides the CQ's state at its next change of parked
-       count. Until then the CQ keeps the state decided with the old cap.
+     - The walk applies the new cap to the count as it stands. A CQE parked
+       or released on that CQ before the walk reaches it is decided with the
+       new cap already, because the cap is stored at the apply.
    * - RSC_SET_COUNT and RSC_ONLINE
      - Resource commands run one at a time, in the order firmware starts
        them.

@@ -83,7 +83,8 @@ the value again.
 
 ``qevt`` broadcasts every context change to the arbiter, the fetch unit and
 the completion engine. It transfers only when all of them are ready, and each
-takes it in that cycle.
+takes it in that cycle. Its ``qsize`` is the queue's entry count less one, as
+in the QSIZE field of the creation command.
 
 .. list-table:: Context events
    :header-rows: 1
@@ -181,7 +182,9 @@ generation and are dropped when it does not match.
 A back-end chunk is counted in flight when the tracker accepts its
 ``be_xfer``, a firmware chunk when ``chunk_start`` arrives, and
 ``chunk_done`` counts either finished with its status. A data error or PRP error sets the
-command's status unless a status is already recorded. A command is complete
+command's status unless a status is already recorded, and the recorded status
+replaces the status and dword 0 of the completion at the build, in whichever
+order the two arrived. A command is complete
 when its completion has arrived (back end ``be_cpl``, firmware ``fw_cpl``, or
 an immediate status) and it has no chunk in flight. The tracker then sends
 ``cpl`` to the completion engine: tag, function, SQ slot, SQ identifier,
@@ -273,8 +276,12 @@ The completion engine counts the parked CQEs of each CQ and sets the CQ's
 cap, and clears it in the cycle after the CQE that brings it below the cap
 has left the wait list. The cap of each function arrives from the firmware
 registers on ``park_cap_cfg`` (function, cap), a handshake sent by
-``FW_CFG_APPLY`` bit 4. A new cap is used from the next count change of each
-CQ. Creating or deleting a CQ clears its bit.
+``FW_CFG_APPLY`` bit 4. The new cap is stored at once and applied to every
+CQ of the function with parked CQEs by a walk over the CQs. Creating or
+deleting a CQ clears its bit. ``cap_release`` pulses in every cycle in which
+a capped bit is cleared, other than by a function clear. The top holds it in
+a flop until the fetch clock runs, uses it as a wake of the fetch side, and
+gives it to the arbiter, which then looks at every held SQ once.
 
 The MSI-X unit sends a message for a ``vec`` event, or sets the pending bit
 when the entry or function is masked or MSI-X is disabled, and sends pending

@@ -3,8 +3,10 @@ ${HN_ROOT}/rtl/hn_pkg.sv
 ${HN_ROOT}/rtl/hn_regs_pkg.sv
 ${HN_ROOT}/rtl/hn_clock_gate.sv
 -f ${HN_ROOT}/rtl/sim/macros.f
+${HN_ROOT}/rtl/hn_ram_tiles.sv
 ${HN_ROOT}/rtl/hn_ram_sp.sv
 ${HN_ROOT}/rtl/hn_ram_1r1w.sv
+${HN_ROOT}/rtl/hn_fifo.sv
 ${HN_ROOT}/rtl/hn_reg_decode_read.sv
 ${HN_ROOT}/rtl/hn_reg_decode.sv
 ${HN_ROOT}/rtl/hn_ctrl_state.sv
@@ -17,6 +19,9 @@ ${HN_ROOT}/rtl/hn_fw_regs_evt.sv
 ${HN_ROOT}/rtl/hn_fw_regs_cmd.sv
 ${HN_ROOT}/rtl/hn_fw_regs.sv
 ${HN_ROOT}/rtl/hn_power_mgr.sv
+${HN_ROOT}/rtl/hn_axi_master_mux_rd.sv
+${HN_ROOT}/rtl/hn_axi_master_mux_wr.sv
+${HN_ROOT}/rtl/hn_axi_master_mux_outst.sv
 ${HN_ROOT}/rtl/hn_axi_master_mux.sv
 ${HN_ROOT}/rtl/hn_sq_arbiter_select.sv
 ${HN_ROOT}/rtl/hn_sq_arbiter.sv

@@ -575,7 +575,8 @@ package hn_pkg;
     CPL_OP_RELEASE = 3'd2,
     CPL_OP_FLUSH   = 3'd3,
     CPL_OP_QEVT    = 3'd4,
-    CPL_OP_ROTATE  = 3'd5
+    CPL_OP_ROTATE  = 3'd5,
+    CPL_OP_RECAP   = 3'd6
   } cpl_op_e;
 
   typedef struct packed {
@@ -659,6 +660,16 @@ package hn_pkg;
     logic [31:0] apst_idle;  // function idle cycles before a non-operational state
     logic        apst_en;
   } pwr_cfg_t;
+
+  // ==========================================================================
+  // Function fence
+  // ==========================================================================
+
+  // A function number beyond the build is never fenced
+  function automatic logic func_fenced(input logic [NUM_FUNC_MAX-1:0] fence,
+                                       input logic [FUNC_W-1:0] func, input int unsigned num_func);
+    return (32'(func) < num_func) && fence[func];
+  endfunction
 
   /* verilator lint_on UNUSEDPARAM */
 

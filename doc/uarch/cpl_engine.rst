@@ -24,7 +24,7 @@ below.
      - P2 and P3, CQ state RAM and forwarding, wait lists, parking cap, CQE
        build
    * - ``hn_cpl_engine_walk``
-     - Fence walk
+     - Fence walk and parking cap walk
    * - ``hn_cpl_engine_write``
      - CQE job queue, AW and W registers, 32 outstanding writes, B handling
    * - ``hn_cpl_engine_coal``
@@ -55,6 +55,9 @@ The operations of the pipeline are listed below.
        itself until the last CQE parked before the deletion has been seen.
    * - Context event
      - ``qevt_i``. Create or delete a CQ, delete an SQ, clear a function.
+   * - Recap
+     - Parking cap walk. Decide the capped flag again from the parked count
+       and the function's current cap.
 
 2. Pipeline
 ===========
@@ -62,13 +65,13 @@ The operations of the pipeline are listed below.
 2.1 Stages
 ----------
 
-Operations are admitted at P0 in the priority order context event, ops
-queue, head update, completion, fence walk. The context event is taken in
+Operations are admitted at P0 in the priority order context event, ops queue,
+head update, completion, fence and cap walk. The context event is taken in
 every cycle its valid is high, and ``qevt_ready_o`` depends only on the
 ops-queue credit and on a running SQ deletion (section 4.1). At admission
 every operation reserves a place in each queue it may write (CQE jobs, freed
-tags, ops queue), so no stage after P0 ever stalls. A release, flush or
-rotate chain keeps its ops-queue place from one pass to the next.
+tags, ops queue), so no stage after P0 ever stalls. A release, flush or rotate
+chain keeps its ops-queue place from one pass to the next.
 
 .. list-table:: Stages
    :header-rows: 1
@@ -102,19 +105,19 @@ cycles.
 ----------------------
 
 The CQ state row (head, tail, phase, list tail, release pending and parked
-count) is read at P0 and written at P2. The RAM returns the old row when it
-is read in the cycle of a write to the same address, and an operation in P1
-was read before the write of the operation ahead of it. P1 therefore takes
-the row, in this order of priority, from the P2 write of the same cycle,
-from the write register that holds the P2 write of the cycle before, or from
-the RAM, and registers it for P2. This is the forwarding of the arbiter's slot
-RAM with one more stage between read and write. Two operations on one CQ in
-consecutive cycles see each other without a stall, and back-to-back CQEs to
-one CQ get consecutive tails. A head update followed by a completion sees the new
-head, and a completion parked just before a head update is released by it.
-After a pop, the new list head arrives from the link RAM in P3 and is
-forwarded to P0 and P2 in that cycle. A release whose noted head no longer
-matches in P2 puts itself back on the ops queue and reads again.
+count) is read at P0 and written at P2. The RAM returns the old row when it is
+read in the cycle of a write to the same address, and an operation in P1 was
+read before the write of the operation ahead of it. P1 therefore takes the
+row, in this order of priority, from the P2 write of the same cycle, from the
+write register that holds the P2 write of the cycle before, or from the RAM,
+and registers it for P2. This is the forwarding of the arbiter's slot RAM with
+one more stage between read and write. Two operations on one CQ in consecutive
+cycles see each other without a stall, and back-to-back CQEs to one CQ get
+consecutive tails. A head update followed by a completion sees the new head,
+and a completion parked just before a head update is released by it. After a
+pop, the new list head arrives from the link RAM in P3 and is forwarded to P0
+and P2 in that cycle. A release whose noted head no longer matches in P2 puts
+itself back on the ops queue and reads again.
 
 2.3 Parking and release
 -----------------------
@@ -137,10 +140,16 @@ posted, flushed or discarded. A rotation that links a CQE at the tail again
 leaves the count alone. At each change P2 decides the capped flag of the CQ
 again from the new count and the cap of the CQ's function, which is held in
 flops per function (``park_cap_cfg_i``, reset ``NUM_TAGS`` / 4). A cap of 0
-never caps. The flags of all CQs are one flop vector, driven on
+never caps. A new cap is stored at once and requests a walk for its function.
+The fence walk logic visits every CQ, one a cycle, and admits a recap
+operation for each valid CQ of the function with parked CQEs, at the lowest
+priority of admission. The recap reserves no queue place, reads the state row
+like every operation and sets the flag from the count in P2. ``cap_release_o``
+pulses in the P2 cycle that clears a flag, so the arbiter can look for SQs
+held on that CQ. The flags of all CQs are one flop vector, driven on
 ``cq_capped_o`` together with the SQ map on ``sq_cq_o``, so the arbiter can
-look up the CQ of the SQ at the head of a ready list. A CQ creation or
-deletion clears its flag and its count.
+look up the CQ of the SQ at the head of a ready list. A CQ creation clears its
+flag and its count, and a CQ deletion clears its flag.
 
 The flag is set in the cycle after the P2 of the parking that reaches the
 cap. The arbiter reads it in its stage two, so every pop that enters stage
@@ -165,14 +174,75 @@ the tag. Tags from the pipeline and from B responses are merged into the
 2.6 Coalescing
 --------------
 
-Each vector holds a count of events and a time in 100 us units, counted by a
-prescaler of 38,400 cycles. An event fires at once for the admin CQ's vector,
-for a vector with coalescing disabled, when THR or TIME of the function is 0,
-or when THR events are already held. Otherwise it is held. A scan visits one
-vector per cycle and fires a held vector once TIME prescaler ticks have
-passed since its first held event, which is between TIME - 1 and TIME units
-after it, plus at most ``NUM_VI`` cycles. The ``vec`` output register
-sends one event every 2 cycles at most.
+Each vector keeps its held count, its tick count and its function in flops,
+and the prescaler value at its first held event in the phase RAM. The
+prescaler runs free with a period of 38,400 cycles and ticks when it wraps.
+An event fires at once for the admin CQ's vector, for a vector with
+coalescing disabled, when THR or TIME of the function is 0, or when THR
+events are already held. Otherwise it is held. A first held event writes the
+prescaler value to the phase RAM and sets the tick count to 0, or to 1 when
+the prescaler wraps in that cycle.
+
+The time since the first held event is ticks x 38,400 + prescaler - phase.
+A vector is due once this reaches TIME x 38,400 - ``LEAD``, with ``LEAD`` =
+``NUM_VI`` + 6 cycles. A lead counter runs ``LEAD`` cycles ahead of the
+prescaler, modulo 38,400, with a flag that is set while it has wrapped and
+the prescaler has not. The vector is then due when its ticks plus the flag
+exceed TIME, or equal TIME with the lead counter at or above the phase, so
+no adder follows the RAM read. The time scan visits one vector per cycle in
+the stages below.
+
+.. list-table:: Time scan
+   :header-rows: 1
+   :widths: 10 90
+
+   * - Stage
+     - Work
+   * - S0
+     - Phase RAM read at the scan address, function of the vector
+   * - S1
+     - Ticks the vector will have in S2 compared with TIME (above, equal,
+       one below)
+   * - S2
+     - Phase registered from the RAM and compared with the lead counter,
+       held bit read, due flag
+   * - S3
+     - Fire into the ``vec`` output register
+
+A due vector in S3 waits while the output register is full, and the scan
+waits with it. The stages behind it keep their entries, and a tick during
+the wait moves the S2 tick compare up by one. ``ready_o`` is low while S3
+holds a due vector, so a fire from the scan never meets an event, and a B
+response waits until S3 is empty. An entry is dropped when its vector
+fires on an event or is cleared while it is in S2, when its function is
+cleared while it is in S3, and when a first held event of its vector is
+written at or after the RAM read of its phase. No vector therefore fires
+on the phase of an earlier hold.
+
+The window of a time fire is given below. It is counted from the B
+handshake on ``b_i`` that raised the first held event to the rise of
+``vec_valid_o``, while ``vec_ready_i`` stays high and no other message is
+sent in the meantime.
+
+.. list-table:: Time fire window at the unit
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Bound
+     - Cycles
+   * - Earliest
+     - TIME x 38,400 - (``NUM_VI`` + 4)
+   * - Latest
+     - TIME x 38,400 - 5
+
+Each message sent while the vector is due holds S3 for one cycle, and each
+cycle that ``vec_ready_i`` is low while a message waits holds it for one
+more, so the fire is later by that many cycles. The 5 cycles left before
+TIME units are for the B register of the host master mux (1 cycle) and for
+the MSI-X unit, which must raise ``msix_valid_o`` within 4 cycles of the
+rise of ``vec_valid_o``, including the wake of its gated clock. This
+gives the window of section 6.4 of the specification. The ``vec`` output
+register sends one event every 2 cycles at most.
 
 3. Memories
 ===========
@@ -211,7 +281,11 @@ The arrays are listed below for the large build.
      - Flops
    * - Coalescing
      - 514 x 25 and 64 x 16
-     - Flops
+     - Flops: held bit, held count, ticks, function and disable bit of each
+       vector, THR and TIME of each function
+   * - Coalescing phase
+     - 514 x 16
+     - 1R1W: prescaler value at the first held event, read by the time scan
    * - Outstanding writes
      - 32 x 38
      - Flops
@@ -321,6 +395,3 @@ The items below are not built.
 - The unit has not been synthesized or timed.
 - The SQ map (514 x 14) stays in flops. Moving it to RAM would put its
   read one stage ahead of admission.
-- A new parking cap is applied to a CQ only at its next count change, so a
-  CQ capped under the old cap stays capped until a CQE of it is parked or
-  leaves the wait list.

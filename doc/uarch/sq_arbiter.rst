@@ -48,8 +48,10 @@ ready depends on its own fill level only.
        valid, live, unlisted and its tail differs from its fetch head.
    * - 4
      - Tail event
-     - The tail is written. A valid, live, unlisted slot whose new tail
-       differs from its fetch head is pushed on its list.
+     - The tail is written. A valid, live, unlisted slot that is not held
+       aside and whose new tail differs from its fetch head is pushed on its
+       list. A held slot keeps its new tail and returns only by a return
+       operation.
 
 2. Pipeline
 ===========
@@ -58,11 +60,13 @@ The stages are listed below. Stage one reads the slot flags from flops and
 registers them, and starts the read of the slot row (tail, fetch head, size
 and qid) in the slot RAM. Stage two writes the flags and the whole row back.
 When stage two writes the same slot in the cycle of a stage one read, its
-flags are forwarded at once, and its row is registered and used in place of
-the RAM data in the next cycle, because the RAM returns the old row on that
-collision. A function clear in stage two clears the listed and valid bits of
-a slot of that function on the way. An operation therefore always sees the
-state left by the one before it.
+flags and its row are registered and used in place of the flags and the RAM
+data in the next cycle, because the RAM returns the old row on that
+collision. A function clear in stage two is registered in the same way and
+clears the listed and valid bits of a slot of that function when the slot
+reaches stage two. An operation therefore always sees the state left by the
+one before it. No result of stage two reaches the stage one read in the same
+cycle, so the burst size stays off the flag and RAM address paths.
 
 .. list-table:: Pipeline stages
    :header-rows: 1
@@ -78,8 +82,9 @@ state left by the one before it.
        the pop request. The function is held from here on.
    * - One
      - Operation select. Slot flags, slot RAM and link RAM are read with
-       the slot. For a pop the slot is the list head, forwarded from a push
-       onto the empty list in stage two.
+       the slot. For a pop the slot is the list head. A pop of an empty list
+       waits one cycle while stage two holds a tail event, which may push
+       onto that list, and tail events wait with it.
    * - Two
      - List heads and tails are read, the burst size is computed, and slot
        and list state are written. Grant and reservation are loaded
@@ -167,8 +172,12 @@ queue size. The reservation carries the same count.
 
 The CQ of s is looked up in stage one from ``sq_cq_i`` and registered, and
 its ``cq_capped_i`` bit is read in stage two, in parallel with the slot RAM
-read. A slot held aside is on no list, so it costs no pop until it returns.
-A return scan visits one slot a cycle, all ``NUM_VQ`` slots in turn. It
+read. A slot held aside is on no list, and tail events do not push it, so
+it costs no pop until it returns. The completion engine pulses
+``cap_release`` when it clears a capped bit. The top keeps the request in a
+flop on the free-running clock, wakes the fetch side with it and passes it
+to the arbiter in the first cycle its clock runs. The arbiter then runs one
+pass of the return scan, which visits every slot once, one a cycle. It
 registers the held bit and the CQ of the slot, reads the CQ's capped bit in
 the next cycle, and queues a return operation for a held slot whose CQ is no
 longer capped. The return waits in its own register, ahead of tail events,
@@ -226,18 +235,21 @@ one cycle.
 ==========================
 
 Operations on one slot take effect in the order they enter stage one. Slot
-state written in stage two is forwarded to stage one, and a link written in
-stage two is forwarded to a read of the same address in stage one.
-A push onto an empty list in stage two is forwarded to a pop of that list in
-stage one. A tail event that meets the grant of the last entries of its SQ
-sees the new fetch head and pushes the SQ again. Two tail events to one empty
+state written in stage two is forwarded to the next operation on the slot,
+and a link written in stage two is forwarded to a read of the same address
+in stage one. A pop of an empty list does not enter stage one in a cycle in
+which stage two holds a tail event, because that event may push onto the
+list. No tail event enters in that cycle either, so the pop enters in the
+next one with the list head written. A tail event that meets the grant of
+the last entries of its SQ sees the new fetch head and pushes the SQ again. Two tail events to one empty
 SQ push it once, because the second sees the listed bit. Every valid,
 live slot whose tail differs from its fetch head is listed. This invariant
 is asserted on every write of stage two, which is the only place a tail, a
 fetch head or a listed bit changes, because the pointers sit in RAM. A
 function clear only drops valid bits, which keeps it. A slot held aside by
 the parking cap is the one exception: it is valid and live with entries but
-not listed, and its held bit is asserted instead.
+not listed, and its held bit is set instead. Every valid, live slot with
+entries is therefore listed or held, and never both.
 
 A deletion of a held slot sends ``unlinked`` at once and clears its held
 bit, as for any slot that is not listed. A function clear clears the held
@@ -249,8 +261,8 @@ bits of the function with its listed bits.
 ``idle_o`` is high when every ready list is empty, the tail queue, both
 pipeline stages, the pick, the pop request, the grant, reservation, unlink
 and return registers are empty, no unlink report is pending, no function is
-held and no slot is held aside by the parking cap. A held slot keeps the
-unit awake so that the return scan sees its CQ leave the cap. A
+held and no pass of the return scan is running. A slot held aside does not
+keep the unit awake, because the release request of section 4 wakes it. A
 listed SQ keeps the unit awake even while its function has no room, because a
 change of room does not wake the unit.
 
@@ -263,6 +275,6 @@ when two functions are granted within it, because the hold covers only each
 function's own reservations.
 
 Synthesis of the unit alone at the slow corner meets 2.6 ns with the
-layout estimate, with the latest path from the slot RAM read through the
-burst size and the listed bit forwarded to stage one. The figures are in the
+layout estimate, with the latest path from the pop request through the list
+head and the slot flag read to stage one. The figures are in the
 timing report.
