@@ -19,7 +19,7 @@
   // ==========================================================================
 
   // Slots of identifiers 0 to count - 1 of one function, each mapped and unique
-  task check_map(int unsigned func, int unsigned count, ref bit [31:0] owner[int unsigned]);
+  task many_check_map(int unsigned func, int unsigned count, ref bit [31:0] owner[int unsigned]);
     bit [31:0] data;
     for (int unsigned qid = 0; qid <= count; qid++) begin
       query(hn_pkg::RSC_QUERY_MAP, func, hn_pkg::RSC_VQ, qid, data);
@@ -90,9 +90,9 @@
 
     // Every identifier on a slot of its own
     model.step = "map of 402 primary identifiers";
-    check_map(0, QidEnd, owner);
-    check_map(1, VfVq, owner);
-    check_map(2, VfVq, owner);
+    many_check_map(0, QidEnd, owner);
+    many_check_map(1, VfVq, owner);
+    many_check_map(2, VfVq, owner);
     for (int unsigned qid = 0; qid < hn_pkg::PF_PRIV_VQ; qid++) begin
       if (!owner.exists(qid) || owner[qid] != qid)
         model.fail($sformatf("private slot %0d is not identifier %0d of the primary", qid, qid));
@@ -157,87 +157,87 @@
   // Quarantine of reclaimed firmware tags
   // ==========================================================================
 
-  localparam byte unsigned LateMarker = 8'h3c;
+  localparam byte unsigned QuarMarker = 8'h3c;
 
-  int          watch_func         = -1;
-  int          watch_tag          = -1;
-  int unsigned tag_uses           [int unsigned];
-  longint      watch_tag_cycles   [$];
-  bit          late_watch;
-  int          late_handle        = -1;
-  int unsigned late_marker_beats;
-  int unsigned late_buf_reads;
+  int          quar_func         = -1;
+  int          quar_tag          = -1;
+  int unsigned quar_uses           [int unsigned];
+  longint      quar_tag_cycles   [$];
+  bit          quar_late_on;
+  int          quar_handle        = -1;
+  int unsigned quar_marker_beats;
+  int unsigned quar_buf_reads;
 
   // Back-end commands per tag of the watched function, and every use of the watched tag
-  task be_cmd_monitor();
+  task quar_cmd_monitor();
     forever begin
       @(posedge vif.clk);
       if (!vif.rst_n || !(vif.be_cmd_valid && vif.be_cmd_ready)) continue;
-      if (int'(vif.be_cmd.func) == watch_func) tag_uses[vif.be_cmd.tag]++;
-      if (int'(vif.be_cmd.tag) == watch_tag) watch_tag_cycles.push_back(model.cycle);
+      if (int'(vif.be_cmd.func) == quar_func) quar_uses[vif.be_cmd.tag]++;
+      if (int'(vif.be_cmd.tag) == quar_tag) quar_tag_cycles.push_back(model.cycle);
     end
   endtask
 
   // Host writes carrying the late transfer's data, and buffer reads of its handle
-  task late_monitor();
+  task quar_late_monitor();
     int unsigned hits;
     forever begin
       @(posedge vif.clk);
-      if (!vif.rst_n || !late_watch) continue;
-      if (vif.be_buf_rd_valid && vif.be_buf_rd_ready && int'(vif.be_buf_rd.handle) == late_handle)
-        late_buf_reads++;
+      if (!vif.rst_n || !quar_late_on) continue;
+      if (vif.be_buf_rd_valid && vif.be_buf_rd_ready && int'(vif.be_buf_rd.handle) == quar_handle)
+        quar_buf_reads++;
       if (vif.m_wvalid && vif.m_wready) begin
         hits = 0;
         for (int i = 0; i < 32; i++) begin
-          if (vif.m_wstrb[i] && vif.m_wdata[8*i+:8] == LateMarker) hits++;
+          if (vif.m_wstrb[i] && vif.m_wdata[8*i+:8] == QuarMarker) hits++;
         end
-        if (hits >= 8) late_marker_beats++;
+        if (hits >= 8) quar_marker_beats++;
       end
     end
   endtask
 
   // Runs of the marker in host pages of one function
-  function int unsigned marker_runs(int unsigned func);
+  function int unsigned quar_marker_runs(int unsigned func);
     int unsigned run;
-    marker_runs = 0;
+    quar_marker_runs = 0;
     foreach (mem.page_region[page]) begin
       if (mem.page_region[page].func != int'(func)) continue;
       run = 0;
       for (longint unsigned a = page << 12; a < (page << 12) + 4096; a++) begin
-        run = (mem.rd8(a) == LateMarker) ? run + 1 : 0;
-        if (run == 8) marker_runs++;
+        run = (mem.rd8(a) == QuarMarker) ? run + 1 : 0;
+        if (run == 8) quar_marker_runs++;
       end
     end
   endfunction
 
-  function int unsigned fewest_uses(output int unsigned tags);
-    fewest_uses = '1;
-    tags = tag_uses.size();
-    foreach (tag_uses[t]) if (tag_uses[t] < fewest_uses) fewest_uses = tag_uses[t];
-    if (tags == 0) fewest_uses = 0;
+  function int unsigned quar_fewest_uses(output int unsigned tags);
+    quar_fewest_uses = '1;
+    tags = quar_uses.size();
+    foreach (quar_uses[t]) if (quar_uses[t] < quar_fewest_uses) quar_fewest_uses = quar_uses[t];
+    if (tags == 0) quar_fewest_uses = 0;
   endfunction
 
   // Late transfer toward the host and late CQ creation for a reclaimed command, with
   // both go writes issued back to back. The transfer buffer holds the marker.
-  task late_requests(hn_tb_fw_cmd cmd, output bit [31:0] xfer_status,
+  task quar_late_requests(hn_tb_fw_cmd cmd, output bit [31:0] xfer_status,
                      output bit [31:0] qcmd_status);
     hn_tb_be_chunk chunk;
     hn_tb_region   queue;
     int unsigned   polls;
     do begin
-      late_handle = backend.alloc_handle();
-      if (late_handle < 0) @(posedge vif.clk);
-    end while (late_handle < 0);
+      quar_handle = backend.alloc_handle();
+      if (quar_handle < 0) @(posedge vif.clk);
+    end while (quar_handle < 0);
     chunk                         = new();
     chunk.tag                     = cmd.tag;
     chunk.bytes                   = 512;
     chunk.firmware                = 1;
-    backend.chunk_of[late_handle] = chunk;
-    for (int unsigned i = 0; i < 512; i++) backend.buf_write_byte(late_handle, i, LateMarker);
+    backend.chunk_of[quar_handle] = chunk;
+    for (int unsigned i = 0; i < 512; i++) backend.buf_write_byte(quar_handle, i, QuarMarker);
     queue = mem.alloc(cmd.func, 4096, REGION_CQ, 1);
     fw.seq.get();
     fw.wr(hn_regs_pkg::FW_XFER_TAG, (cmd.gen << hn_regs_pkg::GEN_LSB) | cmd.tag);
-    fw.wr(hn_regs_pkg::FW_XFER_HANDLE, late_handle);
+    fw.wr(hn_regs_pkg::FW_XFER_HANDLE, quar_handle);
     fw.wr(hn_regs_pkg::FW_XFER_OFFSET, 0);
     fw.wr(hn_regs_pkg::FW_XFER_LEN, 128);
     fw.wr(hn_regs_pkg::FW_XFER_TOTAL, 4096);
@@ -251,7 +251,7 @@
     fw.wr(hn_regs_pkg::FW_QCMD_ATTR,
           (32'h1 << hn_regs_pkg::QCMD_PC_BIT) | (32'h1 << hn_regs_pkg::QCMD_IEN_BIT));
 
-    late_watch = 1;
+    quar_late_on = 1;
     fw.wr(hn_regs_pkg::FW_XFER_GO, 32'h1);
     fw.wr(hn_regs_pkg::FW_QCMD_GO, 32'h1);
     polls = 0;
@@ -269,8 +269,8 @@
           (32'h1 << hn_regs_pkg::IRQ_XFER_BIT) | (32'h1 << hn_regs_pkg::IRQ_QCMD_BIT));
     fw.seq.put();
     repeat (2000) @(posedge vif.clk);
-    late_watch = 0;
-    backend.free_handle(late_handle);
+    quar_late_on = 0;
+    backend.free_handle(quar_handle);
   endtask
 
   // VF 3's Identify is held by firmware across an FLR of VF 3. Its tag stays out of use
@@ -298,8 +298,8 @@
     longint             ack_cycle;
     longint             start;
     fork
-      be_cmd_monitor();
-      late_monitor();
+      quar_cmd_monitor();
+      quar_late_monitor();
     join_none
     fw.evt_ack = 1;
     fw.assign_vf(3, 2, 1);
@@ -328,7 +328,7 @@
     if (fw.held_cmds.size() == 0) model.fatal("firmware never received VF 3's Identify");
     held = fw.held_cmds[0];
     fw.ack_hold[held.tag] = 1;
-    watch_tag = held.tag;
+    quar_tag = held.tag;
     $display("[%0d] Identify of VF 3 held by firmware on tag %0d generation %0d", model.cycle,
              held.tag, held.gen);
 
@@ -338,7 +338,7 @@
     seen_reclaim = fw.count_events(hn_pkg::EVT_FUNC_RESET, 3);
     flr_cycle = model.cycle;
     mbox_at_flr = fw.mbox_log.size();
-    watch_tag_cycles.delete();
+    quar_tag_cycles.delete();
     flr(3, cycles);
     $display("[%0d] FLR of VF 3 took %0d cycles", model.cycle, cycles);
     check_quiet(3, "FLR");
@@ -361,15 +361,15 @@
 
     // VF 5 reuses every tag it gets
     model.step = "VF 5 reuses its tags";
-    watch_func = 5;
-    tag_uses.delete();
+    quar_func = 5;
+    quar_uses.delete();
     start = model.cycle;
     fork
       load(vf5, 1, 30, 1, 8'h02);
     join_none
     do begin
       repeat (1000) @(posedge vif.clk);
-      fewest = fewest_uses(tags);
+      fewest = quar_fewest_uses(tags);
     end while (fewest < Reuses && model.cycle - start < ReuseBudget);
     $display("[%0d] VF 5 ran %0d tags in %0d cycles, each at least %0d times", model.cycle, tags,
              model.cycle - start, fewest);
@@ -377,14 +377,14 @@
       model.fail($sformatf("VF 5 used some of its %0d tags only %0d times in %0d cycles", tags,
                            fewest, ReuseBudget));
     end
-    if (tag_uses.exists(held.tag)) begin
+    if (quar_uses.exists(held.tag)) begin
       model.fail($sformatf("VF 5 got quarantined tag %0d %0d times before the acknowledgement",
-                           held.tag, tag_uses[held.tag]));
+                           held.tag, quar_uses[held.tag]));
     end
 
     // Late transfer and queue creation for the reclaimed command
     model.step = "late firmware requests for the reclaimed Identify";
-    late_requests(held, xfer_status, qcmd_status);
+    quar_late_requests(held, xfer_status, qcmd_status);
     $display("[%0d] late transfer status %h, late queue command status %h", model.cycle,
              xfer_status, qcmd_status);
     if (!xfer_status[hn_regs_pkg::XFER_REFUSED_BIT] || xfer_status[hn_regs_pkg::XFER_DONE_BIT])
@@ -393,13 +393,13 @@
     if (!qcmd_status[hn_regs_pkg::QCMD_REFUSED_BIT])
       model.fail($sformatf("late queue creation for reclaimed tag %0d ends with status %h",
                            held.tag, qcmd_status));
-    if (late_buf_reads != 0 || late_marker_beats != 0) begin
+    if (quar_buf_reads != 0 || quar_marker_beats != 0) begin
       model.fail($sformatf("late transfer read its buffer %0d times and wrote %0d host beats",
-                           late_buf_reads, late_marker_beats));
+                           quar_buf_reads, quar_marker_beats));
     end
-    if (marker_runs(5) != 0 || marker_runs(3) != 0) begin
+    if (quar_marker_runs(5) != 0 || quar_marker_runs(3) != 0) begin
       model.fail($sformatf("late transfer data found in host memory of VF 5 (%0d) or VF 3 (%0d)",
-                           marker_runs(5), marker_runs(3)));
+                           quar_marker_runs(5), quar_marker_runs(3)));
     end
 
     // The tag is given out again only after the acknowledgement
@@ -410,10 +410,10 @@
 
     // A repeated acknowledgement is dropped without PSLVERR
     fw.wr(hn_regs_pkg::FW_EVT_ACK, 32'({4'(held.gen), 10'(held.tag)}));
-    foreach (watch_tag_cycles[i]) begin
-      if (watch_tag_cycles[i] > flr_cycle && watch_tag_cycles[i] <= ack_cycle) begin
+    foreach (quar_tag_cycles[i]) begin
+      if (quar_tag_cycles[i] > flr_cycle && quar_tag_cycles[i] <= ack_cycle) begin
         model.fail($sformatf("back-end command on tag %0d at cycle %0d, before its acknowledgement",
-                             held.tag, watch_tag_cycles[i]));
+                             held.tag, quar_tag_cycles[i]));
         break;
       end
     end
@@ -424,14 +424,14 @@
       end
     end
     waited = 0;
-    while (!(watch_tag_cycles.size() != 0 && watch_tag_cycles[$] > ack_cycle) &&
+    while (!(quar_tag_cycles.size() != 0 && quar_tag_cycles[$] > ack_cycle) &&
            waited < ReturnBudget) begin
       @(posedge vif.clk);
       waited++;
     end
-    if (watch_tag_cycles.size() != 0 && watch_tag_cycles[$] > ack_cycle) begin
+    if (quar_tag_cycles.size() != 0 && quar_tag_cycles[$] > ack_cycle) begin
       $display("[%0d] tag %0d back on the back end %0d cycles after its acknowledgement",
-               model.cycle, held.tag, watch_tag_cycles[$] - ack_cycle);
+               model.cycle, held.tag, quar_tag_cycles[$] - ack_cycle);
     end else begin
       model.fail($sformatf("tag %0d not used in %0d cycles after its acknowledgement", held.tag,
                            ReturnBudget));
@@ -451,26 +451,26 @@
 
   localparam int unsigned ParkCap = 16;
   localparam int unsigned ParkTagLimit = 64;
-  localparam int unsigned StuckSqs = 15;
-  localparam int unsigned StuckPerSq = 6;
-  localparam int unsigned FreeSq = 16;
-  localparam int unsigned FreeDepth = 16;
-  localparam longint RateWindow = 20000;
+  localparam int unsigned ParkStuckSqs = 15;
+  localparam int unsigned ParkStuckPerSq = 6;
+  localparam int unsigned ParkFreeSq = 16;
+  localparam int unsigned ParkFreeDepth = 16;
+  localparam longint ParkRateWindow = 20000;
 
   hn_tb_host   park_vf;
   hn_tb_cmd    park_stuck   [$];
-  hn_tb_cmd    stream_log   [$];
-  bit          stream_stop;
-  int unsigned stream_running;
-  real         rate_alone;
-  real         rate_stuck;
+  hn_tb_cmd    park_log   [$];
+  bit          park_stop;
+  int unsigned park_running;
+  real         park_rate_alone;
+  real         park_rate_stuck;
 
   // Single-block reads kept at a fixed depth on one SQ until stopped
-  task stream(hn_tb_host h, int unsigned sqid, int unsigned depth);
+  task park_stream(hn_tb_host h, int unsigned sqid, int unsigned depth);
     hn_tb_cmd open_q[$];
     hn_tb_cmd cmd;
-    stream_running++;
-    while (!stream_stop) begin
+    park_running++;
+    while (!park_stop) begin
       for (int i = open_q.size() - 1; i >= 0; i--) begin
         if (open_q[i].completed) begin
           h.release_cmd(open_q[i]);
@@ -484,34 +484,34 @@
       cmd = h.io_cmd(sqid, 8'h02, 512, PRP_SINGLE, 4 * ($urandom % 896));
       h.submit(cmd);
       open_q.push_back(cmd);
-      stream_log.push_back(cmd);
+      park_log.push_back(cmd);
     end
     foreach (open_q[i]) h.wait_done(open_q[i]);
-    stream_running--;
+    park_running--;
   endtask
 
-  task stop_stream();
-    stream_stop = 1;
-    while (stream_running != 0) @(posedge vif.clk);
-    stream_stop = 0;
+  task park_stop_stream();
+    park_stop = 1;
+    while (park_running != 0) @(posedge vif.clk);
+    park_stop = 0;
   endtask
 
   // Commands of the stream per 1,000 cycles over one window
-  task stream_rate(output real rate);
+  task park_rate(output real rate);
     longint      from;
     int unsigned count;
     from = model.cycle;
-    repeat (RateWindow) @(posedge vif.clk);
+    repeat (ParkRateWindow) @(posedge vif.clk);
     count = 0;
-    foreach (stream_log[i]) begin
-      if (stream_log[i].completed && stream_log[i].cpl_cycle >= from &&
-          stream_log[i].cpl_cycle < from + RateWindow)
+    foreach (park_log[i]) begin
+      if (park_log[i].completed && park_log[i].cpl_cycle >= from &&
+          park_log[i].cpl_cycle < from + ParkRateWindow)
         count++;
     end
-    rate = 1000.0 * count / RateWindow;
+    rate = 1000.0 * count / ParkRateWindow;
   endtask
 
-  function void count_stuck(output int unsigned dispatched, output int unsigned posted);
+  function void park_count_stuck(output int unsigned dispatched, output int unsigned posted);
     dispatched = 0;
     posted = 0;
     foreach (park_stuck[i]) begin
@@ -529,7 +529,7 @@
     int unsigned        posted;
     int unsigned        dispatched_after;
     hn_tb_cmd           cmd;
-    fw.assign_vf(1, FreeSq + 1, 3);
+    fw.assign_vf(1, ParkFreeSq + 1, 3);
     park_vf = host_of(1);
     park_vf.enable();
     fw.wr(hn_regs_pkg::FW_FUNC_SEL, 1);
@@ -547,36 +547,36 @@
     fw.wr(hn_regs_pkg::FW_CFG_APPLY, 32'h1 << hn_regs_pkg::APPLY_PARK_BIT);
     set_tag_limit(1, ParkTagLimit);
     park_vf.create_cq(1, 16, 1, 1);
-    for (int unsigned q = 1; q <= StuckSqs; q++) park_vf.create_sq(q, 16, 1);
+    for (int unsigned q = 1; q <= ParkStuckSqs; q++) park_vf.create_sq(q, 16, 1);
     park_vf.create_cq(2, 64, 2, 1);
-    park_vf.create_sq(FreeSq, 32, 2);
+    park_vf.create_sq(ParkFreeSq, 32, 2);
     park_vf.hold_cq[1] = 1;
 
     // SQ 16 alone
     model.step = "SQ 16 alone";
     fork
-      stream(park_vf, FreeSq, FreeDepth);
+      park_stream(park_vf, ParkFreeSq, ParkFreeDepth);
     join_none
     repeat (3000) @(posedge vif.clk);
-    stream_rate(rate_alone);
+    park_rate(park_rate_alone);
 
     // CQ 1 fills and reaches its cap
     model.step = "CQ 1 stuck at its parking cap";
     park_stuck.delete();
-    for (int unsigned n = 0; n < StuckPerSq; n++) begin
-      for (int unsigned q = 1; q <= StuckSqs; q++) begin
+    for (int unsigned n = 0; n < ParkStuckPerSq; n++) begin
+      for (int unsigned q = 1; q <= ParkStuckSqs; q++) begin
         cmd = park_vf.io_cmd(q, (n % 2) ? 8'h00 : 8'h02, 512, PRP_SINGLE, 0);
         park_vf.submit(cmd);
         park_stuck.push_back(cmd);
       end
     end
     repeat (6000) @(posedge vif.clk);
-    count_stuck(dispatched, posted);
-    stream_rate(rate_stuck);
-    count_stuck(dispatched_after, posted);
+    park_count_stuck(dispatched, posted);
+    park_rate(park_rate_stuck);
+    park_count_stuck(dispatched_after, posted);
     $display(
         "[%0d] %s: SQ 16 completes %0.2f commands per 1000 cycles alone and %0.2f with CQ 1 stuck (%0d of %0d stuck commands dispatched, %0d posted, %0d parked)",
-        model.cycle, cfg.test_name, rate_alone, rate_stuck, dispatched_after, park_stuck.size(),
+        model.cycle, cfg.test_name, park_rate_alone, park_rate_stuck, dispatched_after, park_stuck.size(),
         posted, dispatched_after - posted);
     if (posted != 15) begin
       model.fail($sformatf("%0d CQEs written to a 16-entry CQ whose head never moved", posted));
@@ -605,13 +605,13 @@
 
   task test_park_cap_rate();
     park_setup();
-    if (rate_stuck < 0.5 * rate_alone) begin
+    if (park_rate_stuck < 0.5 * park_rate_alone) begin
       model.fail($sformatf(
                  "SQ 16 completes %0.2f commands per 1000 cycles with CQ 1 stuck, under half its %0.2f alone",
-                 rate_stuck, rate_alone));
+                 park_rate_stuck, park_rate_alone));
     end
     park_release();
-    stop_stream();
+    park_stop_stream();
   endtask
 
   // Every parked CQE is posted once, in CQ 1's order, then SQs 1 to 15 run again
@@ -636,8 +636,8 @@
       model.fail($sformatf("CQ 1 ends at tail %0d phase %0b after %0d CQEs", cq.tail, cq.phase,
                            park_stuck.size()));
     end
-    running = StuckSqs;
-    for (int unsigned q = 1; q <= StuckSqs; q++) begin
+    running = ParkStuckSqs;
+    for (int unsigned q = 1; q <= ParkStuckSqs; q++) begin
       automatic int unsigned sq = q;
       fork
         begin
@@ -647,7 +647,7 @@
       join_none
     end
     while (running != 0) @(posedge vif.clk);
-    stop_stream();
+    park_stop_stream();
   endtask
 
   // SQs 1 to 15 and CQ 1 deleted through the admin queue while CQ 1 is capped
@@ -655,7 +655,7 @@
     int unsigned seen_db;
     park_setup();
     model.step = "delete SQs 1 to 15 and CQ 1 while capped";
-    for (int unsigned q = 1; q <= StuckSqs; q++) begin
+    for (int unsigned q = 1; q <= ParkStuckSqs; q++) begin
       park_vf.delete_sq(q);
       forget_sq(1, q);
     end
@@ -669,8 +669,8 @@
     model.step = "SQ 16 and a new SQ 1 on CQ 2";
     park_vf.create_sq(1, 32, 2);
     traffic(park_vf, 1, 60, 16, 4);
-    stop_stream();
-    traffic(park_vf, FreeSq, 40, 16, 4);
+    park_stop_stream();
+    traffic(park_vf, ParkFreeSq, 40, 16, 4);
     $display("[%0d] %s: %0d commands of SQ 16 completed in all", model.cycle, cfg.test_name,
-             stream_log.size());
+             park_log.size());
   endtask
