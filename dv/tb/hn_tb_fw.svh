@@ -44,7 +44,7 @@ class hn_tb_fw;
   hn_tb_fw_cmd     held_cmds                 [$];
 
   // Acknowledgement of EVT_FUNC_RESET, held back for the tags a test names
-  bit              evt_ack;
+  bit              evt_ack                        = 1;
   bit              ack_hold[int unsigned];
   bit        [15:0] acks_waiting              [$];
 
@@ -383,6 +383,7 @@ class hn_tb_fw;
             held_cmds[i].gen == evt.info[13:10])
           held_cmds.delete(i);
       end
+      // The tag stays quarantined until the event is acknowledged
       if (evt_ack) ack_reset(evt.info);
     end
     // Doorbell errors complete a held Asynchronous Event Request of the function
