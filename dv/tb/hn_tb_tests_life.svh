@@ -168,6 +168,20 @@
   int unsigned quar_marker_beats;
   int unsigned quar_buf_reads;
 
+  bit          quar_admin_stop;
+
+  // Get Features every 2,000 cycles, so admin commands draw tags from the same free list
+  task quar_admin_load(hn_tb_host h);
+    hn_tb_cmd cmd;
+    while (!quar_admin_stop) begin
+      cmd = h.admin_cmd(8'h0a);
+      cmd.sqe_dw[10] = 8'h07;
+      h.admin(cmd);
+      repeat (2000) @(posedge vif.clk);
+    end
+    quar_admin_stop = 0;
+  endtask
+
   // Back-end commands per tag of the watched function, and every use of the watched tag
   task quar_cmd_monitor();
     forever begin
@@ -366,11 +380,14 @@
     start = model.cycle;
     fork
       load(vf5, 1, 30, 1, 8'h02);
+      quar_admin_load(vf5);
     join_none
     do begin
       repeat (1000) @(posedge vif.clk);
       fewest = quar_fewest_uses(tags);
     end while (fewest < Reuses && model.cycle - start < ReuseBudget);
+    quar_admin_stop = 1;
+    while (quar_admin_stop) @(posedge vif.clk);
     $display("[%0d] VF 5 ran %0d tags in %0d cycles, each at least %0d times", model.cycle, tags,
              model.cycle - start, fewest);
     if (fewest < Reuses) begin
@@ -417,6 +434,8 @@
         break;
       end
     end
+    $display("[%0d] %0d mailbox entries between the FLR and the acknowledgement", model.cycle,
+             mbox_at_ack - mbox_at_flr);
     for (int unsigned i = mbox_at_flr; i < mbox_at_ack; i++) begin
       if (fw.mbox_log[i].tag == held.tag) begin
         model.fail($sformatf("mailbox entry of function %0d on tag %0d before its acknowledgement",
