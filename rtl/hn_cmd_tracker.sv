@@ -160,6 +160,7 @@ module hn_cmd_tracker
   trk_row_t chk_row;
   tag_t     join_head;
   trk_row_t join_row;
+  trk_row_t mb_fire_row;
 
   hn_cmd_tracker_state #(
       .NUM_TAGS(NUM_TAGS)
@@ -188,7 +189,8 @@ module hn_cmd_tracker
       .chk_tag_i    (gen_chk_i.tag),
       .chk_row_o    (chk_row),
       .join_tag_i   (join_head),
-      .join_row_o   (join_row)
+      .join_row_o   (join_row),
+      .mb_fire_row_o(mb_fire_row)
   );
 
   // ==========================================================================
@@ -328,45 +330,45 @@ module hn_cmd_tracker
   // Event arbiter and event stage
   // ==========================================================================
 
-  logic                xfer_room;
-  logic                stray_room;
-  logic                inval_room;
-  logic                need_valid;
-  tag_t                need_tag;
-  logic                need_take;
-  logic                tout_valid;
-  tag_t                tout_tag;
-  gen_t                tout_gen;
-  logic                tout_take;
-  logic [NUM_FUNC-1:0] abort_out;
-  logic [NUM_FUNC-1:0] reclaim_mask;
-  logic [NUM_FUNC-1:0] release_mask;
-  logic                ev_valid;
-  logic                ev_is_xfer;
-  logic                ev_is_start;
-  logic                ev_is_done;
-  logic                ev_may_free;
-  func_t               ev_func;
-  status_t             ev_status;
-  logic [31:0]         ev_dw0;
-  be_xfer_t            ev_xfer;
-  logic                ev_free;
-  logic                ev_push;
-  logic                ev_inval;
-  logic                ev_quar_inc;
-  logic                ev_quar_dec;
-  logic                ev_join;
-  logic                ev_sts_we;
-  logic                ev_xfer_push;
-  logic                ev_xfer_failed;
-  logic                ev_xfer_stray;
-  logic                ev_start_stray;
-  logic                ev_stray_retire;
-  logic                ev_func_abort;
-  logic                ev_func_ack;
-  be_abort_t           abt_head;
-  logic                abt_empty;
-  logic                abt_pop;
+  logic                     xfer_room;
+  logic                     stray_room;
+  logic                     inval_room;
+  logic                     need_valid;
+  tag_t                     need_tag;
+  logic                     need_take;
+  logic                     tout_valid;
+  tag_t                     tout_tag;
+  gen_t                     tout_gen;
+  logic                     tout_take;
+  logic      [NUM_FUNC-1:0] abort_out;
+  logic      [NUM_FUNC-1:0] reclaim_mask;
+  logic      [NUM_FUNC-1:0] release_mask;
+  logic                     ev_valid;
+  logic                     ev_is_xfer;
+  logic                     ev_is_start;
+  logic                     ev_is_done;
+  logic                     ev_may_free;
+  func_t                    ev_func;
+  status_t                  ev_status;
+  logic      [        31:0] ev_dw0;
+  be_xfer_t                 ev_xfer;
+  logic                     ev_free;
+  logic                     ev_push;
+  logic                     ev_inval;
+  logic                     ev_quar_inc;
+  logic                     ev_quar_dec;
+  logic                     ev_join;
+  logic                     ev_sts_we;
+  logic                     ev_xfer_push;
+  logic                     ev_xfer_failed;
+  logic                     ev_xfer_stray;
+  logic                     ev_start_stray;
+  logic                     ev_stray_retire;
+  logic                     ev_func_abort;
+  logic                     ev_func_ack;
+  be_abort_t                abt_head;
+  logic                     abt_empty;
+  logic                     abt_pop;
 
   hn_cmd_tracker_event #(
       .NUM_FUNC(NUM_FUNC)
@@ -576,7 +578,7 @@ module hn_cmd_tracker
 
   // The fullness flag is not needed beside the count
   /* verilator lint_off PINCONNECTEMPTY */
-  hn_cmd_tracker_fifo #(
+  hn_fifo #(
       .DEPTH(INVAL_DEPTH),
       .WIDTH($bits(inval_t))
   ) u_inval_fifo (
@@ -611,11 +613,11 @@ module hn_cmd_tracker
   // Records, completion build and timeout scan
   // ==========================================================================
 
-  logic               scan_live;
-  logic               join_busy;
-  logic               tout_busy;
-  logic               sq_dec;
-  slot_t              sq_dec_slot;
+  logic  scan_live;
+  logic  join_busy;
+  logic  tout_busy;
+  logic  sq_dec;
+  slot_t sq_dec_slot;
 
   assign scan_live = scan_row.busy && (scan_row.bedisp || scan_row.fwheld) && !scan_row.aer
                    && !scan_row.done && !scan_row.tout;
@@ -666,14 +668,14 @@ module hn_cmd_tracker
   // Fields each reader leaves unused
   logic unused_row;
 
-  assign unused_row = ^{alloc_row, scan_row, probe_row, chk_row, join_row};
+  assign unused_row = ^{alloc_row, scan_row, probe_row, chk_row, join_row, mb_fire_row};
 
   // ==========================================================================
   // Counts, room and busy
   // ==========================================================================
 
-  logic                timed_busy;
-  logic                drain_busy;
+  logic timed_busy;
+  logic drain_busy;
 
   hn_cmd_tracker_count #(
       .NUM_FUNC(NUM_FUNC),
@@ -694,10 +696,12 @@ module hn_cmd_tracker
       .alloc_i          (land_fire),
       .alloc_func_i     (sqe_i.func),
       .alloc_slot_i     (sqe_i.slot),
-      .alloc_aer_i      (land_aer),
       .free_i           (ev_free),
       .free_func_i      (rd.func),
-      .free_aer_i       (rd.aer),
+      .aer_hold_i       (mb_fire && mb_fire_row.aer),
+      .aer_hold_func_i  (mb_fire_row.func),
+      .aer_unhold_i     (ev_free && rd.aer && rd.mbdisp),
+      .aer_unhold_func_i(rd.func),
       .sq_dec_i         (sq_dec),
       .sq_dec_slot_i    (sq_dec_slot),
       .quar_inc_i       (ev_quar_inc),
