@@ -46,7 +46,7 @@ class hn_tb_fw;
   // Acknowledgement of EVT_FUNC_RESET, held back for the tags a test names
   bit              evt_ack                        = 1;
   bit              ack_hold[int unsigned];
-  bit        [15:0] acks_waiting              [$];
+  int unsigned     acks_waiting              [$];
 
   function new(virtual hn_tb_if vif, hn_tb_cfg cfg, hn_tb_model model, hn_tb_backend backend);
     this.vif     = vif;

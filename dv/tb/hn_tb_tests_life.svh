@@ -5,12 +5,12 @@
   task run_life_test(string name, output bit found);
     found = 1'b1;
     case (name)
-      "top_quarantine":     test_quarantine();
-      "top_park_cap_rate":  test_park_cap_rate();
-      "top_park_cap_reap":  test_park_cap_reap();
+      "top_quarantine":      test_quarantine();
+      "top_park_cap_rate":   test_park_cap_rate();
+      "top_park_cap_reap":   test_park_cap_reap();
       "top_park_cap_delete": test_park_cap_delete();
-      "top_pf_many_queues": test_pf_many_queues();
-      default:              found = 1'b0;
+      "top_pf_many_queues":  test_pf_many_queues();
+      default:               found = 1'b0;
     endcase
   endtask
 
@@ -25,8 +25,8 @@
       query(hn_pkg::RSC_QUERY_MAP, func, hn_pkg::RSC_VQ, qid, data);
       if (qid == count) begin
         if (data[hn_regs_pkg::RSC_DATA_HIT_BIT])
-          model.fail($sformatf("identifier %0d of function %0d is mapped, it holds %0d", qid, func,
-                               count));
+          model.fail($sformatf(
+                     "identifier %0d of function %0d is mapped, it holds %0d", qid, func, count));
         break;
       end
       if (!data[hn_regs_pkg::RSC_DATA_HIT_BIT]) begin
@@ -34,13 +34,22 @@
         continue;
       end
       if (data[9:0] >= cfg.vq_flex + hn_pkg::PF_PRIV_VQ) begin
-        model.fail($sformatf("identifier %0d of function %0d maps to slot %0d, past the last slot",
-                             qid, func, data[9:0]));
+        model.fail($sformatf(
+                   "identifier %0d of function %0d maps to slot %0d, past the last slot",
+                   qid,
+                   func,
+                   data[9:0]
+                   ));
       end
       if (owner.exists(data[9:0])) begin
         model.fail($sformatf(
                    "identifier %0d of function %0d maps to slot %0d, already identifier %0d of function %0d",
-                   qid, func, data[9:0], owner[data[9:0]][15:0], owner[data[9:0]][31:16]));
+                   qid,
+                   func,
+                   data[9:0],
+                   owner[data[9:0]][15:0],
+                   owner[data[9:0]][31:16]
+                   ));
       end
       owner[data[9:0]] = {16'(func), 16'(qid)};
     end
@@ -52,14 +61,14 @@
     localparam int unsigned FlexVq = 400;
     localparam int unsigned VfVq = 4;
     localparam int unsigned QidEnd = hn_pkg::PF_PRIV_VQ + FlexVq;
-    int unsigned            qids    [6] = '{QidEnd - 1, QidEnd - 2, QidEnd - 9, 387, 386, 70};
-    hn_tb_host              pf;
-    hn_tb_host              vf1;
-    hn_tb_host              vf2;
-    bit              [31:0] data;
-    bit              [31:0] owner[int unsigned];
-    int unsigned            cycles;
-    int unsigned            running;
+    int unsigned        qids    [6] = '{QidEnd - 1, QidEnd - 2, QidEnd - 9, 387, 386, 70};
+    hn_tb_host          pf;
+    hn_tb_host          vf1;
+    hn_tb_host          vf2;
+    bit          [31:0] data;
+    bit          [31:0] owner   [int unsigned];
+    int unsigned        cycles;
+    int unsigned        running;
     fw.assign_vf(1, VfVq, 2);
     fw.assign_vf(2, VfVq, 2);
     pf = host_of(0);
@@ -69,8 +78,10 @@
     model.step = "primary flexible allocation of 400 VQ resources";
     virt(pf, 1, 0, 0, FlexVq, 0, 0);
     query(hn_pkg::RSC_QUERY_FUNC, 0, hn_pkg::RSC_VQ, 0, data);
-    if (rsc_count(data) != 0 || !data[hn_regs_pkg::RSC_DATA_PEND_BIT] ||
-        data[hn_regs_pkg::RSC_DATA_PENDING_LSB+:hn_regs_pkg::RSC_DATA_FIELD_W] != FlexVq) begin
+    if (rsc_count(
+            data
+        ) != 0 || !data[hn_regs_pkg::RSC_DATA_PEND_BIT] ||
+            data[hn_regs_pkg::RSC_DATA_PENDING_LSB+:hn_regs_pkg::RSC_DATA_FIELD_W] != FlexVq) begin
       model.fail($sformatf("primary query reads %h with an allocation of %0d pending", data, FlexVq
                  ));
     end
@@ -84,8 +95,8 @@
     forget_function(0);
     query(hn_pkg::RSC_QUERY_FUNC, 0, hn_pkg::RSC_VQ, 0, data);
     if (rsc_count(data) != FlexVq || data[hn_regs_pkg::RSC_DATA_PEND_BIT]) begin
-      model.fail($sformatf("primary query reads %h after the FLR, expected %0d applied", data,
-                           FlexVq));
+      model.fail($sformatf(
+                 "primary query reads %h after the FLR, expected %0d applied", data, FlexVq));
     end
 
     // Every identifier on a slot of its own
@@ -159,12 +170,12 @@
 
   localparam byte unsigned QuarMarker = 8'h3c;
 
-  int          quar_func         = -1;
-  int          quar_tag          = -1;
-  int unsigned quar_uses           [int unsigned];
-  longint      quar_tag_cycles   [$];
+  int          quar_func                    = -1;
+  int          quar_tag                     = -1;
+  int unsigned quar_uses[int unsigned];
+  longint      quar_tag_cycles         [$];
   bit          quar_late_on;
-  int          quar_handle        = -1;
+  int          quar_handle                  = -1;
   int unsigned quar_marker_beats;
   int unsigned quar_buf_reads;
 
@@ -234,7 +245,7 @@
   // Late transfer toward the host and late CQ creation for a reclaimed command, with
   // both go writes issued back to back. The transfer buffer holds the marker.
   task quar_late_requests(hn_tb_fw_cmd cmd, output bit [31:0] xfer_status,
-                     output bit [31:0] qcmd_status);
+                          output bit [31:0] qcmd_status);
     hn_tb_be_chunk chunk;
     hn_tb_region   queue;
     int unsigned   polls;
@@ -329,7 +340,7 @@
 
     // Identify held by firmware
     model.step = "Identify of VF 3 held by firmware";
-    fw.hold_admin[(3 << 8) | 8'h06] = 1;
+    fw.hold_admin[(3<<8)|8'h06] = 1;
     ident = vf3.admin_cmd(8'h06);
     ident.sqe_dw[10] = 1;
     vf3.build_data(ident, 4096, DIR_TO, PRP_TWO, 0);
@@ -358,12 +369,19 @@
     check_quiet(3, "FLR");
     wait_event(hn_pkg::EVT_FUNC_RESET, 3, seen_reclaim);
     if (last_info(hn_pkg::EVT_FUNC_RESET, 3) != int'({held.gen[3:0], held.tag[9:0]})) begin
-      model.fail($sformatf("EVT_FUNC_RESET of VF 3 has info %h, expected tag %0d generation %0d",
-                           last_info(hn_pkg::EVT_FUNC_RESET, 3), held.tag, held.gen));
+      model.fail($sformatf(
+                 "EVT_FUNC_RESET of VF 3 has info %h, expected tag %0d generation %0d",
+                 last_info(
+                     hn_pkg::EVT_FUNC_RESET, 3
+                 ),
+                 held.tag,
+                 held.gen
+                 ));
     end
     if (fw.acks_waiting.size() != 1) begin
-      model.fail($sformatf("%0d acknowledgements wait for tag %0d, expected one",
-                           fw.acks_waiting.size(), held.tag));
+      model.fail(
+          $sformatf(
+          "%0d acknowledgements wait for tag %0d, expected one", fw.acks_waiting.size(), held.tag));
     end
     forget_function(3);
     vf3 = host_of(3);
@@ -375,7 +393,7 @@
 
     // VF 5 reuses every tag it gets
     model.step = "VF 5 reuses its tags";
-    quar_func = 5;
+    quar_func  = 5;
     quar_uses.delete();
     start = model.cycle;
     fork
@@ -391,12 +409,17 @@
     $display("[%0d] VF 5 ran %0d tags in %0d cycles, each at least %0d times", model.cycle, tags,
              model.cycle - start, fewest);
     if (fewest < Reuses) begin
-      model.fail($sformatf("VF 5 used some of its %0d tags only %0d times in %0d cycles", tags,
-                           fewest, ReuseBudget));
+      model.fail(
+          $sformatf(
+          "VF 5 used some of its %0d tags only %0d times in %0d cycles", tags, fewest, ReuseBudget
+          ));
     end
     if (quar_uses.exists(held.tag)) begin
-      model.fail($sformatf("VF 5 got quarantined tag %0d %0d times before the acknowledgement",
-                           held.tag, quar_uses[held.tag]));
+      model.fail($sformatf(
+                 "VF 5 got quarantined tag %0d %0d times before the acknowledgement",
+                 held.tag,
+                 quar_uses[held.tag]
+                 ));
     end
 
     // Late transfer and queue creation for the reclaimed command
@@ -405,32 +428,46 @@
     $display("[%0d] late transfer status %h, late queue command status %h", model.cycle,
              xfer_status, qcmd_status);
     if (!xfer_status[hn_regs_pkg::XFER_REFUSED_BIT] || xfer_status[hn_regs_pkg::XFER_DONE_BIT])
-      model.fail($sformatf("late transfer for reclaimed tag %0d ends with status %h", held.tag,
-                           xfer_status));
+      model.fail($sformatf(
+                 "late transfer for reclaimed tag %0d ends with status %h", held.tag, xfer_status));
     if (!qcmd_status[hn_regs_pkg::QCMD_REFUSED_BIT])
-      model.fail($sformatf("late queue creation for reclaimed tag %0d ends with status %h",
-                           held.tag, qcmd_status));
+      model.fail(
+          $sformatf(
+          "late queue creation for reclaimed tag %0d ends with status %h", held.tag, qcmd_status));
     if (quar_buf_reads != 0 || quar_marker_beats != 0) begin
-      model.fail($sformatf("late transfer read its buffer %0d times and wrote %0d host beats",
-                           quar_buf_reads, quar_marker_beats));
+      model.fail($sformatf(
+                 "late transfer read its buffer %0d times and wrote %0d host beats",
+                 quar_buf_reads,
+                 quar_marker_beats
+                 ));
     end
     if (quar_marker_runs(5) != 0 || quar_marker_runs(3) != 0) begin
-      model.fail($sformatf("late transfer data found in host memory of VF 5 (%0d) or VF 3 (%0d)",
-                           quar_marker_runs(5), quar_marker_runs(3)));
+      model.fail($sformatf(
+                 "late transfer data found in host memory of VF 5 (%0d) or VF 3 (%0d)",
+                 quar_marker_runs(
+                     5
+                 ),
+                 quar_marker_runs(
+                     3
+                 )
+                 ));
     end
 
     // The tag is given out again only after the acknowledgement
-    model.step = "acknowledgement of EVT_FUNC_RESET";
+    model.step  = "acknowledgement of EVT_FUNC_RESET";
     mbox_at_ack = fw.mbox_log.size();
-    ack_cycle = model.cycle;
+    ack_cycle   = model.cycle;
     fw.release_ack(held.tag);
 
     // A repeated acknowledgement is dropped without PSLVERR
     fw.wr(hn_regs_pkg::FW_EVT_ACK, 32'({4'(held.gen), 10'(held.tag)}));
     foreach (quar_tag_cycles[i]) begin
       if (quar_tag_cycles[i] > flr_cycle && quar_tag_cycles[i] <= ack_cycle) begin
-        model.fail($sformatf("back-end command on tag %0d at cycle %0d, before its acknowledgement",
-                             held.tag, quar_tag_cycles[i]));
+        model.fail($sformatf(
+                   "back-end command on tag %0d at cycle %0d, before its acknowledgement",
+                   held.tag,
+                   quar_tag_cycles[i]
+                   ));
         break;
       end
     end
@@ -438,8 +475,11 @@
              mbox_at_ack - mbox_at_flr);
     for (int unsigned i = mbox_at_flr; i < mbox_at_ack; i++) begin
       if (fw.mbox_log[i].tag == held.tag) begin
-        model.fail($sformatf("mailbox entry of function %0d on tag %0d before its acknowledgement",
-                             fw.mbox_log[i].func, held.tag));
+        model.fail($sformatf(
+                   "mailbox entry of function %0d on tag %0d before its acknowledgement",
+                   fw.mbox_log[i].func,
+                   held.tag
+                   ));
       end
     end
     waited = 0;
@@ -452,8 +492,9 @@
       $display("[%0d] tag %0d back on the back end %0d cycles after its acknowledgement",
                model.cycle, held.tag, quar_tag_cycles[$] - ack_cycle);
     end else begin
-      model.fail($sformatf("tag %0d not used in %0d cycles after its acknowledgement", held.tag,
-                           ReturnBudget));
+      model.fail($sformatf(
+                 "tag %0d not used in %0d cycles after its acknowledgement", held.tag, ReturnBudget
+                 ));
     end
     halt_load(5);
 
@@ -477,8 +518,8 @@
   localparam longint ParkRateWindow = 20000;
 
   hn_tb_host   park_vf;
-  hn_tb_cmd    park_stuck   [$];
-  hn_tb_cmd    park_log   [$];
+  hn_tb_cmd    park_stuck      [$];
+  hn_tb_cmd    park_log        [$];
   bit          park_stop;
   int unsigned park_running;
   real         park_rate_alone;
@@ -554,14 +595,18 @@
     fw.wr(hn_regs_pkg::FW_FUNC_SEL, 1);
     fw.rd(hn_regs_pkg::FW_PARK_CAP, value);
     if (value[hn_regs_pkg::PARK_CAP_W-1:0] != cfg.num_tags / 4) begin
-      model.fail($sformatf("FW_PARK_CAP reads %0d after block reset, expected %0d",
-                           value[hn_regs_pkg::PARK_CAP_W-1:0], cfg.num_tags / 4));
+      model.fail($sformatf(
+                 "FW_PARK_CAP reads %0d after block reset, expected %0d",
+                 value[hn_regs_pkg::PARK_CAP_W-1:0],
+                 cfg.num_tags / 4
+                 ));
     end
     fw.wr(hn_regs_pkg::FW_PARK_CAP, ParkCap);
     fw.rd(hn_regs_pkg::FW_PARK_CAP, value);
     if (value[hn_regs_pkg::PARK_CAP_W-1:0] != ParkCap) begin
-      model.fail($sformatf("FW_PARK_CAP reads %0d after writing %0d",
-                           value[hn_regs_pkg::PARK_CAP_W-1:0], ParkCap));
+      model.fail(
+          $sformatf(
+          "FW_PARK_CAP reads %0d after writing %0d", value[hn_regs_pkg::PARK_CAP_W-1:0], ParkCap));
     end
     fw.wr(hn_regs_pkg::FW_CFG_APPLY, 32'h1 << hn_regs_pkg::APPLY_PARK_BIT);
     set_tag_limit(1, ParkTagLimit);
@@ -595,22 +640,30 @@
     park_count_stuck(dispatched_after, posted);
     $display(
         "[%0d] %s: SQ 16 completes %0.2f commands per 1000 cycles alone and %0.2f with CQ 1 stuck (%0d of %0d stuck commands dispatched, %0d posted, %0d parked)",
-        model.cycle, cfg.test_name, park_rate_alone, park_rate_stuck, dispatched_after, park_stuck.size(),
-        posted, dispatched_after - posted);
+        model.cycle, cfg.test_name, park_rate_alone, park_rate_stuck, dispatched_after,
+        park_stuck.size(), posted, dispatched_after - posted);
     if (posted != 15) begin
       model.fail($sformatf("%0d CQEs written to a 16-entry CQ whose head never moved", posted));
     end
     if (dispatched_after - posted < ParkCap) begin
-      model.fail($sformatf("CQ 1 holds %0d parked CQEs, below its cap of %0d, with commands left",
-                           dispatched_after - posted, ParkCap));
+      model.fail($sformatf(
+                 "CQ 1 holds %0d parked CQEs, below its cap of %0d, with commands left",
+                 dispatched_after - posted,
+                 ParkCap
+                 ));
     end
     if (dispatched_after - posted > ParkTagLimit - hn_regs_pkg::ADMIN_TAG_RSV) begin
-      model.fail($sformatf("CQ 1 holds %0d parked CQEs, over the %0d I/O tags of VF 1",
-                           dispatched_after - posted, ParkTagLimit - hn_regs_pkg::ADMIN_TAG_RSV));
+      model.fail($sformatf(
+                 "CQ 1 holds %0d parked CQEs, over the %0d I/O tags of VF 1",
+                 dispatched_after - posted,
+                 ParkTagLimit - hn_regs_pkg::ADMIN_TAG_RSV
+                 ));
     end
     if (dispatched_after != dispatched) begin
-      model.fail($sformatf("SQs of capped CQ 1 got %0d commands dispatched during the window",
-                           dispatched_after - dispatched));
+      model.fail($sformatf(
+                 "SQs of capped CQ 1 got %0d commands dispatched during the window",
+                 dispatched_after - dispatched
+                 ));
     end
   endtask
 
@@ -627,7 +680,9 @@
     if (park_rate_stuck < 0.5 * park_rate_alone) begin
       model.fail($sformatf(
                  "SQ 16 completes %0.2f commands per 1000 cycles with CQ 1 stuck, under half its %0.2f alone",
-                 park_rate_stuck, park_rate_alone));
+                 park_rate_stuck,
+                 park_rate_alone
+                 ));
     end
     park_release();
     park_stop_stream();
@@ -652,8 +707,9 @@
     $display("[%0d] %s: %0d CQEs of SQs 1 to 15 posted, CQ 1 tail %0d phase %0b", model.cycle,
              cfg.test_name, park_stuck.size(), cq.tail, cq.phase);
     if (cq.tail != park_stuck.size() % 16 || cq.phase != ((park_stuck.size() / 16) % 2 == 0)) begin
-      model.fail($sformatf("CQ 1 ends at tail %0d phase %0b after %0d CQEs", cq.tail, cq.phase,
-                           park_stuck.size()));
+      model.fail(
+          $sformatf(
+          "CQ 1 ends at tail %0d phase %0b after %0d CQEs", cq.tail, cq.phase, park_stuck.size()));
     end
     running = ParkStuckSqs;
     for (int unsigned q = 1; q <= ParkStuckSqs; q++) begin
