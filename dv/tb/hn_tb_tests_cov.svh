@@ -10,6 +10,7 @@
       "top_cov_shutdown": test_cov_shutdown();
       "top_cov_queue":    test_cov_queue();
       "top_cov_msix":     test_cov_msix();
+      "top_cov_rsc_msix": test_cov_rsc_msix();
       default:            found = 1'b0;
     endcase
   endtask
@@ -33,7 +34,6 @@
 
   // Returns at the edge that completes FW_QCMD_GO of the given op and function
   task wait_qcmd_go(hn_pkg::qcmd_op_e op, int unsigned func, int unsigned qid);
-    bit [31:0] value;
     bit [31:0] op_word;
     bit        match;
     op_word = 0;
@@ -49,7 +49,6 @@
           op_word[hn_regs_pkg::QCMD_FUNC_LSB+:hn_pkg::FUNC_W] == func &&
           op_word[hn_regs_pkg::QCMD_QID_LSB+:hn_regs_pkg::QCMD_QID_W] == qid;
     end while (!match);
-    value = op_word;
   endtask
 
   // Flags and cycles set by the forked watches of a test
@@ -203,8 +202,8 @@
       model.fail($sformatf("Delete SQ of QID 0 on a held request's tag ends with %h", qstatus));
     end
     offsets.push_back(-40);
-    for (int o = -8; o <= 12; o++) offsets.push_back(o);
-    offsets.push_back(40);
+    for (int o = -16; o <= 24; o++) offsets.push_back(o);
+    offsets.push_back(60);
 
     // Each round: Get Features completed by firmware, then a queue command on its tag
     was_refused = 0;
@@ -738,19 +737,42 @@
     return model.msg_count.exists(key) ? model.msg_count[key] : 0;
   endfunction
 
+  // RSC_SET_COUNT of VF 2's VI resources with a read of its table entry 3 started a
+  // number of cycles after a firmware register write
+  task vi_change_read(hn_regs_pkg::fw_addr_t trigger, int unsigned delay, int unsigned target);
+    bit [63:0] value;
+    bit [31:0] unused;
+    model.step = $sformatf("MSI-X read %0d cycles after a change of VF 2 to %0d VI", delay,
+                           target);
+    cov_done = 0;
+    fork
+      begin
+        wait_apb_write(trigger, unused);
+        repeat (delay) @(posedge vif.clk);
+        mmio.read(2, 1, msix_entry_addr(3) + hn_regs_pkg::MSIX_VCTRL, value);
+        cov_done = 1;
+      end
+    join_none
+    fw.rsc_expect(hn_pkg::RSC_SET_COUNT, 2, hn_pkg::RSC_VI, target, hn_pkg::RSC_OK);
+    wait_done_flag("MSI-X read of VF 2");
+
+    // Either order is allowed: the entry is absent, or new and masked
+    if (value[31:0] != 0 && value[31:0] != (32'h1 << hn_regs_pkg::MSIX_VCTRL_MASK_BIT))
+      model.fail($sformatf("%s: vector control reads %h", model.step, value[31:0]));
+    check_msix_entry(2, 3, 64'h0, 32'h0, target == 4, "after the VI change");
+    check_msix_entry(2, 1, 64'h0, 32'h0, 1, "after the VI change");
+  endtask
+
   task test_cov_msix();
     hn_tb_host              pf;
     hn_tb_host              vf;
     hn_tb_cmd               cmd;
     longint unsigned        key;
     longint unsigned        prior;
-    bit              [63:0] value;
     bit              [31:0] status;
     bit              [31:0] data;
     bit              [31:0] unused;
     bit                     slverr;
-    int unsigned            target;
-    int unsigned            delay;
     pf = host_of(0);
     pf.enable();
     pf.create_cq(1, 64, 1, 1);
@@ -796,27 +818,7 @@
 
     // VI count of offline VF 2 changed while its table is read
     for (int unsigned round = 0; round < 12; round++) begin
-      delay = round / 2;
-      target = (round % 2) ? 2 : 4;
-      model.step = $sformatf("MSI-X read %0d cycles after a change of VF 2 to %0d VI", delay,
-                             target);
-      cov_done = 0;
-      fork
-        begin
-          wait_apb_write(hn_regs_pkg::FW_RSC_GO, unused);
-          repeat (delay) @(posedge vif.clk);
-          mmio.read(2, 1, msix_entry_addr(3) + hn_regs_pkg::MSIX_VCTRL, value);
-          cov_done = 1;
-        end
-      join_none
-      fw.rsc_expect(hn_pkg::RSC_SET_COUNT, 2, hn_pkg::RSC_VI, target, hn_pkg::RSC_OK);
-      wait_done_flag("MSI-X read of VF 2");
-
-      // Either order is allowed: the entry is absent, or new and masked
-      if (value[31:0] != 0 && value[31:0] != (32'h1 << hn_regs_pkg::MSIX_VCTRL_MASK_BIT))
-        model.fail($sformatf("%s: vector control reads %h", model.step, value[31:0]));
-      check_msix_entry(2, 3, 64'h0, 32'h0, target == 4, "after the VI change");
-      check_msix_entry(2, 1, 64'h0, 32'h0, 1, "after the VI change");
+      vi_change_read(hn_regs_pkg::FW_RSC_GO, round / 2, (round % 2) ? 2 : 4);
     end
 
     // A second go while the resource command runs, then Secondary Online
@@ -852,3 +854,19 @@
     join
     fw.check_pool(hn_pkg::RSC_VI, cfg.vi_flex);
   endtask
+
+  // Table reads of VF 2 from before the go of its VI change to after it, first while
+  // the count falls from 4 to 2, then while it grows from 2 to 4
+  task test_cov_rsc_msix();
+    hn_tb_host pf;
+    pf = host_of(0);
+    pf.enable();
+    for (int unsigned phase = 0; phase < 2; phase++) begin
+      for (int unsigned delay = 0; delay < 9; delay++) begin
+        fw.rsc_expect(hn_pkg::RSC_SET_COUNT, 2, hn_pkg::RSC_VI, phase ? 2 : 4, hn_pkg::RSC_OK);
+        vi_change_read(hn_regs_pkg::FW_RSC_CMD, delay, phase ? 4 : 2);
+      end
+    end
+    fw.check_pool(hn_pkg::RSC_VI, cfg.vi_flex);
+  endtask
+
