@@ -171,7 +171,6 @@
   endtask
 
   task test_cov_gen();
-    localparam int unsigned Settle = 48;
     hn_tb_host          pf;
     hn_tb_cmd           cmd;
     hn_tb_cmd           aer;
@@ -179,7 +178,6 @@
     hn_tb_fw_cmd        held;
     bit          [15:0] qstatus;
     bit          [31:0] status;
-    bit          [14:0] nvme;
     longint             go_cycle;
     longint             b_cycle;
     int                 offsets      [$];
@@ -187,7 +185,6 @@
     int unsigned        saved_valid;
     int unsigned        refused;
     int unsigned        passed;
-    bit                 was_refused;
     pf = host_of(0);
     pf.enable();
 
@@ -206,7 +203,6 @@
     offsets.push_back(60);
 
     // Each round: Get Features completed by firmware, then a queue command on its tag
-    was_refused = 0;
     refused = 0;
     passed = 0;
     foreach (offsets[i]) begin
@@ -223,27 +219,18 @@
       repeat (16) @(posedge vif.clk);
       gen_check_at_free(taken, offsets[i], status, go_cycle, b_cycle);
       cfg.valid_pct = saved_valid;
-      nvme = status[hn_regs_pkg::QCMD_STATUS_LSB+:15];
       $display("[%0d] %s: go %0d cycles from the B response, status %h", model.cycle,
                model.step, go_cycle - b_cycle, status);
 
-      // A check after the tag is freed fails. Before the free the tag may still count as
-      // live, and the command then fails its own QID check.
+      // The command stopped being live when its completion was taken, before the free
       if (status[hn_regs_pkg::QCMD_REFUSED_BIT]) begin
         refused++;
-        was_refused = 1;
       end else begin
         passed++;
-        if (nvme[10:0] != {hn_pkg::SCT_CMD_SPECIFIC, hn_pkg::SC_INVALID_QID}) begin
-          model.fail($sformatf("Delete SQ of QID 0 ends with status %h", nvme));
-        end
-        if (go_cycle > b_cycle + Settle) begin
-          model.fail($sformatf(
-                     "queue command on a tag freed %0d cycles earlier passed its generation check",
-                     go_cycle - b_cycle
-                     ));
-        end
-        if (was_refused) model.fail("a later queue command passed after an earlier one was refused");
+        model.fail($sformatf(
+                   "queue command on a completed command passed, %0d cycles from the B response",
+                   go_cycle - b_cycle
+                   ));
       end
     end
     $display("[%0d] %s: %0d queue commands passed, %0d refused", model.cycle, cfg.test_name,
@@ -375,7 +362,7 @@
     model.step = "doorbell of fenced VF 1";
     probe = vf.io_cmd(1, 8'h00, 0, PRP_SINGLE, 0);
     vf.prepare(probe, tail);
-    expect_db_dropped(vf, hn_regs_pkg::sq_tail_db(1), tail, 1);
+    expect_db_dropped(vf, vf.sq_db(1), tail, 1);
 
     // A queue command for the fenced function, on a live tag of the primary
     model.step = "queue command for fenced VF 1";
@@ -471,8 +458,8 @@
     model.step = "VF 1 after the joined reset";
     vf = host_of(1);
     vf.enable();
-    expect_db_dropped(vf, hn_regs_pkg::sq_tail_db(1), 1, 1);
-    expect_db_dropped(vf, hn_regs_pkg::cq_head_db(2), 0, 16'h8002);
+    expect_db_dropped(vf, vf.sq_db(1), 1, 1);
+    expect_db_dropped(vf, vf.cq_db(2), 0, 16'h8002);
     vf.create_cq(1, 16, 1, 1);
     vf.create_sq(1, 16, 1);
     fork
@@ -569,7 +556,7 @@
     bit [31:0] unused;
     wait_apb_write(trigger, unused);
     repeat (delay) @(posedge vif.clk);
-    h.reg_wr(hn_regs_pkg::sq_tail_db(sqid), value);
+    h.reg_wr(h.sq_db(sqid), value);
     cov_w_cycle = model.cycle;
     cov_done = 1;
   endtask
@@ -705,8 +692,8 @@
       // Neither queue survives
       vf = host_of(1);
       vf.enable();
-      expect_db_dropped(vf, hn_regs_pkg::sq_tail_db(1), 0, 1);
-      expect_db_dropped(vf, hn_regs_pkg::cq_head_db(1), 0, 16'h8001);
+      expect_db_dropped(vf, vf.sq_db(1), 0, 1);
+      expect_db_dropped(vf, vf.cq_db(1), 0, 16'h8001);
       vf.alive = 0;
       ctrl_reset(vf, cycles);
       forget_function(1);
@@ -796,7 +783,7 @@
       mmio.wait_writes();
       msg_check(key, prior, model.step);
     end
-    pf.reg_wr(hn_regs_pkg::cq_head_db(1), pf.cqs[1].head);
+    pf.reg_wr(pf.cq_db(1), pf.cqs[1].head);
 
     // Function Mask set or cleared around the vector event
     for (int unsigned delay = 0; delay < 24; delay++) begin
@@ -813,7 +800,7 @@
       vif.cfg_msix_fmask[0] <= 1'b0;
       msg_check(key, prior, model.step);
     end
-    pf.reg_wr(hn_regs_pkg::cq_head_db(1), pf.cqs[1].head);
+    pf.reg_wr(pf.cq_db(1), pf.cqs[1].head);
     pf.hold_cq.delete(1);
 
     // VI count of offline VF 2 changed while its table is read
