@@ -413,11 +413,128 @@ run of section 2.
 The cover points of the design itself (``HN_COVER`` in the units) are listed
 by the script with their hit state, but they are not part of the target.
 
-5. Limits
-=========
+4.1 Directed collision tests
+----------------------------
+
+The tests below set up the cases that the rest of the list does not reach.
+Each runs on the small build and a fixed seed in ``make test``, and checks
+the outcome that the interface specification gives for its case. Where a
+collision depends on the cycle two requests meet, the test sweeps the delay
+of one request over a range of cycles. The table gives each test with its
+set-up and the points it is written for.
+
+.. list-table:: Directed collision tests
+   :header-rows: 1
+   :widths: 20 55 25
+
+   * - Test
+     - Set-up and checks
+     - Points
+   * - top_cov_gen
+     - A Get Features is completed by firmware while the host memory model
+       holds the B response of its CQE. A queue command on its tag and
+       generation starts from 40 cycles before to 60 cycles after the B
+       response. The command stopped being live when its completion was
+       taken, so every one must be refused. A queue command on the tag of a
+       request firmware still holds must pass and fail its QID check. A late
+       transfer on the freed tag must be refused, and a late completion must
+       write no CQE.
+     - ``cov_s1_gen_check_fails``, ``cov_s1_fw_xfer_refused``,
+       ``cov_col_tag_free_meets_gen_check``
+   * - top_cov_fence
+     - Controller reset of VF 1 with the back end stopped, so the reset
+       waits for its whole-function abort. During the wait a doorbell of
+       VF 1 must be dropped with ``EVT_INVALID_DB_REG``, a queue command for
+       VF 1 on a live tag of the primary must end with Invalid Queue
+       Identifier or success and leave no queue, firmware completes a held
+       request of VF 1 and an admin command of the primary, CSTS.RDY must
+       stay 1, and a held command of VF 1 passes the timeout. An FLR then
+       joins the reset, and ``flr_done_o`` must pulse exactly once, after the
+       back end runs again, with CC, AQA and CSTS at their reset values. No
+       command of VF 1 may complete to the host.
+     - ``cov_col_doorbell_fenced_func``, ``cov_col_qcmd_fenced_func``,
+       ``cov_col_fw_cpl_during_fence``, ``cov_col_timeout_during_reset``,
+       ``cov_col_flr_joins_reset``
+   * - top_cov_shutdown
+     - A command held by the back end keeps CSTS.SHST of VF 1 at 01b after
+       CC.SHN is written, with no ``EVT_SHUTDOWN``. CC.EN is then cleared, and
+       CSTS must read 0 when CSTS.RDY falls, with the controller reset events
+       posted and the held command never completed to the host.
+     - ``cov_col_cc_disable_during_shutdown``
+   * - top_cov_queue
+     - A doorbell to the primary's SQ 1 is swept across its creation and
+       across its deletion, and an FLR of VF 1 is strobed 0 to 5 cycles after
+       the go of its SQ creation. A doorbell 8 or more cycles ahead of the
+       creation's go must be dropped, and one after the creation's CQE must
+       be taken. No command rung after a deletion started may complete to the
+       host. No queue of VF 1 may survive the FLR.
+     - ``cov_col_flr_during_create``, and the two doorbell points of
+       section 4.2
+   * - top_cov_msix
+     - An entry unmask and a Function Mask change are swept across the
+       vector event of a CQE, and each event must give exactly one message
+       with the pending bit clear afterwards. Reads of VF 2's table start 0 to
+       5 cycles after the go of a change of its VI count between 2 and 4,
+       and must return the entry either absent or masked with address and
+       data 0. A second ``FW_RSC_GO`` is written while a resource command
+       runs.
+     - ``cov_col_unmask_meets_vector``, ``cov_col_fmask_meets_vector``,
+       ``cov_col_rsc_meets_msix_bar``, and
+       ``cov_col_online_waits_set_count`` of section 4.2
+   * - top_cov_rsc_msix
+     - The reads of top_cov_msix start 0 to 8 cycles after the
+       ``FW_RSC_CMD`` write, so they also reach the MSI-X unit before and
+       with the command. Both the command and the read must end, with the
+       outcomes of top_cov_msix. Known-fail, see section 5.
+     - ``cov_col_rsc_meets_msix_bar``
+
+4.2 Points that cannot be reached
+---------------------------------
+
+Three points cannot be hit by any stimulus at the ports of the block as it
+is. They are kept as defined and counted as missed, so ``make coverage``
+exits with status 3. They are listed under the known issues of section 5.
+
+``cov_col_online_waits_set_count`` needs ``RSC_ONLINE`` offered to the
+resource manager while an ``RSC_SET_COUNT`` waits for its response.
+Firmware starts a resource command only by ``FW_RSC_GO``, and a go while the
+status shows busy ends with PSLVERR and changes nothing (interface
+specification, section 9.8). top_cov_msix writes the second go in the cycles
+after the first, and it is answered with PSLVERR. One resource command is
+therefore offered at a time, which is the outcome the collision table asks
+for.
+
+``cov_col_doorbell_during_create`` needs a doorbell taken by the queue
+contexts between a queue creation's acceptance and its done, and
+``cov_col_sq_delete_meets_doorbell`` one taken one to four cycles after an
+SQ deletion is accepted. The doorbell path holds doorbells while a queue
+command changes the contexts, and a doorbell that arrives while a creation
+runs waits and then updates the new queue (interface specification, section
+13). In top_cov_queue the doorbell channel's ready is low from the acceptance
+of each queue command to its done, 12 cycles for a creation and 18 for the
+deletion of an idle SQ, and the waiting doorbell is taken in the cycle after
+the done, when both windows have closed.
+
+5. Limits and known issues
+==========================
 
 Verilator draws other random numbers than the simulator for the same seed, so
 a test can take another path under coverage than in ``make test`` and fail in
 one and pass in the other. Toggle, expression and FSM coverage are not
 measured. The data of a test that exceeds the script's time limit (1,800 s)
 is lost, and the run then exits with status 1.
+
+The known issues are listed below.
+
+- The three points of section 4.2 cannot be reached, so the cover point
+  target is missed and ``make coverage`` exits with status 3.
+- top_cov_rsc_msix fails. An ``RSC_SET_COUNT`` that grows VF 2 from 2 to 4
+  VI resources never ends when a read of VF 2's table reaches the MSI-X unit
+  three cycles after the resource manager takes the command, and the read is
+  never answered. The test stays in the list as known-fail with that reason.
+- Several points read internal signals of the command tracker and the
+  completion engine (``hn_cov_bind.sv``). A change of those units can leave
+  such a binding on a signal that no longer exists, which stops the build,
+  or on one whose meaning has changed, which a review of the binding must
+  catch.
+
