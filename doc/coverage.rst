@@ -51,19 +51,22 @@ status is also written to ``build/cov/exit_status``.
 2. Results
 ==========
 
-The table below gives the figures of an earlier full run of ``make
-coverage``, on the 53 tests of the list at that time. The line and branch
-figures met the target, but only 25 of the 41 cover points were hit, so the
-target was missed.
+The figures below are those of the last full run of ``make coverage``, on
+the 75 tests of the list. Lines (97.1%) and branches (95.8%) meet the
+target, and 38 of the 41 cover points are hit. The three points that are
+missed cannot be reached (section 4.2), so the target is missed and the
+script exits with status 3. No test outside known-fail failed.
 
-The last run, on the 57 tests of the list as handed over, gave 96.8% of
-lines, 95.3% of branches and 26 of the 41 cover points, so the target is
-still missed. Eight command tracker unit tests stop on the tracker assertion
+Eight command tracker unit tests stop on the tracker assertion
 ``a_chunk_no_underflow`` under Verilator alone, though they pass in the
 simulator. They are listed with that reason in
 ``dv/coverage/verilator_known_fail.txt``, count as known-fail in the
 coverage run and still add the coverage they reached. The cause has not been
-found. Every other test passes under Verilator.
+found. The tests marked known-fail in ``dv/tests.txt`` (top_coalescing,
+trk_fence_admin and top_cov_rsc_msix) fail under Verilator as well and add
+the coverage they reached. Every other test passes under Verilator.
+
+The table below gives the figures per module.
 
 .. list-table:: Coverage per module
    :header-rows: 1
@@ -72,15 +75,21 @@ found. Every other test passes under Verilator.
    * - Module
      - Lines
      - Branches
-   * - hn_axi_master_mux
-     - 146/148 (98.6%)
-     - 175/179 (97.8%)
+   * - hn_axi_master_mux_outst
+     - 45/45 (100.0%)
+     - 52/52 (100.0%)
+   * - hn_axi_master_mux_rd
+     - 87/88 (98.9%)
+     - 100/102 (98.0%)
+   * - hn_axi_master_mux_wr
+     - 60/71 (84.5%)
+     - 74/88 (84.1%)
    * - hn_clock_gate
      - 3/3 (100.0%)
      - 2/2 (100.0%)
    * - hn_cmd_tracker
-     - 343/353 (97.2%)
-     - 403/420 (96.0%)
+     - 347/358 (96.9%)
+     - 407/425 (95.8%)
    * - hn_cmd_tracker_count
      - 71/72 (98.6%)
      - 81/83 (97.6%)
@@ -100,17 +109,17 @@ found. Every other test passes under Verilator.
      - 27/27 (100.0%)
      - 35/35 (100.0%)
    * - hn_cpl_engine
-     - 256/266 (96.2%)
-     - 300/312 (96.2%)
+     - 320/335 (95.5%)
+     - 379/398 (95.2%)
    * - hn_cpl_engine_coal
-     - 57/57 (100.0%)
-     - 78/78 (100.0%)
+     - 99/103 (96.1%)
+     - 123/129 (95.3%)
    * - hn_cpl_engine_write
-     - 55/55 (100.0%)
-     - 66/66 (100.0%)
+     - 55/56 (98.2%)
+     - 66/67 (98.5%)
    * - hn_ctrl_state
-     - 281/288 (97.6%)
-     - 328/343 (95.6%)
+     - 284/288 (98.6%)
+     - 333/343 (97.1%)
    * - hn_data_mover
      - 93/93 (100.0%)
      - 115/116 (99.1%)
@@ -118,26 +127,29 @@ found. Every other test passes under Verilator.
      - 70/70 (100.0%)
      - 85/85 (100.0%)
    * - hn_data_mover_rd
-     - 140/140 (100.0%)
-     - 178/179 (99.4%)
+     - 138/140 (98.6%)
+     - 174/179 (97.2%)
    * - hn_data_mover_wr
      - 141/141 (100.0%)
      - 180/180 (100.0%)
+   * - hn_fifo
+     - 22/23 (95.7%)
+     - 28/30 (93.3%)
    * - hn_fw_regs
-     - 230/253 (90.9%)
-     - 243/272 (89.3%)
+     - 237/258 (91.9%)
+     - 253/278 (91.0%)
    * - hn_fw_regs_cmd
-     - 212/219 (96.8%)
-     - 31/36 (86.1%)
+     - 217/219 (99.1%)
+     - 33/36 (91.7%)
    * - hn_fw_regs_evt
-     - 32/35 (91.4%)
-     - 17/19 (89.5%)
+     - 44/47 (93.6%)
+     - 23/25 (92.0%)
    * - hn_fw_regs_mbox
      - 21/21 (100.0%)
      - 14/14 (100.0%)
    * - hn_msix
-     - 228/235 (97.0%)
-     - 262/283 (92.6%)
+     - 223/227 (98.2%)
+     - 259/273 (94.9%)
    * - hn_nvme_fe
      - 15/15 (100.0%)
      - 17/17 (100.0%)
@@ -145,8 +157,8 @@ found. Every other test passes under Verilator.
      - 77/77 (100.0%)
      - 92/92 (100.0%)
    * - hn_prp_engine
-     - 158/161 (98.1%)
-     - 186/190 (97.9%)
+     - 161/161 (100.0%)
+     - 190/190 (100.0%)
    * - hn_prp_engine_geom
      - 59/61 (96.7%)
      - 9/9 (100.0%)
@@ -160,43 +172,47 @@ found. Every other test passes under Verilator.
      - 60/60 (100.0%)
      - 34/34 (100.0%)
    * - hn_queue_ctx
-     - 342/363 (94.2%)
-     - 392/422 (92.9%)
+     - 349/363 (96.1%)
+     - 400/422 (94.8%)
    * - hn_queue_ctx_db
      - 82/83 (98.8%)
-     - 98/99 (99.0%)
+     - 97/99 (98.0%)
    * - hn_ram_1r1w
-     - 18/18 (100.0%)
-     - 24/24 (100.0%)
+     - 5/5 (100.0%)
+     - 7/7 (100.0%)
    * - hn_ram_sp
-     - 19/19 (100.0%)
-     - 24/24 (100.0%)
+     - 6/6 (100.0%)
+     - 8/8 (100.0%)
+   * - hn_ram_tiles
+     - 12/12 (100.0%)
+     - 16/16 (100.0%)
    * - hn_reg_decode
-     - 291/302 (96.4%)
-     - 342/366 (93.4%)
+     - 253/262 (96.6%)
+     - 293/314 (93.3%)
    * - hn_reg_decode_read
-     - 63/67 (94.0%)
-     - 70/84 (83.3%)
+     - 64/67 (95.5%)
+     - 72/84 (85.7%)
    * - hn_resource_mgr
-     - 160/181 (88.4%)
-     - 174/203 (85.7%)
+     - 162/181 (89.5%)
+     - 177/203 (87.2%)
    * - hn_resource_mgr_pool
      - 160/162 (98.8%)
-     - 189/192 (98.4%)
+     - 190/192 (99.0%)
    * - hn_sq_arbiter
-     - 239/245 (97.6%)
-     - 289/301 (96.0%)
+     - 245/250 (98.0%)
+     - 295/305 (96.7%)
    * - hn_sq_arbiter_select
-     - 159/164 (97.0%)
-     - 188/197 (95.4%)
+     - 162/164 (98.8%)
+     - 191/197 (97.0%)
    * - hn_sq_fetch
-     - 232/234 (99.1%)
-     - 280/284 (98.6%)
+     - 237/239 (99.2%)
+     - 287/290 (99.0%)
    * - **Overall**
-     - **4918/5077 (96.9%)**
-     - **5411/5670 (95.4%)**
+     - **5091/5242 (97.1%)**
+     - **5601/5849 (95.8%)**
 
-The resource manager has the lowest figures, because no test yet sends a
+The write block of the host master mux has the lowest figures, and its own
+cover point ``c_aw_answer`` is not hit. The resource manager follows, because no test yet sends a
 resource command naming a controller that it does not apply to, or a primary
 allocation above its limit, and no pending VI allocation of the primary is
 applied. The uncovered lines of every file are listed in
@@ -235,7 +251,7 @@ properties in ``dv/coverage/hn_cov_points.sv``, bound into ``hn_nvme_fe`` by
 of the units. The product RTL is not changed. A collision of two requests is
 covered when both are seen within four cycles of each other, which includes
 the same cycle. The hit column is taken from the merged coverage data of the
-run of section 2.
+run of section 2, where the three points marked no are those of section 4.2.
 
 .. list-table:: Cover points
    :header-rows: 1
@@ -304,11 +320,11 @@ run of section 2.
    * - ``cov_s1_gen_check_fails``
      - S1
      - A generation check fails
-     - no
+     - yes
    * - ``cov_s1_fw_xfer_refused``
      - S1
      - A firmware transfer is refused
-     - no
+     - yes
    * - ``cov_s2_clear_with_busy_arbiter``
      - S2
      - A function clear reaches the arbiter while it is busy
@@ -336,7 +352,7 @@ run of section 2.
    * - ``cov_col_doorbell_fenced_func``
      - Doorbell and FLR or CC.EN 1 to 0
      - A doorbell reaches the queue contexts for a fenced function
-     - no
+     - yes
    * - ``cov_col_two_cqes_one_cq``
      - Two CQEs to one CQ
      - Two CQEs of one CQ in consecutive stages, the second posted
@@ -348,23 +364,23 @@ run of section 2.
    * - ``cov_col_rsc_meets_msix_bar``
      - Resource change and MSI-X BAR access
      - An MSI-X BAR access of a function and a resource command for it
-     - no
+     - yes
    * - ``cov_col_unmask_meets_vector``
      - Entry unmask and vector event
      - An entry unmask write and a vector event of the function
-     - no
+     - yes
    * - ``cov_col_fmask_meets_vector``
      - Function Mask or MSI-X Enable change
      - A vector event and a mask or enable change of its function
-     - no
+     - yes
    * - ``cov_col_fw_cpl_during_fence``
      - Firmware completion and reclaim
      - A firmware completion while a function is fenced
-     - no
+     - yes
    * - ``cov_col_qcmd_fenced_func``
      - Firmware queue command and reclaim
      - A queue command for a fenced function
-     - no
+     - yes
    * - ``cov_col_apb_meets_host_write``
      - APB setting and host writes
      - An APB write and a host register write in one cycle
@@ -380,7 +396,7 @@ run of section 2.
    * - ``cov_col_flr_during_create``
      - Queue creation and FLR
      - FLR of a function while one of its queue creations runs
-     - no
+     - yes
    * - ``cov_col_timeout_meets_cpl``
      - Timeout and completion
      - A timeout event and a back-end completion
@@ -388,15 +404,15 @@ run of section 2.
    * - ``cov_col_timeout_during_reset``
      - Timeout and function reset
      - A timeout event of a fenced function
-     - no
+     - yes
    * - ``cov_col_flr_joins_reset``
      - FLR during a controller reset or shutdown
      - FLR of a function that is already fenced
-     - no
+     - yes
    * - ``cov_col_cc_disable_during_shutdown``
      - CC.EN 1 to 0 during a shutdown
      - CC.EN cleared while CSTS.SHST is 01b
-     - no
+     - yes
    * - ``cov_col_primary_set_applied``
      - ``RSC_PRIMARY_SET`` and primary FLR
      - The primary allocation is applied after an ``RSC_PRIMARY_SET``
@@ -404,7 +420,7 @@ run of section 2.
    * - ``cov_col_tag_free_meets_gen_check``
      - Tag freed and generation check
      - A tag is freed and checked in the same cycle
-     - no
+     - yes
    * - ``cov_col_vector_of_fenced_func``
      - Vector event and function reset
      - A vector event of a fenced function
