@@ -1003,6 +1003,10 @@ module tb_cpl_engine;
   localparam int COAL_LATE = 5;
   localparam int COAL_NEVER = 200;  // THR that a phase never reaches
 
+  // VI slots that no other phase gives a CQ with interrupts enabled
+  localparam int COAL_FREE_LO = (2 * NUM_FUNC > 104) ? 2 * NUM_FUNC : 36;
+  localparam int COAL_FREE_HI = (2 * NUM_FUNC > 104) ? NUM_VI - 2 : 98;
+
   task automatic coal_set(int func, int thr, int time_units);
     coal_cfg_t cc;
     cc.func = func_t'(func);
@@ -1214,6 +1218,269 @@ module tb_cpl_engine;
     end
   endtask
 
+  // Random traffic against a reference model of the held vectors. A vector
+  // that reaches THR + 1 events fires the cycle after that event's B
+  // response. A time fire comes in its window, later by one cycle for every
+  // message sent while it was due.
+  localparam int COAL_THR = 2;
+
+  typedef struct {
+    int cycle;
+    int vector;
+  } coal_msg_t;
+
+  int coal_tracked[4] = '{0, 1, 3, 4};
+  bit coal_model_on;
+  bit coal_is_tracked[NUM_VI];
+  int coal_vectors[$];
+  int coal_vec_thr[NUM_VI];
+  coal_msg_t coal_msgs[$];
+  int coal_msg_cycles[$];
+  int coal_seen_events[NUM_VI];
+  int coal_held[NUM_VI];
+  int coal_first[NUM_VI];
+  int coal_last_event[NUM_VI];
+  int coal_thr_due[NUM_VI];
+  int coal_time_fires;
+  int coal_thr_fires;
+
+  always @(posedge clk) begin
+    if (coal_model_on && vec_valid && vec_ready) begin
+      coal_msgs.push_back('{cycle: cycle, vector: int'(vec.vi_slot)});
+      coal_msg_cycles.push_back(cycle);
+    end
+  end
+
+  function automatic int coal_msgs_between(int from, int to);
+    int n;
+    n = 0;
+    foreach (coal_msg_cycles[i]) if (coal_msg_cycles[i] >= from && coal_msg_cycles[i] < to) n++;
+    return n;
+  endfunction
+
+  task automatic coal_model_message(int v, int t);
+    int waited;
+    int late;
+    if (coal_thr_due[v] >= 0) begin
+      if (t != coal_thr_due[v]) begin
+        fail($sformatf(
+             "vector %0d: threshold message at %0d, expected at %0d", v, t, coal_thr_due[v]));
+      end
+      coal_thr_due[v] = -1;
+      coal_thr_fires++;
+    end else if (coal_held[v] > 0) begin
+      waited = t - coal_first[v];
+      late = TIME_UNIT - COAL_LATE +
+          coal_msgs_between(coal_first[v] + TIME_UNIT - COAL_EARLY - 2, t);
+      if (waited < TIME_UNIT - COAL_EARLY || waited > late) begin
+        fail($sformatf(
+             "vector %0d: time fire %0d cycles after its first held event, window %0d to %0d",
+             v,
+             waited,
+             TIME_UNIT - COAL_EARLY,
+             late
+             ));
+      end
+      coal_held[v] = 0;
+      coal_time_fires++;
+    end else begin
+      fail($sformatf("vector %0d: message at %0d with no event held", v, t));
+    end
+  endtask
+
+  // The counters read here were written at the rising edge of cycle t, so
+  // messages of that cycle are taken before its events, which they cannot cover
+  always @(negedge clk) begin
+    if (coal_model_on) begin
+      int t;
+      t = cycle - 1;
+      while (coal_msgs.size() > 0) begin
+        coal_msg_t m;
+        m = coal_msgs.pop_front();
+        if (coal_is_tracked[m.vector]) coal_model_message(m.vector, m.cycle);
+      end
+      foreach (coal_vectors[i]) begin
+        int v;
+        v = coal_vectors[i];
+        while (coal_seen_events[v] < vec_events[v]) begin
+          coal_seen_events[v]++;
+          coal_last_event[v] = t;
+          coal_held[v]++;
+          if (coal_held[v] == 1) coal_first[v] = t;
+          if (coal_held[v] == coal_vec_thr[v] + 1) begin
+            coal_thr_due[v] = t + 1;
+            coal_held[v] = 0;
+          end
+        end
+      end
+    end
+  end
+
+  function automatic bit coal_model_busy();
+    foreach (coal_vectors[i]) begin
+      if (coal_held[coal_vectors[i]] > 0 || coal_thr_due[coal_vectors[i]] >= 0) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  task automatic coal_model_track(int v, int thr);
+    coal_is_tracked[v] = 1'b1;
+    coal_vec_thr[v] = thr;
+    coal_vectors.push_back(v);
+  endtask
+
+  task automatic coal_model_start();
+    foreach (coal_tracked[i]) coal_set(coal_tracked[i], COAL_THR, 1);
+    wait_quiet("coalescing, model start");
+    for (int v = 0; v < NUM_VI; v++) begin
+      coal_is_tracked[v] = 1'b0;
+      coal_seen_events[v] = vec_events[v];
+      coal_held[v] = 0;
+      coal_thr_due[v] = -1;
+    end
+    coal_vectors.delete();
+    foreach (coal_tracked[i]) coal_model_track(coal_vec_of(coal_tracked[i]), COAL_THR);
+    coal_time_fires = 0;
+    coal_thr_fires  = 0;
+    coal_model_on   = 1'b1;
+  endtask
+
+  task automatic coal_model_stop(string what);
+    int stop;
+    wait_quiet(what);
+    stop = cycle + 2 * TIME_UNIT;
+    while (coal_model_busy() && cycle < stop) @(posedge clk);
+    wait_cycles(2);
+    if (coal_model_busy()) fail($sformatf("%s: held events never fired", what));
+    coal_model_on = 1'b0;
+  endtask
+
+  // Tracked vectors with THR 2 and TIME 1, and bursts on admin vectors
+  task automatic coal_traffic(int length);
+    int stop;
+    coal_model_start();
+    stop = cycle + length;
+    while (cycle < stop) begin
+      if (chance(5)) begin
+        repeat ($urandom_range(30, 5)) send_cpl(40 + 2 * $urandom_range(NUM_FUNC - 1));
+      end else begin
+        send_cpl(coal_sq_of(coal_tracked[$urandom_range(3)]));
+      end
+      wait_cycles($urandom_range(6000));
+    end
+    coal_model_stop("coalescing, traffic");
+    if (coal_time_fires == 0 || coal_thr_fires == 0) begin
+      fail($sformatf(
+           "traffic: %0d time fires and %0d threshold fires, expected some of each",
+           coal_time_fires,
+           coal_thr_fires
+           ));
+    end
+    $display("tb_cpl_engine: traffic, %0d time fires and %0d threshold fires as predicted",
+             coal_time_fires, coal_thr_fires);
+  endtask
+
+  // One CQE on an SQ whose B response is held for cycle t. The response
+  // queue is read at the falling edge, after the rising edge that filled it.
+  task automatic coal_b_at(int sq, int t);
+    int cq;
+    int found;
+    cq = cq_of_sq(slot_t'(sq));
+    send_cpl(sq);
+    found = -1;
+    while (found < 0) begin
+      @(negedge clk);
+      foreach (b_queue[i]) if (int'(tag_cq[b_queue[i].tag]) == cq) found = i;
+    end
+    b_queue[found].ready_at = t - 1;
+  endtask
+
+  // The event that reaches THR + 1 meets the scan visit that finds the vector
+  // due, or a cycle next to it. Only the stimulus reads the scan inside the
+  // unit, to time that B response. The model checks the outcome as before.
+  task automatic coal_collision(int offset);
+    int f;
+    int v;
+    int due_from;
+    int visit;
+    int target;
+    int events0;
+    f = coal_tracked[0];
+    v = coal_vec_of(f);
+    coal_send(f);
+    coal_send(f);
+    due_from = coal_first[v] + TIME_UNIT - (NUM_VI + 6);
+    while (!(u_dut.u_coal.v2_q && int'(u_dut.u_coal.a2_q) == v)) @(posedge clk);
+    visit  = cycle;
+    target = visit + ((due_from - visit + NUM_VI - 1) / NUM_VI) * NUM_VI;
+    while (cycle < target - 400) @(posedge clk);
+
+    events0 = vec_events[v];
+    coal_b_at(coal_sq_of(f), target + offset);
+    while (vec_events[v] == events0) @(posedge clk);
+    @(posedge clk);
+    $display("tb_cpl_engine: collision, event %0d cycles from the due visit, %0d held after it",
+             coal_last_event[v] - target, coal_held[v]);
+    while (coal_held[v] != 0) coal_send(f);
+    while (coal_thr_due[v] >= 0) @(posedge clk);
+    wait_quiet("coalescing, collision");
+  endtask
+
+  // The scan stalls in the cycle of a prescaler wrap. Vector v is due in S3
+  // while the output register holds a message of an admin vector, and v + 1
+  // is due in S2 across the wrap. Only the stimulus reads the prescaler and
+  // the scan inside the unit, to place the B responses.
+  task automatic coal_stall_at_wrap();
+    int f;
+    int wrap;
+    int slot0;
+    int target;
+    int first;
+    int v;
+    bit seen;
+    f = 14;
+    coal_set(f, COAL_NEVER, 1);
+    wait_quiet("coalescing, stall setup");
+    while (!u_dut.u_coal.tick) @(posedge clk);
+    wrap = cycle;
+    while (!(u_dut.u_coal.v2_q && u_dut.u_coal.a2_q == '0)) @(posedge clk);
+    slot0 = cycle;
+    v = -1;
+    for (int k = 2; v < 0; k++) begin
+      target = wrap + k * TIME_UNIT;
+      v = (target - 1 - slot0) % NUM_VI;
+      if (v < COAL_FREE_LO || v > COAL_FREE_HI) v = -1;
+    end
+
+    create_cq(36, f, 2, 16, v, 1'b1);
+    create_sq(36, f, 2, 36);
+    create_cq(37, f, 3, 16, v + 1, 1'b1);
+    create_sq(37, f, 3, 37);
+    reap_en[36] = 1'b1;
+    reap_en[37] = 1'b1;
+    wait_quiet("coalescing, stall queues");
+    coal_model_track(v, COAL_NEVER);
+    coal_model_track(v + 1, COAL_NEVER);
+
+    // Half a scan past the first visit that finds each vector due
+    first = target - 1 - (TIME_UNIT - (NUM_VI + 6)) - NUM_VI / 2;
+    while (cycle < first - 400) @(posedge clk);
+    coal_b_at(36, first);
+    coal_b_at(37, first + 1);
+    while (cycle < target - 400) @(posedge clk);
+    coal_b_at(40, target - 1);
+    seen = 1'b0;
+    while (cycle <= target) begin
+      @(posedge clk);
+      if (cycle == target && u_dut.u_coal.stall && u_dut.u_coal.tick) seen = 1'b1;
+    end
+    if (!seen) fail("the scan did not stall in the cycle of a prescaler wrap");
+    while (coal_held[v] != 0 || coal_held[v+1] != 0) @(posedge clk);
+    $display(
+        "tb_cpl_engine: stall at a prescaler wrap, vectors %0d and %0d fired %0d and %0d cycles after their first held events",
+        v, v + 1, vec_last_cycle[v] - coal_first[v], vec_last_cycle[v+1] - coal_first[v+1]);
+  endtask
+
   task automatic phase_coalescing();
     pct_vec_ready = 100;
     strict_vec = 1'b0;
@@ -1224,6 +1491,11 @@ module tb_cpl_engine;
     coal_after_clear();
     coal_phases($urandom_range(TIME_UNIT / 16));
     coal_phases(TIME_UNIT / 16 + $urandom_range(TIME_UNIT / 16));
+    coal_traffic(6 * TIME_UNIT);
+    coal_model_start();
+    for (int offset = -1; offset <= 1; offset++) coal_collision(offset);
+    coal_stall_at_wrap();
+    coal_model_stop("coalescing, collisions");
 
     // Back to the reset settings
     for (int f = 0; f < NUM_FUNC; f++) coal_set(f, 0, 0);
