@@ -952,7 +952,7 @@
             "%s: vector %0d fired on its time after %0d cycles at the earliest, window from %0d",
             cfg.test_name, v, coal_first_early[key], hn_tb_coal::TimeUnit - coal.time_early);
       end
-      if (waited > hn_tb_coal::TimeUnit + CoalLate) begin
+      if (waited > hn_tb_coal::TimeUnit + CoalTimeLate) begin
         model.fail($sformatf(
                    "vector %0d: a CQE waited %0d cycles for its interrupt, aggregation time %0d",
                    v,
