@@ -19,6 +19,7 @@ ${HN_ROOT}/rtl/hn_fw_regs_evt.sv
 ${HN_ROOT}/rtl/hn_fw_regs_cmd.sv
 ${HN_ROOT}/rtl/hn_fw_regs.sv
 ${HN_ROOT}/rtl/hn_power_mgr.sv
+${HN_ROOT}/rtl/hn_axi_master_mux_fence.sv
 ${HN_ROOT}/rtl/hn_axi_master_mux_rd.sv
 ${HN_ROOT}/rtl/hn_axi_master_mux_wr.sv
 ${HN_ROOT}/rtl/hn_axi_master_mux_outst.sv
@@ -32,6 +33,10 @@ ${HN_ROOT}/rtl/hn_cmd_tracker_join.sv
 ${HN_ROOT}/rtl/hn_cmd_tracker_xfer.sv
 ${HN_ROOT}/rtl/hn_cmd_tracker_count.sv
 ${HN_ROOT}/rtl/hn_cmd_tracker_disp.sv
+${HN_ROOT}/rtl/hn_cmd_tracker_inbuf.sv
+${HN_ROOT}/rtl/hn_cmd_tracker_state.sv
+${HN_ROOT}/rtl/hn_cmd_tracker_event.sv
+${HN_ROOT}/rtl/hn_cmd_tracker_sweep.sv
 ${HN_ROOT}/rtl/hn_cmd_tracker.sv
 ${HN_ROOT}/rtl/hn_prp_engine_lines.sv
 ${HN_ROOT}/rtl/hn_prp_engine_out.sv

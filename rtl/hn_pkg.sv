@@ -671,6 +671,33 @@ package hn_pkg;
     return (32'(func) < num_func) && fence[func];
   endfunction
 
+  // Tracker per-tag state, one row a tag
+  localparam int unsigned TRK_CHUNK_W = 7;
+
+  typedef struct packed {
+    logic                   busy;
+    gen_t                   gen;
+    func_t                  func;
+    logic                   admin;
+    logic                   aer;
+    logic                   bedisp;  // dispatched to the back end
+    logic                   fwheld;  // held by firmware
+    logic                   done;  // completion arrived
+    logic [1:0]             lstat;  // status set by the block
+    logic                   tag_abort;  // single-tag abort outstanding
+    logic                   fwait;  // free waits for an abort acknowledgement
+    logic                   tout;  // timeout reported
+    logic                   quar;  // taken back from firmware, quarantined
+    logic                   acked;  // quarantine acknowledged before the free
+    logic                   mbdisp;  // delivered to the mailbox
+  } trk_row_t;
+
+  // Acknowledgement of EVT_FUNC_RESET from firmware
+  typedef struct packed {
+    tag_t tag;
+    gen_t gen;
+  } evt_ack_t;
+
   /* verilator lint_on UNUSEDPARAM */
 
 endpackage

@@ -10,6 +10,7 @@
       "top_cov_shutdown": test_cov_shutdown();
       "top_cov_queue":    test_cov_queue();
       "top_cov_msix":     test_cov_msix();
+      "top_cov_rsc_msix": test_cov_rsc_msix();
       default:            found = 1'b0;
     endcase
   endtask
@@ -33,7 +34,6 @@
 
   // Returns at the edge that completes FW_QCMD_GO of the given op and function
   task wait_qcmd_go(hn_pkg::qcmd_op_e op, int unsigned func, int unsigned qid);
-    bit [31:0] value;
     bit [31:0] op_word;
     bit        match;
     op_word = 0;
@@ -49,7 +49,6 @@
           op_word[hn_regs_pkg::QCMD_FUNC_LSB+:hn_pkg::FUNC_W] == func &&
           op_word[hn_regs_pkg::QCMD_QID_LSB+:hn_regs_pkg::QCMD_QID_W] == qid;
     end while (!match);
-    value = op_word;
   endtask
 
   // Flags and cycles set by the forked watches of a test
@@ -172,7 +171,6 @@
   endtask
 
   task test_cov_gen();
-    localparam int unsigned Settle = 48;
     hn_tb_host          pf;
     hn_tb_cmd           cmd;
     hn_tb_cmd           aer;
@@ -180,7 +178,6 @@
     hn_tb_fw_cmd        held;
     bit          [15:0] qstatus;
     bit          [31:0] status;
-    bit          [14:0] nvme;
     longint             go_cycle;
     longint             b_cycle;
     int                 offsets      [$];
@@ -188,7 +185,6 @@
     int unsigned        saved_valid;
     int unsigned        refused;
     int unsigned        passed;
-    bit                 was_refused;
     pf = host_of(0);
     pf.enable();
 
@@ -203,11 +199,10 @@
       model.fail($sformatf("Delete SQ of QID 0 on a held request's tag ends with %h", qstatus));
     end
     offsets.push_back(-40);
-    for (int o = -8; o <= 12; o++) offsets.push_back(o);
-    offsets.push_back(40);
+    for (int o = -16; o <= 24; o++) offsets.push_back(o);
+    offsets.push_back(60);
 
     // Each round: Get Features completed by firmware, then a queue command on its tag
-    was_refused = 0;
     refused = 0;
     passed = 0;
     foreach (offsets[i]) begin
@@ -224,27 +219,18 @@
       repeat (16) @(posedge vif.clk);
       gen_check_at_free(taken, offsets[i], status, go_cycle, b_cycle);
       cfg.valid_pct = saved_valid;
-      nvme = status[hn_regs_pkg::QCMD_STATUS_LSB+:15];
       $display("[%0d] %s: go %0d cycles from the B response, status %h", model.cycle,
                model.step, go_cycle - b_cycle, status);
 
-      // A check after the tag is freed fails. Before the free the tag may still count as
-      // live, and the command then fails its own QID check.
+      // The command stopped being live when its completion was taken, before the free
       if (status[hn_regs_pkg::QCMD_REFUSED_BIT]) begin
         refused++;
-        was_refused = 1;
       end else begin
         passed++;
-        if (nvme[10:0] != {hn_pkg::SCT_CMD_SPECIFIC, hn_pkg::SC_INVALID_QID}) begin
-          model.fail($sformatf("Delete SQ of QID 0 ends with status %h", nvme));
-        end
-        if (go_cycle > b_cycle + Settle) begin
-          model.fail($sformatf(
-                     "queue command on a tag freed %0d cycles earlier passed its generation check",
-                     go_cycle - b_cycle
-                     ));
-        end
-        if (was_refused) model.fail("a later queue command passed after an earlier one was refused");
+        model.fail($sformatf(
+                   "queue command on a completed command passed, %0d cycles from the B response",
+                   go_cycle - b_cycle
+                   ));
       end
     end
     $display("[%0d] %s: %0d queue commands passed, %0d refused", model.cycle, cfg.test_name,
@@ -376,7 +362,7 @@
     model.step = "doorbell of fenced VF 1";
     probe = vf.io_cmd(1, 8'h00, 0, PRP_SINGLE, 0);
     vf.prepare(probe, tail);
-    expect_db_dropped(vf, hn_regs_pkg::sq_tail_db(1), tail, 1);
+    expect_db_dropped(vf, vf.sq_db(1), tail, 1);
 
     // A queue command for the fenced function, on a live tag of the primary
     model.step = "queue command for fenced VF 1";
@@ -472,8 +458,8 @@
     model.step = "VF 1 after the joined reset";
     vf = host_of(1);
     vf.enable();
-    expect_db_dropped(vf, hn_regs_pkg::sq_tail_db(1), 1, 1);
-    expect_db_dropped(vf, hn_regs_pkg::cq_head_db(2), 0, 16'h8002);
+    expect_db_dropped(vf, vf.sq_db(1), 1, 1);
+    expect_db_dropped(vf, vf.cq_db(2), 0, 16'h8002);
     vf.create_cq(1, 16, 1, 1);
     vf.create_sq(1, 16, 1);
     fork
@@ -570,7 +556,7 @@
     bit [31:0] unused;
     wait_apb_write(trigger, unused);
     repeat (delay) @(posedge vif.clk);
-    h.reg_wr(hn_regs_pkg::sq_tail_db(sqid), value);
+    h.reg_wr(h.sq_db(sqid), value);
     cov_w_cycle = model.cycle;
     cov_done = 1;
   endtask
@@ -706,8 +692,8 @@
       // Neither queue survives
       vf = host_of(1);
       vf.enable();
-      expect_db_dropped(vf, hn_regs_pkg::sq_tail_db(1), 0, 1);
-      expect_db_dropped(vf, hn_regs_pkg::cq_head_db(1), 0, 16'h8001);
+      expect_db_dropped(vf, vf.sq_db(1), 0, 1);
+      expect_db_dropped(vf, vf.cq_db(1), 0, 16'h8001);
       vf.alive = 0;
       ctrl_reset(vf, cycles);
       forget_function(1);
@@ -738,19 +724,42 @@
     return model.msg_count.exists(key) ? model.msg_count[key] : 0;
   endfunction
 
+  // RSC_SET_COUNT of VF 2's VI resources with a read of its table entry 3 started a
+  // number of cycles after a firmware register write
+  task vi_change_read(hn_regs_pkg::fw_addr_t trigger, int unsigned delay, int unsigned target);
+    bit [63:0] value;
+    bit [31:0] unused;
+    model.step = $sformatf("MSI-X read %0d cycles after a change of VF 2 to %0d VI", delay,
+                           target);
+    cov_done = 0;
+    fork
+      begin
+        wait_apb_write(trigger, unused);
+        repeat (delay) @(posedge vif.clk);
+        mmio.read(2, 1, msix_entry_addr(3) + hn_regs_pkg::MSIX_VCTRL, value);
+        cov_done = 1;
+      end
+    join_none
+    fw.rsc_expect(hn_pkg::RSC_SET_COUNT, 2, hn_pkg::RSC_VI, target, hn_pkg::RSC_OK);
+    wait_done_flag("MSI-X read of VF 2");
+
+    // Either order is allowed: the entry is absent, or new and masked
+    if (value[31:0] != 0 && value[31:0] != (32'h1 << hn_regs_pkg::MSIX_VCTRL_MASK_BIT))
+      model.fail($sformatf("%s: vector control reads %h", model.step, value[31:0]));
+    check_msix_entry(2, 3, 64'h0, 32'h0, target == 4, "after the VI change");
+    check_msix_entry(2, 1, 64'h0, 32'h0, 1, "after the VI change");
+  endtask
+
   task test_cov_msix();
     hn_tb_host              pf;
     hn_tb_host              vf;
     hn_tb_cmd               cmd;
     longint unsigned        key;
     longint unsigned        prior;
-    bit              [63:0] value;
     bit              [31:0] status;
     bit              [31:0] data;
     bit              [31:0] unused;
     bit                     slverr;
-    int unsigned            target;
-    int unsigned            delay;
     pf = host_of(0);
     pf.enable();
     pf.create_cq(1, 64, 1, 1);
@@ -774,7 +783,7 @@
       mmio.wait_writes();
       msg_check(key, prior, model.step);
     end
-    pf.reg_wr(hn_regs_pkg::cq_head_db(1), pf.cqs[1].head);
+    pf.reg_wr(pf.cq_db(1), pf.cqs[1].head);
 
     // Function Mask set or cleared around the vector event
     for (int unsigned delay = 0; delay < 24; delay++) begin
@@ -791,32 +800,12 @@
       vif.cfg_msix_fmask[0] <= 1'b0;
       msg_check(key, prior, model.step);
     end
-    pf.reg_wr(hn_regs_pkg::cq_head_db(1), pf.cqs[1].head);
+    pf.reg_wr(pf.cq_db(1), pf.cqs[1].head);
     pf.hold_cq.delete(1);
 
     // VI count of offline VF 2 changed while its table is read
     for (int unsigned round = 0; round < 12; round++) begin
-      delay = round / 2;
-      target = (round % 2) ? 2 : 4;
-      model.step = $sformatf("MSI-X read %0d cycles after a change of VF 2 to %0d VI", delay,
-                             target);
-      cov_done = 0;
-      fork
-        begin
-          wait_apb_write(hn_regs_pkg::FW_RSC_GO, unused);
-          repeat (delay) @(posedge vif.clk);
-          mmio.read(2, 1, msix_entry_addr(3) + hn_regs_pkg::MSIX_VCTRL, value);
-          cov_done = 1;
-        end
-      join_none
-      fw.rsc_expect(hn_pkg::RSC_SET_COUNT, 2, hn_pkg::RSC_VI, target, hn_pkg::RSC_OK);
-      wait_done_flag("MSI-X read of VF 2");
-
-      // Either order is allowed: the entry is absent, or new and masked
-      if (value[31:0] != 0 && value[31:0] != (32'h1 << hn_regs_pkg::MSIX_VCTRL_MASK_BIT))
-        model.fail($sformatf("%s: vector control reads %h", model.step, value[31:0]));
-      check_msix_entry(2, 3, 64'h0, 32'h0, target == 4, "after the VI change");
-      check_msix_entry(2, 1, 64'h0, 32'h0, 1, "after the VI change");
+      vi_change_read(hn_regs_pkg::FW_RSC_GO, round / 2, (round % 2) ? 2 : 4);
     end
 
     // A second go while the resource command runs, then Secondary Online
@@ -852,3 +841,19 @@
     join
     fw.check_pool(hn_pkg::RSC_VI, cfg.vi_flex);
   endtask
+
+  // Table reads of VF 2 from before the go of its VI change to after it, first while
+  // the count falls from 4 to 2, then while it grows from 2 to 4
+  task test_cov_rsc_msix();
+    hn_tb_host pf;
+    pf = host_of(0);
+    pf.enable();
+    for (int unsigned phase = 0; phase < 2; phase++) begin
+      for (int unsigned delay = 0; delay < 9; delay++) begin
+        fw.rsc_expect(hn_pkg::RSC_SET_COUNT, 2, hn_pkg::RSC_VI, phase ? 2 : 4, hn_pkg::RSC_OK);
+        vi_change_read(hn_regs_pkg::FW_RSC_CMD, delay, phase ? 4 : 2);
+      end
+    end
+    fw.check_pool(hn_pkg::RSC_VI, cfg.vi_flex);
+  endtask
+
