@@ -1509,12 +1509,11 @@ error. PPROT is ignored.
 
 Registers that name a command hold the tag in bits 9:0 and the generation in
 bits 19:16, except ``FW_EVT_ACK``, which takes the info field of
-``EVT_FUNC_RESET`` as it is (generation in bits 13:10). Posting writes (``FW_CPL_STATUS``, ``FW_ABORT``,
-``FW_CFG_APPLY``, ``FW_COAL_VEC``, ``FW_SHN_ACK``, ``FW_EVT_ACK``) end when
-their request has been taken by the receiving unit. The tracker takes a
-firmware completion into a buffer of two entries whose ready comes from a
-register, so the wait states of ``FW_CPL_STATUS`` do not depend on the
-back-end channels.
+``EVT_FUNC_RESET`` as it is (generation in bits 13:10). Posting writes
+(``FW_CPL_STATUS``, ``FW_ABORT``, ``FW_CFG_APPLY``, ``FW_COAL_VEC``,
+``FW_SHN_ACK``, ``FW_EVT_ACK``) end when their request has been taken by the
+receiving unit. The readies behind these wait states come from registers,
+so they do not depend on the back-end channels.
 
 9.2 Register map
 ----------------
@@ -1825,7 +1824,11 @@ Firmware completes an admin command by writing ``FW_CPL_TAG`` and
 ``FW_CPL_DW0`` and then ``FW_CPL_STATUS``. The status is the CQE status
 field without the phase tag, as in ``status_t``. A completion whose
 generation no longer matches the tag, or whose command has been taken back
-by a reset, is dropped without notice.
+by a reset, is dropped without notice. The tracker takes the completion
+when the write to ``FW_CPL_STATUS`` ends. For a completion it accepts, the
+write ends only after the PRP engine has taken the context that ends the
+command's transfers, so a transfer started by a write to ``FW_XFER_GO``
+after that end is refused.
 
 Firmware moves an admin command's data by chunks, with the same rules as the
 back end (section 8.2): increasing contiguous offsets from 0, a length of 1

@@ -211,9 +211,12 @@ event) names it with the generation its ``EVT_FUNC_RESET`` gave. Any other
 a reclaimed tag at the reclaim, so a firmware transfer checked after it is
 refused.
 
-``be_xfer``, ``be_cpl``, ``be_abort_ack`` and ``fw_cpl`` enter the tracker
-through buffers of two entries. Their readies come from the buffers' counts,
-so none depends on a valid of the same cycle. A timeout posts
+``be_xfer``, ``be_cpl`` and ``be_abort_ack`` enter the tracker through
+buffers of two entries, whose readies come from their counts. ``fw_cpl`` is
+copied into a register while it is offered, and its ready rises from a
+register once the tracker has taken it and the PRP engine has taken the
+context that ends the command's transfers. No ready of the tracker depends
+on a valid of the same cycle. A timeout posts
 ``EVT_CMD_TIMEOUT`` and sends a single-tag abort for a command that was
 dispatched to the back end. Asynchronous Event Requests (admin opcode 0Ch) are
 never timed out.

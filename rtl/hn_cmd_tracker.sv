@@ -284,6 +284,7 @@ module hn_cmd_tracker
   fw_cpl_t   buf_fw_cpl;
   logic      buf_fw_cpl_valid;
   logic      buf_fw_cpl_take;
+  logic      fw_cpl_finish;
   evt_ack_t  buf_evt_ack;
   logic      buf_evt_ack_valid;
   logic      buf_evt_ack_take;
@@ -320,6 +321,7 @@ module hn_cmd_tracker
       .fw_cpl_o            (buf_fw_cpl),
       .fw_cpl_valid_o      (buf_fw_cpl_valid),
       .fw_cpl_take_i       (buf_fw_cpl_take),
+      .fw_cpl_finish_i     (fw_cpl_finish),
       .evt_ack_o           (buf_evt_ack),
       .evt_ack_valid_o     (buf_evt_ack_valid),
       .evt_ack_take_i      (buf_evt_ack_take),
@@ -347,6 +349,7 @@ module hn_cmd_tracker
   logic                     ev_is_xfer;
   logic                     ev_is_start;
   logic                     ev_is_done;
+  logic                     ev_is_fw_cpl;
   logic                     ev_may_free;
   func_t                    ev_func;
   status_t                  ev_status;
@@ -434,6 +437,7 @@ module hn_cmd_tracker
       .ev_is_xfer_o        (ev_is_xfer),
       .ev_is_start_o       (ev_is_start),
       .ev_is_done_o        (ev_is_done),
+      .ev_is_fw_cpl_o      (ev_is_fw_cpl),
       .ev_may_free_o       (ev_may_free),
       .ev_func_o           (ev_func),
       .ev_status_o         (ev_status),
@@ -572,6 +576,7 @@ module hn_cmd_tracker
   logic                               inval_sel;
   logic                               ctx_hold_q;
   logic   [$clog2(INVAL_DEPTH+1)-1:0] inval_count;
+  logic                               inval_pop;
 
   assign inval_push = (ev_free && rd.admin) || ev_inval;
   assign inval_in   = '{tag: ev_tag, gen: rd.gen + 1'b1, func: rd.func};
@@ -587,7 +592,7 @@ module hn_cmd_tracker
       .rst_ni (rst_ni),
       .push_i (inval_push),
       .data_i (inval_in),
-      .pop_i  (inval_sel && prp_ctx_ready_i),
+      .pop_i  (inval_pop),
       .data_o (inval_head),
       .empty_o(inval_empty),
       .full_o (),
@@ -607,6 +612,34 @@ module hn_cmd_tracker
       ctx_hold_q <= 1'b0;
     end else begin
       ctx_hold_q <= !inval_sel && disp_ctx_valid && !prp_ctx_ready_i;
+    end
+  end
+
+  // A firmware completion ends once the PRP engine has taken its context,
+  // counted in pops of the invalidation FIFO from the push of that context
+  logic                             fw_wait_q;
+  logic [$clog2(INVAL_DEPTH+1)-1:0] fw_wait_left_q;
+
+  assign inval_pop = inval_sel && prp_ctx_ready_i;
+  assign fw_cpl_finish = (ev_is_fw_cpl && !ev_inval)
+                       || (fw_wait_q && inval_pop && (fw_wait_left_q == $bits(
+      fw_wait_left_q
+  )'(1)));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fw_wait_q      <= 1'b0;
+      fw_wait_left_q <= '0;
+    end else begin
+      if (ev_is_fw_cpl && ev_inval) begin
+        fw_wait_q      <= 1'b1;
+        fw_wait_left_q <= inval_count + 1'b1 - $bits(inval_count)'(inval_pop);
+      end else if (fw_wait_q && inval_pop) begin
+        fw_wait_left_q <= fw_wait_left_q - 1'b1;
+        if (fw_wait_left_q == $bits(fw_wait_left_q)'(1)) begin
+          fw_wait_q <= 1'b0;
+        end
+      end
     end
   end
 
@@ -768,6 +801,7 @@ module hn_cmd_tracker
   `HN_ASSERT_KNOWN(a_room_known, func_room_o)
   `HN_ASSERT_HANDSHAKE(a_ctx_hs, prp_ctx_valid_o, prp_ctx_ready_i, prp_ctx_o)
   `HN_ASSERT(a_inval_no_overflow, inval_push |-> (32'(inval_count) < INVAL_DEPTH))
+  `HN_ASSERT(a_fw_wait_one, (ev_is_fw_cpl && ev_inval) |-> !fw_wait_q)
   `HN_COVER(c_inval, inval_sel && prp_ctx_ready_i)
   `HN_ASSERT(a_gen_rsp_next, (gen_chk_valid_i && gen_chk_ready_o) |=> gen_chk_rsp_valid_o)
   /* verilator lint_on SYNCASYNCNET */

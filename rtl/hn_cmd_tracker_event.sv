@@ -80,6 +80,7 @@ module hn_cmd_tracker_event
     output logic            ev_is_xfer_o,
     output logic            ev_is_start_o,
     output logic            ev_is_done_o,
+    output logic            ev_is_fw_cpl_o,
     output logic            ev_may_free_o,
     output func_t           ev_func_o,
     output status_t         ev_status_o,
@@ -664,6 +665,7 @@ module hn_cmd_tracker_event
   assign ev_is_xfer_o = ev_valid_q && (ev_q.ev == EV_BE_XFER);
   assign ev_is_start_o = ev_valid_q && (ev_q.ev == EV_CHUNK_START);
   assign ev_is_done_o = ev_valid_q && (ev_q.ev == EV_CHUNK_DONE);
+  assign ev_is_fw_cpl_o = ev_valid_q && (ev_q.ev == EV_FW_CPL);
   assign ev_may_free_o = ev_valid_q
                        && (ev_q.ev inside {EV_TAG_FREE, EV_ABORT_ACK, EV_SWEEP, EV_FW_CPL});
   assign ev_func_o = ev_q.func;

@@ -41,6 +41,7 @@ module hn_cmd_tracker_inbuf
     output fw_cpl_t   fw_cpl_o,
     output logic      fw_cpl_valid_o,
     input  logic      fw_cpl_take_i,
+    input  logic      fw_cpl_finish_i,
     output evt_ack_t  evt_ack_o,
     output logic      evt_ack_valid_o,
     input  logic      evt_ack_take_i,
@@ -132,8 +133,10 @@ module hn_cmd_tracker_inbuf
 
   logic ack_empty;
   logic ack_full;
-  logic fw_empty;
-  logic fw_full;
+  logic fw_busy_q;
+  logic fw_pend_q;
+  logic fw_ready_q;
+  fw_cpl_t fw_q;
   logic evt_ack_empty;
   logic evt_ack_full;
 
@@ -159,26 +162,38 @@ module hn_cmd_tracker_inbuf
   assign be_abort_ack_ready_o = enable_i && !ack_full;
   assign ack_valid_o = !ack_empty;
 
-  /* verilator lint_off PINCONNECTEMPTY */
-  hn_fifo #(
-      .DEPTH(DEPTH),
-      .WIDTH($bits(fw_cpl_t))
-  ) u_fw_cpl_fifo (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .push_i (fw_cpl_valid_i && fw_cpl_ready_o),
-      .data_i (fw_cpl_i),
-      .pop_i  (fw_cpl_take_i),
-      .data_o (fw_cpl_o),
-      .empty_o(fw_empty),
-      .full_o (fw_full),
-      .count_o()
-  );
+  // A firmware completion is copied into a register while its posting write
+  // holds it, and its ready rises only once the tracker has taken it and the
+  // PRP engine has taken the context that ends the command's transfers. A
+  // transfer started after the write ends is then always refused.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fw_busy_q  <= 1'b0;
+      fw_pend_q  <= 1'b0;
+      fw_ready_q <= 1'b0;
+      fw_q       <= '0;
+    end else begin
+      if (enable_i && fw_cpl_valid_i && !fw_busy_q) begin
+        fw_busy_q <= 1'b1;
+        fw_pend_q <= 1'b1;
+        fw_q      <= fw_cpl_i;
+      end
+      if (fw_cpl_take_i) begin
+        fw_pend_q <= 1'b0;
+      end
+      if (fw_cpl_finish_i) begin
+        fw_ready_q <= 1'b1;
+      end
+      if (fw_ready_q && fw_cpl_valid_i) begin
+        fw_ready_q <= 1'b0;
+        fw_busy_q  <= 1'b0;
+      end
+    end
+  end
 
-  /* verilator lint_on PINCONNECTEMPTY */
-
-  assign fw_cpl_ready_o = enable_i && !fw_full;
-  assign fw_cpl_valid_o = !fw_empty;
+  assign fw_cpl_ready_o = fw_ready_q;
+  assign fw_cpl_o       = fw_q;
+  assign fw_cpl_valid_o = fw_pend_q;
 
   // The counts are not needed beside the flags
   /* verilator lint_off PINCONNECTEMPTY */
@@ -201,7 +216,7 @@ module hn_cmd_tracker_inbuf
   assign evt_ack_ready_o = enable_i && !evt_ack_full;
   assign evt_ack_valid_o = !evt_ack_empty;
 
-  assign empty_o = (xfer_vld_q == '0) && cpl_empty && ack_empty && fw_empty && evt_ack_empty;
+  assign empty_o = (xfer_vld_q == '0) && cpl_empty && ack_empty && !fw_busy_q && evt_ack_empty;
 
   // ==========================================================================
   // Assertions
@@ -217,6 +232,8 @@ module hn_cmd_tracker_inbuf
   `HN_ASSERT(a_cpl_take_valid, cpl_take_i |-> cpl_valid_o)
   `HN_ASSERT(a_ack_take_valid, ack_take_i |-> ack_valid_o)
   `HN_ASSERT(a_fw_cpl_take_valid, fw_cpl_take_i |-> fw_cpl_valid_o)
+  `HN_ASSERT(a_fw_cpl_finish_taken, fw_cpl_finish_i |-> (fw_busy_q && !fw_pend_q && !fw_ready_q))
+  `HN_ASSERT(a_fw_cpl_held, fw_busy_q |-> fw_cpl_valid_i)
   `HN_ASSERT(a_evt_ack_take_valid, evt_ack_take_i |-> evt_ack_valid_o)
   `HN_ASSERT(a_xfer_in_order, (xfer_vld_q == 2'b11) |-> (xfer_rptr_q == xfer_wptr_q))
   `HN_COVER(c_cpl_held, !cpl_empty && cpl_hold)

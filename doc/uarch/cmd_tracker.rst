@@ -127,19 +127,28 @@ command held by firmware.
 2.2 Input buffers
 -----------------
 
-``be_xfer``, ``be_cpl``, ``be_abort_ack``, ``fw_cpl`` and ``evt_ack`` each
-enter through a FIFO of two entries. The ready of each is high while its FIFO
-is not full and the free list fill is done, and it comes from registers, so
-no ready of the unit depends on a valid of the same cycle. The FIFO heads are
-the event sources. A buffered completion takes one more cycle than before to
-reach the event pipeline.
+``be_xfer``, ``be_cpl``, ``be_abort_ack`` and ``evt_ack`` each enter through
+a FIFO of two entries. The ready of each is high while its FIFO is not full
+and the free list fill is done, and it comes from registers, so no ready of
+the unit depends on a valid of the same cycle. The FIFO heads are the event
+sources. A buffered completion takes one more cycle than before to reach the
+event pipeline.
+
+``fw_cpl`` is copied into a register while its posting write holds it, and
+the copy is the event source. Its ready rises, from a register, once the
+event has been taken and, when the event accepted the completion, once the
+PRP engine has taken the context that ends the command's transfers. That
+context is counted through the pops of the invalidation FIFO from its push.
+The write to ``FW_CPL_STATUS`` therefore ends after the context is written,
+and a transfer started after it is refused. The completion's CQE may leave
+before the write ends.
 
 The head of the ``be_cpl`` buffer is held while a transfer request of the
 same tag is in the ``be_xfer`` buffer or offered on ``be_xfer_valid_i``.
 Because the back end offers a completion only after its last request has
 been accepted or while that request is still offered, every earlier request
-of the tag is selected first. The head of the ``fw_cpl`` buffer is held
-while ``chunk_start`` is offered, for the same reason. The comparison with
+of the tag is selected first. The ``fw_cpl`` register is held while
+``chunk_start`` is offered, for the same reason. The comparison with
 the port reaches only the event arbiter's registers.
 
 2.3 Event pipeline

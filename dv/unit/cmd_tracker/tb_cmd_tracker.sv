@@ -368,6 +368,8 @@ module tb_cmd_tracker;
   int start_taken;
   int xfer_taken;
   int cpl_before_xfer;
+  bit ctx_cleared[NUM_TAGS];
+  int cpl_after_clear;
   int prp_clear_live;
   int xfer_put;
   int xfer_forwarded;
@@ -469,7 +471,11 @@ module tb_cmd_tracker;
     if (c == null && cmd_by_tag[p.tag] != null && p.prp1 == '0 && p.prp2 == '0) begin
       cmd_c h;
       h = cmd_by_tag[p.tag];
-      if (h.admin && (h.cpl_arrived || h.reclaimed)) begin
+      if (h.admin && fw_cpl_valid && fw_cpl.tag == p.tag && h.gen_known && fw_cpl.gen == h.gen &&
+          !h.reclaimed) begin
+        ctx_cleared[p.tag] = 1'b1;
+      end
+      if (h.admin && (h.cpl_arrived || h.reclaimed || ctx_cleared[p.tag])) begin
         if (h.gen_known && p.gen != gen_t'(h.gen + 1)) begin
           fail($sformatf("tag %0d context cleared with generation %0d, expected %0d", p.tag,
                          p.gen, gen_t'(h.gen + 1)));
@@ -808,7 +814,24 @@ module tb_cmd_tracker;
         be_cpl_taken++;
         last_progress = cycle;
       end
+      // The tracker takes an offered firmware completion before its write ends
+      // (the write waits for the context to be cleared), so the completion
+      // counts from its offer
+      if (fw_cpl_valid) begin
+        on_completion(int'(fw_cpl.tag), fw_cpl.status, fw_cpl.dw0, 1'b1, fw_cpl.gen);
+      end
       if (fw_cpl_valid && fw_cpl_ready) begin
+        cmd_c h;
+        h = cmd_by_tag[fw_cpl.tag];
+        // The write that posts a live completion ends only after the
+        // command's PRP context has been cleared
+        if (h != null && h.gen_known && h.gen == fw_cpl.gen && h.state == C_FW && !h.reclaimed &&
+            !ctx_cleared[fw_cpl.tag]) begin
+          fail($sformatf("firmware completion of tag %0d taken before its context was cleared",
+                         fw_cpl.tag));
+        end
+        if (h != null && ctx_cleared[fw_cpl.tag]) cpl_after_clear++;
+        ctx_cleared[fw_cpl.tag] = 1'b0;
         void'(fw_cpl_q.pop_front());
         on_completion(int'(fw_cpl.tag), fw_cpl.status, fw_cpl.dw0, 1'b1, fw_cpl.gen);
         fw_cpl_taken++;
@@ -1586,6 +1609,8 @@ module tb_cmd_tracker;
     end
   endtask
 
+  bit grant_all;
+
   task automatic grant(int f, int n, bit admin);
     tag_rsv_t r;
     int ticket;
@@ -1600,7 +1625,7 @@ module tb_cmd_tracker;
     ticket = rsv_put;
     while (rsv_taken < ticket) @(posedge clk);
     wait_cycles($urandom_range(12, 2));
-    landed = (!admin && chance(10)) ? $urandom_range(n - 1) : n;
+    landed = (!admin && !grant_all && chance(10)) ? $urandom_range(n - 1) : n;
     which  = (grant_which >= 0) ? grant_which : $urandom_range(1);
     sent   = 0;
     for (int i = 0; i < landed; i++) begin
@@ -1737,6 +1762,11 @@ module tb_cmd_tracker;
   task automatic phase_independent();
     int count_before;
     int sent_before;
+    int invalid_before;
+    // Commands with PSDT or FUSE set complete without dispatch, so none are
+    // sent while dispatches are counted
+    invalid_before = invalid_pct;
+    invalid_pct = 0;
     be_cmd_block = 1'b1;
     func_admin_only[1] = 1'b0;
     for (int n = 0; n < 3; n++) grant(1, 1, 1'b0);
@@ -1768,6 +1798,7 @@ module tb_cmd_tracker;
            ));
     mbox_block = 1'b0;
     wait_quiet("I/O past a stalled mailbox");
+    invalid_pct = invalid_before;
   endtask
 
   always @(posedge clk) begin
@@ -2029,10 +2060,17 @@ module tb_cmd_tracker;
   // SQ drain while commands of the SQ are outstanding
   task automatic phase_drain();
     int seen;
+    int invalid_before;
+    // Every SQE lands and is dispatched, so the SQ surely holds commands
+    invalid_before = invalid_pct;
+    invalid_pct = 0;
+    grant_all = 1'b1;
     be_hold_all = 1'b1;
     grant_which = 0;
     grant(10, 6, 1'b0);
     grant_which = -1;
+    grant_all = 1'b0;
+    invalid_pct = invalid_before;
     wait_cycles(80);
     seen = drain_done_seen;
     drain_q.push_back(io_slot(10, 0));
@@ -2306,6 +2344,8 @@ module tb_cmd_tracker;
              prp_clear_count, prp_clear_live);
     $display("tb_cmd_tracker: %0d completions taken while a request of their tag was offered",
              cpl_before_xfer);
+    $display("tb_cmd_tracker: %0d firmware completions taken after their context was cleared",
+             cpl_after_clear);
     $display(
         "tb_cmd_tracker: %0d reset events, %0d acknowledged, %0d extra acknowledgements dropped, %0d reclaimed tags reused, %0d fenced mailbox commands delivered",
         quar_events, quar_acks, quar_bad_acks, quar_reuses, fenced_mbox_delivered);
