@@ -217,7 +217,7 @@ section given. A finding is not covered until the tests it names are in
        list only after firmware acknowledges its ``EVT_FUNC_RESET`` event
        with ``FW_EVT_ACK``. The reset does not wait for the acknowledgement
        (sections 7.3, 9.12 and 11.3).
-     - top_quarantine
+     - trk_quarantine, top_quarantine
    * - L2
      - High
      - One full CQ collects parked CQEs until they hold every I/O tag of its
@@ -241,8 +241,8 @@ section given. A finding is not covered until the tests it names are in
      - The back-end readies depended on the valid of another channel in the
        same cycle through the tracker's event arbiter, which set the latest
        path of the whole design.
-     - Each back-end input and the firmware completion enter through a
-       buffer with a registered ready. A completion is still counted after
+     - Each back-end input enters through a buffer, and the firmware
+       completion through a register, each with a registered ready. A completion is still counted after
        every request of its tag that was accepted or offered with it
        (section 8.2).
      - trk_race, trk_traffic, top_smoke
