@@ -24,7 +24,7 @@ below.
      - P2 and P3, CQ state RAM and forwarding, wait lists, parking cap, CQE
        build
    * - ``hn_cpl_engine_walk``
-     - Fence walk
+     - Fence walk and parking cap walk
    * - ``hn_cpl_engine_write``
      - CQE job queue, AW and W registers, 32 outstanding writes, B handling
    * - ``hn_cpl_engine_coal``
@@ -55,6 +55,9 @@ The operations of the pipeline are listed below.
        itself until the last CQE parked before the deletion has been seen.
    * - Context event
      - ``qevt_i``. Create or delete a CQ, delete an SQ, clear a function.
+   * - Recap
+     - Parking cap walk. Decide the capped flag again from the parked count
+       and the function's current cap.
 
 2. Pipeline
 ===========
@@ -62,13 +65,13 @@ The operations of the pipeline are listed below.
 2.1 Stages
 ----------
 
-Operations are admitted at P0 in the priority order context event, ops
-queue, head update, completion, fence walk. The context event is taken in
+Operations are admitted at P0 in the priority order context event, ops queue,
+head update, completion, fence and cap walk. The context event is taken in
 every cycle its valid is high, and ``qevt_ready_o`` depends only on the
 ops-queue credit and on a running SQ deletion (section 4.1). At admission
 every operation reserves a place in each queue it may write (CQE jobs, freed
-tags, ops queue), so no stage after P0 ever stalls. A release, flush or
-rotate chain keeps its ops-queue place from one pass to the next.
+tags, ops queue), so no stage after P0 ever stalls. A release, flush or rotate
+chain keeps its ops-queue place from one pass to the next.
 
 .. list-table:: Stages
    :header-rows: 1
@@ -78,18 +81,20 @@ rotate chain keeps its ops-queue place from one pass to the next.
      - Work
    * - P0
      - Admission. The CQ of a completion is read from the SQ map flops.
-       The CQ configuration RAM and the CQ state RAM are read.
-       ``chead_rd_slot_o`` presents the SQ slot of the completion. For a
-       release or rotation, the current list head is noted and its parked
-       CQE is read.
+       The CQ configuration RAM and the CQ state RAM are read. When a
+       release or rotation is at the head of the ops queue, its list head is
+       noted and its parked CQE is read, whether or not it is admitted in
+       that cycle, so the read does not wait for the admission priority.
    * - P1
-     - The CQ state row is taken from the RAM or forwarded (section 2.2),
-       and the consumed head from the fetch unit's read register. For a
-       release or rotation, the SQ epoch of the parked CQE is checked.
+     - The CQ state row is taken from the RAM or forwarded (section 2.2).
+       ``chead_rd_slot_o`` presents the SQ slot of the completion to the
+       fetch unit's read register. For a release or rotation, the SQ epoch
+       of the parked CQE is checked.
    * - P2
-     - Head, tail, phase and list update, full test, parked count and
-       capped flag, CQE build, job push, park write, link read or write, tag
-       free, ops push, CQ state write
+     - Consumed head taken from the fetch unit's read register. Head, tail,
+       phase and list update, full test, parked count and capped flag, CQE
+       build, job push, park write, link read or write, tag free, ops push,
+       CQ state write
    * - P3
      - New list head from the link RAM after a pop
 
@@ -102,19 +107,19 @@ cycles.
 ----------------------
 
 The CQ state row (head, tail, phase, list tail, release pending and parked
-count) is read at P0 and written at P2. The RAM returns the old row when it
-is read in the cycle of a write to the same address, and an operation in P1
-was read before the write of the operation ahead of it. P1 therefore takes
-the row, in this order of priority, from the P2 write of the same cycle,
-from the write register that holds the P2 write of the cycle before, or from
-the RAM, and registers it for P2. This is the forwarding of the arbiter's slot
-RAM with one more stage between read and write. Two operations on one CQ in
-consecutive cycles see each other without a stall, and back-to-back CQEs to
-one CQ get consecutive tails. A head update followed by a completion sees the new
-head, and a completion parked just before a head update is released by it.
-After a pop, the new list head arrives from the link RAM in P3 and is
-forwarded to P0 and P2 in that cycle. A release whose noted head no longer
-matches in P2 puts itself back on the ops queue and reads again.
+count) is read at P0 and written at P2. The RAM returns the old row when it is
+read in the cycle of a write to the same address, and an operation in P1 was
+read before the write of the operation ahead of it. P1 therefore takes the
+row, in this order of priority, from the P2 write of the same cycle, from the
+write register that holds the P2 write of the cycle before, or from the RAM,
+and registers it for P2. This is the forwarding of the arbiter's slot RAM with
+one more stage between read and write. Two operations on one CQ in consecutive
+cycles see each other without a stall, and back-to-back CQEs to one CQ get
+consecutive tails. A head update followed by a completion sees the new head,
+and a completion parked just before a head update is released by it. After a
+pop, the new list head arrives from the link RAM in P3 and is forwarded to P0
+and P2 in that cycle. A release whose noted head no longer matches in P2 puts
+itself back on the ops queue and reads again.
 
 2.3 Parking and release
 -----------------------
@@ -137,10 +142,16 @@ posted, flushed or discarded. A rotation that links a CQE at the tail again
 leaves the count alone. At each change P2 decides the capped flag of the CQ
 again from the new count and the cap of the CQ's function, which is held in
 flops per function (``park_cap_cfg_i``, reset ``NUM_TAGS`` / 4). A cap of 0
-never caps. The flags of all CQs are one flop vector, driven on
+never caps. A new cap is stored at once and requests a walk for its function.
+The fence walk logic visits every CQ, one a cycle, and admits a recap
+operation for each valid CQ of the function with parked CQEs, at the lowest
+priority of admission. The recap reserves no queue place, reads the state row
+like every operation and sets the flag from the count in P2. ``cap_release_o``
+pulses in the P2 cycle that clears a flag, so the arbiter can look for SQs
+held on that CQ. The flags of all CQs are one flop vector, driven on
 ``cq_capped_o`` together with the SQ map on ``sq_cq_o``, so the arbiter can
-look up the CQ of the SQ at the head of a ready list. A CQ creation or
-deletion clears its flag and its count.
+look up the CQ of the SQ at the head of a ready list. A CQ creation clears its
+flag and its count, and a CQ deletion clears its flag.
 
 The flag is set in the cycle after the P2 of the parking that reaches the
 cap. The arbiter reads it in its stage two, so every pop that enters stage
@@ -377,7 +388,17 @@ fence edge has been seen.
 Parked CQEs do not keep the unit awake, because only a head update, a fence
 or a context event can move them, and each of those wakes it.
 
-7. Not built
+7. Timing
+=========
+
+Synthesis of the unit alone at the slow corner (the script of ``make synth``
+with ``TOP=hn_cpl_engine``) meets 2,600 ps by the layout estimate with 29 ps
+to spare, with 176,966 cells of which 35,809 are registers. The latest path
+runs from ``b_i`` to the tick counters of the coalescer. The margin is about
+1% of the period, less than the 3% by which a layout can differ from the
+estimate.
+
+8. Not built
 ============
 
 The items below are not built.
@@ -386,9 +407,5 @@ The items below are not built.
   deleted and created 16 times is posted instead of discarded.
 - Completion inputs wait while head updates arrive in every cycle.
 - Completions of every CQ wait while an SQ deletion rotates a wait list.
-- The unit has not been synthesized or timed.
 - The SQ map (514 x 14) stays in flops. Moving it to RAM would put its
   read one stage ahead of admission.
-- A new parking cap is applied to a CQ only at its next count change, so a
-  CQ capped under the old cap stays capped until a CQE of it is parked or
-  leaves the wait list.
