@@ -27,7 +27,6 @@ ${HN_ROOT}/rtl/hn_axi_master_mux.sv
 ${HN_ROOT}/rtl/hn_sq_arbiter_select.sv
 ${HN_ROOT}/rtl/hn_sq_arbiter.sv
 ${HN_ROOT}/rtl/hn_sq_fetch.sv
-${HN_ROOT}/rtl/hn_cmd_tracker_fifo.sv
 ${HN_ROOT}/rtl/hn_cmd_tracker_tagq.sv
 ${HN_ROOT}/rtl/hn_cmd_tracker_join.sv
 ${HN_ROOT}/rtl/hn_cmd_tracker_xfer.sv

@@ -413,7 +413,7 @@ module hn_cpl_engine
 
   // Unused FIFO outputs are left open
   /* verilator lint_off PINCONNECTEMPTY */
-  hn_cmd_tracker_fifo #(
+  hn_fifo #(
       .DEPTH(OPS_DEPTH),
       .WIDTH($bits(cpl_ops_t))
   ) u_ops_fifo (
@@ -431,7 +431,7 @@ module hn_cpl_engine
 
   // Unused FIFO outputs are left open
   /* verilator lint_off PINCONNECTEMPTY */
-  hn_cmd_tracker_fifo #(
+  hn_fifo #(
       .DEPTH(FREE_DEPTH),
       .WIDTH(TAG_W)
   ) u_free_fifo (

@@ -107,7 +107,7 @@ module hn_cpl_engine_write
 
   // Unused FIFO outputs are left open
   /* verilator lint_off PINCONNECTEMPTY */
-  hn_cmd_tracker_fifo #(
+  hn_fifo #(
       .DEPTH(JOB_DEPTH),
       .WIDTH($bits(job_t))
   ) u_job_fifo (
@@ -252,7 +252,7 @@ module hn_cpl_engine_write
 
   // Unused FIFO outputs are left open
   /* verilator lint_off PINCONNECTEMPTY */
-  hn_cmd_tracker_fifo #(
+  hn_fifo #(
       .DEPTH(4),
       .WIDTH(TAG_W)
   ) u_free_fifo (
@@ -270,7 +270,7 @@ module hn_cpl_engine_write
 
   // Unused FIFO outputs are left open
   /* verilator lint_off PINCONNECTEMPTY */
-  hn_cmd_tracker_fifo #(
+  hn_fifo #(
       .DEPTH(2),
       .WIDTH($bits(fw_evt_t))
   ) u_evt_fifo (
