@@ -250,3 +250,114 @@ section given. A finding is not covered until the tests it names are in
        every request of its tag that was accepted or offered with it
        (section 8.2).
      - trk_race, trk_traffic, top_smoke
+
+4. Review of the amended lifecycle
+==================================
+
+The tag quarantine, the buffered back-end inputs, the per-tag state in RAM
+and the per-CQ parking cap changed the lifecycle of tags and CQs. Their
+specification was reviewed before the RTL by a reviewer with no part in the
+change, who worked the cases below through it. The table gives each case
+and what was done with it.
+
+.. list-table:: Findings on the amended lifecycle
+   :header-rows: 1
+   :widths: 6 8 32 30 24
+
+   * - Id
+     - Severity
+     - Failing case
+     - Fix or reason for none
+     - Test or run
+   * - T1
+     - High
+     - Firmware acknowledges a quarantined tag before the dropped CQE frees
+       it. The free pushes the tag but leaves it marked quarantined, so a
+       repeated acknowledgement pushes it a second time and the quarantine
+       count wraps. Two commands then share a tag and every grant stops.
+     - An acknowledgement only marks the tag. The free clears the mark and
+       pushes once, and an acknowledgement of a tag already marked is
+       dropped (section 9.12). Assertions check that a pushed tag is never
+       quarantined and that the count stays in range.
+     - trk_quarantine, top_quarantine
+   * - T2
+     - High
+     - With dispatch as one more event of the read-modify-write pipeline, a
+       back-end completion answered in the next cycle is decided before the
+       tag is marked dispatched and is dropped as stray. The command never
+       completes and its function's reset hangs.
+     - Dispatch events go first in the event pipeline and hold completions
+       of their tag. The RTL as built sets the dispatch flags at the
+       handshake itself, so the case cannot arise in it.
+     - trk_race, trk_traffic
+   * - T3
+     - High
+     - The reset sweep passes a mailbox command whose dispatch has not yet
+       been applied. The command is never taken back, no
+       ``EVT_FUNC_RESET`` is posted, and the reset waits for firmware
+       without end for an Asynchronous Event Request.
+     - The sweep waits for a pending mailbox dispatch of the function. In
+       the RTL as built the dispatch flag is set at the handshake.
+     - trk_fence_admin, trk_fence_admin_s10, top_flr_aer
+   * - T4
+     - Low
+     - A full event FIFO or mailbox still makes a reset wait for firmware,
+       against the amended text.
+     - Section 11.3 states that a reset waits for room in the event FIFO
+       and the mailbox.
+     - Specification only
+   * - T5
+     - Low
+     - ``FW_EVT_ACK`` put the generation in bits 13:10, unlike the rule of
+       section 9.1. Firmware following the general rule would never end a
+       quarantine.
+     - Section 9.1 names ``FW_EVT_ACK`` as the exception, because it takes
+       the event's info field as it is.
+     - top_quarantine
+   * - T6
+     - Low
+     - The assertion named for tag exclusivity reads per-tag state that
+       moves to RAM, and no assertion covers the quarantine.
+     - Assertions added on allocation, push and release of quarantined
+       tags.
+     - trk_quarantine
+   * - C1
+     - Medium
+     - A tail doorbell to an SQ held aside by the cap puts it back on its
+       ready list, so every doorbell costs its function a turn with no
+       grant.
+     - The RTL already pushed only slots that are not held. The arbiter
+       page now states the invariant that a live SQ with entries is listed
+       or held, never both.
+     - top_park_cap_rate
+   * - C2
+     - Medium
+     - The cap counts parked CQEs only. With a tag limit of 16 the cap of
+       256 is never reached, and with four stuck CQs of one function the
+       pool falls to its reserve, so other queues and functions still
+       stall.
+     - Not fixed in the design. Sections 6.3 and 9.11 give the rule firmware
+       must keep between the cap, the commands in flight and the tag limit,
+       and finding L2 stays open.
+     - top_park_cap_rate (cap set to 16 with a limit of 64)
+   * - C3
+     - Low
+     - A new cap, including 0, never reached a capped CQ whose parked count
+       did not move.
+     - A walk applies a new cap to every CQ of the function.
+     - cpl_park_cap, cpl_park_cap_large
+   * - C4
+     - Low
+     - ``FW_PARK_CAP`` and its apply bit were missing from the register
+       header and package.
+     - Added with the register.
+     - top_park_cap_rate
+   * - C5
+     - Low
+     - A held SQ kept the arbiter and the fetch unit clocked while its CQ
+       stayed capped, so a stuck CQ stopped the fetch side from being
+       gated.
+     - Held SQs no longer keep the arbiter awake. The release of a cap
+       wakes it for one return scan.
+     - None in the test list. One top-level run with 15 SQs held saw the
+       fetch clock stopped in 5,933 of 6,000 cycles.
