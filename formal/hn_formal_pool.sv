@@ -440,9 +440,26 @@ module hn_formal_pool
   l_move_engine :
   assert property (@(posedge clk_i) !rst_ni || in_init || move_ok);
 
+  // A grow that waits for its new slot to be taken has written its map row
+  logic  mapped_ok;
+  slot_t s1_row_slot;
+
+  assign s1_row_slot = map_mem[row_of(32'(u_dut.move_func_q), 32'(u_dut.s1_qid_q))];
+  assign mapped_ok = !u_dut.s1_mapped_q
+                   || (s1_grow && (u_dut.state_q == 2'd2) && (s1_row_slot == fl_rdata));
+
+  l_mapped :
+  assert property (@(posedge clk_i) !rst_ni || mapped_ok);
+
   c_shared_history :
   cover property (@(posedge clk_i) rst_ni && a_valid_q && b_valid_q && (token_a.func != token_b.func)
                   && (token_a.func != '0) && (token_b.func != '0) && (free_o == '0));
+
+  // A lookup is answered while a new slot waits to be taken
+  if (SLOT_INIT) begin : g_slot_wait
+    c_lookup_while_slot_waits :
+    cover property (@(posedge clk_i) rst_ni && u_dut.s1_mapped_q && (|(req_valid_i & req_ready_o)));
+  end
 `endif
 
 endmodule

@@ -121,8 +121,11 @@ module hn_resource_mgr_pool
   logic                        s1_grow_d;
   qid_t                        s1_qid_q;
   qid_t                        s1_qid_d;
+  logic                        s1_mapped_q;
+  logic                        s1_mapped_d;
   slot_t                       s1_slot;
   logic                        s1_adv;
+  logic                        s1_map_write;
 
 
   // Free list port
@@ -161,32 +164,40 @@ module hn_resource_mgr_pool
   // ==========================================================================
   // Move engine
   // ==========================================================================
-  // A grow pops the free list in stage 0 and writes the map row, owner and
-  // count in stage 1. A shrink reads the top map row in stage 0, lowering the
-  // count at once so lookups stop hitting it, and pushes the slot in stage 1.
+  // A grow pops the free list in stage 0. Stage 1 writes the map row in its
+  // first cycle, then the owner and the count once the new slot is taken. A
+  // shrink reads the top map row in stage 0, lowering the count at once so
+  // lookups stop hitting it, and pushes the slot in stage 1.
+  //
+  // No lookup hits the new row before the count covers it, so the row is
+  // written ahead and the map stays free while the new slot waits. The MSI-X
+  // unit may need a lookup to end the BAR access that keeps it from taking
+  // the slot.
 
   assign s1_slot      = s1_grow_q ? fl_rdata : map_rdata;
   assign s1_adv       = s1_valid_q && (!s1_grow_q || !SLOT_INIT || new_slot_ready_i);
+  assign s1_map_write = s1_valid_q && s1_grow_q && !s1_mapped_q;
   assign grow_issue   = (state_q == POOL_MOVE) && (cur_q < target_q) && (!s1_valid_q || s1_adv);
   assign shrink_issue = (state_q == POOL_MOVE) && (cur_q > target_q);
 
   always_comb begin
-    state_d    = state_q;
-    init_idx_d = init_idx_q;
-    head_d     = head_q;
-    tail_d     = tail_q;
-    free_d     = free_q;
-    count_d    = count_q;
-    cur_d      = cur_q;
-    done_d     = 1'b0;
-    s1_valid_d = s1_valid_q;
-    s1_grow_d  = s1_grow_q;
-    s1_qid_d   = s1_qid_q;
-    fl_re      = 1'b0;
-    fl_raddr   = head_q;
-    fl_we      = 1'b0;
-    fl_waddr   = tail_q;
-    fl_wdata   = s1_slot;
+    state_d     = state_q;
+    init_idx_d  = init_idx_q;
+    head_d      = head_q;
+    tail_d      = tail_q;
+    free_d      = free_q;
+    count_d     = count_q;
+    cur_d       = cur_q;
+    done_d      = 1'b0;
+    s1_valid_d  = s1_valid_q;
+    s1_grow_d   = s1_grow_q;
+    s1_qid_d    = s1_qid_q;
+    s1_mapped_d = s1_mapped_q;
+    fl_re       = 1'b0;
+    fl_raddr    = head_q;
+    fl_we       = 1'b0;
+    fl_waddr    = tail_q;
+    fl_wdata    = s1_slot;
 
     unique case (state_q)
       POOL_INIT: begin
@@ -208,8 +219,12 @@ module hn_resource_mgr_pool
       end
 
       POOL_MOVE: begin
+        if (s1_map_write) begin
+          s1_mapped_d = 1'b1;
+        end
         if (s1_adv) begin
-          s1_valid_d = 1'b0;
+          s1_valid_d  = 1'b0;
+          s1_mapped_d = 1'b0;
         end
 
         // Stage 1
@@ -224,13 +239,14 @@ module hn_resource_mgr_pool
 
         // Stage 0
         if (grow_issue) begin
-          fl_re      = 1'b1;
-          head_d     = fl_next(head_q);
-          free_d     = free_q - 1'b1;
-          s1_valid_d = 1'b1;
-          s1_grow_d  = 1'b1;
-          s1_qid_d   = qid_t'(cur_q);
-          cur_d      = cur_q + 1'b1;
+          fl_re       = 1'b1;
+          head_d      = fl_next(head_q);
+          free_d      = free_q - 1'b1;
+          s1_valid_d  = 1'b1;
+          s1_grow_d   = 1'b1;
+          s1_mapped_d = 1'b0;
+          s1_qid_d    = qid_t'(cur_q);
+          cur_d       = cur_q + 1'b1;
         end
         if (shrink_issue) begin
           count_d[move_func_q] = cur_q - 1'b1;
@@ -264,23 +280,25 @@ module hn_resource_mgr_pool
       s1_valid_q  <= 1'b0;
       s1_grow_q   <= 1'b0;
       s1_qid_q    <= '0;
+      s1_mapped_q <= 1'b0;
       move_func_q <= '0;
       target_q    <= '0;
       for (int f = 0; f < NUM_FUNC; f++) begin
         count_q[f] <= (f == 0) ? slot_t'(PRIV) : '0;
       end
     end else begin
-      state_q    <= state_d;
-      init_idx_q <= init_idx_d;
-      head_q     <= head_d;
-      tail_q     <= tail_d;
-      free_q     <= free_d;
-      count_q    <= count_d;
-      cur_q      <= cur_d;
-      done_q     <= done_d;
-      s1_valid_q <= s1_valid_d;
-      s1_grow_q  <= s1_grow_d;
-      s1_qid_q   <= s1_qid_d;
+      state_q     <= state_d;
+      init_idx_q  <= init_idx_d;
+      head_q      <= head_d;
+      tail_q      <= tail_d;
+      free_q      <= free_d;
+      count_q     <= count_d;
+      cur_q       <= cur_d;
+      done_q      <= done_d;
+      s1_valid_q  <= s1_valid_d;
+      s1_grow_q   <= s1_grow_d;
+      s1_qid_q    <= s1_qid_d;
+      s1_mapped_q <= s1_mapped_d;
       if ((state_q == POOL_IDLE) && move_start_i) begin
         move_func_q <= move_func_i;
         target_q    <= move_count_i;
@@ -324,10 +342,11 @@ module hn_resource_mgr_pool
   // Lookup arbitration
   // ==========================================================================
   // Move accesses take the map first and close every lookup port for that
-  // cycle. A grow holds the ports closed while its stage 1 waits, so that no
-  // ready depends on the new-slot handshake.
+  // cycle. A grow closes them only in the first cycle of its stage 1, so
+  // that no ready depends on the new-slot handshake and lookups go on while
+  // the slot waits.
 
-  assign steal     = (s1_valid_q && s1_grow_q) || shrink_issue;
+  assign steal     = s1_map_write || shrink_issue;
   assign port_open = (state_q != POOL_INIT) && !steal && !query_i;
 
   if (NUM_PORTS == 1) begin : g_one_port
@@ -400,7 +419,7 @@ module hn_resource_mgr_pool
     map_we    = 1'b0;
     map_addr  = map_row(lk_req.func, lk_req.qid);
     map_wdata = fl_rdata;
-    if (s1_adv && s1_grow_q) begin
+    if (s1_map_write) begin
       map_req  = 1'b1;
       map_we   = 1'b1;
       map_addr = map_row(move_func_q, s1_qid_q);
@@ -433,6 +452,7 @@ module hn_resource_mgr_pool
   /* verilator lint_off SYNCASYNCNET */
   if (SLOT_INIT) begin : g_new_slot_check
     `HN_ASSERT_HANDSHAKE(a_new_slot_hs, new_slot_valid_o, new_slot_ready_i, new_slot_o)
+    `HN_COVER(c_lookup_while_slot_waits, s1_mapped_q && (|accept))
   end
 
   // Free list
@@ -445,6 +465,7 @@ module hn_resource_mgr_pool
   `HN_ASSERT(a_move_track,
              ((state_q == POOL_MOVE) && !s1_valid_q) |-> (cur_q == count_q[move_func_q]))
   `HN_ASSERT(a_idle_stage, (state_q != POOL_MOVE) |-> !s1_valid_q)
+  `HN_ASSERT(a_mapped_stage, s1_mapped_q |-> (s1_valid_q && s1_grow_q))
   `HN_ASSERT(a_fl_overflow, fl_we && (state_q == POOL_MOVE) |-> (32'(free_q) < FLEX))
   `HN_ASSERT(a_lookup_one, $onehot0(accept))
   `HN_ASSERT(a_query_idle, query_i |-> (state_q == POOL_IDLE))
@@ -521,6 +542,27 @@ module hn_resource_mgr_pool
   `HN_ASSERT(
       a_held,
       (state_q != POOL_INIT) |-> (held_total + (s1_valid_q && !s1_grow_q ? 1 : 0) == owned_total + PRIV))
+
+  // ==========================================================================
+  // Lookup progress
+  // ==========================================================================
+  // A move closes the lookup ports for one cycle a slot and moves at most
+  // FLEX slots. A longer closed run means a move holds the map while it
+  // waits, which can deadlock with the MSI-X unit.
+
+  int unsigned closed_run_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      closed_run_q <= 0;
+    end else if (port_open || (state_q == POOL_INIT)) begin
+      closed_run_q <= 0;
+    end else begin
+      closed_run_q <= closed_run_q + 1;
+    end
+  end
+
+  `HN_ASSERT(a_port_progress, closed_run_q <= FLEX)
 `endif
   /* verilator lint_on SYNCASYNCNET */
 

@@ -68,25 +68,35 @@ robin when both ask in one cycle.
 
 Every lookup port is closed while the pool sweeps its free list after reset
 (``VQ_FLEX`` cycles, 512 in the large build), in every cycle in which the move
-engine takes the map, and in the cycle of a firmware map query. No ready
-depends on the new-slot handshake toward the MSI-X unit.
+engine takes the map, and in the cycle of a firmware map query. The move
+engine takes the map for one cycle per slot moved, so after the sweep no port
+is closed for more than ``VQ_FLEX`` or ``VI_FLEX`` cycles in a row. The
+assertion ``a_port_progress`` checks that bound. No ready depends on the new-slot
+handshake toward the MSI-X unit.
 
 3. Moves
 ========
 
 A count change moves one slot per cycle in a two-stage pipeline.
 
-- Growth pops the free list in stage 0 and, in stage 1, writes the map row of
-  the next identifier, the owner entry and the count in one cycle. For the VI
-  pool stage 1 also presents the slot on ``vi_init`` and waits for it to be
-  taken, holding the map port closed meanwhile.
+- Growth pops the free list in stage 0. Stage 1 writes the map row of the
+  next identifier in its first cycle, and the owner entry and the count in
+  the cycle the slot is taken. In the VQ pool both fall in one cycle. The VI
+  pool presents the slot on ``vi_init`` and waits for the MSI-X unit to take
+  it, with the lookup ports open from the second cycle.
 - Shrinking reads the map row of the highest identifier in stage 0 and lowers
   the count in that cycle, so lookups stop hitting it at once. Stage 1 pushes
   the slot onto the free list and clears its owner entry.
 
 A lookup therefore sees either the old or the new mapping of an identifier,
-never a row that is being written. Moving n slots takes n + 2 cycles, plus
+never a row that is being written. A new row is written before the count
+covers it, so it cannot be hit early. Moving n slots takes n + 2 cycles, plus
 the cycles that ``vi_init`` is held.
+
+The lookup ports stay open while ``vi_init`` waits because the MSI-X unit
+takes a new slot only when its control engine is idle. A BAR access or walk
+that it has already started needs further lookups to end, and a closed port
+would leave both units waiting on each other.
 
 Ownership is held by the free list and the maps, where every flexible slot
 sits in exactly one place, and the move engine is their only writer. The
