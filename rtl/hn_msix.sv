@@ -610,6 +610,26 @@ module hn_msix
   `HN_COVER(c_pending_sent_on_unmask, entry_send && ct_state_q == CT_ENTRY_WR && msg_room)
   `HN_COVER(c_scan_send, scan_read)
   `HN_COVER(c_vec_pending, vec_take && !vec_drop && !vec_send)
+
+`ifndef SYNTHESIS
+  // A lookup waits at most for the longest move of the VI pool, which closes
+  // the map one cycle a slot, and one round-robin turn. A longer wait means
+  // the map is held by a new slot that this unit cannot take until the
+  // lookup ends.
+  int unsigned lookup_wait_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lookup_wait_q <= 0;
+    end else if (vi_req_valid_o && !vi_req_ready_i) begin
+      lookup_wait_q <= lookup_wait_q + 1;
+    end else begin
+      lookup_wait_q <= 0;
+    end
+  end
+
+  `HN_ASSERT(a_lookup_progress, lookup_wait_q <= NUM_VI)
+`endif
   /* verilator lint_on SYNCASYNCNET */
 
 endmodule

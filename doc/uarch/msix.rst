@@ -80,10 +80,20 @@ The outcomes below hold inside the unit.
        as pending by the write, a later one sees the entry unmasked.
    * - Event while the function's reset walk runs
      - Dropped, like an event of a fenced function
+   * - New slot while a BAR access or walk runs
+     - Taken when the control engine is next idle, ahead of BAR accesses,
+       function resets and scans. The resource manager serves lookups while
+       the slot waits, so the running operation ends first. The function's
+       VI count covers the new identifier from the cycle the slot is taken,
+       so no access reads the entry before it is masked and cleared.
    * - Function fenced with messages in the FIFO
      - Messages at the FIFO head, and a message in the port register that
        has not been presented, are dropped. A message already presented
        stays until it is taken.
+
+A lookup waits at most ``NUM_VI`` cycles for the map, which covers the
+longest move of the VI pool and one round-robin turn. The assertion
+``a_lookup_progress`` checks that bound.
 
 The unit reports ``idle_o`` when the control engine is idle, no scan is
 requested, no pending bit is set in any slot and the message pipeline,
