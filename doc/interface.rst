@@ -2508,8 +2508,10 @@ is free, either order is correct and the testbench must accept both.
      - Resource commands run one at a time, in the order firmware starts
        them.
    * - Resource change and a host access to the function's MSI-X BAR
-     - The order is free. An entry is valid from the cycle its VI is
-       assigned, and a new entry reads masked with address and data 0.
+     - The order is free, and both complete. An access to a vector that the
+       change adds or removes finds it either valid or not valid (section 4).
+       An entry is valid from the cycle its VI is assigned, and a new entry
+       reads masked with address and data 0.
    * - MSI-X entry unmask and a vector event
      - Exactly one message for the event, sent either directly or from the
        pending bit at the unmask.
