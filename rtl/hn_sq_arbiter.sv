@@ -46,6 +46,11 @@ module hn_sq_arbiter
     output slot_t unlinked_slot_o,
     output logic  unlinked_valid_o,
 
+    // CQ of every SQ and CQs at their parking cap
+    input slot_t [NUM_VQ-1:0] sq_cq_i,
+    input logic  [NUM_VQ-1:0] cq_capped_i,
+    input logic               cap_wake_i,
+
     output logic idle_o
 );
 
@@ -79,7 +84,8 @@ module hn_sq_arbiter
     OP_CREATE,
     OP_DELETE,
     OP_CLEAR,
-    OP_POP
+    OP_POP,
+    OP_RETURN
   } op_e;
 
   typedef struct packed {
@@ -159,6 +165,21 @@ module hn_sq_arbiter
   vqidx_t                                             unl_scan_slot;
   logic                                               unl_valid_q;
   slot_t                                              unl_slot_q;
+
+  // SQs held aside while their CQ is at its parking cap
+  logic     [              NUM_VQ-1:0]                held_q;
+  logic                                               s1_held;
+  logic                                               held2_q;
+  logic                                               held2;
+  logic                                               held_next;
+  logic                                               held_fwd_data_q;
+  logic                                               s2_return;
+  vqidx_t                                             cq2_q;
+  logic                                               ret_valid_q;
+  slot_t                                              ret_slot_q;
+  logic                                               ret_take;
+  logic                                               pop_hold;
+  logic                                               s2_unhold;
 
   always_comb begin
     for (int unsigned f = 0; f < NUM_FUNC; f++) begin
@@ -302,10 +323,13 @@ module hn_sq_arbiter
   // pop is about to read. Whether it pushes depends on the fetch head read
   // from the slot RAM, so a pop of an empty list waits a cycle behind any
   // tail event instead of taking the head from stage two. Tail events are
-  // held in that cycle too, so the pop goes in the next one.
-  assign pop_stall = s2_tail && !lvalid_q[pop_func][pop_cls];
+  // held in that cycle too, so the pop goes in the next one. A return pushes
+  // like a tail event and is handled the same way.
+  assign pop_stall = (s2_tail || s2_return) && !lvalid_q[pop_func][pop_cls];
   assign pop_go = ready_q && pop_valid && !qevt_valid_i && out_free && !pop_stall;
-  assign tfifo_pop = ready_q && (tfifo_cnt_q != '0) && !qevt_valid_i && !pop_go
+  assign ret_take = ready_q && ret_valid_q && !qevt_valid_i && !pop_go
+                 && !(pop_valid && out_free && pop_stall);
+  assign tfifo_pop = ready_q && (tfifo_cnt_q != '0) && !qevt_valid_i && !pop_go && !ret_take
                   && !(pop_valid && out_free && pop_stall);
 
   assign pop_head = lhead_q[pop_func][pop_cls];
@@ -339,6 +363,9 @@ module hn_sq_arbiter
       op.func  = pop_func;
       op.cls   = pop_cls;
       op.drain = pop_drain;
+    end else if (ret_take) begin
+      op.kind = OP_RETURN;
+      op.slot = ret_slot_q;
     end else if (tfifo_pop) begin
       op.kind = OP_TAIL;
       op.slot = tfifo_q[0].slot;
@@ -356,6 +383,9 @@ module hn_sq_arbiter
   // here in the next cycle as well. A clear never writes a slot, so the two
   // cannot meet.
   assign s1_flag = sq_q[rd_addr];
+
+  // The held bit goes the same way as the flags
+  assign s1_held = held_q[rd_addr];
 
   // The slot RAM is read here and written back by stage two. A write to the
   // slot being read returns the old row, so the new one is forwarded.
@@ -389,35 +419,41 @@ module hn_sq_arbiter
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      ready_q         <= 1'b0;
-      op2_valid_q     <= 1'b0;
-      op2_q           <= '0;
-      flag2_q         <= '0;
-      flag_fwd_q      <= 1'b0;
-      flag_fwd_data_q <= '0;
+      ready_q           <= 1'b0;
+      op2_valid_q       <= 1'b0;
+      op2_q             <= '0;
+      flag2_q           <= '0;
+      flag_fwd_q        <= 1'b0;
+      flag_fwd_data_q   <= '0;
       flag_clear_q      <= 1'b0;
       flag_clear_func_q <= '0;
-      link_fwd_q      <= 1'b0;
-      link_fwd_data_q <= '0;
-      row_fwd_q       <= 1'b0;
-      row_fwd_data_q  <= '0;
+      held2_q           <= 1'b0;
+      held_fwd_data_q   <= 1'b0;
+      cq2_q             <= '0;
+      link_fwd_q        <= 1'b0;
+      link_fwd_data_q   <= '0;
+      row_fwd_q         <= 1'b0;
+      row_fwd_data_q    <= '0;
     end else begin
       ready_q     <= 1'b1;
       op2_valid_q <= op_valid;
       if (op_valid) begin
         op2_q   <= op;
         flag2_q <= s1_flag;
+        held2_q <= s1_held;
+        cq2_q   <= vqidx_t'(sq_cq_i[rd_addr]);
       end
-      flag_fwd_q      <= s2_writes && (s2_slot == rd_addr);
-      flag_clear_q      <= s2_clear;
+      flag_fwd_q <= s2_writes && (s2_slot == rd_addr);
+      flag_clear_q <= s2_clear;
       flag_clear_func_q <= op2_q.func;
       flag_fwd_data_q <= sq_flag_t'({
         s2_next.func, s2_next.cls, s2_next.valid, s2_next.dead, s2_next.listed
       });
-      link_fwd_q      <= link_we && (link_waddr == rd_addr);
+      held_fwd_data_q <= held_next;
+      link_fwd_q <= link_we && (link_waddr == rd_addr);
       link_fwd_data_q <= link_wdata;
-      row_fwd_q       <= row_we && (s2_slot == rd_addr);
-      row_fwd_data_q  <= row_wdata;
+      row_fwd_q <= row_we && (s2_slot == rd_addr);
+      row_fwd_data_q <= row_wdata;
     end
   end
 
@@ -425,28 +461,29 @@ module hn_sq_arbiter
   // List stage two: membership, grant and list update
   // ==========================================================================
 
-  slot_t                s2_next_link;
-  logic                 list_valid;
-  logic                 list_single;
-  vqidx_t               list_tail;
+  slot_t             s2_next_link;
+  logic              list_valid;
+  logic              list_single;
+  vqidx_t            list_tail;
 
-  logic                 s2_create;
-  logic                 s2_delete;
-  logic                 s2_pop;
-  logic                 room;
-  logic                 pop_discard;
-  logic                 pop_rotate;
-  logic                 pop_remove;
-  logic                 pop_grant;
-  logic                 push_new;
+  logic              s2_create;
+  logic              s2_delete;
+  logic              s2_pop;
+  logic              room;
+  logic              pop_discard;
+  logic              pop_rotate;
+  logic              pop_remove;
+  logic              pop_grant;
+  logic              push_new;
+  logic              push_return;
 
-  logic      [QPTR_W:0] lin_avail;
-  logic      [     6:0] to_page;
-  logic      [     3:0] burst_lim;
-  logic      [     3:0] count;
-  logic      [QPTR_W:0] head_sum;
-  qptr_t                new_head;
-  logic                 unl_s2;
+  logic   [QPTR_W:0] lin_avail;
+  logic   [     6:0] to_page;
+  logic   [     3:0] burst_lim;
+  logic   [     3:0] count;
+  logic   [QPTR_W:0] head_sum;
+  qptr_t             new_head;
+  logic              unl_s2;
 
   assign s2_slot      = vqidx_t'(op2_q.slot);
   assign s2_next_link = link_fwd_q ? link_fwd_data_q : link_rdata;
@@ -461,6 +498,13 @@ module hn_sq_arbiter
   end
 
   assign flag2 = flag_fwd_q ? flag_fwd_data_q : flag2_kept;
+
+  always_comb begin
+    held2 = flag_fwd_q ? held_fwd_data_q : held2_q;
+    if (!flag_fwd_q && flag_clear_q && flag2_q.func == flag_clear_func_q) begin
+      held2 = 1'b0;
+    end
+  end
 
   always_comb begin
     s_state        = '0;
@@ -478,6 +522,7 @@ module hn_sq_arbiter
   assign s2_delete   = op2_valid_q && op2_q.kind == OP_DELETE;
   assign s2_clear    = op2_valid_q && op2_q.kind == OP_CLEAR;
   assign s2_pop      = op2_valid_q && op2_q.kind == OP_POP;
+  assign s2_return   = op2_valid_q && op2_q.kind == OP_RETURN;
 
   // A pop works on its own list, a push on the list of its slot
   assign s2_lfunc    = s2_pop ? op2_q.func : s_state.func;
@@ -513,17 +558,23 @@ module hn_sq_arbiter
   always_comb begin
     pop_discard = s2_pop && list_valid
                && (s_state.dead || !s_state.valid || s_state.func != op2_q.func);
+    pop_hold    = s2_pop && list_valid && !pop_discard && (op2_q.cls != CLS_ADMIN)
+               && cq_capped_i[cq2_q];
     pop_grant   = s2_pop && list_valid && !pop_discard && !op2_q.drain
-               && func_fetch_en_i[op2_q.func] && room && (count != '0);
-    pop_rotate  = s2_pop && list_valid && !pop_discard
+               && func_fetch_en_i[op2_q.func] && room && (count != '0) && !pop_hold;
+    pop_rotate  = s2_pop && list_valid && !pop_discard && !pop_hold
                && (pop_grant ? (new_head != s_state.tail)
                              : (op2_q.drain || !func_fetch_en_i[op2_q.func] || !room));
     pop_remove = s2_pop && list_valid && !pop_rotate;
-    push_new    = s2_tail && s_state.valid && !s_state.dead && !s_state.listed
-               && (op2_q.tail != s_state.head);
+    push_return = s2_return && held2 && s_state.valid && !s_state.dead && !s_state.listed
+               && (s_state.tail != s_state.head);
+    push_new    = (s2_tail && s_state.valid && !s_state.dead && !s_state.listed && !held2
+                   && (op2_q.tail != s_state.head)) || push_return;
+    s2_unhold = held2 && (s2_return || s2_delete || s2_create);
+    held_next = (held2 || pop_hold) && !s2_unhold;
 
     s2_no_grant = s2_pop && !op2_q.drain && !pop_grant;
-    s2_writes = s2_tail || s2_create || s2_delete || (s2_pop && list_valid);
+    s2_writes = s2_tail || s2_create || s2_delete || (s2_pop && list_valid) || s2_return;
   end
 
   // Slot state after this operation
@@ -552,6 +603,9 @@ module hn_sq_arbiter
     end
     if (pop_remove) begin
       s2_next.listed = 1'b0;
+    end
+    if (push_return) begin
+      s2_next.listed = 1'b1;
     end
   end
 
@@ -646,6 +700,71 @@ module hn_sq_arbiter
 
       if (unl_scan) begin
         unl_pend_q[unl_scan_slot] <= 1'b0;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Parking cap
+  // ==========================================================================
+  // A pop that finds the CQ of an I/O SQ capped takes the SQ off its list
+  // and holds it aside. After each wake from a CQ leaving its cap, the return
+  // scan visits every slot once, one a cycle, reads the capped bit of a held
+  // slot's CQ in the next cycle, and queues a return for it once the CQ is no
+  // longer capped. The scan stops while a return waits.
+
+  logic   [VQ_IDX_W-1:0] ret_ptr_q;
+  logic                  ret_seen_q;
+  slot_t                 ret_seen_slot_q;
+  vqidx_t                ret_seen_cq_q;
+  logic                  ret_found;
+  logic   [  VQ_IDX_W:0] ret_pass_q;
+
+  assign ret_found = ret_seen_q && held_q[vqidx_t'(ret_seen_slot_q)] && !cq_capped_i[ret_seen_cq_q];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      held_q          <= '0;
+      ret_ptr_q       <= '0;
+      ret_seen_q      <= 1'b0;
+      ret_seen_slot_q <= '0;
+      ret_seen_cq_q   <= '0;
+      ret_valid_q     <= 1'b0;
+      ret_slot_q      <= '0;
+      ret_pass_q      <= '0;
+    end else begin
+      if (pop_hold) begin
+        held_q[s2_slot] <= 1'b1;
+      end
+      if (s2_unhold) begin
+        held_q[s2_slot] <= 1'b0;
+      end
+      if (s2_clear) begin
+        for (int unsigned s = 0; s < NUM_VQ; s++) begin
+          if (sq_q[s].func == op2_q.func) begin
+            held_q[s] <= 1'b0;
+          end
+        end
+      end
+
+      if (ret_take) begin
+        ret_valid_q <= 1'b0;
+      end
+      // One more slot than a full pass, so the last one read is also decided
+      if (cap_wake_i) begin
+        ret_pass_q <= (VQ_IDX_W + 1)'(NUM_VQ + 1);
+      end else if (!ret_valid_q && (ret_pass_q != '0)) begin
+        ret_pass_q <= ret_pass_q - 1'b1;
+      end
+      if (!ret_valid_q && (ret_pass_q != '0)) begin
+        ret_seen_q      <= held_q[ret_ptr_q];
+        ret_seen_slot_q <= slot_t'(ret_ptr_q);
+        ret_seen_cq_q   <= vqidx_t'(sq_cq_i[ret_ptr_q]);
+        ret_ptr_q       <= (ret_ptr_q == VQ_IDX_W'(NUM_VQ - 1)) ? '0 : ret_ptr_q + 1'b1;
+        if (ret_found) begin
+          ret_valid_q <= 1'b1;
+          ret_slot_q  <= ret_seen_slot_q;
+        end
       end
     end
   end
@@ -747,7 +866,7 @@ module hn_sq_arbiter
 
   assign idle_o = !(|lvalid_q) && (tfifo_cnt_q == '0) && !op2_valid_q && sel_idle
                && !grant_valid_q && !rsv_valid_q && !unl_valid_q && !(|unl_pend_q)
-               && !debit_valid_q;
+               && !debit_valid_q && (ret_pass_q == '0) && !ret_valid_q;
 
   // ==========================================================================
   // Assertions
@@ -758,7 +877,8 @@ module hn_sq_arbiter
   // drops valid bits, which keeps it.
   logic r2_ok;
 
-  assign r2_ok = !s2_next.valid || s2_next.dead || (s2_next.tail == s2_next.head) || s2_next.listed;
+  assign r2_ok = !s2_next.valid || s2_next.dead || (s2_next.tail == s2_next.head) || s2_next.listed
+              || held_next;
 
   // disable iff reads the asynchronous reset, which Verilator takes for a synchronous use
   /* verilator lint_off SYNCASYNCNET */
@@ -791,6 +911,9 @@ module hn_sq_arbiter
   `HN_ASSERT(a_state_fresh, op2_valid_q && op2_q.kind != OP_CLEAR |-> flag2 == sq_q[s2_slot])
   `HN_ASSERT(a_pop_stall_once, pop_valid && out_free && pop_stall |=> !pop_stall)
   `HN_ASSERT(a_r2_listed, s2_writes |-> r2_ok)
+  `HN_ASSERT(a_held_fresh, op2_valid_q && op2_q.kind != OP_CLEAR |-> held2 == held_q[s2_slot])
+  `HN_ASSERT(a_held_unlisted, pop_hold |-> pop_remove && !pop_grant)
+  `HN_ASSERT(a_held_not_admin, pop_hold |-> op2_q.cls != CLS_ADMIN)
   /* verilator lint_on SYNCASYNCNET */
 
   `HN_COVER(c_pop_rotate, pop_rotate && pop_grant)
@@ -799,5 +922,7 @@ module hn_sq_arbiter
   `HN_COVER(c_pop_stall, pop_valid && out_free && pop_stall)
   `HN_COVER(c_state_fwd, flag_fwd_q && op2_valid_q)
   `HN_COVER(c_row_fwd, row_fwd_q && op2_valid_q)
+  `HN_COVER(c_pop_hold, pop_hold)
+  `HN_COVER(c_return_push, push_return)
 
 endmodule

@@ -17,11 +17,15 @@ The unit is built from the parts below.
    * - Module
      - Content
    * - ``hn_cmd_tracker``
-     - Top of the unit, input buffers, PRP context invalidation, generation
-       check and idle
+     - Top of the unit, PRP context invalidation, generation check and idle
+   * - ``hn_cmd_tracker_inbuf``
+     - Input buffers with registered readies, and the hold of a completion
+       behind the requests of its tag
    * - ``hn_cmd_tracker_event``
-     - Event arbiter, per-tag state and event pipeline, firmware event and
-       abort FIFOs
+     - Event arbiter, event pipeline decisions, firmware event and abort
+       FIFOs
+   * - ``hn_cmd_tracker_state``
+     - Per-tag state and its copies for the other readers
    * - ``hn_cmd_tracker_sweep``
      - Fence edges, whole-function aborts, abort output register and sweep
    * - ``hn_cmd_tracker_disp``
@@ -37,8 +41,9 @@ The unit is built from the parts below.
    * - ``hn_cmd_tracker_tagq``
      - Tag queue in a one-read one-write RAM with a three-entry read-ahead
        buffer, used for the free list and the join queue
-   * - ``hn_cmd_tracker_fifo``
-     - Small flop FIFO, also used as the two-entry input buffers
+   * - ``hn_fifo``
+     - Shared small flop FIFO, used without bypass for the event, abort,
+       invalidation and dispatch queues and the two-entry input buffers
 
 Each tag has the per-tag fields below. They are written only by the event
 pipeline, which also carries allocation and the two dispatch handshakes as
@@ -85,6 +90,9 @@ events, so every field has one writer.
    * - quar, acked
      - 2
      - Taken back from firmware and quarantined, acknowledgement seen
+   * - mbdisp
+     - 1
+     - Delivered to the mailbox
 
 2. Pipeline
 ===========
@@ -100,7 +108,8 @@ landing needs no read of the per-tag state. The landing register then
 presents the PRP context, whose valid waits until the destination dispatch
 queue has room, so the command enters its queue in the cycle the PRP context
 is taken. A queue head is loaded into an output register and presented on
-``be_cmd`` or ``mbox``, and the handshake sends a dispatch event. From
+``be_cmd`` or ``mbox``, and the handshake sends a dispatch event (section
+2.3). From
 ``sqe_valid_i`` taken to the dispatch valid takes 3 cycles with the PRP
 engine ready, and one SQE can be accepted per cycle. A command with PSDT or
 FUSE not 0 skips the PRP context and the queues and goes to the event
@@ -138,8 +147,19 @@ the port reaches only the event arbiter's registers.
 
 Every per-tag update passes through one event pipeline, which takes one
 event per cycle. The sources below are chosen by round robin, except
-allocation, which is taken in every cycle it is offered because the landing
-path has already popped the tag.
+allocation and the two dispatch events, which go first in that order.
+
+Allocation is taken in every cycle it is offered, because the landing path
+has already popped the tag. Each dispatch path holds its dispatch event in a
+register until the pipeline takes it, and its output register is not
+reloaded while that register is full, so at most one dispatch event per path
+waits. While a dispatch event waits, the heads of the ``be_cpl``,
+``be_xfer`` and ``fw_cpl`` buffers and ``chunk_start`` are not selected if
+they name its tag. A completion or transfer request that follows the
+handshake by one cycle is therefore decided after bedisp or fwheld is set.
+Landing and dispatch share the pipeline, so a steady stream of SQEs is taken
+at one per two cycles, which the 64-byte SQE on the 256-bit fetch path does
+not exceed.
 
 .. list-table:: Event sources
    :header-rows: 1
@@ -237,16 +257,20 @@ that tag is retired there instead of being counted. A firmware
 when a transfer was accepted just before a reclaim, is handled the same way
 without a warning.
 
-A tag freed from an admin command, and a tag reclaimed from firmware, is
-also sent to the PRP engine on the context channel, with the next
-generation and both PRPs 0, through a FIFO of four entries. The PRP engine
-then refuses a late firmware transfer that still names the old generation.
-The reclaim sends it at once rather than at the free, so a transfer checked
-after the reclaim is refused even while the dropped CQE is still in flight.
+A tag freed from an admin command is also sent to the PRP engine on the
+context channel, with the next generation and both PRPs 0, through a FIFO of
+four entries. The PRP engine then refuses a late firmware transfer that
+still names the old generation. A firmware completion and a reclaim send the
+same context at once rather than at the free, because the command stops
+being live for firmware there (interface specification, section 11.6). A
+transfer checked once that context has reached the PRP engine is refused
+even while the CQE is still in flight. One checked in the few cycles between
+the completion event and the context write is still accepted, and its chunk
+is absorbed as stray.
 This invalidation goes ahead of a landing's context unless that context is
 already being presented. Sources that may free or reclaim a tag
-(``tag_free``, ``be_abort_ack`` and the sweep) are taken only while the FIFO
-has room for them and for the events in the pipeline.
+(``tag_free``, ``be_abort_ack``, ``fw_cpl`` and the sweep) are taken only
+while the FIFO has room for them and for the events in the pipeline.
 
 2.5 Completion build
 --------------------
@@ -274,13 +298,17 @@ release masks. It takes back a firmware-held command, posts
 ``EVT_FUNC_RESET`` with the tag and the generation the command had, sets
 quar and sends the context invalidation. It also frees tags whose free
 waited for a whole-function acknowledgement. It reads one row of its copy a
-cycle. A tag that needs one of these actions, or that an event in the
-pipeline names, is held in a register until its event is taken, and the
-sweep waits meanwhile. The event decides again from the pipeline's row. Any
-other tag is passed without an event.
+cycle. A tag that needs one of these actions, or that a waiting dispatch
+event or an event in the decide or write stage names in the cycle of its
+read or the cycle after, is held in a register until its event is taken, and
+the sweep waits meanwhile. The sweep and scan copies take the write-through
+bypass of the generation copy, so a read in the cycle of a write returns the
+written row. The event decides again from the pipeline's row. Any other tag
+is passed without an event.
 
-Requests are taken into the masks only when the mailbox output register
-holds no command of a function to reclaim. A request joins a running sweep,
+Requests are taken into the masks only when neither the mailbox output
+register nor a waiting mailbox dispatch event holds a command of a function
+to reclaim. A request joins a running sweep,
 which then goes on for ``NUM_TAGS`` more tags from where it stands, so every
 tag is visited after every request it carries. A function that holds no tag
 and no reservation, and has no abort outstanding, leaves the reclaim mask at
@@ -296,15 +324,26 @@ function reset does not change.
 --------------
 
 A reclaimed tag keeps quar set through its free. At the free its generation
-moves on and its function's counts fall as for any tag, and the quarantine
-count rises unless acked is already set. An ``evt_ack`` event is matched
-when quar is set and its generation equals the generation the command had,
-which is gen while the tag is still busy and gen - 1 once it has been freed.
-A matched acknowledgement of a busy tag sets acked, and the later free then
-pushes the tag to the free list. A matched acknowledgement of a freed tag
-clears quar, pushes the tag and lowers the quarantine count. Every other
-``evt_ack`` writes nothing. Allocation clears quar and acked, and a
-quarantined tag is never on the free list, so it cannot be allocated.
+moves on and its function's counts fall as for any tag. If acked is clear,
+the tag stays out of the free list and the quarantine count rises. If acked
+is set, the free clears quar and acked in the same write and pushes the tag.
+An ``evt_ack`` event is matched when quar is set, acked is clear and its
+generation equals the generation the command had, which is gen while the
+tag is still busy and gen - 1 once it has been freed. A matched
+acknowledgement of a busy tag sets acked. A matched acknowledgement of a
+freed tag clears quar, pushes the tag and lowers the quarantine count. Every
+other ``evt_ack`` writes nothing, so a repeated acknowledgement can never
+push a tag twice. No tag on the free list has quar set.
+
+The pipeline asserts the rules below in its decide stage, on the row after
+forwarding.
+
+- An allocation event finds busy and quar clear.
+- A dispatch event finds busy set.
+- Every push to the free list is one of these: the free of a busy, complete
+  tag with quar clear; the free of a tag with quar and acked set; a matched
+  acknowledgement of a freed tag with quar set and acked clear.
+- The quarantine count never falls below 0 nor rises above ``NUM_TAGS``.
 
 The quarantine count is subtracted from the free tags in the room
 conditions of section 4. Block reset clears it with the rest of the state,
@@ -317,7 +356,7 @@ The dispatch handshake writes the cycle count into one of two time RAMs, one
 for each dispatch path. When ``timeout_i`` is not 0, a scan reads one tag per
 cycle from its copy of the per-tag state. A tag that is busy, dispatched,
 not complete, not an Asynchronous Event Request and not yet reported is
-compared two cycles later, and a command older than ``timeout_i`` cycles is
+compared three cycles later, and a command older than ``timeout_i`` cycles is
 sent to the event pipeline with its generation. The pipeline decides again
 from its own row, posts ``EVT_CMD_TIMEOUT`` (info = tag) and, for a back-end
 command without an abort outstanding, a single-tag abort. A finding that
@@ -379,7 +418,7 @@ and sweep rules read one tag at a time.
      - 2 x 1,024 x 32
      - 1R1W, back end and mailbox
    * - Per-tag state
-     - 1,024 x 30
+     - 1,024 x 31
      - 1R1W, read and written by the event pipeline
    * - Sweep copy
      - 1,024 x 10
@@ -440,7 +479,10 @@ these conditions, with used = held + reserved.
 ``trk_busy_o`` is set while the function holds or has reserved a tag, has a
 whole-function abort requested or unacknowledged, has a fence edge not yet
 taken or a reclaim sweep not yet finished. ``trk_drain_busy_o`` is the same
-without Asynchronous Event Requests and without the sweep. A quarantined tag
+without the sweep and without Asynchronous Event Requests that have been
+delivered to the mailbox. An Asynchronous Event Request still waiting for
+dispatch counts, and one that firmware has completed is left out until its
+tag is freed. A quarantined tag
 counts for no function.
 
 5. Ordering and collisions
@@ -505,6 +547,21 @@ wake it. The timeout clock counts only while the unit is clocked.
 
 The items below are not built.
 
+- Only the chunk counts are behind a RAM wrapper so far. They sit in a 1R1W
+  RAM of ``NUM_TAGS`` x 7 in ``hn_cmd_tracker_event``, read with the tag of
+  the event granted in each cycle and written by the event stage, with the
+  word written in the cycle before forwarded. Allocation never writes them,
+  because a tag is freed with no chunk in flight, and they are cleared while
+  the free list fills after reset. The other fields, 24 bits a tag, are still
+  flops in ``hn_cmd_tracker_state``, read combinationally at up to six tags a
+  cycle (the event stage, the sweep, the scan, the generation check, the
+  completion build and the mailbox dispatch). Allocation and the two dispatch
+  handshakes write them directly rather than as events. The RAM copies, the
+  three-stage pipeline, the fixed priority of allocation and dispatch
+  events, the holds behind a waiting dispatch event, the free list carrying
+  the generation and the join queue carrying lstat (sections 2.1, 2.3, 2.6
+  and 3) are the planned form. The behaviour at the ports is the same in
+  both, except the latencies of section 2.9 and the SQE rate.
 - A single-tag ``fw_abort`` of a command that has not yet been dispatched,
   or of one already complete, is ignored.
 - A timeout of a command still queued for dispatch is not reported. The time
