@@ -123,10 +123,6 @@ on the large build. Tests run under `make test`.
   points cannot be reached (`doc/coverage.rst`, section 4.2). Eight tracker unit tests (`dv/coverage/verilator_known_fail.txt`)
   stop on the tracker assertion `a_chunk_no_underflow` under Verilator
   alone, though they pass in the simulator; the cause has not been found.
-- `top_cov_rsc_msix` (known-fail): an `RSC_SET_COUNT` that grows a
-  secondary from 2 to 4 VI resources never ends when a read of its MSI-X
-  table reaches the MSI-X unit three cycles after the resource manager takes
-  the command, and the read is never answered.
 - Only the power manager has been laid out (`make pnr`), proved equal to its
   RTL and simulated as a netlist. No other unit has been laid out, the
   whole-design netlist has not been simulated from X, and the check that no
