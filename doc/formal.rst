@@ -291,10 +291,10 @@ the unit testbench scoreboards replace.
 6. Results
 ==========
 
-All 19 runs passed in the last full run of ``make formal``, with the wall
-times below. The runs went eight at a time on an eight-core machine that was
-also busy with simulations, so the wall times are longer than those of a
-proof run alone. The whole run took 1 minute 43 seconds.
+All 23 runs passed in the last full run of ``make formal``, with the wall
+times below. The runs went two at a time (``FORMAL_JOBS=2``) on a machine
+that was also busy with simulations and synthesis, so the wall times are
+longer than those of a proof run alone.
 
 .. list-table:: Results
    :header-rows: 1
@@ -305,61 +305,73 @@ proof run alone. The whole run took 1 minute 43 seconds.
      - Wall time
    * - fifo prove
      - PASS
-     - 103 s
+     - 46 s
    * - fifo prove_d2
      - PASS
-     - 39 s
+     - 6 s
+   * - fifo prove_d3
+     - PASS
+     - 18 s
+   * - fifo prove_bypass
+     - PASS
+     - 33 s
+   * - fifo prove_bypass_d2
+     - PASS
+     - 4 s
    * - fifo cover
      - PASS
-     - 6 s
+     - 1 s
+   * - fifo cover_bypass
+     - PASS
+     - 2 s
    * - tagq order_prove
      - PASS
-     - 69 s
+     - 22 s
    * - tagq order_cover
      - PASS
-     - 8 s
+     - 1 s
    * - tagq fill_prove
      - PASS
-     - 58 s
+     - 14 s
    * - tagq fill_cover
      - PASS
-     - 7 s
+     - 2 s
    * - pool vq_prove
      - PASS
-     - 71 s
+     - 36 s
    * - pool vq_cover
      - PASS
-     - 39 s
+     - 7 s
    * - pool vi_prove
      - PASS
-     - 72 s
+     - 32 s
    * - pool vi_cover
      - PASS
-     - 42 s
+     - 8 s
    * - mux write_prove
      - PASS
-     - 37 s
+     - 26 s
    * - mux write_cover
      - PASS
      - 6 s
    * - mux fence_prove
      - PASS
-     - 29 s
+     - 27 s
    * - mux fence_cover
      - PASS
-     - 8 s
+     - 7 s
    * - mux route_prove
      - PASS
-     - 12 s
+     - 11 s
    * - mux route_cover
      - PASS
      - 4 s
    * - power prove
      - PASS
-     - 5 s
+     - 2 s
    * - power cover
      - PASS
-     - 2 s
+     - 1 s
 
 Each proof was also run once against a copy of its unit with a one-line
 fault, to show that it can fail. Every such run failed, as listed below.
