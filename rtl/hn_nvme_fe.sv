@@ -284,6 +284,9 @@ module hn_nvme_fe
   fw_abort_t                          fw_abort;
   logic                               fw_abort_valid;
   logic                               fw_abort_ready;
+  evt_ack_t                           evt_ack;
+  logic                               evt_ack_valid;
+  logic                               evt_ack_ready;
   gen_chk_t                           gen_chk;
   logic                               gen_chk_valid;
   logic                               gen_chk_ready;
@@ -331,6 +334,13 @@ module hn_nvme_fe
   coal_cfg_t                          coal_cfg;
   logic                               coal_cfg_valid;
   logic                               coal_cfg_ready;
+  park_cap_cfg_t                      park_cap_cfg;
+  logic                               park_cap_cfg_valid;
+  logic                               park_cap_cfg_ready;
+  slot_t         [NUM_VQ-1:0]         sq_cq;
+  logic          [NUM_VQ-1:0]         cq_capped;
+  logic                               cap_release;
+  logic                               cap_wake_q;
   coal_vec_cfg_t                      coal_vec_cfg;
   logic                               coal_vec_cfg_valid;
   logic                               coal_vec_cfg_ready;
@@ -482,6 +492,7 @@ module hn_nvme_fe
   logic mbox_valid_u;
   logic fw_cpl_ready_u;
   logic fw_abort_ready_u;
+  logic evt_ack_ready_u;
   logic gen_chk_ready_u;
   logic gen_chk_rsp_valid_u;
   logic tag_cfg_ready_u;
@@ -506,13 +517,15 @@ module hn_nvme_fe
   assign mbox_valid        = mbox_valid_u & en_trk;
   assign fw_cpl_ready      = fw_cpl_ready_u & en_trk;
   assign fw_abort_ready    = fw_abort_ready_u & en_trk;
+  assign evt_ack_ready     = evt_ack_ready_u & en_trk;
   assign gen_chk_ready     = gen_chk_ready_u & en_trk;
   assign gen_chk_rsp_valid = gen_chk_rsp_valid_u & en_trk;
   assign tag_cfg_ready     = tag_cfg_ready_u & en_trk;
   assign prp_ctx_valid     = prp_ctx_valid_u & en_trk;
   assign chunk_start_ready = chunk_start_ready_u & en_trk;
   assign chunk_done_ready  = chunk_done_ready_u & en_trk;
-  assign cpl_req_valid     = cpl_req_valid_u & en_trk;
+  // The completion engine sees a completion only while the fetch clock runs
+  assign cpl_req_valid     = cpl_req_valid_u & en_trk & en_fetch;
   assign tag_free_ready    = tag_free_ready_u & en_trk;
   assign sq_drain_ready    = sq_drain_ready_u & en_trk;
   assign sq_drain_done     = sq_drain_done_u & en_trk;
@@ -573,11 +586,14 @@ module hn_nvme_fe
   logic tag_free_valid_u;
   logic vec_valid_u;
   logic coal_cfg_ready_u;
+  logic park_cap_cfg_ready_u;
   logic coal_vec_cfg_ready_u;
   logic fatal_cpl_valid_u;
   logic evt_cpl_valid_u;
 
-  assign cpl_req_ready      = cpl_req_ready_u & en_cpl;
+  // A completion is taken only while the fetch clock runs, because the fetch
+  // unit's read register returns its consumed head in the next cycle
+  assign cpl_req_ready      = cpl_req_ready_u & en_cpl & en_fetch;
   assign cq_head_ready      = cq_head_ready_u & en_cpl;
   assign cpl_aw_valid       = cpl_aw_valid_u & en_cpl;
   assign cpl_w_valid        = cpl_w_valid_u & en_cpl;
@@ -585,6 +601,7 @@ module hn_nvme_fe
   assign tag_free_valid     = tag_free_valid_u & en_cpl;
   assign vec_valid          = vec_valid_u & en_cpl;
   assign coal_cfg_ready     = coal_cfg_ready_u & en_cpl;
+  assign park_cap_cfg_ready = park_cap_cfg_ready_u & en_cpl;
   assign coal_vec_cfg_ready = coal_vec_cfg_ready_u & en_cpl;
   assign fatal_cpl_valid    = fatal_cpl_valid_u & en_cpl;
   assign evt_valid[EVT_CPL] = evt_cpl_valid_u & en_cpl;
@@ -633,10 +650,11 @@ module hn_nvme_fe
   assign msix_cfg_change = |((msix_enable_q ^ cfg_msix_enable_i) | (msix_fmask_q ^ cfg_msix_fmask_i));
 
   assign unit_wake[UNIT_FETCH] = db_wake | sq_tail_valid | qevt_valid | arb_cfg_valid
-                               | grant_valid_u | fetch_r_valid | any_fence;
+                               | grant_valid_u | fetch_r_valid | cpl_req_valid_u | cap_wake_q
+                               | any_fence;
   assign unit_wake[UNIT_TRK]   = sqe_land_valid_u | arb_rsv_valid_u | fetch_rel_valid_u
                                | be_cpl_valid_i | be_xfer_valid_i | be_abort_ack_valid_i | fw_cpl_valid
-                               | fw_abort_valid | gen_chk_valid | tag_cfg_valid
+                               | fw_abort_valid | gen_chk_valid | tag_cfg_valid | evt_ack_valid
                                | chunk_start_valid_u | chunk_done_valid_u
                                | tag_free_valid_u | sq_drain_valid | any_fence;
   assign unit_wake[UNIT_PRP]   = prp_ctx_valid_u | trk_xfer_valid_u | fw_xfer_valid
@@ -644,9 +662,23 @@ module hn_nvme_fe
   assign unit_wake[UNIT_DM]    = seg_valid_u | dm_r_valid | dm_b_valid | be_buf_rdata_valid_i
                                | any_fence;
   assign unit_wake[UNIT_CPL]   = cpl_req_valid_u | cq_head_valid | qevt_valid
-                               | coal_cfg_valid | coal_vec_cfg_valid | cpl_b_valid | any_fence;
+                               | coal_cfg_valid | coal_vec_cfg_valid | park_cap_cfg_valid
+                               | cpl_b_valid | any_fence;
   assign unit_wake[UNIT_MSIX]  = msix_bar_req_valid | vi_init_valid | msix_reset_valid
                                | vec_valid_u | msix_cfg_change | any_fence;
+
+  // A CQ leaving its parking cap wakes the arbiter for one pass of its return
+  // scan, which may find the CQ's held SQs. The request waits here, on the
+  // free-running clock, until the arbiter's clock runs.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cap_wake_q <= 1'b0;
+    end else if (cap_release && en_cpl) begin
+      cap_wake_q <= 1'b1;
+    end else if (en_fetch) begin
+      cap_wake_q <= 1'b0;
+    end
+  end
 
   // ==========================================================================
   // Always-on front
@@ -872,6 +904,9 @@ module hn_nvme_fe
     .fw_abort_o          (fw_abort),
     .fw_abort_valid_o    (fw_abort_valid),
     .fw_abort_ready_i    (fw_abort_ready),
+    .evt_ack_o           (evt_ack),
+    .evt_ack_valid_o     (evt_ack_valid),
+    .evt_ack_ready_i     (evt_ack_ready),
     .gen_chk_o           (gen_chk),
     .gen_chk_valid_o     (gen_chk_valid),
     .gen_chk_ready_i     (gen_chk_ready),
@@ -904,6 +939,9 @@ module hn_nvme_fe
     .coal_cfg_o          (coal_cfg),
     .coal_cfg_valid_o    (coal_cfg_valid),
     .coal_cfg_ready_i    (coal_cfg_ready),
+    .park_cap_cfg_o      (park_cap_cfg),
+    .park_cap_cfg_valid_o(park_cap_cfg_valid),
+    .park_cap_cfg_ready_i(park_cap_cfg_ready),
     .coal_vec_cfg_o      (coal_vec_cfg),
     .coal_vec_cfg_valid_o(coal_vec_cfg_valid),
     .coal_vec_cfg_ready_i(coal_vec_cfg_ready),
@@ -1056,6 +1094,9 @@ module hn_nvme_fe
     .rsv_ready_i    (arb_rsv_ready),
     .unlinked_slot_o(unlinked_slot),
     .unlinked_valid_o(unlinked_valid_u),
+    .sq_cq_i         (sq_cq),
+    .cq_capped_i     (cq_capped),
+    .cap_wake_i      (cap_wake_q & en_fetch),
     .idle_o         (arb_idle)
   );
 
@@ -1138,6 +1179,9 @@ module hn_nvme_fe
     .fw_abort_i          (fw_abort),
     .fw_abort_valid_i    (fw_abort_valid),
     .fw_abort_ready_o    (fw_abort_ready_u),
+    .evt_ack_i           (evt_ack),
+    .evt_ack_valid_i     (evt_ack_valid),
+    .evt_ack_ready_o     (evt_ack_ready_u),
     .gen_chk_i           (gen_chk),
     .gen_chk_valid_i     (gen_chk_valid),
     .gen_chk_ready_o     (gen_chk_ready_u),
@@ -1292,6 +1336,12 @@ module hn_nvme_fe
     .coal_cfg_i          (coal_cfg),
     .coal_cfg_valid_i    (coal_cfg_valid),
     .coal_cfg_ready_o    (coal_cfg_ready_u),
+    .park_cap_cfg_i      (park_cap_cfg),
+    .park_cap_cfg_valid_i(park_cap_cfg_valid),
+    .park_cap_cfg_ready_o(park_cap_cfg_ready_u),
+    .sq_cq_o             (sq_cq),
+    .cq_capped_o         (cq_capped),
+    .cap_release_o       (cap_release),
     .coal_vec_cfg_i      (coal_vec_cfg),
     .coal_vec_cfg_valid_i(coal_vec_cfg_valid),
     .coal_vec_cfg_ready_o(coal_vec_cfg_ready_u),

@@ -24,7 +24,7 @@ below.
      - P2 and P3, CQ state RAM and forwarding, wait lists, parking cap, CQE
        build
    * - ``hn_cpl_engine_walk``
-     - Fence walk
+     - Fence walk and parking cap walk
    * - ``hn_cpl_engine_write``
      - CQE job queue, AW and W registers, 32 outstanding writes, B handling
    * - ``hn_cpl_engine_coal``
@@ -55,6 +55,9 @@ The operations of the pipeline are listed below.
        itself until the last CQE parked before the deletion has been seen.
    * - Context event
      - ``qevt_i``. Create or delete a CQ, delete an SQ, clear a function.
+   * - Recap
+     - Parking cap walk. Decide the capped flag again from the parked count
+       and the function's current cap.
 
 2. Pipeline
 ===========
@@ -62,13 +65,13 @@ The operations of the pipeline are listed below.
 2.1 Stages
 ----------
 
-Operations are admitted at P0 in the priority order context event, ops
-queue, head update, completion, fence walk. The context event is taken in
+Operations are admitted at P0 in the priority order context event, ops queue,
+head update, completion, fence and cap walk. The context event is taken in
 every cycle its valid is high, and ``qevt_ready_o`` depends only on the
 ops-queue credit and on a running SQ deletion (section 4.1). At admission
 every operation reserves a place in each queue it may write (CQE jobs, freed
-tags, ops queue), so no stage after P0 ever stalls. A release, flush or
-rotate chain keeps its ops-queue place from one pass to the next.
+tags, ops queue), so no stage after P0 ever stalls. A release, flush or rotate
+chain keeps its ops-queue place from one pass to the next.
 
 .. list-table:: Stages
    :header-rows: 1
@@ -79,9 +82,10 @@ rotate chain keeps its ops-queue place from one pass to the next.
    * - P0
      - Admission. The CQ of a completion is read from the SQ map flops.
        The CQ configuration RAM and the CQ state RAM are read.
-       ``chead_rd_slot_o`` presents the SQ slot of the completion. For a
-       release or rotation, the current list head is noted and its parked
-       CQE is read.
+       ``chead_rd_slot_o`` presents the SQ slot of the completion. When a
+       release or rotation is at the head of the ops queue, its list head is
+       noted and its parked CQE is read, whether or not it is admitted in
+       that cycle, so the read does not wait for the admission priority.
    * - P1
      - The CQ state row is taken from the RAM or forwarded (section 2.2),
        and the consumed head from the fetch unit's read register. For a
@@ -102,19 +106,19 @@ cycles.
 ----------------------
 
 The CQ state row (head, tail, phase, list tail, release pending and parked
-count) is read at P0 and written at P2. The RAM returns the old row when it
-is read in the cycle of a write to the same address, and an operation in P1
-was read before the write of the operation ahead of it. P1 therefore takes
-the row, in this order of priority, from the P2 write of the same cycle,
-from the write register that holds the P2 write of the cycle before, or from
-the RAM, and registers it for P2. This is the forwarding of the arbiter's slot
-RAM with one more stage between read and write. Two operations on one CQ in
-consecutive cycles see each other without a stall, and back-to-back CQEs to
-one CQ get consecutive tails. A head update followed by a completion sees the new
-head, and a completion parked just before a head update is released by it.
-After a pop, the new list head arrives from the link RAM in P3 and is
-forwarded to P0 and P2 in that cycle. A release whose noted head no longer
-matches in P2 puts itself back on the ops queue and reads again.
+count) is read at P0 and written at P2. The RAM returns the old row when it is
+read in the cycle of a write to the same address, and an operation in P1 was
+read before the write of the operation ahead of it. P1 therefore takes the
+row, in this order of priority, from the P2 write of the same cycle, from the
+write register that holds the P2 write of the cycle before, or from the RAM,
+and registers it for P2. This is the forwarding of the arbiter's slot RAM with
+one more stage between read and write. Two operations on one CQ in consecutive
+cycles see each other without a stall, and back-to-back CQEs to one CQ get
+consecutive tails. A head update followed by a completion sees the new head,
+and a completion parked just before a head update is released by it. After a
+pop, the new list head arrives from the link RAM in P3 and is forwarded to P0
+and P2 in that cycle. A release whose noted head no longer matches in P2 puts
+itself back on the ops queue and reads again.
 
 2.3 Parking and release
 -----------------------
@@ -137,10 +141,16 @@ posted, flushed or discarded. A rotation that links a CQE at the tail again
 leaves the count alone. At each change P2 decides the capped flag of the CQ
 again from the new count and the cap of the CQ's function, which is held in
 flops per function (``park_cap_cfg_i``, reset ``NUM_TAGS`` / 4). A cap of 0
-never caps. The flags of all CQs are one flop vector, driven on
+never caps. A new cap is stored at once and requests a walk for its function.
+The fence walk logic visits every CQ, one a cycle, and admits a recap
+operation for each valid CQ of the function with parked CQEs, at the lowest
+priority of admission. The recap reserves no queue place, reads the state row
+like every operation and sets the flag from the count in P2. ``cap_release_o``
+pulses in the P2 cycle that clears a flag, so the arbiter can look for SQs
+held on that CQ. The flags of all CQs are one flop vector, driven on
 ``cq_capped_o`` together with the SQ map on ``sq_cq_o``, so the arbiter can
-look up the CQ of the SQ at the head of a ready list. A CQ creation or
-deletion clears its flag and its count.
+look up the CQ of the SQ at the head of a ready list. A CQ creation clears its
+flag and its count, and a CQ deletion clears its flag.
 
 The flag is set in the cycle after the P2 of the parking that reaches the
 cap. The arbiter reads it in its stage two, so every pop that enters stage
@@ -204,11 +214,14 @@ A due vector in S3 waits while the output register is full, and the scan
 waits with it. The stages behind it keep their entries, and a tick during
 the wait moves the S2 tick compare up by one. ``ready_o`` is low while S3
 holds a due vector, so a fire from the scan never meets an event, and a B
-response waits until S3 is empty. An entry is dropped when its vector
-fires on an event or is cleared while it is in S2, when its function is
-cleared while it is in S3, and when a first held event of its vector is
-written at or after the RAM read of its phase. No vector therefore fires
-on the phase of an earlier hold.
+response waits until S3 is empty.
+
+Events reach the scan through a register, one cycle late, so that the scan
+compares stay off the event path. An event fire drops the entry that S2
+found due in the same cycle, from S3. A first held event drops the entry of
+its vector that was in S0 or S1 when the phase was written, from S1 or S2.
+A function clear drops the entries of its vectors in S2 and S3 at once. No
+vector therefore fires on the phase of an earlier hold.
 
 The window of a time fire is given below. It is counted from the B
 handshake on ``b_i`` that raised the first held event to the rise of
@@ -386,6 +399,3 @@ The items below are not built.
 - The unit has not been synthesized or timed.
 - The SQ map (514 x 14) stays in flops. Moving it to RAM would put its
   read one stage ahead of admission.
-- A new parking cap is applied to a CQ only at its next count change, so a
-  CQ capped under the old cap stays capped until a CQE of it is parked or
-  leaves the wait list.

@@ -6,7 +6,7 @@
   localparam real ArbShareError = 0.10;  // relative to the expected share
 
   // ==========================================================================
-  // Test set-up
+  // Allowances and sizes
   // ==========================================================================
 
   // Fetches granted before a doorbell reaches the arbiter may still go out ahead of its SQ
@@ -21,8 +21,10 @@
   localparam int unsigned ArbDepth = 1280;
   localparam int unsigned ArbBatch = 32;
 
-  // Cycles from a predicted vector event to its message on the MSI-X port
+  // Cycles from a predicted vector event to its message on the MSI-X port. A time fire may
+  // also wait behind other messages.
   localparam longint CoalLate = 96;
+  localparam longint CoalTimeLate = 16;
   localparam longint CoalEarly = 2;
 
   typedef struct {
@@ -179,7 +181,7 @@
           open_q.push_back(cmd);
           added++;
         end
-        h.reg_wr(hn_regs_pkg::sq_tail_db(sqid), tail);
+        h.reg_wr(h.sq_db(sqid), tail);
         arb_rung[key] += added;
       end
       repeat (cfg.reap_poll) @(posedge vif.clk);
@@ -338,7 +340,7 @@
       end
       first  = arb_log.size();
       target = arb_fetched[key] + burst;
-      h.reg_wr(hn_regs_pkg::sq_tail_db(urgent_sq), tail);
+      h.reg_wr(h.sq_db(urgent_sq), tail);
       arb_rung[key] += burst;
       while (arb_fetched[key] < target) @(posedge vif.clk);
       ahead = arb_fetches_before(first, h.func, urgent_sq, at);
@@ -401,7 +403,7 @@
   // Weighted round robin with urgent class
   // ==========================================================================
 
-  // SQ 1 urgent, SQ 2 high, SQs 3 and 4 medium, SQ 5 low
+  // SQs 1 and 6 urgent, SQ 2 high, SQs 3 and 4 medium, SQ 5 low
   task test_arb_wrr();
     hn_tb_host              h;
     bit              [31:0] feature;
@@ -418,11 +420,11 @@
     fork
       arb_watch();
     join_none
-    fw.assign_vf(1, 6, 2);
+    fw.assign_vf(1, 7, 2);
     h = host_of(1);
     h.enable(32, 1);
     arb_set_features(h, feature);
-    arb_queues(h, '{0, 1, 2, 2, 3});
+    arb_queues(h, '{0, 1, 2, 2, 3, 0});
 
     // Weighted classes alone
     for (int unsigned q = 2; q <= 5; q++) begin
@@ -453,19 +455,21 @@
     $display("[%0d] %s: %0d SQEs in %0d cycles, HPW 0, MPW 1, LPW 3, burst 4", model.cycle,
              cfg.test_name, high_sqes + medium_sqes + low_sqes, window);
 
-    // Urgent bursts and a saturated urgent SQ
+    // Urgent bursts, then two saturated urgent SQs in round robin
     arb_urgent_first(h, 1, 6, 8);
     arb_start(h, 1);
+    arb_start(h, 6);
     repeat (1000) @(posedge vif.clk);
     keys.push_back(hn_tb_model::q_key(1, 1));
-    arb_window(keys, window / 4);
+    keys.push_back(hn_tb_model::q_key(1, 6));
+    arb_window(keys, window / 2);
     weighted = arb_count(1, 2) + arb_count(1, 3) + arb_count(1, 4) + arb_count(1, 5);
-    $display("[%0d] %s: saturated urgent SQ took %0d SQEs, the weighted classes %0d", model.cycle,
-             cfg.test_name, arb_count(1, 1), weighted);
-    if (arb_count(1, 1) == 0) model.fail("saturated urgent SQ got no fetch in its window");
+    $display("[%0d] %s: saturated urgent SQs took %0d and %0d SQEs, the weighted classes %0d",
+             model.cycle, cfg.test_name, arb_count(1, 1), arb_count(1, 6), weighted);
+    arb_shares("urgent SQ", '{"SQ 1", "SQ 6"}, '{arb_count(1, 1), arb_count(1, 6)}, '{1.0, 1.0});
     if (weighted != 0) begin
       model.fail($sformatf(
-                 "weighted classes took %0d SQEs while the urgent SQ was backlogged", weighted));
+                 "weighted classes took %0d SQEs while the urgent SQs were backlogged", weighted));
     end
 
     // The admin SQ goes ahead of the urgent one
@@ -629,7 +633,7 @@
         key = hn_tb_coal::key(vif.msix_func, vif.msix_data[15:0]);
         coal_seen[key]++;
         predicted = coal.waiting(key) != 0;
-        if (!predicted && coal.early_fire(key, oldest)) begin
+        if (!predicted && coal.early_fire(key, model.cycle, oldest)) begin
           wait_cycles = model.cycle - oldest;
           if (!coal_worst_wait.exists(key) || wait_cycles > coal_worst_wait[key])
             coal_worst_wait[key] = wait_cycles;
@@ -675,7 +679,7 @@
 
       // A predicted message that is not seen in time is reported once
       for (int i = coal.expected.size() - 1; i >= 0; i--) begin
-        if (model.cycle > coal.expected[i].due + CoalLate) begin
+        if (model.cycle > coal.expected[i].latest) begin
           msg = coal.expected[i];
           coal.expected.delete(i);
           model.fail($sformatf(
@@ -697,8 +701,7 @@
     cmd.sqe_dw[10] = 8'h08;
     cmd.sqe_dw[11] = {16'h0, 8'(aggregation), 8'(thr)};
     h.admin(cmd);
-    if (!coal.configure(h.func, thr, aggregation))
-      model.fail($sformatf("THR %0d with TIME %0d has no prediction", thr, aggregation));
+    coal.configure(h.func, thr, aggregation);
     cmd = h.admin_cmd(8'h0a);
     cmd.sqe_dw[10] = 8'h08;
     h.admin(cmd);
@@ -742,7 +745,7 @@
       h.prepare(cmd, tail);
       all.push_back(cmd);
     end
-    h.reg_wr(hn_regs_pkg::sq_tail_db(sqid), tail);
+    h.reg_wr(h.sq_db(sqid), tail);
   endtask
 
   // A pending message may leave before the unmask write is answered, so it is predicted first
@@ -784,8 +787,8 @@
     end
   endtask
 
-  // Messages seen on one vector of VF 1 since the last call, against the count from section 6.4
-  // An early time fire can split a group of held events, so it may add one message
+  // Messages seen on one vector of VF 1 since the last call, against the count from section 6.4.
+  // A time fire before the full time can split a group of held events, so it may add one.
   longint unsigned coal_seen_mark[longint unsigned];
   longint unsigned coal_early_mark[longint unsigned];
 
@@ -800,7 +803,7 @@
     if (coal_early_mark.exists(key)) early -= coal_early_mark[key];
     coal_seen_mark[key]  = coal_seen.exists(key) ? coal_seen[key] : 0;
     coal_early_mark[key] = coal.early.exists(key) ? coal.early[key] : 0;
-    $display("[%0d] %s: vector %0d, %s: %0d messages, expected %0d, %0d early time fires",
+    $display("[%0d] %s: vector %0d, %s: %0d messages, expected %0d, %0d time fires in the window",
              model.cycle, cfg.test_name, vector, what, seen, count, early);
     if (seen < count || seen > count + early) begin
       model.fail($sformatf("vector %0d, %s: %0d messages, expected %0d", vector, what, seen, count
@@ -811,7 +814,7 @@
   // VF 1 with CQ n on vector n: vector 1 and 2 coalesced, 3 with coalescing disabled, 4 masked
   task test_coalescing();
     hn_tb_host       h;
-    hn_tb_cmd        all    [$];
+    hn_tb_cmd        all          [$];
     longint          start;
     longint          limit;
     longint unsigned key;
@@ -819,8 +822,11 @@
     longint unsigned fires;
     longint unsigned seen;
     longint          waited;
-    coal = new();
-    coal.exact = !$test$plusargs("HN_COAL_EARLY_OK");
+    int unsigned     reset_cycles;
+    coal            = new();
+    coal.late       = CoalLate;
+    coal.time_late  = CoalTimeLate;
+    coal.time_early = cfg.vi_flex + hn_pkg::PF_PRIV_VI + 4;
     model.irq_exact = 0;
     fork
       coal_watch();
@@ -877,6 +883,34 @@
     coal_expect_seen(2, 1, "events inside one aggregation time");
     coal_expect_seen(4, 2, "two thresholds while masked, then two events");
 
+    // New settings while vectors hold events: THR is compared at the next event, and TIME
+    // applies to the events already held
+    model.step = "coalescing settings while held";
+    coal_set(h, 3, 2);
+    start = model.cycle;
+    coal_flushes(h, 1, 2, all);
+    coal_flushes(h, 2, 2, all);
+    foreach (all[i]) h.wait_done(all[i]);
+    repeat (2000) @(posedge vif.clk);
+    coal_set(h, 1, 2);
+    repeat (2000) @(posedge vif.clk);
+    coal_expect_seen(1, 0, "two events held when THR drops to 1");
+    coal_flushes(h, 1, 1, all);
+    foreach (all[i]) h.wait_done(all[i]);
+    coal_set(h, 1, 1);
+    while (coal.holding() && model.cycle < start + 4 * hn_tb_coal::TimeUnit) @(posedge vif.clk);
+    coal_settle("settings while held", 2 * CoalLate);
+    coal_expect_seen(1, 1, "a third event after THR dropped to 1");
+    coal_expect_seen(2, 1, "two events held when TIME dropped from 2 to 1");
+
+    // TIME 0 fires every event whatever THR is
+    model.step = "coalescing time 0";
+    coal_set(h, 3, 0);
+    coal_flushes(h, 1, 3, all);
+    foreach (all[i]) h.wait_done(all[i]);
+    coal_settle("time 0", 2000);
+    coal_expect_seen(1, 3, "three events with THR 3 and TIME 0");
+
     // Back to the reset settings: every event fires
     model.step = "coalescing off";
     coal_set(h, 0, 0);
@@ -888,6 +922,22 @@
     coal_expect_seen(1, 3, "three events with THR 0 and TIME 0");
     coal_expect_seen(3, 3, "three events with THR 0 and TIME 0");
 
+    // A controller reset drops held events without a message
+    model.step = "coalescing through a controller reset";
+    coal_set(h, 3, 1);
+    coal_flushes(h, 1, 2, all);
+    foreach (all[i]) h.wait_done(all[i]);
+    repeat (500) @(posedge vif.clk);
+    if (!coal.holding())
+      model.fail("vector 1 is not predicted to hold two events before the reset");
+    ctrl_reset(h, reset_cycles);
+    coal.clear_function(1);
+    model.unfence(1);
+    start = model.cycle;
+    while (model.cycle < start + hn_tb_coal::TimeUnit + 2000) @(posedge vif.clk);
+    coal_settle("controller reset", 0);
+    coal_expect_seen(1, 0, "two events held when the controller was reset");
+
     // Figures and the aggregation time bound
     for (int unsigned v = 0; v <= 4; v++) begin
       key    = hn_tb_coal::key(1, v);
@@ -898,10 +948,11 @@
       $display("%s: vector %0d, %0d events, %0d fires predicted, %0d messages, longest wait %0d",
                cfg.test_name, v, events, fires, seen, waited);
       if (coal_first_early.exists(key)) begin
-        $display("%s: vector %0d fired on its time after %0d cycles at the earliest",
-                 cfg.test_name, v, coal_first_early[key]);
+        $display(
+            "%s: vector %0d fired on its time after %0d cycles at the earliest, window from %0d",
+            cfg.test_name, v, coal_first_early[key], hn_tb_coal::TimeUnit - coal.time_early);
       end
-      if (waited > hn_tb_coal::TimeUnit + CoalLate) begin
+      if (waited > hn_tb_coal::TimeUnit + CoalTimeLate) begin
         model.fail($sformatf(
                    "vector %0d: a CQE waited %0d cycles for its interrupt, aggregation time %0d",
                    v,

@@ -66,6 +66,14 @@ module tb_cpl_engine;
   logic evt_valid;
   logic evt_ready;
   logic idle;
+  park_cap_cfg_t park_cap_cfg;
+  logic park_cap_cfg_valid;
+  logic park_cap_cfg_ready;
+  slot_t [NUM_VQ-1:0] sq_cq;
+  logic [NUM_VQ-1:0] cq_capped;
+  logic cap_release;
+  logic [NUM_VQ-1:0] cq_capped_last;
+  int cap_release_count;
 
   // The top qualifies the broadcast with the combined ready
   assign qevt_valid = qevt_want && qevt_ready;
@@ -111,6 +119,12 @@ module tb_cpl_engine;
       .coal_vec_cfg_i      (coal_vec_cfg),
       .coal_vec_cfg_valid_i(coal_vec_cfg_valid),
       .coal_vec_cfg_ready_o(coal_vec_cfg_ready),
+      .park_cap_cfg_i      (park_cap_cfg),
+      .park_cap_cfg_valid_i(park_cap_cfg_valid),
+      .park_cap_cfg_ready_o(park_cap_cfg_ready),
+      .sq_cq_o             (sq_cq),
+      .cq_capped_o         (cq_capped),
+      .cap_release_o       (cap_release),
       .fatal_valid_o       (fatal_valid),
       .fatal_func_o        (fatal_func),
       .evt_o               (evt),
@@ -218,7 +232,8 @@ module tb_cpl_engine;
   int reap_pct;
   bit error_cq[NUM_VQ];
 
-  assign chead = chead_of[chead_slot];
+  // The fetch unit answers the slot one cycle later from a register
+  always_ff @(posedge clk) chead <= chead_of[chead_slot];
 
   int pct_cpl_valid;
   int pct_aw_ready;
@@ -931,6 +946,122 @@ module tb_cpl_engine;
     wait_quiet("delete SQ");
   endtask
 
+  // Parking cap: the capped flag of one CQ follows its parked count
+  // The new cap reaches every CQ of the function within one walk of the CQs
+  task automatic set_park_cap(int func, int cap);
+    park_cap_cfg.func <= func_t'(func);
+    park_cap_cfg.cap <= park_cnt_t'(cap);
+    park_cap_cfg_valid <= 1'b1;
+    do @(posedge clk); while (!park_cap_cfg_ready);
+    park_cap_cfg_valid <= 1'b0;
+    wait_cycles(NUM_VQ + 20);
+  endtask
+
+  // A release pulse comes with every capped flag that clears, and a flag
+  // clears only with a pulse or a function clear
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      cq_capped_last <= '0;
+      cap_release_count <= 0;
+    end else begin
+      cq_capped_last <= cq_capped;
+      if (cap_release) cap_release_count <= cap_release_count + 1;
+      if ($past(cap_release) && ((cq_capped_last & ~cq_capped) == '0))
+        fail("release pulse without a capped flag clearing");
+      if (((cq_capped_last & ~cq_capped) != '0) && !$past(cap_release) && !$past(u_dut.do_clear))
+        fail("capped flag cleared without a release pulse");
+    end
+  end
+
+  task automatic reap_cq(int q);
+    cq_head_evt_t h;
+    cqs[q].reaped = cqs[q].written;
+    h.slot = slot_t'(q);
+    h.head = qptr_t'(cqs[q].reaped % cqs[q].entries);
+    head_queue.push_back(h);
+  endtask
+
+  task automatic check_capped(int q, bit want, string what);
+    logic [NUM_VQ-1:0] expect_vec;
+    while (cpl_queue.size() > 0 || cpl_valid || head_queue.size() > 0) @(posedge clk);
+    wait_cycles(60);
+    expect_vec = '0;
+    expect_vec[q] = want;
+    if (cq_capped !== expect_vec) begin
+      fail($sformatf("%s: CQ %0d capped %0b with %0d CQEs parked, expected %0b", what, q,
+                     cq_capped[q], cq_exp[q].size(), want));
+    end
+  endtask
+
+  task automatic phase_park_cap();
+    int cap_reset;
+    int cap;
+    cap_reset = NUM_TAGS / 4;
+    create_cq(36, 9, 16, 4, 104, 1'b1);
+    create_sq(37, 9, 16, 36);
+    create_sq(38, 9, 17, 36);
+    reap_en[36] = 1'b0;
+    wait_quiet("cap setup");
+    if (sq_cq[37] != slot_t'(36) || sq_cq[38] != slot_t'(36)) fail("SQ map not driven to the arbiter");
+
+    // Reset cap: the CQ is capped at exactly NUM_TAGS / 4 parked CQEs
+    for (int n = 0; n < 3 + cap_reset - 1; n++) send_cpl(37 + n % 2);
+    check_capped(36, 1'b0, "one below the reset cap");
+    send_cpl(37);
+    check_capped(36, 1'b1, "at the reset cap");
+    send_cpl(38);
+    check_capped(36, 1'b1, "beyond the reset cap");
+    reap_cq(36);
+    check_capped(36, 1'b0, "below the reset cap after a head update");
+
+    // A new cap is applied to the count as it stands
+    cap = 5;
+    set_park_cap(9, cap);
+    check_capped(36, 1'b1, "cap lowered below the parked count");
+    set_park_cap(9, 0);
+    check_capped(36, 1'b0, "cap 0 releases a capped CQ");
+    set_park_cap(9, cap);
+    check_capped(36, 1'b1, "cap set again");
+    begin
+      int releases;
+      releases = cap_release_count;
+      set_park_cap(9, NUM_TAGS);
+      check_capped(36, 1'b0, "cap raised above the parked count");
+      if (cap_release_count != releases + 1) fail("no release pulse for a raised cap");
+    end
+    set_park_cap(9, cap);
+    check_capped(36, 1'b1, "cap lowered again");
+    while (cq_exp[36].size() > 0) begin
+      reap_cq(36);
+      while (head_queue.size() > 0) @(posedge clk);
+      wait_cycles(60);
+      check_capped(36, cq_exp[36].size() >= cap, "releases down to the cap");
+    end
+
+    // A cap of 0 never caps
+    set_park_cap(9, 0);
+    for (int n = 0; n < 8; n++) send_cpl(37);
+    check_capped(36, 1'b0, "cap 0");
+    reap_en[36] = 1'b1;
+    wait_quiet("cap 0 drained");
+
+    // An SQ deletion that discards parked CQEs leaves the cap
+    reap_en[36] = 1'b0;
+    set_park_cap(9, 2);
+    for (int n = 0; n < 3; n++) send_cpl(37);
+    while (cqs[36].written < 3) @(posedge clk);
+    send_cpl(38);
+    send_cpl(38);
+    check_capped(36, 1'b1, "two CQEs parked at cap 2");
+    cq_parked_sure[36] = cq_exp[36].size();
+    delete_sq(38, 9);
+    check_capped(36, 1'b0, "parked CQEs of a deleted SQ discarded");
+    cq_parked_sure[36] = 0;
+    set_park_cap(9, cap_reset);
+    reap_en[36] = 1'b1;
+    wait_quiet("park cap");
+  endtask
+
   // A fence drops new and parked CQEs of the function
   task automatic phase_fence();
     int f;
@@ -1002,6 +1133,10 @@ module tb_cpl_engine;
   localparam int COAL_EARLY = NUM_VI + 4;
   localparam int COAL_LATE = 5;
   localparam int COAL_NEVER = 200;  // THR that a phase never reaches
+
+  // VI slots that no other phase gives a CQ with interrupts enabled
+  localparam int COAL_FREE_LO = (2 * NUM_FUNC > 104) ? 2 * NUM_FUNC : 36;
+  localparam int COAL_FREE_HI = (2 * NUM_FUNC > 104) ? NUM_VI - 2 : 98;
 
   task automatic coal_set(int func, int thr, int time_units);
     coal_cfg_t cc;
@@ -1214,6 +1349,269 @@ module tb_cpl_engine;
     end
   endtask
 
+  // Random traffic against a reference model of the held vectors. A vector
+  // that reaches THR + 1 events fires the cycle after that event's B
+  // response. A time fire comes in its window, later by one cycle for every
+  // message sent while it was due.
+  localparam int COAL_THR = 2;
+
+  typedef struct {
+    int cycle;
+    int vector;
+  } coal_msg_t;
+
+  int coal_tracked[4] = '{0, 1, 3, 4};
+  bit coal_model_on;
+  bit coal_is_tracked[NUM_VI];
+  int coal_vectors[$];
+  int coal_vec_thr[NUM_VI];
+  coal_msg_t coal_msgs[$];
+  int coal_msg_cycles[$];
+  int coal_seen_events[NUM_VI];
+  int coal_held[NUM_VI];
+  int coal_first[NUM_VI];
+  int coal_last_event[NUM_VI];
+  int coal_thr_due[NUM_VI];
+  int coal_time_fires;
+  int coal_thr_fires;
+
+  always @(posedge clk) begin
+    if (coal_model_on && vec_valid && vec_ready) begin
+      coal_msgs.push_back('{cycle: cycle, vector: int'(vec.vi_slot)});
+      coal_msg_cycles.push_back(cycle);
+    end
+  end
+
+  function automatic int coal_msgs_between(int from, int to);
+    int n;
+    n = 0;
+    foreach (coal_msg_cycles[i]) if (coal_msg_cycles[i] >= from && coal_msg_cycles[i] < to) n++;
+    return n;
+  endfunction
+
+  task automatic coal_model_message(int v, int t);
+    int waited;
+    int late;
+    if (coal_thr_due[v] >= 0) begin
+      if (t != coal_thr_due[v]) begin
+        fail($sformatf(
+             "vector %0d: threshold message at %0d, expected at %0d", v, t, coal_thr_due[v]));
+      end
+      coal_thr_due[v] = -1;
+      coal_thr_fires++;
+    end else if (coal_held[v] > 0) begin
+      waited = t - coal_first[v];
+      late = TIME_UNIT - COAL_LATE +
+          coal_msgs_between(coal_first[v] + TIME_UNIT - COAL_EARLY - 2, t);
+      if (waited < TIME_UNIT - COAL_EARLY || waited > late) begin
+        fail($sformatf(
+             "vector %0d: time fire %0d cycles after its first held event, window %0d to %0d",
+             v,
+             waited,
+             TIME_UNIT - COAL_EARLY,
+             late
+             ));
+      end
+      coal_held[v] = 0;
+      coal_time_fires++;
+    end else begin
+      fail($sformatf("vector %0d: message at %0d with no event held", v, t));
+    end
+  endtask
+
+  // The counters read here were written at the rising edge of cycle t, so
+  // messages of that cycle are taken before its events, which they cannot cover
+  always @(negedge clk) begin
+    if (coal_model_on) begin
+      int t;
+      t = cycle - 1;
+      while (coal_msgs.size() > 0) begin
+        coal_msg_t m;
+        m = coal_msgs.pop_front();
+        if (coal_is_tracked[m.vector]) coal_model_message(m.vector, m.cycle);
+      end
+      foreach (coal_vectors[i]) begin
+        int v;
+        v = coal_vectors[i];
+        while (coal_seen_events[v] < vec_events[v]) begin
+          coal_seen_events[v]++;
+          coal_last_event[v] = t;
+          coal_held[v]++;
+          if (coal_held[v] == 1) coal_first[v] = t;
+          if (coal_held[v] == coal_vec_thr[v] + 1) begin
+            coal_thr_due[v] = t + 1;
+            coal_held[v] = 0;
+          end
+        end
+      end
+    end
+  end
+
+  function automatic bit coal_model_busy();
+    foreach (coal_vectors[i]) begin
+      if (coal_held[coal_vectors[i]] > 0 || coal_thr_due[coal_vectors[i]] >= 0) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  task automatic coal_model_track(int v, int thr);
+    coal_is_tracked[v] = 1'b1;
+    coal_vec_thr[v] = thr;
+    coal_vectors.push_back(v);
+  endtask
+
+  task automatic coal_model_start();
+    foreach (coal_tracked[i]) coal_set(coal_tracked[i], COAL_THR, 1);
+    wait_quiet("coalescing, model start");
+    for (int v = 0; v < NUM_VI; v++) begin
+      coal_is_tracked[v] = 1'b0;
+      coal_seen_events[v] = vec_events[v];
+      coal_held[v] = 0;
+      coal_thr_due[v] = -1;
+    end
+    coal_vectors.delete();
+    foreach (coal_tracked[i]) coal_model_track(coal_vec_of(coal_tracked[i]), COAL_THR);
+    coal_time_fires = 0;
+    coal_thr_fires  = 0;
+    coal_model_on   = 1'b1;
+  endtask
+
+  task automatic coal_model_stop(string what);
+    int stop;
+    wait_quiet(what);
+    stop = cycle + 2 * TIME_UNIT;
+    while (coal_model_busy() && cycle < stop) @(posedge clk);
+    wait_cycles(2);
+    if (coal_model_busy()) fail($sformatf("%s: held events never fired", what));
+    coal_model_on = 1'b0;
+  endtask
+
+  // Tracked vectors with THR 2 and TIME 1, and bursts on admin vectors
+  task automatic coal_traffic(int length);
+    int stop;
+    coal_model_start();
+    stop = cycle + length;
+    while (cycle < stop) begin
+      if (chance(5)) begin
+        repeat ($urandom_range(30, 5)) send_cpl(40 + 2 * $urandom_range(NUM_FUNC - 1));
+      end else begin
+        send_cpl(coal_sq_of(coal_tracked[$urandom_range(3)]));
+      end
+      wait_cycles($urandom_range(6000));
+    end
+    coal_model_stop("coalescing, traffic");
+    if (coal_time_fires == 0 || coal_thr_fires == 0) begin
+      fail($sformatf(
+           "traffic: %0d time fires and %0d threshold fires, expected some of each",
+           coal_time_fires,
+           coal_thr_fires
+           ));
+    end
+    $display("tb_cpl_engine: traffic, %0d time fires and %0d threshold fires as predicted",
+             coal_time_fires, coal_thr_fires);
+  endtask
+
+  // One CQE on an SQ whose B response is held for cycle t. The response
+  // queue is read at the falling edge, after the rising edge that filled it.
+  task automatic coal_b_at(int sq, int t);
+    int cq;
+    int found;
+    cq = cq_of_sq(slot_t'(sq));
+    send_cpl(sq);
+    found = -1;
+    while (found < 0) begin
+      @(negedge clk);
+      foreach (b_queue[i]) if (int'(tag_cq[b_queue[i].tag]) == cq) found = i;
+    end
+    b_queue[found].ready_at = t - 1;
+  endtask
+
+  // The event that reaches THR + 1 meets the scan visit that finds the vector
+  // due, or a cycle next to it. Only the stimulus reads the scan inside the
+  // unit, to time that B response. The model checks the outcome as before.
+  task automatic coal_collision(int offset);
+    int f;
+    int v;
+    int due_from;
+    int visit;
+    int target;
+    int events0;
+    f = coal_tracked[0];
+    v = coal_vec_of(f);
+    coal_send(f);
+    coal_send(f);
+    due_from = coal_first[v] + TIME_UNIT - (NUM_VI + 6);
+    while (!(u_dut.u_coal.v2_q && int'(u_dut.u_coal.a2_q) == v)) @(posedge clk);
+    visit  = cycle;
+    target = visit + ((due_from - visit + NUM_VI - 1) / NUM_VI) * NUM_VI;
+    while (cycle < target - 400) @(posedge clk);
+
+    events0 = vec_events[v];
+    coal_b_at(coal_sq_of(f), target + offset);
+    while (vec_events[v] == events0) @(posedge clk);
+    @(posedge clk);
+    $display("tb_cpl_engine: collision, event %0d cycles from the due visit, %0d held after it",
+             coal_last_event[v] - target, coal_held[v]);
+    while (coal_held[v] != 0) coal_send(f);
+    while (coal_thr_due[v] >= 0) @(posedge clk);
+    wait_quiet("coalescing, collision");
+  endtask
+
+  // The scan stalls in the cycle of a prescaler wrap. Vector v is due in S3
+  // while the output register holds a message of an admin vector, and v + 1
+  // is due in S2 across the wrap. Only the stimulus reads the prescaler and
+  // the scan inside the unit, to place the B responses.
+  task automatic coal_stall_at_wrap();
+    int f;
+    int wrap;
+    int slot0;
+    int target;
+    int first;
+    int v;
+    bit seen;
+    f = 14;
+    coal_set(f, COAL_NEVER, 1);
+    wait_quiet("coalescing, stall setup");
+    while (!u_dut.u_coal.tick) @(posedge clk);
+    wrap = cycle;
+    while (!(u_dut.u_coal.v2_q && u_dut.u_coal.a2_q == '0)) @(posedge clk);
+    slot0 = cycle;
+    v = -1;
+    for (int k = 2; v < 0; k++) begin
+      target = wrap + k * TIME_UNIT;
+      v = (target - 1 - slot0) % NUM_VI;
+      if (v < COAL_FREE_LO || v > COAL_FREE_HI) v = -1;
+    end
+
+    create_cq(36, f, 2, 16, v, 1'b1);
+    create_sq(36, f, 2, 36);
+    create_cq(37, f, 3, 16, v + 1, 1'b1);
+    create_sq(37, f, 3, 37);
+    reap_en[36] = 1'b1;
+    reap_en[37] = 1'b1;
+    wait_quiet("coalescing, stall queues");
+    coal_model_track(v, COAL_NEVER);
+    coal_model_track(v + 1, COAL_NEVER);
+
+    // Half a scan past the first visit that finds each vector due
+    first = target - 1 - (TIME_UNIT - (NUM_VI + 6)) - NUM_VI / 2;
+    while (cycle < first - 400) @(posedge clk);
+    coal_b_at(36, first);
+    coal_b_at(37, first + 1);
+    while (cycle < target - 400) @(posedge clk);
+    coal_b_at(40, target - 1);
+    seen = 1'b0;
+    while (cycle <= target) begin
+      @(posedge clk);
+      if (cycle == target && u_dut.u_coal.stall && u_dut.u_coal.tick) seen = 1'b1;
+    end
+    if (!seen) fail("the scan did not stall in the cycle of a prescaler wrap");
+    while (coal_held[v] != 0 || coal_held[v+1] != 0) @(posedge clk);
+    $display(
+        "tb_cpl_engine: stall at a prescaler wrap, vectors %0d and %0d fired %0d and %0d cycles after their first held events",
+        v, v + 1, vec_last_cycle[v] - coal_first[v], vec_last_cycle[v+1] - coal_first[v+1]);
+  endtask
+
   task automatic phase_coalescing();
     pct_vec_ready = 100;
     strict_vec = 1'b0;
@@ -1224,6 +1622,11 @@ module tb_cpl_engine;
     coal_after_clear();
     coal_phases($urandom_range(TIME_UNIT / 16));
     coal_phases(TIME_UNIT / 16 + $urandom_range(TIME_UNIT / 16));
+    coal_traffic(6 * TIME_UNIT);
+    coal_model_start();
+    for (int offset = -1; offset <= 1; offset++) coal_collision(offset);
+    coal_stall_at_wrap();
+    coal_model_stop("coalescing, collisions");
 
     // Back to the reset settings
     for (int f = 0; f < NUM_FUNC; f++) coal_set(f, 0, 0);
@@ -1291,6 +1694,8 @@ module tb_cpl_engine;
     coal_cfg_valid = 1'b0;
     coal_vec_cfg = '0;
     coal_vec_cfg_valid = 1'b0;
+    park_cap_cfg = '0;
+    park_cap_cfg_valid = 1'b0;
     evt_ready = 1'b0;
     rst_n = 1'b0;
     repeat (5) @(posedge clk);
@@ -1315,6 +1720,10 @@ module tb_cpl_engine;
     end
     if (test == "delete" || test == "all") begin
       phase_delete_sq();
+      phase_random(count / 8);
+    end
+    if (test == "cap" || test == "all") begin
+      phase_park_cap();
       phase_random(count / 8);
     end
     if (test == "coalescing" || test == "all") begin
