@@ -32,8 +32,8 @@ are also given on their own.
 
 After the changes every unit meets 2,600 ps alone by the estimate, except
 ``hn_sq_fetch``, whose combinational consumed head read misses the generic
-port budgets (section 4). The whole design still misses the clock
-(section 6).
+port budgets (section 4). The whole design meets the clock by the estimate
+of ``make synth`` in its last run, with 20 ps to spare (section 6.2).
 
 2. Results before the changes
 =============================
@@ -430,23 +430,71 @@ same latest path as the last row of section 6.1.
      - 237
      - -212
      - ``be_xfer_i`` to ``be_abort_ack_ready_o``
+   * - As above, with the tracker's buffered back-end inputs and event
+       pipeline, the completion engine's CQ RAM and parking cap, the
+       registered consumed head read and the PRP engine pipeline
+     - 685,045
+     - 139,790
+     - 250
+     - 20
+     - Tracker event register to a per-function tag count
 
-In the last run only three paths miss the clock by the estimate, all from
-the back-end transfer request ``be_xfer_i`` through the tracker's event
+In the third run only three paths missed the clock by the estimate, all
+from the back-end transfer request ``be_xfer_i`` through the tracker's event
 arbiter to the readies ``be_abort_ack_ready_o`` (-212 ps),
-``be_cpl_ready_o`` (-210 ps) and ``be_xfer_ready_o`` (-203 ps). The next
-paths meet with 73 ps and more: the tracker's completion join age compare,
-the data mover's write reservation, ``apb_pwrite_i`` to ``apb_pready_o`` and
-the mailbox read data to ``apb_prdata_o``. The paths of the second run that
-lay in the front units are gone: the completion engine's park RAM enable
-behind the context event (-73 ps) changed with that unit, and
-``apb_pwdata_i`` to ``apb_pready_o`` (-39 ps) was cut by the apply groups.
-The back-end input paths are being cut in the tracker with skid buffers on
-its back-end inputs.
+``be_cpl_ready_o`` (-210 ps) and ``be_xfer_ready_o`` (-203 ps). The paths of
+the second run that lay in the front units were gone by then: the
+completion engine's park RAM enable behind the context event (-73 ps)
+changed with that unit, and ``apb_pwdata_i`` to ``apb_pready_o`` (-39 ps) was
+cut by the apply groups. The worst netlist paths of the third run ran from
+the queue contexts' job registers through the context event into the
+completion engine's first pipeline register (-956 ps), past an unbuffered
+net of 24 loads with a slew of about 1,600 ps.
 
-The worst netlist paths of the last run run from the queue contexts' job
-registers through the context event into the completion engine's first
-pipeline register (-956 ps) and to the address pins of its park RAM
-(-757 ps). Both pass an unbuffered net of 24 loads with a slew of about
-1,600 ps, which layout buffers, and the estimate meets them.
+The last run, on the merged tree with the tracker's buffered back-end
+inputs, meets the clock by the estimate with 20 ps to spare. That margin is
+about twice the spread between runs of one tree, so a later change of any
+unit can take it away. The latest paths by the estimate are listed below.
+
+.. list-table:: Latest paths of the last run by the estimate
+   :header-rows: 1
+   :widths: 36 36 12 16
+
+   * - From
+     - To
+     - Slack (ps)
+     - Unit
+   * - Tracker event register (``u_event.ev_q``)
+     - Per-function tag count (``u_count.used_q``)
+     - 20
+     - Tracker
+   * - ``apb_psel_i``
+     - ``apb_prdata_o``
+     - 28
+     - Firmware registers
+   * - ``be_xfer_i``
+     - Per-SQ command count (``u_count.sq_count_q``)
+     - 29
+     - Tracker
+   * - Tracker event register
+     - Join queue count (``u_join.u_join_queue.ram_count_q``)
+     - 30
+     - Tracker
+   * - Mailbox RAM read hold
+     - ``apb_prdata_o``
+     - 39
+     - Firmware registers
+   * - Data mover alignment register
+     - ``be_buf_wr_o``
+     - 43
+     - Data mover
+
+The worst netlist path of the last run runs from the tracker's time
+register ``u_join.now_q`` to the age register ``u_join.cmp_age_q``,
+through a 32-bit ripple subtraction of one-drive full adders behind a net of
+18 loads, at -1,019 ps. The estimate, which counts the sizing and buffering
+that layout adds, meets it. It is the first path to check in a layout of the
+tracker.
+No timing exception was added in either round, and the port budgets of
+``syn/constraints.sdc`` are unchanged.
 
