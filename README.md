@@ -86,21 +86,22 @@ on the large build. Tests run under `make test`.
 | Wake latency, deepest state | 40 cycles | 17 cycles | `make test`, top_wake_deep |
 | Idle gating after 2,000 cycles | 95% of flop bits | 100% of 95,309 bits | `make test`, top_idle_gating |
 | Fairness, weights 1 to 8 | within 10% | worst 4.5% | `make test`, top_fairness |
-| Clock, ASAP7 slow corner | 384 MHz (2,600 ps) | missed by 323 ps (best run 180 ps), 721,596 cells | `make synth` |
+| Clock, ASAP7 slow corner | 384 MHz (2,600 ps) | met with 20 ps to spare by the estimate, 685,045 cells | `make synth` |
 | Line and branch coverage, test-plan cover points | 90%, all points | lines 97.1%, branches 95.8%, 38 of 41 points | `make coverage` |
 | Mutants killed | every one, at most two waived | 26 of 30 killed, 2 survived, 2 waived | `make mutants` |
 | Layout of the power manager, 16 functions | no DRC or timing violation | routed with no DRC violation, setup slack 259 ps (slow corner), hold slack 19 ps (fast corner) | `make pnr` |
 
 ## Known issues
 
-- The whole design misses the 2,600 ps clock by 323 ps by the estimate of
-  `make synth` (best run 180 ps short). The latest path runs from a back-end
-  input valid through the tracker's event arbiter to the back-end readies.
-  Registering the tracker's back-end inputs would cut it. `doc/timing.rst`
-  has the figures per unit.
+- The whole design meets the 2,600 ps clock by the estimate of `make synth`
+  with only 20 ps to spare, about twice the spread between runs, on paths
+  inside the tracker. Its worst netlist path, a 32-bit ripple subtraction in
+  the tracker's completion join, misses by 1,019 ps before layout sizes it.
+  Nothing has been laid out but the power manager. `doc/timing.rst` has the
+  figures per unit.
 - The tracker keeps some per-tag arrays in flops above 4,096 bits (its chunk
   counts are 7,168 bits) instead of behind the RAM wrappers.
-  `hn_cmd_tracker.sv`, `hn_cpl_engine.sv` and `hn_axi_master_mux.sv` are
+  `hn_cmd_tracker.sv`, `hn_cpl_engine.sv` and `hn_reg_decode.sv` are
   above the split size of about 600 lines of logic.
 - `dm_errors` (known-fail) expects the data mover to skip chunks of a tag
   after an error response. That rule is kept by the tracker, which marks the
