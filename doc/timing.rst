@@ -310,6 +310,12 @@ synthesized alone as in section 1 with ``tools/synth.sh``.
      - 237
      - ``s_arvalid_i`` to ``db_wake_o``
 
+The arbiter was changed again after this table by the parking cap, which
+holds slots aside and returns them. Synthesized alone on the merged tree of
+the last run of section 6.2 it has 95,639 cells and 18,641 flops, meets the
+clock by 1 ps by the estimate, with the latest path from the flag forward
+register to a slot flag, and has a netlist slack of -377 ps.
+
 Synthesis spends the time that a unit has to spare on area, so an estimate
 slack of a few picoseconds on a unit alone is no sign of a near miss. The
 figures that matter are those of the whole design (section 6), where the

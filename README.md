@@ -84,7 +84,7 @@ on the large build. Tests run under `make test`.
 | Write bandwidth, same set-up with 4 KiB writes | none | 28.2 bytes per cycle | `make test`, top_perf_write |
 | Wake latency, active | 24 cycles | 17 cycles | `make test`, top_wake |
 | Wake latency, deepest state | 40 cycles | 17 cycles | `make test`, top_wake_deep |
-| Idle gating after 2,000 cycles | 95% of flop bits | 100% of 95,309 bits | `make test`, top_idle_gating |
+| Idle gating after 2,000 cycles | 95% of flop bits | 100% of 79,367 bits | `make test`, top_idle_gating |
 | Fairness, weights 1 to 8 | within 10% | worst 4.5% | `make test`, top_fairness |
 | Clock, ASAP7 slow corner | 384 MHz (2,600 ps) | met with 20 ps to spare by the estimate, 685,045 cells | `make synth` |
 | Line and branch coverage, test-plan cover points | 90%, all points | lines 97.1%, branches 95.8%, 38 of 41 points | `make coverage` |
