@@ -142,10 +142,12 @@ read has landed, and every earlier read of the same SQ has done so, the
 consumed head of the SQ advances past it. ``chead_rd`` is a registered read
 of the consumed head array for the completion engine. The value for the slot
 presented in one cycle is valid in the next cycle and holds the consumed
-head as it was in the cycle of the address. Because the read register is
-clocked by the fetch unit's enable, the top takes a completion into the
-completion engine only in a cycle in which the fetch unit's clock runs, and
-a completion valid wakes the fetch unit.
+head as it was in the cycle of the address. The completion engine presents
+the slot one cycle after it takes the completion and uses the value in the
+cycle after that. Because the read register is clocked by the fetch unit's
+enable, the top takes a completion into the completion engine only in a
+cycle in which the fetch unit's clock runs, and a completion valid wakes the
+fetch unit, so its clock also runs in the cycle of the address.
 
 The arbiter holds back I/O SQs whose CQ is capped by the parking cap
 (section 6). It reads two levels from the completion engine. ``sq_cq``
@@ -211,9 +213,12 @@ event) names it with the generation its ``EVT_FUNC_RESET`` gave. Any other
 a reclaimed tag at the reclaim, so a firmware transfer checked after it is
 refused.
 
-``be_xfer``, ``be_cpl``, ``be_abort_ack`` and ``fw_cpl`` enter the tracker
-through buffers of two entries. Their readies come from the buffers' counts,
-so none depends on a valid of the same cycle. A timeout posts
+``be_xfer``, ``be_cpl`` and ``be_abort_ack`` enter the tracker through
+buffers of two entries, whose readies come from their counts. ``fw_cpl`` is
+copied into a register while it is offered, and its ready rises from a
+register once the tracker has taken it and the PRP engine has taken the
+context that ends the command's transfers. No ready of the tracker depends
+on a valid of the same cycle. A timeout posts
 ``EVT_CMD_TIMEOUT`` and sends a single-tag abort for a command that was
 dispatched to the back end. Asynchronous Event Requests (admin opcode 0Ch) are
 never timed out.
