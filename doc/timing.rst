@@ -33,7 +33,7 @@ are also given on their own.
 After the changes every unit meets 2,600 ps alone by the estimate, except
 ``hn_sq_fetch``, whose combinational consumed head read misses the generic
 port budgets (section 4). The whole design meets the clock by the estimate
-of ``make synth`` in its last run, with 20 ps to spare (section 6.2).
+of ``make synth`` in its last run, with 61 ps to spare (section 6.2).
 
 2. Results before the changes
 =============================
@@ -444,6 +444,13 @@ same latest path as the last row of section 6.1.
      - 250
      - 20
      - Tracker event register to a per-function tag count
+   * - As above, with the later tracker, completion engine, resource pool
+       and MSI-X changes of the other designers
+     - 683,964
+     - 139,723
+     - 250
+     - 61
+     - ``apb_psel_i`` to the tracker's dispatch landing register
 
 In the third run only three paths missed the clock by the estimate, all
 from the back-end transfer request ``be_xfer_i`` through the tracker's event
@@ -457,10 +464,12 @@ the queue contexts' job registers through the context event into the
 completion engine's first pipeline register (-956 ps), past an unbuffered
 net of 24 loads with a slew of about 1,600 ps.
 
-The last run, on the merged tree with the tracker's buffered back-end
-inputs, meets the clock by the estimate with 20 ps to spare. That margin is
-about twice the spread between runs of one tree, so a later change of any
-unit can take it away. The latest paths by the estimate are listed below.
+The fourth run, on the merged tree with the tracker's buffered back-end
+inputs, met the clock by the estimate with 20 ps to spare, and the last run,
+with the later changes of the other units, meets it with 61 ps. These
+margins are a few times the spread between runs of one tree, so a later
+change of any unit can take them away. The latest paths of the last run by
+the estimate are listed below.
 
 .. list-table:: Latest paths of the last run by the estimate
    :header-rows: 1
@@ -470,37 +479,33 @@ unit can take it away. The latest paths by the estimate are listed below.
      - To
      - Slack (ps)
      - Unit
-   * - Tracker event register (``u_event.ev_q``)
-     - Per-function tag count (``u_count.used_q``)
-     - 20
-     - Tracker
    * - ``apb_psel_i``
-     - ``apb_prdata_o``
-     - 28
-     - Firmware registers
-   * - ``be_xfer_i``
-     - Per-SQ command count (``u_count.sq_count_q``)
-     - 29
-     - Tracker
-   * - Tracker event register
-     - Join queue count (``u_join.u_join_queue.ram_count_q``)
-     - 30
-     - Tracker
-   * - Mailbox RAM read hold
-     - ``apb_prdata_o``
-     - 39
-     - Firmware registers
+     - Dispatch landing register (``u_disp.land_q``)
+     - 61
+     - Firmware registers and tracker
+   * - Controller state fence register
+     - ``msix_valid_o``
+     - 68
+     - Controller state and MSI-X
    * - Data mover alignment register
      - ``be_buf_wr_o``
-     - 43
+     - 71
      - Data mover
+   * - ``apb_pwrite_i``
+     - ``apb_prdata_o``
+     - 79
+     - Firmware registers
+   * - Tracker event register (``u_event.ev_q``)
+     - Per-function AER count (``u_count.aer_used_q``)
+     - 87
+     - Tracker
 
 The worst netlist path of the last run runs from the tracker's time
 register ``u_join.now_q`` to the age register ``u_join.cmp_age_q``,
 through a 32-bit ripple subtraction of one-drive full adders behind a net of
-18 loads, at -1,019 ps. The estimate, which counts the sizing and buffering
-that layout adds, meets it. It is the first path to check in a layout of the
-tracker.
+18 loads, at -973 ps (-1,019 ps in the fourth run). The estimate, which
+counts the sizing and buffering that layout adds, meets it. It is the first
+path to check in a layout of the tracker.
 No timing exception was added in either round, and the port budgets of
 ``syn/constraints.sdc`` are unchanged.
 

@@ -84,9 +84,9 @@ on the large build. Tests run under `make test`.
 | Write bandwidth, same set-up with 4 KiB writes | none | 28.2 bytes per cycle | `make test`, top_perf_write |
 | Wake latency, active | 24 cycles | 17 cycles | `make test`, top_wake |
 | Wake latency, deepest state | 40 cycles | 17 cycles | `make test`, top_wake_deep |
-| Idle gating after 2,000 cycles | 95% of flop bits | 100% of 79,367 bits | `make test`, top_idle_gating |
+| Idle gating after 2,000 cycles | 95% of flop bits | 100% of 79,356 bits | `make test`, top_idle_gating |
 | Fairness, weights 1 to 8 | within 10% | worst 4.5% | `make test`, top_fairness |
-| Clock, ASAP7 slow corner | 384 MHz (2,600 ps) | met with 20 ps to spare by the estimate, 685,045 cells | `make synth` |
+| Clock, ASAP7 slow corner | 384 MHz (2,600 ps) | met with 61 ps to spare by the estimate, 683,964 cells | `make synth` |
 | Line and branch coverage, test-plan cover points | 90%, all points | lines 97.1%, branches 95.8%, 38 of 41 points | `make coverage` |
 | Mutants killed | every one, at most two waived | 26 of 30 killed, 2 survived, 2 waived | `make mutants` |
 | Layout of the power manager, 16 functions | no DRC or timing violation | routed with no DRC violation, setup slack 259 ps (slow corner), hold slack 19 ps (fast corner) | `make pnr` |
@@ -94,9 +94,9 @@ on the large build. Tests run under `make test`.
 ## Known issues
 
 - The whole design meets the 2,600 ps clock by the estimate of `make synth`
-  with only 20 ps to spare, about twice the spread between runs, on paths
-  inside the tracker. Its worst netlist path, a 32-bit ripple subtraction in
-  the tracker's completion join, misses by 1,019 ps before layout sizes it.
+  with only 61 ps to spare, a few times the spread between runs. Its worst
+  netlist path, a 32-bit ripple subtraction in the tracker's completion
+  join, misses by 973 ps before layout sizes it.
   Nothing has been laid out but the power manager. `doc/timing.rst` has the
   figures per unit.
 - The tracker keeps some per-tag arrays in flops above 4,096 bits (its chunk
