@@ -32,8 +32,8 @@ are also given on their own.
 
 After the changes every unit meets 2,600 ps alone by the estimate, except
 ``hn_sq_fetch``, whose combinational consumed head read misses the generic
-port budgets (section 4). The whole design still misses the clock
-(section 6).
+port budgets (section 4). The whole design meets the clock by the estimate
+of ``make synth`` in its last run, with 61 ps to spare (section 6.2).
 
 2. Results before the changes
 =============================
@@ -310,6 +310,12 @@ synthesized alone as in section 1 with ``tools/synth.sh``.
      - 237
      - ``s_arvalid_i`` to ``db_wake_o``
 
+The arbiter was changed again after this table by the parking cap, which
+holds slots aside and returns them. Synthesized alone on the merged tree of
+the last run of section 6.2 it has 95,639 cells and 18,641 flops, meets the
+clock by 1 ps by the estimate, with the latest path from the flag forward
+register to a slot flag, and has a netlist slack of -377 ps.
+
 Synthesis spends the time that a unit has to spare on area, so an estimate
 slack of a few picoseconds on a unit alone is no sign of a near miss. The
 figures that matter are those of the whole design (section 6), where the
@@ -430,23 +436,76 @@ same latest path as the last row of section 6.1.
      - 237
      - -212
      - ``be_xfer_i`` to ``be_abort_ack_ready_o``
+   * - As above, with the tracker's buffered back-end inputs and event
+       pipeline, the completion engine's CQ RAM and parking cap, the
+       registered consumed head read and the PRP engine pipeline
+     - 685,045
+     - 139,790
+     - 250
+     - 20
+     - Tracker event register to a per-function tag count
+   * - As above, with the later tracker, completion engine, resource pool
+       and MSI-X changes of the other designers
+     - 683,964
+     - 139,723
+     - 250
+     - 61
+     - ``apb_psel_i`` to the tracker's dispatch landing register
 
-In the last run only three paths miss the clock by the estimate, all from
-the back-end transfer request ``be_xfer_i`` through the tracker's event
+In the third run only three paths missed the clock by the estimate, all
+from the back-end transfer request ``be_xfer_i`` through the tracker's event
 arbiter to the readies ``be_abort_ack_ready_o`` (-212 ps),
-``be_cpl_ready_o`` (-210 ps) and ``be_xfer_ready_o`` (-203 ps). The next
-paths meet with 73 ps and more: the tracker's completion join age compare,
-the data mover's write reservation, ``apb_pwrite_i`` to ``apb_pready_o`` and
-the mailbox read data to ``apb_prdata_o``. The paths of the second run that
-lay in the front units are gone: the completion engine's park RAM enable
-behind the context event (-73 ps) changed with that unit, and
-``apb_pwdata_i`` to ``apb_pready_o`` (-39 ps) was cut by the apply groups.
-The back-end input paths are being cut in the tracker with skid buffers on
-its back-end inputs.
+``be_cpl_ready_o`` (-210 ps) and ``be_xfer_ready_o`` (-203 ps). The paths of
+the second run that lay in the front units were gone by then: the
+completion engine's park RAM enable behind the context event (-73 ps)
+changed with that unit, and ``apb_pwdata_i`` to ``apb_pready_o`` (-39 ps) was
+cut by the apply groups. The worst netlist paths of the third run ran from
+the queue contexts' job registers through the context event into the
+completion engine's first pipeline register (-956 ps), past an unbuffered
+net of 24 loads with a slew of about 1,600 ps.
 
-The worst netlist paths of the last run run from the queue contexts' job
-registers through the context event into the completion engine's first
-pipeline register (-956 ps) and to the address pins of its park RAM
-(-757 ps). Both pass an unbuffered net of 24 loads with a slew of about
-1,600 ps, which layout buffers, and the estimate meets them.
+The fourth run, on the merged tree with the tracker's buffered back-end
+inputs, met the clock by the estimate with 20 ps to spare, and the last run,
+with the later changes of the other units, meets it with 61 ps. These
+margins are a few times the spread between runs of one tree, so a later
+change of any unit can take them away. The latest paths of the last run by
+the estimate are listed below.
+
+.. list-table:: Latest paths of the last run by the estimate
+   :header-rows: 1
+   :widths: 36 36 12 16
+
+   * - From
+     - To
+     - Slack (ps)
+     - Unit
+   * - ``apb_psel_i``
+     - Dispatch landing register (``u_disp.land_q``)
+     - 61
+     - Firmware registers and tracker
+   * - Controller state fence register
+     - ``msix_valid_o``
+     - 68
+     - Controller state and MSI-X
+   * - Data mover alignment register
+     - ``be_buf_wr_o``
+     - 71
+     - Data mover
+   * - ``apb_pwrite_i``
+     - ``apb_prdata_o``
+     - 79
+     - Firmware registers
+   * - Tracker event register (``u_event.ev_q``)
+     - Per-function AER count (``u_count.aer_used_q``)
+     - 87
+     - Tracker
+
+The worst netlist path of the last run runs from the tracker's time
+register ``u_join.now_q`` to the age register ``u_join.cmp_age_q``,
+through a 32-bit ripple subtraction of one-drive full adders behind a net of
+18 loads, at -973 ps (-1,019 ps in the fourth run). The estimate, which
+counts the sizing and buffering that layout adds, meets it. It is the first
+path to check in a layout of the tracker.
+No timing exception was added in either round, and the port budgets of
+``syn/constraints.sdc`` are unchanged.
 
