@@ -52,7 +52,7 @@ status is also written to ``build/cov/exit_status``.
 ==========
 
 The figures below are those of the last full run of ``make coverage``, on
-the 75 tests of the list. Lines (97.1%) and branches (95.8%) meet the
+the 76 tests of the list. Lines (97.2%) and branches (95.9%) meet the
 target, and 38 of the 41 cover points are hit. The three points that are
 missed cannot be reached (section 4.2), so the target is missed and the
 script exits with status 3. No test outside known-fail failed.
@@ -112,8 +112,8 @@ The table below gives the figures per module.
      - 320/335 (95.5%)
      - 379/398 (95.2%)
    * - hn_cpl_engine_coal
-     - 99/103 (96.1%)
-     - 123/129 (95.3%)
+     - 115/115 (100.0%)
+     - 143/143 (100.0%)
    * - hn_cpl_engine_write
      - 55/56 (98.2%)
      - 66/67 (98.5%)
@@ -208,8 +208,8 @@ The table below gives the figures per module.
      - 237/239 (99.2%)
      - 287/290 (99.0%)
    * - **Overall**
-     - **5091/5242 (97.1%)**
-     - **5601/5849 (95.8%)**
+     - **5107/5254 (97.2%)**
+     - **5621/5863 (95.9%)**
 
 The write block of the host master mux has the lowest figures, and its own
 cover point ``c_aw_answer`` is not hit. The resource manager follows, because no test yet sends a
