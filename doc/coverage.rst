@@ -501,7 +501,7 @@ set-up and the points it is written for.
      - The reads of top_cov_msix start 0 to 8 cycles after the
        ``FW_RSC_CMD`` write, so they also reach the MSI-X unit before and
        with the command. Both the command and the read must end, with the
-       outcomes of top_cov_msix. Known-fail, see section 5.
+       outcomes of top_cov_msix.
      - ``cov_col_rsc_meets_msix_bar``
 
 4.2 Points that cannot be reached
@@ -544,10 +544,6 @@ The known issues are listed below.
 
 - The three points of section 4.2 cannot be reached, so the cover point
   target is missed and ``make coverage`` exits with status 3.
-- top_cov_rsc_msix fails. An ``RSC_SET_COUNT`` that grows VF 2 from 2 to 4
-  VI resources never ends when a read of VF 2's table reaches the MSI-X unit
-  three cycles after the resource manager takes the command, and the read is
-  never answered. The test stays in the list as known-fail with that reason.
 - Several points read internal signals of the command tracker and the
   completion engine (``hn_cov_bind.sv``). A change of those units can leave
   such a binding on a signal that no longer exists, which stops the build,
