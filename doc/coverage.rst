@@ -52,19 +52,12 @@ status is also written to ``build/cov/exit_status``.
 ==========
 
 The figures below are those of the last full run of ``make coverage``, on
-the 76 tests of the list. Lines (97.2%) and branches (95.9%) meet the
+the 86 tests of the list. Lines (97.3%) and branches (96.1%) meet the
 target, and 38 of the 41 cover points are hit. The three points that are
 missed cannot be reached (section 4.2), so the target is missed and the
-script exits with status 3. No test outside known-fail failed.
-
-Eight command tracker unit tests stop on the tracker assertion
-``a_chunk_no_underflow`` under Verilator alone, though they pass in the
-simulator. They are listed with that reason in
-``dv/coverage/verilator_known_fail.txt``, count as known-fail in the
-coverage run and still add the coverage they reached. The cause has not been
-found. The tests marked known-fail in ``dv/tests.txt`` (top_coalescing,
-trk_fence_admin and top_cov_rsc_msix) fail under Verilator as well and add
-the coverage they reached. Every other test passes under Verilator.
+script exits with status 3. Every test of the list passed under Verilator,
+and no test was marked known-fail in ``dv/tests.txt`` or in
+``dv/coverage/verilator_known_fail.txt``.
 
 The table below gives the figures per module.
 
@@ -75,45 +68,63 @@ The table below gives the figures per module.
    * - Module
      - Lines
      - Branches
+   * - hn_axi_master_mux_fence
+     - 9/9 (100.0%)
+     - 10/10 (100.0%)
    * - hn_axi_master_mux_outst
      - 45/45 (100.0%)
      - 52/52 (100.0%)
    * - hn_axi_master_mux_rd
-     - 87/88 (98.9%)
-     - 100/102 (98.0%)
+     - 73/75 (97.3%)
+     - 85/88 (96.6%)
    * - hn_axi_master_mux_wr
-     - 60/71 (84.5%)
-     - 74/88 (84.1%)
+     - 49/60 (81.7%)
+     - 62/76 (81.6%)
    * - hn_clock_gate
      - 3/3 (100.0%)
      - 2/2 (100.0%)
    * - hn_cmd_tracker
-     - 347/358 (96.9%)
-     - 407/425 (95.8%)
+     - 29/29 (100.0%)
+     - 36/36 (100.0%)
    * - hn_cmd_tracker_count
-     - 71/72 (98.6%)
-     - 81/83 (97.6%)
+     - 73/74 (98.6%)
+     - 83/85 (97.6%)
    * - hn_cmd_tracker_disp
      - 32/32 (100.0%)
      - 37/37 (100.0%)
-   * - hn_cmd_tracker_fifo
-     - 20/21 (95.2%)
-     - 25/27 (92.6%)
+   * - hn_cmd_tracker_event
+     - 264/276 (95.7%)
+     - 305/323 (94.4%)
+   * - hn_cmd_tracker_inbuf
+     - 34/35 (97.1%)
+     - 42/43 (97.7%)
    * - hn_cmd_tracker_join
-     - 91/93 (97.8%)
-     - 101/103 (98.1%)
+     - 100/102 (98.0%)
+     - 113/115 (98.3%)
+   * - hn_cmd_tracker_state
+     - 27/27 (100.0%)
+     - 35/35 (100.0%)
+   * - hn_cmd_tracker_sweep
+     - 75/77 (97.4%)
+     - 91/95 (95.8%)
    * - hn_cmd_tracker_tagq
      - 31/31 (100.0%)
      - 41/41 (100.0%)
    * - hn_cmd_tracker_xfer
-     - 27/27 (100.0%)
-     - 35/35 (100.0%)
+     - 22/27 (81.5%)
+     - 27/35 (77.1%)
    * - hn_cpl_engine
-     - 320/335 (95.5%)
-     - 379/398 (95.2%)
+     - 99/99 (100.0%)
+     - 115/115 (100.0%)
    * - hn_cpl_engine_coal
      - 115/115 (100.0%)
      - 143/143 (100.0%)
+   * - hn_cpl_engine_cq
+     - 263/276 (95.3%)
+     - 323/339 (95.3%)
+   * - hn_cpl_engine_walk
+     - 26/26 (100.0%)
+     - 30/30 (100.0%)
    * - hn_cpl_engine_write
      - 55/56 (98.2%)
      - 66/67 (98.5%)
@@ -136,8 +147,8 @@ The table below gives the figures per module.
      - 22/23 (95.7%)
      - 28/30 (93.3%)
    * - hn_fw_regs
-     - 237/258 (91.9%)
-     - 253/278 (91.0%)
+     - 244/265 (92.1%)
+     - 260/285 (91.2%)
    * - hn_fw_regs_cmd
      - 217/219 (99.1%)
      - 33/36 (91.7%)
@@ -148,29 +159,29 @@ The table below gives the figures per module.
      - 21/21 (100.0%)
      - 14/14 (100.0%)
    * - hn_msix
-     - 223/227 (98.2%)
-     - 259/273 (94.9%)
+     - 230/234 (98.3%)
+     - 267/281 (95.0%)
    * - hn_nvme_fe
-     - 15/15 (100.0%)
-     - 17/17 (100.0%)
+     - 22/22 (100.0%)
+     - 25/25 (100.0%)
    * - hn_power_mgr
      - 77/77 (100.0%)
      - 92/92 (100.0%)
    * - hn_prp_engine
-     - 161/161 (100.0%)
-     - 190/190 (100.0%)
+     - 176/177 (99.4%)
+     - 208/210 (99.0%)
    * - hn_prp_engine_geom
      - 59/61 (96.7%)
      - 9/9 (100.0%)
    * - hn_prp_engine_lines
-     - 156/163 (95.7%)
-     - 184/199 (92.5%)
+     - 161/163 (98.8%)
+     - 193/199 (97.0%)
    * - hn_prp_engine_out
      - 48/49 (98.0%)
      - 22/23 (95.7%)
    * - hn_prp_engine_park
      - 60/60 (100.0%)
-     - 34/34 (100.0%)
+     - 73/73 (100.0%)
    * - hn_queue_ctx
      - 349/363 (96.1%)
      - 400/422 (94.8%)
@@ -194,25 +205,27 @@ The table below gives the figures per module.
      - 72/84 (85.7%)
    * - hn_resource_mgr
      - 162/181 (89.5%)
-     - 177/203 (87.2%)
+     - 178/203 (87.7%)
    * - hn_resource_mgr_pool
-     - 160/162 (98.8%)
-     - 190/192 (99.0%)
+     - 175/177 (98.9%)
+     - 207/209 (99.0%)
    * - hn_sq_arbiter
-     - 245/250 (98.0%)
-     - 295/305 (96.7%)
+     - 301/306 (98.4%)
+     - 367/377 (97.3%)
    * - hn_sq_arbiter_select
      - 162/164 (98.8%)
      - 191/197 (97.0%)
    * - hn_sq_fetch
-     - 237/239 (99.2%)
-     - 287/290 (99.0%)
+     - 241/243 (99.2%)
+     - 292/296 (98.6%)
    * - **Overall**
-     - **5107/5254 (97.2%)**
-     - **5621/5863 (95.9%)**
+     - **5343/5493 (97.3%)**
+     - **5960/6204 (96.1%)**
 
-The write block of the host master mux has the lowest figures, and its own
-cover point ``c_aw_answer`` is not hit. The resource manager follows, because no test yet sends a
+The write block of the host master mux and the transfer block of the command
+tracker have the lowest figures. The mux's own cover points ``c_aw_answer``
+(write block) and ``c_lr_behind_burst`` (read block) are not hit. The
+resource manager follows, because no test yet sends a
 resource command naming a controller that it does not apply to, or a primary
 allocation above its limit, and no pending VI allocation of the primary is
 applied. The uncovered lines of every file are listed in
