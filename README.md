@@ -87,7 +87,7 @@ on the large build. Tests run under `make test`.
 | Idle gating after 2,000 cycles | 95% of flop bits | 100% of 95,309 bits | `make test`, top_idle_gating |
 | Fairness, weights 1 to 8 | within 10% | worst 4.5% | `make test`, top_fairness |
 | Clock, ASAP7 slow corner | 384 MHz (2,600 ps) | missed by 323 ps (best run 180 ps), 721,596 cells | `make synth` |
-| Line and branch coverage, test-plan cover points | 90%, all points | lines 97.2%, branches 95.9%, 38 of 41 points | `make coverage` |
+| Line and branch coverage, test-plan cover points | 90%, all points | lines 97.3%, branches 96.1%, 38 of 41 points | `make coverage` |
 | Mutants killed | every one, at most two waived | 26 of 30 killed, 2 survived, 2 waived | `make mutants` |
 | Layout of the power manager, 16 functions | no DRC or timing violation | routed with no DRC violation, setup slack 259 ps (slow corner), hold slack 19 ps (fast corner) | `make pnr` |
 
@@ -118,11 +118,9 @@ on the large build. Tests run under `make test`.
   unit's AR handshake only when AR is ready without a request, which the
   host master mux never offers, and the fetch unit has no testbench of its
   own. M002 and M030 are waived with their reasons in `dv/mutants/mutants.tsv`.
-- `make coverage` misses its target: lines 97.2% and branches 95.9% meet
+- `make coverage` misses its target: lines 97.3% and branches 96.1% meet
   90%, and 38 of the 41 test-plan cover points are hit. The three missed
-  points cannot be reached (`doc/coverage.rst`, section 4.2). Eight tracker unit tests (`dv/coverage/verilator_known_fail.txt`)
-  stop on the tracker assertion `a_chunk_no_underflow` under Verilator
-  alone, though they pass in the simulator; the cause has not been found.
+  points cannot be reached (`doc/coverage.rst`, section 4.2).
 - Only the power manager has been laid out (`make pnr`), proved equal to its
   RTL and simulated as a netlist. No other unit has been laid out, the
   whole-design netlist has not been simulated from X, and the check that no
