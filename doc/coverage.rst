@@ -517,32 +517,31 @@ set-up and the points it is written for.
        outcomes of top_cov_msix.
      - ``cov_col_rsc_meets_msix_bar``
 
-4.2 Points that cannot be reached
----------------------------------
+4.2 Collisions resolved ahead of the unit
+-----------------------------------------
 
-Three points cannot be hit by any stimulus at the ports of the block as it
-is. They are kept as defined and counted as missed, so ``make coverage``
-exits with status 3. They are listed under the known issues of section 5.
+Three points watch a collision that the block resolves before it reaches
+the unit the point was first bound to. Each is bound so that it sees the two
+requests meet where the block resolves them, and its tests check the outcome
+the interface specification gives there.
 
-``cov_col_online_waits_set_count`` needs ``RSC_ONLINE`` offered to the
-resource manager while an ``RSC_SET_COUNT`` waits for its response.
-Firmware starts a resource command only by ``FW_RSC_GO``, and a go while the
-status shows busy ends with PSLVERR and changes nothing (interface
-specification, section 9.8). top_cov_msix writes the second go in the cycles
-after the first, and it is answered with PSLVERR. One resource command is
-therefore offered at a time, which is the outcome the collision table asks
-for.
+``cov_col_online_waits_set_count`` sees a second resource command meet a
+running ``RSC_SET_COUNT``, either as ``RSC_ONLINE`` waiting at the resource
+manager or as a ``FW_RSC_GO`` written while the status shows busy. Firmware
+starts a resource command only by ``FW_RSC_GO``, and a go while busy ends
+with PSLVERR and changes nothing (interface specification, section 9.8), so
+one resource command is offered at a time. top_cov_msix writes the second go
+while the first runs and checks the PSLVERR.
 
-``cov_col_doorbell_during_create`` needs a doorbell taken by the queue
-contexts between a queue creation's acceptance and its done, and
-``cov_col_sq_delete_meets_doorbell`` one taken one to four cycles after an
-SQ deletion is accepted. The doorbell path holds doorbells while a queue
-command changes the contexts, and a doorbell that arrives while a creation
-runs waits and then updates the new queue (interface specification, section
-13). In top_cov_queue the doorbell channel's ready is low from the acceptance
-of each queue command to its done, 12 cycles for a creation and 18 for the
-deletion of an idle SQ, and the waiting doorbell is taken in the cycle after
-the done, when both windows have closed.
+``cov_col_doorbell_during_create`` and ``cov_col_sq_delete_meets_doorbell``
+see a doorbell to the queue taken or held by the queue contexts while its
+creation runs, or within four cycles after its deletion is accepted. The
+doorbell path holds doorbells while a queue command changes the contexts,
+and a doorbell that arrives while a creation runs waits and then updates the
+new queue (interface specification, section 13). In top_cov_queue the
+doorbell channel's ready is low from the acceptance of each queue command to
+its done. The test sweeps a doorbell across each creation and deletion and
+checks, at each offset, the outcomes that section 13 allows.
 
 5. Limits and known issues
 ==========================

@@ -54,6 +54,7 @@ bind hn_nvme_fe hn_cov_points #(
     .cpl_p1_cq_i          (u_cpl_engine.p1_q.cq),
     .db_fire_i            (u_queue_ctx.db_valid_i && u_queue_ctx.db_ready_o),
     .db_i                 (u_queue_ctx.db_i),
+    .db_wait_i            (u_queue_ctx.db_valid_i && !u_queue_ctx.db_ready_o),
     .qcmd_fire_i          (u_queue_ctx.qcmd_valid_i && u_queue_ctx.qcmd_ready_o),
     .qcmd_i               (u_queue_ctx.qcmd_i),
     .qcmd_done_i          (u_queue_ctx.qcmd_done_o),
@@ -67,6 +68,9 @@ bind hn_nvme_fe hn_cov_points #(
     .pf_alloc_apply_i     (u_ctrl_state.pf_alloc_apply_o),
     .rsc_fire_i           (u_resource_mgr.rsc_cmd_valid_i && u_resource_mgr.rsc_cmd_ready_o),
     .rsc_wait_i           (u_resource_mgr.rsc_cmd_valid_i && !u_resource_mgr.rsc_cmd_ready_o),
+    .rsc_go_busy_i        (u_fw_regs.access && u_fw_regs.pwrite_i
+                           && (u_fw_regs.paddr_i == hn_regs_pkg::FW_RSC_GO)
+                           && u_fw_regs.u_cmd.rsc_busy_q),
     .rsc_cmd_i            (u_resource_mgr.rsc_cmd_i),
     .rsc_rsp_valid_i      (u_resource_mgr.rsc_rsp_valid_o),
     .rsc_reason_i         (u_resource_mgr.rsc_rsp_o.reason),

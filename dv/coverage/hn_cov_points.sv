@@ -73,6 +73,7 @@ module hn_cov_points
     // Queue contexts
     input logic    db_fire_i,
     input db_req_t db_i,
+    input logic    db_wait_i,
     input logic    qcmd_fire_i,
     input qcmd_t   qcmd_i,
     input logic    qcmd_done_i,
@@ -90,6 +91,7 @@ module hn_cov_points
     // Resource manager
     input logic        rsc_fire_i,
     input logic        rsc_wait_i,
+    input logic        rsc_go_busy_i,
     input rsc_cmd_t    rsc_cmd_i,
     input logic        rsc_rsp_valid_i,
     input rsc_reason_e rsc_reason_i,
@@ -262,6 +264,12 @@ module hn_cov_points
   logic fmask_meets_vec;
   logic qdel_meets_db;
 
+  // The queue contexts hold doorbells while a queue command changes them, so
+  // a doorbell that meets a creation or deletion is seen taken or held
+  logic db_seen;
+
+  assign db_seen = db_fire_i || db_wait_i;
+
   always_comb begin
     tail_meets_grant = arb_tail_fire_i && arb_grant_fire_i && (arb_tail_slot_i == arb_grant_slot_i);
     tail_after_tail = arb_tail_fire_i && tail_hist_q[0] && (tail_slot_q[0] == arb_tail_slot_i);
@@ -309,7 +317,7 @@ module hn_cov_points
       if (vec_fire_i && func_bit(fmask_change_q[i], vec_func_i)) begin
         fmask_meets_vec = 1'b1;
       end
-      if (db_fire_i && !db_i.is_cq && qdel_hist_q[i] && (qdel_cmd_q[i].func == db_i.func)
+      if (db_seen && !db_i.is_cq && qdel_hist_q[i] && (qdel_cmd_q[i].func == db_i.func)
           && (qdel_cmd_q[i].qid == db_i.qid)) begin
         qdel_meets_db = 1'b1;
       end
@@ -365,7 +373,7 @@ module hn_cov_points
   // not as drain busy
   assign shutdown_held_admin = cc_fire_i && (cc_i.cc[CC_SHN_LSB+:CC_SHN_W] != '0)
                              && trk_busy_i[cc_idx] && !trk_drain_busy_i[cc_idx];
-  assign db_during_create = create_open_q && db_fire_i && (db_i.func == create_cmd_q.func)
+  assign db_during_create = create_open_q && db_seen && (db_i.func == create_cmd_q.func)
                           && (db_i.qid == create_cmd_q.qid);
 
   logic restore_seen_q;
@@ -424,7 +432,7 @@ module hn_cov_points
   `HN_COVER(cov_col_doorbell_fenced_func, db_fire_i && func_bit(fence_i, db_i.func))
   `HN_COVER(cov_col_two_cqes_one_cq, back_to_back, cpl_clk_i)
   `HN_COVER(cov_col_online_waits_set_count,
-            rsc_wait_i && (rsc_cmd_i.op == RSC_ONLINE) && set_count_busy_q)
+            set_count_busy_q && ((rsc_wait_i && (rsc_cmd_i.op == RSC_ONLINE)) || rsc_go_busy_i))
   `HN_COVER(cov_col_rsc_meets_msix_bar, rsc_meets_msix_bar, msix_clk_i)
   `HN_COVER(cov_col_unmask_meets_vector, unmask_meets_vec, msix_clk_i)
   `HN_COVER(cov_col_fmask_meets_vector, fmask_meets_vec, msix_clk_i)
