@@ -49,8 +49,14 @@ and gates the clocks of its units when the drive is idle.
   coalescing and MSI-X per function.
 - NVMe power states with autonomous transitions, and clock enables per unit
   and per context bank.
+- A parking cap per CQ, so that a CQ the host stops reaping holds back only
+  the SQs that complete into it.
+- Tags that a function reset takes back from firmware stay in quarantine
+  until firmware acknowledges the reset event, so a late firmware request
+  can never reach a reused tag.
 - Two builds from one RTL: large (63 VFs, 512 VQ and VI, 1,024 tags) and
-  small (15 VFs, 128 VQ and VI, 256 tags).
+  small (15 VFs, 128 VQ and VI, 256 tags), and a doorbell stride parameter
+  (CAP.DSTRD, 0 to 3).
 
 ## Building and testing
 
@@ -66,9 +72,11 @@ multiply driven net), `make test` (every test in `dv/tests.txt` on fixed
 seeds), `make formal` (SymbiYosys proofs), `make mutants-ci` (the mutant
 table of `dv/mutants/`) and `make coverage` (Verilator line, branch and
 cover-point coverage), and ends with a `N passed, N failed` line. One test
-runs with `make test TESTS=name`. `make model` (two Murphi models, with rumur; both passed in 81 s on eight
-cores),
-`make synth` and `make pnr` run outside continuous integration. The tools
+runs with `make test TESTS=name`. A row of the test list with the option
+`random-state=MODULE` starts every flop of that module and every RAM model
+from random values. `make model` (two Murphi models, with rumur; both passed
+in 81 s on eight cores), `make synth` and `make pnr` run outside continuous
+integration. The tools
 behind each target, and their versions, are described in `tools/README.rst`;
 the documents are indexed in `doc/index.rst`.
 
