@@ -256,8 +256,8 @@ section given. A finding is not covered until the tests it names are in
 
 The tag quarantine, the buffered back-end inputs, the per-tag state in RAM
 and the per-CQ parking cap changed the lifecycle of tags and CQs. Their
-specification was reviewed before the RTL by a reviewer with no part in the
-change, who worked the cases below through it. The table gives each case
+specification was reviewed before the RTL, independently of the change, by
+working the cases below through it. The table gives each case
 and what was done with it.
 
 .. list-table:: Findings on the amended lifecycle
