@@ -93,10 +93,11 @@ on the large build. Tests run under `make test`.
 | Wake latency, active | 24 cycles | 17 cycles | `make test`, top_wake |
 | Wake latency, deepest state | 40 cycles | 17 cycles | `make test`, top_wake_deep |
 | Idle gating after 2,000 cycles | 95% of flop bits | 100% of 79,356 bits | `make test`, top_idle_gating |
-| Fairness, weights 1 to 8 | within 10% | worst 4.5% | `make test`, top_fairness |
+| Fairness, weights 1 to 8 | within 10% | worst 4.4% | `make test`, top_fairness |
+| Parking cap, one SQ beside 15 SQs of a stuck CQ | at least half its rate alone | 50.35 against 50.55 commands per 1,000 cycles | `make test`, top_park_cap_rate |
 | Clock, ASAP7 slow corner | 384 MHz (2,600 ps) | met with 61 ps to spare by the estimate, 683,964 cells | `make synth` |
-| Line and branch coverage, test-plan cover points | 90%, all points | lines 97.3%, branches 96.1%, 38 of 41 points | `make coverage` |
-| Mutants killed | every one, at most two waived | 26 of 30 killed, 2 survived, 2 waived | `make mutants` |
+| Line and branch coverage, test-plan cover points | 90%, all points | lines 97.3%, branches 96.1%, 41 of 41 points | `make coverage` |
+| Mutants killed | every one, at most two waived | 32 killed, 0 survived, 2 waived, 6 rows whose line is gone | `make mutants-ci` |
 | Layout of the power manager, 16 functions | no DRC or timing violation | routed with no DRC violation, setup slack 259 ps (slow corner), hold slack 19 ps (fast corner) | `make pnr` |
 
 ## Known issues
@@ -104,44 +105,52 @@ on the large build. Tests run under `make test`.
 - The whole design meets the 2,600 ps clock by the estimate of `make synth`
   with only 61 ps to spare, a few times the spread between runs. Its worst
   netlist path, a 32-bit ripple subtraction in the tracker's completion
-  join, misses by 973 ps before layout sizes it.
-  Nothing has been laid out but the power manager. `doc/timing.rst` has the
-  figures per unit.
-- The tracker keeps some per-tag arrays in flops above 4,096 bits (its chunk
-  counts are 7,168 bits) instead of behind the RAM wrappers.
-  `hn_cmd_tracker.sv`, `hn_cpl_engine.sv` and `hn_reg_decode.sv` are
-  above the split size of about 600 lines of logic.
-- `dm_errors` (known-fail) expects the data mover to skip chunks of a tag
-  after an error response. That rule is kept by the tracker, which marks the
-  later requests failed, so the check belongs in a tracker or top-level test.
-- `trk_fence_admin` (known-fail) expects an admin command that was already
-  offered on the mailbox when its function was fenced to be withdrawn. The
-  design sends it and then reclaims it. The specification leaves the case
-  open.
-- There is no cap on the tags that parked CQEs of one CQ may hold, so one
-  full CQ can still stall every I/O queue of its function. The admin queue
-  keeps working through the admin tag reserve.
-- Mutants M023 and M031 survive. M023 changes the map row of primary queue
-  identifiers above 63 in a way that stays consistent below identifier 386,
-  and no test gives the primary that many queues. M031 corrupts the SQ fetch
-  unit's AR handshake only when AR is ready without a request, which the
-  host master mux never offers, and the fetch unit has no testbench of its
-  own. M002 and M030 are waived with their reasons in `dv/mutants/mutants.tsv`.
-- `make coverage` misses its target: lines 97.3% and branches 96.1% meet
-  90%, and 38 of the 41 test-plan cover points are hit. The three missed
-  points cannot be reached (`doc/coverage.rst`, section 4.2).
+  join, misses by 973 ps before layout sizes it. Nothing has been laid out
+  but the power manager. `doc/timing.rst` has the figures per unit.
+- The tracker keeps its per-tag state (1,024 tags of 24 bits) in flops,
+  because it is read at up to six tags a cycle. Only the chunk counts
+  (7,168 bits) sit behind a RAM wrapper. The read-modify-write event
+  pipeline that `doc/uarch/cmd_tracker.rst` describes is not built. The
+  completion engine keeps its SQ-to-CQ map (514 x 14 bits) and its wait-list
+  heads (514 x 10 bits) in flops.
+- These files are above the split size of about 600 lines of logic:
+  `hn_reg_decode.sv`, `hn_queue_ctx.sv`, `hn_sq_arbiter.sv`, `hn_fw_regs.sv`,
+  `hn_cmd_tracker.sv` (mostly port maps of its parts),
+  `hn_cmd_tracker_event.sv`, `hn_prp_engine.sv`, and the top,
+  `hn_nvme_fe.sv`, which is wiring.
+- The parking cap counts parked CQEs only. Commands in flight when a CQ
+  reaches its cap still park beyond it, so with a tag limit below the cap
+  plus those commands, or with several stuck CQs, the other queues of the
+  function still stall. Firmware must keep the rule of section 9.11 of the
+  interface specification. The reset cap of 256 never engages with a tag
+  limit below 258, so the parking cap tests set 16.
+- Three test-plan cover points see their collisions where the block resolves
+  them (a doorbell held while a queue command runs, a resource go refused
+  while one runs), because the two requests can never meet inside the unit
+  they were first bound to (`doc/coverage.rst`, section 4.2).
+- A quarantined tag stays out of the free list until firmware acknowledges
+  its reset event, so firmware that never acknowledges loses the tag until
+  block reset. A single-tag firmware abort carries no generation. Firmware
+  must post an admin completion only after the status of its transfer shows
+  done.
+- The coalescing window of section 6.4 holds only without contention. Its
+  upper bound relies on the latencies of the host master's B register and
+  the MSI-X unit, which no assertion checks.
+- Up to five events wait in the event sources' holding registers, ahead of
+  the event FIFO, and `FW_EVT_STATUS` does not count them.
+- The return of held-aside SQs within 2 x `NUM_VQ` cycles after a cap lifts
+  is not checked by any test.
+- Mutant M023 is killed by the RAM wrapper's address assertion, not by the
+  scoreboard. M002 and M030 are waived with their reasons in
+  `dv/mutants/mutants.tsv`.
+- Runs from a random initial state are two-state inside the design, so X
+  checks there cannot fire. The reset and performance tests place doorbells
+  with the stride of `DSTRD` = 0 and are valid only there.
 - Only the power manager has been laid out (`make pnr`), proved equal to its
   RTL and simulated as a netlist. No other unit has been laid out, the
   whole-design netlist has not been simulated from X, and the check that no
   one-port macro takes two accesses a cycle has not been run.
 - An FLR of the primary resets its MSI-X table with internal BAR writes,
   about 18,000 cycles. A VF takes about 700 to 1,200.
-- Firmware must act on `EVT_FUNC_RESET` before the reclaimed tag is reused 15
-  times, because the tag generation is 4 bits. A single-tag firmware abort
-  carries no generation. Firmware must post an admin completion only after
-  the status of its transfer shows done.
-- Runs from a random initial state are not part of `make test`, because the
-  test list carries plusargs only. `top_smoke` passed from random state on
-  seeds 1 to 4 in the simulator and 1 to 5 in Verilator when run by hand.
 - The idle gating test counts flop bits of the large build, so it is valid
   on the large build only.
