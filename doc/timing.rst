@@ -30,9 +30,10 @@ macros are not counted as cells or flops. In sections 5 and 6 the cells are
 the count that synthesis reports, which includes the macros, and the macros
 are also given on their own.
 
-After the changes every unit meets 2,600 ps alone by the estimate, except
-``hn_sq_fetch``, whose combinational consumed head read misses the generic
-port budgets (section 4). The whole design meets the clock by the estimate
+After the changes every unit meets 2,600 ps alone by the estimate. The
+consumed head read of ``hn_sq_fetch``, which missed the generic port budgets
+by 97 ps while it was combinational, is now registered in the fetch unit,
+and the unit alone meets the clock with 50 ps to spare. The whole design meets the clock by the estimate
 of ``make synth`` in its last run, with 61 ps to spare (section 6.2).
 
 2. Results before the changes
@@ -163,8 +164,9 @@ apart from wait cycles that its handshake allows.
        function reset starts, and the reset tests then saw more reads start
        late in the reset.
 
-The consumed head read of ``hn_sq_fetch`` was not changed, because
-``chead_rd_o`` is specified as a combinational read.
+The consumed head read of ``hn_sq_fetch`` was combinational in this round.
+It was registered later, with one more cycle taken by the completion
+engine's pipeline (``doc/internal_channels.rst``).
 
 4. Results after the changes
 ============================
