@@ -69,10 +69,6 @@ module hn_axi_master_mux_rd
   localparam int unsigned RD_PRP = 1;
   localparam int unsigned RD_DM = 2;
 
-  localparam logic [2:0] AXI_SIZE_32B = 3'd5;
-  localparam logic [1:0] AXI_BURST_INCR = 2'b01;
-  localparam logic [7:0] AXI_MAX_LEN = 8'd15;
-
   // ==========================================================================
   // Read address arbitration
   // ==========================================================================

@@ -72,10 +72,6 @@ module hn_axi_master_mux_wr
   localparam int unsigned WFIFO_DEPTH = 4;
   localparam int unsigned WFIFO_CNT_W = $clog2(WFIFO_DEPTH + 1);
 
-  localparam logic [2:0] AXI_SIZE_32B = 3'd5;
-  localparam logic [1:0] AXI_BURST_INCR = 2'b01;
-  localparam logic [7:0] AXI_MAX_LEN = 8'd15;
-
   // Source of a granted burst, and whether its data is dropped
   typedef struct packed {
     logic src;

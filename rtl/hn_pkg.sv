@@ -56,6 +56,9 @@ package hn_pkg;
   localparam logic [1:0] AXI_RESP_OKAY = 2'b00;
   localparam logic [1:0] AXI_RESP_SLVERR = 2'b10;
   localparam logic [1:0] AXI_RESP_DECERR = 2'b11;
+  localparam logic [2:0] AXI_SIZE_32B = 3'd5;
+  localparam logic [1:0] AXI_BURST_INCR = 2'b01;
+  localparam logic [7:0] AXI_MAX_LEN = 8'd15;  // 512-byte bursts of 32-byte beats
 
   // ==========================================================================
   // Back end and firmware data
