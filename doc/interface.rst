@@ -1207,38 +1207,70 @@ entry. Parked CQEs of one CQ are written in the order they were parked, and a
 new CQE for a CQ that has parked CQEs waits behind them. A full CQ never
 holds back CQEs of other CQs. Many SQs may share one CQ.
 
-Each CQ counts its parked CQEs, and each function has a parking cap
-(section 9.9). A CQ is capped while the cap of its function is not 0 and the
-count is at or above the cap. While a CQ is capped, the I/O SQs that complete
-into it are not granted (section 7.2). Every other SQ of the function keeps
-its turn, and the admin SQ is never held back. Commands granted before the CQ
-became capped still complete into it and park, so the count can exceed the
-cap by the I/O commands of its SQs that were granted and not yet completed in
-the cycle the count reached the cap. The count can never exceed the tags the
-function may hold for I/O, which is its tag limit less the admin reserve of
-two.
+Each CQ carries a charge, which counts the commands granted from the SQs
+that complete into it and not yet finished with. A grant adds its count to
+the charge of its SQ's CQ. The charge falls by one when a CQE of the CQ is
+handed to the CQE write, when a completion for the CQ is dropped (a fenced
+function, a CQ that is not valid or the ``drop`` flag), and when a parked CQE
+leaves the wait list without being written (an SQ deletion, a fence or a CQ
+deletion). It falls by the count given back when the fetch unit gives back
+the reservations of SQEs it drops (sections 9.7, 11.3 and 12). Parked CQEs are
+part of the charge, so a CQ never has more parked CQEs than its charge. A
+CQE handed to the write still holds its tag until its B response, which does
+not wait for the host to reap the CQ.
 
-The capped state of a CQ is decided again whenever its count changes, with
-the cap the function has at that time. The count changes only when a CQE of
-the CQ is parked or leaves the wait list. A new cap (section 9.9) is applied
-to every CQ of the function that has parked CQEs by a walk over the CQs,
-which takes one cycle per CQ slot and yields to every other operation of the
-completion engine. A CQ stops being capped when its count falls below the
-cap or the cap is raised above it or turned off. This happens when a head doorbell lets a parked CQE be
-written, when an SQ deletion discards the SQ's parked CQEs (section 9.7), and
-when a fence or a CQ deletion flushes the wait list. A CQ is created with a
-count of 0 and uncapped, and a function clear (section 11.3) leaves none of
-its SQs held back. The SQs of a CQ that stops being capped take part in
-arbitration again within 2 x ``NUM_VQ`` cycles.
+Each function has a cap in force, C, which is the smaller of its parking cap
+(``FW_PARK_CAP``, section 9.9) and (L - 10) / 2 rounded down, but at least 1,
+where L is the function's tag limit (section 7.3). L - 10 is the most tags a
+function can hold and still be granted I/O SQEs, so C never takes more than
+half of that room. A parking cap of 0 turns the cap off for the function. A
+CQ is capped while the cap is on and its charge is at or above C. While a CQ
+is capped, the I/O SQs that complete into it are not granted (section 7.2).
+A grant of an I/O SQ whose CQ is not capped is never larger than C less the
+charge. The charge of an I/O CQ therefore exceeds C only after C has been
+lowered, and a CQ that the host stops reaping holds at most C tags of its
+function in commands not yet handed to the CQE write. Every other SQ of the function keeps its turn. The admin SQ is never
+held back, and its one-SQE grants are not limited by the charge of the admin
+CQ.
 
-The cap bounds parking only where its function has the tags to reach it.
-Parked CQEs hold I/O tags of the function, and I/O grants stop once the
-function's used tags reach its tag limit less 10 (section 7.3). For one
-stuck CQ to leave the function's other SQs their grants, the cap plus the
-commands of the CQ's SQs in flight when it reaches the cap must stay below
-that point, and with several stuck CQs their sum must. The commands in
-flight are not bounded by the block. Firmware sets the cap for the tag limit
-it gives the function (section 9.11).
+The cap in force at the reset settings is ``NUM_TAGS`` / 4 at the reset tag
+limit, and (L - 10) / 2 at any tag limit below ``NUM_TAGS`` / 2 + 10 (522
+in the large build, 138 in the small one), so the reset cap protects the
+function at every tag limit of 12 or more.
+
+The capped state of a CQ and the room left under its cap are decided again
+at every change of its charge, with the cap in force at that time. A new
+parking cap or tag limit (section 9.9) is applied to every valid CQ of the
+function by a walk over the CQs, which takes one cycle per CQ slot and yields
+to every other operation of the completion engine. A grant made before the
+walk reaches a CQ is limited by the room the CQ had under the old cap, and a
+CQ whose charge is above a lowered cap stays capped until its charge falls
+below it. A CQ stops being capped when its charge falls below C, or when C is
+raised above the charge or the cap is turned off. A CQ is created with a
+charge of 0 and uncapped. A function reset waits until the function holds no
+tag and no reservation (section 11.3), so the charges of its CQs are 0 when
+its queues are cleared, and a function clear leaves none of its SQs held
+back. The SQs of a CQ that stops being capped take part in arbitration again
+within 2 x ``NUM_VQ`` cycles.
+
+The charge never falls below 0. A fetch whose SQ is deleted gives back its
+reservations when its read returns, which may be after the SQ deletion has
+ended. If the CQ of that SQ has been deleted and created again by then, the
+count given back lowers the charge of the new CQ, which can then exceed its
+cap by up to 8 for as long as those commands are in flight.
+
+With k CQs of one function stuck, those CQs hold at most k x C tags, and the
+function's other I/O SQs are granted while the tags they use themselves are
+at most L - 10 - k x C. Because C is at most (L - 10) / 2, one or two stuck
+CQs always leave the other SQs a grant while the pool condition of section
+7.3 holds. Firmware keeps the rule of section 9.11 for more.
+
+In normal operation the charge bounds the commands in flight to one CQ at C.
+The targets of section 14 hold with the caps in force at the reset settings
+(256 in the large build). The bandwidth, rate and write tests keep 32
+commands open per CQ, below the cap. The fairness test keeps 448 commands
+open on each of eight CQs, but those CQs share the tag pool, so none of them
+reaches its cap.
 
 The status codes the block itself produces are listed below. Every other
 status comes from the back end or from firmware and is written as given. A
@@ -1354,6 +1386,7 @@ The count of one grant is the smallest of the values below.
 - The entries before the next 4 KiB boundary of the queue memory
 - 2 to the power of the function's arbitration burst (reset value 3, so 8)
 - The tags the function can still reserve
+- For an I/O SQ, the cap in force less the charge of its CQ (section 6.3)
 
 The arbiter issues a grant every 4 cycles or faster.
 
@@ -1402,9 +1435,9 @@ lower limit takes effect for later reservations and revokes no tag already
 held. A limit below 10 leaves the function no I/O grants.
 
 A parked CQE holds its command's tag until the CQE is written or discarded.
-The parking cap of section 6.3 bounds the tags that new grants can add to
-one CQ's parked CQEs, so that a full CQ cannot collect every I/O tag of its
-function.
+The charge of section 6.3 bounds the tags held by the commands of one CQ
+whose CQEs have not been handed to the CQE write, so that a CQ the host
+stops reaping cannot collect every I/O tag of its function.
 
 8. Back-end channels
 ====================
@@ -1729,7 +1762,7 @@ The firmware register map is listed below. Offsets and fields are defined in
      - ``FW_PARK_CAP``
      - RW
      - Parking cap per CQ in bits 10:0, reset ``NUM_TAGS`` / 4, 0 turns the
-       cap off
+       cap off. The tag limit can lower the cap in force (section 6.3).
    * - 0x280
      - ``FW_TIMEOUT``
      - RW
@@ -2073,7 +2106,8 @@ setting.
      - At the function's next arbitration decision
    * - 1
      - ``FW_TAG_LIMIT``
-     - For later tag reservations
+     - For later tag reservations, and for the cap in force of each CQ of
+       the function after a walk over the CQs (section 6.3)
    * - 2
      - ``FW_COAL_CFG``
      - For events after the write
@@ -2082,21 +2116,19 @@ setting.
      - At once
    * - 4
      - ``FW_PARK_CAP``
-     - For each CQ of the function with parked CQEs, after a walk over the
-       CQs (section 6.3)
+     - For each CQ of the function, after a walk over the CQs (section 6.3)
 
 ``FW_COAL_VEC`` sets the coalescing disable bit of one VI slot. The reset
 values are weight 1, arbitration burst 3, LPW, MPW and HPW 0, tag limit
 ``NUM_TAGS``, THR 0, TIME 0, power state 0, coalescing enabled and parking
 cap ``NUM_TAGS`` / 4 (256 in the large build, 64 in the small one). The
-parking cap counts parked CQEs of one CQ (section 6.3), and a cap of 0 turns
-it off for the function. The reset value suits the reset tag limit of
-``NUM_TAGS``. One CQ that is stuck at it holds a quarter of the tags plus
-the commands that were in flight into it, which leaves the rest to the
-function's other queues, while a CQ that its host reaps parks only for as
-long as it is full. The
-settings are kept across every function reset, and firmware restores NVMe
-feature defaults where the NVM Express Base Specification requires it.
+parking cap limits the charge of each CQ of the function (section 6.3), and
+a cap of 0 turns it off for the function. The cap in force is the smaller of
+the parking cap and half of what the tag limit leaves for I/O grants, so a
+CQ that is stuck at the reset cap leaves the function's other queues their
+grants at every tag limit of 12 or more. The settings are kept across every
+function reset, and firmware restores NVMe feature defaults where the NVM
+Express Base Specification requires it.
 
 9.10 Events
 -----------
@@ -2241,17 +2273,18 @@ Firmware also has these duties.
 - Before the primary is first enabled after block reset, it restores the
   primary allocation and assigns secondary resources as persisted.
 - It refuses Secondary Online itself while the primary is not ready.
-- It sets each function's parking cap with its tag limit. With a tag limit
-  of L, k stuck CQs that each park C + F CQEs, where F is the commands of
-  the CQ's SQs in flight when it reached the cap C, leave the function's
-  other SQs their grants only while k x (C + F) is at most L - 10, and
-  while the free tags of the pool stay at 2 x ``NUM_FUNC`` + 8 or more
-  (section 7.3). In the large build a function alone at the reset tag limit
-  may therefore hold 888 tags, which the reset cap of 256 meets for one
-  stuck CQ while F stays at 632 or less. A function whose tag limit is below
-  10 + C + F is not protected by the cap. The pool condition is shared, so
-  the sum of the tag limits decides whether stuck CQs of one function can
-  hold back I/O of the others.
+- It sets each function's parking cap for the number of its CQs that may
+  be stuck at once. With a tag limit of L and a cap in force of C, k stuck
+  CQs hold at most k x C tags, and the function's other I/O SQs are granted
+  while the tags they use themselves are at most L - 10 - k x C and the free
+  tags of the pool stay at 2 x ``NUM_FUNC`` + 8 or more (section 7.3). For
+  the k it must allow for, firmware keeps k x C at most L - 10 - R, where R
+  is the tags the other SQs are to keep for their own commands. In the large
+  build a function alone at the reset settings has C = 256 and may hold 888
+  tags by the pool condition, so three stuck CQs leave its other SQs 120
+  tags and a fourth stops them. The pool condition is shared, so the sum of
+  the tag limits decides whether stuck CQs of one function can hold back I/O
+  of the others.
 
 9.12 Quarantine of reclaimed tags
 ---------------------------------
@@ -2523,20 +2556,28 @@ is free, either order is correct and the testbench must accept both.
        CQ has space.
    * - Two CQEs to one CQ back to back
      - Written in order with consecutive tail values and correct phase.
-   * - Head doorbell that brings a CQ below its parking cap and a turn of
-       an SQ of that CQ
+   * - CQE that brings a CQ's charge below its cap and a turn of an SQ of
+       that CQ
      - A turn that still sees the CQ capped holds the SQ aside, and the SQ
        returns to its list as for any CQ that stops being capped. No SQ stays
        held aside once its CQ is not capped.
-   * - CQE parked at the cap and a grant of an SQ of that CQ
-     - A grant made before the capped state reaches the arbiter stands, and
-       its commands park beyond the cap (section 6.3).
+   * - Grant of an SQ and a CQE of its CQ handed to the write or dropped
+       in the same cycle
+     - The charge takes both. A grant is never larger than the room it was
+       decided on, and a CQE that leaves can only add room, so the charge
+       stays at or below the cap in force (section 6.3).
+   * - Two grants of SQs of one CQ in quick succession
+     - The second grant is decided on a room that includes the charge of
+       the first, so together they never pass the cap.
+   * - Reservations given back and a grant for one CQ in the same cycle
+     - The charge takes both.
    * - SQ deletion and the SQ held aside by the parking cap
      - The SQ is on no ready list, so the deletion sees it leave at once.
-   * - ``FW_PARK_CAP`` apply and a capped CQ of the function
-     - The walk applies the new cap to the count as it stands. A CQE parked
-       or released on that CQ before the walk reaches it is decided with the
-       new cap already, because the cap is stored at the apply.
+   * - ``FW_PARK_CAP`` or ``FW_TAG_LIMIT`` apply and a CQ of the function
+     - The walk applies the new cap in force to the charge as it stands. A
+       charge change on that CQ before the walk reaches it is decided with
+       the new cap already, because the cap in force is stored at the apply.
+       A grant decided before then uses the room under the old cap.
    * - RSC_SET_COUNT and RSC_ONLINE
      - Resource commands run one at a time, in the order firmware starts
        them.

@@ -99,8 +99,9 @@ in the QSIZE field of the creation command.
        Completion engine records the SQ's CQ slot and qid.
    * - ``QEVT_CREATE_CQ``
      - slot, func, qid, base_page, qsize, vi_slot, ien
-     - Completion engine sets head and tail to 0, phase to 1, records base,
-       size, vector and interrupt enable, and empties the wait list.
+     - Completion engine sets head and tail to 0, phase to 1 and the charge
+       to 0, records base, size, vector and interrupt enable, and empties the
+       wait list.
    * - ``QEVT_DELETE_SQ``
      - slot, func
      - Arbiter marks the slot dead. A dead slot is discarded when popped and
@@ -127,12 +128,15 @@ tracker (no command of that SQ outstanding).
 ========================
 
 ``grant`` (arbiter to fetch) names one SQ slot, its function and qid, the
-fetch head and a count of one to eight SQEs. The count never passes the
-queue's wrap point or a 4 KiB boundary of the queue. With the grant the
-arbiter sends ``rsv`` (function, count, ``release_rsv`` = 0) to the tracker,
-which reserves that many tags. The arbiter must not grant one function twice
-within the latency of its room signal. It sends ``unlinked`` when a dead slot
-leaves its list.
+slot of the SQ's CQ, the fetch head and a count of one to eight SQEs. The
+count never passes the queue's wrap point or a 4 KiB boundary of the queue.
+With the grant the arbiter sends ``rsv`` (function, count, ``release_rsv`` =
+0) to the tracker, which reserves that many tags, and ``cq_charge`` (CQ
+slot, function, count) to the completion engine, which adds the count to the
+CQ's charge. The arbiter must not grant one function twice within the
+latency of its room signal, and pops no list while a ``cq_charge`` waits,
+so every grant is decided on a room that includes every earlier grant. It
+sends ``unlinked`` when a dead slot leaves its list.
 
 The fetch unit reserves a free fetch slot (512-byte landing buffer) before it
 issues the read of a grant, so R beats are always accepted. Its AR carries ID
@@ -149,16 +153,21 @@ enable, the top takes a completion into the completion engine only in a
 cycle in which the fetch unit's clock runs, and a completion valid wakes the
 fetch unit, so its clock also runs in the cycle of the address.
 
-The arbiter holds back I/O SQs whose CQ is capped by the parking cap
-(section 6). It reads two levels from the completion engine. ``sq_cq``
-gives the CQ slot of every SQ slot, written by ``QEVT_CREATE_SQ``.
-``cq_capped`` holds one bit per CQ slot, set while the CQ's count of parked
-CQEs is at or above the cap of its function. Both are flops of the
-completion engine, so they keep their values while its clock is stopped.
+The arbiter holds back I/O SQs whose CQ is capped by the parking cap and
+limits the grants of the others (section 6). It reads two levels from the
+completion engine. ``sq_cq`` gives the CQ slot of every SQ slot, written by
+``QEVT_CREATE_SQ``. ``cq_room`` gives four bits per CQ slot: 0 while the CQ
+is capped, otherwise the cap in force less the charge, at most 8, and 8
+while the cap is off. Both are flops of the completion engine, so they keep
+their values while its clock is stopped.
 
 For a fenced function the fetch unit issues no read, and drops SQEs of reads
 already issued when they land. It gives the tag reservations of every
-dropped SQE and unissued grant back with ``rsv_rel`` (``release_rsv`` = 1). An
+dropped SQE and unissued grant back with ``rsv_rel`` (``release_rsv`` = 1),
+which also names the CQ slot of the grant. The tracker and the completion
+engine take ``rsv_rel`` in the same cycle, and the completion engine takes
+the count off that CQ's charge. A read of a deleted SQ is dropped and given
+back in the same way. An
 error response on an SQE read drops the read's SQEs, gives back their
 reservations, and reports ``fatal`` (function) to the controller state
 manager, which sets CSTS.CFS, plus ``EVT_SQE_FETCH_ERROR``. An error that
@@ -277,17 +286,20 @@ interrupts are enabled. Coalescing holds events per vector against the
 function's threshold and time. An error response on a CQE write reports
 ``fatal`` and ``EVT_CQE_WRITE_ERROR``.
 
-The completion engine counts the parked CQEs of each CQ and sets the CQ's
-``cq_capped`` bit in the cycle after the parking that brings the count to the
-cap, and clears it in the cycle after the CQE that brings it below the cap
-has left the wait list. The cap of each function arrives from the firmware
-registers on ``park_cap_cfg`` (function, cap), a handshake sent by
-``FW_CFG_APPLY`` bit 4. The new cap is stored at once and applied to every
-CQ of the function with parked CQEs by a walk over the CQs. Creating or
-deleting a CQ clears its bit. ``cap_release`` pulses in every cycle in which
-a capped bit is cleared, other than by a function clear. The top holds it in
-a flop until the fetch clock runs, uses it as a wake of the fetch side, and
-gives it to the arbiter, which then looks at every held SQ once.
+The completion engine keeps the charge of each CQ (section 6.3 of the
+interface specification). It adds the count of each ``cq_charge`` and takes
+off the count of each ``rsv_rel``, both in the cycle it takes them, and one
+for each CQE it hands to the write or drops. The charge and ``cq_room`` of
+the CQ are written at the end of that cycle. The parking cap of each function
+arrives from the firmware registers on ``park_cap_cfg`` (function, cap), a
+handshake sent by ``FW_CFG_APPLY`` bit 4, and the tag limit on ``tag_cfg``
+(function, limit), which the tracker and the completion engine take in the
+same cycle. The cap in force is stored at once and applied to every valid CQ
+of the function by a walk over the CQs. Creating a CQ sets its charge to 0.
+``cap_release`` pulses in every cycle in which a room of 0 becomes larger.
+The top holds it in a flop until the fetch clock runs, uses it as a wake of
+the fetch side, and gives it to the arbiter, which then looks at every held
+SQ once.
 
 The MSI-X unit sends a message for a ``vec`` event, or sets the pending bit
 when the entry or function is masked or MSI-X is disabled, and sends pending

@@ -21,8 +21,9 @@ below.
      - Admission P0, P1 registers, SQ map, ops and freed-tag queues,
        credits, tag free merge
    * - ``hn_cpl_engine_cq``
-     - P2 and P3, CQ state RAM and forwarding, wait lists, parking cap, CQE
-       build
+     - P2 and P3, CQ state RAM and forwarding, wait lists, CQE build
+   * - ``hn_cpl_engine_charge``
+     - Charge and room of every CQ, caps in force, release pulse
    * - ``hn_cpl_engine_walk``
      - Fence walk and parking cap walk
    * - ``hn_cpl_engine_write``
@@ -56,8 +57,8 @@ The operations of the pipeline are listed below.
    * - Context event
      - ``qevt_i``. Create or delete a CQ, delete an SQ, clear a function.
    * - Recap
-     - Parking cap walk. Decide the capped flag again from the parked count
-       and the function's current cap.
+     - Parking cap walk. Decide the room of the CQ again from its charge and
+       the function's cap in force.
 
 2. Pipeline
 ===========
@@ -92,9 +93,9 @@ chain keeps its ops-queue place from one pass to the next.
        of the parked CQE is checked.
    * - P2
      - Consumed head taken from the fetch unit's read register. Head, tail,
-       phase and list update, full test, parked count and capped flag, CQE
-       build, job push, park write, link read or write, tag free, ops push,
-       CQ state write
+       phase and list update, full test, charge and room, CQE build, job
+       push, park write, link read or write, tag free, ops push, CQ state
+       write
    * - P3
      - New list head from the link RAM after a pop
 
@@ -106,8 +107,8 @@ cycles.
 2.2 Same-CQ forwarding
 ----------------------
 
-The CQ state row (head, tail, phase, list tail, release pending and parked
-count) is read at P0 and written at P2. The RAM returns the old row when it is
+The CQ state row (head, tail, phase, list tail and release pending) is read
+at P0 and written at P2. The RAM returns the old row when it is
 read in the cycle of a write to the same address, and an operation in P1 was
 read before the write of the operation ahead of it. P1 therefore takes the
 row, in this order of priority, from the P2 write of the same cycle, from the
@@ -133,30 +134,63 @@ unless one is already running. Each pass of the chain posts the oldest parked
 CQE while the CQ has room. A chain posts one CQE every 3 cycles, and chains
 of different CQs interleave, up to 4 at a time.
 
-2.4 Parking cap
----------------
+2.4 Charge and parking cap
+--------------------------
 
-The parked count of a CQ is part of its state row. P2 adds one for a parked
-CQE and takes one off for every CQE that leaves the wait list, whether it is
-posted, flushed or discarded. A rotation that links a CQE at the tail again
-leaves the count alone. At each change P2 decides the capped flag of the CQ
-again from the new count and the cap of the CQ's function, which is held in
-flops per function (``park_cap_cfg_i``, reset ``NUM_TAGS`` / 4). A cap of 0
-never caps. A new cap is stored at once and requests a walk for its function.
-The fence walk logic visits every CQ, one a cycle, and admits a recap
-operation for each valid CQ of the function with parked CQEs, at the lowest
-priority of admission. The recap reserves no queue place, reads the state row
-like every operation and sets the flag from the count in P2. ``cap_release_o``
-pulses in the P2 cycle that clears a flag, so the arbiter can look for SQs
-held on that CQ. The flags of all CQs are one flop vector, driven on
-``cq_capped_o`` together with the SQ map on ``sq_cq_o``, so the arbiter can
-look up the CQ of the SQ at the head of a ready list. A CQ creation clears its
-flag and its count, and a CQ deletion clears its flag.
+The charge of a CQ (section 6.3 of the interface specification) changes at
+three ports, which can name three different CQs in one cycle.
 
-The flag is set in the cycle after the P2 of the parking that reaches the
-cap. The arbiter reads it in its stage two, so every pop that enters stage
-two from then on sees it, and only grants already made can still add to
-the count.
+.. list-table:: Charge ports
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Port
+     - Change
+   * - ``charge_i``
+     - Adds the count of a grant. Taken in every cycle it is valid.
+   * - ``rel_i``
+     - Takes off the count of reservations the fetch unit gives back. Taken
+       in every cycle it is valid.
+   * - P2
+     - Takes off one for a completion that is not parked, which is posted
+       or has its tag freed, and for each CQE that leaves the wait list,
+       other than by a rotation that links it at the tail again
+       (``do_pop`` without ``do_append``).
+
+Each port reads the charge of its CQ, adds the changes of every port that
+names the same CQ and writes the sum, so ports that meet on one CQ write the
+same value. The charge never goes below 0. Each port writes the room of its
+CQ in the same cycle: 8 while the cap is off, 0 while the charge is at or
+above the cap in force C, and otherwise C less the charge, at most 8. The
+rooms form the ``cq_room_o`` vector that the arbiter reads. A CQ creation
+writes a charge of 0 and the room of an empty CQ at P2.
+
+Every grant is charged, admin grants included, and every completion and
+given-back reservation is taken off, so no port needs to tell admin
+commands apart. The arbiter ignores the room for the admin class. The charge
+falls when a CQE is handed to the write queue rather than at its B
+response, because P2 is the last place that knows the CQ, and the write
+never waits for the host to reap.
+
+Each function keeps its parking cap (``park_cap_cfg_i``, reset
+``NUM_TAGS`` / 4), half the grant room of its tag limit (``tag_cfg_i``,
+(L - 10) / 2 and at least 1, reset (``NUM_TAGS`` - 10) / 2) and the cap in
+force, the smaller of the two, or 0 for a parking cap of 0. A setting is
+stored at once and requests a walk for its function. The fence walk logic
+visits every CQ, one a cycle, and admits a recap operation for each valid
+CQ of the function, at the lowest priority of admission. The recap reserves
+no queue place and writes the room from the charge at P2.
+
+``cap_release_o`` pulses in the cycle after a room of 0 becomes larger, or
+after the creation or deletion of a CQ whose room was 0, so the arbiter can
+look for SQs held on that CQ.
+
+The arbiter pops no list while a charge waits on ``charge_i``, and the charge
+and the room are written in the cycle the charge is taken. The arbiter's
+next pop reads the room in its stage two, at least one cycle later, so every
+grant is decided on a room that includes the grants before it. A grant is
+never larger than the room, and the other ports only lower the charge, so
+the charge of an I/O CQ stays at or below C while C is not lowered.
 
 2.5 Writes and vectors
 ----------------------
@@ -272,18 +306,24 @@ The arrays are listed below for the large build.
      - 1,024 x 10
      - 1R1W by tag
    * - CQ state
-     - 514 x 47
-     - 1R1W: head, tail, phase, list tail, release pending, parked count.
-       Read at P0, written at P2.
+     - 514 x 36
+     - 1R1W: head, tail, phase, list tail, release pending. Read at P0,
+       written at P2.
    * - CQ flags
-     - 514 x 20
-     - Flops: valid, function, admin, list valid, list head, capped
+     - 514 x 19
+     - Flops: valid, function, admin, list valid, list head
+   * - Charges
+     - 514 x 11
+     - Flops, because three ports change up to three CQs in one cycle
+   * - Rooms
+     - 514 x 4
+     - Flops, read by the arbiter at any CQ in any cycle
    * - SQ map
      - 514 x 14
      - Flops: CQ slot and epoch
    * - Parking caps
-     - 64 x 11
-     - Flops
+     - 64 x 33
+     - Flops: parking cap, half grant room, cap in force
    * - Coalescing
      - 514 x 25 and 64 x 16
      - Flops: held bit, held count, ticks, function and disable bit of each
@@ -311,8 +351,8 @@ be read, and the arbiter reads it too.
 ============================
 
 ``QEVT_CREATE_CQ`` writes the configuration RAM at P0 and sets head and tail
-to 0, phase to 1, the list to empty, the parked count to 0 and the capped
-flag to 0 at P2. ``QEVT_CREATE_SQ`` writes the
+to 0, phase to 1, the list to empty, the charge to 0 and the room to that of
+an empty CQ at P2. ``QEVT_CREATE_SQ`` writes the
 SQ map at P0, so every later completion of that SQ finds its CQ.
 ``QEVT_DELETE_CQ`` marks the CQ invalid and starts a flush chain.
 ``QEVT_DELETE_SQ`` advances the SQ's 4-bit epoch, and a parked CQE of an

@@ -94,8 +94,8 @@ A tail event that makes an SQ ready reaches ``grant_valid_o`` 7 cycles after
 its handshake (queue, stage one, stage two, select, class, stage one, stage
 two) when no other operation is in the way, and the fetch unit's AR leaves
 the host master mux 3 cycles later. Only one pop is in flight at a time, and a pop
-enters stage one only when the grant and reservation registers are free or
-being taken, so a grant can be made every 3 cycles.
+enters stage one only when the grant, reservation and charge registers are
+free or being taken, so a grant can be made every 3 cycles.
 
 3. Function and class selection
 ===============================
@@ -155,7 +155,7 @@ A pop of slot s from list L of function f ends in one of the outcomes below.
      - Outcome
    * - s is dead, invalid, or owned by another function
      - Discarded, listed bit cleared, ``unlinked`` sent when dead
-   * - L is an I/O list and the CQ of s is capped
+   * - L is an I/O list and the room of the CQ of s is 0
      - Removed, listed bit cleared, held bit set, no grant
    * - Drain pop, or f not fetch-enabled, or room gone
      - Moved to the tail of L, no grant
@@ -167,24 +167,32 @@ A pop of slot s from list L of function f ends in one of the outcomes below.
 
 The count is the smallest of 8, 2^burst, the entries from the fetch head to
 the tail or to the end of the queue, the entries to the next 64-entry (4 KiB)
-boundary, and 1 for the admin class. The new fetch head wraps to 0 at the
-queue size. The reservation carries the same count.
+boundary, 1 for the admin class, and the room of the CQ for an I/O class.
+The new fetch head wraps to 0 at the queue size. The reservation and the
+charge carry the same count, and the grant and the charge carry the CQ slot.
 
 The CQ of s is looked up in stage one from ``sq_cq_i`` and registered, and
-its ``cq_capped_i`` bit is read in stage two, in parallel with the slot RAM
-read. A slot held aside is on no list, and tail events do not push it, so
-it costs no pop until it returns. The completion engine pulses
-``cap_release`` when it clears a capped bit. The top keeps the request in a
-flop on the free-running clock, wakes the fetch side with it and passes it
-to the arbiter in the first cycle its clock runs. The arbiter then runs one
-pass of the return scan, which visits every slot once, one a cycle. It
-registers the held bit and the CQ of the slot, reads the CQ's capped bit in
-the next cycle, and queues a return operation for a held slot whose CQ is no
-longer capped. The return waits in its own register, ahead of tail events,
-and the scan stops while it waits. A held slot therefore returns within
-2 x ``NUM_VQ`` cycles after its CQ stops being capped. A return of a slot
-whose CQ has been capped again puts it back on its list, and its next pop
-holds it aside again.
+its room on ``cq_room_i`` is read in stage two, in parallel with the slot
+RAM read. The room limits the burst size before the compare with the
+entries available, so it adds nothing after the RAM read. The charge of a
+grant is presented on ``charge_o`` from the cycle after the grant, and no
+pop enters stage one until it is taken. The completion engine writes the
+room with the charge, so the next pop of any SQ of that CQ, which reads the
+room in its stage two, sees the grant. The room is what keeps the charge of
+a CQ at or below its cap, and the held bit only spares the function the
+turns of an SQ that could not be granted. A slot held aside is on no list,
+and tail events do not push it, so it costs no pop until it returns. The completion engine pulses
+``cap_release`` when a room of 0 becomes larger. The top keeps the request
+in a flop on the free-running clock, wakes the fetch side with it and passes
+it to the arbiter in the first cycle its clock runs. The arbiter then runs
+one pass of the return scan, which visits every slot once, one a cycle. It
+registers the held bit and the CQ of the slot, reads the CQ's room in the
+next cycle, and queues a return operation for a held slot whose CQ has room
+again. The return waits in its own register, ahead of tail events, and the
+scan stops while it waits. A held slot therefore returns within 2 x
+``NUM_VQ`` cycles after its CQ stops being capped. A return of a slot whose
+CQ has been capped again puts it back on its list, and its next pop holds it
+aside again.
 
 A deleted slot that is still listed waits for a pop. Because its function
 may no longer be selected, a function holding such a slot (counted per
@@ -218,6 +226,9 @@ The arrays are listed below for the large build (514 slots, 64 functions).
    * - Valid, dead, listed, unlink pending, held
      - 514 x 5
      - Flops
+   * - Charge register
+     - 1 x 20
+     - Flops: CQ slot, function, count
    * - List head, tail, valid
      - 320 x 21
      - Flops
@@ -259,9 +270,9 @@ bits of the function with its listed bits.
 =======
 
 ``idle_o`` is high when every ready list is empty, the tail queue, both
-pipeline stages, the pick, the pop request, the grant, reservation, unlink
-and return registers are empty, no unlink report is pending, no function is
-held and no pass of the return scan is running. A slot held aside does not
+pipeline stages, the pick, the pop request, the grant, reservation, charge,
+unlink and return registers are empty, no unlink report is pending, no
+function is held and no pass of the return scan is running. A slot held aside does not
 keep the unit awake, because the release request of section 4 wakes it. A
 listed SQ keeps the unit awake even while its function has no room, because a
 change of room does not wake the unit.

@@ -58,7 +58,8 @@ A half is read in any cycle in which its bank takes no beat, and it is
 captured into the output register the cycle after. An SQE therefore leaves
 every 2 cycles when no beat is in the way. Before each SQE the slot's error
 flag, stale flag and function fence are checked. If any is set, the rest of
-the read is dropped and the count not yet sent is given back on ``rsv_rel``.
+the read is dropped and the count not yet sent is given back on ``rsv_rel``,
+with the CQ slot that the grant named.
 A read with an error response drops all its SQEs and posts
 ``EVT_SQE_FETCH_ERROR`` with the qid and a one-cycle ``fatal`` pulse. An
 error beat that lands while the function is fenced is the host master's own
@@ -87,7 +88,7 @@ The arrays are listed below for the large build.
      - 514 x 12
      - Flops, registered read on ``chead_rd``
    * - Slot records
-     - 16 x 75
+     - 16 x 85
      - Flops
 
 Landing rows are read only after the slot's beats have been written. The base
