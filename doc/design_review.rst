@@ -222,14 +222,15 @@ section given. A finding is not covered until the tests it names are in
      - High
      - One full CQ collects parked CQEs until they hold every I/O tag of its
        function, and every other I/O queue of the function stalls.
-     - A per-CQ parking cap, set per function by ``FW_PARK_CAP``. SQs that
-       complete into a capped CQ are held aside by the arbiter and return
-       when it falls below the cap (sections 6.3, 7.2 and 9.9). Open: the
-       cap counts parked CQEs only, so commands in flight park beyond it,
-       and a tag limit below the cap plus those commands, or several stuck
-       CQs, still stall the function (section 9.11 gives the rule firmware
-       must keep).
-     - top_park_cap_rate, top_park_cap_reap, top_park_cap_delete
+     - A per-CQ parking cap, set per function by ``FW_PARK_CAP``, on a
+       charge that counts every command granted into the CQ and not yet
+       handed to the CQE write. SQs that complete into a capped CQ are held
+       aside by the arbiter, grants never pass the room under the cap, and
+       the reset cap follows the tag limit (sections 6.3, 7.2 and 9.9).
+       Several stuck CQs of one function and the shared pool are left to the
+       rule of section 9.11 (section 5, P1).
+     - top_park_cap_rate, top_park_cap_reap, top_park_cap_delete,
+       top_park_cap_limit
    * - L3
      - Medium
      - An admin command is in the mailbox output register when its function
@@ -336,10 +337,12 @@ and what was done with it.
        256 is never reached, and with four stuck CQs of one function the
        pool falls to its reserve, so other queues and functions still
        stall.
-     - Not fixed in the design. Sections 6.3 and 9.11 give the rule firmware
-       must keep between the cap, the commands in flight and the tag limit,
-       and finding L2 stays open.
-     - top_park_cap_rate (cap set to 16 with a limit of 64)
+     - The cap now bounds the charge, and the reset cap follows the tag
+       limit, so a tag limit of 16 gives a cap in force of 3. Four stuck CQs
+       of one function at the reset settings still take the pool to its
+       reserve, which section 9.11 states (section 5, P1).
+     - top_park_cap_limit (reset cap, limit 48), top_park_cap_rate (cap set
+       to 16 with a limit of 64)
    * - C3
      - Low
      - A new cap, including 0, never reached a capped CQ whose parked count
@@ -361,3 +364,119 @@ and what was done with it.
        wakes it for one return scan.
      - None in the test list. One top-level run with 15 SQs held saw the
        fetch clock stopped in 5,933 of 6,000 cycles.
+
+5. Review of the charge
+=======================
+
+The parking cap was changed to bound a charge of commands in flight per CQ.
+The amended specification was reviewed before the RTL, independently of the
+change, by working the cases below through it. The table gives each case and
+what was done with it.
+
+.. list-table:: Findings on the charge
+   :header-rows: 1
+   :widths: 6 8 32 30 24
+
+   * - Id
+     - Severity
+     - Failing case
+     - Fix or reason for none
+     - Test or run
+   * - P1
+     - High
+     - At the reset settings, four CQs of one function that the host stops
+       reaping take 768 tags and then the rest of the function's room, up
+       to 896 tags. The pool falls to 128 free tags and the I/O of every
+       other function stops.
+     - Not fixed in the design. Section 9.11 states that the reset settings
+       protect the function's other SQs against at most three stuck CQs, and
+       other functions only while the tag limits sum to at most
+       ``NUM_TAGS`` - 2 x ``NUM_FUNC`` - 8, and gives the outcome of a
+       fourth.
+     - Specification only. No test runs four stuck CQs.
+   * - P2
+     - High
+     - A host fills its admin SQ and never reaps its admin CQ. Every answered
+       command parks with its tag, up to the function's tag limit, and
+       other functions find no free tag for admin or I/O grants.
+     - Not fixed in the design, and the case predates the charge. Section
+       6.3 states that the cap does not bound the admin CQ, and section 9.11
+       bounds it by the same rule on the sum of the tag limits.
+     - Specification only
+   * - P3
+     - Medium
+     - Reads of a deleted SQ give back up to 128 reservations after its CQ
+       was deleted and created again, and lower the new CQ's charge by as
+       much, so it can hold 128 tags over its cap.
+     - Each CQ slot has a 2-bit generation advanced at every creation. The
+       grant and its give-back carry it, and a give-back for another
+       generation is dropped. Section 6.3 states the case that remains, a
+       read outstanding over four creations of its CQ slot.
+     - cpl_park_cap (give-back for an earlier CQ in the slot), sqf_traffic
+       (give-backs name the CQ of their grant)
+   * - P4
+     - Medium
+     - Half the grant room of the tag limit was imposed on every cap, so a
+       VF with one queue pair at a tag limit of 16 keeps 3 commands in
+       flight, and firmware could not lift it.
+     - Only the reset value of ``FW_PARK_CAP`` follows the tag limit, and
+       any other cap is in force as written. Section 6.3 gives the bound of
+       a busy CQ at small tag limits.
+     - cpl_park_cap, top_park_cap_limit
+   * - P5
+     - Medium
+     - A CQ that its host reaps but that reaches its cap waits for the
+       return scan each time, and the claim that the targets of section 14
+       still hold was not backed by a run.
+     - Section 6.3 states the cost and that the cap should be set above the
+       commands a CQ needs in flight, and says the targets are measured at
+       the reset settings. The README records the runs.
+     - top_perf_bw, top_perf_rate, top_perf_write, top_fairness
+   * - P6
+     - Low
+     - The cap in force was given as at least 1, against the statement that
+       it is at most (L - 10) / 2, and L - 10 is negative below 10.
+     - Section 6.3 gives 1 below a tag limit of 12, limits the claim for
+       one or two stuck CQs to 12 or more, and states that no I/O grant is
+       made below 10.
+     - cpl_park_cap (tag limit of 11)
+   * - P7
+     - Low
+     - The grant count of section 7.2 gave a room of 0 when the cap is off.
+     - The item applies only while the cap is on.
+     - cpl_park_cap (cap 0)
+   * - P8
+     - Low
+     - The clamp of the charge at 0 would hide a give-back taken before the
+       charge of its grant, and the range of the charge was not stated.
+     - The internal channels state the order and the range 0 to
+       ``NUM_TAGS``. An assertion fails on any change that would take a
+       charge below 0.
+     - cpl_traffic, cpl_park_cap
+   * - P9
+     - Low
+     - The charge and room that a CQ deletion leaves were not stated.
+     - A deletion leaves the charge as it stands, and the next creation
+       sets it to 0.
+     - cpl_park_cap (CQ deleted and created again)
+   * - P10
+     - Low
+     - Every charge port read, summed and wrote the charge and the room in
+       one cycle, in a unit with 29 ps to spare.
+     - The give-back and the pipeline's decrements are registered once.
+       Only the charge of a grant is written in the cycle it is taken.
+     - Not measured again by ``make synth``
+   * - P11
+     - Low
+     - The walk that applies a new cap yields to every other operation, so
+       under steady traffic a raised cap has no bound on when it reaches a
+       CQ.
+     - Not fixed, and the case predates the charge. The completion engine
+       page states it.
+     - None
+   * - P12
+     - Low
+     - The rule for the cap in force was repeated in four places, and
+       findings L2 and C2 still described the parked count.
+     - The rule is given once, in section 6.3, and L2 and C2 are updated.
+     - Specification only

@@ -1207,70 +1207,98 @@ entry. Parked CQEs of one CQ are written in the order they were parked, and a
 new CQE for a CQ that has parked CQEs waits behind them. A full CQ never
 holds back CQEs of other CQs. Many SQs may share one CQ.
 
-Each CQ carries a charge, which counts the commands granted from the SQs
-that complete into it and not yet finished with. A grant adds its count to
-the charge of its SQ's CQ. The charge falls by one when a CQE of the CQ is
-handed to the CQE write, when a completion for the CQ is dropped (a fenced
-function, a CQ that is not valid or the ``drop`` flag), and when a parked CQE
-leaves the wait list without being written (an SQ deletion, a fence or a CQ
+Each CQ carries a charge, which counts the commands granted from the SQs that
+complete into it and not yet finished with. A grant adds its count to the
+charge of its SQ's CQ. The charge falls by one when a CQE of the CQ is handed
+to the CQE write, when a completion for the CQ is dropped (a fenced function,
+a CQ that is not valid or the ``drop`` flag), and when a parked CQE leaves
+the wait list without being written (an SQ deletion, a fence or a CQ
 deletion). It falls by the count given back when the fetch unit gives back
-the reservations of SQEs it drops (sections 9.7, 11.3 and 12). Parked CQEs are
-part of the charge, so a CQ never has more parked CQEs than its charge. A
-CQE handed to the write still holds its tag until its B response, which does
-not wait for the host to reap the CQ.
+the reservations of SQEs it drops (sections 9.7, 11.3 and 12). Parked CQEs
+are part of the charge, so a CQ never has more parked CQEs than its charge,
+apart from the late give-back described below. A CQE handed to the write
+still holds its tag until its B response, which does not wait for the host to
+reap the CQ.
 
-Each function has a cap in force, C, which is the smaller of its parking cap
-(``FW_PARK_CAP``, section 9.9) and (L - 10) / 2 rounded down, but at least 1,
-where L is the function's tag limit (section 7.3). L - 10 is the most tags a
-function can hold and still be granted I/O SQEs, so C never takes more than
-half of that room. A parking cap of 0 turns the cap off for the function. A
-CQ is capped while the cap is on and its charge is at or above C. While a CQ
-is capped, the I/O SQs that complete into it are not granted (section 7.2).
-A grant of an I/O SQ whose CQ is not capped is never larger than C less the
-charge. The charge of an I/O CQ therefore exceeds C only after C has been
-lowered, and a CQ that the host stops reaping holds at most C tags of its
-function in commands not yet handed to the CQE write. Every other SQ of the function keeps its turn. The admin SQ is never
-held back, and its one-SQE grants are not limited by the charge of the admin
-CQ.
+Each function has a cap in force, C, set by its parking cap P
+(``FW_PARK_CAP``, section 9.9) and its tag limit L (section 7.3). L - 10 is
+the most tags a function can hold and still be granted I/O SQEs.
 
-The cap in force at the reset settings is ``NUM_TAGS`` / 4 at the reset tag
-limit, and (L - 10) / 2 at any tag limit below ``NUM_TAGS`` / 2 + 10 (522
-in the large build, 138 in the small one), so the reset cap protects the
-function at every tag limit of 12 or more.
+.. list-table:: Cap in force
+   :header-rows: 1
+   :widths: 40 60
 
-The capped state of a CQ and the room left under its cap are decided again
-at every change of its charge, with the cap in force at that time. A new
-parking cap or tag limit (section 9.9) is applied to every valid CQ of the
-function by a walk over the CQs, which takes one cycle per CQ slot and yields
-to every other operation of the completion engine. A grant made before the
-walk reaches a CQ is limited by the room the CQ had under the old cap, and a
-CQ whose charge is above a lowered cap stays capped until its charge falls
-below it. A CQ stops being capped when its charge falls below C, or when C is
+   * - Parking cap
+     - Cap in force C
+   * - 0
+     - None. The cap is off for the function.
+   * - ``NUM_TAGS`` / 4, the reset value
+     - The smaller of ``NUM_TAGS`` / 4 and (L - 10) / 2 rounded down, or 1
+       when L is below 12
+   * - Any other value
+     - P, whatever the tag limit
+
+The reset value therefore takes the tag limit into account, and firmware
+that applies any other cap sets C itself. A CQ is capped while the cap is on
+and its charge is at or above C. While a CQ is capped, the I/O SQs that
+complete into it are not granted (section 7.2). A grant of an I/O SQ whose
+CQ is not capped is never larger than C less the charge. The charge of an
+I/O CQ therefore exceeds C only after C has been lowered, and a CQ that the
+host stops reaping holds at most C tags of its function in commands not yet
+handed to the CQE write. Every other SQ of the function keeps its turn. The
+admin SQ is never held back by an I/O CQ, and its one-SQE grants are not
+limited by the charge of the admin CQ. The cap does not bound the admin CQ
+(section 9.11).
+
+At the reset value of P, C is ``NUM_TAGS`` / 4 at tag limits of ``NUM_TAGS``
+/ 2 + 10 or more (522 in the large build, 138 in the small one), and (L - 10)
+/ 2 below that. It also bounds the commands in flight of a busy CQ, to 3 at a
+tag limit of 16 and to 27 at 64, where the tag limit alone would allow 14 and
+62. Firmware that knows the queues of a function can lift the bound with
+another parking cap. No I/O SQE is granted at a tag limit below 10, so C then
+only decides the room that the arbiter reads.
+
+The capped state of a CQ and the room left under its cap are decided again at
+every change of its charge, with the cap in force at that time. A new parking
+cap or tag limit (section 9.9) is applied to every valid CQ of the function
+by a walk over the CQs, which takes one cycle per CQ slot and yields to every
+other operation of the completion engine. A grant made before the walk
+reaches a CQ is limited by the room the CQ had under the old cap, and a CQ
+whose charge is above a lowered cap stays capped until its charge falls below
+it. A CQ stops being capped when its charge falls below C, or when C is
 raised above the charge or the cap is turned off. A CQ is created with a
-charge of 0 and uncapped. A function reset waits until the function holds no
-tag and no reservation (section 11.3), so the charges of its CQs are 0 when
-its queues are cleared, and a function clear leaves none of its SQs held
-back. The SQs of a CQ that stops being capped take part in arbitration again
-within 2 x ``NUM_VQ`` cycles.
+charge of 0 and uncapped. A CQ deletion leaves the charge as it stands. The
+flush of its parked CQEs and reservations given back for its SQs still take
+off from it, and the next creation in the slot sets it to 0. A function reset
+waits until the function holds no tag and no reservation (section 11.3), so
+the charges of its CQs are 0 when its queues are cleared, and a function
+clear leaves none of its SQs held back. The SQs of a CQ that stops being
+capped take part in arbitration again within 2 x ``NUM_VQ`` cycles.
 
-The charge never falls below 0. A fetch whose SQ is deleted gives back its
-reservations when its read returns, which may be after the SQ deletion has
-ended. If the CQ of that SQ has been deleted and created again by then, the
-count given back lowers the charge of the new CQ, which can then exceed its
-cap by up to 8 for as long as those commands are in flight.
+A fetch whose SQ is deleted gives back its reservations when its read
+returns, which can be after the SQ deletion has ended and after its CQ has
+been deleted and created again. Each CQ slot has a 2-bit generation that
+advances at every creation. The grant names the generation of its CQ, and a
+count given back for another generation is dropped, because the creation set
+the charge to 0. Only a read that stays outstanding while its CQ slot is
+created four more times meets its own generation again. It then lowers the
+charge of the CQ in the slot by up to 8, and that CQ can exceed its cap by as
+much while those commands are in flight. The charge is kept from 0 to
+``NUM_TAGS`` and never falls below 0.
 
 With k CQs of one function stuck, those CQs hold at most k x C tags, and the
 function's other I/O SQs are granted while the tags they use themselves are
-at most L - 10 - k x C. Because C is at most (L - 10) / 2, one or two stuck
-CQs always leave the other SQs a grant while the pool condition of section
-7.3 holds. Firmware keeps the rule of section 9.11 for more.
+at most L - 10 - k x C and the pool condition of section 7.3 holds. At the
+reset value of P and a tag limit of 12 or more, C is at most (L - 10) / 2,
+so one or two stuck CQs always leave the other SQs a grant. Firmware keeps
+the rule of section 9.11 for more.
 
 In normal operation the charge bounds the commands in flight to one CQ at C.
-The targets of section 14 hold with the caps in force at the reset settings
-(256 in the large build). The bandwidth, rate and write tests keep 32
-commands open per CQ, below the cap. The fairness test keeps 448 commands
-open on each of eight CQs, but those CQs share the tag pool, so none of them
-reaches its cap.
+A CQ that reaches its cap while its host reaps it holds its SQs aside until
+its room opens and the return scan finds them, up to 2 x ``NUM_VQ`` cycles
+each time, so C should be set above the commands a CQ needs in flight. The
+targets of section 14 are measured at the reset settings, with a cap in
+force of 256.
 
 The status codes the block itself produces are listed below. Every other
 status comes from the back end or from firmware and is written as given. A
@@ -1386,7 +1414,8 @@ The count of one grant is the smallest of the values below.
 - The entries before the next 4 KiB boundary of the queue memory
 - 2 to the power of the function's arbitration burst (reset value 3, so 8)
 - The tags the function can still reserve
-- For an I/O SQ, the cap in force less the charge of its CQ (section 6.3)
+- For an I/O SQ while the cap is on, the cap in force less the charge of
+  its CQ (section 6.3)
 
 The arbiter issues a grant every 4 cycles or faster.
 
@@ -1762,7 +1791,7 @@ The firmware register map is listed below. Offsets and fields are defined in
      - ``FW_PARK_CAP``
      - RW
      - Parking cap per CQ in bits 10:0, reset ``NUM_TAGS`` / 4, 0 turns the
-       cap off. The tag limit can lower the cap in force (section 6.3).
+       cap off (section 6.3)
    * - 0x280
      - ``FW_TIMEOUT``
      - RW
@@ -2122,13 +2151,10 @@ setting.
 values are weight 1, arbitration burst 3, LPW, MPW and HPW 0, tag limit
 ``NUM_TAGS``, THR 0, TIME 0, power state 0, coalescing enabled and parking
 cap ``NUM_TAGS`` / 4 (256 in the large build, 64 in the small one). The
-parking cap limits the charge of each CQ of the function (section 6.3), and
-a cap of 0 turns it off for the function. The cap in force is the smaller of
-the parking cap and half of what the tag limit leaves for I/O grants, so a
-CQ that is stuck at the reset cap leaves the function's other queues their
-grants at every tag limit of 12 or more. The settings are kept across every
-function reset, and firmware restores NVMe feature defaults where the NVM
-Express Base Specification requires it.
+parking cap limits the charge of each CQ of the function, and its reset
+value follows the tag limit (section 6.3). The settings are kept across
+every function reset, and firmware restores NVMe feature defaults where the
+NVM Express Base Specification requires it.
 
 9.10 Events
 -----------
@@ -2279,12 +2305,20 @@ Firmware also has these duties.
   while the tags they use themselves are at most L - 10 - k x C and the free
   tags of the pool stay at 2 x ``NUM_FUNC`` + 8 or more (section 7.3). For
   the k it must allow for, firmware keeps k x C at most L - 10 - R, where R
-  is the tags the other SQs are to keep for their own commands. In the large
-  build a function alone at the reset settings has C = 256 and may hold 888
-  tags by the pool condition, so three stuck CQs leave its other SQs 120
-  tags and a fourth stops them. The pool condition is shared, so the sum of
-  the tag limits decides whether stuck CQs of one function can hold back I/O
-  of the others.
+  is the tags the other SQs are to keep for their own commands.
+- It keeps the tag limits of all functions summed to at most ``NUM_TAGS`` -
+  2 x ``NUM_FUNC`` - 8 (888 in the large build, 216 in the small one) where
+  stuck CQs of one function must not hold back I/O of the others. Only then
+  does the pool condition never stop a grant. The reset settings do not meet
+  this rule. A function alone at them has C = 256 and may hold 888 tags, so
+  three stuck CQs leave its other SQs 120 tags, and a fourth stops the I/O of
+  that function and of every other function. The small build is the same,
+  with C = 64, 216 tags and 24 left after three.
+- It also keeps that rule to bound stuck admin CQs. The parking cap does not
+  apply to the admin CQ, so a function whose host stops reaping its admin CQ
+  can hold as many admin commands as its tag limit allows, and without the
+  rule it can take the free tags that other functions need for their admin
+  and I/O grants.
 
 9.12 Quarantine of reclaimed tags
 ---------------------------------

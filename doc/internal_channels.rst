@@ -128,7 +128,8 @@ tracker (no command of that SQ outstanding).
 ========================
 
 ``grant`` (arbiter to fetch) names one SQ slot, its function and qid, the
-slot of the SQ's CQ, the fetch head and a count of one to eight SQEs. The
+slot and generation of the SQ's CQ, the fetch head and a count of one to
+eight SQEs. The
 count never passes the queue's wrap point or a 4 KiB boundary of the queue.
 With the grant the arbiter sends ``rsv`` (function, count, ``release_rsv`` =
 0) to the tracker, which reserves that many tags, and ``cq_charge`` (CQ
@@ -155,24 +156,25 @@ fetch unit, so its clock also runs in the cycle of the address.
 
 The arbiter holds back I/O SQs whose CQ is capped by the parking cap and
 limits the grants of the others (section 6). It reads two levels from the
-completion engine. ``sq_cq`` gives the CQ slot of every SQ slot, written by
-``QEVT_CREATE_SQ``. ``cq_room`` gives four bits per CQ slot: 0 while the CQ
-is capped, otherwise the cap in force less the charge, at most 8, and 8
-while the cap is off. Both are flops of the completion engine, so they keep
-their values while its clock is stopped.
+completion engine. ``sq_cq`` gives the CQ slot of every SQ slot and the
+generation of the CQ in that slot, written by ``QEVT_CREATE_SQ``. ``cq_room``
+gives four bits per CQ slot: 0 while the CQ is capped, otherwise the cap in
+force less the charge, at most 8, and 8 while the cap is off. Both are flops
+of the completion engine, so they keep their values while its clock is
+stopped.
 
 For a fenced function the fetch unit issues no read, and drops SQEs of reads
-already issued when they land. It gives the tag reservations of every
-dropped SQE and unissued grant back with ``rsv_rel`` (``release_rsv`` = 1),
-which also names the CQ slot of the grant. The tracker and the completion
-engine take ``rsv_rel`` in the same cycle, and the completion engine takes
-the count off that CQ's charge. A read of a deleted SQ is dropped and given
-back in the same way. An
-error response on an SQE read drops the read's SQEs, gives back their
-reservations, and reports ``fatal`` (function) to the controller state
-manager, which sets CSTS.CFS, plus ``EVT_SQE_FETCH_ERROR``. An error that
-the host master mux gives for a request of a fenced function only drops the
-SQEs and gives back the reservations.
+already issued when they land. It gives the tag reservations of every dropped
+SQE and unissued grant back with ``rsv_rel`` (``release_rsv`` = 1), which
+also names the CQ slot and generation of the grant. The tracker and the
+completion engine take ``rsv_rel`` in the same cycle, and the completion
+engine takes the count off that CQ's charge. A read of a deleted SQ is
+dropped and given back in the same way. An error response on an SQE read
+drops the read's SQEs, gives back their reservations, and reports ``fatal``
+(function) to the controller state manager, which sets CSTS.CFS, plus
+``EVT_SQE_FETCH_ERROR``. An error that the host master mux gives for a
+request of a fenced function only drops the SQEs and gives back the
+reservations.
 
 4. Tracker
 ==========
@@ -287,15 +289,22 @@ function's threshold and time. An error response on a CQE write reports
 ``fatal`` and ``EVT_CQE_WRITE_ERROR``.
 
 The completion engine keeps the charge of each CQ (section 6.3 of the
-interface specification). It adds the count of each ``cq_charge`` and takes
-off the count of each ``rsv_rel``, both in the cycle it takes them, and one
-for each CQE it hands to the write or drops. The charge and ``cq_room`` of
-the CQ are written at the end of that cycle. The parking cap of each function
-arrives from the firmware registers on ``park_cap_cfg`` (function, cap), a
-handshake sent by ``FW_CFG_APPLY`` bit 4, and the tag limit on ``tag_cfg``
-(function, limit), which the tracker and the completion engine take in the
-same cycle. The cap in force is stored at once and applied to every valid CQ
-of the function by a walk over the CQs. Creating a CQ sets its charge to 0.
+interface specification). It adds the count of each ``cq_charge`` in the
+cycle it takes it, and ``cq_room`` of that CQ is written at the end of that
+cycle. It takes off the count of each ``rsv_rel`` whose CQ generation is that
+of the CQ now in the slot, and one for each CQE it hands to the write or
+drops. These decrements are registered once and applied a cycle later, which
+can only leave a room lower for that cycle. A give-back is never taken
+before the charge of its grant: the arbiter presents the charge in the cycle
+after the grant, the fetch unit gives back at the earliest in the cycle after
+it takes the grant, and the completion engine takes ``cq_charge`` in the
+first cycle its clock runs. The charge stays from 0 to ``NUM_TAGS``. The
+parking cap of each function arrives from the firmware registers on
+``park_cap_cfg`` (function, cap), a handshake sent by ``FW_CFG_APPLY`` bit 4,
+and the tag limit on ``tag_cfg`` (function, limit), which the tracker and the
+completion engine take in the same cycle. The cap in force is stored at once
+and applied to every valid CQ of the function by a walk over the CQs.
+Creating a CQ sets its charge to 0, and deleting one leaves it as it stands.
 ``cap_release`` pulses in every cycle in which a room of 0 becomes larger.
 The top holds it in a flop until the fetch clock runs, uses it as a wake of
 the fetch side, and gives it to the arbiter, which then looks at every held

@@ -147,23 +147,38 @@ three ports, which can name three different CQs in one cycle.
    * - Port
      - Change
    * - ``charge_i``
-     - Adds the count of a grant. Taken in every cycle it is valid.
-   * - ``rel_i``
-     - Takes off the count of reservations the fetch unit gives back. Taken
-       in every cycle it is valid.
+     - Adds the count of a grant, in the cycle it is taken. Taken in every
+       cycle it is valid.
+   * - ``rsv_rel_i``
+     - Takes off the count of reservations the fetch unit gives back, when
+       the generation it names is that of the CQ in the slot. Registered
+       once.
    * - P2
      - Takes off one for a completion that is not parked, which is posted
        or has its tag freed, and for each CQE that leaves the wait list,
        other than by a rotation that links it at the tail again
-       (``do_pop`` without ``do_append``).
+       (``do_pop`` without ``do_append``). Registered once, together with
+       the recap and the creation.
 
 Each port reads the charge of its CQ, adds the changes of every port that
 names the same CQ and writes the sum, so ports that meet on one CQ write the
-same value. The charge never goes below 0. Each port writes the room of its
-CQ in the same cycle: 8 while the cap is off, 0 while the charge is at or
-above the cap in force C, and otherwise C less the charge, at most 8. The
-rooms form the ``cq_room_o`` vector that the arbiter reads. A CQ creation
-writes a charge of 0 and the room of an empty CQ at P2.
+same value. The charge never goes below 0, and an assertion checks that no
+port would take it below. Each port writes the room of its CQ in the same
+cycle: 8 while the cap is off, 0 while the charge is at or above the cap in
+force C, and otherwise C less the charge, at most 8. The rooms form the
+``cq_room_o`` vector that the arbiter reads. A CQ creation writes a charge
+of 0 and the room of an empty CQ, and the P2 port writes last, so a
+creation wins over a give-back in the same cycle. A CQ deletion writes
+neither.
+
+The two decrement ports are registered because only an increment has to
+reach the arbiter in time. A decrement applied a cycle late leaves the room
+lower for that cycle and cannot break the bound.
+
+Each CQ slot has a 2-bit generation in flops, advanced at admission of
+every creation. ``QEVT_CREATE_SQ`` stores the generation of its CQ with the
+SQ map entry, ``sq_cq_o`` carries both to the arbiter, and the grant and
+its give-back carry them back.
 
 Every grant is charged, admin grants included, and every completion and
 given-back reservation is taken off, so no port needs to tell admin
@@ -175,15 +190,16 @@ never waits for the host to reap.
 Each function keeps its parking cap (``park_cap_cfg_i``, reset
 ``NUM_TAGS`` / 4), half the grant room of its tag limit (``tag_cfg_i``,
 (L - 10) / 2 and at least 1, reset (``NUM_TAGS`` - 10) / 2) and the cap in
-force, the smaller of the two, or 0 for a parking cap of 0. A setting is
-stored at once and requests a walk for its function. The fence walk logic
+force of section 6.3 of the interface specification, with 0 for a cap that
+is off. A setting is stored at once and requests a walk for its function. The fence walk logic
 visits every CQ, one a cycle, and admits a recap operation for each valid
 CQ of the function, at the lowest priority of admission. The recap reserves
 no queue place and writes the room from the charge at P2.
 
-``cap_release_o`` pulses in the cycle after a room of 0 becomes larger, or
-after the creation or deletion of a CQ whose room was 0, so the arbiter can
-look for SQs held on that CQ.
+``cap_release_o`` pulses in the cycle after a room of 0 becomes larger, so
+the arbiter can look for SQs held on that CQ. The walk yields to every other
+operation, so under steady traffic a new cap reaches a CQ, and its held SQs
+return, after a time that has no bound.
 
 The arbiter pops no list while a charge waits on ``charge_i``, and the charge
 and the room are written in the cycle the charge is taken. The arbiter's
@@ -319,8 +335,11 @@ The arrays are listed below for the large build.
      - 514 x 4
      - Flops, read by the arbiter at any CQ in any cycle
    * - SQ map
-     - 514 x 14
-     - Flops: CQ slot and epoch
+     - 514 x 16
+     - Flops: CQ slot, CQ generation and epoch
+   * - CQ generations
+     - 514 x 2
+     - Flops, read for the SQ map at admission and for every give-back
    * - Parking caps
      - 64 x 33
      - Flops: parking cap, half grant room, cap in force

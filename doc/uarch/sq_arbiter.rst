@@ -169,9 +169,12 @@ The count is the smallest of 8, 2^burst, the entries from the fetch head to
 the tail or to the end of the queue, the entries to the next 64-entry (4 KiB)
 boundary, 1 for the admin class, and the room of the CQ for an I/O class.
 The new fetch head wraps to 0 at the queue size. The reservation and the
-charge carry the same count, and the grant and the charge carry the CQ slot.
+charge carry the same count. The grant carries the CQ slot and its
+generation, which the fetch unit gives back with any reservation it
+returns, and the charge carries the CQ slot.
 
-The CQ of s is looked up in stage one from ``sq_cq_i`` and registered, and
+The CQ of s and its generation are looked up in stage one from ``sq_cq_i``
+and registered, and
 its room on ``cq_room_i`` is read in stage two, in parallel with the slot
 RAM read. The room limits the burst size before the compare with the
 entries available, so it adds nothing after the RAM read. The charge of a
