@@ -187,14 +187,14 @@ falls when a CQE is handed to the write queue rather than at its B
 response, because P2 is the last place that knows the CQ, and the write
 never waits for the host to reap.
 
-Each function keeps its parking cap (``park_cap_cfg_i``, reset
-``NUM_TAGS`` / 4), half the grant room of its tag limit (``tag_cfg_i``,
-(L - 10) / 2 and at least 1, reset (``NUM_TAGS`` - 10) / 2) and the cap in
-force of section 6.3 of the interface specification, with 0 for a cap that
-is off. A setting is stored at once and requests a walk for its function. The fence walk logic
-visits every CQ, one a cycle, and admits a recap operation for each valid
-CQ of the function, at the lowest priority of admission. The recap reserves
-no queue place and writes the room from the charge at P2.
+Each function keeps its parking cap (``park_cap_cfg_i``, reset ``NUM_TAGS`` /
+4), half the grant room of its tag limit (``tag_cfg_i``, (L - 10) / 2 and at
+least 1, reset (``NUM_TAGS`` - 10) / 2) and the cap in force of section 6.3
+of the interface specification, with 0 for a cap that is off. A setting is
+stored at once and requests a walk for its function. The fence walk logic
+visits every CQ, one a cycle, and admits a recap operation for each valid CQ
+of the function, at the lowest priority of admission. The recap reserves no
+queue place and writes the room from the charge at P2.
 
 ``cap_release_o`` pulses in the cycle after a room of 0 becomes larger, so
 the arbiter can look for SQs held on that CQ. The walk yields to every other
