@@ -60,12 +60,20 @@ module hn_cpl_engine
     input  logic          coal_vec_cfg_valid_i,
     output logic          coal_vec_cfg_ready_o,
 
-    // Parking cap and the levels the arbiter reads
+    // Charges, parking cap and the levels the arbiter reads
+    input  cq_charge_t                 charge_i,
+    input  logic                       charge_valid_i,
+    output logic                       charge_ready_o,
+    input  tag_rsv_t                   rsv_rel_i,
+    input  cq_ref_t                    rsv_rel_cq_i,
+    input  logic                       rsv_rel_valid_i,
+    input  tag_cfg_t                   tag_cfg_i,
+    input  logic                       tag_cfg_valid_i,
     input  park_cap_cfg_t              park_cap_cfg_i,
     input  logic                       park_cap_cfg_valid_i,
     output logic                       park_cap_cfg_ready_o,
-    output slot_t         [NUM_VQ-1:0] sq_cq_o,
-    output logic          [NUM_VQ-1:0] cq_capped_o,
+    output cq_ref_t       [NUM_VQ-1:0] sq_cq_o,
+    output cq_room_t      [NUM_VQ-1:0] cq_room_o,
     output logic                       cap_release_o,
 
     // CQE write errors
@@ -96,7 +104,9 @@ module hn_cpl_engine
   // finds its CQ.
 
   slot_t                     sq_cq_q         [NUM_VQ];
+  cq_gen_t                   sq_gen_q        [NUM_VQ];
   cpl_epoch_t                sq_epoch_q      [NUM_VQ];
+  cq_gen_t                   cq_gen_q        [NUM_VQ];
 
   cpl_pipe_t                 p1_q;
   logic                      p1_valid_q;
@@ -130,6 +140,12 @@ module hn_cpl_engine
   logic       [NUM_FUNC-1:0] walk_recap_mask;
   logic       [NUM_FUNC-1:0] recap_req;
   logic                      walk_idle;
+  logic                      charge_dec;
+  logic                      charge_recap;
+  logic                      charge_create;
+  func_t                     charge_func;
+  park_cnt_t                 p2_charge;
+  logic                      charge_busy;
 
   // ==========================================================================
   // P0: admission
@@ -316,15 +332,23 @@ module hn_cpl_engine
     end
   end
 
+  // A CQ slot's generation advances at each creation, so reservations given
+  // back for an SQ of an earlier CQ in the slot are told apart
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       for (int s = 0; s < NUM_VQ; s++) begin
         sq_cq_q[s]    <= '0;
+        sq_gen_q[s]   <= '0;
         sq_epoch_q[s] <= '0;
+        cq_gen_q[s]   <= '0;
       end
     end else begin
       if (take_qevt && (qevt_i.op == QEVT_CREATE_SQ)) begin
-        sq_cq_q[qevt_i.slot[SIDX_W-1:0]] <= qevt_i.cq_slot;
+        sq_cq_q[qevt_i.slot[SIDX_W-1:0]]  <= qevt_i.cq_slot;
+        sq_gen_q[qevt_i.slot[SIDX_W-1:0]] <= cq_gen_q[qevt_i.cq_slot[SIDX_W-1:0]];
+      end
+      if (cfg_we) begin
+        cq_gen_q[p0_cq] <= cq_gen_q[p0_cq] + 1'b1;
       end
       if (do_delete_sq) begin
         sq_epoch_q[p2_q.qevt.slot[SIDX_W-1:0]] <= sq_epoch_q[p2_q.qevt.slot[SIDX_W-1:0]] + 1'b1;
@@ -341,59 +365,106 @@ module hn_cpl_engine
       .NUM_VQ  (NUM_VQ),
       .NUM_TAGS(NUM_TAGS)
   ) u_cq (
-      .clk_i               (clk_i),
-      .rst_ni              (rst_ni),
-      .func_fence_i        (func_fence_i),
-      .p0_take_i           (take_any),
-      .p0_cq_i             (p0.cq),
-      .ops_cq_i            (ops_head.cq),
-      .p1_valid_i          (p1_valid_q),
-      .p1_cq_i             (p1_q.cq),
-      .ops_snap_valid_o    (ops_snap_valid),
-      .ops_snap_tag_o      (ops_snap_tag),
-      .rot_begin_i         (take_qevt && (qevt_i.op == QEVT_DELETE_SQ)),
-      .rot_cq_i            (p0.cq),
-      .rot_busy_o          (rot_busy),
-      .p2_valid_i          (p2_valid_q),
-      .p2_i                (p2_q),
-      .p2_qsize_i          (p2_cfg_q.qsize),
-      .p2_chead_i          (chead_rd_i),
-      .p2_park_i           (p2_park_q),
-      .p2_keep_i           (p2_keep_q),
-      .do_post_o           (do_post),
-      .post_tag_o          (post_tag),
-      .post_func_o         (post_func),
-      .post_sqid_o         (post_sqid),
-      .post_tail_o         (post_tail),
-      .post_admin_o        (post_admin),
-      .cqe_o               (cqe),
-      .do_free_o           (do_free),
-      .free_tag_o          (free_tag),
-      .do_ops_o            (do_ops),
-      .ops_op_o            (ops_op),
-      .do_clear_o          (do_clear),
-      .do_delete_sq_o      (do_delete_sq),
-      .park_we_o           (park_we),
-      .park_wtag_o         (park_wtag),
-      .park_wdata_o        (park_wdata),
-      .p3_busy_o           (p3_busy),
-      .walk_cq_i           (walk_cq),
-      .walk_mask_i         (walk_mask),
-      .walk_recap_mask_i   (walk_recap_mask),
-      .walk_match_o        (walk_match),
-      .walk_flush_o        (walk_flush),
-      .park_cap_cfg_i      (park_cap_cfg_i),
-      .park_cap_cfg_valid_i(park_cap_cfg_valid_i),
-      .park_cap_cfg_ready_o(park_cap_cfg_ready_o),
-      .cq_capped_o         (cq_capped_o),
-      .cap_release_o       (cap_release_o)
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .func_fence_i     (func_fence_i),
+      .p0_take_i        (take_any),
+      .p0_cq_i          (p0.cq),
+      .ops_cq_i         (ops_head.cq),
+      .p1_valid_i       (p1_valid_q),
+      .p1_cq_i          (p1_q.cq),
+      .ops_snap_valid_o (ops_snap_valid),
+      .ops_snap_tag_o   (ops_snap_tag),
+      .rot_begin_i      (take_qevt && (qevt_i.op == QEVT_DELETE_SQ)),
+      .rot_cq_i         (p0.cq),
+      .rot_busy_o       (rot_busy),
+      .p2_valid_i       (p2_valid_q),
+      .p2_i             (p2_q),
+      .p2_qsize_i       (p2_cfg_q.qsize),
+      .p2_chead_i       (chead_rd_i),
+      .p2_park_i        (p2_park_q),
+      .p2_keep_i        (p2_keep_q),
+      .do_post_o        (do_post),
+      .post_tag_o       (post_tag),
+      .post_func_o      (post_func),
+      .post_sqid_o      (post_sqid),
+      .post_tail_o      (post_tail),
+      .post_admin_o     (post_admin),
+      .cqe_o            (cqe),
+      .do_free_o        (do_free),
+      .free_tag_o       (free_tag),
+      .do_ops_o         (do_ops),
+      .ops_op_o         (ops_op),
+      .do_clear_o       (do_clear),
+      .do_delete_sq_o   (do_delete_sq),
+      .park_we_o        (park_we),
+      .park_wtag_o      (park_wtag),
+      .park_wdata_o     (park_wdata),
+      .p3_busy_o        (p3_busy),
+      .walk_cq_i        (walk_cq),
+      .walk_mask_i      (walk_mask),
+      .walk_recap_mask_i(walk_recap_mask),
+      .walk_match_o     (walk_match),
+      .walk_flush_o     (walk_flush),
+      .charge_dec_o     (charge_dec),
+      .charge_recap_o   (charge_recap),
+      .charge_create_o  (charge_create),
+      .charge_func_o    (charge_func),
+      .charge_i         (p2_charge)
   );
 
   always_comb begin
     for (int s = 0; s < NUM_VQ; s++) begin
-      sq_cq_o[s] = sq_cq_q[s];
+      sq_cq_o[s].slot = sq_cq_q[s];
+      sq_cq_o[s].gen  = sq_gen_q[s];
     end
   end
+
+  // ==========================================================================
+  // Charges
+  // ==========================================================================
+  // Both charge inputs are taken in every cycle. A reservation given back
+  // for an earlier CQ in its slot is dropped, because the creation of the
+  // CQ now there set its charge to 0.
+
+  logic rel_valid;
+  logic unused_rel;
+
+  assign unused_rel = rsv_rel_i.release_rsv;
+
+  assign charge_ready_o = 1'b1;
+  assign park_cap_cfg_ready_o = 1'b1;
+  assign rel_valid = rsv_rel_valid_i
+                   && (rsv_rel_cq_i.gen == cq_gen_q[rsv_rel_cq_i.slot[SIDX_W-1:0]]);
+
+  hn_cpl_engine_charge #(
+      .NUM_FUNC(NUM_FUNC),
+      .NUM_VQ  (NUM_VQ),
+      .NUM_TAGS(NUM_TAGS)
+  ) u_charge (
+      .clk_i               (clk_i),
+      .rst_ni              (rst_ni),
+      .charge_i            (charge_i),
+      .charge_valid_i      (charge_valid_i),
+      .rel_cq_i            (rsv_rel_cq_i.slot),
+      .rel_func_i          (rsv_rel_i.func),
+      .rel_count_i         (rsv_rel_i.count),
+      .rel_valid_i         (rel_valid),
+      .p2_cq_i             (p2_q.cq),
+      .p2_func_i           (charge_func),
+      .p2_dec_i            (charge_dec),
+      .p2_recap_i          (charge_recap),
+      .p2_create_i         (charge_create),
+      .park_cap_cfg_i      (park_cap_cfg_i),
+      .park_cap_cfg_valid_i(park_cap_cfg_valid_i),
+      .tag_cfg_i           (tag_cfg_i),
+      .tag_cfg_valid_i     (tag_cfg_valid_i),
+      .recap_req_o         (recap_req),
+      .cq_room_o           (cq_room_o),
+      .cap_release_o       (cap_release_o),
+      .p2_charge_o         (p2_charge),
+      .busy_o              (charge_busy)
+  );
 
   // ==========================================================================
   // Ops queue and credits
@@ -471,13 +542,6 @@ module hn_cpl_engine
   // ==========================================================================
   // Fence and parking cap walk
   // ==========================================================================
-
-  always_comb begin
-    recap_req = '0;
-    if (park_cap_cfg_valid_i) begin
-      recap_req[park_cap_cfg_i.func[$clog2(NUM_FUNC)-1:0]] = 1'b1;
-    end
-  end
 
   hn_cpl_engine_walk #(
       .NUM_FUNC(NUM_FUNC),
@@ -619,6 +683,7 @@ module hn_cpl_engine
   // a fence or a context change can release them, and each of those wakes it.
 
   assign idle_o = !p1_valid_q && !p2_valid_q && !p3_busy && !rot_busy && ops_empty && !cap_release_o
+                && !charge_busy
                 && free_pipe_empty
                 && !tf_valid_q && write_idle && coal_idle && walk_idle;
 

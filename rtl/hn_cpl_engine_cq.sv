@@ -64,12 +64,12 @@ module hn_cpl_engine_cq
     output logic                 walk_match_o,
     output logic                 walk_flush_o,
 
-    // Parking cap
-    input  park_cap_cfg_t              park_cap_cfg_i,
-    input  logic                       park_cap_cfg_valid_i,
-    output logic                       park_cap_cfg_ready_o,
-    output logic          [NUM_VQ-1:0] cq_capped_o,
-    output logic                       cap_release_o
+    // Charge changes of P2
+    output logic      charge_dec_o,
+    output logic      charge_recap_o,
+    output logic      charge_create_o,
+    output func_t     charge_func_o,
+    input  park_cnt_t charge_i
 );
 
   localparam int unsigned FIDX_W = $clog2(NUM_FUNC);
@@ -83,11 +83,11 @@ module hn_cpl_engine_cq
   // head of a list after a pop comes from the link RAM one cycle later and is
   // forwarded to P0 and P2 in that cycle.
 
-  logic                     cq_valid_q   [  NUM_VQ];
-  func_t                    cq_func_q    [  NUM_VQ];
-  logic                     cq_admin_q   [  NUM_VQ];
-  logic                     wl_valid_q   [  NUM_VQ];
-  tag_t                     wl_head_q    [  NUM_VQ];
+  logic                     cq_valid_q   [NUM_VQ];
+  func_t                    cq_func_q    [NUM_VQ];
+  logic                     cq_admin_q   [NUM_VQ];
+  logic                     wl_valid_q   [NUM_VQ];
+  tag_t                     wl_head_q    [NUM_VQ];
 
   logic                     p3_head_we_q;
   slot_t                    p3_cq_q;
@@ -106,13 +106,6 @@ module hn_cpl_engine_cq
   slot_t                    fwd_cq_q;
   cpl_cq_row_t              fwd_row_q;
 
-  park_cnt_t                park_cap_q   [NUM_FUNC];
-  logic        [NUM_VQ-1:0] capped_q;
-  logic                     cnt_up;
-  logic                     cnt_down;
-  park_cnt_t                cnt_new;
-  park_cnt_t                cap2;
-  logic                     cap_next;
 
   // ==========================================================================
   // P0 snapshot and walk lookup
@@ -131,8 +124,8 @@ module hn_cpl_engine_cq
   assign ops_snap_tag_o = (p3_head_we_q && (p3_cq_q == ops_cq_i)) ? link_rdata : wl_head_q[co];
 
   assign cw = walk_cq_i[SIDX_W-1:0];
-  assign walk_flush_o = walk_mask_i[cq_func_q[cw][FIDX_W-1:0]];
-  assign walk_match_o = cq_valid_q[cw] && wl_valid_q[cw]
+  assign walk_flush_o = walk_mask_i[cq_func_q[cw][FIDX_W-1:0]] && wl_valid_q[cw];
+  assign walk_match_o = cq_valid_q[cw]
                       && (walk_flush_o || walk_recap_mask_i[cq_func_q[cw][FIDX_W-1:0]]);
 
   // ==========================================================================
@@ -293,7 +286,7 @@ module hn_cpl_engine_cq
           end
         end
 
-        // A new cap is applied to the CQ's count as it stands
+        // A new cap in force is applied to the CQ's charge as it stands
         CPL_OP_RECAP: do_recap = s_valid;
 
         CPL_OP_QEVT: begin
@@ -401,14 +394,7 @@ module hn_cpl_engine_cq
     if (clr_rel_pend) begin
       row_next.rel_pend = 1'b0;
     end
-    if (cnt_up) begin
-      row_next.park_cnt = p2_row_q.park_cnt + 1'b1;
-    end
-    if (cnt_down) begin
-      row_next.park_cnt = p2_row_q.park_cnt - 1'b1;
-    end
     if (do_create) begin
-      row_next.park_cnt = '0;
       row_next.head     = '0;
       row_next.tail     = '0;
       row_next.phase    = 1'b1;
@@ -417,68 +403,19 @@ module hn_cpl_engine_cq
   end
 
   assign row_we = do_post || set_head || do_park || do_append || set_rel_pend || clr_rel_pend
-                || cnt_down || do_create;
+                || do_create;
 
   // ==========================================================================
-  // Parking cap
+  // Charge
   // ==========================================================================
-  // The capped flag is decided again at every change of the parked count,
-  // with the cap the function has at that time. A rotation that links a CQE
-  // at the tail again leaves the count alone.
+  // A completion that is not parked leaves the charge of its CQ, and so does
+  // every CQE that leaves the wait list, unless a rotation links it again.
 
-  localparam park_cnt_t PARK_CAP_RESET = park_cnt_t'(NUM_TAGS / 4);
-
-  assign cnt_up               = do_park;
-  assign cnt_down             = do_pop && !do_append;
-  assign cnt_new              = row_next.park_cnt;
-  assign cap2                 = park_cap_q[cq_func_q[c2][FIDX_W-1:0]];
-  assign cap_next             = (cap2 != '0) && (cnt_new >= cap2);
-
-  assign park_cap_cfg_ready_o = 1'b1;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      for (int f = 0; f < NUM_FUNC; f++) begin
-        park_cap_q[f] <= PARK_CAP_RESET;
-      end
-      capped_q <= '0;
-    end else begin
-      if (park_cap_cfg_valid_i) begin
-        park_cap_q[park_cap_cfg_i.func[FIDX_W-1:0]] <= park_cap_cfg_i.cap;
-      end
-      if (cnt_up || cnt_down || do_recap) begin
-        capped_q[c2] <= cap_next;
-      end
-      if (do_create || do_delete_cq) begin
-        capped_q[c2] <= 1'b0;
-      end
-      if (do_clear) begin
-        for (int c = 0; c < NUM_VQ; c++) begin
-          if (cq_func_q[c] == p2_i.qevt.func) begin
-            capped_q[c] <= 1'b0;
-          end
-        end
-      end
-    end
-  end
-
-  assign cq_capped_o = capped_q;
-
-  // The arbiter looks for held SQs after every flag that clears. The pulse
-  // leaves a register, a cycle after the flag, to keep the fence input off
-  // the output port.
-  logic cap_release_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      cap_release_q <= 1'b0;
-    end else begin
-      cap_release_q <= capped_q[c2] && (((cnt_up || cnt_down || do_recap) && !cap_next)
-                                      || do_create || do_delete_cq);
-    end
-  end
-
-  assign cap_release_o = cap_release_q;
+  assign charge_dec_o    = (p2_valid_i && (p2_i.op == CPL_OP_CPL) && !do_park)
+                         || (do_pop && !do_append);
+  assign charge_recap_o = do_recap;
+  assign charge_create_o = do_create;
+  assign charge_func_o = do_create ? p2_i.qevt.func : cq_func_q[c2];
 
   // Park entry and link writes
   assign park_we_o = do_park;
@@ -501,7 +438,7 @@ module hn_cpl_engine_cq
   // narrower than a slot in the small build
   logic unused_bits;
 
-  assign unused_bits = ^{p2_park_i.sq_slot, p2_park_i.epoch, walk_cq_i, park_cap_cfg_i.func, p0_cq_i};
+  assign unused_bits = ^{p2_park_i.sq_slot, p2_park_i.epoch, walk_cq_i, p0_cq_i};
 
   hn_ram_1r1w #(
       .DEPTH(NUM_TAGS),
@@ -669,8 +606,6 @@ module hn_cpl_engine_cq
   `HN_COVER(c_rotate_keep, do_append)
   `HN_COVER(c_park, do_park)
   `HN_COVER(c_release, post_parked)
-  `HN_COVER(c_cap_reached, cnt_up && (cap2 != '0) && (cnt_new == cap2))
-  `HN_COVER(c_cap_left, cnt_down && (cap2 != '0) && (cnt_new == cap2 - 1'b1))
 
 
 `ifndef SYNTHESIS
@@ -716,8 +651,8 @@ module hn_cpl_engine_cq
   `HN_ASSERT(a_pop_parked, do_pop |-> shadow_parked_q[s_wl_head[TIDX_W-1:0]])
   `HN_ASSERT(a_free_not_parked, (do_free && !do_pop) |-> !shadow_parked_q[p2_i.cpl.tag[TIDX_W-1:0]])
   `HN_ASSERT(a_wait_count, p2_valid_i |-> (wl_valid_q[c2] == (shadow_count_q[c2] != 0)))
-  `HN_ASSERT(a_park_count,
-             (p2_valid_i && s_valid) |-> (32'(p2_row_q.park_cnt) == shadow_count_q[c2]))
+  // Parked CQEs are part of the charge
+  `HN_ASSERT(a_park_charged, (p2_valid_i && s_valid) |-> (shadow_count_q[c2] <= 32'(charge_i)))
   `HN_ASSERT(
       a_single_entry,
       (p2_valid_i && wl_valid_q[c2] && (shadow_count_q[c2] == 1)) |-> (s_wl_head == s_wl_tail))

@@ -263,8 +263,12 @@ module hn_nvme_fe
   logic                               arb_rsv_valid;
   logic                               arb_rsv_ready;
   tag_rsv_t                           fetch_rel;
+  cq_ref_t                            fetch_rel_cq;
   logic                               fetch_rel_valid;
   logic                               fetch_rel_ready;
+  cq_charge_t                         cq_charge;
+  logic                               cq_charge_valid;
+  logic                               cq_charge_ready;
   sqe_land_t                          sqe_land;
   logic                               sqe_land_valid;
   logic                               sqe_land_ready;
@@ -337,8 +341,8 @@ module hn_nvme_fe
   park_cap_cfg_t                      park_cap_cfg;
   logic                               park_cap_cfg_valid;
   logic                               park_cap_cfg_ready;
-  slot_t         [NUM_VQ-1:0]         sq_cq;
-  logic          [NUM_VQ-1:0]         cq_capped;
+  cq_ref_t       [NUM_VQ-1:0]         sq_cq;
+  cq_room_t      [NUM_VQ-1:0]         cq_room;
   logic                               cap_release;
   logic                               cap_wake_q;
   coal_vec_cfg_t                      coal_vec_cfg;
@@ -455,6 +459,7 @@ module hn_nvme_fe
   logic arb_cfg_ready_u;
   logic grant_valid_u;
   logic arb_rsv_valid_u;
+  logic cq_charge_valid_u;
   logic unlinked_valid_u;
   logic fetch_ar_valid_u;
   logic fetch_r_ready_u;
@@ -468,6 +473,7 @@ module hn_nvme_fe
   assign arb_cfg_ready     = arb_cfg_ready_u & en_fetch;
   assign grant_valid       = grant_valid_u;
   assign arb_rsv_valid     = arb_rsv_valid_u & en_fetch;
+  assign cq_charge_valid   = cq_charge_valid_u & en_fetch;
   assign unlinked_valid    = unlinked_valid_u & en_fetch;
   assign fetch_ar_valid    = fetch_ar_valid_u & en_fetch;
   assign fetch_r_ready     = fetch_r_ready_u & en_fetch;
@@ -509,7 +515,8 @@ module hn_nvme_fe
 
   assign sqe_land_ready    = sqe_land_ready_u & en_trk;
   assign arb_rsv_ready     = arb_rsv_ready_u & en_trk;
-  assign fetch_rel_ready   = fetch_rel_ready_u & en_trk;
+  // The tracker and the completion engine take a given-back reservation together
+  assign fetch_rel_ready   = fetch_rel_ready_u & en_trk & en_cpl;
   assign be_cmd_valid_o    = be_cmd_valid_u & en_trk;
   assign be_cpl_ready_o    = be_cpl_ready_u & en_trk & out_of_reset_q;
   assign be_abort_valid_o  = be_abort_valid_u & en_trk;
@@ -520,7 +527,8 @@ module hn_nvme_fe
   assign evt_ack_ready     = evt_ack_ready_u & en_trk;
   assign gen_chk_ready     = gen_chk_ready_u & en_trk;
   assign gen_chk_rsp_valid = gen_chk_rsp_valid_u & en_trk;
-  assign tag_cfg_ready     = tag_cfg_ready_u & en_trk;
+  // The completion engine takes a tag limit with the tracker, for the cap in force
+  assign tag_cfg_ready     = tag_cfg_ready_u & en_trk & en_cpl;
   assign prp_ctx_valid     = prp_ctx_valid_u & en_trk;
   assign chunk_start_ready = chunk_start_ready_u & en_trk;
   assign chunk_done_ready  = chunk_done_ready_u & en_trk;
@@ -587,6 +595,7 @@ module hn_nvme_fe
   logic vec_valid_u;
   logic coal_cfg_ready_u;
   logic park_cap_cfg_ready_u;
+  logic cq_charge_ready_u;
   logic coal_vec_cfg_ready_u;
   logic fatal_cpl_valid_u;
   logic evt_cpl_valid_u;
@@ -602,6 +611,7 @@ module hn_nvme_fe
   assign vec_valid          = vec_valid_u & en_cpl;
   assign coal_cfg_ready     = coal_cfg_ready_u & en_cpl;
   assign park_cap_cfg_ready = park_cap_cfg_ready_u & en_cpl;
+  assign cq_charge_ready    = cq_charge_ready_u & en_cpl;
   assign coal_vec_cfg_ready = coal_vec_cfg_ready_u & en_cpl;
   assign fatal_cpl_valid    = fatal_cpl_valid_u & en_cpl;
   assign evt_valid[EVT_CPL] = evt_cpl_valid_u & en_cpl;
@@ -663,6 +673,7 @@ module hn_nvme_fe
                                | any_fence;
   assign unit_wake[UNIT_CPL]   = cpl_req_valid_u | cq_head_valid | qevt_valid
                                | coal_cfg_valid | coal_vec_cfg_valid | park_cap_cfg_valid
+                               | cq_charge_valid_u | fetch_rel_valid_u | tag_cfg_valid
                                | cpl_b_valid | any_fence;
   assign unit_wake[UNIT_MSIX]  = msix_bar_req_valid | vi_init_valid | msix_reset_valid
                                | vec_valid_u | msix_cfg_change | any_fence;
@@ -1092,10 +1103,13 @@ module hn_nvme_fe
     .rsv_o          (arb_rsv),
     .rsv_valid_o    (arb_rsv_valid_u),
     .rsv_ready_i    (arb_rsv_ready),
+    .charge_o       (cq_charge),
+    .charge_valid_o (cq_charge_valid_u),
+    .charge_ready_i (cq_charge_ready),
     .unlinked_slot_o(unlinked_slot),
     .unlinked_valid_o(unlinked_valid_u),
     .sq_cq_i         (sq_cq),
-    .cq_capped_i     (cq_capped),
+    .cq_room_i       (cq_room),
     .cap_wake_i      (cap_wake_q & en_fetch),
     .idle_o         (arb_idle)
   );
@@ -1125,6 +1139,7 @@ module hn_nvme_fe
     .sqe_valid_o    (sqe_land_valid_u),
     .sqe_ready_i    (sqe_land_ready),
     .rsv_rel_o      (fetch_rel),
+    .rsv_rel_cq_o   (fetch_rel_cq),
     .rsv_rel_valid_o(fetch_rel_valid_u),
     .rsv_rel_ready_i(fetch_rel_ready),
     .chead_rd_slot_i(chead_rd_slot),
@@ -1336,11 +1351,19 @@ module hn_nvme_fe
     .coal_cfg_i          (coal_cfg),
     .coal_cfg_valid_i    (coal_cfg_valid),
     .coal_cfg_ready_o    (coal_cfg_ready_u),
+    .charge_i            (cq_charge),
+    .charge_valid_i      (cq_charge_valid),
+    .charge_ready_o      (cq_charge_ready_u),
+    .rsv_rel_i           (fetch_rel),
+    .rsv_rel_cq_i        (fetch_rel_cq),
+    .rsv_rel_valid_i     (fetch_rel_valid & fetch_rel_ready),
+    .tag_cfg_i           (tag_cfg),
+    .tag_cfg_valid_i     (tag_cfg_valid & tag_cfg_ready),
     .park_cap_cfg_i      (park_cap_cfg),
     .park_cap_cfg_valid_i(park_cap_cfg_valid),
     .park_cap_cfg_ready_o(park_cap_cfg_ready_u),
     .sq_cq_o             (sq_cq),
-    .cq_capped_o         (cq_capped),
+    .cq_room_o           (cq_room),
     .cap_release_o       (cap_release),
     .coal_vec_cfg_i      (coal_vec_cfg),
     .coal_vec_cfg_valid_i(coal_vec_cfg_valid),

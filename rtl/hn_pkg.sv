@@ -337,13 +337,34 @@ package hn_pkg;
   // Arbitration and fetch
   // ==========================================================================
 
+  // A CQ slot and the generation of the CQ created in it
+  localparam int unsigned CQ_GEN_W = 2;
+
+  typedef logic [CQ_GEN_W-1:0] cq_gen_t;
+
+  typedef struct packed {
+    slot_t   slot;
+    cq_gen_t gen;
+  } cq_ref_t;
+
   typedef struct packed {
     slot_t       slot;
     func_t       func;
     qid_t        qid;
+    cq_ref_t     cq;
     qptr_t       head;
     logic [3:0]  count;  // 1 to MAX_BURST_SQE
   } grant_t;
+
+  // Commands granted into one CQ, for its charge
+  typedef struct packed {
+    slot_t      cq;
+    func_t      func;
+    logic [3:0] count;
+  } cq_charge_t;
+
+  // SQEs a grant of an I/O SQ may still take, 0 while its CQ is capped
+  typedef logic [3:0] cq_room_t;
 
   typedef struct packed {
     func_t      func;
@@ -619,7 +640,7 @@ package hn_pkg;
     slot_t   cq;
   } cpl_ops_t;
 
-  // Parked CQEs of one CQ, up to every tag of the block
+  // Charge of one CQ and parking cap, up to every tag of the block
   localparam int unsigned PARK_CNT_W = TAG_W + 1;
 
   typedef logic [PARK_CNT_W-1:0] park_cnt_t;
@@ -630,7 +651,6 @@ package hn_pkg;
     logic      phase;
     tag_t      wl_tail;
     logic      rel_pend;
-    park_cnt_t park_cnt;
   } cpl_cq_row_t;
 
   typedef struct packed {

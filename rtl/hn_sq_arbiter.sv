@@ -35,21 +35,24 @@ module hn_sq_arbiter
     output logic     arb_cfg_ready_o,
 
     // Grants and tag reservations
-    output grant_t   grant_o,
-    output logic     grant_valid_o,
-    input  logic     grant_ready_i,
-    output tag_rsv_t rsv_o,
-    output logic     rsv_valid_o,
-    input  logic     rsv_ready_i,
+    output grant_t     grant_o,
+    output logic       grant_valid_o,
+    input  logic       grant_ready_i,
+    output tag_rsv_t   rsv_o,
+    output logic       rsv_valid_o,
+    input  logic       rsv_ready_i,
+    output cq_charge_t charge_o,
+    output logic       charge_valid_o,
+    input  logic       charge_ready_i,
 
     // A deleted SQ has left its ready list
     output slot_t unlinked_slot_o,
     output logic  unlinked_valid_o,
 
-    // CQ of every SQ and CQs at their parking cap
-    input slot_t [NUM_VQ-1:0] sq_cq_i,
-    input logic  [NUM_VQ-1:0] cq_capped_i,
-    input logic               cap_wake_i,
+    // CQ of every SQ and room of every CQ under its parking cap
+    input cq_ref_t  [NUM_VQ-1:0] sq_cq_i,
+    input cq_room_t [NUM_VQ-1:0] cq_room_i,
+    input logic                  cap_wake_i,
 
     output logic idle_o
 );
@@ -174,7 +177,8 @@ module hn_sq_arbiter
   logic                                               held_next;
   logic                                               held_fwd_data_q;
   logic                                               s2_return;
-  vqidx_t                                             cq2_q;
+  cq_ref_t                                            cq2_q;
+  cq_room_t                                           room2;
   logic                                               ret_valid_q;
   slot_t                                              ret_slot_q;
   logic                                               ret_take;
@@ -220,25 +224,27 @@ module hn_sq_arbiter
   // Function and class selection
   // ==========================================================================
 
-  logic                         op2_valid_q;
-  op_t                          op2_q;
-  logic                         pop_valid;
-  fidx_t                        pop_func;
-  logic     [         2:0]      pop_cls_raw;
-  cls_e                         pop_cls;
-  logic                         pop_drain;
-  logic                         pop_go;
-  logic     [NUM_FUNC-1:0][2:0] burst;
-  logic                         sel_idle;
-  logic                         grant_load;
-  logic                         debit_valid_q;
-  fidx_t                        debit_func_q;
-  logic     [         3:0]      debit_count_q;
-  logic                         s2_no_grant;
-  logic                         grant_valid_q;
-  grant_t                       grant_q;
-  logic                         rsv_valid_q;
-  tag_rsv_t                     rsv_q;
+  logic                           op2_valid_q;
+  op_t                            op2_q;
+  logic                           pop_valid;
+  fidx_t                          pop_func;
+  logic       [         2:0]      pop_cls_raw;
+  cls_e                           pop_cls;
+  logic                           pop_drain;
+  logic                           pop_go;
+  logic       [NUM_FUNC-1:0][2:0] burst;
+  logic                           sel_idle;
+  logic                           grant_load;
+  logic                           debit_valid_q;
+  fidx_t                          debit_func_q;
+  logic       [         3:0]      debit_count_q;
+  logic                           s2_no_grant;
+  logic                           grant_valid_q;
+  grant_t                         grant_q;
+  logic                           rsv_valid_q;
+  tag_rsv_t                       rsv_q;
+  logic                           charge_valid_q;
+  cq_charge_t                     charge_q;
 
   assign pop_cls = cls_e'(pop_cls_raw);
 
@@ -316,7 +322,10 @@ module hn_sq_arbiter
   fidx_t     s2_lfunc;
   cls_e      s2_lcls;
 
+  // A pop waits for the charge of the last grant to be taken, so its CQ's
+  // room includes that grant when the pop reaches stage two
   assign out_free  = (!grant_valid_q || grant_ready_i) && (!rsv_valid_q || rsv_ready_i)
+                  && (!charge_valid_q || charge_ready_i)
                   && !(op2_valid_q && op2_q.kind == OP_POP);
 
   // A tail event in stage two may push its slot onto the empty list that a
@@ -441,7 +450,7 @@ module hn_sq_arbiter
         op2_q   <= op;
         flag2_q <= s1_flag;
         held2_q <= s1_held;
-        cq2_q   <= vqidx_t'(sq_cq_i[rd_addr]);
+        cq2_q   <= sq_cq_i[rd_addr];
       end
       flag_fwd_q <= s2_writes && (s2_slot == rd_addr);
       flag_clear_q <= s2_clear;
@@ -480,6 +489,7 @@ module hn_sq_arbiter
   logic   [QPTR_W:0] lin_avail;
   logic   [     6:0] to_page;
   logic   [     3:0] burst_lim;
+  logic              io_cls;
   logic   [     3:0] count;
   logic   [QPTR_W:0] head_sum;
   qptr_t             new_head;
@@ -539,8 +549,10 @@ module hn_sq_arbiter
               : {1'b0, s2_row.qsize} + 1'b1 - {1'b0, s_state.head};
     to_page = 7'd64 - {1'b0, s_state.head[5:0]};
     burst_lim = (burst[op2_q.func] >= 3'd3) ? 4'(MAX_BURST_SQE) : 4'(1 << burst[op2_q.func]);
-    if (op2_q.cls == CLS_ADMIN) begin
+    if (!io_cls) begin
       burst_lim = 4'd1;
+    end else if (room2 < burst_lim) begin
+      burst_lim = room2;
     end
     count = burst_lim;
     if (lin_avail < (QPTR_W + 1)'(count)) begin
@@ -555,11 +567,14 @@ module hn_sq_arbiter
 
   assign room = (op2_q.cls == CLS_ADMIN) ? func_admin_room_i[op2_q.func] : func_room_i[op2_q.func];
 
+  // Room of the SQ's CQ under its parking cap, read as the slot RAM is
+  assign io_cls = (op2_q.cls != CLS_ADMIN);
+  assign room2 = cq_room_i[vqidx_t'(cq2_q.slot)];
+
   always_comb begin
     pop_discard = s2_pop && list_valid
                && (s_state.dead || !s_state.valid || s_state.func != op2_q.func);
-    pop_hold    = s2_pop && list_valid && !pop_discard && (op2_q.cls != CLS_ADMIN)
-               && cq_capped_i[cq2_q];
+    pop_hold = s2_pop && list_valid && !pop_discard && io_cls && (room2 == '0);
     pop_grant   = s2_pop && list_valid && !pop_discard && !op2_q.drain
                && func_fetch_en_i[op2_q.func] && room && (count != '0) && !pop_hold;
     pop_rotate  = s2_pop && list_valid && !pop_discard && !pop_hold
@@ -720,7 +735,8 @@ module hn_sq_arbiter
   logic                  ret_found;
   logic   [  VQ_IDX_W:0] ret_pass_q;
 
-  assign ret_found = ret_seen_q && held_q[vqidx_t'(ret_seen_slot_q)] && !cq_capped_i[ret_seen_cq_q];
+  assign ret_found = ret_seen_q && held_q[vqidx_t'(ret_seen_slot_q)]
+                   && (cq_room_i[ret_seen_cq_q] != '0);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -759,7 +775,7 @@ module hn_sq_arbiter
       if (!ret_valid_q && (ret_pass_q != '0)) begin
         ret_seen_q      <= held_q[ret_ptr_q];
         ret_seen_slot_q <= slot_t'(ret_ptr_q);
-        ret_seen_cq_q   <= vqidx_t'(sq_cq_i[ret_ptr_q]);
+        ret_seen_cq_q   <= vqidx_t'(sq_cq_i[ret_ptr_q].slot);
         ret_ptr_q       <= (ret_ptr_q == VQ_IDX_W'(NUM_VQ - 1)) ? '0 : ret_ptr_q + 1'b1;
         if (ret_found) begin
           ret_valid_q <= 1'b1;
@@ -812,20 +828,23 @@ module hn_sq_arbiter
   assign unlinked_slot_o  = unl_slot_q;
 
   // ==========================================================================
-  // Grant and reservation outputs
+  // Grant, reservation and charge outputs
   // ==========================================================================
   // The credit of a grant is taken a cycle after the grant, off the pop
   // stage's long path. The function stays held meanwhile.
 
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      grant_valid_q <= 1'b0;
-      grant_q       <= '0;
-      rsv_valid_q   <= 1'b0;
-      rsv_q         <= '0;
-      debit_valid_q <= 1'b0;
-      debit_func_q  <= '0;
-      debit_count_q <= '0;
+      grant_valid_q  <= 1'b0;
+      grant_q        <= '0;
+      rsv_valid_q    <= 1'b0;
+      rsv_q          <= '0;
+      debit_valid_q  <= 1'b0;
+      debit_func_q   <= '0;
+      debit_count_q  <= '0;
+      charge_valid_q <= 1'b0;
+      charge_q       <= '0;
     end else begin
       debit_valid_q <= grant_load;
       debit_func_q  <= op2_q.func;
@@ -835,18 +854,26 @@ module hn_sq_arbiter
         grant_q.slot      <= op2_q.slot;
         grant_q.func      <= func_t'(op2_q.func);
         grant_q.qid       <= s2_row.qid;
+        grant_q.cq        <= cq2_q;
         grant_q.head      <= s_state.head;
         grant_q.count     <= count;
         rsv_valid_q       <= 1'b1;
         rsv_q.func        <= func_t'(op2_q.func);
         rsv_q.release_rsv <= 1'b0;
         rsv_q.count       <= count;
+        charge_valid_q    <= 1'b1;
+        charge_q.cq       <= cq2_q.slot;
+        charge_q.func     <= func_t'(op2_q.func);
+        charge_q.count    <= count;
       end else begin
         if (grant_ready_i) begin
           grant_valid_q <= 1'b0;
         end
         if (rsv_ready_i) begin
           rsv_valid_q <= 1'b0;
+        end
+        if (charge_ready_i) begin
+          charge_valid_q <= 1'b0;
         end
       end
     end
@@ -856,6 +883,8 @@ module hn_sq_arbiter
   assign grant_valid_o = grant_valid_q;
   assign rsv_o = rsv_q;
   assign rsv_valid_o = rsv_valid_q;
+  assign charge_o = charge_q;
+  assign charge_valid_o = charge_valid_q;
 
   // ==========================================================================
   // Idle
@@ -866,7 +895,7 @@ module hn_sq_arbiter
 
   assign idle_o = !(|lvalid_q) && (tfifo_cnt_q == '0) && !op2_valid_q && sel_idle
                && !grant_valid_q && !rsv_valid_q && !unl_valid_q && !(|unl_pend_q)
-               && !debit_valid_q && (ret_pass_q == '0) && !ret_valid_q;
+               && !debit_valid_q && (ret_pass_q == '0) && !ret_valid_q && !charge_valid_q;
 
   // ==========================================================================
   // Assertions
@@ -884,6 +913,7 @@ module hn_sq_arbiter
   /* verilator lint_off SYNCASYNCNET */
   `HN_ASSERT_HANDSHAKE(a_grant_hs, grant_valid_o, grant_ready_i, grant_o)
   `HN_ASSERT_HANDSHAKE(a_rsv_hs, rsv_valid_o, rsv_ready_i, rsv_o)
+  `HN_ASSERT_HANDSHAKE(a_charge_hs, charge_valid_o, charge_ready_i, charge_o)
   `HN_ASSERT_KNOWN(a_grant_valid_known, grant_valid_o)
   `HN_ASSERT_KNOWN(a_rsv_valid_known, rsv_valid_o)
   `HN_ASSERT_KNOWN(a_unlinked_known, unlinked_valid_o)
@@ -898,7 +928,10 @@ module hn_sq_arbiter
   `HN_ASSERT(a_grant_wrap, grant_load |-> head_sum <= {1'b0, s2_row.qsize} + 1'b1)
   `HN_ASSERT(a_grant_avail, grant_load |-> s_state.tail != s_state.head)
   `HN_ASSERT(a_grant_enabled, grant_load |-> func_fetch_en_i[op2_q.func])
-  `HN_ASSERT(a_grant_free, grant_load |-> !grant_valid_q && !rsv_valid_q)
+  `HN_ASSERT(a_grant_free, grant_load |-> !grant_valid_q && !rsv_valid_q && !charge_valid_q)
+
+  // An I/O grant never passes the room of its CQ
+  `HN_ASSERT(a_grant_room, grant_load && io_cls |-> count <= room2)
 
   // One pop in flight, the popped slot is the list head, one list per slot
   `HN_ASSERT(a_one_pop, pop_go |-> !(op2_valid_q && op2_q.kind == OP_POP))
@@ -924,5 +957,6 @@ module hn_sq_arbiter
   `HN_COVER(c_row_fwd, row_fwd_q && op2_valid_q)
   `HN_COVER(c_pop_hold, pop_hold)
   `HN_COVER(c_return_push, push_return)
+  `HN_COVER(c_grant_room, grant_load && io_cls && (count == room2) && (room2 < 4'(MAX_BURST_SQE)))
 
 endmodule

@@ -37,6 +37,7 @@ module hn_sq_fetch
     output logic      sqe_valid_o,
     input  logic      sqe_ready_i,
     output tag_rsv_t  rsv_rel_o,
+    output cq_ref_t   rsv_rel_cq_o,
     output logic      rsv_rel_valid_o,
     input  logic      rsv_rel_ready_i,
 
@@ -83,6 +84,7 @@ module hn_sq_fetch
     slot_t      sq;
     func_t      func;
     qid_t       qid;
+    cq_ref_t    cq;
     qptr_t      head;
     qptr_t      next_head;
     logic [3:0] count;
@@ -373,6 +375,11 @@ module hn_sq_fetch
 
   assign hand_pick = !hand_active_q && (|hand_elig);
   assign hand_info = info_q[hand_idx_q];
+
+  // The CQ of a grant is only given back with a release
+  logic unused_hand_cq;
+
+  assign unused_hand_cq = ^hand_info.cq;
   assign out_free = !sqe_valid_q || sqe_ready_i;
 
   // Fence, stale slot and error are checked before each SQE
@@ -454,6 +461,7 @@ module hn_sq_fetch
   logic                       evt_load;
   logic                       rel_valid_q;
   tag_rsv_t                   rel_q;
+  cq_ref_t                    rel_cq_q;
   logic                       evt_valid_q;
   fw_evt_t                    evt_q;
   logic                       fatal_q;
@@ -482,6 +490,7 @@ module hn_sq_fetch
     if (!rst_ni) begin
       rel_valid_q  <= 1'b0;
       rel_q        <= '0;
+      rel_cq_q     <= '0;
       evt_valid_q  <= 1'b0;
       evt_q        <= '0;
       fatal_q      <= 1'b0;
@@ -492,6 +501,7 @@ module hn_sq_fetch
         rel_q.func        <= info_q[rel_idx].func;
         rel_q.release_rsv <= 1'b1;
         rel_q.count       <= rel_count_q[rel_idx];
+        rel_cq_q          <= info_q[rel_idx].cq;
       end else if (rsv_rel_ready_i) begin
         rel_valid_q <= 1'b0;
       end
@@ -510,6 +520,7 @@ module hn_sq_fetch
   end
 
   assign rsv_rel_o       = rel_q;
+  assign rsv_rel_cq_o    = rel_cq_q;
   assign rsv_rel_valid_o = rel_valid_q;
   assign evt_o           = evt_q;
   assign evt_valid_o     = evt_valid_q;
@@ -601,6 +612,7 @@ module hn_sq_fetch
         info_q[alloc_idx].sq    <= grant_i.slot;
         info_q[alloc_idx].func  <= grant_i.func;
         info_q[alloc_idx].qid   <= grant_i.qid;
+        info_q[alloc_idx].cq    <= grant_i.cq;
         info_q[alloc_idx].head  <= grant_i.head;
         info_q[alloc_idx].count <= grant_i.count;
         beats_q[alloc_idx]      <= '0;

@@ -390,8 +390,13 @@
     arb_burst_limit[h.func] = (value[2:0] >= 3) ? 8 : (1 << value[2:0]);
   endtask
 
-  // One CQ without interrupts and one SQ per entry of prios, SQ n at QPRIO prios[n-1]
+  // One CQ without interrupts and one SQ per entry of prios, SQ n at QPRIO prios[n-1].
+  // The shares of section 7.2 hold among SQs whose CQ is below its parking cap, and these
+  // SQs together keep more commands open than any cap, so the cap is turned off.
   task arb_queues(hn_tb_host h, int unsigned prios[$]);
+    fw.seq.get();
+    fw.park_cap(h.func, 0);
+    fw.seq.put();
     h.create_cq(1, 4096, 1, 0);
     foreach (prios[i]) begin
       h.create_sq(i + 1, ArbSqSize, 1, prios[i]);

@@ -9,6 +9,8 @@
       "top_park_cap_rate":   test_park_cap_rate();
       "top_park_cap_reap":   test_park_cap_reap();
       "top_park_cap_delete": test_park_cap_delete();
+      "top_park_cap_limit":  test_park_cap_limit();
+      "top_park_cap_three":  test_park_cap_three();
       "top_pf_many_queues":  test_pf_many_queues();
       default:               found = 1'b0;
     endcase
@@ -511,6 +513,7 @@
 
   localparam int unsigned ParkCap = 16;
   localparam int unsigned ParkTagLimit = 64;
+  localparam int unsigned ParkLowLimit = 48;
   localparam int unsigned ParkStuckSqs = 15;
   localparam int unsigned ParkStuckPerSq = 6;
   localparam int unsigned ParkFreeSq = 16;
@@ -580,14 +583,25 @@
     end
   endfunction
 
+  // Cap in force of section 6.3 of the specification for a parking cap and a tag limit.
+  // Only the reset cap follows the tag limit.
+  function automatic int unsigned park_cap_in_force(int unsigned cap, int unsigned limit);
+    int unsigned half;
+    half = (limit < 12) ? 1 : (limit - 10) / 2;
+    if (cap != cfg.num_tags / 4) return cap;
+    return (cap < half) ? cap : half;
+  endfunction
+
   // VF 1 with a tag limit of 64 and a parking cap of 16: CQ 1 of 16 entries shared by
   // SQs 1 to 15 is never reaped, and SQ 16 on CQ 2 runs at depth 16 throughout. The
-  // rate of SQ 16 is measured alone and then with CQ 1 stuck.
-  task park_setup();
+  // rate of SQ 16 is measured alone and then with CQ 1 stuck. With set_cap clear the
+  // parking cap keeps its reset value and the tag limit is tag_limit.
+  task park_setup(bit set_cap = 1'b1, int unsigned tag_limit = ParkTagLimit);
     bit          [31:0] value;
     int unsigned        dispatched;
     int unsigned        posted;
     int unsigned        dispatched_after;
+    int unsigned        cap;
     hn_tb_cmd           cmd;
     fw.assign_vf(1, ParkFreeSq + 1, 3);
     park_vf = host_of(1);
@@ -601,15 +615,19 @@
                  cfg.num_tags / 4
                  ));
     end
-    fw.wr(hn_regs_pkg::FW_PARK_CAP, ParkCap);
-    fw.rd(hn_regs_pkg::FW_PARK_CAP, value);
-    if (value[hn_regs_pkg::PARK_CAP_W-1:0] != ParkCap) begin
-      model.fail(
-          $sformatf(
-          "FW_PARK_CAP reads %0d after writing %0d", value[hn_regs_pkg::PARK_CAP_W-1:0], ParkCap));
+    if (set_cap) begin
+      fw.wr(hn_regs_pkg::FW_PARK_CAP, ParkCap);
+      fw.rd(hn_regs_pkg::FW_PARK_CAP, value);
+      if (value[hn_regs_pkg::PARK_CAP_W-1:0] != ParkCap) begin
+        model.fail(
+            $sformatf(
+            "FW_PARK_CAP reads %0d after writing %0d", value[hn_regs_pkg::PARK_CAP_W-1:0], ParkCap
+            ));
+      end
+      fw.wr(hn_regs_pkg::FW_CFG_APPLY, 32'h1 << hn_regs_pkg::APPLY_PARK_BIT);
     end
-    fw.wr(hn_regs_pkg::FW_CFG_APPLY, 32'h1 << hn_regs_pkg::APPLY_PARK_BIT);
-    set_tag_limit(1, ParkTagLimit);
+    cap = park_cap_in_force(set_cap ? ParkCap : cfg.num_tags / 4, tag_limit);
+    set_tag_limit(1, tag_limit);
     park_vf.create_cq(1, 16, 1, 1);
     for (int unsigned q = 1; q <= ParkStuckSqs; q++) park_vf.create_sq(q, 16, 1);
     park_vf.create_cq(2, 64, 2, 1);
@@ -645,18 +663,20 @@
     if (posted != 15) begin
       model.fail($sformatf("%0d CQEs written to a 16-entry CQ whose head never moved", posted));
     end
-    if (dispatched_after - posted < ParkCap) begin
+    // The host never reaped CQ 1, so every command of its SQs that was dispatched and
+    // not posted is parked and still charged to it
+    if (dispatched_after - posted < cap) begin
       model.fail($sformatf(
-                 "CQ 1 holds %0d parked CQEs, below its cap of %0d, with commands left",
+                 "CQ 1 holds %0d parked CQEs, below its cap in force of %0d, with commands left",
                  dispatched_after - posted,
-                 ParkCap
+                 cap
                  ));
     end
-    if (dispatched_after - posted > ParkTagLimit - hn_regs_pkg::ADMIN_TAG_RSV) begin
+    if (dispatched_after - posted > cap) begin
       model.fail($sformatf(
-                 "CQ 1 holds %0d parked CQEs, over the %0d I/O tags of VF 1",
+                 "CQ 1 holds %0d parked CQEs, over its cap in force of %0d",
                  dispatched_after - posted,
-                 ParkTagLimit - hn_regs_pkg::ADMIN_TAG_RSV
+                 cap
                  ));
     end
     if (dispatched_after != dispatched) begin
@@ -677,15 +697,111 @@
 
   task test_park_cap_rate();
     park_setup();
+    park_check_rate();
+    park_release();
+    park_stop_stream();
+  endtask
+
+  // The parking cap at its reset value and a tag limit below it: the cap in force is half
+  // of what the limit leaves for I/O grants, and it alone keeps SQ 16 running
+  task test_park_cap_limit();
+    park_setup(1'b0, ParkLowLimit);
+    park_check_rate();
+
+    // The admin queue runs while CQ 1 is capped
+    model.step = "Get Features with CQ 1 capped at the reset cap";
+    begin
+      hn_tb_cmd cmd;
+      cmd = park_vf.admin_cmd(8'h0a);
+      cmd.sqe_dw[10] = 8'h07;
+      park_vf.admin(cmd);
+    end
+    park_release();
+    park_stop_stream();
+  endtask
+
+  // VF 1 at the reset settings with three CQs of 16 entries that are never reaped, each
+  // with one SQ given more commands than the cap in force. Each CQ holds exactly the cap,
+  // and SQ 4 on a reaped CQ keeps at least half its rate alone (section 9.11).
+  task test_park_cap_three();
+    localparam int unsigned StuckCqs = 3;
+    localparam int unsigned PerCq = 300;
+    localparam int unsigned FreeSq = StuckCqs + 1;
+    hn_tb_cmd    stuck     [StuckCqs][$];
+    hn_tb_cmd    cmd;
+    int unsigned cap;
+    int unsigned dispatched;
+    int unsigned posted;
+    cap = park_cap_in_force(cfg.num_tags / 4, cfg.num_tags);
+    fw.assign_vf(1, FreeSq + 1, 2);
+    park_vf = host_of(1);
+    park_vf.enable();
+    for (int unsigned q = 1; q <= StuckCqs; q++) begin
+      park_vf.create_cq(q, 16, 1, 1);
+      park_vf.create_sq(q, 1024, q);
+      park_vf.hold_cq[q] = 1;
+    end
+    park_vf.create_cq(FreeSq, 64, 1, 1);
+    park_vf.create_sq(FreeSq, 32, FreeSq);
+
+    model.step = "SQ 4 alone";
+    fork
+      park_stream(park_vf, FreeSq, ParkFreeDepth);
+    join_none
+    repeat (3000) @(posedge vif.clk);
+    park_rate(park_rate_alone);
+
+    model.step = "three CQs stuck at the reset cap";
+    for (int unsigned n = 0; n < PerCq; n++) begin
+      for (int unsigned q = 1; q <= StuckCqs; q++) begin
+        cmd = park_vf.io_cmd(q, 8'h02, 512, PRP_SINGLE, 0);
+        park_vf.submit(cmd);
+        stuck[q-1].push_back(cmd);
+      end
+    end
+    repeat (30000) @(posedge vif.clk);
+    park_rate(park_rate_stuck);
+    for (int unsigned q = 1; q <= StuckCqs; q++) begin
+      dispatched = 0;
+      posted = 0;
+      foreach (stuck[q-1][i]) begin
+        if (stuck[q-1][i].dispatched) dispatched++;
+        if (stuck[q-1][i].completed) posted++;
+      end
+      $display("[%0d] %s: CQ %0d has %0d of %0d commands dispatched, %0d posted, %0d parked",
+               model.cycle, cfg.test_name, q, dispatched, PerCq, posted, dispatched - posted);
+      if (posted != 15) begin
+        model.fail($sformatf("%0d CQEs written to 16-entry CQ %0d whose head never moved", posted,
+                             q));
+      end
+      if (dispatched - posted != cap) begin
+        model.fail($sformatf("CQ %0d holds %0d parked CQEs, its cap in force is %0d", q,
+                             dispatched - posted, cap));
+      end
+    end
+    $display("[%0d] %s: SQ 4 completes %0.2f commands per 1000 cycles alone and %0.2f with three CQs stuck",
+             model.cycle, cfg.test_name, park_rate_alone, park_rate_stuck);
+    park_check_rate();
+
+    model.step = "stuck CQs reaped";
+    for (int unsigned q = 1; q <= StuckCqs; q++) begin
+      park_vf.hold_cq.delete(q);
+      park_vf.reg_wr(hn_regs_pkg::cq_head_db(q), park_vf.cqs[q].head);
+    end
+    for (int unsigned q = 1; q <= StuckCqs; q++) begin
+      foreach (stuck[q-1][i]) park_vf.wait_done(stuck[q-1][i]);
+    end
+    park_stop_stream();
+  endtask
+
+  task park_check_rate();
     if (park_rate_stuck < 0.5 * park_rate_alone) begin
       model.fail($sformatf(
-                 "SQ 16 completes %0.2f commands per 1000 cycles with CQ 1 stuck, under half its %0.2f alone",
+                 "the free SQ completes %0.2f commands per 1000 cycles beside stuck CQs, under half its %0.2f alone",
                  park_rate_stuck,
                  park_rate_alone
                  ));
     end
-    park_release();
-    park_stop_stream();
   endtask
 
   // Every parked CQE is posted once, in CQ 1's order, then SQs 1 to 15 run again

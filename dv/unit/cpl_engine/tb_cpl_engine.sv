@@ -69,7 +69,16 @@ module tb_cpl_engine;
   park_cap_cfg_t park_cap_cfg;
   logic park_cap_cfg_valid;
   logic park_cap_cfg_ready;
-  slot_t [NUM_VQ-1:0] sq_cq;
+  cq_charge_t charge;
+  logic charge_valid;
+  logic charge_ready;
+  tag_rsv_t rsv_rel;
+  cq_ref_t rsv_rel_cq;
+  logic rsv_rel_valid;
+  tag_cfg_t tag_cfg;
+  logic tag_cfg_valid;
+  cq_ref_t [NUM_VQ-1:0] sq_cq;
+  cq_room_t [NUM_VQ-1:0] cq_room;
   logic [NUM_VQ-1:0] cq_capped;
   logic cap_release;
   logic [NUM_VQ-1:0] cq_capped_last;
@@ -119,11 +128,19 @@ module tb_cpl_engine;
       .coal_vec_cfg_i      (coal_vec_cfg),
       .coal_vec_cfg_valid_i(coal_vec_cfg_valid),
       .coal_vec_cfg_ready_o(coal_vec_cfg_ready),
+      .charge_i            (charge),
+      .charge_valid_i      (charge_valid),
+      .charge_ready_o      (charge_ready),
+      .rsv_rel_i           (rsv_rel),
+      .rsv_rel_cq_i        (rsv_rel_cq),
+      .rsv_rel_valid_i     (rsv_rel_valid),
+      .tag_cfg_i           (tag_cfg),
+      .tag_cfg_valid_i     (tag_cfg_valid),
       .park_cap_cfg_i      (park_cap_cfg),
       .park_cap_cfg_valid_i(park_cap_cfg_valid),
       .park_cap_cfg_ready_o(park_cap_cfg_ready),
       .sq_cq_o             (sq_cq),
-      .cq_capped_o         (cq_capped),
+      .cq_room_o           (cq_room),
       .cap_release_o       (cap_release),
       .fatal_valid_o       (fatal_valid),
       .fatal_func_o        (fatal_func),
@@ -136,6 +153,10 @@ module tb_cpl_engine;
   initial begin
     clk = 1'b0;
     forever #1 clk = ~clk;
+  end
+
+  always_comb begin
+    for (int q = 0; q < NUM_VQ; q++) cq_capped[q] = (cq_room[q] == '0);
   end
 
   // ==========================================================================
@@ -222,6 +243,14 @@ module tb_cpl_engine;
   int evt_cqe_err_count;
   bit strict_vec;
 
+  // Charges: commands granted into each CQ and those that have left it, the
+  // generation of each CQ slot, and the settings that make the cap in force
+  int chg_in[NUM_VQ];
+  int chg_out[NUM_VQ];
+  int cq_gen_model[NUM_VQ];
+  int cap_model[NUM_FUNC];
+  int half_model[NUM_FUNC];
+
   // Entries known to be parked: the CQ was full for every entry up to this
   // count when the test stopped reaping
   int cq_parked_sure[NUM_VQ];
@@ -260,6 +289,19 @@ module tb_cpl_engine;
   // ==========================================================================
 
   cpl_req_t cpl_queue[$];
+  int cpl_need[$];
+  int charges_queued;
+  int charges_taken;
+
+  typedef struct {
+    cq_ref_t cq;
+    func_t func;
+    logic [3:0] count;
+  } rel_req_t;
+
+  cq_charge_t charge_queue[$];
+  rel_req_t rel_queue[$];
+  tag_cfg_t tag_cfg_queue[$];
   qevt_t qevt_queue[$];
   cq_head_evt_t head_queue[$];
   coal_cfg_t coal_queue[$];
@@ -274,12 +316,13 @@ module tb_cpl_engine;
     int q;
     if (tag_state[c.tag] != T_FREE) fail($sformatf("TB sent tag %0d twice", c.tag));
     outstanding++;
+    q = cq_of_sq(c.sq_slot);
+    tag_cq[c.tag] = slot_t'(q);
     if (c.drop || fence[c.func]) begin
       tag_state[c.tag] = T_DROP;
       drop_count++;
       return;
     end
-    q = cq_of_sq(c.sq_slot);
     begin
       cqe_exp_t e;
       e.tag = c.tag;
@@ -320,6 +363,9 @@ module tb_cpl_engine;
         cqs[e.slot].written = 0;
         cqs[e.slot].reaped = 0;
         cq_exp[e.slot].delete();
+        chg_in[e.slot] = 0;
+        chg_out[e.slot] = 0;
+        cq_gen_model[e.slot] = (cq_gen_model[e.slot] + 1) % (1 << CQ_GEN_W);
       end
       QEVT_DELETE_SQ: begin
         // Parked CQEs of the SQ are dropped and their tags freed
@@ -341,17 +387,21 @@ module tb_cpl_engine;
   always @(posedge clk) begin
     if (!rst_n) begin
       cpl_valid <= 1'b0;
+      charge_valid <= 1'b0;
+      rsv_rel_valid <= 1'b0;
+      tag_cfg_valid <= 1'b0;
       qevt_want <= 1'b0;
       cq_head_valid <= 1'b0;
       coal_cfg_valid <= 1'b0;
       coal_vec_cfg_valid <= 1'b0;
     end else begin
       if (cpl_valid && cpl_ready) begin
+        void'(cpl_need.pop_front());
         take_cpl(cpl_queue.pop_front());
         last_progress = cycle;
       end
       if (!cpl_valid || cpl_ready) begin
-        if (cpl_queue.size() > 0 && chance(pct_cpl_valid)) begin
+        if (cpl_queue.size() > 0 && charges_taken >= cpl_need[0] && chance(pct_cpl_valid)) begin
           cpl <= cpl_queue[0];
           cpl_valid <= 1'b1;
         end else begin
@@ -385,6 +435,43 @@ module tb_cpl_engine;
         end else begin
           cq_head_valid <= 1'b0;
         end
+      end
+
+      if (charge_valid && charge_ready) begin
+        cq_charge_t c;
+        c = charge_queue.pop_front();
+        chg_in[c.cq] += int'(c.count);
+        charges_taken++;
+      end
+      if (!charge_valid || charge_ready) begin
+        charge_valid <= charge_queue.size() > 0;
+        if (charge_queue.size() > 0) charge <= charge_queue[0];
+      end
+
+      // The top shows a release or a tag limit for the cycle of its handshake
+      if (rsv_rel_valid) begin
+        if (int'(rsv_rel_cq.gen) == cq_gen_model[rsv_rel_cq.slot]) begin
+          chg_out[rsv_rel_cq.slot] += int'(rsv_rel.count);
+        end
+        void'(rel_queue.pop_front());
+      end
+      rsv_rel_valid <= 1'b0;
+      if (!rsv_rel_valid && rel_queue.size() > 0) begin
+        rsv_rel.func <= rel_queue[0].func;
+        rsv_rel.release_rsv <= 1'b1;
+        rsv_rel.count <= rel_queue[0].count;
+        rsv_rel_cq <= rel_queue[0].cq;
+        rsv_rel_valid <= 1'b1;
+      end
+      if (tag_cfg_valid) begin
+        tag_cfg_t t;
+        t = tag_cfg_queue.pop_front();
+        half_model[t.func] = (t.limit < 12) ? 1 : (int'(t.limit) - 10) / 2;
+      end
+      tag_cfg_valid <= 1'b0;
+      if (!tag_cfg_valid && tag_cfg_queue.size() > 0) begin
+        tag_cfg <= tag_cfg_queue[0];
+        tag_cfg_valid <= 1'b1;
       end
 
       if (coal_cfg_valid && coal_cfg_ready) void'(coal_queue.pop_front());
@@ -589,6 +676,7 @@ module tb_cpl_engine;
         end else if (st == T_FREE) begin
           fail($sformatf("tag %0d freed twice or never sent", tag_free));
         end
+        if (st != T_FREE) chg_out[tag_cq[tag_free]]++;
         tag_state[tag_free] = T_FREE;
         tag_error[tag_free] = 1'b0;
         outstanding--;
@@ -724,8 +812,19 @@ module tb_cpl_engine;
     qevt_queue.push_back(e);
   endtask
 
-  // Waits for a free tag, so the driver never reuses a live one
-  task automatic send_cpl(int sq_slot, bit drop = 1'b0);
+  // Grant of count SQEs of an SQ into its CQ
+  task automatic send_charge(int cq_slot, int func, int count);
+    cq_charge_t c;
+    c.cq = slot_t'(cq_slot);
+    c.func = func_t'(func);
+    c.count = 4'(count);
+    charge_queue.push_back(c);
+    charges_queued++;
+  endtask
+
+  // Waits for a free tag, so the driver never reuses a live one. The grant
+  // of the command goes first unless the test granted it already.
+  task automatic send_cpl(int sq_slot, bit drop = 1'b0, bit granted = 1'b0);
     cpl_req_t c;
     int t;
     int tries;
@@ -751,7 +850,9 @@ module tb_cpl_engine;
     if (chance(50)) c.status = STATUS_OK;
     c.dw0  = $urandom;
     c.drop = drop;
+    if (!granted) send_charge(cq_of_sq(slot_t'(sq_slot)), int'(sqs[sq_slot].func), 1);
     cpl_queue.push_back(c);
+    cpl_need.push_back(charges_queued);
   endtask
 
   always @(posedge clk) begin
@@ -766,7 +867,8 @@ module tb_cpl_engine;
     int start;
     start = cycle;
     while (outstanding > 0 || cpl_queue.size() > 0 || qevt_queue.size() > 0 ||
-           head_queue.size() > 0 || cpl_valid || qevt_want) begin
+           head_queue.size() > 0 || cpl_valid || qevt_want || charge_queue.size() > 0 ||
+           rel_queue.size() > 0 || tag_cfg_queue.size() > 0) begin
       @(posedge clk);
     end
     wait_cycles(30);
@@ -946,19 +1048,80 @@ module tb_cpl_engine;
     wait_quiet("delete SQ");
   endtask
 
-  // Parking cap: the capped flag of one CQ follows its parked count
-  // The new cap reaches every CQ of the function within one walk of the CQs
+  // ==========================================================================
+  // Charges and parking cap
+  // ==========================================================================
+  // The room of every CQ follows its charge and the cap in force of its
+  // function. A new parking cap or tag limit reaches every CQ of the
+  // function within one walk of the CQs.
+
+  // Only the reset cap follows the tag limit
+  function automatic int cap_in_force(int f);
+    if (cap_model[f] != NUM_TAGS / 4) return cap_model[f];
+    return (cap_model[f] < half_model[f]) ? cap_model[f] : half_model[f];
+  endfunction
+
+  function automatic int charge_of(int q);
+    return chg_in[q] - chg_out[q];
+  endfunction
+
+  function automatic int room_model(int q);
+    int c;
+    int cap;
+    c = charge_of(q);
+    cap = cap_in_force(int'(cqs[q].func));
+    if (cap == 0) return MAX_BURST_SQE;
+    if (c >= cap) return 0;
+    return (cap - c > MAX_BURST_SQE) ? MAX_BURST_SQE : cap - c;
+  endfunction
+
   task automatic set_park_cap(int func, int cap);
     park_cap_cfg.func <= func_t'(func);
     park_cap_cfg.cap <= park_cnt_t'(cap);
     park_cap_cfg_valid <= 1'b1;
     do @(posedge clk); while (!park_cap_cfg_ready);
     park_cap_cfg_valid <= 1'b0;
+    cap_model[func] = cap;
     wait_cycles(NUM_VQ + 20);
   endtask
 
-  // A release pulse comes with every capped flag that clears, and a flag
-  // clears only with a pulse or a function clear
+  task automatic set_tag_limit(int func, int limit);
+    tag_cfg_t t;
+    t.func  = func_t'(func);
+    t.limit = 11'(limit);
+    tag_cfg_queue.push_back(t);
+    while (tag_cfg_queue.size() > 0) @(posedge clk);
+    wait_cycles(NUM_VQ + 20);
+  endtask
+
+  task automatic send_release(int cq_slot, int gen, int func, int count);
+    rel_req_t r;
+    r.cq.slot = slot_t'(cq_slot);
+    r.cq.gen = cq_gen_t'(gen);
+    r.func = func_t'(func);
+    r.count = 4'(count);
+    rel_queue.push_back(r);
+  endtask
+
+  // Grants of up to eight SQEs until count have been charged
+  task automatic grant_into(int q, int count);
+    while (count > 0) begin
+      send_charge(q, int'(cqs[q].func), (count > MAX_BURST_SQE) ? MAX_BURST_SQE : count);
+      count -= MAX_BURST_SQE;
+    end
+  endtask
+
+  task automatic delete_cq(int slot, int func);
+    qevt_t e;
+    e = '0;
+    e.op = QEVT_DELETE_CQ;
+    e.slot = slot_t'(slot);
+    e.func = func_t'(func);
+    qevt_queue.push_back(e);
+  endtask
+
+  // A release pulse comes with every room of 0 that opens, and a room opens
+  // only with a pulse or a function clear
   always @(posedge clk) begin
     if (!rst_n) begin
       cq_capped_last <= '0;
@@ -967,9 +1130,9 @@ module tb_cpl_engine;
       cq_capped_last <= cq_capped;
       if (cap_release) cap_release_count <= cap_release_count + 1;
       if (cap_release && ((cq_capped_last & ~cq_capped) == '0))
-        fail("release pulse without a capped flag clearing");
+        fail("release pulse without a capped CQ opening");
       if (((cq_capped_last & ~cq_capped) != '0) && !cap_release && !$past(u_dut.do_clear))
-        fail("capped flag cleared without a release pulse");
+        fail("capped CQ opened without a release pulse");
     end
   end
 
@@ -981,85 +1144,156 @@ module tb_cpl_engine;
     head_queue.push_back(h);
   endtask
 
-  task automatic check_capped(int q, bit want, string what);
-    logic [NUM_VQ-1:0] expect_vec;
-    while (cpl_queue.size() > 0 || cpl_valid || head_queue.size() > 0) @(posedge clk);
+  // Waits until every input is taken and every CQE written so far is freed,
+  // then compares the room of every valid CQ with the model
+  task automatic check_rooms(string what);
+    bit busy;
+    do begin
+      @(posedge clk);
+      busy = cpl_queue.size() > 0 || cpl_valid || head_queue.size() > 0 ||
+             charge_queue.size() > 0 || rel_queue.size() > 0 || qevt_queue.size() > 0 || qevt_want;
+      for (int t = 0; t < NUM_TAGS; t++) begin
+        if (tag_state[t] == T_WRITTEN || tag_state[t] == T_ACKED || tag_state[t] == T_DROP)
+          busy = 1'b1;
+      end
+    end while (busy);
     wait_cycles(60);
-    expect_vec = '0;
-    expect_vec[q] = want;
-    if (cq_capped !== expect_vec) begin
-      fail($sformatf("%s: CQ %0d capped %0b with %0d CQEs parked, expected %0b", what, q,
-                     cq_capped[q], cq_exp[q].size(), want));
+    for (int q = 0; q < NUM_VQ; q++) begin
+      if (cqs[q].valid && int'(u_dut.u_charge.charge_q[q]) != charge_of(q)) begin
+        fail($sformatf("%s: CQ %0d charge %0d, expected %0d", what, q,
+                       u_dut.u_charge.charge_q[q], charge_of(q)));
+      end
+      if (cqs[q].valid && int'(cq_room[q]) != room_model(q)) begin
+        fail($sformatf("%s: CQ %0d room %0d with charge %0d and cap %0d, expected %0d", what, q,
+                       cq_room[q], charge_of(q), cap_in_force(int'(cqs[q].func)),
+                       room_model(q)));
+      end
+    end
+  endtask
+
+  task automatic check_room(int q, int want, string what);
+    check_rooms(what);
+    if (int'(cq_room[q]) != want) begin
+      fail($sformatf("%s: CQ %0d room %0d, expected %0d", what, q, cq_room[q], want));
     end
   endtask
 
   task automatic phase_park_cap();
     int cap_reset;
     int cap;
+    int releases;
+    int gen;
+    int written;
     cap_reset = NUM_TAGS / 4;
     create_cq(36, 9, 16, 4, 104, 1'b1);
     create_sq(37, 9, 16, 36);
     create_sq(38, 9, 17, 36);
     reap_en[36] = 1'b0;
     wait_quiet("cap setup");
-    if (sq_cq[37] != slot_t'(36) || sq_cq[38] != slot_t'(36)) fail("SQ map not driven to the arbiter");
+    if (sq_cq[37].slot != slot_t'(36) || sq_cq[38].slot != slot_t'(36))
+      fail("SQ map not driven to the arbiter");
+    if (sq_cq[37].gen != cq_gen_t'(cq_gen_model[36]))
+      fail("SQ map names another generation of its CQ");
+    check_room(36, MAX_BURST_SQE, "new CQ");
 
-    // Reset cap: the CQ is capped at exactly NUM_TAGS / 4 parked CQEs
-    for (int n = 0; n < 3 + cap_reset - 1; n++) send_cpl(37 + n % 2);
-    check_capped(36, 1'b0, "one below the reset cap");
-    send_cpl(37);
-    check_capped(36, 1'b1, "at the reset cap");
-    send_cpl(38);
-    check_capped(36, 1'b1, "beyond the reset cap");
-    reap_cq(36);
-    check_capped(36, 1'b0, "below the reset cap after a head update");
+    // Grants in flight count against the reset cap before any CQE exists
+    grant_into(36, cap_reset - 3);
+    check_room(36, 3, "three below the reset cap");
+    send_charge(36, 9, 3);
+    check_room(36, 0, "at the reset cap");
 
-    // A new cap is applied to the count as it stands
+    // Three CQEs fill the CQ and leave the charge, the rest park and stay in it
+    for (int n = 0; n < cap_reset; n++) send_cpl(37 + n % 2, 1'b0, 1'b1);
+    check_room(36, 3, "three CQEs written, the rest parked");
+    if (cqs[36].written != 3) fail($sformatf("CQ of 4 entries took %0d CQEs", cqs[36].written));
+
+    // A new cap is applied to the charge as it stands
     cap = 5;
     set_park_cap(9, cap);
-    check_capped(36, 1'b1, "cap lowered below the parked count");
+    check_room(36, 0, "cap lowered below the charge");
     set_park_cap(9, 0);
-    check_capped(36, 1'b0, "cap 0 releases a capped CQ");
+    check_room(36, MAX_BURST_SQE, "cap 0 opens a capped CQ");
     set_park_cap(9, cap);
-    check_capped(36, 1'b1, "cap set again");
-    begin
-      int releases;
-      releases = cap_release_count;
-      set_park_cap(9, NUM_TAGS);
-      check_capped(36, 1'b0, "cap raised above the parked count");
-      if (cap_release_count != releases + 1) fail("no release pulse for a raised cap");
-    end
+    check_room(36, 0, "cap set again");
+    releases = cap_release_count;
+    set_park_cap(9, NUM_TAGS);
+    check_room(36, MAX_BURST_SQE, "cap raised above the charge");
+    if (cap_release_count != releases + 1) fail("no release pulse for a raised cap");
+
+    // At the reset cap the tag limit lowers the cap in force to half its grant
+    // room, and any other cap ignores the tag limit
+    set_park_cap(9, cap_reset);
+    check_room(36, 3, "reset cap applied again");
+    set_tag_limit(9, 2 * cap + 10);
+    check_room(36, 0, "tag limit below the charge");
+    set_tag_limit(9, 11);
+    check_room(36, 0, "tag limit of 11");
+    set_tag_limit(9, NUM_TAGS);
+    check_room(36, 3, "tag limit restored");
+    set_tag_limit(9, 2 * cap + 10);
+    set_park_cap(9, NUM_TAGS);
+    check_room(36, MAX_BURST_SQE, "cap above the tag limit");
+    set_tag_limit(9, NUM_TAGS);
     set_park_cap(9, cap);
-    check_capped(36, 1'b1, "cap lowered again");
+    check_room(36, 0, "cap lowered again");
     while (cq_exp[36].size() > 0) begin
       reap_cq(36);
-      while (head_queue.size() > 0) @(posedge clk);
-      wait_cycles(60);
-      check_capped(36, cq_exp[36].size() >= cap, "releases down to the cap");
+      check_rooms("releases down to the cap");
     end
+    check_room(36, cap, "every CQE written");
 
-    // A cap of 0 never caps
+    // Room stays 8 while the cap is off, whatever the charge
     set_park_cap(9, 0);
-    for (int n = 0; n < 8; n++) send_cpl(37);
-    check_capped(36, 1'b0, "cap 0");
-    reap_en[36] = 1'b1;
-    wait_quiet("cap 0 drained");
+    grant_into(36, 2 * cap_reset);
+    check_room(36, MAX_BURST_SQE, "cap 0");
+    set_park_cap(9, cap_reset);
+    check_room(36, 0, "cap back on over a large charge");
 
-    // An SQ deletion that discards parked CQEs leaves the cap
-    reap_en[36] = 1'b0;
+    // Reservations given back leave the charge of the CQ they were granted into
+    gen = cq_gen_model[36];
+    for (int n = 0; n < 2 * cap_reset / MAX_BURST_SQE; n++) send_release(36, gen, 9, MAX_BURST_SQE);
+    check_room(36, MAX_BURST_SQE, "reservations given back");
+
+    // An SQ deletion that discards parked CQEs leaves the charge
+    reap_cq(36);
+    check_rooms("CQ 36 reaped");
     set_park_cap(9, 2);
+    written = cqs[36].written;
     for (int n = 0; n < 3; n++) send_cpl(37);
-    while (cqs[36].written < 3) @(posedge clk);
+    while (cqs[36].written < written + 3) @(posedge clk);
     send_cpl(38);
     send_cpl(38);
-    check_capped(36, 1'b1, "two CQEs parked at cap 2");
+    check_room(36, 0, "two CQEs parked at cap 2");
     cq_parked_sure[36] = cq_exp[36].size();
     delete_sq(38, 9);
-    check_capped(36, 1'b0, "parked CQEs of a deleted SQ discarded");
+    check_room(36, 2, "parked CQEs of a deleted SQ discarded");
     cq_parked_sure[36] = 0;
     set_park_cap(9, cap_reset);
     reap_en[36] = 1'b1;
     wait_quiet("park cap");
+    check_room(36, MAX_BURST_SQE, "park cap drained");
+
+    // A release for a CQ that was deleted and created again is dropped
+    create_cq(35, 9, 18, 8, 106, 1'b1);
+    create_sq(39, 9, 18, 35);
+    wait_quiet("generation setup");
+    gen = cq_gen_model[35];
+    send_charge(35, 9, MAX_BURST_SQE);
+    check_room(35, MAX_BURST_SQE, "charge of 8 under the reset cap");
+    delete_sq(39, 9);
+    delete_cq(35, 9);
+    create_cq(35, 9, 18, 8, 106, 1'b1);
+    create_sq(39, 9, 18, 35);
+    wait_quiet("CQ created again");
+    if (cq_gen_model[35] == gen) fail("model generation did not move");
+    send_charge(35, 9, 4);
+    send_release(35, gen, 9, MAX_BURST_SQE);
+    check_room(35, MAX_BURST_SQE, "release of an earlier CQ in the slot");
+    if (charge_of(35) != 4) fail($sformatf("model charge %0d, expected 4", charge_of(35)));
+    send_release(35, cq_gen_model[35], 9, 4);
+    check_rooms("release of the CQ now in the slot");
+    if (u_dut.u_charge.charge_q[35] != '0) fail("charge of CQ 35 not back to 0");
+    wait_quiet("charge generation");
   endtask
 
   // A fence drops new and parked CQEs of the function
@@ -1696,6 +1930,17 @@ module tb_cpl_engine;
     coal_vec_cfg_valid = 1'b0;
     park_cap_cfg = '0;
     park_cap_cfg_valid = 1'b0;
+    charge = '0;
+    charge_valid = 1'b0;
+    rsv_rel = '0;
+    rsv_rel_cq = '0;
+    rsv_rel_valid = 1'b0;
+    tag_cfg = '0;
+    tag_cfg_valid = 1'b0;
+    for (int f = 0; f < NUM_FUNC; f++) begin
+      cap_model[f]  = NUM_TAGS / 4;
+      half_model[f] = (NUM_TAGS - 10) / 2;
+    end
     evt_ready = 1'b0;
     rst_n = 1'b0;
     repeat (5) @(posedge clk);
@@ -1734,6 +1979,7 @@ module tb_cpl_engine;
     // End of test
     wait_quiet("end");
     check_vectors("end");
+    check_rooms("end");
     for (int q = 0; q < NUM_VQ; q++) begin
       if (cq_exp[q].size() != 0)
         fail($sformatf("CQ %0d has %0d CQEs never written", q, cq_exp[q].size()));

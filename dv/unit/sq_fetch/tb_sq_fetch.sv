@@ -37,6 +37,7 @@ module tb_sq_fetch;
   logic sqe_valid;
   logic sqe_ready;
   tag_rsv_t rsv_rel;
+  cq_ref_t rsv_rel_cq;
   logic rsv_rel_valid;
   logic rsv_rel_ready;
   slot_t chead_slot;
@@ -71,6 +72,7 @@ module tb_sq_fetch;
       .sqe_valid_o    (sqe_valid),
       .sqe_ready_i    (sqe_ready),
       .rsv_rel_o      (rsv_rel),
+      .rsv_rel_cq_o   (rsv_rel_cq),
       .rsv_rel_valid_o(rsv_rel_valid),
       .rsv_rel_ready_i(rsv_rel_ready),
       .chead_rd_slot_i(chead_slot),
@@ -295,11 +297,21 @@ module tb_sq_fetch;
     end
   endtask
 
+  // Each SQ names a CQ slot and generation of its own, which its
+  // given-back reservations must carry
+  function automatic cq_ref_t cq_ref_of(int s);
+    cq_ref_t r;
+    r.slot = slot_t'(200 + s);
+    r.gen  = cq_gen_t'(s);
+    return r;
+  endfunction
+
   task automatic grant_one(int s, int unsigned count);
     begin
       grant.slot  = sqs[s].slot;
       grant.func  = sqs[s].func;
       grant.qid   = sqs[s].qid;
+      grant.cq    = cq_ref_of(s);
       grant.head  = qptr_t'(fetch_head[s]);
       grant.count = 4'(count);
       grant_valid = 1'b1;
@@ -548,6 +560,19 @@ module tb_sq_fetch;
                rsv_rel.count,
                rsv_rel.func
                ));
+        end
+        begin
+          bit cq_known;
+          cq_known = 1'b0;
+          foreach (sqs[q])
+          if (sqs[q].func == rsv_rel.func && cq_ref_of(q) == rsv_rel_cq) cq_known = 1'b1;
+          if (!cq_known) begin
+            fail($sformatf(
+                 "reservation given back for function %0d names CQ %0d of no SQ of it",
+                 rsv_rel.func,
+                 rsv_rel_cq.slot
+                 ));
+          end
         end
         released[rsv_rel.func] += rsv_rel.count;
         last_progress = cycle;
