@@ -393,7 +393,8 @@ what was done with it.
        other functions only while the tag limits sum to at most
        ``NUM_TAGS`` - 2 x ``NUM_FUNC`` - 8, and gives the outcome of a
        fourth.
-     - Specification only. No test runs four stuck CQs.
+     - top_park_cap_three (three stuck CQs at the reset settings each hold
+       256, and the free SQ keeps its rate). No test runs four.
    * - P2
      - High
      - A host fills its admin SQ and never reaps its admin CQ. Every answered

@@ -1424,7 +1424,10 @@ the head of its ready list it is taken off the list without a grant and held
 aside. It costs that one turn each time its CQ becomes capped, and no turn
 while it is held aside, so a stuck CQ does not slow the other SQs of its
 function. The admin SQ is never held aside. An SQ held aside whose CQ is no
-longer capped is put back on its ready list if it still holds entries.
+longer capped is put back at the tail of its ready list if it still holds
+entries, in the order the return scan finds it. The shares of this section
+therefore hold among SQs whose CQs are below their caps, and SQs that share
+a CQ at its cap take turns in slot order.
 
 7.3 Tags
 --------

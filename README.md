@@ -49,8 +49,10 @@ and gates the clocks of its units when the drive is idle.
   coalescing and MSI-X per function.
 - NVMe power states with autonomous transitions, and clock enables per unit
   and per context bank.
-- A parking cap per CQ, so that a CQ the host stops reaping holds back only
-  the SQs that complete into it.
+- A parking cap per CQ on the commands granted into it and not yet written,
+  so that a CQ the host stops reaping holds at most its cap of tags and holds
+  back only the SQs that complete into it. The reset cap follows the tag
+  limit.
 - Tags that a function reset takes back from firmware stay in quarantine
   until firmware acknowledges the reset event, so a late firmware request
   can never reach a reused tag.
@@ -111,19 +113,24 @@ on the large build. Tests run under `make test`.
   because it is read at up to six tags a cycle. Only the chunk counts
   (7,168 bits) sit behind a RAM wrapper. The read-modify-write event
   pipeline that `doc/uarch/cmd_tracker.rst` describes is not built. The
-  completion engine keeps its SQ-to-CQ map (514 x 14 bits) and its wait-list
-  heads (514 x 10 bits) in flops.
+  completion engine keeps its SQ-to-CQ map (514 x 16 bits), its wait-list
+  heads (514 x 10 bits) and the charges and rooms of its CQs (514 x 15
+  bits) in flops.
 - These files are above the split size of about 600 lines of logic:
   `hn_reg_decode.sv`, `hn_queue_ctx.sv`, `hn_sq_arbiter.sv`, `hn_fw_regs.sv`,
   `hn_cmd_tracker.sv` (mostly port maps of its parts),
   `hn_cmd_tracker_event.sv`, `hn_prp_engine.sv`, and the top,
   `hn_nvme_fe.sv`, which is wiring.
-- The parking cap counts parked CQEs only. Commands in flight when a CQ
-  reaches its cap still park beyond it, so with a tag limit below the cap
-  plus those commands, or with several stuck CQs, the other queues of the
-  function still stall. Firmware must keep the rule of section 9.11 of the
-  interface specification. The reset cap of 256 never engages with a tag
-  limit below 258, so the parking cap tests set 16.
+- The parking cap bounds what one stuck CQ holds, not the shared pool. At
+  the reset settings four stuck CQs of one function take the pool to its
+  reserve and stop the I/O of every function, and a stuck admin CQ is
+  bounded only by its function's tag limit. Firmware must keep the rules of
+  section 9.11 of the interface specification. A read of a deleted SQ that
+  stays outstanding while its CQ slot is created four more times lowers the
+  charge of the CQ then in the slot by up to 8. A CQ that reaches its cap
+  while its host reaps it holds its SQs aside until the return scan finds
+  them, and the weighted shares within a function hold only among SQs whose
+  CQs are below their caps, so the arbitration tests turn the cap off.
 - Three test-plan cover points see their collisions where the block resolves
   them (a doorbell held while a queue command runs, a resource go refused
   while one runs), because the two requests can never meet inside the unit
