@@ -348,7 +348,7 @@ module hn_cpl_engine
         sq_gen_q[qevt_i.slot[SIDX_W-1:0]] <= cq_gen_q[qevt_i.cq_slot[SIDX_W-1:0]];
       end
       if (cfg_we) begin
-        cq_gen_q[p0_cq] <= cq_gen_q[p0_cq] + 1'b1;
+        cq_gen_q[qevt_i.slot[SIDX_W-1:0]] <= cq_gen_q[qevt_i.slot[SIDX_W-1:0]] + 1'b1;
       end
       if (do_delete_sq) begin
         sq_epoch_q[p2_q.qevt.slot[SIDX_W-1:0]] <= sq_epoch_q[p2_q.qevt.slot[SIDX_W-1:0]] + 1'b1;
