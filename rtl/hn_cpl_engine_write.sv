@@ -139,6 +139,11 @@ module hn_cpl_engine_write
   logic                 aw_valid_q;
   axi_w_t               w_q;
   logic                 w_valid_q;
+  logic                 shown_q;
+  logic                 drop_first;
+  logic                 drop_go;
+  logic                 b_fire;
+  logic                 free_full;
   haddr_t               job_addr;
 
   always_comb begin
@@ -155,14 +160,26 @@ module hn_cpl_engine_write
   assign job_addr = {job.base + hpage_t'(job.tail[QPTR_W-1:8]), job.tail[7:0], 4'h0};
   assign job_take = !job_empty && out_free_any && !aw_valid_q && !w_valid_q;
 
+  // A job can wait for a free outstanding entry past the rise of its
+  // function's fence. Its AW and W are then never shown: the entry is given
+  // back and the tag freed as for a dropped CQE, once the freed-tag queue has
+  // room in a cycle without a write response.
+  assign drop_first = aw_valid_q && w_valid_q && !shown_q && func_fence_i[aw_q.user[FIDX_W-1:0]];
+  assign drop_go = drop_first && !b_fire && !free_full;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       aw_q       <= '0;
       aw_valid_q <= 1'b0;
       w_q        <= '0;
       w_valid_q  <= 1'b0;
+      shown_q    <= 1'b0;
     end else begin
+      if (aw_valid_o || w_valid_o) begin
+        shown_q <= 1'b1;
+      end
       if (job_take) begin
+        shown_q    <= 1'b0;
         aw_q.id    <= {MID_CPL, out_free_idx};
         aw_q.addr  <= job_addr;
         aw_q.len   <= '0;
@@ -177,11 +194,14 @@ module hn_cpl_engine_write
           w_q.data <= {{CQE_W{1'b0}}, job.cqe};
           w_q.strb <= {{HALF_BYTES{1'b0}}, {HALF_BYTES{1'b1}}};
         end
+      end else if (drop_go) begin
+        aw_valid_q <= 1'b0;
+        w_valid_q  <= 1'b0;
       end else begin
-        if (aw_ready_i) begin
+        if (aw_valid_o && aw_ready_i) begin
           aw_valid_q <= 1'b0;
         end
-        if (w_ready_i) begin
+        if (w_valid_o && w_ready_i) begin
           w_valid_q <= 1'b0;
         end
       end
@@ -189,20 +209,18 @@ module hn_cpl_engine_write
   end
 
   assign aw_o       = aw_q;
-  assign aw_valid_o = aw_valid_q;
+  assign aw_valid_o = aw_valid_q && !drop_first;
   assign w_o        = w_q;
-  assign w_valid_o  = w_valid_q;
+  assign w_valid_o  = w_valid_q && !drop_first;
 
   // ==========================================================================
   // Write responses
   // ==========================================================================
 
-  logic                b_fire;
   logic    [OUT_W-1:0] b_idx;
   out_t                b_entry;
   logic                b_error;
   logic                b_report;
-  logic                free_full;
   logic                free_empty;
   logic                evt_full;
   logic                evt_empty;
@@ -243,6 +261,9 @@ module hn_cpl_engine_write
       if (b_fire) begin
         out_valid_q[b_idx] <= 1'b0;
       end
+      if (drop_go) begin
+        out_valid_q[aw_q.id[OUT_W-1:0]] <= 1'b0;
+      end
       fatal_q <= b_fire && b_report;
       if (b_fire && b_report) begin
         fatal_func_q <= b_entry.func;
@@ -258,8 +279,8 @@ module hn_cpl_engine_write
   ) u_free_fifo (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
-      .push_i (b_fire),
-      .data_i (b_entry.tag),
+      .push_i (b_fire || drop_go),
+      .data_i (drop_go ? out_q[aw_q.id[OUT_W-1:0]].tag : b_entry.tag),
       .pop_i  (free_pop_i),
       .data_o (free_tag_o),
       .empty_o(free_empty),

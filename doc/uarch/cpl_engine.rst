@@ -213,7 +213,11 @@ the charge of an I/O CQ stays at or below C while C is not lowered.
 
 A CQE job takes a free outstanding entry (32 entries, ID ``{MID_CPL, entry}``)
 and is presented as one AW of one beat at base + tail x 16 and one W beat with
-the strobes of the 16-byte half that holds the CQE. After the B response the
+the strobes of the 16-byte half that holds the CQE. A job can wait for a free
+entry past the rise of its function's fence. Its AW and W are then never
+shown. The entry is given back and the tag returned on ``tag_free`` as for a
+dropped CQE, in a cycle without a write response, so the host master never
+sees a new write of a fenced function. After the B response the
 tag is returned on ``tag_free`` within 2 cycles, and if the CQ has
 interrupts enabled one event goes to the coalescer. An error response pulses
 ``fatal_valid_o`` for the function, posts ``EVT_CQE_WRITE_ERROR`` with the SQ

@@ -586,6 +586,21 @@ module tb_cpl_engine;
     cqe_count++;
   endtask
 
+  // A CQE write is never first shown for a fenced function, as the host
+  // master requires of its units
+  logic aw_held;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      aw_held <= 1'b0;
+    end else begin
+      if (aw_valid && !aw_held && fence[aw.user]) begin
+        fail($sformatf("AW of fenced function %0d first shown", aw.user));
+      end
+      aw_held <= aw_valid && !aw_ready;
+    end
+  end
+
   always @(posedge clk) begin
     if (!rst_n) begin
       aw_ready <= 1'b0;
@@ -1296,6 +1311,34 @@ module tb_cpl_engine;
     wait_quiet("charge generation");
   endtask
 
+  // CQE jobs that wait for a free outstanding write while their function's
+  // fence rises are dropped, never shown on AW
+  task automatic phase_fence_queued();
+    int f;
+    int lat;
+    f = 10;
+    create_cq(31, f, 19, 64, 107, 1'b1);
+    create_sq(31, f, 19, 31);
+    reap_en[31] = 1'b1;
+    wait_quiet("queued fence setup");
+    lat = b_lat_max;
+    b_lat_max = 2000;
+    pct_aw_ready = 100;
+    pct_w_ready = 100;
+    for (int n = 0; n < 40; n++) send_cpl(31);
+    while (cpl_queue.size() > 0 || cpl_valid) @(posedge clk);
+    wait_cycles(50);
+    for (int i = 0; i < cq_exp[31].size(); i++) cq_exp[31][i].may_drop = 1'b1;
+    fence[f] = 1'b1;
+    b_lat_max = lat;
+    wait_quiet("queued fence");
+    if (cq_exp[31].size() != 0) fail("CQEs left after a fence with writes queued");
+    fence[f] = 1'b0;
+    cqs[31].head = cqs[31].tail;
+    vec_pending[107] = 0;
+    set_pressure(70);
+  endtask
+
   // A fence drops new and parked CQEs of the function
   task automatic phase_fence();
     int f;
@@ -1962,6 +2005,10 @@ module tb_cpl_engine;
       phase_write_error();
       set_pressure(95);
       phase_random(count / 4);
+    end
+    if (test == "fence_write" || test == "all") begin
+      phase_fence_queued();
+      phase_random(count / 8);
     end
     if (test == "delete" || test == "all") begin
       phase_delete_sq();
