@@ -466,7 +466,8 @@ what was done with it.
        one cycle, in a unit with 29 ps to spare.
      - The give-back and the pipeline's decrements are registered once.
        Only the charge of a grant is written in the cycle it is taken.
-     - Not measured again by ``make synth``
+     - ``make synth`` with ``TOP=hn_cpl_engine``: met by 6 ps by the
+       estimate, the charge path by 22 ps
    * - P11
      - Low
      - The walk that applies a new cap yields to every other operation, so

@@ -455,11 +455,14 @@ or a context event can move them, and each of those wakes it.
 =========
 
 Synthesis of the unit alone at the slow corner (the script of ``make synth``
-with ``TOP=hn_cpl_engine``) meets 2,600 ps by the layout estimate with 29 ps
-to spare, with 176,966 cells of which 35,809 are registers. The latest path
-runs from ``b_i`` to the tick counters of the coalescer. The margin is about
-1% of the period, less than the 3% by which a layout can differ from the
-estimate.
+with ``TOP=hn_cpl_engine``) meets 2,600 ps by the layout estimate with 6 ps
+to spare, with 242,409 cells of which 46,462 are registers. The latest path
+runs from ``cpl_i`` through the SQ map to the read address of the CQ
+configuration RAM. The charge of a grant, from ``charge_i`` to the room
+flops, follows with 22 ps. Both start at the input delay that the unit's
+ports are given alone, while in the whole design ``charge_i`` leaves a
+register of the arbiter. The margin is less than the 3% by which a layout
+can differ from the estimate.
 
 8. Not built
 ============
