@@ -66,10 +66,6 @@ module hn_sq_arbiter
   localparam int unsigned NUM_CLASS = 5;
   localparam int unsigned DEAD_W = $clog2(VF_MAX_VQ + 1);
   localparam int unsigned TFIFO_DEPTH = 2;
-  localparam int unsigned UNL_GROUP = 32;
-  localparam int unsigned UNL_GROUPS = (NUM_VQ + UNL_GROUP - 1) / UNL_GROUP;
-  localparam int unsigned UNL_GRP_W = (UNL_GROUPS > 1) ? $clog2(UNL_GROUPS) : 1;
-  localparam int unsigned UNL_IDX_W = $clog2(UNL_GROUP);
 
   typedef logic [FIDX_W-1:0] fidx_t;
   typedef logic [VQ_IDX_W-1:0] vqidx_t;
@@ -154,36 +150,32 @@ module hn_sq_arbiter
   // State
   // ==========================================================================
 
-  sq_flag_t [              NUM_VQ-1:0]                sq_q;
-  logic     [UNL_GROUPS*UNL_GROUP-1:0]                unl_pend_q;
-  slot_t    [            NUM_FUNC-1:0][NUM_CLASS-1:0] lhead_q;
-  slot_t    [            NUM_FUNC-1:0][NUM_CLASS-1:0] ltail_q;
-  logic     [            NUM_FUNC-1:0][NUM_CLASS-1:0] lvalid_q;
-  logic     [            NUM_FUNC-1:0][   DEAD_W-1:0] dead_cnt_q;
-  logic     [            NUM_FUNC-1:0]                dead_listed;
-  logic     [           UNL_GRP_W-1:0]                unl_grp_q;
-  logic     [           UNL_GROUP-1:0]                unl_grp_bits;
-  logic     [           UNL_IDX_W-1:0]                unl_grp_idx;
-  logic                                               unl_scan;
-  vqidx_t                                             unl_scan_slot;
-  logic                                               unl_valid_q;
-  slot_t                                              unl_slot_q;
+  sq_flag_t [  NUM_VQ-1:0]                sq_q;
+  slot_t    [NUM_FUNC-1:0][NUM_CLASS-1:0] lhead_q;
+  slot_t    [NUM_FUNC-1:0][NUM_CLASS-1:0] ltail_q;
+  logic     [NUM_FUNC-1:0][NUM_CLASS-1:0] lvalid_q;
+  logic     [NUM_FUNC-1:0][   DEAD_W-1:0] dead_cnt_q;
+  logic     [NUM_FUNC-1:0]                dead_listed;
+  logic     [  NUM_VQ-1:0]                clear_match;
+  logic     [  NUM_VQ-1:0]                unl_set;
+  logic                                   unl_busy;
 
   // SQs held aside while their CQ is at its parking cap
-  logic     [              NUM_VQ-1:0]                held_q;
-  logic                                               s1_held;
-  logic                                               held2_q;
-  logic                                               held2;
-  logic                                               held_next;
-  logic                                               held_fwd_data_q;
-  logic                                               s2_return;
-  cq_ref_t                                            cq2_q;
-  cq_room_t                                           room2;
-  logic                                               ret_valid_q;
-  slot_t                                              ret_slot_q;
-  logic                                               ret_take;
-  logic                                               pop_hold;
-  logic                                               s2_unhold;
+  logic                                   s1_held;
+  logic                                   s2_held;
+  logic                                   held2_q;
+  logic                                   held2;
+  logic                                   held_next;
+  logic                                   held_fwd_data_q;
+  logic                                   s2_return;
+  cq_ref_t                                cq2_q;
+  cq_room_t                               room2;
+  logic                                   ret_valid;
+  slot_t                                  ret_slot;
+  logic                                   ret_take;
+  logic                                   hold_busy;
+  logic                                   pop_hold;
+  logic                                   s2_unhold;
 
   always_comb begin
     for (int unsigned f = 0; f < NUM_FUNC; f++) begin
@@ -224,27 +216,24 @@ module hn_sq_arbiter
   // Function and class selection
   // ==========================================================================
 
-  logic                           op2_valid_q;
-  op_t                            op2_q;
-  logic                           pop_valid;
-  fidx_t                          pop_func;
-  logic       [         2:0]      pop_cls_raw;
-  cls_e                           pop_cls;
-  logic                           pop_drain;
-  logic                           pop_go;
-  logic       [NUM_FUNC-1:0][2:0] burst;
-  logic                           sel_idle;
-  logic                           grant_load;
-  logic                           debit_valid_q;
-  fidx_t                          debit_func_q;
-  logic       [         3:0]      debit_count_q;
-  logic                           s2_no_grant;
-  logic                           grant_valid_q;
-  grant_t                         grant_q;
-  logic                           rsv_valid_q;
-  tag_rsv_t                       rsv_q;
-  logic                           charge_valid_q;
-  cq_charge_t                     charge_q;
+  logic                      op2_valid_q;
+  op_t                       op2_q;
+  logic                      pop_valid;
+  fidx_t                     pop_func;
+  logic  [         2:0]      pop_cls_raw;
+  cls_e                      pop_cls;
+  logic                      pop_drain;
+  logic                      pop_go;
+  logic  [NUM_FUNC-1:0][2:0] burst;
+  logic                      sel_idle;
+  logic                      grant_load;
+  logic                      debit_valid_q;
+  fidx_t                     debit_func_q;
+  logic  [         3:0]      debit_count_q;
+  logic                      s2_no_grant;
+  logic                      grant_valid_q;
+  logic                      rsv_valid_q;
+  logic                      charge_valid_q;
 
   assign pop_cls = cls_e'(pop_cls_raw);
 
@@ -273,7 +262,7 @@ module hn_sq_arbiter
       .no_grant_i       (s2_no_grant),
       .no_grant_func_i  (op2_q.func),
       .rsv_taken_i      (rsv_valid_q && rsv_ready_i),
-      .rsv_func_i       (fidx(rsv_q.func)),
+      .rsv_func_i       (fidx(rsv_o.func)),
       .idle_o           (sel_idle)
   );
 
@@ -336,7 +325,7 @@ module hn_sq_arbiter
   // like a tail event and is handled the same way.
   assign pop_stall = (s2_tail || s2_return) && !lvalid_q[pop_func][pop_cls];
   assign pop_go = ready_q && pop_valid && !qevt_valid_i && out_free && !pop_stall;
-  assign ret_take = ready_q && ret_valid_q && !qevt_valid_i && !pop_go
+  assign ret_take = ready_q && ret_valid && !qevt_valid_i && !pop_go
                  && !(pop_valid && out_free && pop_stall);
   assign tfifo_pop = ready_q && (tfifo_cnt_q != '0) && !qevt_valid_i && !pop_go && !ret_take
                   && !(pop_valid && out_free && pop_stall);
@@ -374,7 +363,7 @@ module hn_sq_arbiter
       op.drain = pop_drain;
     end else if (ret_take) begin
       op.kind = OP_RETURN;
-      op.slot = ret_slot_q;
+      op.slot = ret_slot;
     end else if (tfifo_pop) begin
       op.kind = OP_TAIL;
       op.slot = tfifo_q[0].slot;
@@ -393,8 +382,7 @@ module hn_sq_arbiter
   // cannot meet.
   assign s1_flag = sq_q[rd_addr];
 
-  // The held bit goes the same way as the flags
-  assign s1_held = held_q[rd_addr];
+  // The held bit goes the same way as the flags, from hn_sq_arbiter_hold
 
   // The slot RAM is read here and written back by stage two. A write to the
   // slot being read returns the old row, so the new one is forwarded.
@@ -659,7 +647,6 @@ module hn_sq_arbiter
       for (int unsigned s = 0; s < NUM_VQ; s++) begin
         sq_q[s] <= '0;
       end
-      unl_pend_q <= '0;
       lhead_q    <= '0;
       ltail_q    <= '0;
       lvalid_q   <= '0;
@@ -703,187 +690,93 @@ module hn_sq_arbiter
         lvalid_q[op2_q.func]   <= '0;
         dead_cnt_q[op2_q.func] <= '0;
         for (int unsigned s = 0; s < NUM_VQ; s++) begin
-          if (sq_q[s].func == op2_q.func) begin
+          if (clear_match[s]) begin
             sq_q[s].listed <= 1'b0;
             sq_q[s].valid  <= 1'b0;
-            if (sq_q[s].dead && sq_q[s].listed) begin
-              unl_pend_q[s] <= 1'b1;
-            end
           end
-        end
-      end
-
-      if (unl_scan) begin
-        unl_pend_q[unl_scan_slot] <= 1'b0;
-      end
-    end
-  end
-
-  // ==========================================================================
-  // Parking cap
-  // ==========================================================================
-  // A pop that finds the CQ of an I/O SQ capped takes the SQ off its list
-  // and holds it aside. After each wake from a CQ leaving its cap, the return
-  // scan visits every slot once, one a cycle, reads the capped bit of a held
-  // slot's CQ in the next cycle, and queues a return for it once the CQ is no
-  // longer capped. The scan stops while a return waits.
-
-  logic   [VQ_IDX_W-1:0] ret_ptr_q;
-  logic                  ret_seen_q;
-  slot_t                 ret_seen_slot_q;
-  vqidx_t                ret_seen_cq_q;
-  logic                  ret_found;
-  logic   [  VQ_IDX_W:0] ret_pass_q;
-
-  assign ret_found = ret_seen_q && held_q[vqidx_t'(ret_seen_slot_q)]
-                   && (cq_room_i[ret_seen_cq_q] != '0);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      held_q          <= '0;
-      ret_ptr_q       <= '0;
-      ret_seen_q      <= 1'b0;
-      ret_seen_slot_q <= '0;
-      ret_seen_cq_q   <= '0;
-      ret_valid_q     <= 1'b0;
-      ret_slot_q      <= '0;
-      ret_pass_q      <= '0;
-    end else begin
-      if (pop_hold) begin
-        held_q[s2_slot] <= 1'b1;
-      end
-      if (s2_unhold) begin
-        held_q[s2_slot] <= 1'b0;
-      end
-      if (s2_clear) begin
-        for (int unsigned s = 0; s < NUM_VQ; s++) begin
-          if (sq_q[s].func == op2_q.func) begin
-            held_q[s] <= 1'b0;
-          end
-        end
-      end
-
-      if (ret_take) begin
-        ret_valid_q <= 1'b0;
-      end
-      // One more slot than a full pass, so the last one read is also decided
-      if (cap_wake_i) begin
-        ret_pass_q <= (VQ_IDX_W + 1)'(NUM_VQ + 1);
-      end else if (!ret_valid_q && (ret_pass_q != '0)) begin
-        ret_pass_q <= ret_pass_q - 1'b1;
-      end
-      if (!ret_valid_q && (ret_pass_q != '0)) begin
-        ret_seen_q      <= held_q[ret_ptr_q];
-        ret_seen_slot_q <= slot_t'(ret_ptr_q);
-        ret_seen_cq_q   <= vqidx_t'(sq_cq_i[ret_ptr_q].slot);
-        ret_ptr_q       <= (ret_ptr_q == VQ_IDX_W'(NUM_VQ - 1)) ? '0 : ret_ptr_q + 1'b1;
-        if (ret_found) begin
-          ret_valid_q <= 1'b1;
-          ret_slot_q  <= ret_seen_slot_q;
         end
       end
     end
   end
 
-  // ==========================================================================
-  // Unlink reports
-  // ==========================================================================
-  // The scan looks at one group of 32 slots a cycle and moves on when the
-  // group has nothing left, so a clear of 64 queues is reported within
-  // about 80 cycles.
-
-  assign unl_grp_bits = unl_pend_q[unl_grp_q*UNL_GROUP+:UNL_GROUP];
-
+  // Slots of a function being cleared, and its deleted slots still listed
   always_comb begin
-    unl_grp_idx = '0;
-    for (int i = UNL_GROUP - 1; i >= 0; i--) begin
-      if (unl_grp_bits[i]) begin
-        unl_grp_idx = UNL_IDX_W'(i);
-      end
+    for (int unsigned s = 0; s < NUM_VQ; s++) begin
+      clear_match[s] = s2_clear && (sq_q[s].func == op2_q.func);
+      unl_set[s]     = clear_match[s] && sq_q[s].dead && sq_q[s].listed;
     end
   end
 
-  assign unl_scan_slot = vqidx_t'({unl_grp_q, unl_grp_idx});
-  assign unl_scan      = (|unl_grp_bits) && !unl_s2;
+  // ==========================================================================
+  // Parking cap and unlink reports
+  // ==========================================================================
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      unl_grp_q   <= '0;
-      unl_valid_q <= 1'b0;
-      unl_slot_q  <= '0;
-    end else begin
-      if (!(|unl_grp_bits)) begin
-        unl_grp_q <= (unl_grp_q == UNL_GRP_W'(UNL_GROUPS - 1)) ? '0 : unl_grp_q + 1'b1;
-      end
-      unl_valid_q <= unl_s2 || unl_scan;
-      if (unl_s2) begin
-        unl_slot_q <= op2_q.slot;
-      end else if (unl_scan) begin
-        unl_slot_q <= slot_t'(unl_scan_slot);
-      end
-    end
-  end
+  hn_sq_arbiter_hold #(
+      .NUM_VQ(NUM_VQ)
+  ) u_hold (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .rd_slot_i  (rd_addr),
+      .rd_held_o  (s1_held),
+      .s2_slot_i  (s2_slot),
+      .s2_held_o  (s2_held),
+      .hold_i     (pop_hold),
+      .unhold_i   (s2_unhold),
+      .clear_i    (clear_match),
+      .sq_cq_i    (sq_cq_i),
+      .cq_room_i  (cq_room_i),
+      .cap_wake_i (cap_wake_i),
+      .ret_valid_o(ret_valid),
+      .ret_slot_o (ret_slot),
+      .ret_take_i (ret_take),
+      .busy_o     (hold_busy)
+  );
 
-  assign unlinked_valid_o = unl_valid_q;
-  assign unlinked_slot_o  = unl_slot_q;
+  hn_sq_arbiter_unlink #(
+      .NUM_VQ(NUM_VQ)
+  ) u_unlink (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .s2_valid_i      (unl_s2),
+      .s2_slot_i       (op2_q.slot),
+      .pend_set_i      (unl_set),
+      .unlinked_slot_o (unlinked_slot_o),
+      .unlinked_valid_o(unlinked_valid_o),
+      .busy_o          (unl_busy)
+  );
 
   // ==========================================================================
   // Grant, reservation and charge outputs
   // ==========================================================================
-  // The credit of a grant is taken a cycle after the grant, off the pop
-  // stage's long path. The function stays held meanwhile.
 
+  hn_sq_arbiter_out #(
+      .NUM_FUNC(NUM_FUNC)
+  ) u_out (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .load_i        (grant_load),
+      .slot_i        (op2_q.slot),
+      .func_i        (op2_q.func),
+      .qid_i         (s2_row.qid),
+      .cq_i          (cq2_q),
+      .head_i        (s_state.head),
+      .count_i       (count),
+      .grant_o       (grant_o),
+      .grant_valid_o (grant_valid_q),
+      .grant_ready_i (grant_ready_i),
+      .rsv_o         (rsv_o),
+      .rsv_valid_o   (rsv_valid_q),
+      .rsv_ready_i   (rsv_ready_i),
+      .charge_o      (charge_o),
+      .charge_valid_o(charge_valid_q),
+      .charge_ready_i(charge_ready_i),
+      .debit_valid_o (debit_valid_q),
+      .debit_func_o  (debit_func_q),
+      .debit_count_o (debit_count_q)
+  );
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      grant_valid_q  <= 1'b0;
-      grant_q        <= '0;
-      rsv_valid_q    <= 1'b0;
-      rsv_q          <= '0;
-      debit_valid_q  <= 1'b0;
-      debit_func_q   <= '0;
-      debit_count_q  <= '0;
-      charge_valid_q <= 1'b0;
-      charge_q       <= '0;
-    end else begin
-      debit_valid_q <= grant_load;
-      debit_func_q  <= op2_q.func;
-      debit_count_q <= count;
-      if (grant_load) begin
-        grant_valid_q     <= 1'b1;
-        grant_q.slot      <= op2_q.slot;
-        grant_q.func      <= func_t'(op2_q.func);
-        grant_q.qid       <= s2_row.qid;
-        grant_q.cq        <= cq2_q;
-        grant_q.head      <= s_state.head;
-        grant_q.count     <= count;
-        rsv_valid_q       <= 1'b1;
-        rsv_q.func        <= func_t'(op2_q.func);
-        rsv_q.release_rsv <= 1'b0;
-        rsv_q.count       <= count;
-        charge_valid_q    <= 1'b1;
-        charge_q.cq       <= cq2_q.slot;
-        charge_q.func     <= func_t'(op2_q.func);
-        charge_q.count    <= count;
-      end else begin
-        if (grant_ready_i) begin
-          grant_valid_q <= 1'b0;
-        end
-        if (rsv_ready_i) begin
-          rsv_valid_q <= 1'b0;
-        end
-        if (charge_ready_i) begin
-          charge_valid_q <= 1'b0;
-        end
-      end
-    end
-  end
-
-  assign grant_o = grant_q;
   assign grant_valid_o = grant_valid_q;
-  assign rsv_o = rsv_q;
   assign rsv_valid_o = rsv_valid_q;
-  assign charge_o = charge_q;
   assign charge_valid_o = charge_valid_q;
 
   // ==========================================================================
@@ -894,8 +787,8 @@ module hn_sq_arbiter
   // function has no room, because a change of room does not wake the unit.
 
   assign idle_o = !(|lvalid_q) && (tfifo_cnt_q == '0) && !op2_valid_q && sel_idle
-               && !grant_valid_q && !rsv_valid_q && !unl_valid_q && !(|unl_pend_q)
-               && !debit_valid_q && (ret_pass_q == '0) && !ret_valid_q && !charge_valid_q;
+               && !grant_valid_q && !rsv_valid_q && !unl_busy
+               && !debit_valid_q && !hold_busy && !charge_valid_q;
 
   // ==========================================================================
   // Assertions
@@ -911,9 +804,6 @@ module hn_sq_arbiter
 
   // disable iff reads the asynchronous reset, which Verilator takes for a synchronous use
   /* verilator lint_off SYNCASYNCNET */
-  `HN_ASSERT_HANDSHAKE(a_grant_hs, grant_valid_o, grant_ready_i, grant_o)
-  `HN_ASSERT_HANDSHAKE(a_rsv_hs, rsv_valid_o, rsv_ready_i, rsv_o)
-  `HN_ASSERT_HANDSHAKE(a_charge_hs, charge_valid_o, charge_ready_i, charge_o)
   `HN_ASSERT_KNOWN(a_grant_valid_known, grant_valid_o)
   `HN_ASSERT_KNOWN(a_rsv_valid_known, rsv_valid_o)
   `HN_ASSERT_KNOWN(a_unlinked_known, unlinked_valid_o)
@@ -944,7 +834,7 @@ module hn_sq_arbiter
   `HN_ASSERT(a_state_fresh, op2_valid_q && op2_q.kind != OP_CLEAR |-> flag2 == sq_q[s2_slot])
   `HN_ASSERT(a_pop_stall_once, pop_valid && out_free && pop_stall |=> !pop_stall)
   `HN_ASSERT(a_r2_listed, s2_writes |-> r2_ok)
-  `HN_ASSERT(a_held_fresh, op2_valid_q && op2_q.kind != OP_CLEAR |-> held2 == held_q[s2_slot])
+  `HN_ASSERT(a_held_fresh, op2_valid_q && op2_q.kind != OP_CLEAR |-> held2 == s2_held)
   `HN_ASSERT(a_held_unlisted, pop_hold |-> pop_remove && !pop_grant)
   `HN_ASSERT(a_held_not_admin, pop_hold |-> op2_q.cls != CLS_ADMIN)
   /* verilator lint_on SYNCASYNCNET */

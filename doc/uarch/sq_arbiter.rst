@@ -10,7 +10,26 @@ the listed bit of every VQ slot. One list pipeline of two stages decides list
 membership and makes every grant. A selection front end of two stages
 (``hn_sq_arbiter_select``) picks the function and the class whose list the
 pipeline pops next, and keeps the credits, the settings and the holds. The
-arbiter runs on the fetch clock enable, shared with the fetch unit.
+arbiter runs on the fetch clock enable, shared with the fetch unit. The unit
+is built from the parts below.
+
+.. list-table:: Parts
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Module
+     - Content
+   * - ``hn_sq_arbiter``
+     - Tail event queue, list stages one and two, slot flags, list heads and
+       tails, slot and link RAMs
+   * - ``hn_sq_arbiter_select``
+     - Function and class selection, credits, settings, function holds
+   * - ``hn_sq_arbiter_hold``
+     - Held bits of the parking cap and the return scan
+   * - ``hn_sq_arbiter_unlink``
+     - Pending unlink marks of a function clear and their scan
+   * - ``hn_sq_arbiter_out``
+     - Grant, reservation, charge and credit registers
 
 The pipeline takes one operation a cycle from three sources, in the priority
 order below. Context events are never held, so ``qevt_ready_o`` is a
@@ -288,7 +307,11 @@ The class weights count grants, not SQEs. The cross-function part of
 when two functions are granted within it, because the hold covers only each
 function's own reservations.
 
-Synthesis of the unit alone at the slow corner meets 2.6 ns with the
-layout estimate, with the latest path from the pop request through the list
-head and the slot flag read to stage one. The figures are in the
-timing report.
+Synthesis of the unit alone at the slow corner (the script of ``make synth``
+with ``TOP=hn_sq_arbiter``) meets 2,600 ps by the layout estimate with 12 ps
+to spare, with 95,890 cells of which 18,656 are registers. The latest path
+runs from ``cq_room_i`` through the burst size to a list valid bit. It starts
+at the input delay that a port is given when the unit is alone, while in the
+whole design ``cq_room_i`` leaves flops of the completion engine. The next
+path runs from ``rsv_ready_i`` through the pop admission to the slot flags
+read in stage one, with 28 ps.

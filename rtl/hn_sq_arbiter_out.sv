@@ -1,0 +1,123 @@
+// ============================================================================
+// hn_sq_arbiter_out.sv : grant, reservation and charge output registers
+// ============================================================================
+
+`include "hn_assert.svh"
+
+module hn_sq_arbiter_out
+  import hn_pkg::*;
+#(
+    parameter  int unsigned NUM_FUNC = 64,
+    localparam int unsigned FIDX_W   = (NUM_FUNC > 1) ? $clog2(NUM_FUNC) : 1
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    // Grant decided in list stage two
+    input logic                 load_i,
+    input slot_t                slot_i,
+    input logic    [FIDX_W-1:0] func_i,
+    input qid_t                 qid_i,
+    input cq_ref_t              cq_i,
+    input qptr_t                head_i,
+    input logic    [       3:0] count_i,
+
+    output grant_t     grant_o,
+    output logic       grant_valid_o,
+    input  logic       grant_ready_i,
+    output tag_rsv_t   rsv_o,
+    output logic       rsv_valid_o,
+    input  logic       rsv_ready_i,
+    output cq_charge_t charge_o,
+    output logic       charge_valid_o,
+    input  logic       charge_ready_i,
+
+    // Credit of the grant, a cycle later
+    output logic              debit_valid_o,
+    output logic [FIDX_W-1:0] debit_func_o,
+    output logic [       3:0] debit_count_o
+);
+
+  // ==========================================================================
+  // Output registers
+  // ==========================================================================
+  // The credit of a grant is taken a cycle after the grant, off the pop
+  // stage's long path. The function stays held meanwhile.
+
+  logic                    grant_valid_q;
+  grant_t                  grant_q;
+  logic                    rsv_valid_q;
+  tag_rsv_t                rsv_q;
+  logic                    charge_valid_q;
+  cq_charge_t              charge_q;
+  logic                    debit_valid_q;
+  logic       [FIDX_W-1:0] debit_func_q;
+  logic       [       3:0] debit_count_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      grant_valid_q  <= 1'b0;
+      grant_q        <= '0;
+      rsv_valid_q    <= 1'b0;
+      rsv_q          <= '0;
+      debit_valid_q  <= 1'b0;
+      debit_func_q   <= '0;
+      debit_count_q  <= '0;
+      charge_valid_q <= 1'b0;
+      charge_q       <= '0;
+    end else begin
+      debit_valid_q <= load_i;
+      debit_func_q  <= func_i;
+      debit_count_q <= count_i;
+      if (load_i) begin
+        grant_valid_q     <= 1'b1;
+        grant_q.slot      <= slot_i;
+        grant_q.func      <= func_t'(func_i);
+        grant_q.qid       <= qid_i;
+        grant_q.cq        <= cq_i;
+        grant_q.head      <= head_i;
+        grant_q.count     <= count_i;
+        rsv_valid_q       <= 1'b1;
+        rsv_q.func        <= func_t'(func_i);
+        rsv_q.release_rsv <= 1'b0;
+        rsv_q.count       <= count_i;
+        charge_valid_q    <= 1'b1;
+        charge_q.cq       <= cq_i.slot;
+        charge_q.func     <= func_t'(func_i);
+        charge_q.count    <= count_i;
+      end else begin
+        if (grant_ready_i) begin
+          grant_valid_q <= 1'b0;
+        end
+        if (rsv_ready_i) begin
+          rsv_valid_q <= 1'b0;
+        end
+        if (charge_ready_i) begin
+          charge_valid_q <= 1'b0;
+        end
+      end
+    end
+  end
+
+  assign grant_o        = grant_q;
+  assign grant_valid_o  = grant_valid_q;
+  assign rsv_o          = rsv_q;
+  assign rsv_valid_o    = rsv_valid_q;
+  assign charge_o       = charge_q;
+  assign charge_valid_o = charge_valid_q;
+  assign debit_valid_o  = debit_valid_q;
+  assign debit_func_o   = debit_func_q;
+  assign debit_count_o  = debit_count_q;
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+
+  // disable iff reads the asynchronous reset, which Verilator takes for a synchronous use
+  /* verilator lint_off SYNCASYNCNET */
+  `HN_ASSERT_HANDSHAKE(a_grant_hs, grant_valid_o, grant_ready_i, grant_o)
+  `HN_ASSERT_HANDSHAKE(a_rsv_hs, rsv_valid_o, rsv_ready_i, rsv_o)
+  `HN_ASSERT_HANDSHAKE(a_charge_hs, charge_valid_o, charge_ready_i, charge_o)
+  /* verilator lint_on SYNCASYNCNET */
+
+endmodule
