@@ -34,7 +34,7 @@ After the changes every unit meets 2,600 ps alone by the estimate. The
 consumed head read of ``hn_sq_fetch``, which missed the generic port budgets
 by 97 ps while it was combinational, is now registered in the fetch unit,
 and the unit alone meets the clock with 50 ps to spare. The whole design meets the clock by the estimate
-of ``make synth`` in its last run, with 61 ps to spare (section 6.2).
+of ``make synth`` in its last run, with 43 ps to spare (section 6.2).
 
 2. Results before the changes
 =============================
@@ -453,6 +453,13 @@ same latest path as the last row of section 6.1.
      - 250
      - 61
      - ``apb_psel_i`` to the tracker's dispatch landing register
+   * - As above, with the parking cap charge in the completion engine and
+       the arbiter, the CQE write fence drop and the arbiter split
+     - 744,252
+     - 150,547
+     - 250
+     - 43
+     - ``cfg_msix_fmask_i`` to the MSI-X unit's pending flag
 
 In the third run only three paths missed the clock by the estimate, all
 from the back-end transfer request ``be_xfer_i`` through the tracker's event
@@ -468,10 +475,12 @@ net of 24 loads with a slew of about 1,600 ps.
 
 The fourth run, on the merged tree with the tracker's buffered back-end
 inputs, met the clock by the estimate with 20 ps to spare, and the last run,
-with the later changes of the other units, meets it with 61 ps. These
+with the later changes of the other units, met it with 61 ps. The run after
+the parking cap charge meets it with 43 ps, with no path of the arbiter or
+the completion engine among its latest. These
 margins are a few times the spread between runs of one tree, so a later
-change of any unit can take them away. The latest paths of the last run by
-the estimate are listed below.
+change of any unit can take them away. The latest paths of the run before the
+charge by the estimate are listed below.
 
 .. list-table:: Latest paths of the last run by the estimate
    :header-rows: 1
@@ -505,7 +514,8 @@ the estimate are listed below.
 The worst netlist path of the last run runs from the tracker's time
 register ``u_join.now_q`` to the age register ``u_join.cmp_age_q``,
 through a 32-bit ripple subtraction of one-drive full adders behind a net of
-18 loads, at -973 ps (-1,019 ps in the fourth run). The estimate, which
+18 loads, at -973 ps (-1,019 ps in the fourth run, -1,006 ps in the run
+after the charge). The estimate, which
 counts the sizing and buffering that layout adds, meets it. It is the first
 path to check in a layout of the tracker.
 No timing exception was added in either round, and the port budgets of

@@ -97,7 +97,7 @@ on the large build. Tests run under `make test`.
 | Idle gating after 2,000 cycles | 95% of flop bits | 100% of 79,356 bits | `make test`, top_idle_gating |
 | Fairness, weights 1 to 8 | within 10% | worst 4.4% | `make test`, top_fairness |
 | Parking cap, one SQ beside 15 SQs of a stuck CQ | at least half its rate alone | 50.35 against 50.55 commands per 1,000 cycles | `make test`, top_park_cap_rate |
-| Clock, ASAP7 slow corner | 384 MHz (2,600 ps) | met with 61 ps to spare by the estimate, 683,964 cells | `make synth` |
+| Clock, ASAP7 slow corner | 384 MHz (2,600 ps) | met with 43 ps to spare by the estimate, 744,252 cells | `make synth` |
 | Line and branch coverage, test-plan cover points | 90%, all points | lines 97.3%, branches 96.1%, 41 of 41 points | `make coverage` |
 | Mutants killed | every one, at most two waived | 32 killed, 0 survived, 2 waived, 6 rows whose line is gone | `make mutants-ci` |
 | Layout of the power manager, 16 functions | no DRC or timing violation | routed with no DRC violation, setup slack 259 ps (slow corner), hold slack 19 ps (fast corner) | `make pnr` |
@@ -105,9 +105,9 @@ on the large build. Tests run under `make test`.
 ## Known issues
 
 - The whole design meets the 2,600 ps clock by the estimate of `make synth`
-  with only 61 ps to spare, a few times the spread between runs. Its worst
+  with only 43 ps to spare, a few times the spread between runs. Its worst
   netlist path, a 32-bit ripple subtraction in the tracker's completion
-  join, misses by 973 ps before layout sizes it. Nothing has been laid out
+  join, misses by 1,006 ps before layout sizes it. Nothing has been laid out
   but the power manager. `doc/timing.rst` has the figures per unit.
 - The tracker keeps its per-tag state (1,024 tags of 24 bits) in flops,
   because it is read at up to six tags a cycle. Only the chunk counts
