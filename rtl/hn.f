@@ -35,6 +35,7 @@ ${HN_ROOT}/rtl/hn_cmd_tracker_disp.sv
 ${HN_ROOT}/rtl/hn_cmd_tracker_inbuf.sv
 ${HN_ROOT}/rtl/hn_cmd_tracker_state.sv
 ${HN_ROOT}/rtl/hn_cmd_tracker_event.sv
+${HN_ROOT}/rtl/hn_cmd_tracker_decide.sv
 ${HN_ROOT}/rtl/hn_cmd_tracker_sweep.sv
 ${HN_ROOT}/rtl/hn_cmd_tracker.sv
 ${HN_ROOT}/rtl/hn_prp_engine_lines.sv

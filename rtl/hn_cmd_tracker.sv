@@ -110,93 +110,110 @@ module hn_cmd_tracker
 
   localparam int unsigned XFER_DEPTH = 4;
   localparam int unsigned STRAY_DEPTH = 2;
+  localparam int unsigned EVT_DEPTH = 4;
+  localparam int unsigned ABT_DEPTH = 4;
+  localparam int unsigned INVAL_DEPTH = 4;
+  localparam int unsigned FL_W = TAG_W + GEN_W;
 
   // ==========================================================================
   // Free list
   // ==========================================================================
+  // Each entry carries the generation with the tag, so the landing reads no
+  // per-tag state
 
-  logic fl_ready;
-  logic fl_push;
-  tag_t fl_push_tag;
-  logic fl_pop;
-  tag_t fl_tag;
-  logic fl_valid;
+  logic            fl_ready;
+  logic            fl_push;
+  logic [FL_W-1:0] fl_push_entry;
+  logic            fl_pop;
+  logic [FL_W-1:0] fl_entry;
+  tag_t            fl_tag;
+  gen_t            fl_gen;
+  logic            fl_valid;
 
   hn_cmd_tracker_tagq #(
       .DEPTH(NUM_TAGS),
-      .FILL (1'b1)
+      .FILL (1'b1),
+      .WIDTH(FL_W)
   ) u_free_list (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
       .ready_o(fl_ready),
       .push_i (fl_push),
-      .tag_i  (fl_push_tag),
+      .tag_i  (fl_push_entry),
       .pop_i  (fl_pop),
-      .tag_o  (fl_tag),
+      .tag_o  (fl_entry),
       .valid_o(fl_valid)
   );
+
+  assign fl_tag = fl_entry[TAG_W-1:0];
+  assign fl_gen = fl_entry[FL_W-1:TAG_W];
 
   // ==========================================================================
   // Per-tag state
   // ==========================================================================
 
-  logic     land_fire;
-  logic     land_admin;
-  logic     land_aer;
-  logic     land_imm;
-  logic     be_fire;
-  tag_t     be_out_tag;
-  logic     mb_fire;
-  tag_t     mb_out_tag;
-  trk_row_t alloc_row;
-  tag_t     ev_tag;
-  trk_row_t rd;
-  logic     ev_we;
-  trk_row_t ev_row;
-  tag_t     scan_tag;
-  trk_row_t scan_row;
-  tag_t     probe_tag;
-  trk_row_t probe_row;
-  trk_row_t chk_row;
-  tag_t     join_head;
-  trk_row_t join_row;
-  trk_row_t mb_fire_row;
+  logic           init_done;
+  logic           enable;
+  logic           rd_en;
+  tag_t           rd_tag;
+  trk_word_t      rd_word;
+  logic           wr_we;
+  tag_t           wr_tag;
+  trk_word_t      wr_word;
+  logic           probe_re;
+  tag_t           probe_tag;
+  trk_sweep_row_t probe_row;
+  logic           scan_re;
+  tag_t           scan_tag;
+  trk_scan_row_t  scan_row;
+  logic           chk_re;
+  trk_gen_row_t   chk_row;
+
+  // Both the RAM clear and the free list fill take NUM_TAGS cycles
+  assign enable = fl_ready && init_done;
+  assign chk_re = gen_chk_valid_i && enable;
 
   hn_cmd_tracker_state #(
       .NUM_TAGS(NUM_TAGS)
   ) u_state (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .alloc_i      (land_fire),
-      .alloc_tag_i  (fl_tag),
-      .alloc_func_i (sqe_i.func),
-      .alloc_admin_i(land_admin),
-      .alloc_aer_i  (land_aer),
-      .alloc_imm_i  (land_imm),
-      .alloc_row_o  (alloc_row),
-      .ev_tag_i     (ev_tag),
-      .ev_row_o     (rd),
-      .ev_we_i      (ev_we),
-      .ev_row_i     (ev_row),
-      .be_fire_i    (be_fire),
-      .be_fire_tag_i(be_out_tag),
-      .mb_fire_i    (mb_fire),
-      .mb_fire_tag_i(mb_out_tag),
-      .scan_tag_i   (scan_tag),
-      .scan_row_o   (scan_row),
-      .sweep_tag_i  (probe_tag),
-      .sweep_row_o  (probe_row),
-      .chk_tag_i    (gen_chk_i.tag),
-      .chk_row_o    (chk_row),
-      .join_tag_i   (join_head),
-      .join_row_o   (join_row),
-      .mb_fire_row_o(mb_fire_row)
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .init_done_o(init_done),
+      .rd_en_i    (rd_en),
+      .rd_tag_i   (rd_tag),
+      .rd_word_o  (rd_word),
+      .we_i       (wr_we),
+      .wr_tag_i   (wr_tag),
+      .wr_word_i  (wr_word),
+      .sweep_re_i (probe_re),
+      .sweep_tag_i(probe_tag),
+      .sweep_row_o(probe_row),
+      .scan_re_i  (scan_re),
+      .scan_tag_i (scan_tag),
+      .scan_row_o (scan_row),
+      .chk_re_i   (chk_re),
+      .chk_tag_i  (gen_chk_i.tag),
+      .chk_row_o  (chk_row)
   );
 
   // ==========================================================================
   // Landing and dispatch
   // ==========================================================================
 
+  logic land_fire;
+  logic land_admin;
+  logic land_aer;
+  logic land_imm;
+  logic be_fire;
+  logic be_ev_valid;
+  logic be_ev_wait;
+  logic be_ev_take;
+  tag_t be_out_tag;
+  logic mb_fire;
+  logic mb_ev_valid;
+  logic mb_ev_wait;
+  logic mb_ev_take;
+  tag_t mb_out_tag;
   logic imm_valid;
   tag_t imm_tag;
   logic imm_take;
@@ -228,9 +245,9 @@ module hn_cmd_tracker
   ) u_disp (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
-      .tag_ready_i    (fl_ready && fl_valid),
+      .tag_ready_i    (enable && fl_valid),
       .tag_i          (fl_tag),
-      .gen_i          (alloc_row.gen),
+      .gen_i          (fl_gen),
       .sqe_i          (sqe_i),
       .sqe_valid_i    (sqe_valid_i),
       .sqe_ready_o    (sqe_ready_o),
@@ -258,10 +275,16 @@ module hn_cmd_tracker
       .mb_drop_tag_o  (mb_drop_tag),
       .mb_drop_take_i (mb_drop_take),
       .be_fire_o      (be_fire),
+      .be_ev_valid_o  (be_ev_valid),
+      .be_ev_wait_o   (be_ev_wait),
+      .be_ev_take_i   (be_ev_take),
       .be_out_valid_o (be_out_valid),
       .be_out_tag_o   (be_out_tag),
       .be_out_func_o  (be_out_func),
       .mb_fire_o      (mb_fire),
+      .mb_ev_valid_o  (mb_ev_valid),
+      .mb_ev_wait_o   (mb_ev_wait),
+      .mb_ev_take_i   (mb_ev_take),
       .mb_out_valid_o (mb_out_valid),
       .mb_out_tag_o   (mb_out_tag),
       .mb_out_func_o  (mb_out_func),
@@ -293,7 +316,7 @@ module hn_cmd_tracker
   hn_cmd_tracker_inbuf u_inbuf (
       .clk_i               (clk_i),
       .rst_ni              (rst_ni),
-      .enable_i            (fl_ready),
+      .enable_i            (enable),
       .be_xfer_i           (be_xfer_i),
       .be_xfer_valid_i     (be_xfer_valid_i),
       .be_xfer_ready_o     (be_xfer_ready_o),
@@ -329,12 +352,9 @@ module hn_cmd_tracker
   );
 
   // ==========================================================================
-  // Event arbiter and event stage
+  // Event pipeline
   // ==========================================================================
 
-  logic                     xfer_room;
-  logic                     stray_room;
-  logic                     inval_room;
   logic                     need_valid;
   tag_t                     need_tag;
   logic                     need_take;
@@ -345,41 +365,66 @@ module hn_cmd_tracker
   logic      [NUM_FUNC-1:0] abort_out;
   logic      [NUM_FUNC-1:0] reclaim_mask;
   logic      [NUM_FUNC-1:0] release_mask;
-  logic                     ev_valid;
-  logic                     ev_is_xfer;
-  logic                     ev_is_start;
-  logic                     ev_is_done;
-  logic                     ev_is_fw_cpl;
-  logic                     ev_may_free;
-  func_t                    ev_func;
-  status_t                  ev_status;
-  logic      [        31:0] ev_dw0;
-  be_xfer_t                 ev_xfer;
-  logic                     ev_free;
-  logic                     ev_push;
-  logic                     ev_inval;
-  logic                     ev_quar_inc;
-  logic                     ev_quar_dec;
-  logic                     ev_join;
-  logic                     ev_sts_we;
-  logic                     ev_xfer_push;
-  logic                     ev_xfer_failed;
-  logic                     ev_xfer_stray;
-  logic                     ev_start_stray;
-  logic                     ev_stray_retire;
-  logic                     ev_func_abort;
-  logic                     ev_func_ack;
+  logic      [         2:0] evt_count;
+  logic      [         2:0] abt_count;
+  logic      [         2:0] inval_count;
+  logic      [         2:0] xfer_count;
+  logic      [         2:0] stray_used;
+  logic                     dec_valid;
+  trk_event_t               dec_ev;
+  logic                     stray_retire;
+  logic                     wr_valid;
+  logic                     wr_is_fw_cpl;
+  func_t                    wr_func;
+  logic                     wr_admin;
+  gen_t                     wr_next_gen;
+  status_t                  wr_status;
+  logic      [        31:0] wr_dw0;
+  be_xfer_t                 wr_xfer;
+  logic                     wr_free;
+  logic                     wr_push;
+  logic                     wr_inval;
+  logic                     wr_quar_inc;
+  logic                     wr_quar_dec;
+  logic                     wr_join;
+  logic                     wr_sts_we;
+  logic                     wr_xfer_push;
+  logic                     wr_xfer_failed;
+  logic                     wr_stray;
+  logic                     wr_aer_hold;
+  logic                     wr_aer_unhold;
+  logic                     wr_func_abort;
+  logic                     wr_func_ack;
+  func_t                    wr_ev_func;
   be_abort_t                abt_head;
   logic                     abt_empty;
   logic                     abt_pop;
 
   hn_cmd_tracker_event #(
-      .NUM_FUNC(NUM_FUNC),
-      .NUM_TAGS(NUM_TAGS)
+      .EVT_DEPTH  (EVT_DEPTH),
+      .ABT_DEPTH  (ABT_DEPTH),
+      .INVAL_DEPTH(INVAL_DEPTH),
+      .XFER_DEPTH (XFER_DEPTH),
+      .STRAY_DEPTH(STRAY_DEPTH)
   ) u_event (
       .clk_i               (clk_i),
       .rst_ni              (rst_ni),
-      .enable_i            (fl_ready),
+      .enable_i            (enable),
+      .alloc_i             (land_fire),
+      .alloc_tag_i         (fl_tag),
+      .alloc_gen_i         (fl_gen),
+      .alloc_func_i        (sqe_i.func),
+      .alloc_admin_i       (land_admin),
+      .alloc_aer_i         (land_aer),
+      .alloc_imm_i         (land_imm),
+      .be_disp_valid_i     (be_ev_valid),
+      .be_disp_wait_i      (be_ev_wait),
+      .be_disp_tag_i       (be_out_tag),
+      .be_disp_take_o      (be_ev_take),
+      .mb_disp_valid_i     (mb_ev_valid),
+      .mb_disp_wait_i      (mb_ev_wait),
+      .mb_disp_tag_i       (mb_out_tag),
+      .mb_disp_take_o      (mb_ev_take),
       .be_cpl_i            (buf_cpl),
       .be_cpl_valid_i      (buf_cpl_valid),
       .be_cpl_ready_o      (buf_cpl_take),
@@ -423,50 +468,71 @@ module hn_cmd_tracker
       .tout_tag_i          (tout_tag),
       .tout_gen_i          (tout_gen),
       .tout_take_o         (tout_take),
-      .xfer_room_i         (xfer_room),
-      .stray_room_i        (stray_room),
-      .inval_room_i        (inval_room),
-      .ev_tag_o            (ev_tag),
-      .ev_row_i            (rd),
-      .ev_we_o             (ev_we),
-      .ev_row_o            (ev_row),
-      .abort_out_i         (abort_out),
-      .reclaim_mask_i      (reclaim_mask),
-      .release_mask_i      (release_mask),
-      .ev_valid_o          (ev_valid),
-      .ev_is_xfer_o        (ev_is_xfer),
-      .ev_is_start_o       (ev_is_start),
-      .ev_is_done_o        (ev_is_done),
-      .ev_is_fw_cpl_o      (ev_is_fw_cpl),
-      .ev_may_free_o       (ev_may_free),
-      .ev_func_o           (ev_func),
-      .ev_status_o         (ev_status),
-      .ev_dw0_o            (ev_dw0),
-      .ev_xfer_o           (ev_xfer),
-      .ev_free_o           (ev_free),
-      .ev_push_o           (ev_push),
-      .ev_inval_o          (ev_inval),
-      .ev_quar_inc_o       (ev_quar_inc),
-      .ev_quar_dec_o       (ev_quar_dec),
-      .ev_join_o           (ev_join),
-      .ev_sts_we_o         (ev_sts_we),
-      .ev_xfer_push_o      (ev_xfer_push),
-      .ev_xfer_failed_o    (ev_xfer_failed),
-      .ev_xfer_stray_o     (ev_xfer_stray),
-      .ev_start_stray_o    (ev_start_stray),
-      .ev_stray_retire_i   (ev_stray_retire),
-      .ev_func_abort_o     (ev_func_abort),
-      .ev_func_ack_o       (ev_func_ack),
-      .evt_o               (evt_o),
-      .evt_valid_o         (evt_valid_o),
-      .evt_ready_i         (evt_ready_i),
-      .abt_head_o          (abt_head),
-      .abt_empty_o         (abt_empty),
-      .abt_pop_i           (abt_pop)
+      .evt_count_i         (evt_count),
+      .abt_count_i         (abt_count),
+      .inval_count_i       (inval_count),
+      .xfer_count_i        (xfer_count),
+      .stray_used_i        (stray_used),
+      .rd_en_o             (rd_en),
+      .rd_tag_o            (rd_tag),
+      .dec_valid_o         (dec_valid),
+      .dec_o               (dec_ev)
   );
 
-  assign fl_push     = ev_push;
-  assign fl_push_tag = ev_tag;
+  hn_cmd_tracker_decide #(
+      .NUM_FUNC (NUM_FUNC),
+      .EVT_DEPTH(EVT_DEPTH),
+      .ABT_DEPTH(ABT_DEPTH)
+  ) u_decide (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .dec_valid_i     (dec_valid),
+      .dec_i           (dec_ev),
+      .ram_word_i      (rd_word),
+      .stray_retire_i  (stray_retire),
+      .abort_out_i     (abort_out),
+      .reclaim_mask_i  (reclaim_mask),
+      .release_mask_i  (release_mask),
+      .wr_valid_o      (wr_valid),
+      .wr_tag_o        (wr_tag),
+      .we_o            (wr_we),
+      .wr_word_o       (wr_word),
+      .wr_is_fw_cpl_o  (wr_is_fw_cpl),
+      .wr_func_o       (wr_func),
+      .wr_admin_o      (wr_admin),
+      .wr_next_gen_o   (wr_next_gen),
+      .wr_status_o     (wr_status),
+      .wr_dw0_o        (wr_dw0),
+      .wr_xfer_o       (wr_xfer),
+      .wr_free_o       (wr_free),
+      .wr_push_o       (wr_push),
+      .wr_inval_o      (wr_inval),
+      .wr_quar_inc_o   (wr_quar_inc),
+      .wr_quar_dec_o   (wr_quar_dec),
+      .wr_join_o       (wr_join),
+      .wr_sts_we_o     (wr_sts_we),
+      .wr_xfer_push_o  (wr_xfer_push),
+      .wr_xfer_failed_o(wr_xfer_failed),
+      .wr_stray_o      (wr_stray),
+      .wr_aer_hold_o   (wr_aer_hold),
+      .wr_aer_unhold_o (wr_aer_unhold),
+      .wr_func_abort_o (wr_func_abort),
+      .wr_func_ack_o   (wr_func_ack),
+      .wr_ev_func_o    (wr_ev_func),
+      .evt_o           (evt_o),
+      .evt_valid_o     (evt_valid_o),
+      .evt_ready_i     (evt_ready_i),
+      .evt_count_o     (evt_count),
+      .abt_head_o      (abt_head),
+      .abt_empty_o     (abt_empty),
+      .abt_pop_i       (abt_pop),
+      .abt_count_o     (abt_count)
+  );
+
+  // A freed tag returns with the generation its free gave it, and a released
+  // quarantined tag with the one it already has
+  assign fl_push       = wr_push;
+  assign fl_push_entry = {wr_word.row.gen, wr_tag};
 
   // ==========================================================================
   // Fence, aborts and sweep
@@ -483,26 +549,31 @@ module hn_cmd_tracker
   ) u_sweep (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
-      .enable_i        (fl_ready),
+      .enable_i        (enable),
       .func_fence_i    (func_fence_i),
       .fence_o         (fence_q),
       .func_empty_i    (func_empty),
       .func_pending_o  (func_pending),
       .func_reclaim_o  (func_reclaim),
       .be_out_valid_i  (be_out_valid),
+      .be_wait_i       (be_ev_wait),
+      .be_out_tag_i    (be_out_tag),
       .be_out_func_i   (be_out_func),
       .mb_out_valid_i  (mb_out_valid),
+      .mb_wait_i       (mb_ev_wait),
+      .mb_out_tag_i    (mb_out_tag),
       .mb_out_func_i   (mb_out_func),
-      .mb_fire_i       (mb_fire),
-      .mb_fire_tag_i   (mb_out_tag),
-      .ev_valid_i      (ev_valid),
-      .ev_tag_i        (ev_tag),
-      .ev_func_i       (ev_func),
-      .ev_func_abort_i (ev_func_abort),
-      .ev_func_ack_i   (ev_func_ack),
+      .dec_valid_i     (dec_valid),
+      .dec_tag_i       (dec_ev.tag),
+      .wr_valid_i      (wr_valid),
+      .wr_tag_i        (wr_tag),
+      .wr_func_i       (wr_ev_func),
+      .wr_func_abort_i (wr_func_abort),
+      .wr_func_ack_i   (wr_func_ack),
       .abort_out_o     (abort_out),
       .reclaim_mask_o  (reclaim_mask),
       .release_mask_o  (release_mask),
+      .probe_re_o      (probe_re),
       .probe_tag_o     (probe_tag),
       .probe_row_i     (probe_row),
       .need_valid_o    (need_valid),
@@ -533,18 +604,16 @@ module hn_cmd_tracker
   ) u_xfer (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
-      .xfer_inflight_i (ev_is_xfer),
-      .start_inflight_i(ev_is_start),
-      .xfer_room_o     (xfer_room),
-      .stray_room_o    (stray_room),
-      .push_i          (ev_xfer_push),
-      .failed_i        (ev_xfer_failed),
-      .xfer_i          (ev_xfer),
-      .stray_i         (ev_xfer_stray || ev_start_stray),
-      .stray_tag_i     (ev_tag),
-      .done_i          (ev_is_done),
-      .done_tag_i      (ev_tag),
-      .retire_o        (ev_stray_retire),
+      .count_o         (xfer_count),
+      .stray_used_o    (stray_used),
+      .push_i          (wr_xfer_push),
+      .failed_i        (wr_xfer_failed),
+      .xfer_i          (wr_xfer),
+      .stray_i         (wr_stray),
+      .stray_tag_i     (wr_tag),
+      .done_i          (dec_valid && (dec_ev.ev == TRK_EV_CHUNK_DONE)),
+      .done_tag_i      (dec_ev.tag),
+      .retire_o        (stray_retire),
       .xfer_o          (xfer_o),
       .xfer_valid_o    (xfer_valid_o),
       .xfer_ready_i    (xfer_ready_i),
@@ -561,8 +630,6 @@ module hn_cmd_tracker
   // invalidation goes ahead of the next landing's context unless that context
   // is already being presented.
 
-  localparam int unsigned INVAL_DEPTH = 4;
-
   typedef struct packed {
     tag_t  tag;
     gen_t  gen;
@@ -575,12 +642,12 @@ module hn_cmd_tracker
   logic                               inval_empty;
   logic                               inval_sel;
   logic                               ctx_hold_q;
-  logic   [$clog2(INVAL_DEPTH+1)-1:0] inval_count;
+  logic   [$clog2(INVAL_DEPTH+1)-1:0] inval_fill;
   logic                               inval_pop;
 
-  assign inval_push = (ev_free && rd.admin) || ev_inval;
-  assign inval_in   = '{tag: ev_tag, gen: rd.gen + 1'b1, func: rd.func};
-  assign inval_room = (32'(inval_count) + 32'(ev_may_free)) < INVAL_DEPTH;
+  assign inval_push  = (wr_free && wr_admin) || wr_inval;
+  assign inval_in    = '{tag: wr_tag, gen: wr_next_gen, func: wr_func};
+  assign inval_count = 3'(inval_fill);
 
   // The fullness flag is not needed beside the count
   /* verilator lint_off PINCONNECTEMPTY */
@@ -596,7 +663,7 @@ module hn_cmd_tracker
       .data_o (inval_head),
       .empty_o(inval_empty),
       .full_o (),
-      .count_o(inval_count)
+      .count_o(inval_fill)
   );
   /* verilator lint_on PINCONNECTEMPTY */
 
@@ -621,7 +688,7 @@ module hn_cmd_tracker
   logic [$clog2(INVAL_DEPTH+1)-1:0] fw_wait_left_q;
 
   assign inval_pop = inval_sel && prp_ctx_ready_i;
-  assign fw_cpl_finish = (ev_is_fw_cpl && !ev_inval)
+  assign fw_cpl_finish = (wr_is_fw_cpl && !wr_inval)
                        || (fw_wait_q && inval_pop && (fw_wait_left_q == $bits(
       fw_wait_left_q
   )'(1)));
@@ -631,9 +698,9 @@ module hn_cmd_tracker
       fw_wait_q      <= 1'b0;
       fw_wait_left_q <= '0;
     end else begin
-      if (ev_is_fw_cpl && ev_inval) begin
+      if (wr_is_fw_cpl && wr_inval) begin
         fw_wait_q      <= 1'b1;
-        fw_wait_left_q <= inval_count + 1'b1 - $bits(inval_count)'(inval_pop);
+        fw_wait_left_q <= inval_fill + 1'b1 - $bits(inval_fill)'(inval_pop);
       end else if (fw_wait_q && inval_pop) begin
         fw_wait_left_q <= fw_wait_left_q - 1'b1;
         if (fw_wait_left_q == $bits(fw_wait_left_q)'(1)) begin
@@ -647,14 +714,10 @@ module hn_cmd_tracker
   // Records, completion build and timeout scan
   // ==========================================================================
 
-  logic  scan_live;
   logic  join_busy;
   logic  tout_busy;
   logic  sq_dec;
   slot_t sq_dec_slot;
-
-  assign scan_live = scan_row.busy && (scan_row.bedisp || scan_row.fwheld) && !scan_row.aer
-                   && !scan_row.done && !scan_row.tout;
 
   hn_cmd_tracker_join #(
       .NUM_FUNC(NUM_FUNC),
@@ -662,20 +725,20 @@ module hn_cmd_tracker
   ) u_join (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
+      .enable_i      (enable),
       .rec_we_i      (land_fire),
       .rec_tag_i     (fl_tag),
       .rec_func_i    (sqe_i.func),
       .rec_slot_i    (sqe_i.slot),
       .rec_qid_i     (sqe_i.qid),
       .rec_cid_i     (sqe_i.sqe[31:16]),
-      .sts_we_i      (ev_sts_we),
-      .sts_tag_i     (ev_tag),
-      .sts_status_i  (ev_status),
-      .sts_dw0_i     (ev_dw0),
-      .join_i        (ev_join),
-      .join_tag_i    (ev_tag),
-      .join_head_o   (join_head),
-      .join_lstat_i  (join_row.lstat),
+      .sts_we_i      (wr_sts_we),
+      .sts_tag_i     (wr_tag),
+      .sts_status_i  (wr_status),
+      .sts_dw0_i     (wr_dw0),
+      .join_i        (wr_join),
+      .join_tag_i    (wr_tag),
+      .join_lstat_i  (wr_word.row.lstat),
       .join_busy_o   (join_busy),
       .func_fence_i  (func_fence_i),
       .cpl_o         (cpl_o),
@@ -688,21 +751,15 @@ module hn_cmd_tracker
       .mb_stamp_we_i (mb_fire),
       .mb_stamp_tag_i(mb_out_tag),
       .timeout_i     (timeout_i),
+      .scan_re_o     (scan_re),
       .scan_tag_o    (scan_tag),
-      .scan_live_i   (scan_live),
-      .scan_gen_i    (scan_row.gen),
-      .scan_admin_i  (scan_row.admin),
+      .scan_row_i    (scan_row),
       .tout_valid_o  (tout_valid),
       .tout_tag_o    (tout_tag),
       .tout_gen_o    (tout_gen),
       .tout_take_i   (tout_take),
       .tout_busy_o   (tout_busy)
   );
-
-  // Fields each reader leaves unused
-  logic unused_row;
-
-  assign unused_row = ^{alloc_row, scan_row, probe_row, chk_row, join_row, mb_fire_row};
 
   // ==========================================================================
   // Counts, room and busy
@@ -718,7 +775,7 @@ module hn_cmd_tracker
   ) u_count (
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
-      .ready_i          (fl_ready),
+      .ready_i          (enable),
       .arb_rsv_i        (arb_rsv_i),
       .arb_rsv_valid_i  (arb_rsv_valid_i),
       .arb_rsv_ready_o  (arb_rsv_ready_o),
@@ -730,16 +787,16 @@ module hn_cmd_tracker
       .alloc_i          (land_fire),
       .alloc_func_i     (sqe_i.func),
       .alloc_slot_i     (sqe_i.slot),
-      .free_i           (ev_free),
-      .free_func_i      (rd.func),
-      .aer_hold_i       (mb_fire && mb_fire_row.aer),
-      .aer_hold_func_i  (mb_fire_row.func),
-      .aer_unhold_i     (ev_free && rd.aer && rd.mbdisp),
-      .aer_unhold_func_i(rd.func),
+      .free_i           (wr_free),
+      .free_func_i      (wr_func),
+      .aer_hold_i       (wr_aer_hold),
+      .aer_hold_func_i  (wr_func),
+      .aer_unhold_i     (wr_aer_unhold),
+      .aer_unhold_func_i(wr_func),
       .sq_dec_i         (sq_dec),
       .sq_dec_slot_i    (sq_dec_slot),
-      .quar_inc_i       (ev_quar_inc),
-      .quar_dec_i       (ev_quar_dec),
+      .quar_inc_i       (wr_quar_inc),
+      .quar_dec_i       (wr_quar_dec),
       .func_pending_i   (func_pending),
       .func_reclaim_i   (func_reclaim),
       .func_empty_o     (func_empty),
@@ -759,25 +816,28 @@ module hn_cmd_tracker
   // Generation check and tag limits
   // ==========================================================================
 
-  logic gen_ok_q;
+  // The answer is formed from the generation copy in the cycle after the
+  // check. The copy returns a row written in the cycle of the check, so a
+  // generation moved in cycle n fails a check made in cycle n or later.
   logic gen_rsp_q;
+  gen_t gen_q;
 
-  assign gen_chk_ready_o = fl_ready;
-  assign tag_cfg_ready_o = fl_ready;
+  assign gen_chk_ready_o = enable;
+  assign tag_cfg_ready_o = enable;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      gen_ok_q  <= 1'b0;
       gen_rsp_q <= 1'b0;
+      gen_q     <= '0;
     end else begin
-      gen_rsp_q <= gen_chk_valid_i && fl_ready;
-      if (gen_chk_valid_i && fl_ready) begin
-        gen_ok_q <= chk_row.busy && (chk_row.gen == gen_chk_i.gen) && !chk_row.done;
+      gen_rsp_q <= chk_re;
+      if (chk_re) begin
+        gen_q <= gen_chk_i.gen;
       end
     end
   end
 
-  assign gen_chk_ok_o = gen_ok_q;
+  assign gen_chk_ok_o = gen_rsp_q && chk_row.busy && (chk_row.gen == gen_q) && !chk_row.done;
   assign gen_chk_rsp_valid_o = gen_rsp_q;
 
   // ==========================================================================
@@ -788,7 +848,8 @@ module hn_cmd_tracker
   // awake, because their completions wake it, except that the timeout clock
   // must run while a timed command is outstanding.
 
-  assign idle_o = fl_ready && inbuf_empty && !ev_valid && disp_idle && xfer_empty && inval_empty
+  assign idle_o = enable && inbuf_empty && !dec_valid && !wr_valid && disp_idle && xfer_empty
+                && inval_empty
                 && !join_busy && !tout_busy && !evt_valid_o && abt_empty && sweep_idle
                 && !gen_rsp_q && !drain_busy && ((timeout_i == '0) || !timed_busy);
 
@@ -800,10 +861,13 @@ module hn_cmd_tracker
   /* verilator lint_off SYNCASYNCNET */
   `HN_ASSERT_KNOWN(a_room_known, func_room_o)
   `HN_ASSERT_HANDSHAKE(a_ctx_hs, prp_ctx_valid_o, prp_ctx_ready_i, prp_ctx_o)
-  `HN_ASSERT(a_inval_no_overflow, inval_push |-> (32'(inval_count) < INVAL_DEPTH))
-  `HN_ASSERT(a_fw_wait_one, (ev_is_fw_cpl && ev_inval) |-> !fw_wait_q)
+  `HN_ASSERT(a_inval_no_overflow, inval_push |-> (32'(inval_fill) < INVAL_DEPTH))
+  `HN_ASSERT(a_fw_wait_one, (wr_is_fw_cpl && wr_inval) |-> !fw_wait_q)
   `HN_COVER(c_inval, inval_sel && prp_ctx_ready_i)
   `HN_ASSERT(a_gen_rsp_next, (gen_chk_valid_i && gen_chk_ready_o) |=> gen_chk_rsp_valid_o)
+  `HN_ASSERT(a_fill_with_clear, fl_ready == init_done)
+  `HN_COVER(c_gen_chk_on_write, chk_re && wr_we && (wr_tag == gen_chk_i.tag)
+            && (wr_word.row.gen != gen_chk_i.gen))
   /* verilator lint_on SYNCASYNCNET */
 
 endmodule

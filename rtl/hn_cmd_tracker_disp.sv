@@ -49,12 +49,18 @@ module hn_cmd_tracker_disp
     output tag_t mb_drop_tag_o,
     input  logic mb_drop_take_i,
 
-    // Dispatch handshakes and output registers
+    // Dispatch handshakes, their events and the output registers
     output logic  be_fire_o,
+    output logic  be_ev_valid_o,
+    output logic  be_ev_wait_o,
+    input  logic  be_ev_take_i,
     output logic  be_out_valid_o,
     output tag_t  be_out_tag_o,
     output func_t be_out_func_o,
     output logic  mb_fire_o,
+    output logic  mb_ev_valid_o,
+    output logic  mb_ev_wait_o,
+    input  logic  mb_ev_take_i,
     output logic  mb_out_valid_o,
     output tag_t  mb_out_tag_o,
     output func_t mb_out_func_o,
@@ -96,6 +102,7 @@ module hn_cmd_tracker_disp
   logic        land_aer;
   logic        land_imm;
   logic        land_fire;
+  logic        land_fire_q;
   logic  [7:0] land_opc;
   logic        prp_fire;
   disp_t       land_disp;
@@ -119,7 +126,12 @@ module hn_cmd_tracker_disp
       };
   assign prp_fire = prp_ctx_valid_o && prp_ctx_ready_i;
   assign land_move = prp_fire || imm_take_i;
-  assign land_take = tag_ready_i && (!land_q.valid || land_move);
+
+  // An allocation takes the event pipeline in its cycle, so a landing follows
+  // another only after a free cycle, which the dispatch event of each command
+  // takes. An immediate completion leaves the landing register a cycle before
+  // the next landing, which keeps the event grant off the landing ready.
+  assign land_take = tag_ready_i && !land_fire_q && (!land_q.valid || prp_fire);
   assign sqe_ready_o = land_take;
   assign land_fire = sqe_valid_i && land_take;
 
@@ -133,8 +145,10 @@ module hn_cmd_tracker_disp
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      land_q <= '0;
+      land_q      <= '0;
+      land_fire_q <= 1'b0;
     end else begin
+      land_fire_q <= land_fire;
       if (land_fire) begin
         land_q.valid     <= 1'b1;
         land_q.tag       <= tag_i;
@@ -153,9 +167,12 @@ module hn_cmd_tracker_disp
   // ==========================================================================
   // Dispatch queues
   // ==========================================================================
-  // A queue head of a fenced function is dropped through the event stage
+  // A queue head of a fenced function is dropped through the event pipeline
   // instead of being loaded into the output register. A loaded command is
-  // always sent, because a valid is never taken back.
+  // always sent, because a valid is never taken back. The dispatch event is
+  // offered in the handshake cycle and waits in a register when the pipeline
+  // takes an allocation instead. The output register keeps the command of a
+  // waiting event, which names its tag, and is not reloaded meanwhile.
 
   disp_t be_head;
   logic  be_empty;
@@ -165,6 +182,8 @@ module hn_cmd_tracker_disp
   logic  be_fire;
   logic  be_load;
   logic  be_head_fenced;
+  logic  be_wait_q;
+  logic  be_ev_valid;
 
   disp_t mb_head;
   logic  mb_empty;
@@ -174,6 +193,8 @@ module hn_cmd_tracker_disp
   logic  mb_fire;
   logic  mb_load;
   logic  mb_head_fenced;
+  logic  mb_wait_q;
+  logic  mb_ev_valid;
 
   // Unused FIFO outputs are left open
   /* verilator lint_off PINCONNECTEMPTY */
@@ -212,22 +233,30 @@ module hn_cmd_tracker_disp
   /* verilator lint_on PINCONNECTEMPTY */
 
   assign be_fire        = be_out_valid_q && be_cmd_ready_i;
+  assign be_ev_valid    = be_fire || be_wait_q;
   assign be_head_fenced = !be_empty && func_fence_i[be_head.func[FIDX_W-1:0]];
-  assign be_load        = !be_empty && !be_head_fenced && (!be_out_valid_q || be_fire);
+  assign be_load        = !be_empty && !be_head_fenced
+                        && (be_ev_valid ? be_ev_take_i : !be_out_valid_q);
   assign be_pop         = be_load || be_drop_take_i;
 
   assign mb_fire        = mb_out_valid_q && mbox_ready_i;
+  assign mb_ev_valid    = mb_fire || mb_wait_q;
   assign mb_head_fenced = !mb_empty && func_fence_i[mb_head.func[FIDX_W-1:0]];
-  assign mb_load        = !mb_empty && !mb_head_fenced && (!mb_out_valid_q || mb_fire);
+  assign mb_load        = !mb_empty && !mb_head_fenced
+                        && (mb_ev_valid ? mb_ev_take_i : !mb_out_valid_q);
   assign mb_pop         = mb_load || mb_drop_take_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       be_out_q       <= '0;
       be_out_valid_q <= 1'b0;
+      be_wait_q      <= 1'b0;
       mb_out_q       <= '0;
       mb_out_valid_q <= 1'b0;
+      mb_wait_q      <= 1'b0;
     end else begin
+      be_wait_q <= be_ev_valid && !be_ev_take_i;
+      mb_wait_q <= mb_ev_valid && !mb_ev_take_i;
       if (be_load) begin
         be_out_q       <= be_head;
         be_out_valid_q <= 1'b1;
@@ -279,14 +308,19 @@ module hn_cmd_tracker_disp
   assign mb_drop_valid_o = mb_head_fenced;
   assign mb_drop_tag_o = mb_head.tag;
   assign be_fire_o = be_fire;
+  assign be_ev_valid_o = be_ev_valid;
+  assign be_ev_wait_o = be_wait_q;
   assign be_out_valid_o = be_out_valid_q;
   assign be_out_tag_o = be_out_q.tag;
   assign be_out_func_o = be_out_q.func;
   assign mb_fire_o = mb_fire;
+  assign mb_ev_valid_o = mb_ev_valid;
+  assign mb_ev_wait_o = mb_wait_q;
   assign mb_out_valid_o = mb_out_valid_q;
   assign mb_out_tag_o = mb_out_q.tag;
   assign mb_out_func_o = mb_out_q.func;
-  assign idle_o = !land_q.valid && be_empty && mb_empty && !be_out_valid_q && !mb_out_valid_q;
+  assign idle_o = !land_q.valid && be_empty && mb_empty && !be_out_valid_q && !mb_out_valid_q
+                && !be_wait_q && !mb_wait_q;
 
   // ==========================================================================
   // Assertions
@@ -302,6 +336,12 @@ module hn_cmd_tracker_disp
   `HN_ASSERT(a_be_drop_take_valid, be_drop_take_i |-> be_drop_valid_o)
   `HN_ASSERT(a_mb_drop_take_valid, mb_drop_take_i |-> mb_drop_valid_o)
   `HN_ASSERT(a_prp_ctx_first, prp_fire |-> !land_q.immediate)
+  `HN_ASSERT(a_be_wait_empty, be_wait_q |-> !be_out_valid_q)
+  `HN_ASSERT(a_mb_wait_empty, mb_wait_q |-> !mb_out_valid_q)
+  `HN_ASSERT(a_be_take_valid, be_ev_take_i |-> be_ev_valid)
+  `HN_ASSERT(a_mb_take_valid, mb_ev_take_i |-> mb_ev_valid)
+  `HN_COVER(c_be_wait, be_wait_q)
+  `HN_COVER(c_mb_wait, mb_wait_q)
   /* verilator lint_on SYNCASYNCNET */
 
 endmodule

@@ -14,6 +14,7 @@ module hn_cmd_tracker_join
 ) (
     input logic clk_i,
     input logic rst_ni,
+    input logic enable_i,
 
     // Record writes at tag allocation
     input logic  rec_we_i,
@@ -32,8 +33,7 @@ module hn_cmd_tracker_join
     // Joined tags
     input  logic       join_i,
     input  tag_t       join_tag_i,
-    output tag_t       join_head_o,
-    input  logic [1:0] join_lstat_i,  // local status of join_head_o
+    input  logic [1:0] join_lstat_i,
     output logic       join_busy_o,
 
     // Completion requests
@@ -50,12 +50,11 @@ module hn_cmd_tracker_join
     input logic mb_stamp_we_i,
     input tag_t mb_stamp_tag_i,
 
-    // Timeout scan
-    input  logic [31:0] timeout_i,
-    output tag_t        scan_tag_o,
-    input  logic        scan_live_i,   // scan_tag_o may time out
-    input  gen_t        scan_gen_i,
-    input  logic        scan_admin_i,  // scan_tag_o went to the mailbox
+    // Timeout scan, reading the scan copy a cycle ahead
+    input  logic          [31:0] timeout_i,
+    output logic                 scan_re_o,
+    output tag_t                 scan_tag_o,
+    input  trk_scan_row_t        scan_row_i,
     output logic        tout_valid_o,
     output tag_t        tout_tag_o,
     output gen_t        tout_gen_o,
@@ -89,26 +88,34 @@ module hn_cmd_tracker_join
   // Join queue
   // ==========================================================================
 
-  logic jq_valid;
-  logic jq_pop;
-  tag_t jq_tag;
-  logic jq_ready;
+  // Each entry carries the local status with the tag, so the build reads no
+  // per-tag state
+  localparam int unsigned JQ_W = TAG_W + 2;
+
+  logic            jq_valid;
+  logic            jq_pop;
+  tag_t            jq_tag;
+  logic [     1:0] jq_lstat;
+  logic            jq_ready;
+  logic [JQ_W-1:0] jq_head;
 
   hn_cmd_tracker_tagq #(
       .DEPTH(NUM_TAGS),
-      .FILL (1'b0)
+      .FILL (1'b0),
+      .WIDTH(JQ_W)
   ) u_join_queue (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
       .ready_o(jq_ready),
       .push_i (join_i),
-      .tag_i  (join_tag_i),
+      .tag_i  ({join_lstat_i, join_tag_i}),
       .pop_i  (jq_pop),
-      .tag_o  (jq_tag),
+      .tag_o  (jq_head),
       .valid_o(jq_valid)
   );
 
-  assign join_head_o = jq_tag;
+  assign jq_tag   = jq_head[TAG_W-1:0];
+  assign jq_lstat = jq_head[JQ_W-1:TAG_W];
 
   // Tag bits above the small build's tag count
   logic unused_tag;
@@ -231,7 +238,7 @@ module hn_cmd_tracker_join
       if (jq_pop) begin
         build_valid_q <= 1'b1;
         build_tag_q   <= jq_tag;
-        build_lstat_q <= join_lstat_i;
+        build_lstat_q <= jq_lstat;
       end else if (build_move) begin
         build_valid_q <= 1'b0;
       end
@@ -254,13 +261,17 @@ module hn_cmd_tracker_join
   // Timeout scan
   // ==========================================================================
   // Dispatch times are kept in one RAM per dispatch path, because both paths
-  // can dispatch in one cycle. The scan reads one tag a cycle, so a command
-  // is seen within NUM_TAGS cycles of passing the limit. A finding that meets
-  // a full candidate register rewinds the scan to its tag.
+  // can dispatch in one cycle. The scan reads one tag a cycle from the scan
+  // copy, and a live tag's time the cycle after, so a command is seen within
+  // NUM_TAGS cycles of passing the limit. A finding that meets a full
+  // candidate register rewinds the scan to its tag.
 
   logic [STAMP_W-1:0] be_stamp_rdata;
   logic [STAMP_W-1:0] mb_stamp_rdata;
   logic [ TIDX_W-1:0] scan_ptr_q;
+  logic               row_valid_q;
+  tag_t               row_tag_q;
+  logic               scan_live;
   logic               age_valid_q;
   tag_t               age_tag_q;
   gen_t               age_gen_q;
@@ -288,7 +299,7 @@ module hn_cmd_tracker_join
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
       .re_i   (scan_re),
-      .raddr_i(scan_ptr_q),
+      .raddr_i(row_tag_q[TIDX_W-1:0]),
       .rdata_o(be_stamp_rdata),
       .we_i   (be_stamp_we_i),
       .waddr_i(be_stamp_tag_i[TIDX_W-1:0]),
@@ -302,7 +313,7 @@ module hn_cmd_tracker_join
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
       .re_i   (scan_re),
-      .raddr_i(scan_ptr_q),
+      .raddr_i(row_tag_q[TIDX_W-1:0]),
       .rdata_o(mb_stamp_rdata),
       .we_i   (mb_stamp_we_i),
       .waddr_i(mb_stamp_tag_i[TIDX_W-1:0]),
@@ -310,8 +321,11 @@ module hn_cmd_tracker_join
   );
 
   assign scan_tag_o = tag_t'(scan_ptr_q);
-  assign scan_on    = (timeout_i != '0);
-  assign scan_re    = scan_on && scan_live_i && !rewind;
+  assign scan_on    = enable_i && (timeout_i != '0);
+  assign scan_re_o  = scan_on && !rewind;
+  assign scan_live  = scan_row_i.busy && (scan_row_i.bedisp || scan_row_i.fwheld)
+                    && !scan_row_i.aer && !scan_row_i.done && !scan_row_i.tout;
+  assign scan_re    = row_valid_q && scan_live && !rewind;
   assign found      = cmp_valid_q && (cmp_age_q > timeout_i);
   assign rewind     = found && cand_valid_q && !tout_take_i;
 
@@ -319,6 +333,8 @@ module hn_cmd_tracker_join
     if (!rst_ni) begin
       now_q         <= '0;
       scan_ptr_q    <= '0;
+      row_valid_q   <= 1'b0;
+      row_tag_q     <= '0;
       age_valid_q   <= 1'b0;
       age_tag_q     <= '0;
       age_gen_q     <= '0;
@@ -348,12 +364,16 @@ module hn_cmd_tracker_join
         end
       end
 
-      // Age since dispatch
+      // Row of the scan copy, then the age since dispatch
+      row_valid_q <= scan_re_o;
+      if (scan_re_o) begin
+        row_tag_q <= scan_tag_o;
+      end
       age_valid_q <= scan_re;
       if (scan_re) begin
-        age_tag_q   <= scan_tag_o;
-        age_gen_q   <= scan_gen_i;
-        age_admin_q <= scan_admin_i;
+        age_tag_q   <= row_tag_q;
+        age_gen_q   <= scan_row_i.gen;
+        age_admin_q <= scan_row_i.admin;
       end
       // The stamp is registered before the subtract, which keeps the RAM
       // output off the 32-bit carry chain. The age is then taken a cycle
@@ -386,7 +406,7 @@ module hn_cmd_tracker_join
   assign tout_valid_o = cand_valid_q;
   assign tout_tag_o   = cand_tag_q;
   assign tout_gen_o   = cand_gen_q;
-  assign tout_busy_o  = age_valid_q || stamp_valid_q || cmp_valid_q || cand_valid_q;
+  assign tout_busy_o  = row_valid_q || age_valid_q || stamp_valid_q || cmp_valid_q || cand_valid_q;
 
   // ==========================================================================
   // Assertions

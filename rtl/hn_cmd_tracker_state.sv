@@ -1,5 +1,5 @@
 // ============================================================================
-// hn_cmd_tracker_state.sv : tracker per-tag state
+// hn_cmd_tracker_state.sv : tracker per-tag state RAM and its copies
 // ============================================================================
 
 `include "hn_assert.svh"
@@ -9,116 +9,202 @@ module hn_cmd_tracker_state
 #(
     parameter int unsigned NUM_TAGS = 1024
 ) (
-    input logic clk_i,
-    input logic rst_ni,
+    input  logic clk_i,
+    input  logic rst_ni,
+    output logic init_done_o,
 
-    // Allocation
-    input logic alloc_i,
-    input tag_t alloc_tag_i,
-    input func_t alloc_func_i,
-    input logic alloc_admin_i,
-    input logic alloc_aer_i,
-    input logic alloc_imm_i,
-    output trk_row_t alloc_row_o,
+    // Event pipeline, select stage read and write stage write
+    input  logic      rd_en_i,
+    input  tag_t      rd_tag_i,
+    output trk_word_t rd_word_o,
+    input  logic      we_i,
+    input  tag_t      wr_tag_i,
+    input  trk_word_t wr_word_i,
 
-    // Event stage
-    input  tag_t     ev_tag_i,
-    output trk_row_t ev_row_o,
-    input  logic     ev_we_i,
-    input  trk_row_t ev_row_i,
-
-    // Dispatch handshakes
-    input logic be_fire_i,
-    input tag_t be_fire_tag_i,
-    input logic mb_fire_i,
-    input tag_t mb_fire_tag_i,
-
-    // Other readers
-    input  tag_t     scan_tag_i,
-    output trk_row_t scan_row_o,
-    input  tag_t     sweep_tag_i,
-    output trk_row_t sweep_row_o,
-    input  tag_t     chk_tag_i,
-    output trk_row_t chk_row_o,
-    input  tag_t     join_tag_i,
-    output trk_row_t join_row_o,
-    output trk_row_t mb_fire_row_o
+    // Copies, one row a cycle each
+    input  logic           sweep_re_i,
+    input  tag_t           sweep_tag_i,
+    output trk_sweep_row_t sweep_row_o,
+    input  logic           scan_re_i,
+    input  tag_t           scan_tag_i,
+    output trk_scan_row_t  scan_row_o,
+    input  logic           chk_re_i,
+    input  tag_t           chk_tag_i,
+    output trk_gen_row_t   chk_row_o
 );
 
   localparam int unsigned TIDX_W = $clog2(NUM_TAGS);
-  localparam logic [1:0] LS_NONE = 2'd0;
-  localparam logic [1:0] LS_INVALID_FIELD = 2'd1;
 
-  // Read at up to six tags a cycle (event, sweep, scan, check, build, dispatch)
-  trk_row_t row_q[NUM_TAGS];
+  // ==========================================================================
+  // Write port and reset clear
+  // ==========================================================================
+  // Every RAM is cleared while the free list fills after reset. The pipeline
+  // takes no event until then, so the clear owns the write port.
 
-  logic [TIDX_W-1:0] at;
-  logic [TIDX_W-1:0] et;
+  logic              init_done_q;
+  logic [TIDX_W-1:0] init_ptr_q;
+  logic              ram_we;
+  logic [TIDX_W-1:0] ram_waddr;
+  trk_word_t         ram_wdata;
+  trk_sweep_row_t    sweep_wdata;
+  trk_scan_row_t     scan_wdata;
+  trk_gen_row_t      chk_wdata;
 
-  assign at = alloc_tag_i[TIDX_W-1:0];
-  assign et = ev_tag_i[TIDX_W-1:0];
+  assign ram_we    = we_i || !init_done_q;
+  assign ram_waddr = init_done_q ? wr_tag_i[TIDX_W-1:0] : init_ptr_q;
+  assign ram_wdata = init_done_q ? wr_word_i : '0;
+
+  assign sweep_wdata = '{
+          busy: ram_wdata.row.busy,
+          func: ram_wdata.row.func,
+          fwheld: ram_wdata.row.fwheld,
+          done: ram_wdata.row.done,
+          fwait: ram_wdata.row.fwait
+      };
+  assign scan_wdata = '{
+          busy: ram_wdata.row.busy,
+          gen: ram_wdata.row.gen,
+          admin: ram_wdata.row.admin,
+          aer: ram_wdata.row.aer,
+          bedisp: ram_wdata.row.bedisp,
+          fwheld: ram_wdata.row.fwheld,
+          done: ram_wdata.row.done,
+          tout: ram_wdata.row.tout
+      };
+  assign chk_wdata = '{busy: ram_wdata.row.busy, gen: ram_wdata.row.gen, done: ram_wdata.row.done};
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      init_done_q <= 1'b0;
+      init_ptr_q  <= '0;
+    end else if (!init_done_q) begin
+      init_ptr_q  <= init_ptr_q + 1'b1;
+      init_done_q <= (init_ptr_q == TIDX_W'(NUM_TAGS - 1));
+    end
+  end
+
+  assign init_done_o = init_done_q;
 
   // Index bits above the small build's tag count
   logic unused_index;
 
-  assign unused_index = ^{alloc_tag_i, ev_tag_i, be_fire_tag_i, mb_fire_tag_i, scan_tag_i,
-                          sweep_tag_i, chk_tag_i, join_tag_i};
+  assign unused_index = ^{rd_tag_i, wr_tag_i, sweep_tag_i, scan_tag_i, chk_tag_i};
 
   // ==========================================================================
-  // Reads
+  // Write-through bypass
   // ==========================================================================
+  // A RAM read of the address written in the same cycle returns the old word.
+  // Each read port therefore keeps the word written in its read cycle when
+  // the addresses match, and returns it instead of the RAM data.
 
-  assign alloc_row_o = row_q[at];
-  assign ev_row_o = row_q[et];
-  assign scan_row_o = row_q[scan_tag_i[TIDX_W-1:0]];
-  assign sweep_row_o = row_q[sweep_tag_i[TIDX_W-1:0]];
-  assign chk_row_o = row_q[chk_tag_i[TIDX_W-1:0]];
-  assign join_row_o = row_q[join_tag_i[TIDX_W-1:0]];
-  assign mb_fire_row_o = row_q[mb_fire_tag_i[TIDX_W-1:0]];
-
-  // ==========================================================================
-  // Writes
-  // ==========================================================================
+  logic           main_hit_q;
+  trk_word_t      main_byp_q;
+  logic           sweep_hit_q;
+  trk_sweep_row_t sweep_byp_q;
+  logic           scan_hit_q;
+  trk_scan_row_t  scan_byp_q;
+  logic           chk_hit_q;
+  trk_gen_row_t   chk_byp_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      for (int t = 0; t < NUM_TAGS; t++) begin
-        row_q[t] <= '0;
-      end
+      main_hit_q  <= 1'b0;
+      main_byp_q  <= '0;
+      sweep_hit_q <= 1'b0;
+      sweep_byp_q <= '0;
+      scan_hit_q  <= 1'b0;
+      scan_byp_q  <= '0;
+      chk_hit_q   <= 1'b0;
+      chk_byp_q   <= '0;
     end else begin
-      // Allocation
-      if (alloc_i) begin
-        row_q[at].busy   <= 1'b1;
-        row_q[at].func   <= alloc_func_i;
-        row_q[at].admin  <= alloc_admin_i;
-        row_q[at].aer    <= alloc_aer_i;
-        row_q[at].bedisp <= 1'b0;
-        row_q[at].fwheld <= 1'b0;
-        row_q[at].done   <= 1'b0;
-        row_q[at].lstat  <= alloc_imm_i ? LS_INVALID_FIELD : LS_NONE;
-        row_q[at].tag_abort <= 1'b0;
-        row_q[at].fwait  <= 1'b0;
-        row_q[at].tout   <= 1'b0;
-        row_q[at].quar   <= 1'b0;
-        row_q[at].acked  <= 1'b0;
-        row_q[at].mbdisp <= 1'b0;
+      if (rd_en_i) begin
+        main_hit_q <= ram_we && (ram_waddr == rd_tag_i[TIDX_W-1:0]);
+        main_byp_q <= ram_wdata;
       end
-
-      // Event stage
-      if (ev_we_i) begin
-        row_q[et] <= ev_row_i;
+      if (sweep_re_i) begin
+        sweep_hit_q <= ram_we && (ram_waddr == sweep_tag_i[TIDX_W-1:0]);
+        sweep_byp_q <= sweep_wdata;
       end
-
-      // Dispatch, after the event so that its bit is kept
-      if (be_fire_i) begin
-        row_q[be_fire_tag_i[TIDX_W-1:0]].bedisp <= 1'b1;
+      if (scan_re_i) begin
+        scan_hit_q <= ram_we && (ram_waddr == scan_tag_i[TIDX_W-1:0]);
+        scan_byp_q <= scan_wdata;
       end
-      if (mb_fire_i) begin
-        row_q[mb_fire_tag_i[TIDX_W-1:0]].fwheld <= 1'b1;
-        row_q[mb_fire_tag_i[TIDX_W-1:0]].mbdisp <= 1'b1;
+      if (chk_re_i) begin
+        chk_hit_q <= ram_we && (ram_waddr == chk_tag_i[TIDX_W-1:0]);
+        chk_byp_q <= chk_wdata;
       end
     end
   end
+
+  // ==========================================================================
+  // RAMs
+  // ==========================================================================
+
+  trk_word_t      main_rdata;
+  trk_sweep_row_t sweep_rdata;
+  trk_scan_row_t  scan_rdata;
+  trk_gen_row_t   chk_rdata;
+
+  hn_ram_1r1w #(
+      .DEPTH(NUM_TAGS),
+      .WIDTH($bits(trk_word_t))
+  ) u_main_ram (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .re_i   (rd_en_i),
+      .raddr_i(rd_tag_i[TIDX_W-1:0]),
+      .rdata_o(main_rdata),
+      .we_i   (ram_we),
+      .waddr_i(ram_waddr),
+      .wdata_i(ram_wdata)
+  );
+
+  hn_ram_1r1w #(
+      .DEPTH(NUM_TAGS),
+      .WIDTH($bits(trk_sweep_row_t))
+  ) u_sweep_ram (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .re_i   (sweep_re_i),
+      .raddr_i(sweep_tag_i[TIDX_W-1:0]),
+      .rdata_o(sweep_rdata),
+      .we_i   (ram_we),
+      .waddr_i(ram_waddr),
+      .wdata_i(sweep_wdata)
+  );
+
+  hn_ram_1r1w #(
+      .DEPTH(NUM_TAGS),
+      .WIDTH($bits(trk_scan_row_t))
+  ) u_scan_ram (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .re_i   (scan_re_i),
+      .raddr_i(scan_tag_i[TIDX_W-1:0]),
+      .rdata_o(scan_rdata),
+      .we_i   (ram_we),
+      .waddr_i(ram_waddr),
+      .wdata_i(scan_wdata)
+  );
+
+  hn_ram_1r1w #(
+      .DEPTH(NUM_TAGS),
+      .WIDTH($bits(trk_gen_row_t))
+  ) u_chk_ram (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .re_i   (chk_re_i),
+      .raddr_i(chk_tag_i[TIDX_W-1:0]),
+      .rdata_o(chk_rdata),
+      .we_i   (ram_we),
+      .waddr_i(ram_waddr),
+      .wdata_i(chk_wdata)
+  );
+
+  assign rd_word_o   = main_hit_q ? main_byp_q : main_rdata;
+  assign sweep_row_o = sweep_hit_q ? sweep_byp_q : sweep_rdata;
+  assign scan_row_o  = scan_hit_q ? scan_byp_q : scan_rdata;
+  assign chk_row_o   = chk_hit_q ? chk_byp_q : chk_rdata;
 
   // ==========================================================================
   // Assertions
@@ -126,11 +212,11 @@ module hn_cmd_tracker_state
 
   // disable iff reads the asynchronous reset, which Verilator takes for a synchronous use
   /* verilator lint_off SYNCASYNCNET */
-  `HN_ASSERT(a_alloc_free_tag, alloc_i |-> !row_q[at].busy)
-  `HN_ASSERT(a_alloc_not_quarantined, alloc_i |-> !row_q[at].quar)
-  `HN_ASSERT(a_alloc_not_event_tag, (alloc_i && ev_we_i) |-> (at != et) || !row_q[et].busy)
-  `HN_ASSERT(a_dispatch_live, be_fire_i |-> row_q[be_fire_tag_i[TIDX_W-1:0]].busy)
-  `HN_ASSERT(a_mbox_live, mb_fire_i |-> row_q[mb_fire_tag_i[TIDX_W-1:0]].busy)
+  `HN_ASSERT(a_write_after_clear, we_i |-> init_done_q)
+  `HN_ASSERT(a_read_after_clear, (rd_en_i || sweep_re_i || scan_re_i || chk_re_i) |-> init_done_q)
+  `HN_COVER(c_chk_bypass, chk_re_i && we_i && (wr_tag_i == chk_tag_i))
+  `HN_COVER(c_sweep_bypass, sweep_re_i && we_i && (wr_tag_i == sweep_tag_i))
+  `HN_COVER(c_scan_bypass, scan_re_i && we_i && (wr_tag_i == scan_tag_i))
   /* verilator lint_on SYNCASYNCNET */
 
 endmodule

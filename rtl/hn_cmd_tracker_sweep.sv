@@ -21,30 +21,36 @@ module hn_cmd_tracker_sweep
     output logic [NUM_FUNC-1:0] func_pending_o,
     output logic [NUM_FUNC-1:0] func_reclaim_o,
 
-    // Dispatch output registers
+    // Dispatch output registers, which also name the tag of a waiting
+    // dispatch event
     input logic  be_out_valid_i,
+    input logic  be_wait_i,
+    input tag_t  be_out_tag_i,
     input func_t be_out_func_i,
     input logic  mb_out_valid_i,
+    input logic  mb_wait_i,
+    input tag_t  mb_out_tag_i,
     input func_t mb_out_func_i,
-    input logic  mb_fire_i,
-    input tag_t  mb_fire_tag_i,
 
-    // Event stage
-    input  logic                 ev_valid_i,
-    input  tag_t                 ev_tag_i,
-    input  func_t                ev_func_i,
-    input  logic                 ev_func_abort_i,
-    input  logic                 ev_func_ack_i,
+    // Event pipeline
+    input  logic                 dec_valid_i,
+    input  tag_t                 dec_tag_i,
+    input  logic                 wr_valid_i,
+    input  tag_t                 wr_tag_i,
+    input  func_t                wr_func_i,
+    input  logic                 wr_func_abort_i,
+    input  logic                 wr_func_ack_i,
     output logic  [NUM_FUNC-1:0] abort_out_o,
     output logic  [NUM_FUNC-1:0] reclaim_mask_o,
     output logic  [NUM_FUNC-1:0] release_mask_o,
 
-    // Probe of one tag a cycle
-    output tag_t     probe_tag_o,
-    input  trk_row_t probe_row_i,
-    output logic     need_valid_o,
-    output tag_t     need_tag_o,
-    input  logic     need_take_i,
+    // Probe of one tag a cycle in the sweep copy
+    output logic           probe_re_o,
+    output tag_t           probe_tag_o,
+    input  trk_sweep_row_t probe_row_i,
+    output logic           need_valid_o,
+    output tag_t           need_tag_o,
+    input  logic           need_take_i,
 
     // Abort output
     input  be_abort_t abt_head_i,
@@ -84,7 +90,7 @@ module hn_cmd_tracker_sweep
 
   always_comb begin
     func_abort_ready = abort_req_q & ~abort_out_q;
-    if (be_out_valid_i) begin
+    if (be_out_valid_i || be_wait_i) begin
       func_abort_ready[be_out_func_i[FIDX_W-1:0]] = 1'b0;
     end
     func_abort_any = 1'b0;
@@ -128,11 +134,13 @@ module hn_cmd_tracker_sweep
   // functions in its reclaim mask, and frees tags that waited for a
   // whole-function abort acknowledgement. New requests join a running sweep,
   // which then goes on for NUM_TAGS more tags from where it stands. Requests
-  // are taken only when the mailbox output register holds no command of a
-  // function to reclaim. Each tag is probed in one cycle and only a tag that
-  // needs an action is registered for an event, which keeps the per-tag reads
-  // off the arbiter's path. A tag that the event stage or a mailbox dispatch
-  // writes in its probe cycle is always registered.
+  // are taken only when neither the mailbox output register nor a waiting
+  // mailbox dispatch event holds a command of a function to reclaim. One tag
+  // is read a cycle from the sweep copy and judged the cycle after, and only
+  // a tag that needs an action is held for an event. A tag that a waiting
+  // dispatch event or an event in the decide or write stage names in either
+  // cycle is always held, because its copy may not show that event yet. A
+  // read issued in the cycle a tag is held is dropped and issued again.
 
   logic [NUM_FUNC-1:0] fence_rise;
   logic [NUM_FUNC-1:0] mb_block;
@@ -140,6 +148,11 @@ module hn_cmd_tracker_sweep
   logic                sweep_active;
   logic                sweep_need;
   logic                probe_go;
+  logic                probe_valid_q;
+  logic [  TIDX_W-1:0] probe_tag_q;
+  logic                probe_hit_q;
+  logic                probe_hit;
+  logic                read_hit;
   logic [  TIDX_W-1:0] sweep_ptr_q;
   logic [    TIDX_W:0] sweep_left_q;
   logic                need_valid_q;
@@ -152,7 +165,7 @@ module hn_cmd_tracker_sweep
 
   always_comb begin
     mb_block = '0;
-    if (mb_out_valid_i) begin
+    if (mb_out_valid_i || mb_wait_i) begin
       mb_block[mb_out_func_i[FIDX_W-1:0]] = 1'b1;
     end
   end
@@ -163,8 +176,8 @@ module hn_cmd_tracker_sweep
       abort_req_next[func_abort_idx] = 1'b0;
     end
     abort_req_next = abort_req_next | fence_rise;
-    if (ev_func_abort_i) begin
-      abort_req_next[ev_func_i[FIDX_W-1:0]] = 1'b1;
+    if (wr_func_abort_i) begin
+      abort_req_next[wr_func_i[FIDX_W-1:0]] = 1'b1;
     end
   end
 
@@ -178,15 +191,25 @@ module hn_cmd_tracker_sweep
   assign sweep_load = enable_i && ((reclaim_req_q | release_req_q) != '0)
                     && ((reclaim_req_q & mb_block) == '0);
 
+  function automatic logic names(logic [TIDX_W-1:0] tag);
+    return (dec_valid_i && (dec_tag_i[TIDX_W-1:0] == tag))
+        || (wr_valid_i && (wr_tag_i[TIDX_W-1:0] == tag))
+        || (be_wait_i && (be_out_tag_i[TIDX_W-1:0] == tag))
+        || (mb_wait_i && (mb_out_tag_i[TIDX_W-1:0] == tag));
+  endfunction
+
+  assign probe_re_o  = probe_go;
   assign probe_tag_o = tag_t'(sweep_ptr_q);
-  assign sweep_fidx = probe_row_i.func[FIDX_W-1:0];
-  assign sweep_need = (probe_row_i.busy && reclaim_mask_q[sweep_fidx] && probe_row_i.fwheld
-                       && !probe_row_i.done)
-                    || (probe_row_i.busy && release_mask_q[sweep_fidx] && probe_row_i.fwait)
-                    || (ev_valid_i && (ev_tag_i[TIDX_W-1:0] == sweep_ptr_q))
-                    || (mb_fire_i && (mb_fire_tag_i[TIDX_W-1:0] == sweep_ptr_q));
-  assign probe_go = (sweep_left_q != '0) && (!need_valid_q || need_take_i);
-  assign sweep_active = (sweep_left_q != '0) || need_valid_q;
+  assign read_hit    = names(sweep_ptr_q);
+  assign probe_hit   = names(probe_tag_q);
+  assign sweep_fidx  = probe_row_i.func[FIDX_W-1:0];
+  assign sweep_need  = probe_valid_q
+                     && ((probe_row_i.busy && reclaim_mask_q[sweep_fidx] && probe_row_i.fwheld
+                          && !probe_row_i.done)
+                         || (probe_row_i.busy && release_mask_q[sweep_fidx] && probe_row_i.fwait)
+                         || probe_hit_q || probe_hit);
+  assign probe_go = (sweep_left_q != '0) && !need_valid_q;
+  assign sweep_active = (sweep_left_q != '0) || need_valid_q || probe_valid_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -201,6 +224,9 @@ module hn_cmd_tracker_sweep
       sweep_left_q   <= '0;
       need_valid_q   <= 1'b0;
       need_tag_q     <= '0;
+      probe_valid_q  <= 1'b0;
+      probe_tag_q    <= '0;
+      probe_hit_q    <= 1'b0;
     end else begin
       fence_q <= func_fence_i;
 
@@ -209,8 +235,8 @@ module hn_cmd_tracker_sweep
       if (abort_load && func_abort_any) begin
         abort_out_q[func_abort_idx] <= 1'b1;
       end
-      if (ev_func_ack_i) begin
-        abort_out_q[ev_func_i[FIDX_W-1:0]] <= 1'b0;
+      if (wr_func_ack_i) begin
+        abort_out_q[wr_func_i[FIDX_W-1:0]] <= 1'b0;
       end
 
       // Sweep requests
@@ -228,21 +254,30 @@ module hn_cmd_tracker_sweep
       end else begin
         reclaim_mask_q <= reclaim_mask_q & ~reclaim_drop;
         reclaim_req_q  <= (reclaim_req_q | fence_rise) & ~reclaim_drop;
-        if (probe_go) begin
+        if (probe_go && !sweep_need) begin
           sweep_left_q <= sweep_left_q - 1'b1;
         end
       end
-      if (ev_func_ack_i) begin
-        release_req_q[ev_func_i[FIDX_W-1:0]] <= 1'b1;
+      if (wr_func_ack_i) begin
+        release_req_q[wr_func_i[FIDX_W-1:0]] <= 1'b1;
       end
 
-      // Probe one tag, and hold it for an event if it needs one
-      if (probe_go) begin
-        sweep_ptr_q  <= (sweep_ptr_q == TIDX_W'(NUM_TAGS - 1)) ? '0 : sweep_ptr_q + 1'b1;
-        need_valid_q <= sweep_need;
-        need_tag_q   <= tag_t'(sweep_ptr_q);
-      end else if (need_take_i) begin
-        need_valid_q <= 1'b0;
+      // Read one tag, judge it the cycle after, and hold it for an event if
+      // it needs one
+      if (sweep_need) begin
+        need_valid_q  <= 1'b1;
+        need_tag_q    <= tag_t'(probe_tag_q);
+        probe_valid_q <= 1'b0;
+      end else begin
+        if (need_take_i) begin
+          need_valid_q <= 1'b0;
+        end
+        probe_valid_q <= probe_go;
+        if (probe_go) begin
+          sweep_ptr_q <= (sweep_ptr_q == TIDX_W'(NUM_TAGS - 1)) ? '0 : sweep_ptr_q + 1'b1;
+          probe_tag_q <= sweep_ptr_q;
+          probe_hit_q <= read_hit;
+        end
       end
     end
   end
@@ -257,15 +292,10 @@ module hn_cmd_tracker_sweep
 
   // Fields the probe does not look at, and index bits above the small build's
   // tag and function counts
-  logic unused_probe;
   logic unused_index;
 
-  assign unused_index = ^{be_out_func_i, mb_out_func_i, mb_fire_tag_i, ev_tag_i, ev_func_i};
-
-  assign unused_probe = ^{probe_row_i.gen, probe_row_i.admin, probe_row_i.aer,
-                          probe_row_i.bedisp, probe_row_i.lstat,
-                          probe_row_i.tag_abort, probe_row_i.tout, probe_row_i.quar,
-                          probe_row_i.acked, probe_row_i.mbdisp};
+  assign unused_index = ^{be_out_func_i, mb_out_func_i, be_out_tag_i, mb_out_tag_i, dec_tag_i,
+                          wr_tag_i, wr_func_i, probe_row_i.func};
 
   assign idle_o = !abort_valid_q && (abort_req_q == '0) && !sweep_active
                 && ((reclaim_req_q | release_req_q) == '0) && (fence_q == func_fence_i);
@@ -278,6 +308,8 @@ module hn_cmd_tracker_sweep
   /* verilator lint_off SYNCASYNCNET */
   `HN_ASSERT_HANDSHAKE(a_abort_hs, be_abort_valid_o, be_abort_ready_i, be_abort_o)
   `HN_ASSERT(a_need_take_valid, need_take_i |-> need_valid_q)
+  `HN_ASSERT(a_need_not_twice, sweep_need |-> (!need_valid_q || need_take_i))
+  `HN_COVER(c_probe_meets_event, probe_valid_q && (probe_hit_q || probe_hit))
   /* verilator lint_on SYNCASYNCNET */
 
 endmodule

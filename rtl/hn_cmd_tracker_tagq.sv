@@ -9,17 +9,18 @@ module hn_cmd_tracker_tagq
 #(
     parameter  int unsigned DEPTH   = 1024,
     parameter  bit          FILL    = 1'b0,              // hold every tag once after reset
+    parameter  int unsigned WIDTH   = TAG_W,             // tag in the low bits, side data above
     localparam int unsigned PTR_W   = $clog2(DEPTH),
     localparam int unsigned COUNT_W = $clog2(DEPTH + 1)
 ) (
     input  logic clk_i,
     input  logic rst_ni,
     output logic ready_o,
-    input  logic push_i,
-    input  tag_t tag_i,
-    input  logic pop_i,
-    output tag_t tag_o,
-    output logic valid_o
+    input  logic             push_i,
+    input  logic [WIDTH-1:0] tag_i,
+    input  logic             pop_i,
+    output logic [WIDTH-1:0] tag_o,
+    output logic             valid_o
 );
 
   localparam int unsigned OUT_DEPTH = 3;
@@ -31,14 +32,14 @@ module hn_cmd_tracker_tagq
   logic [COUNT_W-1:0] ram_count_q;
   logic [COUNT_W-1:0] total_q;
   logic               read_pend_q;
-  tag_t               out_q       [OUT_DEPTH];
+  logic [  WIDTH-1:0] out_q       [OUT_DEPTH];
   logic [  OUT_W-1:0] out_count_q;
 
   logic               ram_we;
   logic [  PTR_W-1:0] ram_waddr;
-  tag_t               ram_wdata;
+  logic [  WIDTH-1:0] ram_wdata;
   logic               ram_re;
-  tag_t               ram_rdata;
+  logic [  WIDTH-1:0] ram_rdata;
 
   // ==========================================================================
   // RAM and fill sweep
@@ -46,13 +47,13 @@ module hn_cmd_tracker_tagq
 
   assign ram_we = push_i | fill_q;
   assign ram_waddr = wptr_q;
-  assign ram_wdata = fill_q ? tag_t'(wptr_q) : tag_i;
+  assign ram_wdata = fill_q ? WIDTH'(wptr_q) : tag_i;
   assign ram_re    = (ram_count_q != '0) && ((OUT_W + 1)'(out_count_q) + (OUT_W + 1)'(read_pend_q)
                                              < (OUT_W + 1)'(OUT_DEPTH));
 
   hn_ram_1r1w #(
       .DEPTH(DEPTH),
-      .WIDTH(TAG_W)
+      .WIDTH(WIDTH)
   ) u_ram (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
@@ -124,8 +125,8 @@ module hn_cmd_tracker_tagq
 
   `HN_ASSERT(a_no_overflow, push_i |-> (!fill_q && (total_q < COUNT_W'(DEPTH))))
   `HN_ASSERT(a_no_underflow, pop_i |-> valid_o)
-  `HN_ASSERT(a_push_range, push_i |-> ({1'b0, tag_i} < (TAG_W + 1)'(DEPTH)))
-  `HN_ASSERT(a_pop_range, valid_o |-> ({1'b0, tag_o} < (TAG_W + 1)'(DEPTH)))
+  `HN_ASSERT(a_push_range, push_i |-> ({1'b0, tag_i[TAG_W-1:0]} < (TAG_W + 1)'(DEPTH)))
+  `HN_ASSERT(a_pop_range, valid_o |-> ({1'b0, tag_o[TAG_W-1:0]} < (TAG_W + 1)'(DEPTH)))
   /* verilator lint_on SYNCASYNCNET */
 
 endmodule

@@ -13,18 +13,18 @@ module hn_cmd_tracker_xfer
     input logic clk_i,
     input logic rst_ni,
 
-    // Admission, with one request or chunk start possibly in the event stage
-    input  logic xfer_inflight_i,
-    input  logic start_inflight_i,
-    output logic xfer_room_o,
-    output logic stray_room_o,
+    // Fill, for admission at the select stage
+    output logic [2:0] count_o,
+    output logic [2:0] stray_used_o,
 
-    // Event stage
+    // Write stage
     input  logic     push_i,
     input  logic     failed_i,
     input  be_xfer_t xfer_i,
     input  logic     stray_i,
     input  tag_t     stray_tag_i,
+
+    // Decide stage
     input  logic     done_i,
     input  tag_t     done_tag_i,
     output logic     retire_o,
@@ -76,12 +76,8 @@ module hn_cmd_tracker_xfer
   assign xfer_valid_o = !fifo_empty;
   assign empty_o = fifo_empty;
 
-  // An event in the event stage may still take a FIFO place or a stray entry
-  logic [31:0] stray_used;
-
-  assign stray_used   = 32'($countones(stray_valid_q));
-  assign stray_room_o = (stray_used + 32'(xfer_inflight_i) + 32'(start_inflight_i)) < STRAY_DEPTH;
-  assign xfer_room_o  = ((32'(count) + 32'(xfer_inflight_i)) < DEPTH) && stray_room_o;
+  assign count_o      = 3'(count);
+  assign stray_used_o = 3'($countones(stray_valid_q));
 
   // ==========================================================================
   // Stray table

@@ -695,6 +695,74 @@ package hn_pkg;
     logic                   mbdisp;  // delivered to the mailbox
   } trk_row_t;
 
+  // Word of the per-tag state RAM
+  typedef struct packed {
+    trk_row_t               row;
+    logic [TRK_CHUNK_W-1:0] chunks;  // chunks in flight
+  } trk_word_t;
+
+  // Narrow copies for the sweep, the timeout scan and the generation check
+  typedef struct packed {
+    logic  busy;
+    func_t func;
+    logic  fwheld;
+    logic  done;
+    logic  fwait;
+  } trk_sweep_row_t;
+
+  typedef struct packed {
+    logic busy;
+    gen_t gen;
+    logic admin;
+    logic aer;
+    logic bedisp;
+    logic fwheld;
+    logic done;
+    logic tout;
+  } trk_scan_row_t;
+
+  typedef struct packed {
+    logic busy;
+    gen_t gen;
+    logic done;
+  } trk_gen_row_t;
+
+  // Events of the tracker pipeline
+  typedef enum logic [4:0] {
+    TRK_EV_BE_CPL      = 5'd0,
+    TRK_EV_FW_CPL      = 5'd1,
+    TRK_EV_CHUNK_START = 5'd2,
+    TRK_EV_CHUNK_DONE  = 5'd3,
+    TRK_EV_TAG_FREE    = 5'd4,
+    TRK_EV_ABORT_ACK   = 5'd5,
+    TRK_EV_FW_ABORT    = 5'd6,
+    TRK_EV_IMMEDIATE   = 5'd7,
+    TRK_EV_BE_DROP     = 5'd8,
+    TRK_EV_MBOX_DROP   = 5'd9,
+    TRK_EV_SWEEP       = 5'd10,
+    TRK_EV_TIMEOUT     = 5'd11,
+    TRK_EV_BE_XFER     = 5'd12,
+    TRK_EV_EVT_ACK     = 5'd13,
+    TRK_EV_ALLOC       = 5'd14,
+    TRK_EV_BE_DISP     = 5'd15,
+    TRK_EV_MB_DISP     = 5'd16
+  } trk_event_e;
+
+  typedef struct packed {
+    trk_event_e    ev;
+    tag_t          tag;
+    gen_t          gen;
+    func_t         func;
+    logic          whole;  // whole-function abort or acknowledgement
+    logic          admin;
+    logic          aer;
+    logic          imm;  // allocation of an immediate completion
+    status_t       status;
+    logic [31:0]   dw0;
+    chunk_status_e cstat;
+    be_xfer_t      xfer;
+  } trk_event_t;
+
   // Acknowledgement of EVT_FUNC_RESET from firmware
   typedef struct packed {
     tag_t tag;

@@ -310,12 +310,15 @@ module tb_cmd_tracker;
 
   int pct_valid;
   int pct_ready;
+  int pct_sqe;  // SQE offer rate when not below 0, else pct_valid
   bit fw_abort_sent[NUM_TAGS];
   int ack_delay;
   bit room_check_en;
   int be_cmd_seen;
   int mbox_seen;
   bit gen_checks_on;
+  bit echo_mode;  // back end and firmware answer in the cycle after the dispatch
+  bit disp_with_sqe;  // dispatch readies only beside an SQE offer
 
   task automatic fail(string what);
     errors++;
@@ -541,7 +544,10 @@ module tb_cmd_tracker;
     c.state = to_fw ? C_FW : C_BE;
     c.dispatch_cycle = cycle;
     state_change = cycle;
-    if (to_fw) fw_start(c);
+    if (echo_mode && !c.fenced) begin
+      if (to_fw) fw_echo(c);
+      else be_echo(c);
+    end else if (to_fw) fw_start(c);
     else be_start(c);
   endtask
 
@@ -692,6 +698,10 @@ module tb_cmd_tracker;
   int drain_done_seen;
   int drain_slot_open;
   int gen_rsp_due;
+  bit move_chk_on;
+  gen_chk_t move_chk;
+  int move_chk_left;
+  int move_chks;
   int gen_chk_tag;
   int gen_chk_gen;
   int gen_chk_state;
@@ -895,6 +905,13 @@ module tb_cmd_tracker;
         gen_chk_tag = int'(g.tag);
         gen_chk_gen = int'(g.gen);
         gen_chk_state = (c == null) ? -1 : c.state;
+        // A check made in the cycle the completion is written, or the cycle
+        // after, names a command that is no longer live
+        if (move_chk_left > 0 && g.tag == move_chk.tag && g.gen == move_chk.gen) begin
+          gen_rsp_due = 0;
+          move_chk_left--;
+          move_chks++;
+        end else
         // Whether a command that has its completion still counts as live is
         // not specified, so such checks are not scored
         if (c != null && (c.reclaimed || c.fenced || c.state == C_FREED || c.state == C_CPL || c.cpl_arrived ||
@@ -925,14 +942,28 @@ module tb_cmd_tracker;
         if (tag_free_valid && tag_free_ready) $display("[%0d] tag_free %0d", cycle, tag_free);
       end
 
+      // A completion in the decide stage is written in the next cycle, and
+      // is checked in that cycle and the one after
+      if (move_chk_on && move_chk_left == 0 && u_dut.u_decide.dec_valid_i
+          && u_dut.u_decide.set_done && u_dut.u_decide.rd.busy) begin
+        move_chk.tag = u_dut.u_decide.dec_i.tag;
+        move_chk.gen = u_dut.u_decide.rd.gen;
+        move_chk_left = 2;
+        gen_chk_q.push_front(move_chk);
+        gen_chk_q.push_front(move_chk);
+      end
+
       // Next values
       drive_next();
     end
   end
 
   task automatic drive_next();
+    bit sqe_next;
+    sqe_next = sqe_valid;
     if (!sqe_valid || sqe_ready) begin
-      sqe_valid <= sqe_q.size() > 0 && chance(pct_valid);
+      sqe_next = sqe_q.size() > 0 && chance((pct_sqe >= 0) ? pct_sqe : pct_valid);
+      sqe_valid <= sqe_next;
       if (sqe_q.size() > 0) sqe <= sqe_q[0];
     end
     if (!arb_rsv_valid || arb_rsv_ready) begin
@@ -993,8 +1024,12 @@ module tb_cmd_tracker;
       sq_drain_valid <= drain_q.size() > 0;
       if (drain_q.size() > 0) sq_drain_slot <= drain_q[0];
     end
-    be_cmd_ready <= !be_cmd_block && chance(pct_ready);
-    mbox_ready <= !mbox_block && chance(pct_ready);
+    // Dispatches may be lined up with landings, so a dispatch event often
+    // meets an allocation
+    be_cmd_ready <= !be_cmd_block && chance(pct_ready)
+                 && (!disp_with_sqe || sqe_next || sqe_q.size() == 0);
+    mbox_ready <= !mbox_block && chance(pct_ready)
+               && (!disp_with_sqe || sqe_next || sqe_q.size() == 0);
     be_abort_ready <= chance(pct_ready);
     prp_ctx_ready <= chance(pct_ready);
     xfer_ready <= chance(pct_ready);
@@ -1193,6 +1228,72 @@ module tb_cmd_tracker;
       automatic cmd_c job = c;
       fw_run(job);
     join_none
+  endtask
+
+  // A back end and firmware that answer in the cycle after the dispatch,
+  // queued before this cycle's drive so the answer is offered at once
+
+  task automatic be_echo(cmd_c c);
+    if (chance(40)) begin
+      send_be_cpl(c);
+    end else begin
+      int ticket;
+      bit early;
+      ticket = put_xfer(c, 0, 1);
+      early = chance(50);
+      if (early) send_be_cpl(c);
+      fork
+        automatic cmd_c job = c;
+        automatic int job_ticket = ticket;
+        automatic bit job_early = early;
+        be_echo_rest(job, job_ticket, job_early);
+      join_none
+    end
+  endtask
+
+  // The completion and the chunk's done come close together in either
+  // order. A chunk error is sent only when the completion follows the done,
+  // as in be_run.
+  task automatic be_echo_rest(cmd_c c, int ticket, bit early);
+    wait_xfer(ticket);
+    if (early || chance(30)) begin
+      wait_cycles($urandom_range(2));
+      send_done(c, (!early && chance(20)) ? CHUNK_DATA_ERR : CHUNK_OK);
+      send_be_cpl(c);
+    end else begin
+      fork
+        automatic cmd_c job = c;
+        automatic int gap = $urandom_range(2);
+        begin
+          wait_cycles(gap);
+          send_be_cpl(job);
+        end
+      join_none
+      wait_cycles($urandom_range(2));
+      send_done(c, CHUNK_OK);
+    end
+  endtask
+
+  task automatic fw_echo(cmd_c c);
+    int ticket;
+    if (c.opcode == OPC_AER) begin
+      fw_start(c);
+      return;
+    end
+    ticket = put_start(c);
+    fork
+      automatic cmd_c job = c;
+      automatic int job_ticket = ticket;
+      fw_echo_rest(job, job_ticket);
+    join_none
+  endtask
+
+  task automatic fw_echo_rest(cmd_c c, int ticket);
+    if (chance(50)) send_fw_cpl(c);
+    wait_start(ticket);
+    wait_cycles($urandom_range(1));
+    send_done(c, CHUNK_OK);
+    send_fw_cpl(c);
   endtask
 
   // Firmware acknowledges a reset event after a random delay. Now and then it
@@ -1753,6 +1854,14 @@ module tb_cmd_tracker;
     for (int f = 0; f < NUM_FUNC; f++) func_run[f] = 1'b0;
   endtask
 
+  task automatic run_funcs(int cmds, int funcs);
+    int target;
+    target = sent_cmds + cmds;
+    for (int f = 1; f <= funcs; f++) func_run[f] = 1'b1;
+    while (sent_cmds < target) @(posedge clk);
+    for (int f = 1; f <= funcs; f++) func_run[f] = 1'b0;
+  endtask
+
   task automatic phase_random(int cmds, string name);
     run_for(cmds);
     wait_quiet(name);
@@ -2153,6 +2262,112 @@ module tb_cmd_tracker;
   endtask
 
   // ==========================================================================
+  // Event pipeline observation
+  // ==========================================================================
+  // Events on one tag selected in consecutive cycles, by the kinds of the
+  // earlier and the later event
+
+  localparam int NUM_EV = 17;
+
+  int pair_count[NUM_EV][NUM_EV];
+  int sweep_meets;
+  int scan_meets;
+  int alloc_with_disp;
+
+  always @(posedge clk) begin
+    if (rst_n && u_dut.dec_valid && u_dut.wr_valid && (u_dut.dec_ev.tag == u_dut.wr_tag)) begin
+      pair_count[int'(u_dut.u_decide.wr_q.ev)][int'(u_dut.dec_ev.ev)]++;
+    end
+    // A sweep read of a tag that an event in the pipeline or a waiting
+    // dispatch names
+    if (rst_n && u_dut.u_sweep.probe_valid_q && (u_dut.u_sweep.probe_hit_q || u_dut.u_sweep.probe_hit))
+      sweep_meets++;
+    // A scan read of a tag that is being written, or that is in the decide stage
+    if (rst_n && u_dut.scan_re && ((u_dut.wr_we && u_dut.wr_tag == u_dut.scan_tag)
+                                   || (u_dut.dec_valid && u_dut.dec_ev.tag == u_dut.scan_tag)))
+      scan_meets++;
+    if (rst_n && u_dut.land_fire && (u_dut.be_ev_valid || u_dut.mb_ev_valid)) alloc_with_disp++;
+  end
+
+  function automatic string event_name(int e);
+    string names[NUM_EV] = '{
+        "be_cpl", "fw_cpl", "chunk_start", "chunk_done", "tag_free", "be_abort_ack", "fw_abort",
+        "immediate", "be_drop", "mb_drop", "sweep", "timeout", "be_xfer", "evt_ack", "alloc",
+        "be_dispatch", "mb_dispatch"
+    };
+    return names[e];
+  endfunction
+
+  // Pairs that the pipeline test must meet, earlier event first
+  task automatic check_pipe();
+    int need[$][2];
+    need.push_back('{14, 7});  // allocation, immediate completion
+    need.push_back('{3, 0});  // chunk_done, be_cpl
+    need.push_back('{0, 3});  // be_cpl, chunk_done
+    need.push_back('{12, 0});  // be_xfer, be_cpl
+    need.push_back('{15, 0});  // back-end dispatch, be_cpl
+    need.push_back('{15, 12});  // back-end dispatch, be_xfer
+    need.push_back('{16, 2});  // mailbox dispatch, chunk_start
+    need.push_back('{2, 1});  // chunk_start, fw_cpl
+    need.push_back('{1, 3});  // fw_cpl, chunk_done
+    foreach (need[i]) begin
+      if (pair_count[need[i][0]][need[i][1]] == 0)
+        fail($sformatf("no %s followed in the next cycle by %s of the same tag",
+                       event_name(need[i][0]), event_name(need[i][1])));
+    end
+    if (move_chks == 0) fail("no generation check in the cycle of a completion write");
+    if (sweep_meets == 0) fail("no sweep read met an event of its tag");
+    if (scan_meets == 0) fail("no timeout scan read met an event of its tag");
+    if (alloc_with_disp == 0) fail("no allocation met a dispatch event");
+    $display("tb_cmd_tracker: %0d checks on a completion write, %0d sweep and %0d scan reads meeting an event, %0d allocations beside a dispatch event",
+             move_chks, sweep_meets, scan_meets, alloc_with_disp);
+  endtask
+
+  function automatic void report_pairs();
+    for (int a = 0; a < NUM_EV; a++) begin
+      for (int b = 0; b < NUM_EV; b++) begin
+        if (pair_count[a][b] != 0) begin
+          $display("tb_cmd_tracker: %0d pairs %s then %s", pair_count[a][b],
+                   event_name(a), event_name(b));
+        end
+      end
+    end
+  endfunction
+
+  // Event pipeline: answers in the cycle after the dispatch, generation
+  // checks on completion writes, a timeout scan and a sweep beside traffic
+  task automatic phase_pipe(int cmds);
+    pct_valid = 100;
+    pct_ready = 90;
+    pct_cpl_ready = 90;
+    echo_mode = 1'b1;
+    move_chk_on = 1'b1;
+    // Long enough that nothing times out, so the scan only reads
+    timeout = 32'd1000000;
+    phase_random(cmds / 2, "answers in the next cycle");
+    // Fewer landings leave the cycle after a waiting dispatch event free
+    // A light load on three functions, so an answer meets no queue, and
+    // dispatches lined up with landings, so dispatch events wait
+    pct_sqe = 30;
+    disp_with_sqe = 1'b1;
+    run_funcs(cmds / 2, 3);
+    wait_quiet("answers in the next cycle, light load");
+    disp_with_sqe = 1'b0;
+    pct_sqe = -1;
+    echo_mode = 1'b0;
+    phase_fence(5);
+    timeout = '0;
+    move_chk_on = 1'b0;
+    pct_valid = 70;
+    pct_ready = 70;
+    pct_cpl_ready = 70;
+    phase_race();
+    admin_mode = 1'b1;
+    phase_race();
+    admin_mode = 1'b0;
+  endtask
+
+  // ==========================================================================
   // Main sequence
   // ==========================================================================
 
@@ -2173,6 +2388,12 @@ module tb_cmd_tracker;
     gen_rsp_due = -1;
     prp_clear_count = 0;
     trace = $test$plusargs("HN_TRACE");
+    echo_mode = 1'b0;
+    disp_with_sqe = 1'b0;
+    pct_sqe = -1;
+    move_chk_on = 1'b0;
+    move_chk_left = 0;
+    move_chks = 0;
     drain_slot_open = -1;
     ack_delay = 60;
     quar_out = 0;
@@ -2315,6 +2536,9 @@ module tb_cmd_tracker;
     if (test == "race") begin
       phase_race();
     end
+    if (test == "pipe") begin
+      phase_pipe(count);
+    end
 
     // End of test
     for (int f = 0; f < NUM_FUNC; f++) func_run[f] = 1'b0;
@@ -2340,6 +2564,8 @@ module tb_cmd_tracker;
            ));
     end
     if (!idle) fail("idle_o low at the end");
+    report_pairs();
+    if (test == "pipe") check_pipe();
     $display("tb_cmd_tracker: %0d PRP contexts of zeros, %0d of them for admin commands no longer live",
              prp_clear_count, prp_clear_live);
     $display("tb_cmd_tracker: %0d completions taken while a request of their tag was offered",
