@@ -22,14 +22,19 @@ The unit is built from the parts below.
      - Input buffers with registered readies, and the hold of a completion
        behind the requests of its tag
    * - ``hn_cmd_tracker_event``
-     - Event arbiter, event pipeline decisions, firmware event and abort
+     - Event sources, their holds and room, and the select stage of the event
+       pipeline
+   * - ``hn_cmd_tracker_decide``
+     - Decide and write stages, same-tag forwarding, firmware event and abort
        FIFOs
    * - ``hn_cmd_tracker_state``
-     - Per-tag state and its copies for the other readers
+     - Per-tag state RAM, its copies for the sweep, the timeout scan and the
+       generation check, write-through bypass and reset clear
    * - ``hn_cmd_tracker_sweep``
      - Fence edges, whole-function aborts, abort output register and sweep
    * - ``hn_cmd_tracker_disp``
-     - Landing register, PRP context, dispatch queues and output registers
+     - Landing register, PRP context, dispatch queues, output registers and
+       waiting dispatch events
    * - ``hn_cmd_tracker_join``
      - Command records, join queue, completion build, dispatch times and
        timeout scan
@@ -40,7 +45,8 @@ The unit is built from the parts below.
        quarantine count and SQ drain
    * - ``hn_cmd_tracker_tagq``
      - Tag queue in a one-read one-write RAM with a three-entry read-ahead
-       buffer, used for the free list and the join queue
+       buffer, used for the free list (tag and generation) and the join queue
+       (tag and lstat)
    * - ``hn_fifo``
      - Shared small flop FIFO, used without bypass for the event, abort,
        invalidation and dispatch queues and the two-entry input buffers
@@ -100,8 +106,9 @@ events, so every field has one writer.
 2.1 Landing and dispatch
 ------------------------
 
-An SQE is accepted when the free list has a tag ready and the landing
-register is empty or leaving. In the accept cycle the tag is popped, the
+An SQE is accepted when the free list has a tag ready, no SQE was accepted
+in the cycle before, and the landing register is empty or its PRP context is
+being taken. In the accept cycle the tag is popped, the
 record is written, the counts move and an allocation event is sent to the
 event pipeline. The free list carries the generation with each tag, so the
 landing needs no read of the per-tag state. The landing register then
@@ -111,9 +118,11 @@ is taken. A queue head is loaded into an output register and presented on
 ``be_cmd`` or ``mbox``, and the handshake sends a dispatch event (section
 2.3). From
 ``sqe_valid_i`` taken to the dispatch valid takes 3 cycles with the PRP
-engine ready, and one SQE can be accepted per cycle. A command with PSDT or
-FUSE not 0 skips the PRP context and the queues and goes to the event
-pipeline as an immediate completion.
+engine ready, and one SQE can be accepted every second cycle (section 2.3).
+A command with PSDT or FUSE not 0 skips the PRP context and the queues and
+goes to the event pipeline as an immediate completion. Its landing register
+is empty one cycle after the immediate event is taken, before the next SQE
+is accepted, which keeps the event grant off ``sqe_ready_o``.
 
 The two dispatch queues hold two commands each, so a stalled back end never
 blocks the mailbox and the reverse. A queue head of a fenced function is not
@@ -159,10 +168,12 @@ event per cycle. The sources below are chosen by round robin, except
 allocation and the two dispatch events, which go first in that order.
 
 Allocation is taken in every cycle it is offered, because the landing path
-has already popped the tag. Each dispatch path holds its dispatch event in a
-register until the pipeline takes it, and its output register is not
-reloaded while that register is full, so at most one dispatch event per path
-waits. While a dispatch event waits, the heads of the ``be_cpl``,
+has already popped the tag. A dispatch event is offered in its handshake
+cycle. When the pipeline takes an allocation or the other dispatch event in
+that cycle, the event waits in a register of its path. The output register
+is not reloaded while its event waits, and it still holds the command, so it
+names the waiting tag. At most one dispatch event per path waits, and never
+for more than two cycles. While a dispatch event waits, the heads of the ``be_cpl``,
 ``be_xfer`` and ``fw_cpl`` buffers and ``chunk_start`` are not selected if
 they name its tag. A completion or transfer request that follows the
 handshake by one cycle is therefore decided after bedisp or fwheld is set.
@@ -225,9 +236,38 @@ the write stage the row is written back and the side effects (join, free
 list push, firmware event, abort, transfer forward, context invalidation,
 counts) take place. An event in the decide stage that names the tag of the
 event in the write stage, or of the row written in the cycle before, takes
-that row instead of the RAM data. The decision therefore always sees every
-earlier event, and two events on one tag may follow each other in
-consecutive cycles.
+that row instead of the RAM data. The first is forwarded in the decide
+stage, the second by the RAM's write-through bypass. The decision therefore
+always sees every earlier event, and two events on one tag may follow each
+other in consecutive cycles. The pipeline never stalls, so every room
+condition of this section counts the events in both later stages.
+
+The pairs of events below on one tag are decided in consecutive cycles in
+the unit tests (``trk_pipe``, ``trk_pipe_large``). Each of them is required
+to occur there at least once.
+
+.. list-table:: Same-tag pairs in consecutive cycles
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Earlier event
+     - Later event
+   * - Allocation
+     - Immediate completion
+   * - ``be_fire`` (waiting)
+     - ``be_cpl``, ``be_xfer``
+   * - ``mb_fire`` (waiting)
+     - ``chunk_start``
+   * - ``be_xfer``
+     - ``be_cpl``
+   * - ``be_cpl``
+     - ``chunk_done``
+   * - ``chunk_done``
+     - ``be_cpl``
+   * - ``chunk_start``
+     - ``fw_cpl``
+   * - ``fw_cpl``
+     - ``chunk_done``
 
 The ``gen_chk`` port, the sweep and the timeout scan each read their own
 copy of the fields they need (section 3). The write stage writes every copy
@@ -289,8 +329,8 @@ record RAM and the status RAM are read in the pop cycle, the request is
 formed the next cycle into the ``cpl`` output register, and ``drop`` is set
 when the function is fenced. The join queue carries lstat with the tag, so
 the build reads no per-tag state. The per-SQ count falls when ``cpl`` is
-taken. From the joining event to ``cpl_valid_o`` takes 6 cycles, and one
-request can leave per cycle.
+taken. From the decide stage of the joining event to ``cpl_valid_o`` takes 6
+cycles, and one request can leave per cycle.
 
 2.6 Fence, abort and sweep
 --------------------------
@@ -307,10 +347,11 @@ release masks. It takes back a firmware-held command, posts
 ``EVT_FUNC_RESET`` with the tag and the generation the command had, sets
 quar and sends the context invalidation. It also frees tags whose free
 waited for a whole-function acknowledgement. It reads one row of its copy a
-cycle. A tag that needs one of these actions, or that a waiting dispatch
-event or an event in the decide or write stage names in the cycle of its
-read or the cycle after, is held in a register until its event is taken, and
-the sweep waits meanwhile. The sweep and scan copies take the write-through
+cycle and judges it in the cycle after. A tag that needs one of these
+actions, or that a waiting dispatch event or an event in the decide or
+write stage names in the cycle of its read or the cycle after, is held in a
+register until its event is taken, and the sweep waits meanwhile. The read
+issued in the cycle a tag is held is dropped and issued again later. The sweep and scan copies take the write-through
 bypass of the generation copy, so a read in the cycle of a write returns the
 written row. The event decides again from the pipeline's row. Any other tag
 is passed without an event.
@@ -364,8 +405,9 @@ and the free list fill puts every tag back.
 The dispatch handshake writes the cycle count into one of two time RAMs, one
 for each dispatch path. When ``timeout_i`` is not 0, a scan reads one tag per
 cycle from its copy of the per-tag state. A tag that is busy, dispatched,
-not complete, not an Asynchronous Event Request and not yet reported is
-compared three cycles later, and a command older than ``timeout_i`` cycles is
+not complete, not an Asynchronous Event Request and not yet reported has
+its dispatch time read in the cycle after, and is compared four cycles after
+its row was read. A command older than ``timeout_i`` cycles is
 sent to the event pipeline with its generation. The pipeline decides again
 from its own row, posts ``EVT_CMD_TIMEOUT`` (info = tag) and, for a back-end
 command without an abort outstanding, a single-tag abort. A finding that
@@ -390,7 +432,7 @@ The latencies below are measured from the cycle the input is taken.
    * - ``arb_rsv`` to ``func_room_o`` and ``func_admin_room_o``
      - 2
    * - ``tag_free`` to the tag being ready for allocation
-     - 5
+     - 6
    * - Count of an SQ reaching 0 to ``sq_drain_done_o``
      - 0 (the first cycle the count is 0)
 
@@ -412,7 +454,7 @@ and sweep rules read one tag at a time.
      - Kind
    * - Free list
      - 1,024 x 14
-     - 1R1W, tag and generation, filled with every tag by a sweep after
+     - 1R1W, tag and generation, filled with every tag (generation 0) after
        reset
    * - Join queue
      - 1,024 x 12
@@ -428,7 +470,8 @@ and sweep rules read one tag at a time.
      - 1R1W, back end and mailbox
    * - Per-tag state
      - 1,024 x 31
-     - 1R1W, read and written by the event pipeline
+     - 1R1W: the fields of section 1 and the chunk count, read and written
+       by the event pipeline
    * - Sweep copy
      - 1,024 x 10
      - 1R1W: busy, func, fwheld, done, fwait
@@ -451,6 +494,9 @@ and sweep rules read one tag at a time.
    * - Context invalidation FIFO
      - 4 x 20
      - Flops
+   * - Tag queue read-ahead
+     - 3 entries each
+     - Flops, free list and join queue
    * - Per-SQ counts
      - 514 x 11
      - Flops, the drain answers in the cycle a count reaches 0
@@ -459,9 +505,15 @@ and sweep rules read one tag at a time.
      - Flops, every function's room is computed in every cycle
 
 The free list is filled with tags 0 to ``NUM_TAGS`` - 1 in ``NUM_TAGS``
-cycles after reset, and the per-tag RAMs are cleared in the same cycles. No
-input is accepted and ``func_room_o`` stays 0 until the fill is done. Every
-other RAM is read only for a tag that has been written since reset.
+cycles after reset, and the per-tag state RAM and its three copies are
+cleared in the same cycles through their write port. No input is accepted
+and ``func_room_o`` stays 0 until the fill is done. Every other RAM is read
+only for a tag that has been written since reset.
+
+Each copy is written by the write stage in the same cycle as the state RAM.
+Each read port of the state RAM and the copies keeps the word written in its
+read cycle when the addresses match and returns it in place of the RAM data,
+because the RAM returns the old word for such a read.
 
 4. Counts and room
 ==================
@@ -542,8 +594,9 @@ The outcomes below hold inside the unit.
 6. Idle
 =======
 
-``idle_o`` is 1 when the free list is filled and no event, landing,
-dispatch, join, build, abort, sweep, timeout candidate, ``gen_chk``
+``idle_o`` is 1 when the free list is filled and no event in the pipeline,
+landing, dispatch, waiting dispatch event, join, build, abort, sweep read,
+timeout candidate, ``gen_chk``
 response, buffered input, forwarded transfer request, context invalidation
 or SQ drain is pending, every fence edge has been seen, and either
 ``timeout_i`` is 0 or no command other than an Asynchronous Event Request is
@@ -556,21 +609,6 @@ wake it. The timeout clock counts only while the unit is clocked.
 
 The items below are not built.
 
-- Only the chunk counts are behind a RAM wrapper so far. They sit in a 1R1W
-  RAM of ``NUM_TAGS`` x 7 in ``hn_cmd_tracker_event``, read with the tag of
-  the event granted in each cycle and written by the event stage, with the
-  word written in the cycle before forwarded. Allocation never writes them,
-  because a tag is freed with no chunk in flight, and they are cleared while
-  the free list fills after reset. The other fields, 24 bits a tag, are still
-  flops in ``hn_cmd_tracker_state``, read combinationally at up to six tags a
-  cycle (the event stage, the sweep, the scan, the generation check, the
-  completion build and the mailbox dispatch). Allocation and the two dispatch
-  handshakes write them directly rather than as events. The RAM copies, the
-  three-stage pipeline, the fixed priority of allocation and dispatch
-  events, the holds behind a waiting dispatch event, the free list carrying
-  the generation and the join queue carrying lstat (sections 2.1, 2.3, 2.6
-  and 3) are the planned form. The behaviour at the ports is the same in
-  both, except the latencies of section 2.9 and the SQE rate.
 - A single-tag ``fw_abort`` of a command that has not yet been dispatched,
   or of one already complete, is ignored.
 - A timeout of a command still queued for dispatch is not reported. The time

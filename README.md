@@ -107,17 +107,17 @@ on the large build. Tests run under `make test`.
   netlist path, a 32-bit ripple subtraction in the tracker's completion
   join, misses by 973 ps before layout sizes it. Nothing has been laid out
   but the power manager. `doc/timing.rst` has the figures per unit.
-- The tracker keeps its per-tag state (1,024 tags of 24 bits) in flops,
-  because it is read at up to six tags a cycle. Only the chunk counts
-  (7,168 bits) sit behind a RAM wrapper. The read-modify-write event
-  pipeline that `doc/uarch/cmd_tracker.rst` describes is not built. The
-  completion engine keeps its SQ-to-CQ map (514 x 14 bits) and its wait-list
-  heads (514 x 10 bits) in flops.
+- The completion engine keeps its SQ-to-CQ map (514 x 14 bits) and its
+  wait-list heads (514 x 10 bits) in flops.
+- The tracker's per-tag state moved into RAMs behind its event pipeline
+  after the last `make synth` run, so the clock figure above does not cover
+  it. The hold of a swept tag that an event in the pipeline names is not
+  exercised by any test: a copy of the design without it passed the tracker
+  tests.
 - These files are above the split size of about 600 lines of logic:
   `hn_reg_decode.sv`, `hn_queue_ctx.sv`, `hn_sq_arbiter.sv`, `hn_fw_regs.sv`,
-  `hn_cmd_tracker.sv` (mostly port maps of its parts),
-  `hn_cmd_tracker_event.sv`, `hn_prp_engine.sv`, and the top,
-  `hn_nvme_fe.sv`, which is wiring.
+  `hn_cmd_tracker.sv` (mostly port maps of its parts), `hn_prp_engine.sv`,
+  and the top, `hn_nvme_fe.sv`, which is wiring.
 - The parking cap counts parked CQEs only. Commands in flight when a CQ
   reaches its cap still park beyond it, so with a tag limit below the cap
   plus those commands, or with several stuck CQs, the other queues of the
