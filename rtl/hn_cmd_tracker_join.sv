@@ -63,6 +63,7 @@ module hn_cmd_tracker_join
 );
 
   localparam int unsigned STAMP_W = 32;
+  localparam int unsigned STAMP_H = STAMP_W / 2;
 
   // Local status codes, shared with the tracker
   localparam logic [1:0] LS_NONE = 2'd0;
@@ -280,6 +281,12 @@ module hn_cmd_tracker_join
   tag_t               stamp_tag_q;
   gen_t               stamp_gen_q;
   logic [STAMP_W-1:0] stamp_q;
+  logic               diff_valid_q;
+  tag_t               diff_tag_q;
+  gen_t               diff_gen_q;
+  logic [  STAMP_H:0] diff_low_q;
+  logic [STAMP_H-1:0] now_high_q;
+  logic [STAMP_H-1:0] stamp_high_q;
   logic               cmp_valid_q;
   tag_t               cmp_tag_q;
   gen_t               cmp_gen_q;
@@ -343,6 +350,12 @@ module hn_cmd_tracker_join
       stamp_tag_q   <= '0;
       stamp_gen_q   <= '0;
       stamp_q       <= '0;
+      diff_valid_q  <= 1'b0;
+      diff_tag_q    <= '0;
+      diff_gen_q    <= '0;
+      diff_low_q    <= '0;
+      now_high_q    <= '0;
+      stamp_high_q  <= '0;
       cmp_valid_q   <= 1'b0;
       cmp_tag_q     <= '0;
       cmp_gen_q     <= '0;
@@ -384,11 +397,23 @@ module hn_cmd_tracker_join
         stamp_gen_q <= age_gen_q;
         stamp_q     <= age_admin_q ? mb_stamp_rdata : be_stamp_rdata;
       end
-      cmp_valid_q <= stamp_valid_q && !rewind;
+      // The age is subtracted in two halves over two cycles, the low half
+      // with its borrow first, to keep the 32-bit carry chain out of one
+      // cycle. It is exact for the cycle of the low half.
+      diff_valid_q <= stamp_valid_q && !rewind;
       if (stamp_valid_q) begin
-        cmp_tag_q <= stamp_tag_q;
-        cmp_gen_q <= stamp_gen_q;
-        cmp_age_q <= now_q - stamp_q;
+        diff_tag_q   <= stamp_tag_q;
+        diff_gen_q   <= stamp_gen_q;
+        diff_low_q   <= {1'b0, now_q[STAMP_H-1:0]} - {1'b0, stamp_q[STAMP_H-1:0]};
+        now_high_q   <= now_q[STAMP_W-1:STAMP_H];
+        stamp_high_q <= stamp_q[STAMP_W-1:STAMP_H];
+      end
+      cmp_valid_q <= diff_valid_q && !rewind;
+      if (diff_valid_q) begin
+        cmp_tag_q <= diff_tag_q;
+        cmp_gen_q <= diff_gen_q;
+        cmp_age_q <= {now_high_q - stamp_high_q - STAMP_H'(diff_low_q[STAMP_H]),
+                      diff_low_q[STAMP_H-1:0]};
       end
 
       // Compare against the limit
@@ -406,7 +431,8 @@ module hn_cmd_tracker_join
   assign tout_valid_o = cand_valid_q;
   assign tout_tag_o   = cand_tag_q;
   assign tout_gen_o   = cand_gen_q;
-  assign tout_busy_o  = row_valid_q || age_valid_q || stamp_valid_q || cmp_valid_q || cand_valid_q;
+  assign tout_busy_o  = row_valid_q || age_valid_q || stamp_valid_q || diff_valid_q || cmp_valid_q
+                      || cand_valid_q;
 
   // ==========================================================================
   // Assertions

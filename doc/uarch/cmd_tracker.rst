@@ -406,8 +406,9 @@ The dispatch handshake writes the cycle count into one of two time RAMs, one
 for each dispatch path. When ``timeout_i`` is not 0, a scan reads one tag per
 cycle from its copy of the per-tag state. A tag that is busy, dispatched,
 not complete, not an Asynchronous Event Request and not yet reported has
-its dispatch time read in the cycle after, and is compared four cycles after
-its row was read. A command older than ``timeout_i`` cycles is
+its dispatch time read in the cycle after. Its age is subtracted in two
+16-bit halves over two cycles, and it is compared five cycles after its row
+was read. A command older than ``timeout_i`` cycles is
 sent to the event pipeline with its generation. The pipeline decides again
 from its own row, posts ``EVT_CMD_TIMEOUT`` (info = tag) and, for a back-end
 command without an abort outstanding, a single-tag abort. A finding that
@@ -635,6 +636,7 @@ The items below are not built.
   quarantined again by a later reset with the same 4-bit generation, ends
   that later quarantine.
 - Synthesis of the unit alone at the slow corner misses the 2.6 ns clock.
-  The worst paths are the timeout age compare in ``hn_cmd_tracker_join``
-  (32-bit subtract behind the high fanout of the cycle count) and the
-  per-function counts in ``hn_cmd_tracker_count``.
+  The worst paths were the timeout age compare in ``hn_cmd_tracker_join``
+  (32-bit subtract behind the high fanout of the cycle count), which is now
+  split over two cycles, and the per-function counts in
+  ``hn_cmd_tracker_count``. The unit has not been synthesized again since.
