@@ -206,12 +206,10 @@ module hn_cmd_tracker
   logic land_imm;
   logic be_fire;
   logic be_ev_valid;
-  logic be_ev_wait;
   logic be_ev_take;
   tag_t be_out_tag;
   logic mb_fire;
   logic mb_ev_valid;
-  logic mb_ev_wait;
   logic mb_ev_take;
   tag_t mb_out_tag;
   logic imm_valid;
@@ -276,14 +274,12 @@ module hn_cmd_tracker
       .mb_drop_take_i (mb_drop_take),
       .be_fire_o      (be_fire),
       .be_ev_valid_o  (be_ev_valid),
-      .be_ev_wait_o   (be_ev_wait),
       .be_ev_take_i   (be_ev_take),
       .be_out_valid_o (be_out_valid),
       .be_out_tag_o   (be_out_tag),
       .be_out_func_o  (be_out_func),
       .mb_fire_o      (mb_fire),
       .mb_ev_valid_o  (mb_ev_valid),
-      .mb_ev_wait_o   (mb_ev_wait),
       .mb_ev_take_i   (mb_ev_take),
       .mb_out_valid_o (mb_out_valid),
       .mb_out_tag_o   (mb_out_tag),
@@ -418,11 +414,9 @@ module hn_cmd_tracker
       .alloc_aer_i         (land_aer),
       .alloc_imm_i         (land_imm),
       .be_disp_valid_i     (be_ev_valid),
-      .be_disp_wait_i      (be_ev_wait),
       .be_disp_tag_i       (be_out_tag),
       .be_disp_take_o      (be_ev_take),
       .mb_disp_valid_i     (mb_ev_valid),
-      .mb_disp_wait_i      (mb_ev_wait),
       .mb_disp_tag_i       (mb_out_tag),
       .mb_disp_take_o      (mb_ev_take),
       .be_cpl_i            (buf_cpl),
@@ -556,11 +550,11 @@ module hn_cmd_tracker
       .func_pending_o  (func_pending),
       .func_reclaim_o  (func_reclaim),
       .be_out_valid_i  (be_out_valid),
-      .be_wait_i       (be_ev_wait),
+      .be_wait_i       (be_ev_valid),
       .be_out_tag_i    (be_out_tag),
       .be_out_func_i   (be_out_func),
       .mb_out_valid_i  (mb_out_valid),
-      .mb_wait_i       (mb_ev_wait),
+      .mb_wait_i       (mb_ev_valid),
       .mb_out_tag_i    (mb_out_tag),
       .mb_out_func_i   (mb_out_func),
       .dec_valid_i     (dec_valid),

@@ -52,14 +52,12 @@ module hn_cmd_tracker_disp
     // Dispatch handshakes, their events and the output registers
     output logic  be_fire_o,
     output logic  be_ev_valid_o,
-    output logic  be_ev_wait_o,
     input  logic  be_ev_take_i,
     output logic  be_out_valid_o,
     output tag_t  be_out_tag_o,
     output func_t be_out_func_o,
     output logic  mb_fire_o,
     output logic  mb_ev_valid_o,
-    output logic  mb_ev_wait_o,
     input  logic  mb_ev_take_i,
     output logic  mb_out_valid_o,
     output tag_t  mb_out_tag_o,
@@ -169,10 +167,10 @@ module hn_cmd_tracker_disp
   // ==========================================================================
   // A queue head of a fenced function is dropped through the event pipeline
   // instead of being loaded into the output register. A loaded command is
-  // always sent, because a valid is never taken back. The dispatch event is
-  // offered in the handshake cycle and waits in a register when the pipeline
-  // takes an allocation instead. The output register keeps the command of a
-  // waiting event, which names its tag, and is not reloaded meanwhile.
+  // always sent, because a valid is never taken back. The handshake puts the
+  // dispatch event in a register, which keeps the port readies off the event
+  // arbiter. The output register keeps the command of a waiting event, which
+  // names its tag, and is not reloaded until the pipeline takes the event.
 
   disp_t be_head;
   logic  be_empty;
@@ -183,7 +181,6 @@ module hn_cmd_tracker_disp
   logic  be_load;
   logic  be_head_fenced;
   logic  be_wait_q;
-  logic  be_ev_valid;
 
   disp_t mb_head;
   logic  mb_empty;
@@ -194,7 +191,6 @@ module hn_cmd_tracker_disp
   logic  mb_load;
   logic  mb_head_fenced;
   logic  mb_wait_q;
-  logic  mb_ev_valid;
 
   // Unused FIFO outputs are left open
   /* verilator lint_off PINCONNECTEMPTY */
@@ -233,17 +229,15 @@ module hn_cmd_tracker_disp
   /* verilator lint_on PINCONNECTEMPTY */
 
   assign be_fire        = be_out_valid_q && be_cmd_ready_i;
-  assign be_ev_valid    = be_fire || be_wait_q;
   assign be_head_fenced = !be_empty && func_fence_i[be_head.func[FIDX_W-1:0]];
   assign be_load        = !be_empty && !be_head_fenced
-                        && (be_ev_valid ? be_ev_take_i : !be_out_valid_q);
+                        && (be_wait_q ? be_ev_take_i : !be_out_valid_q);
   assign be_pop         = be_load || be_drop_take_i;
 
   assign mb_fire        = mb_out_valid_q && mbox_ready_i;
-  assign mb_ev_valid    = mb_fire || mb_wait_q;
   assign mb_head_fenced = !mb_empty && func_fence_i[mb_head.func[FIDX_W-1:0]];
   assign mb_load        = !mb_empty && !mb_head_fenced
-                        && (mb_ev_valid ? mb_ev_take_i : !mb_out_valid_q);
+                        && (mb_wait_q ? mb_ev_take_i : !mb_out_valid_q);
   assign mb_pop         = mb_load || mb_drop_take_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -255,8 +249,8 @@ module hn_cmd_tracker_disp
       mb_out_valid_q <= 1'b0;
       mb_wait_q      <= 1'b0;
     end else begin
-      be_wait_q <= be_ev_valid && !be_ev_take_i;
-      mb_wait_q <= mb_ev_valid && !mb_ev_take_i;
+      be_wait_q <= be_fire || (be_wait_q && !be_ev_take_i);
+      mb_wait_q <= mb_fire || (mb_wait_q && !mb_ev_take_i);
       if (be_load) begin
         be_out_q       <= be_head;
         be_out_valid_q <= 1'b1;
@@ -308,14 +302,12 @@ module hn_cmd_tracker_disp
   assign mb_drop_valid_o = mb_head_fenced;
   assign mb_drop_tag_o = mb_head.tag;
   assign be_fire_o = be_fire;
-  assign be_ev_valid_o = be_ev_valid;
-  assign be_ev_wait_o = be_wait_q;
+  assign be_ev_valid_o = be_wait_q;
   assign be_out_valid_o = be_out_valid_q;
   assign be_out_tag_o = be_out_q.tag;
   assign be_out_func_o = be_out_q.func;
   assign mb_fire_o = mb_fire;
-  assign mb_ev_valid_o = mb_ev_valid;
-  assign mb_ev_wait_o = mb_wait_q;
+  assign mb_ev_valid_o = mb_wait_q;
   assign mb_out_valid_o = mb_out_valid_q;
   assign mb_out_tag_o = mb_out_q.tag;
   assign mb_out_func_o = mb_out_q.func;
@@ -338,8 +330,10 @@ module hn_cmd_tracker_disp
   `HN_ASSERT(a_prp_ctx_first, prp_fire |-> !land_q.immediate)
   `HN_ASSERT(a_be_wait_empty, be_wait_q |-> !be_out_valid_q)
   `HN_ASSERT(a_mb_wait_empty, mb_wait_q |-> !mb_out_valid_q)
-  `HN_ASSERT(a_be_take_valid, be_ev_take_i |-> be_ev_valid)
-  `HN_ASSERT(a_mb_take_valid, mb_ev_take_i |-> mb_ev_valid)
+  `HN_ASSERT(a_be_take_valid, be_ev_take_i |-> be_wait_q)
+  `HN_ASSERT(a_mb_take_valid, mb_ev_take_i |-> mb_wait_q)
+  `HN_ASSERT(a_be_fire_alone, be_fire |-> !be_wait_q)
+  `HN_ASSERT(a_mb_fire_alone, mb_fire |-> !mb_wait_q)
   `HN_COVER(c_be_wait, be_wait_q)
   `HN_COVER(c_mb_wait, mb_wait_q)
   /* verilator lint_on SYNCASYNCNET */

@@ -26,11 +26,9 @@ module hn_cmd_tracker_event
     input  logic  alloc_aer_i,
     input  logic  alloc_imm_i,
     input  logic  be_disp_valid_i,
-    input  logic  be_disp_wait_i,
     input  tag_t  be_disp_tag_i,
     output logic  be_disp_take_o,
     input  logic  mb_disp_valid_i,
-    input  logic  mb_disp_wait_i,
     input  tag_t  mb_disp_tag_i,
     output logic  mb_disp_take_o,
 
@@ -240,7 +238,8 @@ module hn_cmd_tracker_event
   // A completion or transfer of a tag whose dispatch event still waits is
   // held, so it is decided after bedisp or fwheld is set
   function automatic logic disp_waits(tag_t tag);
-    return (be_disp_wait_i && (be_disp_tag_i == tag)) || (mb_disp_wait_i && (mb_disp_tag_i == tag));
+    return (be_disp_valid_i && (be_disp_tag_i == tag))
+        || (mb_disp_valid_i && (mb_disp_tag_i == tag));
   endfunction
 
   assign be_cpl_wait  = disp_waits(be_cpl_i.tag);
@@ -387,8 +386,6 @@ module hn_cmd_tracker_event
   /* verilator lint_off SYNCASYNCNET */
   `HN_ASSERT(a_alloc_enabled, alloc_i |-> enable_i)
   `HN_ASSERT(a_alloc_spaced, alloc_i |=> !alloc_i)
-  `HN_ASSERT(a_be_wait_valid, be_disp_wait_i |-> be_disp_valid_i)
-  `HN_ASSERT(a_mb_wait_valid, mb_disp_wait_i |-> mb_disp_valid_i)
   `HN_ASSERT(a_one_grant, $onehot0({alloc_i, be_take, mb_take, src_grant}))
   `HN_COVER(c_alloc_and_disp, alloc_i && (be_disp_valid_i || mb_disp_valid_i))
   `HN_COVER(c_both_disp, be_disp_valid_i && mb_disp_valid_i && !alloc_i)

@@ -168,12 +168,12 @@ event per cycle. The sources below are chosen by round robin, except
 allocation and the two dispatch events, which go first in that order.
 
 Allocation is taken in every cycle it is offered, because the landing path
-has already popped the tag. A dispatch event is offered in its handshake
-cycle. When the pipeline takes an allocation or the other dispatch event in
-that cycle, the event waits in a register of its path. The output register
-is not reloaded while its event waits, and it still holds the command, so it
-names the waiting tag. At most one dispatch event per path waits, and never
-for more than two cycles. While a dispatch event waits, the heads of the ``be_cpl``,
+has already popped the tag. Each dispatch path holds its dispatch event in a
+register from the cycle after the handshake until the pipeline takes it,
+which keeps ``be_cmd_ready_i`` and ``mbox_ready_i`` off the event arbiter.
+Its output register is not reloaded while that register is full, and it
+still holds the command, so it names the waiting tag. At most one dispatch
+event per path waits, and it is taken within three cycles. While a dispatch event waits, the heads of the ``be_cpl``,
 ``be_xfer`` and ``fw_cpl`` buffers and ``chunk_start`` are not selected if
 they name its tag. A completion or transfer request that follows the
 handshake by one cycle is therefore decided after bedisp or fwheld is set.
@@ -254,9 +254,9 @@ to occur there at least once.
      - Later event
    * - Allocation
      - Immediate completion
-   * - ``be_fire`` (waiting)
+   * - ``be_fire``
      - ``be_cpl``, ``be_xfer``
-   * - ``mb_fire`` (waiting)
+   * - ``mb_fire``
      - ``chunk_start``
    * - ``be_xfer``
      - ``be_cpl``

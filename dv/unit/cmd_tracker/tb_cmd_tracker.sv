@@ -319,6 +319,7 @@ module tb_cmd_tracker;
   bit gen_checks_on;
   bit echo_mode;  // back end and firmware answer in the cycle after the dispatch
   bit disp_with_sqe;  // dispatch readies only beside an SQE offer
+  int echo_cpl_pct;  // echo completions with no chunk
 
   task automatic fail(string what);
     errors++;
@@ -1234,7 +1235,7 @@ module tb_cmd_tracker;
   // queued before this cycle's drive so the answer is offered at once
 
   task automatic be_echo(cmd_c c);
-    if (chance(40)) begin
+    if (chance(echo_cpl_pct)) begin
       send_be_cpl(c);
     end else begin
       int ticket;
@@ -2350,8 +2351,14 @@ module tb_cmd_tracker;
     // dispatches lined up with landings, so dispatch events wait
     pct_sqe = 30;
     disp_with_sqe = 1'b1;
-    run_funcs(cmds / 2, 3);
+    run_funcs(cmds / 4, 3);
     wait_quiet("answers in the next cycle, light load");
+    // One function, mostly completions without chunks, so a completion
+    // meets an empty buffer
+    echo_cpl_pct = 80;
+    run_funcs(cmds / 4, 1);
+    wait_quiet("answers in the next cycle, one function");
+    echo_cpl_pct = 40;
     disp_with_sqe = 1'b0;
     pct_sqe = -1;
     echo_mode = 1'b0;
@@ -2390,6 +2397,7 @@ module tb_cmd_tracker;
     trace = $test$plusargs("HN_TRACE");
     echo_mode = 1'b0;
     disp_with_sqe = 1'b0;
+    echo_cpl_pct = 40;
     pct_sqe = -1;
     move_chk_on = 1'b0;
     move_chk_left = 0;
