@@ -2359,6 +2359,17 @@ module tb_cmd_tracker;
     run_funcs(cmds / 4, 1);
     wait_quiet("answers in the next cycle, one function");
     echo_cpl_pct = 40;
+    // With the timeout scan running and only Asynchronous Event Requests
+    // left, the unit goes idle
+    begin
+      bit went_idle;
+      went_idle = 1'b0;
+      for (int n = 0; n < 50 && !went_idle; n++) begin
+        went_idle = idle;
+        @(posedge clk);
+      end
+      if (!went_idle) fail("idle_o low with the timeout scan running and no command timed");
+    end
     disp_with_sqe = 1'b0;
     pct_sqe = -1;
     echo_mode = 1'b0;
