@@ -351,50 +351,50 @@ module hn_cmd_tracker
   // Event pipeline
   // ==========================================================================
 
-  logic                     need_valid;
-  tag_t                     need_tag;
-  logic                     need_take;
-  logic                     tout_valid;
-  tag_t                     tout_tag;
-  gen_t                     tout_gen;
-  logic                     tout_take;
-  logic      [NUM_FUNC-1:0] abort_out;
-  logic      [NUM_FUNC-1:0] reclaim_mask;
-  logic      [NUM_FUNC-1:0] release_mask;
-  logic      [         2:0] evt_count;
-  logic      [         2:0] abt_count;
-  logic      [         2:0] inval_count;
-  logic      [         2:0] xfer_count;
-  logic      [         2:0] stray_used;
-  logic                     dec_valid;
-  trk_event_t               dec_ev;
-  logic                     stray_retire;
-  logic                     wr_valid;
-  logic                     wr_is_fw_cpl;
-  func_t                    wr_func;
-  logic                     wr_admin;
-  gen_t                     wr_next_gen;
-  status_t                  wr_status;
-  logic      [        31:0] wr_dw0;
-  be_xfer_t                 wr_xfer;
-  logic                     wr_free;
-  logic                     wr_push;
-  logic                     wr_inval;
-  logic                     wr_quar_inc;
-  logic                     wr_quar_dec;
-  logic                     wr_join;
-  logic                     wr_sts_we;
-  logic                     wr_xfer_push;
-  logic                     wr_xfer_failed;
-  logic                     wr_stray;
-  logic                     wr_aer_hold;
-  logic                     wr_aer_unhold;
-  logic                     wr_func_abort;
-  logic                     wr_func_ack;
-  func_t                    wr_ev_func;
-  be_abort_t                abt_head;
-  logic                     abt_empty;
-  logic                     abt_pop;
+  logic                      need_valid;
+  tag_t                      need_tag;
+  logic                      need_take;
+  logic                      tout_valid;
+  tag_t                      tout_tag;
+  gen_t                      tout_gen;
+  logic                      tout_take;
+  logic       [NUM_FUNC-1:0] abort_out;
+  logic       [NUM_FUNC-1:0] reclaim_mask;
+  logic       [NUM_FUNC-1:0] release_mask;
+  logic       [         2:0] evt_count;
+  logic       [         2:0] abt_count;
+  logic       [         2:0] inval_count;
+  logic       [         2:0] xfer_count;
+  logic       [         2:0] stray_used;
+  logic                      dec_valid;
+  trk_event_t                dec_ev;
+  logic                      stray_retire;
+  logic                      wr_valid;
+  logic                      wr_is_fw_cpl;
+  func_t                     wr_func;
+  logic                      wr_admin;
+  gen_t                      wr_next_gen;
+  status_t                   wr_status;
+  logic       [        31:0] wr_dw0;
+  be_xfer_t                  wr_xfer;
+  logic                      wr_free;
+  logic                      wr_push;
+  logic                      wr_inval;
+  logic                      wr_quar_inc;
+  logic                      wr_quar_dec;
+  logic                      wr_join;
+  logic                      wr_sts_we;
+  logic                      wr_xfer_push;
+  logic                      wr_xfer_failed;
+  logic                      wr_stray;
+  logic                      wr_aer_hold;
+  logic                      wr_aer_unhold;
+  logic                      wr_func_abort;
+  logic                      wr_func_ack;
+  func_t                     wr_ev_func;
+  be_abort_t                 abt_head;
+  logic                      abt_empty;
+  logic                      abt_pop;
 
   hn_cmd_tracker_event #(
       .EVT_DEPTH  (EVT_DEPTH),
@@ -596,22 +596,22 @@ module hn_cmd_tracker
       .DEPTH      (XFER_DEPTH),
       .STRAY_DEPTH(STRAY_DEPTH)
   ) u_xfer (
-      .clk_i           (clk_i),
-      .rst_ni          (rst_ni),
-      .count_o         (xfer_count),
-      .stray_used_o    (stray_used),
-      .push_i          (wr_xfer_push),
-      .failed_i        (wr_xfer_failed),
-      .xfer_i          (wr_xfer),
-      .stray_i         (wr_stray),
-      .stray_tag_i     (wr_tag),
-      .done_i          (dec_valid && (dec_ev.ev == TRK_EV_CHUNK_DONE)),
-      .done_tag_i      (dec_ev.tag),
-      .retire_o        (stray_retire),
-      .xfer_o          (xfer_o),
-      .xfer_valid_o    (xfer_valid_o),
-      .xfer_ready_i    (xfer_ready_i),
-      .empty_o         (xfer_empty)
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .count_o     (xfer_count),
+      .stray_used_o(stray_used),
+      .push_i      (wr_xfer_push),
+      .failed_i    (wr_xfer_failed),
+      .xfer_i      (wr_xfer),
+      .stray_i     (wr_stray),
+      .stray_tag_i (wr_tag),
+      .done_i      (dec_valid && (dec_ev.ev == TRK_EV_CHUNK_DONE)),
+      .done_tag_i  (dec_ev.tag),
+      .retire_o    (stray_retire),
+      .xfer_o      (xfer_o),
+      .xfer_valid_o(xfer_valid_o),
+      .xfer_ready_i(xfer_ready_i),
+      .empty_o     (xfer_empty)
   );
 
   // ==========================================================================
@@ -860,8 +860,8 @@ module hn_cmd_tracker
   `HN_COVER(c_inval, inval_sel && prp_ctx_ready_i)
   `HN_ASSERT(a_gen_rsp_next, (gen_chk_valid_i && gen_chk_ready_o) |=> gen_chk_rsp_valid_o)
   `HN_ASSERT(a_fill_with_clear, fl_ready == init_done)
-  `HN_COVER(c_gen_chk_on_write, chk_re && wr_we && (wr_tag == gen_chk_i.tag)
-            && (wr_word.row.gen != gen_chk_i.gen))
+  `HN_COVER(c_gen_chk_on_write,
+            chk_re && wr_we && (wr_tag == gen_chk_i.tag) && (wr_word.row.gen != gen_chk_i.gen))
   /* verilator lint_on SYNCASYNCNET */
 
 endmodule

@@ -26,44 +26,44 @@ module hn_cmd_tracker_decide
     input logic [NUM_FUNC-1:0] release_mask_i,
 
     // Write stage
-    output logic      wr_valid_o,
-    output tag_t      wr_tag_o,
-    output logic      we_o,
-    output trk_word_t wr_word_o,
-    output logic      wr_is_fw_cpl_o,
-    output func_t     wr_func_o,
-    output logic      wr_admin_o,
-    output gen_t      wr_next_gen_o,
-    output status_t   wr_status_o,
-    output logic [31:0] wr_dw0_o,
-    output be_xfer_t  wr_xfer_o,
-    output logic      wr_free_o,
-    output logic      wr_push_o,
-    output logic      wr_inval_o,
-    output logic      wr_quar_inc_o,
-    output logic      wr_quar_dec_o,
-    output logic      wr_join_o,
-    output logic      wr_sts_we_o,
-    output logic      wr_xfer_push_o,
-    output logic      wr_xfer_failed_o,
-    output logic      wr_stray_o,
-    output logic      wr_aer_hold_o,
-    output logic      wr_aer_unhold_o,
-    output logic      wr_func_abort_o,
-    output logic      wr_func_ack_o,
-    output func_t     wr_ev_func_o,
+    output logic             wr_valid_o,
+    output tag_t             wr_tag_o,
+    output logic             we_o,
+    output trk_word_t        wr_word_o,
+    output logic             wr_is_fw_cpl_o,
+    output func_t            wr_func_o,
+    output logic             wr_admin_o,
+    output gen_t             wr_next_gen_o,
+    output status_t          wr_status_o,
+    output logic      [31:0] wr_dw0_o,
+    output be_xfer_t         wr_xfer_o,
+    output logic             wr_free_o,
+    output logic             wr_push_o,
+    output logic             wr_inval_o,
+    output logic             wr_quar_inc_o,
+    output logic             wr_quar_dec_o,
+    output logic             wr_join_o,
+    output logic             wr_sts_we_o,
+    output logic             wr_xfer_push_o,
+    output logic             wr_xfer_failed_o,
+    output logic             wr_stray_o,
+    output logic             wr_aer_hold_o,
+    output logic             wr_aer_unhold_o,
+    output logic             wr_func_abort_o,
+    output logic             wr_func_ack_o,
+    output func_t            wr_ev_func_o,
 
     // Firmware events
-    output fw_evt_t    evt_o,
-    output logic       evt_valid_o,
-    input  logic       evt_ready_i,
-    output logic [2:0] evt_count_o,
+    output fw_evt_t       evt_o,
+    output logic          evt_valid_o,
+    input  logic          evt_ready_i,
+    output logic    [2:0] evt_count_o,
 
     // Single-tag aborts
-    output be_abort_t  abt_head_o,
-    output logic       abt_empty_o,
-    input  logic       abt_pop_i,
-    output logic [2:0] abt_count_o
+    output be_abort_t       abt_head_o,
+    output logic            abt_empty_o,
+    input  logic            abt_pop_i,
+    output logic      [2:0] abt_count_o
 );
 
   localparam int unsigned FIDX_W = $clog2(NUM_FUNC);
@@ -75,43 +75,43 @@ module hn_cmd_tracker_decide
   localparam logic [1:0] LS_PRP_ERROR = 2'd3;
 
   typedef struct packed {
-    logic       valid;
-    trk_event_e ev;
-    tag_t       tag;
-    func_t      ev_func;
-    logic       whole;
-    status_t    status;
+    logic        valid;
+    trk_event_e  ev;
+    tag_t        tag;
+    func_t       ev_func;
+    logic        whole;
+    status_t     status;
     logic [31:0] dw0;
-    be_xfer_t   xfer;
-    logic       we;
-    trk_word_t  word;
-    func_t      func;
-    logic       admin;
-    gen_t       next_gen;
-    logic       free;
-    logic       push;
-    logic       inval;
-    logic       quar_inc;
-    logic       quar_dec;
-    logic       join_now;
-    logic       sts_we;
-    logic       xfer_push;
-    logic       xfer_failed;
-    logic       xfer_stray;
-    logic       start_stray;
-    logic       cpl_stray;
-    logic       aer_hold;
-    logic       aer_unhold;
-    logic       func_abort;
-    logic       func_ack;
-    logic       evt_push;
-    fw_evt_t    evt;
-    logic       abort_push;
-    be_abort_t  tag_abort;
+    be_xfer_t    xfer;
+    logic        we;
+    trk_word_t   word;
+    func_t       func;
+    logic        admin;
+    gen_t        next_gen;
+    logic        free;
+    logic        push;
+    logic        inval;
+    logic        quar_inc;
+    logic        quar_dec;
+    logic        join_now;
+    logic        sts_we;
+    logic        xfer_push;
+    logic        xfer_failed;
+    logic        xfer_stray;
+    logic        start_stray;
+    logic        cpl_stray;
+    logic        aer_hold;
+    logic        aer_unhold;
+    logic        func_abort;
+    logic        func_ack;
+    logic        evt_push;
+    fw_evt_t     evt;
+    logic        abort_push;
+    be_abort_t   tag_abort;
   } wr_t;
 
-  wr_t wr_q;
-  wr_t wr_d;
+  wr_t                     wr_q;
+  wr_t                     wr_d;
 
   // ==========================================================================
   // Forwarding
@@ -120,11 +120,11 @@ module hn_cmd_tracker_decide
   // decided, so a write of the same tag in this cycle is taken instead. The
   // state RAM itself returns the word written in the cycle of the read.
 
-  trk_word_t                  word;
-  trk_row_t                   rd;
-  logic      [  CHUNK_W-1:0] rd_chunks;
-  logic      [   FIDX_W-1:0] rd_fidx;
-  logic                       fwd_hit;
+  trk_word_t               word;
+  trk_row_t                rd;
+  logic      [CHUNK_W-1:0] rd_chunks;
+  logic      [ FIDX_W-1:0] rd_fidx;
+  logic                    fwd_hit;
 
   assign fwd_hit   = wr_q.valid && wr_q.we && (wr_q.tag == dec_i.tag);
   assign word      = fwd_hit ? wr_q.word : ram_word_i;
@@ -136,37 +136,37 @@ module hn_cmd_tracker_decide
   // Decisions
   // ==========================================================================
 
-  logic      set_done;
-  logic      clr_fwheld;
-  logic      chunk_inc;
-  logic      chunk_dec;
-  logic      lstat_we;
-  logic [1:0] lstat;
-  logic      set_abort;
-  logic      clr_abort;
-  logic      set_fwait;
-  logic      set_tout;
-  logic      free;
-  logic      set_quar;
-  logic      set_acked;
-  logic      release_tag;
-  logic      alloc;
-  logic      set_bedisp;
-  logic      set_fwheld;
-  logic      inval;
-  logic      join_now;
-  logic      sts_we;
-  logic      abort_push;
-  logic      evt_push;
-  evt_code_e evt_code;
-  logic      cpl_stray;
-  logic      func_abort;
-  logic      func_ack;
-  logic      xfer_push;
-  logic      xfer_failed;
-  logic      xfer_stray;
-  logic      start_stray;
-  logic      held_by_abort;
+  logic            set_done;
+  logic            clr_fwheld;
+  logic            chunk_inc;
+  logic            chunk_dec;
+  logic            lstat_we;
+  logic      [1:0] lstat;
+  logic            set_abort;
+  logic            clr_abort;
+  logic            set_fwait;
+  logic            set_tout;
+  logic            free;
+  logic            set_quar;
+  logic            set_acked;
+  logic            release_tag;
+  logic            alloc;
+  logic            set_bedisp;
+  logic            set_fwheld;
+  logic            inval;
+  logic            join_now;
+  logic            sts_we;
+  logic            abort_push;
+  logic            evt_push;
+  evt_code_e       evt_code;
+  logic            cpl_stray;
+  logic            func_abort;
+  logic            func_ack;
+  logic            xfer_push;
+  logic            xfer_failed;
+  logic            xfer_stray;
+  logic            start_stray;
+  logic            held_by_abort;
 
   assign held_by_abort = rd.tag_abort || (abort_out_i[rd_fidx] && rd.bedisp);
 
@@ -628,13 +628,13 @@ module hn_cmd_tracker_decide
   `HN_ASSERT(a_chunk_no_underflow, chunk_dec |-> (rd_chunks != '0))
   `HN_ASSERT(a_free_no_chunks, free |-> (rd_chunks == '0))
   `HN_ASSERT(a_join_once, join_now |-> (rd.busy && (rd.done == (dec_i.ev == TRK_EV_CHUNK_DONE))))
-  `HN_ASSERT(a_drop_no_chunks,
-             (dec_valid_i && dec_i.ev inside {TRK_EV_IMMEDIATE, TRK_EV_BE_DROP, TRK_EV_MBOX_DROP})
-             |-> (rd.busy && rd_chunks == '0))
+  `HN_ASSERT(
+      a_drop_no_chunks,
+      (dec_valid_i && dec_i.ev inside {TRK_EV_IMMEDIATE, TRK_EV_BE_DROP, TRK_EV_MBOX_DROP}) |-> (rd.busy && rd_chunks == '0))
   `HN_ASSERT(a_write_live, we |-> (rd.busy || release_tag || alloc))
-  `HN_ASSERT(a_push_rule, wr_d.push |-> ((free && rd.busy && rd.done && !rd.quar)
-                                         || (free && rd.quar && rd.acked)
-                                         || (release_tag && !rd.busy && rd.quar && !rd.acked)))
+  `HN_ASSERT(
+      a_push_rule,
+      wr_d.push |-> ((free && rd.busy && rd.done && !rd.quar) || (free && rd.quar && rd.acked) || (release_tag && !rd.busy && rd.quar && !rd.acked)))
   `HN_ASSERT(a_push_not_quarantined, wr_d.push |-> !new_word.row.quar && !new_word.row.busy)
   `HN_ASSERT(a_quar_only_admin, set_quar |-> rd.admin)
   `HN_ASSERT(a_release_freed, release_tag |-> (!rd.busy && rd.quar && !rd.acked))
@@ -646,18 +646,18 @@ module hn_cmd_tracker_decide
 
   // Same-tag forwarding
   `HN_COVER(c_forward, dec_valid_i && fwd_hit)
-  `HN_COVER(c_forward_disp_cpl, dec_valid_i && fwd_hit && (wr_q.ev == TRK_EV_BE_DISP)
-            && (dec_i.ev == TRK_EV_BE_CPL))
-  `HN_COVER(c_forward_chunk_cpl, dec_valid_i && fwd_hit && (wr_q.ev == TRK_EV_CHUNK_DONE)
-            && (dec_i.ev == TRK_EV_BE_CPL))
-  `HN_COVER(c_forward_cpl_chunk, dec_valid_i && fwd_hit && (wr_q.ev == TRK_EV_BE_CPL)
-            && (dec_i.ev == TRK_EV_CHUNK_DONE))
+  `HN_COVER(c_forward_disp_cpl,
+            dec_valid_i && fwd_hit && (wr_q.ev == TRK_EV_BE_DISP) && (dec_i.ev == TRK_EV_BE_CPL))
+  `HN_COVER(c_forward_chunk_cpl,
+            dec_valid_i && fwd_hit && (wr_q.ev == TRK_EV_CHUNK_DONE) && (dec_i.ev == TRK_EV_BE_CPL))
+  `HN_COVER(c_forward_cpl_chunk,
+            dec_valid_i && fwd_hit && (wr_q.ev == TRK_EV_BE_CPL) && (dec_i.ev == TRK_EV_CHUNK_DONE))
   `HN_COVER(c_forward_alloc, dec_valid_i && fwd_hit && (wr_q.ev == TRK_EV_ALLOC))
 
   // Aborts
-  `HN_ASSERT(a_ack_outstanding,
-             (dec_valid_i && dec_i.ev == TRK_EV_ABORT_ACK && dec_i.whole)
-             |-> abort_out_i[dec_i.func[FIDX_W-1:0]])
+  `HN_ASSERT(
+      a_ack_outstanding,
+      (dec_valid_i && dec_i.ev == TRK_EV_ABORT_ACK && dec_i.whole) |-> abort_out_i[dec_i.func[FIDX_W-1:0]])
   `HN_ASSERT(a_ack_tag_outstanding,
              (dec_valid_i && dec_i.ev == TRK_EV_ABORT_ACK && !dec_i.whole) |-> rd.tag_abort)
 

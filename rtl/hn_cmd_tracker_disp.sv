@@ -228,17 +228,15 @@ module hn_cmd_tracker_disp
   );
   /* verilator lint_on PINCONNECTEMPTY */
 
-  assign be_fire        = be_out_valid_q && be_cmd_ready_i;
+  assign be_fire = be_out_valid_q && be_cmd_ready_i;
   assign be_head_fenced = !be_empty && func_fence_i[be_head.func[FIDX_W-1:0]];
-  assign be_load        = !be_empty && !be_head_fenced
-                        && (be_wait_q ? be_ev_take_i : !be_out_valid_q);
-  assign be_pop         = be_load || be_drop_take_i;
+  assign be_load = !be_empty && !be_head_fenced && (be_wait_q ? be_ev_take_i : !be_out_valid_q);
+  assign be_pop = be_load || be_drop_take_i;
 
-  assign mb_fire        = mb_out_valid_q && mbox_ready_i;
+  assign mb_fire = mb_out_valid_q && mbox_ready_i;
   assign mb_head_fenced = !mb_empty && func_fence_i[mb_head.func[FIDX_W-1:0]];
-  assign mb_load        = !mb_empty && !mb_head_fenced
-                        && (mb_wait_q ? mb_ev_take_i : !mb_out_valid_q);
-  assign mb_pop         = mb_load || mb_drop_take_i;
+  assign mb_load = !mb_empty && !mb_head_fenced && (mb_wait_q ? mb_ev_take_i : !mb_out_valid_q);
+  assign mb_pop = mb_load || mb_drop_take_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

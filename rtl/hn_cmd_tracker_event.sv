@@ -110,10 +110,10 @@ module hn_cmd_tracker_event
   localparam int unsigned S_BE_XFER = 12;
   localparam int unsigned S_EVT_ACK = 13;
 
-  trk_event_t               dec_q;
-  logic                     dec_valid_q;
-  trk_event_e               wr_ev_q;
-  logic                     wr_valid_q;
+  trk_event_t dec_q;
+  logic       dec_valid_q;
+  trk_event_e wr_ev_q;
+  logic       wr_valid_q;
 
   // ==========================================================================
   // Room behind the write stage
@@ -145,29 +145,38 @@ module hn_cmd_tracker_event
   logic       xfer_room;
   logic       stray_room;
 
-  assign evt_used = 4'(evt_count_i) + 4'(may_evt(dec_valid_q, dec_q.ev))
-                  + 4'(may_evt(wr_valid_q, wr_ev_q));
-  assign abt_used = 4'(abt_count_i) + 4'(may_abort(dec_valid_q, dec_q.ev))
-                  + 4'(may_abort(wr_valid_q, wr_ev_q));
-  assign inval_used = 4'(inval_count_i) + 4'(may_free(dec_valid_q, dec_q.ev))
-                    + 4'(may_free(wr_valid_q, wr_ev_q));
+  assign evt_used = 4'(evt_count_i) + 4'(may_evt(
+      dec_valid_q, dec_q.ev
+  )) + 4'(may_evt(
+      wr_valid_q, wr_ev_q
+  ));
+  assign abt_used = 4'(abt_count_i) + 4'(may_abort(
+      dec_valid_q, dec_q.ev
+  )) + 4'(may_abort(
+      wr_valid_q, wr_ev_q
+  ));
+  assign inval_used = 4'(inval_count_i) + 4'(may_free(
+      dec_valid_q, dec_q.ev
+  )) + 4'(may_free(
+      wr_valid_q, wr_ev_q
+  ));
   assign xfer_used = 4'(xfer_count_i) + 4'(dec_valid_q && (dec_q.ev == TRK_EV_BE_XFER))
                    + 4'(wr_valid_q && (wr_ev_q == TRK_EV_BE_XFER));
   assign stray_used = 4'(stray_used_i)
                     + 4'(dec_valid_q && (dec_q.ev inside {TRK_EV_BE_XFER, TRK_EV_CHUNK_START}))
                     + 4'(wr_valid_q && (wr_ev_q inside {TRK_EV_BE_XFER, TRK_EV_CHUNK_START}));
 
-  assign evt_room   = 32'(evt_used) < EVT_DEPTH;
-  assign abt_room   = 32'(abt_used) < ABT_DEPTH;
+  assign evt_room = 32'(evt_used) < EVT_DEPTH;
+  assign abt_room = 32'(abt_used) < ABT_DEPTH;
   assign inval_room = 32'(inval_used) < INVAL_DEPTH;
   assign stray_room = 32'(stray_used) < STRAY_DEPTH;
-  assign xfer_room  = (32'(xfer_used) < XFER_DEPTH) && stray_room;
+  assign xfer_room = (32'(xfer_used) < XFER_DEPTH) && stray_room;
 
   // ==========================================================================
   // Sources
   // ==========================================================================
 
-  trk_event_t               src_event [NUM_SRC];
+  trk_event_t               src_event    [NUM_SRC];
   logic       [NUM_SRC-1:0] src_valid;
   logic                     be_cpl_wait;
   logic                     be_xfer_wait;
@@ -278,15 +287,15 @@ module hn_cmd_tracker_event
   // has already popped its tag. The dispatch events come next, then the
   // other sources by round robin from the one after the last grant.
 
-  logic [NUM_SRC-1:0] src_grant;
-  logic [  SRC_W-1:0] rr_ptr_q;
-  logic [  SRC_W-1:0] rr_idx;
-  logic               rr_any;
-  logic               fixed_any;
-  logic               be_take;
-  logic               mb_take;
-  logic               grant_any;
-  trk_event_t         grant_event;
+  logic       [NUM_SRC-1:0] src_grant;
+  logic       [  SRC_W-1:0] rr_ptr_q;
+  logic       [  SRC_W-1:0] rr_idx;
+  logic                     rr_any;
+  logic                     fixed_any;
+  logic                     be_take;
+  logic                     mb_take;
+  logic                     grant_any;
+  trk_event_t               grant_event;
 
   always_comb begin
     logic [SRC_W-1:0] idx;
@@ -356,10 +365,10 @@ module hn_cmd_tracker_event
     end
   end
 
-  assign rd_en_o     = grant_any;
-  assign rd_tag_o    = grant_event.tag;
-  assign dec_valid_o = dec_valid_q;
-  assign dec_o       = dec_q;
+  assign rd_en_o              = grant_any;
+  assign rd_tag_o             = grant_event.tag;
+  assign dec_valid_o          = dec_valid_q;
+  assign dec_o                = dec_q;
 
   assign be_disp_take_o       = be_take;
   assign mb_disp_take_o       = mb_take;

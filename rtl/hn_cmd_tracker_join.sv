@@ -55,11 +55,11 @@ module hn_cmd_tracker_join
     output logic                 scan_re_o,
     output tag_t                 scan_tag_o,
     input  trk_scan_row_t        scan_row_i,
-    output logic        tout_valid_o,
-    output tag_t        tout_tag_o,
-    output gen_t        tout_gen_o,
-    input  logic        tout_take_i,
-    output logic        tout_busy_o
+    output logic                 tout_valid_o,
+    output tag_t                 tout_tag_o,
+    output gen_t                 tout_gen_o,
+    input  logic                 tout_take_i,
+    output logic                 tout_busy_o
 );
 
   localparam int unsigned STAMP_W = 32;
@@ -328,13 +328,13 @@ module hn_cmd_tracker_join
   );
 
   assign scan_tag_o = tag_t'(scan_ptr_q);
-  assign scan_on    = enable_i && (timeout_i != '0);
-  assign scan_re_o  = scan_on && !rewind;
+  assign scan_on = enable_i && (timeout_i != '0);
+  assign scan_re_o = scan_on && !rewind;
   assign scan_live  = scan_row_i.busy && (scan_row_i.bedisp || scan_row_i.fwheld)
                     && !scan_row_i.aer && !scan_row_i.done && !scan_row_i.tout;
-  assign scan_re    = row_valid_q && scan_live && !rewind;
-  assign found      = cmp_valid_q && (cmp_age_q > timeout_i);
-  assign rewind     = found && cand_valid_q && !tout_take_i;
+  assign scan_re = row_valid_q && scan_live && !rewind;
+  assign found = cmp_valid_q && (cmp_age_q > timeout_i);
+  assign rewind = found && cand_valid_q && !tout_take_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -412,8 +412,9 @@ module hn_cmd_tracker_join
       if (diff_valid_q) begin
         cmp_tag_q <= diff_tag_q;
         cmp_gen_q <= diff_gen_q;
-        cmp_age_q <= {now_high_q - stamp_high_q - STAMP_H'(diff_low_q[STAMP_H]),
-                      diff_low_q[STAMP_H-1:0]};
+        cmp_age_q <= {
+          now_high_q - stamp_high_q - STAMP_H'(diff_low_q[STAMP_H]), diff_low_q[STAMP_H-1:0]
+        };
       end
 
       // Compare against the limit
@@ -429,8 +430,8 @@ module hn_cmd_tracker_join
   end
 
   assign tout_valid_o = cand_valid_q;
-  assign tout_tag_o   = cand_tag_q;
-  assign tout_gen_o   = cand_gen_q;
+  assign tout_tag_o = cand_tag_q;
+  assign tout_gen_o = cand_gen_q;
   // A row read that finds no live command is not work, so the scan alone
   // never keeps the unit awake
   assign tout_busy_o  = scan_re || age_valid_q || stamp_valid_q || diff_valid_q || cmp_valid_q

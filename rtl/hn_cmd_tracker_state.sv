@@ -41,16 +41,16 @@ module hn_cmd_tracker_state
   // Every RAM is cleared while the free list fills after reset. The pipeline
   // takes no event until then, so the clear owns the write port.
 
-  logic              init_done_q;
-  logic [TIDX_W-1:0] init_ptr_q;
-  logic              ram_we;
-  logic [TIDX_W-1:0] ram_waddr;
-  trk_word_t         ram_wdata;
-  trk_sweep_row_t    sweep_wdata;
-  trk_scan_row_t     scan_wdata;
-  trk_gen_row_t      chk_wdata;
+  logic                        init_done_q;
+  logic           [TIDX_W-1:0] init_ptr_q;
+  logic                        ram_we;
+  logic           [TIDX_W-1:0] ram_waddr;
+  trk_word_t                   ram_wdata;
+  trk_sweep_row_t              sweep_wdata;
+  trk_scan_row_t               scan_wdata;
+  trk_gen_row_t                chk_wdata;
 
-  assign ram_we    = we_i || !init_done_q;
+  assign ram_we = we_i || !init_done_q;
   assign ram_waddr = init_done_q ? wr_tag_i[TIDX_W-1:0] : init_ptr_q;
   assign ram_wdata = init_done_q ? wr_word_i : '0;
 
@@ -71,7 +71,11 @@ module hn_cmd_tracker_state
           done: ram_wdata.row.done,
           tout: ram_wdata.row.tout
       };
-  assign chk_wdata = '{busy: ram_wdata.row.busy, gen: ram_wdata.row.gen, done: ram_wdata.row.done};
+  assign chk_wdata = '{
+          busy: ram_wdata.row.busy,
+          gen: ram_wdata.row.gen,
+          done: ram_wdata.row.done
+      };
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

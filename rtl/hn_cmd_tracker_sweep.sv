@@ -198,11 +198,11 @@ module hn_cmd_tracker_sweep
         || (mb_wait_i && (mb_out_tag_i[TIDX_W-1:0] == tag));
   endfunction
 
-  assign probe_re_o  = probe_go;
+  assign probe_re_o = probe_go;
   assign probe_tag_o = tag_t'(sweep_ptr_q);
-  assign read_hit    = names(sweep_ptr_q);
-  assign probe_hit   = names(probe_tag_q);
-  assign sweep_fidx  = probe_row_i.func[FIDX_W-1:0];
+  assign read_hit = names(sweep_ptr_q);
+  assign probe_hit = names(probe_tag_q);
+  assign sweep_fidx = probe_row_i.func[FIDX_W-1:0];
   assign sweep_need  = probe_valid_q
                      && ((probe_row_i.busy && reclaim_mask_q[sweep_fidx] && probe_row_i.fwheld
                           && !probe_row_i.done)

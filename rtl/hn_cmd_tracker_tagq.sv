@@ -13,9 +13,9 @@ module hn_cmd_tracker_tagq
     localparam int unsigned PTR_W   = $clog2(DEPTH),
     localparam int unsigned COUNT_W = $clog2(DEPTH + 1)
 ) (
-    input  logic clk_i,
-    input  logic rst_ni,
-    output logic ready_o,
+    input  logic             clk_i,
+    input  logic             rst_ni,
+    output logic             ready_o,
     input  logic             push_i,
     input  logic [WIDTH-1:0] tag_i,
     input  logic             pop_i,

@@ -18,16 +18,16 @@ module hn_cmd_tracker_xfer
     output logic [2:0] stray_used_o,
 
     // Write stage
-    input  logic     push_i,
-    input  logic     failed_i,
-    input  be_xfer_t xfer_i,
-    input  logic     stray_i,
-    input  tag_t     stray_tag_i,
+    input logic     push_i,
+    input logic     failed_i,
+    input be_xfer_t xfer_i,
+    input logic     stray_i,
+    input tag_t     stray_tag_i,
 
     // Decide stage
-    input  logic     done_i,
-    input  tag_t     done_tag_i,
-    output logic     retire_o,
+    input  logic done_i,
+    input  tag_t done_tag_i,
+    output logic retire_o,
 
     // Toward the PRP engine
     output trk_xfer_t xfer_o,
@@ -74,7 +74,7 @@ module hn_cmd_tracker_xfer
   /* verilator lint_on PINCONNECTEMPTY */
 
   assign xfer_valid_o = !fifo_empty;
-  assign empty_o = fifo_empty;
+  assign empty_o      = fifo_empty;
 
   assign count_o      = 3'(count);
   assign stray_used_o = 3'($countones(stray_valid_q));
