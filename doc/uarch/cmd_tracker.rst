@@ -108,18 +108,16 @@ events, so every field has one writer.
 
 An SQE is accepted when the free list has a tag ready, no SQE was accepted
 in the cycle before, and the landing register is empty or its PRP context is
-being taken. In the accept cycle the tag is popped, the
-record is written, the counts move and an allocation event is sent to the
-event pipeline. The free list carries the generation with each tag, so the
-landing needs no read of the per-tag state. The landing register then
-presents the PRP context, whose valid waits until the destination dispatch
-queue has room, so the command enters its queue in the cycle the PRP context
-is taken. A queue head is loaded into an output register and presented on
-``be_cmd`` or ``mbox``, and the handshake sends a dispatch event (section
-2.3). From
-``sqe_valid_i`` taken to the dispatch valid takes 3 cycles with the PRP
-engine ready, and one SQE can be accepted every second cycle (section 2.3).
-A command with PSDT or FUSE not 0 skips the PRP context and the queues and
+being taken. In the accept cycle the tag is popped, the record is written,
+the counts move and an allocation event is sent to the event pipeline. The
+free list carries the generation with each tag, so the landing needs no read
+of the per-tag state. The landing register then presents the PRP context,
+whose valid waits until the destination dispatch queue has room, so the
+command enters its queue in the cycle the PRP context is taken. A queue head
+is loaded into an output register and presented on ``be_cmd`` or ``mbox``,
+and the handshake sends a dispatch event (section 2.3). From ``sqe_valid_i``
+taken to the dispatch valid takes 3 cycles with the PRP engine ready, and
+one SQE can be accepted every second cycle (section 2.3). A command with PSDT or FUSE not 0 skips the PRP context and the queues and
 goes to the event pipeline as an immediate completion. Its landing register
 is empty one cycle after the immediate event is taken, before the next SQE
 is accepted, which keeps the event grant off ``sqe_ready_o``.
@@ -179,7 +177,9 @@ they name its tag. A completion or transfer request that follows the
 handshake by one cycle is therefore decided after bedisp or fwheld is set.
 Landing and dispatch share the pipeline, so a steady stream of SQEs is taken
 at one per two cycles, which the 64-byte SQE on the 256-bit fetch path does
-not exceed.
+not exceed. The readies of ``chunk_start``, ``chunk_done``, ``tag_free`` and
+``fw_abort`` are grants of the select stage, so they are low in a cycle in
+which an SQE is accepted.
 
 .. list-table:: Event sources
    :header-rows: 1
