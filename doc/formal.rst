@@ -270,7 +270,7 @@ the unit testbench scoreboards replace.
    * - Tag queue p_bound, p_no_pop_empty
      - a_no_overflow, a_no_underflow (hn_cmd_tracker_tagq)
    * - Tag queue p_exclusive
-     - a_alloc_free_tag (hn_cmd_tracker), a tag is taken only while free
+     - a_alloc_free_tag (hn_cmd_tracker_decide), a tag is taken only while free
    * - Pool p_exclusive, p_conserve
      - a_own_single, a_own_release, a_own_range, a_conserve, a_held on the
        owner table (hn_resource_mgr_pool)
