@@ -246,15 +246,24 @@ module hn_cmd_tracker_event
 
   // A completion or transfer of a tag whose dispatch event still waits is
   // held, so it is decided after bedisp or fwheld is set
-  function automatic logic disp_waits(tag_t tag);
-    return (be_disp_valid_i && (be_disp_tag_i == tag))
-        || (mb_disp_valid_i && (mb_disp_tag_i == tag));
+  function automatic logic disp_waits(logic be_valid, tag_t be_tag, logic mb_valid, tag_t mb_tag,
+                                      tag_t tag);
+    return (be_valid && (be_tag == tag)) || (mb_valid && (mb_tag == tag));
   endfunction
 
-  assign be_cpl_wait  = disp_waits(be_cpl_i.tag);
-  assign be_xfer_wait = disp_waits(be_xfer_i.tag);
-  assign fw_cpl_wait  = disp_waits(fw_cpl_i.tag);
-  assign start_wait   = disp_waits(chunk_start_tag_i);
+  assign be_cpl_wait = disp_waits(
+      be_disp_valid_i, be_disp_tag_i, mb_disp_valid_i, mb_disp_tag_i, be_cpl_i.tag
+  );
+  assign be_xfer_wait = disp_waits(
+      be_disp_valid_i, be_disp_tag_i, mb_disp_valid_i, mb_disp_tag_i, be_xfer_i.tag
+  );
+  assign fw_cpl_wait = disp_waits(
+      be_disp_valid_i, be_disp_tag_i, mb_disp_valid_i, mb_disp_tag_i, fw_cpl_i.tag
+  );
+  // A chunk start comes straight from its port, so it waits for any waiting
+  // mailbox dispatch event rather than compare its tag, which keeps the port
+  // compare off the grants
+  assign start_wait = mb_disp_valid_i;
 
   always_comb begin
     src_valid             = '0;

@@ -433,8 +433,9 @@ module hn_cmd_tracker_join
   assign tout_tag_o = cand_tag_q;
   assign tout_gen_o = cand_gen_q;
   // A row read that finds no live command is not work, so the scan alone
-  // never keeps the unit awake
-  assign tout_busy_o  = scan_re || age_valid_q || stamp_valid_q || diff_valid_q || cmp_valid_q
+  // never keeps the unit awake. The rewind is left out to keep the event
+  // grant off idle_o.
+  assign tout_busy_o  = (row_valid_q && scan_live) || age_valid_q || stamp_valid_q || diff_valid_q || cmp_valid_q
                       || cand_valid_q;
 
   // ==========================================================================

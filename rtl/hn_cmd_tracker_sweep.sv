@@ -191,17 +191,30 @@ module hn_cmd_tracker_sweep
   assign sweep_load = enable_i && ((reclaim_req_q | release_req_q) != '0)
                     && ((reclaim_req_q & mb_block) == '0);
 
-  function automatic logic names(logic [TIDX_W-1:0] tag);
-    return (dec_valid_i && (dec_tag_i[TIDX_W-1:0] == tag))
-        || (wr_valid_i && (wr_tag_i[TIDX_W-1:0] == tag))
-        || (be_wait_i && (be_out_tag_i[TIDX_W-1:0] == tag))
-        || (mb_wait_i && (mb_out_tag_i[TIDX_W-1:0] == tag));
+  // Tags named by the pipeline and the waiting dispatch events, passed in
+  // whole so the function reads nothing but its arguments
+  logic [3:0]             name_valid;
+  logic [3:0][TIDX_W-1:0] name_tag;
+
+  assign name_valid = {dec_valid_i, wr_valid_i, be_wait_i, mb_wait_i};
+  assign name_tag = {
+    dec_tag_i[TIDX_W-1:0], wr_tag_i[TIDX_W-1:0], be_out_tag_i[TIDX_W-1:0], mb_out_tag_i[TIDX_W-1:0]
+  };
+
+  function automatic logic names(logic [3:0] valid, logic [3:0][TIDX_W-1:0] tags,
+                                 logic [TIDX_W-1:0] tag);
+    logic hit;
+    hit = 1'b0;
+    for (int i = 0; i < 4; i++) begin
+      hit = hit || (valid[i] && (tags[i] == tag));
+    end
+    return hit;
   endfunction
 
   assign probe_re_o = probe_go;
   assign probe_tag_o = tag_t'(sweep_ptr_q);
-  assign read_hit = names(sweep_ptr_q);
-  assign probe_hit = names(probe_tag_q);
+  assign read_hit = names(name_valid, name_tag, sweep_ptr_q);
+  assign probe_hit = names(name_valid, name_tag, probe_tag_q);
   assign sweep_fidx = probe_row_i.func[FIDX_W-1:0];
   assign sweep_need  = probe_valid_q
                      && ((probe_row_i.busy && reclaim_mask_q[sweep_fidx] && probe_row_i.fwheld

@@ -171,10 +171,13 @@ register from the cycle after the handshake until the pipeline takes it,
 which keeps ``be_cmd_ready_i`` and ``mbox_ready_i`` off the event arbiter.
 Its output register is not reloaded while that register is full, and it
 still holds the command, so it names the waiting tag. At most one dispatch
-event per path waits, and it is taken within three cycles. While a dispatch event waits, the heads of the ``be_cpl``,
-``be_xfer`` and ``fw_cpl`` buffers and ``chunk_start`` are not selected if
-they name its tag. A completion or transfer request that follows the
-handshake by one cycle is therefore decided after bedisp or fwheld is set.
+event per path waits, and it is taken within three cycles. While a dispatch
+event waits, the heads of the ``be_cpl``, ``be_xfer`` and ``fw_cpl`` buffers
+are not selected if they name its tag. ``chunk_start``, which comes straight
+from its port, is not selected while any mailbox dispatch event waits,
+without a compare of its tag, which keeps the port off the grants. A
+completion or transfer request that follows the handshake by one cycle is
+therefore decided after bedisp or fwheld is set.
 Landing and dispatch share the pipeline, so a steady stream of SQEs is taken
 at one per two cycles, which the 64-byte SQE on the 256-bit fetch path does
 not exceed. The readies of ``chunk_start``, ``chunk_done``, ``tag_free`` and
