@@ -638,8 +638,11 @@ The items below are not built.
 - An acknowledgement repeated after its tag has been reused 16 times, and
   quarantined again by a later reset with the same 4-bit generation, ends
   that later quarantine.
-- Synthesis of the unit alone at the slow corner misses the 2.6 ns clock.
-  The worst paths were the timeout age compare in ``hn_cmd_tracker_join``
-  (32-bit subtract behind the high fanout of the cycle count), which is now
-  split over two cycles, and the per-function counts in
-  ``hn_cmd_tracker_count``. The unit has not been synthesized again since.
+- Synthesis of the unit alone at the slow corner (``make synth
+  TOP=hn_cmd_tracker``) misses the 2.6 ns clock by 128 ps in the layout
+  estimate. Its worst netlist paths run from inputs of the unit to its
+  outputs, within the share of the period that the constraints give the
+  ports: from ``be_xfer_i`` through the buffer hold and the event grant to
+  ``tag_free_ready_o`` (48 ps short) and from ``cpl_ready_i`` to the per-SQ
+  counts (47 ps short). The timeout age subtract, formerly the worst path,
+  is split over two cycles.
