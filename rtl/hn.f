@@ -12,7 +12,10 @@ ${HN_ROOT}/rtl/hn_reg_decode.sv
 ${HN_ROOT}/rtl/hn_ctrl_state.sv
 ${HN_ROOT}/rtl/hn_resource_mgr_pool.sv
 ${HN_ROOT}/rtl/hn_resource_mgr.sv
+${HN_ROOT}/rtl/hn_queue_ctx_pkg.sv
 ${HN_ROOT}/rtl/hn_queue_ctx_db.sv
+${HN_ROOT}/rtl/hn_queue_ctx_bank.sv
+${HN_ROOT}/rtl/hn_queue_ctx_eng.sv
 ${HN_ROOT}/rtl/hn_queue_ctx.sv
 ${HN_ROOT}/rtl/hn_fw_regs_mbox.sv
 ${HN_ROOT}/rtl/hn_fw_regs_evt.sv

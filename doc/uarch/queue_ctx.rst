@@ -17,9 +17,16 @@ and only its context banks are gated. The parts are listed below.
    * - Module
      - Content
    * - ``hn_queue_ctx``
-     - Context banks, queue state flops, command engine, pending SQ deletion
+     - Queue state flops, pending SQ deletion, VQ map port select
+   * - ``hn_queue_ctx_bank``
+     - Context banks with their clock gates, bank port shared by the
+       doorbell pipeline and the command engine
    * - ``hn_queue_ctx_db``
      - Doorbell pipeline, pointer update FIFO, event register
+   * - ``hn_queue_ctx_eng``
+     - Command engine, map lookups, context row writes, ``qevt`` broadcast
+   * - ``hn_queue_ctx_pkg``
+     - Context row type
 
 The state of the unit is listed below. The valid bits and the slot's
 function sit in flops, so no RAM is swept after reset.
