@@ -40,10 +40,12 @@ ${HN_ROOT}/rtl/hn_cmd_tracker_state.sv
 ${HN_ROOT}/rtl/hn_cmd_tracker_event.sv
 ${HN_ROOT}/rtl/hn_cmd_tracker_sweep.sv
 ${HN_ROOT}/rtl/hn_cmd_tracker.sv
+${HN_ROOT}/rtl/hn_prp_engine_pkg.sv
 ${HN_ROOT}/rtl/hn_prp_engine_lines.sv
 ${HN_ROOT}/rtl/hn_prp_engine_out.sv
 ${HN_ROOT}/rtl/hn_prp_engine_geom.sv
 ${HN_ROOT}/rtl/hn_prp_engine_park.sv
+${HN_ROOT}/rtl/hn_prp_engine_ctx.sv
 ${HN_ROOT}/rtl/hn_prp_engine.sv
 ${HN_ROOT}/rtl/hn_data_mover_align.sv
 ${HN_ROOT}/rtl/hn_data_mover_wr.sv

@@ -6,6 +6,7 @@
 
 module hn_prp_engine
   import hn_pkg::*;
+  import hn_prp_engine_pkg::*;
 #(
     parameter int unsigned NUM_FUNC = 64,
     parameter int unsigned NUM_TAGS = 1024
@@ -52,44 +53,9 @@ module hn_prp_engine
   // Parameters and types
   // ==========================================================================
 
-  localparam int unsigned FENCE_W = (NUM_FUNC > 1) ? $clog2(NUM_FUNC) : 1;
-  localparam int unsigned TAG_IDX_W = $clog2(NUM_TAGS);
   localparam int unsigned NUM_LINES = 8;
-  localparam int unsigned NUM_PARK = 5;
-  localparam int unsigned NUM_HELD = 4;
-  localparam int unsigned PARK_W = $clog2(NUM_PARK);
-  localparam int unsigned SEQ_W = 6;
-  localparam int unsigned IDX_W = 10;
   localparam int unsigned LSLOT_W = 61;
   localparam int unsigned PAGE_BYTES = 4096;
-
-  // The prp2 field holds PRP2 until the list walk leaves its first line, and
-  // from then on the qword address of the current line's first slot.
-  typedef struct packed {
-    gen_t             gen;
-    func_t            func;
-    haddr_t           prp1;
-    haddr_t           prp2;
-    logic [IDX_W-1:0] widx;
-    chunk_status_e    werr;
-  } ctx_row_t;
-
-  localparam int unsigned ROW_W = $bits(ctx_row_t);
-
-  typedef struct packed {
-    be_xfer_t          xfer;
-    logic              from_fw;
-    logic              failed;
-    logic [SEQ_W-1:0]  seq;
-    logic              replay;
-    logic [PARK_W-1:0] park;
-  } req_t;
-
-  typedef enum logic [1:0] {
-    SRC_BE     = 2'd0,
-    SRC_FW     = 2'd1,
-    SRC_REPLAY = 2'd2
-  } src_e;
 
   typedef struct packed {
     logic [SEQ_W-1:0] seq;
@@ -127,37 +93,8 @@ module hn_prp_engine
   } s3_t;
 
   // ==========================================================================
-  // Context RAM
+  // Signals
   // ==========================================================================
-
-  logic                     ram_req;
-  logic                     ram_we;
-  logic     [TAG_IDX_W-1:0] ram_addr;
-  ctx_row_t                 ram_wdata;
-  ctx_row_t                 ram_rdata;
-
-  hn_ram_sp #(
-      .DEPTH(NUM_TAGS),
-      .WIDTH(ROW_W)
-  ) u_ctx_ram (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .req_i  (ram_req),
-      .we_i   (ram_we),
-      .addr_i (ram_addr),
-      .wdata_i(ram_wdata),
-      .rdata_o(ram_rdata)
-  );
-
-  // ==========================================================================
-  // Pipeline registers
-  // ==========================================================================
-
-  logic                     s1_valid_q;
-  req_t                     s1_req_q;
-  src_e                     s1_src_q;
-  gen_t                     s1_gen_q;
-  logic                     s1_advance;
 
   logic                     s2_valid_q;
   req_t                     s2_req_q;
@@ -173,210 +110,81 @@ module hn_prp_engine
   tag_t                     wb_tag_q;
   ctx_row_t                 wb_row_q;
 
+  // Stages 0 and 1
+  logic                     s1_valid;
+  logic                     s1_push_start;
+  tag_t                     s1_tag;
+  logic                     ctx_take;
+  logic                     replay_take;
+  logic     [ NUM_HELD-1:0] busy_valid;
+  tag_t     [ NUM_HELD-1:0] busy_tag;
+
   // Park slots
   logic                     park_empty;
   logic                     replay_valid;
   logic     [   PARK_W-1:0] replay_slot;
   req_t                     replay_req;
+  logic     [          2:0] park_free;
+  logic     [NUM_LINES-1:0] wait_mask;
+  logic                     go_park;
+  logic                     go_emit;
+  logic                     older_parked;
 
   // Output queues
   logic     [          2:0] start_free;
   logic     [    SEQ_W-1:0] start_seq;
+  logic                     out_full;
 
   // Line cache
   logic     [NUM_LINES-1:0] line_pend;
   logic                     lines_busy;
 
   // ==========================================================================
-  // Stage 0: request select
+  // Stages 0 and 1: request select and context read
   // ==========================================================================
-  // Order: walk write-back, context write, replay of a parked chunk, firmware,
-  // back end. A chunk or context whose tag is already in stages 1 to 3 or the
-  // write-back register waits, so the walk state is never read stale. A new
-  // chunk enters only if a park slot is free for it, so stage 3 never stalls
-  // on parking.
 
-  // Tags in flight are passed in, so the call is re-evaluated when they move
-  function automatic logic tag_busy(input tag_t tag, input logic [NUM_HELD-1:0] held_valid,
-                                    input tag_t [NUM_HELD-1:0] held_tag);
-    logic hit;
-    hit = 1'b0;
-    for (int i = 0; i < NUM_HELD; i++) begin
-      if (held_valid[i] && (held_tag[i] == tag)) begin
-        hit = 1'b1;
-      end
-    end
-    return hit;
-  endfunction
-
-  logic [NUM_HELD-1:0] busy_valid;
-  tag_t [NUM_HELD-1:0] busy_tag;
-
-  assign busy_valid  = {wb_valid_q, s3_valid_q, s2_valid_q, s1_valid_q};
-  assign busy_tag[0] = s1_req_q.xfer.tag;
-  assign busy_tag[1] = s2_req_q.xfer.tag;
-  assign busy_tag[2] = s3_q.req.xfer.tag;
-  assign busy_tag[3] = wb_tag_q;
-
-  logic                 s0_go;
-  logic [          2:0] new_inflight;
-  logic [          2:0] park_free;
-  logic [NUM_LINES-1:0] wait_mask;
-  logic                 go_park;
-  logic                 go_emit;
-  logic                 out_full;
-  logic                 older_parked;
-  logic                 admit;
-  logic                 admit_fw;
-  logic                 ctx_take;
-  logic                 replay_take;
-  logic                 fw_take;
-  logic                 be_take;
-
-  assign s0_go = !s1_valid_q || s1_advance;
-
-  always_comb begin
-    new_inflight = '0;
-    if (s1_valid_q && !s1_req_q.replay) begin
-      new_inflight = new_inflight + 3'd1;
-    end
-    if (s2_valid_q && !s2_req_q.replay) begin
-      new_inflight = new_inflight + 3'd1;
-    end
-    if (s3_valid_q && !s3_q.req.replay) begin
-      new_inflight = new_inflight + 3'd1;
-    end
-  end
-
-  // A firmware request also needs a place in the start queue. It never meets
-  // another firmware request in stage 1, which holds one at most.
-  assign admit = (park_free > new_inflight);
-  assign admit_fw = admit && (start_free != '0);
-
-  logic fw_in_s1;
-
-  assign fw_in_s1 = s1_valid_q && (s1_src_q == SRC_FW);
-  assign ctx_take = !wb_valid_q && ctx_valid_i && !tag_busy(ctx_i.tag, busy_valid, busy_tag);
-  assign replay_take = !wb_valid_q && !ctx_take && s0_go && replay_valid;
-  assign fw_take     = !wb_valid_q && !ctx_take && !replay_take && s0_go && admit_fw
-                     && fw_xfer_valid_i && !fw_in_s1 && !tag_busy(
-      fw_xfer_i.xfer.tag, busy_valid, busy_tag
+  hn_prp_engine_ctx #(
+      .NUM_FUNC(NUM_FUNC),
+      .NUM_TAGS(NUM_TAGS)
+  ) u_ctx (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .ctx_i            (ctx_i),
+      .ctx_valid_i      (ctx_valid_i),
+      .ctx_ready_o      (ctx_ready_o),
+      .ctx_take_o       (ctx_take),
+      .be_xfer_i        (be_xfer_i),
+      .be_xfer_valid_i  (be_xfer_valid_i),
+      .be_xfer_ready_o  (be_xfer_ready_o),
+      .fw_xfer_i        (fw_xfer_i),
+      .fw_xfer_valid_i  (fw_xfer_valid_i),
+      .fw_xfer_ready_o  (fw_xfer_ready_o),
+      .fw_xfer_refused_o(fw_xfer_refused_o),
+      .func_fence_i     (func_fence_i),
+      .replay_valid_i   (replay_valid),
+      .replay_slot_i    (replay_slot),
+      .replay_req_i     (replay_req),
+      .replay_take_o    (replay_take),
+      .park_free_i      (park_free),
+      .start_free_i     (start_free),
+      .start_seq_i      (start_seq),
+      .start_push_o     (s1_push_start),
+      .start_tag_o      (s1_tag),
+      .s3_valid_i       (s3_valid_q),
+      .s3_tag_i         (s3_q.req.xfer.tag),
+      .s3_replay_i      (s3_q.req.replay),
+      .s2_advance_i     (s2_advance),
+      .wb_valid_i       (wb_valid_q),
+      .wb_tag_i         (wb_tag_q),
+      .wb_row_i         (wb_row_q),
+      .s2_valid_o       (s2_valid_q),
+      .s2_req_o         (s2_req_q),
+      .s2_row_o         (s2_row_q),
+      .s2_fenced_o      (s2_fenced_q),
+      .held_valid_o     (busy_valid),
+      .held_tag_o       (busy_tag),
+      .s1_valid_o       (s1_valid)
   );
-  assign be_take     = !wb_valid_q && !ctx_take && !replay_take && !fw_take && s0_go && admit
-                     && !tag_busy(
-      be_xfer_i.xfer.tag, busy_valid, busy_tag
-  );
-
-  assign ctx_ready_o = !wb_valid_q && !tag_busy(ctx_i.tag, busy_valid, busy_tag);
-  assign be_xfer_ready_o = be_take;
-
-  logic be_fire;
-
-  assign be_fire = be_take && be_xfer_valid_i;
-
-  // RAM port
-  always_comb begin
-    ram_req   = 1'b0;
-    ram_we    = 1'b0;
-    ram_addr  = '0;
-    ram_wdata = wb_row_q;
-    if (wb_valid_q) begin
-      ram_req  = 1'b1;
-      ram_we   = 1'b1;
-      ram_addr = wb_tag_q[TAG_IDX_W-1:0];
-    end else if (ctx_take) begin
-      ram_req        = 1'b1;
-      ram_we         = 1'b1;
-      ram_addr       = ctx_i.tag[TAG_IDX_W-1:0];
-      ram_wdata.gen  = ctx_i.gen;
-      ram_wdata.func = ctx_i.func;
-      ram_wdata.prp1 = ctx_i.prp1;
-      ram_wdata.prp2 = ctx_i.prp2;
-      ram_wdata.widx = '0;
-      ram_wdata.werr = CHUNK_OK;
-    end else if (replay_take) begin
-      ram_req  = 1'b1;
-      ram_addr = replay_req.xfer.tag[TAG_IDX_W-1:0];
-    end else if (fw_take) begin
-      ram_req  = 1'b1;
-      ram_addr = fw_xfer_i.xfer.tag[TAG_IDX_W-1:0];
-    end else if (be_fire) begin
-      ram_req  = 1'b1;
-      ram_addr = be_xfer_i.xfer.tag[TAG_IDX_W-1:0];
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      s1_valid_q <= 1'b0;
-      s1_req_q   <= '0;
-      s1_src_q   <= SRC_BE;
-      s1_gen_q   <= '0;
-    end else if (s0_go) begin
-      s1_valid_q <= replay_take || fw_take || be_fire;
-      if (replay_take) begin
-        s1_req_q <= replay_req;
-        s1_req_q.replay <= 1'b1;
-        s1_req_q.park <= replay_slot;
-        s1_src_q <= SRC_REPLAY;
-      end else if (fw_take) begin
-        s1_req_q.xfer    <= fw_xfer_i.xfer;
-        s1_req_q.from_fw <= 1'b1;
-        s1_req_q.failed  <= 1'b0;
-        s1_req_q.replay  <= 1'b0;
-        s1_req_q.park    <= '0;
-        s1_src_q         <= SRC_FW;
-        s1_gen_q         <= fw_xfer_i.gen;
-      end else if (be_fire) begin
-        s1_req_q.xfer    <= be_xfer_i.xfer;
-        s1_req_q.from_fw <= 1'b0;
-        s1_req_q.failed  <= be_xfer_i.failed;
-        s1_req_q.replay  <= 1'b0;
-        s1_req_q.park    <= '0;
-        s1_src_q         <= SRC_BE;
-      end
-    end
-  end
-
-  // ==========================================================================
-  // Stage 1: context read
-  // ==========================================================================
-  // Firmware requests are accepted here, once the generation has been read,
-  // and only they push a chunk start. The tracker has already counted every
-  // back-end chunk when it forwarded the request.
-
-  logic fw_refuse;
-  logic s1_drop;
-  logic s1_push_start;
-
-  assign fw_refuse         = (s1_src_q == SRC_FW) && (ram_rdata.gen != s1_gen_q);
-  assign s1_advance        = !s2_valid_q || s2_advance;
-  assign s1_drop           = fw_refuse;
-  assign s1_push_start     = s1_valid_q && s1_advance && (s1_src_q == SRC_FW) && !s1_drop;
-
-  assign fw_xfer_ready_o   = s1_valid_q && (s1_src_q == SRC_FW) && s1_advance;
-  assign fw_xfer_refused_o = fw_xfer_ready_o && fw_refuse;
-
-  // The row is registered before any arithmetic, because the RAM output
-  // arrives late through the wrapper's read-hold multiplexer.
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      s2_valid_q  <= 1'b0;
-      s2_req_q    <= '0;
-      s2_row_q    <= '0;
-      s2_fenced_q <= 1'b0;
-    end else if (s1_advance) begin
-      s2_valid_q <= s1_valid_q && !s1_drop;
-      if (s1_valid_q) begin
-        s2_req_q    <= s1_req_q;
-        s2_row_q    <= ram_rdata;
-        s2_fenced_q <= func_fence_i[FENCE_W'(ram_rdata.func)];
-        if (s1_push_start) begin
-          s2_req_q.seq <= start_seq;
-        end
-      end
-    end
-  end
 
   // ==========================================================================
   // Stage 2: page arithmetic
@@ -695,7 +503,7 @@ module hn_prp_engine
       .clk_i              (clk_i),
       .rst_ni             (rst_ni),
       .start_push_i       (s1_push_start),
-      .start_tag_i        (s1_req_q.xfer.tag),
+      .start_tag_i        (s1_tag),
       .start_seq_o        (start_seq),
       .start_free_o       (start_free),
       .chunk_start_tag_o  (chunk_start_tag_o),
@@ -719,7 +527,7 @@ module hn_prp_engine
   // Idle when no request is in the pipeline or parked, no list read is
   // pending or queued, and no chunk_start or segment waits to leave.
 
-  assign idle_o = !s1_valid_q && !s2_valid_q && !s3_valid_q && !wb_valid_q && park_empty
+  assign idle_o = !s1_valid && !s2_valid_q && !s3_valid_q && !wb_valid_q && park_empty
                 && !out_busy && !lines_busy;
 
   // ==========================================================================
@@ -745,21 +553,17 @@ module hn_prp_engine
   `HN_ASSERT(a_tag_once, !tag_twice)
   `HN_ASSERT_HANDSHAKE(a_start_hs, chunk_start_valid_o, chunk_start_ready_i, chunk_start_tag_o)
   `HN_ASSERT_HANDSHAKE(a_seg_hs, seg_valid_o, seg_ready_i, seg_o)
-  `HN_ASSERT(a_refused_with_ready, fw_xfer_refused_o |-> fw_xfer_ready_o)
-  `HN_ASSERT(a_fw_ready_held, fw_xfer_ready_o |-> fw_xfer_valid_i)
   `HN_ASSERT(
       a_seg_len,
       seg_valid_o |-> ((seg_o.len != '0) && (seg_o.len <= 10'd512) && (seg_o.len[1:0] == 2'b0) && (seg_o.buf_off[1:0] == 2'b0)))
   `HN_ASSERT(a_seg_dword, (seg_valid_o && (seg_o.skip == CHUNK_OK)) |-> (seg_o.haddr[1:0] == 2'b0))
   `HN_ASSERT(a_seg_in_page,
              seg_valid_o |-> ((13'(seg_o.haddr[11:0]) + 13'(seg_o.len)) <= 13'(PAGE_BYTES)))
-  `HN_ASSERT(a_tag_range, be_xfer_valid_i |-> (32'(be_xfer_i.xfer.tag) < NUM_TAGS))
   `HN_ASSERT_KNOWN(a_seg_valid_known, seg_valid_o)
   `HN_ASSERT_KNOWN(a_start_valid_known, chunk_start_valid_o)
   `HN_COVER(c_park, park_new)
   `HN_COVER(c_prefetch, prefetch)
   `HN_COVER(c_walk_adv, wb_valid_q)
-  `HN_COVER(c_refused, fw_xfer_refused_o)
   `HN_COVER(c_failed_skip, out_push && s3_q.req.failed)
   /* verilator lint_on SYNCASYNCNET */
 

@@ -19,8 +19,10 @@ built from the parts below.
    * - Module
      - Content
    * - ``hn_prp_engine``
-     - Context RAM (one port, one row per tag), request select, pipeline
-       registers, line demand and segment build, walk write-back
+     - Stage 3 register, line demand and segment build, walk write-back
+   * - ``hn_prp_engine_ctx``
+     - Request select, context RAM (one port, one row per tag), generation
+       check and answer of firmware requests, stage 1 and 2 registers
    * - ``hn_prp_engine_geom``
      - Page split and list line geometry of stage 2
    * - ``hn_prp_engine_lines``
@@ -29,6 +31,8 @@ built from the parts below.
      - Five park slots for chunks that wait for a list line
    * - ``hn_prp_engine_out``
      - Start queue and segment queue, four entries each
+   * - ``hn_prp_engine_pkg``
+     - Context row and request types, park and sequence widths
 
 A context row holds the fields below. The row is written whole, by the
 tracker's ``ctx`` and by the walk write-back.
