@@ -5,7 +5,8 @@
 # Usage: equiv.sh TOP OUT_DIR GOLDEN_REV [-G NAME=VALUE ...] [-s INSTANCE ...]
 # The working tree's TOP is synthesized by gatesyn and proved by eqcheck equal
 # to TOP as written at GOLDEN_REV. The clock gate is a black box on both sides
-# and the macros are compared at their pins. Only exit 0 is a pass.
+# and the macros are compared at their pins, from the reset rst_ni = 0 on.
+# Only exit 0 is a pass.
 #
 # -s names the instance of a part that was split out of TOP since GOLDEN_REV.
 # Its prefix is taken off the instance names of the netlist, so that registers
@@ -78,6 +79,13 @@ if [ -n "$dups" ]; then
   exit 5
 fi
 
+# An x of the golden, such as a read past the end of an array, may take any
+# value in the netlist, as the checker's notes for ref findings ask
+golden_x=free
+if grep -qE '^(x|undriven|full_case|parallel_case) ' "$out/golden.findings"; then
+  golden_x=dont_care
+fi
+
 liberty=""
 for ((i = 1; i < ${#libs[@]}; i += 2)); do
   liberty+="'${libs[i]}', "
@@ -91,7 +99,9 @@ verilog_design1_top: '$top'
 verilog_design2_top: '$top'
 liberty_files: [$liberty]
 mode: replace
-golden_x: free
+golden_x: $golden_x
+reset: {rst_ni: 0}
+reset_cycles: 1
 coarse_cells: true
 clock: ['clk_i']
 $hints
