@@ -114,9 +114,9 @@ on the large build. Tests run under `make test`.
   completion engine keeps its SQ-to-CQ map (514 x 14 bits) and its wait-list
   heads (514 x 10 bits) in flops.
 - These files are above the split size of about 600 lines of logic:
-  `hn_reg_decode.sv`, `hn_queue_ctx.sv`, `hn_sq_arbiter.sv`, `hn_fw_regs.sv`,
+  `hn_reg_decode.sv`, `hn_sq_arbiter.sv`, `hn_fw_regs.sv`,
   `hn_cmd_tracker.sv` (mostly port maps of its parts),
-  `hn_cmd_tracker_event.sv`, `hn_prp_engine.sv`, and the top,
+  `hn_cmd_tracker_event.sv`, and the top,
   `hn_nvme_fe.sv`, which is wiring.
 - The parking cap counts parked CQEs only. Commands in flight when a CQ
   reaches its cap still park beyond it, so with a tag limit below the cap
