@@ -115,9 +115,9 @@ on the large build. Tests run under `make test`.
   exercised by any test: a copy of the design without it passed the tracker
   tests.
 - These files are above the split size of about 600 lines of logic:
-  `hn_reg_decode.sv`, `hn_queue_ctx.sv`, `hn_sq_arbiter.sv`, `hn_fw_regs.sv`,
-  `hn_cmd_tracker.sv` (mostly port maps of its parts), `hn_prp_engine.sv`,
-  and the top, `hn_nvme_fe.sv`, which is wiring.
+  `hn_reg_decode.sv`, `hn_sq_arbiter.sv`, `hn_fw_regs.sv`,
+  `hn_cmd_tracker.sv` (mostly port maps of its parts), and the top,
+  `hn_nvme_fe.sv`, which is wiring.
 - The parking cap counts parked CQEs only. Commands in flight when a CQ
   reaches its cap still park beyond it, so with a tag limit below the cap
   plus those commands, or with several stuck CQs, the other queues of the
