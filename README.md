@@ -130,7 +130,10 @@ on the large build. Tests run under `make test`.
   charge of the CQ then in the slot by up to 8. A CQ that reaches its cap
   while its host reaps it holds its SQs aside until the return scan finds
   them, and the weighted shares within a function hold only among SQs whose
-  CQs are below their caps, so the arbitration tests turn the cap off.
+  CQs are below their caps, so the arbitration tests turn the cap off. At
+  the reset cap a small tag limit also bounds the commands in flight of a
+  busy CQ, to 11 at a limit of 32, so the quarantine test turns the cap off
+  for the function whose tags it cycles.
 - Three test-plan cover points see their collisions where the block resolves
   them (a doorbell held while a queue command runs, a resource go refused
   while one runs), because the two requests can never meet inside the unit
