@@ -1,12 +1,17 @@
 // ============================================================================
-// hn_tb_tests_cap.svh : parking cap return and holding tests
+// hn_tb_tests_cap.svh : parking cap return and charge tests
 // ============================================================================
 
   task run_cap_test(string name, output bit found);
     found = 1'b1;
     case (name)
-      "top_cap_return": test_cap_return();
-      default:          found = 1'b0;
+      "top_cap_return":      test_cap_return();
+      "top_cap_charge":      test_cap_charge();
+      "top_cap_charge_reap": test_cap_charge_reap();
+      "top_cap_reset_limit": test_cap_reset_limit();
+      "top_cap_multi":       test_cap_multi();
+      "top_cap_change":      test_cap_change();
+      default:               found = 1'b0;
     endcase
   endtask
 
@@ -18,22 +23,29 @@
   localparam int unsigned CapTagLimit = 64;
   localparam int unsigned CapValue = 16;
   localparam int unsigned CapCqSize = 16;
-  localparam int unsigned CapStuckSqs = 15;
-  localparam int unsigned CapPerSq = 6;
-  localparam int unsigned CapFreeSq = 16;
-  localparam int unsigned CapFreeCq = 2;
+  localparam int unsigned CapSqSize = 16;
   localparam int unsigned CapFreeDepth = 16;
   localparam longint CapSettle = 6000;
   localparam longint CapWindow = 20000;
+  localparam longint CapSlice = 2000;
 
-  // A CQE of a full CQ leaves room for one less than its size
+  // A full CQ holds one entry less than its size
   localparam int unsigned CapCqRoom = CapCqSize - 1;
+
+  // A function that holds more than its tag limit less this gets no I/O grant
+  localparam int unsigned CapIoMargin = 10;
 
   // Cycles allowed on top of the return scan for the head doorbell to reach the completion
   // engine and for the returned SQ's grant to reach the host port. The deepest wake latency
   // covers a doorbell's whole path to its SQE read, and the fetch side may be gated while
   // every SQ of the function is held.
   localparam longint CapPathAllowance = 40;
+
+  // Stuck CQs 1 to cap_cqs, each shared by cap_sqs_per SQs, and one free SQ on the next CQ
+  int unsigned cap_cqs;
+  int unsigned cap_sqs_per;
+  int unsigned cap_free_sq;
+  int unsigned cap_free_cq;
 
   hn_tb_host   cap_vf;
   hn_tb_cmd    cap_stuck                   [$];
@@ -44,28 +56,58 @@
   // Head of each CQ as the block last saw it on a doorbell
   int unsigned cap_rung_head[int unsigned];
 
-  // SQE reads of the SQs that complete into the stuck CQ
+  // SQE reads of the SQs of the stuck CQs
   longint      cap_sq_reads                [$];
+
+  // Charge check: the most commands each stuck CQ may hold beside the CQEs being written
+  bit          cap_checking;
+  int unsigned cap_limit[int unsigned];
+  int unsigned cap_held_max[int unsigned];
+  int unsigned cap_over[int unsigned];
+
+  // SQ head check: commands whose SQE and every earlier one had landed at dispatch
+  bit          cap_head_due[int unsigned];
+  int unsigned cap_head_checked;
+
+  // CQEs seen in host memory after a reap begins
+  bit          cap_seen[int unsigned];
+  int unsigned cap_unknown;
 
   // VQ slots of the build, which set the return scan
   function int unsigned cap_num_vq();
     return cfg.vq_flex + hn_pkg::PF_PRIV_VQ;
   endfunction
 
+  // Cap in force for a parking cap and a tag limit, 0 when the cap is off
+  static function int unsigned cap_in_force(int unsigned cap, int unsigned tag_limit);
+    int unsigned room;
+    if (cap == 0) return 0;
+    room = (tag_limit > CapIoMargin) ? (tag_limit - CapIoMargin) / 2 : 0;
+    if (room < 1) room = 1;
+    return (cap < room) ? cap : room;
+  endfunction
+
+  function int unsigned cap_cq_of(int unsigned sqid);
+    return (sqid - 1) / cap_sqs_per + 1;
+  endfunction
+
+  function bit cap_is_stuck_sq(int unsigned sqid);
+    return sqid >= 1 && sqid <= cap_cqs * cap_sqs_per;
+  endfunction
+
   // ==========================================================================
   // Monitors and streams
   // ==========================================================================
 
-  // Records the cycle of every SQE read of the function's SQs first to last
-  task cap_watch_reads(int unsigned func, int unsigned first, int unsigned last);
+  // Records the cycle of every SQE read of an SQ of a stuck CQ
+  task cap_watch_reads();
     hn_tb_region region;
     forever begin
       @(posedge vif.clk);
       if (!vif.rst_n || !(vif.m_arvalid && vif.m_arready)) continue;
       region = mem.region_of(vif.m_araddr);
-      if (region == null || region.kind != REGION_SQ || region.func != int'(func)) continue;
-      if (region.qid >= int'(first) && region.qid <= int'(last))
-        cap_sq_reads.push_back(model.cycle);
+      if (region == null || region.kind != REGION_SQ || region.func != int'(CapFunc)) continue;
+      if (region.qid >= 1 && cap_is_stuck_sq(region.qid)) cap_sq_reads.push_back(model.cycle);
     end
   endtask
 
@@ -73,6 +115,84 @@
     cap_reads_since = 0;
     foreach (cap_sq_reads[i]) if (cap_sq_reads[i] >= from) cap_reads_since++;
   endfunction
+
+  // Entries of a CQ free in the block's view, which bound the CQEs being written
+  function int unsigned cap_cq_free(int unsigned cq);
+    hn_tb_cq_state state;
+    int unsigned   used;
+    state = model.cqs[hn_tb_model::q_key(CapFunc, cq)];
+    used  = (state.tail + CapCqSize - cap_rung_head[cq]) % CapCqSize;
+    return CapCqRoom - used;
+  endfunction
+
+  // Every cycle, the commands of each stuck CQ that the back end has received and whose
+  // CQE is not yet in host memory. They are the charge, less commands not yet dispatched,
+  // plus CQEs handed to the write and not yet written, of which there can be no more than
+  // the entries the CQ had free.
+  task cap_watch_charge();
+    int unsigned held[int unsigned];
+    int unsigned bound;
+    hn_tb_cmd    cmd;
+    forever begin
+      @(negedge vif.clk);
+      if (!cap_checking) continue;
+      for (int unsigned c = 1; c <= cap_cqs; c++) held[c] = 0;
+      foreach (model.open_cmds[k]) begin
+        cmd = model.open_cmds[k];
+        if (cmd.func == CapFunc && cmd.dispatched && cap_is_stuck_sq(cmd.sqid))
+          held[cap_cq_of(cmd.sqid)]++;
+      end
+      for (int unsigned c = 1; c <= cap_cqs; c++) begin
+        if (held[c] > cap_held_max[c]) cap_held_max[c] = held[c];
+        bound = cap_limit[c] + cap_cq_free(c);
+        if (held[c] > bound) begin
+          if (cap_over[c] == 0) begin
+            model.fail($sformatf(
+                       "CQ %0d holds %0d commands dispatched and not yet posted, over %0d (cap in force %0d, %0d entries free)",
+                       c,
+                       held[c],
+                       bound,
+                       cap_limit[c],
+                       cap_cq_free(
+                           c
+                       )
+                       ));
+          end
+          cap_over[c]++;
+        end
+      end
+    end
+  endtask
+
+  // Marks each command of a stuck CQ whose SQE and every earlier SQE of its SQ had landed
+  // when it was dispatched, so its CQE must report a head past its own entry
+  task cap_watch_dispatch();
+    longint unsigned key;
+    hn_tb_cmd        cmd;
+    hn_tb_sq_state   sq;
+    int unsigned     index;
+    bit              all_landed;
+    forever begin
+      @(posedge vif.clk);
+      if (!vif.rst_n || !(vif.be_cmd_valid && vif.be_cmd_ready)) continue;
+      if (vif.be_cmd.func != CapFunc || !cap_is_stuck_sq(vif.be_cmd.qid)) continue;
+      key = hn_tb_model::cmd_key(CapFunc, vif.be_cmd.qid, vif.be_cmd.sqe[31:16]);
+      if (!model.open_cmds.exists(key)) continue;
+      cmd = model.open_cmds[key];
+      sq = model.sqs[hn_tb_model::q_key(CapFunc, cmd.sqid)];
+      index = sq.head;
+      all_landed = 1;
+      forever begin
+        if (!sq.landed[index]) begin
+          all_landed = 0;
+          break;
+        end
+        if (index == cmd.sq_index) break;
+        index = (index + 1) % sq.size;
+      end
+      if (all_landed) cap_head_due[cmd.serial] = 1;
+    end
+  endtask
 
   // Single-block reads kept at a fixed depth on one SQ until stopped
   task cap_stream(hn_tb_host h, int unsigned sqid, int unsigned depth);
@@ -105,58 +225,88 @@
     cap_stop = 0;
   endtask
 
-  // Commands of the free SQ completed per 1,000 cycles over one window
-  task cap_rate(output real rate);
+  // Commands of the free SQ completed per 1,000 cycles over one window, and the most
+  // cycles between two of its completions
+  task cap_rate(output real rate, output longint gap);
     longint      from;
+    longint      last;
     int unsigned count;
     from = model.cycle;
     repeat (CapWindow) @(posedge vif.clk);
     count = 0;
+    last  = from;
+    gap   = 0;
     foreach (cap_free_log[i]) begin
       if (cap_free_log[i].completed && cap_free_log[i].cpl_cycle >= from &&
-          cap_free_log[i].cpl_cycle < from + CapWindow)
+          cap_free_log[i].cpl_cycle < from + CapWindow) begin
         count++;
+        if (cap_free_log[i].cpl_cycle - last > gap) gap = cap_free_log[i].cpl_cycle - last;
+        last = cap_free_log[i].cpl_cycle;
+      end
     end
+    if (from + CapWindow - last > gap) gap = from + CapWindow - last;
     rate = 1000.0 * count / CapWindow;
   endtask
 
-  function void cap_count(output int unsigned dispatched, output int unsigned posted);
+  // Commands of one stuck CQ (0 for all) that were dispatched, and whose CQEs were posted
+  function void cap_count(int unsigned cq, output int unsigned dispatched,
+                          output int unsigned posted);
     dispatched = 0;
     posted = 0;
     foreach (cap_stuck[i]) begin
+      if (cq != 0 && cap_cq_of(cap_stuck[i].sqid) != cq) continue;
       if (cap_stuck[i].dispatched) dispatched++;
       if (cap_stuck[i].completed) posted++;
     end
+  endfunction
+
+  function int unsigned cap_parked(int unsigned cq);
+    int unsigned dispatched;
+    int unsigned posted;
+    cap_count(cq, dispatched, posted);
+    return dispatched - posted;
   endfunction
 
   // ==========================================================================
   // Set-up
   // ==========================================================================
 
-  // VF 1 with CQ 1 of 16 entries shared by SQs 1 to 15, and SQ 16 on CQ 2. The host reads
-  // CQ 1 but rings its head doorbell only when a test does.
-  task cap_setup(int unsigned tag_limit, int cap);
-    fw.assign_vf(CapFunc, CapFreeSq + 1, 3);
+  // VF 1 with CQs 1 to cqs of 16 entries, each shared by sqs_per SQs of 16 entries, and a
+  // free SQ on a CQ of its own. The host reads the stuck CQs but rings their head
+  // doorbells only when a test does. A negative cap leaves the parking cap at reset.
+  task cap_setup(int unsigned cqs, int unsigned sqs_per, int unsigned tag_limit, int cap);
+    cap_cqs     = cqs;
+    cap_sqs_per = sqs_per;
+    cap_free_sq = cqs * sqs_per + 1;
+    cap_free_cq = cqs + 1;
+    fw.assign_vf(CapFunc, cap_free_sq + 1, 3);
     cap_vf = host_of(CapFunc);
     cap_vf.enable();
     if (cap >= 0) fw.park_cap(CapFunc, cap);
     set_tag_limit(CapFunc, tag_limit);
-    cap_vf.create_cq(1, CapCqSize, 1, 1);
-    for (int unsigned q = 1; q <= CapStuckSqs; q++) cap_vf.create_sq(q, 16, 1);
-    cap_vf.create_cq(CapFreeCq, 64, 2, 1);
-    cap_vf.create_sq(CapFreeSq, 32, CapFreeCq);
-    cap_vf.hold_cq[1] = 1;
-    cap_rung_head[1]  = 0;
+    for (int unsigned c = 1; c <= cqs; c++) begin
+      cap_vf.create_cq(c, CapCqSize, 1, 1);
+      cap_vf.hold_cq[c] = 1;
+      cap_rung_head[c]  = 0;
+      cap_limit[c]      = cap_in_force(CapValue, tag_limit);
+      cap_held_max[c]   = 0;
+      cap_over[c]       = 0;
+    end
+    for (int unsigned q = 1; q < cap_free_sq; q++) cap_vf.create_sq(q, CapSqSize, cap_cq_of(q));
+    cap_vf.create_cq(cap_free_cq, 64, 2, 1);
+    cap_vf.create_sq(cap_free_sq, 32, cap_free_cq);
     fork
-      cap_watch_reads(CapFunc, 1, CapStuckSqs);
+      cap_watch_reads();
+      cap_watch_charge();
+      cap_watch_dispatch();
     join_none
   endtask
 
-  // A batch of flushes and single-block reads on each SQ of CQ 1
+  // A batch of flushes and single-block reads on each SQ of the stuck CQs
   task cap_fill(int unsigned per_sq);
     hn_tb_cmd cmd;
     for (int unsigned n = 0; n < per_sq; n++) begin
-      for (int unsigned q = 1; q <= CapStuckSqs; q++) begin
+      for (int unsigned q = 1; q < cap_free_sq; q++) begin
         cmd = cap_vf.io_cmd(q, (n % 2) ? 8'h00 : 8'h02, 512, PRP_SINGLE, 0);
         cap_vf.submit(cmd);
         cap_stuck.push_back(cmd);
@@ -164,54 +314,94 @@
     end
   endtask
 
-  // Rings the head doorbell of CQ 1 to free count more entries, after the host has read them
-  task cap_ring(int unsigned count);
+  // Rings the head doorbell of a CQ to free count more entries, once the host has read them
+  task cap_ring(int unsigned cq, int unsigned count);
     int unsigned head;
     int unsigned waited;
-    head   = (cap_rung_head[1] + count) % CapCqSize;
+    int unsigned read;
+    head   = (cap_rung_head[cq] + count) % CapCqSize;
     waited = 0;
-    while (((cap_vf.cqs[1].head + CapCqSize - cap_rung_head[1]) % CapCqSize) < count &&
-           waited < 1000) begin
+    do begin
+      read = (cap_vf.cqs[cq].head + CapCqSize - cap_rung_head[cq]) % CapCqSize;
+      if (read >= count) break;
       @(posedge vif.clk);
       waited++;
-    end
-    if (((cap_vf.cqs[1].head + CapCqSize - cap_rung_head[1]) % CapCqSize) < count) begin
+    end while (waited < 1000);
+    if (read < count) begin
       model.fail($sformatf(
-                 "host has read %0d entries of CQ 1 past its doorbell, wants to free %0d",
-                 (cap_vf.cqs[1].head + CapCqSize - cap_rung_head[1]) % CapCqSize,
+                 "host has read %0d entries of CQ %0d past its doorbell, wants to free %0d",
+                 read,
+                 cq,
                  count
                  ));
     end
-    cap_vf.reg_wr(cap_vf.cq_db(1), head);
-    cap_rung_head[1] = head;
+    cap_rung_head[cq] = head;
+    cap_vf.reg_wr(cap_vf.cq_db(cq), head);
   endtask
 
-  // Waits until CQ 1 has taken posted CQEs in all, or a time-out
-  task cap_wait_posted(int unsigned posted);
+  // Waits until the stuck CQs have posted CQEs in all, or a time-out
+  task cap_wait_posted(int unsigned cq, int unsigned posted);
     int unsigned dispatched;
     int unsigned seen;
     int unsigned waited;
     waited = 0;
     do begin
       @(posedge vif.clk);
-      cap_count(dispatched, seen);
+      cap_count(cq, dispatched, seen);
       waited++;
     end while (seen < posted && waited < 5000);
     if (seen < posted) begin
       model.fail($sformatf(
-                 "%0d CQEs posted on CQ 1 after its head doorbell, expected %0d", seen, posted));
+                 "%0d CQEs posted on CQ %0d after its head doorbell, expected %0d", seen, cq, posted
+                 ));
     end
   endtask
 
-  // The host reaps CQ 1 from now on, and every command of its SQs completes
+  // The host reaps every stuck CQ from now on, and every command of their SQs completes
   task cap_drain();
-    model.step = "CQ 1 reaped";
-    cap_vf.hold_cq.delete(1);
-    cap_vf.reg_wr(cap_vf.cq_db(1), cap_vf.cqs[1].head);
+    model.step   = "stuck CQs reaped";
+    cap_checking = 0;
+    for (int unsigned c = 1; c <= cap_cqs; c++) begin
+      cap_vf.hold_cq.delete(c);
+      cap_vf.reg_wr(cap_vf.cq_db(c), cap_vf.cqs[c].head);
+    end
     foreach (cap_stuck[i]) cap_vf.wait_done(cap_stuck[i]);
     repeat (200) @(posedge vif.clk);
-    cap_rung_head[1] = cap_vf.cqs[1].head;
+    for (int unsigned c = 1; c <= cap_cqs; c++) cap_rung_head[c] = cap_vf.cqs[c].head;
   endtask
+
+  // Fails unless each stuck CQ parks exactly the cap in force once it has settled
+  function void cap_expect_parked(int unsigned cq, int unsigned expected, string what);
+    int unsigned dispatched;
+    int unsigned posted;
+    cap_count(cq, dispatched, posted);
+    $display("[%0d] %s: %s, CQ %0d has %0d commands dispatched, %0d posted, %0d parked",
+             model.cycle, cfg.test_name, what, cq, dispatched, posted, dispatched - posted);
+    if (dispatched - posted != expected) begin
+      model.fail($sformatf(
+                 "%s: CQ %0d parks %0d CQEs once settled, the cap in force is %0d",
+                 what,
+                 cq,
+                 dispatched - posted,
+                 expected
+                 ));
+    end
+  endfunction
+
+  // Fails when the free SQ went a whole slice without a completion
+  function void cap_expect_running(longint gap, real rate, string what);
+    $display(
+        "[%0d] %s: %s, SQ %0d completes %0.2f commands per 1000 cycles, longest gap %0d cycles",
+        model.cycle, cfg.test_name, what, cap_free_sq, rate, gap);
+    if (gap > CapSlice) begin
+      model.fail($sformatf(
+                 "%s: SQ %0d went %0d cycles without a completion beside the stuck CQs",
+                 what,
+                 cap_free_sq,
+                 gap
+                 ));
+    end
+  endfunction
 
   // ==========================================================================
   // Return of held SQs
@@ -222,7 +412,7 @@
   // CQ 1 may be fetched, and a last step that brings the count to one below the cap. The
   // first SQE read of SQs 1 to 15 after that doorbell must come within the return scan
   // of 2 x NUM_VQ cycles plus the doorbell and fetch paths.
-  task cap_return_round(string what, output longint latency);
+  task cap_return_round(string what, int unsigned cap, output longint latency);
     int unsigned dispatched;
     int unsigned posted;
     int unsigned parked;
@@ -233,34 +423,32 @@
     longint      bound;
 
     model.step = $sformatf("CQ 1 stuck at its cap, %s", what);
-    cap_fill(CapPerSq);
+    latency = 0;
+    cap_fill(6);
     repeat (CapSettle) @(posedge vif.clk);
-    cap_count(dispatched, posted);
+    cap_count(1, dispatched, posted);
     parked = dispatched - posted;
     $display("[%0d] %s: %s, %0d of %0d commands of SQs 1 to 15 dispatched, %0d posted, %0d parked",
              model.cycle, cfg.test_name, what, dispatched, cap_stuck.size(), posted, parked);
     if (dispatched == cap_stuck.size()) begin
       model.fail("every command of SQs 1 to 15 was dispatched, so no SQ of CQ 1 is held");
-      latency = 0;
       return;
     end
-    if (parked < CapValue) begin
+    if (parked < cap) begin
       model.fail($sformatf(
-                 "SQs of CQ 1 are held with %0d CQEs parked, below the cap of %0d", parked, CapValue
-                 ));
-      latency = 0;
+                 "SQs of CQ 1 are held with %0d CQEs parked, below the cap of %0d", parked, cap));
       return;
     end
 
     // Steps that leave the count at or above the cap
     held_from = model.cycle;
-    need = parked - (CapValue - 1);
+    need = parked - (cap - 1);
     while (need > CapCqRoom) begin
       model.step = $sformatf("CQ 1 freed by %0d entries, still at its cap", CapCqRoom);
-      cap_ring(CapCqRoom);
+      cap_ring(1, CapCqRoom);
       posted += CapCqRoom;
       need -= CapCqRoom;
-      cap_wait_posted(posted);
+      cap_wait_posted(1, posted);
       repeat (500) @(posedge vif.clk);
     end
     if (cap_reads_since(held_from) != 0) begin
@@ -269,15 +457,15 @@
                  cap_reads_since(
                      held_from
                  ),
-                 CapValue,
-                 CapValue
+                 cap,
+                 cap
                  ));
     end
 
     // The step that brings the count below the cap
     model.step = $sformatf("CQ 1 freed by %0d entries, below its cap", need);
     step_free  = need;
-    cap_ring(step_free);
+    cap_ring(1, step_free);
     start = model.cycle;
     bound = 2 * longint'(cap_num_vq()) + CapPathAllowance;
     while (cap_reads_since(
@@ -315,7 +503,7 @@
     bit     [31:0] value;
     longint        busy_latency;
     longint        idle_latency;
-    cap_setup(CapTagLimit, CapValue);
+    cap_setup(1, 15, CapTagLimit, CapValue);
     fw.rd(hn_regs_pkg::FW_NUM_VQ, value);
     if (value != cap_num_vq()) begin
       model.fail($sformatf("FW_NUM_VQ reads %0d, the build has %0d VQ slots", value, cap_num_vq()));
@@ -323,16 +511,390 @@
 
     // SQ 16 keeps the function's fetch side busy in the first round
     fork
-      cap_stream(cap_vf, CapFreeSq, CapFreeDepth);
+      cap_stream(cap_vf, cap_free_sq, CapFreeDepth);
     join_none
     repeat (2000) @(posedge vif.clk);
-    cap_return_round("SQ 16 busy", busy_latency);
+    cap_return_round("SQ 16 busy", CapValue, busy_latency);
     cap_stop_stream();
 
     // Nothing else of the function runs in the second
     cap_vf.hold_cq[1] = 1;
-    cap_return_round("SQ 16 idle", idle_latency);
+    cap_return_round("SQ 16 idle", CapValue, idle_latency);
     $display(
         "[%0d] %s: held SQs fetched again %0d cycles after the doorbell with SQ 16 busy and %0d with it idle",
         model.cycle, cfg.test_name, busy_latency, idle_latency);
+  endtask
+
+  // ==========================================================================
+  // Charge of a stuck CQ
+  // ==========================================================================
+
+  // VF 1 at a tag limit of 64 and a parking cap of 16, so the cap in force is 16. CQ 1 of
+  // SQs 1 to 15 is never reaped while SQ 16 runs at depth 16 on CQ 2. The commands that
+  // CQ 1 holds stay within the cap at every cycle, it parks exactly the cap once settled,
+  // and SQ 16 keeps at least half the rate it has alone.
+  task cap_charge_phase();
+    int unsigned limit;
+    real         rate_alone;
+    real         rate_stuck;
+    longint      gap;
+    limit = cap_in_force(CapValue, CapTagLimit);
+    cap_setup(1, 15, CapTagLimit, CapValue);
+    cap_limit[1] = limit;
+
+    model.step   = "SQ 16 alone";
+    fork
+      cap_stream(cap_vf, cap_free_sq, CapFreeDepth);
+    join_none
+    repeat (3000) @(posedge vif.clk);
+    cap_rate(rate_alone, gap);
+
+    model.step   = "CQ 1 stuck";
+    cap_checking = 1;
+    cap_fill(6);
+    repeat (CapSettle) @(posedge vif.clk);
+    cap_rate(rate_stuck, gap);
+    cap_expect_parked(1, limit, "CQ 1 stuck");
+    $display(
+        "[%0d] %s: SQ 16 completes %0.2f commands per 1000 cycles alone and %0.2f with CQ 1 stuck, CQ 1 held at most %0d commands (cap in force %0d)",
+        model.cycle, cfg.test_name, rate_alone, rate_stuck, cap_held_max[1], limit);
+    if (rate_stuck < 0.5 * rate_alone) begin
+      model.fail($sformatf(
+                 "SQ 16 completes %0.2f commands per 1000 cycles with CQ 1 stuck, under half its %0.2f alone",
+                 rate_stuck,
+                 rate_alone
+                 ));
+    end
+  endtask
+
+  task test_cap_charge();
+    cap_charge_phase();
+    cap_drain();
+    cap_stop_stream();
+  endtask
+
+  // CQEs of the stuck SQs as they appear in host memory, in CQ order by phase
+  task cap_watch_cqes(int unsigned cq);
+    hn_tb_cq_state         state;
+    hn_tb_cmd              cmd;
+    int unsigned           tail;
+    bit                    phase;
+    bit            [127:0] cqe;
+    int unsigned           sqid;
+    int unsigned           sqhd;
+    int unsigned           cid;
+    int unsigned           prev_head[int unsigned];
+    int unsigned           sq_tail;
+    state = model.cqs[hn_tb_model::q_key(CapFunc, cq)];
+    tail  = state.tail;
+    phase = state.phase;
+    forever begin
+      @(negedge vif.clk);
+      for (int d = 0; d < 4; d++) cqe[32*d+:32] = mem.rd32(state.region.base + 16 * tail + 4 * d);
+      if (cqe[112] != phase) continue;
+      sqhd = cqe[79:64];
+      sqid = cqe[95:80];
+      cid  = cqe[111:96];
+      tail++;
+      if (tail == CapCqSize) begin
+        tail  = 0;
+        phase = !phase;
+      end
+      cmd = null;
+      foreach (cap_stuck[i]) begin
+        if (cap_stuck[i].sqid == sqid && cap_stuck[i].cid == cid && !cap_seen.exists(
+                cap_stuck[i].serial
+            )) begin
+          cmd = cap_stuck[i];
+          break;
+        end
+      end
+      if (cmd == null) begin
+        cap_unknown++;
+        model.fail(
+            $sformatf(
+            "CQE on CQ %0d for SQ %0d CID %0d, which has no command waiting for it", cq, sqid, cid
+            ));
+        continue;
+      end
+      cap_seen[cmd.serial] = 1;
+      sq_tail = cap_vf.sqs[sqid].tail;
+
+      // The head never moves back, and never passes the tail
+      if (prev_head.exists(
+              sqid
+          ) && (sqhd + CapSqSize - prev_head[sqid]) % CapSqSize >
+              (sq_tail + CapSqSize - prev_head[sqid]) % CapSqSize) begin
+        model.fail($sformatf(
+                   "CQE of SQ %0d CID %0d reports SQ head %0d, behind %0d or past the tail %0d",
+                   sqid,
+                   cid,
+                   sqhd,
+                   prev_head[sqid],
+                   sq_tail
+                   ));
+      end
+      prev_head[sqid] = sqhd;
+
+      // Its own entry is consumed once it and every earlier one have landed
+      if (cap_head_due.exists(cmd.serial)) begin
+        cap_head_checked++;
+        if ((cmd.sq_index + CapSqSize - sqhd) % CapSqSize < (sq_tail + CapSqSize - sqhd) % CapSqSize)
+        begin
+          model.fail($sformatf(
+                     "CQE of SQ %0d CID %0d at entry %0d reports SQ head %0d, not past its own entry",
+                     sqid,
+                     cid,
+                     cmd.sq_index,
+                     sqhd
+                     ));
+        end
+      end
+    end
+  endtask
+
+  // After the charge phase the host reads CQ 1 and rings its doorbell again. Every parked
+  // CQE is posted exactly once, and reports an SQ head past its own entry when that entry
+  // and every earlier one had landed at its dispatch. The model checks entry and phase.
+  task test_cap_charge_reap();
+    int unsigned dispatched;
+    int unsigned posted;
+    int unsigned running;
+    process      watcher;
+    cap_charge_phase();
+    cap_count(1, dispatched, posted);
+
+    model.step = "CQ 1 reaped after its charge phase";
+    fork
+      begin
+        watcher = process::self();
+        cap_watch_cqes(1);
+      end
+    join_none
+    cap_drain();
+    repeat (100) @(posedge vif.clk);
+    if (watcher != null) watcher.kill();
+    $display(
+        "[%0d] %s: %0d CQEs of SQs 1 to 15 posted after the reap began (%0d were parked), %0d unknown, %0d SQ heads checked past their own entry",
+        model.cycle, cfg.test_name, cap_seen.size(), dispatched - posted, cap_unknown,
+        cap_head_checked);
+    foreach (cap_stuck[i]) begin
+      if (!cap_stuck[i].completed) begin
+        model.fail($sformatf("SQ %0d CID %0d never posted", cap_stuck[i].sqid, cap_stuck[i].cid));
+      end
+    end
+    if (cap_seen.size() + posted != cap_stuck.size()) begin
+      model.fail($sformatf(
+                 "%0d CQEs of SQs 1 to 15 after the reap began, expected %0d of %0d commands",
+                 cap_seen.size(),
+                 cap_stuck.size() - posted,
+                 cap_stuck.size()
+                 ));
+    end
+    if (cap_head_checked == 0) begin
+      model.fail("no CQE after the reap could be checked for its SQ head");
+    end
+
+    // SQs 1 to 15 run again
+    model.step = "SQs 1 to 15 after the reap";
+    running = 15;
+    for (int unsigned q = 1; q <= 15; q++) begin
+      automatic int unsigned sq = q;
+      fork
+        begin
+          traffic(cap_vf, sq, 8, 4, 2);
+          running--;
+        end
+      join_none
+    end
+    while (running != 0) @(posedge vif.clk);
+    cap_stop_stream();
+  endtask
+
+  // ==========================================================================
+  // Reset cap below the tag limit
+  // ==========================================================================
+
+  // The parking cap stays at its reset value and the tag limit is below it, so the cap in
+  // force is (L - 10) / 2. One stuck CQ holds no more than that, parks exactly that once
+  // settled, and the function's free SQ keeps completing.
+  task test_cap_reset_limit();
+    int unsigned        tag_limit;
+    int unsigned        limit;
+    bit          [31:0] value;
+    real                rate;
+    longint             gap;
+    tag_limit = CapTagLimit;
+    void'($value$plusargs("HN_CAP_TAG_LIMIT=%d", tag_limit));
+    limit = cap_in_force(cfg.num_tags / 4, tag_limit);
+    cap_setup(1, 15, tag_limit, -1);
+    fw.wr(hn_regs_pkg::FW_FUNC_SEL, CapFunc);
+    fw.rd(hn_regs_pkg::FW_PARK_CAP, value);
+    if (value[hn_regs_pkg::PARK_CAP_W-1:0] != cfg.num_tags / 4) begin
+      model.fail($sformatf(
+                 "FW_PARK_CAP reads %0d after block reset, expected %0d",
+                 value[hn_regs_pkg::PARK_CAP_W-1:0],
+                 cfg.num_tags / 4
+                 ));
+    end
+    $display("[%0d] %s: tag limit %0d, reset parking cap %0d, cap in force %0d", model.cycle,
+             cfg.test_name, tag_limit, cfg.num_tags / 4, limit);
+    cap_limit[1] = limit;
+    cap_checking = 1;
+
+    model.step   = "CQ 1 stuck at the reset cap";
+    fork
+      cap_stream(cap_vf, cap_free_sq, CapFreeDepth);
+    join_none
+    cap_fill(6);
+    repeat (CapSettle * 2) @(posedge vif.clk);
+    cap_rate(rate, gap);
+    cap_expect_parked(1, limit, "CQ 1 stuck at the reset cap");
+    cap_expect_running(gap, rate, "CQ 1 stuck at the reset cap");
+    cap_drain();
+    cap_stop_stream();
+  endtask
+
+  // ==========================================================================
+  // Several stuck CQs
+  // ==========================================================================
+
+  // Stuck CQs 1 to k of one function, each shared by its own SQs, and a free SQ. Each
+  // stuck CQ holds at most the cap in force C, so together at most k x C, and the free SQ
+  // keeps its grants while L - 10 - k x C is 0 or more, which always holds for one or two.
+  task test_cap_multi();
+    int unsigned cqs;
+    int unsigned cap;
+    int unsigned limit;
+    int unsigned total;
+    real         rate;
+    longint      gap;
+    cqs = 2;
+    cap = cfg.num_tags / 4;
+    void'($value$plusargs("HN_CAP_STUCK=%d", cqs));
+    void'($value$plusargs("HN_CAP_VALUE=%d", cap));
+    limit = cap_in_force(cap, CapTagLimit);
+    if (CapTagLimit - CapIoMargin < cqs * limit) begin
+      model.fail($sformatf(
+                 "set-up: %0d stuck CQs at a cap of %0d leave no grant promised at tag limit %0d",
+                 cqs,
+                 limit,
+                 CapTagLimit
+                 ));
+    end
+    cap_setup(cqs, 12 / cqs, CapTagLimit, (cap == cfg.num_tags / 4) ? -1 : int'(cap));
+    for (int unsigned c = 1; c <= cqs; c++) cap_limit[c] = limit;
+    $display("[%0d] %s: %0d stuck CQs of %0d SQs, tag limit %0d, cap in force %0d, free SQ %0d",
+             model.cycle, cfg.test_name, cqs, cap_sqs_per, CapTagLimit, limit, cap_free_sq);
+    cap_checking = 1;
+
+    model.step   = $sformatf("%0d CQs stuck", cqs);
+    fork
+      cap_stream(cap_vf, cap_free_sq, CapFreeDepth);
+    join_none
+    cap_fill((60 / cap_sqs_per < CapSqSize - 1) ? 60 / cap_sqs_per : CapSqSize - 1);
+    repeat (CapSettle * 2) @(posedge vif.clk);
+    cap_rate(rate, gap);
+    total = 0;
+    for (int unsigned c = 1; c <= cqs; c++) begin
+      $display("[%0d] %s: CQ %0d parks %0d CQEs, held at most %0d commands", model.cycle,
+               cfg.test_name, c, cap_parked(c), cap_held_max[c]);
+      total += cap_parked(c);
+    end
+    if (total > cqs * limit) begin
+      model.fail($sformatf(
+                 "%0d stuck CQs park %0d CQEs in all, over %0d x %0d", cqs, total, cqs, limit));
+    end
+    cap_expect_running(gap, rate, $sformatf("%0d CQs stuck", cqs));
+    cap_drain();
+    cap_stop_stream();
+  endtask
+
+  // ==========================================================================
+  // Cap changed while a CQ is stuck
+  // ==========================================================================
+
+  // Waits and fails on any SQE read of a stuck CQ's SQs in the meantime
+  task cap_expect_held(longint cycles, string what);
+    longint from;
+    from = model.cycle;
+    repeat (cycles) @(posedge vif.clk);
+    if (cap_reads_since(from) != 0) begin
+      model.fail($sformatf(
+                 "%s: %0d SQE reads of SQs of CQ 1, which is at or above its cap",
+                 what,
+                 cap_reads_since(
+                     from
+                 )
+                 ));
+    end
+  endtask
+
+  // CQ 1 stuck at a cap of 16 holds 16. The cap is lowered to 8: CQ 1 stays capped while
+  // the host frees 4 entries, and returns once it frees 5 more, to hold 8. The cap is
+  // raised to 24 and CQ 1 returns to hold 24, then turned off and CQ 1 takes more.
+  task test_cap_change();
+    int unsigned posted;
+    int unsigned dispatched;
+    int unsigned held;
+    longint      from;
+    cap_setup(1, 15, CapTagLimit, CapValue);
+    cap_limit[1] = cap_in_force(CapValue, CapTagLimit);
+    cap_checking = 1;
+    fork
+      cap_stream(cap_vf, cap_free_sq, CapFreeDepth);
+    join_none
+
+    model.step = "CQ 1 stuck at a cap of 16";
+    cap_fill(6);
+    repeat (CapSettle) @(posedge vif.clk);
+    cap_expect_parked(1, cap_in_force(CapValue, CapTagLimit), "cap of 16");
+    cap_count(1, dispatched, posted);
+
+    // Lowered below what CQ 1 holds
+    model.step = "cap lowered to 8";
+    fw.park_cap(CapFunc, 8);
+    cap_expect_held(3000, "cap lowered to 8");
+    cap_expect_parked(1, cap_in_force(CapValue, CapTagLimit), "cap lowered to 8");
+    cap_ring(1, 4);
+    posted += 4;
+    cap_wait_posted(1, posted);
+    cap_expect_held(3000, "cap of 8 with 12 parked");
+    cap_ring(1, 5);
+    posted += 5;
+    cap_wait_posted(1, posted);
+    cap_limit[1] = cap_in_force(8, CapTagLimit);
+    repeat (CapSettle) @(posedge vif.clk);
+    cap_expect_parked(1, cap_in_force(8, CapTagLimit), "cap of 8 after 9 entries freed");
+
+    // Raised again while CQ 1 is stuck
+    model.step   = "cap raised to 24";
+    cap_limit[1] = cap_in_force(24, CapTagLimit);
+    fw.park_cap(CapFunc, 24);
+    from = model.cycle;
+    repeat (CapSettle) @(posedge vif.clk);
+    if (cap_reads_since(from) == 0) model.fail("no SQ of CQ 1 fetched after the cap was raised");
+    cap_expect_parked(1, cap_in_force(24, CapTagLimit), "cap raised to 24");
+
+    // Turned off
+    model.step   = "cap turned off";
+    cap_limit[1] = CapTagLimit;
+    fw.park_cap(CapFunc, 0);
+    repeat (CapSettle) @(posedge vif.clk);
+    held = cap_parked(1);
+    $display("[%0d] %s: CQ 1 parks %0d CQEs with the cap off", model.cycle, cfg.test_name, held);
+    if (held <= cap_in_force(24, CapTagLimit)) begin
+      model.fail(
+          $sformatf(
+          "CQ 1 parks %0d CQEs with the cap turned off, no more than under the cap of 24", held));
+    end
+    if (held > CapTagLimit - hn_regs_pkg::ADMIN_TAG_RSV) begin
+      model.fail($sformatf(
+                 "CQ 1 parks %0d CQEs, over the %0d I/O tags of VF 1",
+                 held,
+                 CapTagLimit - hn_regs_pkg::ADMIN_TAG_RSV
+                 ));
+    end
+    cap_drain();
+    cap_stop_stream();
   endtask
