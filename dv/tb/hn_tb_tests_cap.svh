@@ -28,6 +28,7 @@
   localparam longint CapSettle = 6000;
   localparam longint CapWindow = 20000;
   localparam longint CapSlice = 2000;
+  localparam int unsigned CapLowLimit = 40;
 
   // A full CQ holds one entry less than its size
   localparam int unsigned CapCqRoom = CapCqSize - 1;
@@ -532,8 +533,9 @@
   // VF 1 at a tag limit of 64 and a parking cap of 16, so the cap in force is 16. CQ 1 of
   // SQs 1 to 15 is never reaped while SQ 16 runs at depth 16 on CQ 2. The commands that
   // CQ 1 holds stay within the cap at every cycle, it parks exactly the cap once settled,
-  // and SQ 16 keeps at least half the rate it has alone.
+  // SQ 16 keeps at least half the rate it has alone, and the admin queue still runs.
   task cap_charge_phase();
+    hn_tb_cmd    cmd;
     int unsigned limit;
     real         rate_alone;
     real         rate_stuck;
@@ -555,6 +557,11 @@
     repeat (CapSettle) @(posedge vif.clk);
     cap_rate(rate_stuck, gap);
     cap_expect_parked(1, limit, "CQ 1 stuck");
+
+    model.step = "admin command with CQ 1 stuck";
+    cmd = cap_vf.admin_cmd(8'h0a);
+    cmd.sqe_dw[10] = 8'h07;
+    cap_vf.admin(cmd);
     $display(
         "[%0d] %s: SQ 16 completes %0.2f commands per 1000 cycles alone and %0.2f with CQ 1 stuck, CQ 1 held at most %0d commands (cap in force %0d)",
         model.cycle, cfg.test_name, rate_alone, rate_stuck, cap_held_max[1], limit);
@@ -717,10 +724,15 @@
 
   // The parking cap stays at its reset value and the tag limit is below it, so the cap in
   // force is (L - 10) / 2. One stuck CQ holds no more than that, parks exactly that once
-  // settled, and the function's free SQ keeps completing.
+  // settled, and the function's free SQ keeps completing. A lower tag limit then lowers
+  // the cap in force of the stuck CQ, and raising it again restores it.
   task test_cap_reset_limit();
     int unsigned        tag_limit;
     int unsigned        limit;
+    int unsigned        low;
+    int unsigned        dispatched;
+    int unsigned        posted;
+    int unsigned        free;
     bit          [31:0] value;
     real                rate;
     longint             gap;
@@ -751,8 +763,30 @@
     cap_rate(rate, gap);
     cap_expect_parked(1, limit, "CQ 1 stuck at the reset cap");
     cap_expect_running(gap, rate, "CQ 1 stuck at the reset cap");
-    cap_drain();
     cap_stop_stream();
+
+    // The tag limit alone moves the cap in force, down while CQ 1 is stuck and back up
+    if (tag_limit > CapLowLimit) begin
+      low = cap_in_force(cfg.num_tags / 4, CapLowLimit);
+      model.step = $sformatf("tag limit lowered to %0d", CapLowLimit);
+      set_tag_limit(CapFunc, CapLowLimit);
+      cap_expect_held(3000, model.step);
+      cap_count(1, dispatched, posted);
+      free = dispatched - posted - (low - 1);
+      cap_ring(1, free);
+      posted += free;
+      cap_wait_posted(1, posted);
+      cap_limit[1] = low;
+      repeat (CapSettle) @(posedge vif.clk);
+      cap_expect_parked(1, low, model.step);
+
+      model.step   = $sformatf("tag limit raised to %0d", tag_limit);
+      cap_limit[1] = limit;
+      set_tag_limit(CapFunc, tag_limit);
+      repeat (CapSettle) @(posedge vif.clk);
+      cap_expect_parked(1, limit, model.step);
+    end
+    cap_drain();
   endtask
 
   // ==========================================================================
