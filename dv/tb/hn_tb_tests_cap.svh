@@ -29,6 +29,7 @@
   localparam longint CapWindow = 20000;
   localparam longint CapSlice = 2000;
   localparam int unsigned CapLowLimit = 40;
+  localparam int unsigned CapRaised = 32;
 
   // A full CQ holds one entry less than its size
   localparam int unsigned CapCqRoom = CapCqSize - 1;
@@ -79,13 +80,13 @@
     return cfg.vq_flex + hn_pkg::PF_PRIV_VQ;
   endfunction
 
-  // Cap in force for a parking cap and a tag limit, 0 when the cap is off
-  static function int unsigned cap_in_force(int unsigned cap, int unsigned tag_limit);
-    int unsigned room;
-    if (cap == 0) return 0;
-    room = (tag_limit > CapIoMargin) ? (tag_limit - CapIoMargin) / 2 : 0;
-    if (room < 1) room = 1;
-    return (cap < room) ? cap : room;
+  // Cap in force for a parking cap and a tag limit, 0 when the cap is off. Only the reset
+  // value of the parking cap follows the tag limit.
+  function int unsigned cap_in_force(int unsigned cap, int unsigned tag_limit);
+    int unsigned half;
+    if (cap != cfg.num_tags / 4) return cap;
+    half = (tag_limit < CapIoMargin + 2) ? 1 : (tag_limit - CapIoMargin) / 2;
+    return (cap < half) ? cap : half;
   endfunction
 
   function int unsigned cap_cq_of(int unsigned sqid);
@@ -866,7 +867,8 @@
 
   // CQ 1 stuck at a cap of 16 holds 16. The cap is lowered to 8: CQ 1 stays capped while
   // the host frees 4 entries, and returns once it frees 5 more, to hold 8. The cap is
-  // raised to 24 and CQ 1 returns to hold 24, then turned off and CQ 1 takes more.
+  // raised to 32, above the (L - 10) / 2 that only the reset value follows, and CQ 1
+  // returns to hold 32. It is then turned off and CQ 1 takes more.
   task test_cap_change();
     int unsigned posted;
     int unsigned dispatched;
@@ -902,13 +904,13 @@
     cap_expect_parked(1, cap_in_force(8, CapTagLimit), "cap of 8 after 9 entries freed");
 
     // Raised again while CQ 1 is stuck
-    model.step   = "cap raised to 24";
-    cap_limit[1] = cap_in_force(24, CapTagLimit);
-    fw.park_cap(CapFunc, 24);
+    model.step   = $sformatf("cap raised to %0d", CapRaised);
+    cap_limit[1] = cap_in_force(CapRaised, CapTagLimit);
+    fw.park_cap(CapFunc, CapRaised);
     from = model.cycle;
     repeat (CapSettle) @(posedge vif.clk);
     if (cap_reads_since(from) == 0) model.fail("no SQ of CQ 1 fetched after the cap was raised");
-    cap_expect_parked(1, cap_in_force(24, CapTagLimit), "cap raised to 24");
+    cap_expect_parked(1, cap_in_force(CapRaised, CapTagLimit), model.step);
 
     // Turned off
     model.step   = "cap turned off";
@@ -917,10 +919,12 @@
     repeat (CapSettle) @(posedge vif.clk);
     held = cap_parked(1);
     $display("[%0d] %s: CQ 1 parks %0d CQEs with the cap off", model.cycle, cfg.test_name, held);
-    if (held <= cap_in_force(24, CapTagLimit)) begin
-      model.fail(
-          $sformatf(
-          "CQ 1 parks %0d CQEs with the cap turned off, no more than under the cap of 24", held));
+    if (held <= cap_in_force(CapRaised, CapTagLimit)) begin
+      model.fail($sformatf(
+                 "CQ 1 parks %0d CQEs with the cap turned off, no more than under the cap of %0d",
+                 held,
+                 CapRaised
+                 ));
     end
     if (held > CapTagLimit - hn_regs_pkg::ADMIN_TAG_RSV) begin
       model.fail($sformatf(
