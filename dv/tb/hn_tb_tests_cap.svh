@@ -11,6 +11,7 @@
       "top_cap_reset_limit": test_cap_reset_limit();
       "top_cap_multi":       test_cap_multi();
       "top_cap_change":      test_cap_change();
+      "top_cap_delete":      test_cap_delete();
       default:               found = 1'b0;
     endcase
   endtask
@@ -67,6 +68,9 @@
   int unsigned cap_held_max[int unsigned];
   int unsigned cap_over[int unsigned];
 
+  // SQs being deleted, whose parked CQEs leave the charge before the testbench learns of it
+  bit          cap_deleting[int unsigned];
+
   // SQ head check: commands whose SQE and every earlier one had landed at dispatch
   bit          cap_head_due[int unsigned];
   int unsigned cap_head_checked;
@@ -122,6 +126,7 @@
   function int unsigned cap_cq_free(int unsigned cq);
     hn_tb_cq_state state;
     int unsigned   used;
+    if (!model.cqs.exists(hn_tb_model::q_key(CapFunc, cq))) return CapCqRoom;
     state = model.cqs[hn_tb_model::q_key(CapFunc, cq)];
     used  = (state.tail + CapCqSize - cap_rung_head[cq]) % CapCqSize;
     return CapCqRoom - used;
@@ -141,7 +146,11 @@
       for (int unsigned c = 1; c <= cap_cqs; c++) held[c] = 0;
       foreach (model.open_cmds[k]) begin
         cmd = model.open_cmds[k];
-        if (cmd.func == CapFunc && cmd.dispatched && cap_is_stuck_sq(cmd.sqid))
+        if (cmd.func == CapFunc && cmd.dispatched && cap_is_stuck_sq(
+                cmd.sqid
+            ) && !cap_deleting.exists(
+                cmd.sqid
+            ))
           held[cap_cq_of(cmd.sqid)]++;
       end
       for (int unsigned c = 1; c <= cap_cqs; c++) begin
@@ -734,6 +743,7 @@
     int unsigned        dispatched;
     int unsigned        posted;
     int unsigned        free;
+    string              what;
     bit          [31:0] value;
     real                rate;
     longint             gap;
@@ -768,10 +778,11 @@
 
     // The tag limit alone moves the cap in force, down while CQ 1 is stuck and back up
     if (tag_limit > CapLowLimit) begin
-      low = cap_in_force(cfg.num_tags / 4, CapLowLimit);
-      model.step = $sformatf("tag limit lowered to %0d", CapLowLimit);
+      low        = cap_in_force(cfg.num_tags / 4, CapLowLimit);
+      what       = $sformatf("tag limit lowered to %0d", CapLowLimit);
+      model.step = what;
       set_tag_limit(CapFunc, CapLowLimit);
-      cap_expect_held(3000, model.step);
+      cap_expect_held(3000, what);
       cap_count(1, dispatched, posted);
       free = dispatched - posted - (low - 1);
       cap_ring(1, free);
@@ -779,13 +790,14 @@
       cap_wait_posted(1, posted);
       cap_limit[1] = low;
       repeat (CapSettle) @(posedge vif.clk);
-      cap_expect_parked(1, low, model.step);
+      cap_expect_parked(1, low, what);
 
-      model.step   = $sformatf("tag limit raised to %0d", tag_limit);
+      what         = $sformatf("tag limit raised to %0d", tag_limit);
+      model.step   = what;
       cap_limit[1] = limit;
       set_tag_limit(CapFunc, tag_limit);
       repeat (CapSettle) @(posedge vif.clk);
-      cap_expect_parked(1, limit, model.step);
+      cap_expect_parked(1, limit, what);
     end
     cap_drain();
   endtask
@@ -910,7 +922,8 @@
     from = model.cycle;
     repeat (CapSettle) @(posedge vif.clk);
     if (cap_reads_since(from) == 0) model.fail("no SQ of CQ 1 fetched after the cap was raised");
-    cap_expect_parked(1, cap_in_force(CapRaised, CapTagLimit), model.step);
+    cap_expect_parked(1, cap_in_force(CapRaised, CapTagLimit), $sformatf(
+                      "cap raised to %0d", CapRaised));
 
     // Turned off
     model.step   = "cap turned off";
@@ -933,6 +946,80 @@
                  CapTagLimit - hn_regs_pkg::ADMIN_TAG_RSV
                  ));
     end
+    cap_drain();
+    cap_stop_stream();
+  endtask
+
+  // ==========================================================================
+  // Deletion while a CQ is stuck
+  // ==========================================================================
+
+  // Deletes an SQ of a stuck CQ and forgets its commands, which never complete
+  task cap_delete_sq(int unsigned sqid);
+    hn_tb_cmd kept[$];
+    cap_deleting[sqid] = 1;
+    cap_vf.delete_sq(sqid);
+    forget_sq(CapFunc, sqid);
+    foreach (cap_stuck[i]) if (cap_stuck[i].sqid != sqid) kept.push_back(cap_stuck[i]);
+    cap_stuck = kept;
+  endtask
+
+  // CQ 1 stuck at a cap of 16. SQ 1 is deleted, which discards its parked CQEs and takes
+  // them off the charge, so SQs 2 to 15 fill CQ 1 back to exactly the cap. SQs 2 to 15
+  // and CQ 1 are then deleted and created again, and the new CQ 1 fills to the cap from
+  // an empty charge.
+  task test_cap_delete();
+    int unsigned limit;
+    int unsigned dispatched;
+    int unsigned posted;
+    int unsigned gone;
+    string       what;
+    limit = cap_in_force(CapValue, CapTagLimit);
+    cap_setup(1, 15, CapTagLimit, CapValue);
+    cap_limit[1] = limit;
+    cap_checking = 1;
+    fork
+      cap_stream(cap_vf, cap_free_sq, CapFreeDepth);
+    join_none
+
+    what       = "CQ 1 stuck before the deletions";
+    model.step = what;
+    cap_fill(6);
+    repeat (CapSettle) @(posedge vif.clk);
+    cap_expect_parked(1, limit, what);
+
+    // One SQ of the stuck CQ
+    what       = "SQ 1 deleted";
+    model.step = what;
+    gone       = 0;
+    foreach (cap_stuck[i]) begin
+      if (cap_stuck[i].sqid == 1 && cap_stuck[i].dispatched && !cap_stuck[i].completed) gone++;
+    end
+    cap_delete_sq(1);
+    repeat (CapSettle) @(posedge vif.clk);
+    $display("[%0d] %s: SQ 1 deleted with %0d of its CQEs parked", model.cycle, cfg.test_name,
+             gone);
+    if (gone == 0) model.fail("SQ 1 had no parked CQE to discard, so the deletion tests nothing");
+    cap_expect_parked(1, limit, what);
+
+    // The rest of its SQs and the CQ itself, then all created again
+    what       = "CQ 1 deleted and created again";
+    model.step = what;
+    for (int unsigned q = 2; q <= 15; q++) cap_delete_sq(q);
+    cap_vf.delete_cq(1);
+    cap_vf.create_cq(1, CapCqSize, 1, 1);
+    cap_rung_head[1] = 0;
+    for (int unsigned q = 1; q <= 15; q++) cap_vf.create_sq(q, CapSqSize, 1);
+    cap_deleting.delete();
+    cap_fill(6);
+    repeat (CapSettle) @(posedge vif.clk);
+    cap_count(1, dispatched, posted);
+    if (posted != CapCqRoom) begin
+      model.fail($sformatf(
+                 "new CQ 1 took %0d CQEs before it was full, it has room for %0d", posted, CapCqRoom
+                 ));
+    end
+    cap_expect_parked(1, limit, what);
     cap_drain();
     cap_stop_stream();
   endtask
