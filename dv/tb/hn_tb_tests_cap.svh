@@ -12,6 +12,7 @@
       "top_cap_multi":       test_cap_multi();
       "top_cap_change":      test_cap_change();
       "top_cap_delete":      test_cap_delete();
+      "top_cap_admin":       test_cap_admin();
       default:               found = 1'b0;
     endcase
   endtask
@@ -31,6 +32,7 @@
   localparam longint CapSlice = 2000;
   localparam int unsigned CapLowLimit = 40;
   localparam int unsigned CapRaised = 32;
+  localparam int unsigned CapAdminCap = 4;
 
   // A full CQ holds one entry less than its size
   localparam int unsigned CapCqRoom = CapCqSize - 1;
@@ -59,8 +61,9 @@
   // Head of each CQ as the block last saw it on a doorbell
   int unsigned cap_rung_head[int unsigned];
 
-  // SQE reads of the SQs of the stuck CQs
+  // SQE reads of the SQs of the stuck CQs, and those wider than the cap
   longint      cap_sq_reads                [$];
+  int unsigned cap_wide_reads;
 
   // Charge check: the most commands each stuck CQ may hold beside the CQEs being written
   bit          cap_checking;
@@ -105,15 +108,33 @@
   // Monitors and streams
   // ==========================================================================
 
-  // Records the cycle of every SQE read of an SQ of a stuck CQ
+  // Records the cycle of every SQE read of an SQ of a stuck CQ. One read carries one
+  // grant, which never takes more entries than the cap in force.
   task cap_watch_reads();
     hn_tb_region region;
+    int unsigned entries;
+    int unsigned cq;
     forever begin
       @(posedge vif.clk);
       if (!vif.rst_n || !(vif.m_arvalid && vif.m_arready)) continue;
       region = mem.region_of(vif.m_araddr);
       if (region == null || region.kind != REGION_SQ || region.func != int'(CapFunc)) continue;
-      if (region.qid >= 1 && cap_is_stuck_sq(region.qid)) cap_sq_reads.push_back(model.cycle);
+      if (region.qid < 1 || !cap_is_stuck_sq(region.qid)) continue;
+      cap_sq_reads.push_back(model.cycle);
+      entries = (vif.m_arlen + 1) / 2;
+      cq = cap_cq_of(region.qid);
+      if (cap_checking && entries > cap_limit[cq]) begin
+        if (cap_wide_reads == 0) begin
+          model.fail($sformatf(
+                     "SQE read of %0d entries for SQ %0d of CQ %0d, whose cap in force is %0d",
+                     entries,
+                     region.qid,
+                     cq,
+                     cap_limit[cq]
+                     ));
+        end
+        cap_wide_reads++;
+      end
     end
   endtask
 
@@ -1022,4 +1043,62 @@
     cap_expect_parked(1, limit, what);
     cap_drain();
     cap_stop_stream();
+  endtask
+
+  // ==========================================================================
+  // Admin CQ
+  // ==========================================================================
+
+  // The host stops reaping the admin CQ of VF 1, whose parking cap is 4. Admin commands
+  // are still fetched and handed to firmware with more than 4 CQEs parked, because the cap
+  // does not bound the admin CQ, and each is posted once the host reaps again.
+  task test_cap_admin();
+    hn_tb_host   vf;
+    hn_tb_cmd    cmds      [$];
+    hn_tb_cmd    cmd;
+    int unsigned delivered;
+    int unsigned posted;
+    int unsigned room;
+    fw.assign_vf(CapFunc, 2, 2);
+    vf = host_of(CapFunc);
+    vf.enable();
+    fw.park_cap(CapFunc, CapAdminCap);
+    room = vf.cqs[0].size - 1;
+
+    model.step = "admin CQ not reaped";
+    vf.hold_cq[0] = 1;
+    for (int unsigned n = 0; n < room + 3 * CapAdminCap; n++) begin
+      cmd = vf.admin_cmd(8'h0a);
+      cmd.sqe_dw[10] = 8'h07;
+      vf.submit(cmd);
+      cmds.push_back(cmd);
+    end
+    repeat (CapSettle) @(posedge vif.clk);
+    delivered = 0;
+    posted = 0;
+    foreach (cmds[i]) begin
+      if (cmds[i].dispatched) delivered++;
+      if (cmds[i].completed) posted++;
+    end
+    $display(
+        "[%0d] %s: %0d admin commands submitted, %0d handed to firmware, %0d posted, %0d parked at a parking cap of %0d",
+        model.cycle, cfg.test_name, cmds.size(), delivered, posted, delivered - posted,
+        CapAdminCap);
+    if (delivered != cmds.size()) begin
+      model.fail($sformatf(
+                 "%0d of %0d admin commands handed to firmware while the admin CQ is not reaped",
+                 delivered,
+                 cmds.size()
+                 ));
+    end
+    if (posted != room) begin
+      model.fail(
+          $sformatf(
+          "%0d CQEs posted on an admin CQ with room for %0d whose head never moved", posted, room));
+    end
+
+    model.step = "admin CQ reaped";
+    vf.hold_cq.delete(0);
+    vf.reg_wr(vf.cq_db(0), vf.cqs[0].head);
+    foreach (cmds[i]) vf.wait_done(cmds[i]);
   endtask
