@@ -13,6 +13,7 @@
       "top_cap_change":      test_cap_change();
       "top_cap_delete":      test_cap_delete();
       "top_cap_admin":       test_cap_admin();
+      "top_cap_late_return": test_cap_late_return();
       default:               found = 1'b0;
     endcase
   endtask
@@ -33,6 +34,7 @@
   localparam int unsigned CapLowLimit = 40;
   localparam int unsigned CapRaised = 32;
   localparam int unsigned CapAdminCap = 4;
+  localparam int unsigned CapSlowRead = 8000;
 
   // A full CQ holds one entry less than its size
   localparam int unsigned CapCqRoom = CapCqSize - 1;
@@ -1101,4 +1103,104 @@
     vf.hold_cq.delete(0);
     vf.reg_wr(vf.cq_db(0), vf.cqs[0].head);
     foreach (cmds[i]) vf.wait_done(cmds[i]);
+  endtask
+
+  // ==========================================================================
+  // Reservations given back after the CQ is created again
+  // ==========================================================================
+
+  // Cycles of the first SQE read of an SQ issued from now on and of its last beat
+  longint cap_slow_issued;
+  longint cap_slow_back;
+
+  task cap_watch_slow_read(int unsigned sqid);
+    hn_tb_region region;
+    int unsigned id;
+    cap_slow_issued = -1;
+    cap_slow_back   = -1;
+    while (cap_slow_issued < 0) begin
+      @(posedge vif.clk);
+      if (!(vif.m_arvalid && vif.m_arready)) continue;
+      region = mem.region_of(vif.m_araddr);
+      if (region == null || region.kind != REGION_SQ || region.func != int'(CapFunc) ||
+          region.qid != int'(sqid))
+        continue;
+      cap_slow_issued = model.cycle;
+      id = vif.m_arid;
+    end
+    while (cap_slow_back < 0) begin
+      @(posedge vif.clk);
+      if (vif.m_rvalid && vif.m_rready && vif.m_rlast && vif.m_rid == id)
+        cap_slow_back = model.cycle;
+    end
+  endtask
+
+  // A fetch of 8 SQEs of SQ 1 stays out for 8,000 cycles. SQs 1 to 3 and their CQ 1 are
+  // deleted and created again meanwhile, and the new CQ 1 is granted up to its cap before
+  // the read returns. The reservations given back for the dropped SQEs belong to the old
+  // CQ, so the new CQ 1 holds no more than its cap after the return, and parks exactly
+  // the cap once settled.
+  task test_cap_late_return();
+    int unsigned limit;
+    int unsigned tail;
+    int unsigned lat_min;
+    int unsigned lat_max;
+    longint      created;
+    hn_tb_cmd    cmd;
+    limit = cap_in_force(CapValue, CapTagLimit);
+    cap_setup(1, 3, CapTagLimit, CapValue);
+    cap_limit[1] = limit;
+    cap_checking = 1;
+    fork
+      cap_stream(cap_vf, cap_free_sq, CapFreeDepth);
+    join_none
+    repeat (1000) @(posedge vif.clk);
+
+    // One grant of 8 SQEs whose read is slow
+    model.step = "slow fetch of SQ 1";
+    lat_min = cfg.lat_min;
+    lat_max = cfg.lat_max;
+    cfg.lat_min = CapSlowRead;
+    cfg.lat_max = CapSlowRead;
+    for (int unsigned n = 0; n < 8; n++) begin
+      cmd = cap_vf.io_cmd(1, 8'h00, 0, PRP_SINGLE, 0);
+      cap_vf.prepare(cmd, tail);
+    end
+    cap_slow_issued = -1;
+    cap_slow_back   = -1;
+    fork
+      cap_watch_slow_read(1);
+    join_none
+    cap_vf.reg_wr(cap_vf.sq_db(1), tail);
+    while (cap_slow_issued < 0 && model.cycle < 100000) @(posedge vif.clk);
+    cfg.lat_min = lat_min;
+    cfg.lat_max = lat_max;
+
+    // The SQs and their CQ go and come back while the read is out
+    model.step  = "CQ 1 deleted and created again with a fetch out";
+    for (int unsigned q = 1; q <= 3; q++) cap_delete_sq(q);
+    cap_vf.delete_cq(1);
+    cap_vf.create_cq(1, CapCqSize, 1, 1);
+    cap_rung_head[1] = 0;
+    for (int unsigned q = 1; q <= 3; q++) cap_vf.create_sq(q, CapSqSize, 1);
+    cap_deleting.delete();
+    created = model.cycle;
+    cap_fill(11);
+    while (cap_slow_back < 0 && model.cycle < cap_slow_issued + 2 * CapSlowRead) @(posedge vif.clk);
+    $display(
+        "[%0d] %s: slow SQE read issued at %0d, CQ 1 created again at %0d, read back at %0d, %0d commands of the new CQ 1 then dispatched and not posted",
+        model.cycle, cfg.test_name, cap_slow_issued, created, cap_slow_back, cap_parked(1));
+    if (cap_slow_issued < 0 || cap_slow_back < 0) begin
+      model.fail("the slow SQE read of SQ 1 was never issued or never returned");
+    end else if (cap_slow_back < created) begin
+      model.fail($sformatf(
+                 "the slow SQE read returned at %0d, before CQ 1 was created again at %0d",
+                 cap_slow_back,
+                 created
+                 ));
+    end
+    repeat (CapSettle) @(posedge vif.clk);
+    cap_expect_parked(1, limit, "after the old read returned");
+    cap_drain();
+    cap_stop_stream();
   endtask
