@@ -5,16 +5,17 @@
   task run_cap_test(string name, output bit found);
     found = 1'b1;
     case (name)
-      "top_cap_return":      test_cap_return();
-      "top_cap_charge":      test_cap_charge();
-      "top_cap_charge_reap": test_cap_charge_reap();
-      "top_cap_reset_limit": test_cap_reset_limit();
-      "top_cap_multi":       test_cap_multi();
-      "top_cap_change":      test_cap_change();
-      "top_cap_delete":      test_cap_delete();
-      "top_cap_admin":       test_cap_admin();
-      "top_cap_late_return": test_cap_late_return();
-      default:               found = 1'b0;
+      "top_cap_return":       test_cap_return();
+      "top_cap_charge":       test_cap_charge();
+      "top_cap_charge_reap":  test_cap_charge_reap();
+      "top_cap_reset_limit":  test_cap_reset_limit();
+      "top_cap_multi":        test_cap_multi();
+      "top_cap_change":       test_cap_change();
+      "top_cap_delete":       test_cap_delete();
+      "top_cap_admin":        test_cap_admin();
+      "top_cap_late_return":  test_cap_late_return();
+      "top_cap_return_multi": test_cap_return_multi();
+      default:                found = 1'b0;
     endcase
   endtask
 
@@ -35,6 +36,7 @@
   localparam int unsigned CapRaised = 32;
   localparam int unsigned CapAdminCap = 4;
   localparam int unsigned CapSlowRead = 8000;
+  localparam int unsigned CapMultiRounds = 6;
 
   // A full CQ holds one entry less than its size
   localparam int unsigned CapCqRoom = CapCqSize - 1;
@@ -65,6 +67,7 @@
 
   // SQE reads of the SQs of the stuck CQs, and those wider than the cap
   longint      cap_sq_reads                [$];
+  int unsigned cap_sq_read_cqs             [$];
   int unsigned cap_wide_reads;
 
   // Charge check: the most commands each stuck CQ may hold beside the CQEs being written
@@ -122,9 +125,10 @@
       region = mem.region_of(vif.m_araddr);
       if (region == null || region.kind != REGION_SQ || region.func != int'(CapFunc)) continue;
       if (region.qid < 1 || !cap_is_stuck_sq(region.qid)) continue;
-      cap_sq_reads.push_back(model.cycle);
       entries = (vif.m_arlen + 1) / 2;
       cq = cap_cq_of(region.qid);
+      cap_sq_reads.push_back(model.cycle);
+      cap_sq_read_cqs.push_back(cq);
       if (cap_checking && entries > cap_limit[cq]) begin
         if (cap_wide_reads == 0) begin
           model.fail($sformatf(
@@ -557,6 +561,91 @@
     $display(
         "[%0d] %s: held SQs fetched again %0d cycles after the doorbell with SQ 16 busy and %0d with it idle",
         model.cycle, cfg.test_name, busy_latency, idle_latency);
+  endtask
+
+  // Four CQs stuck at a cap of 12. In each round the head doorbell of every CQ frees one
+  // entry, at random spacings of up to NUM_VQ cycles, so one CQ can fall below its cap
+  // while the return scan for another is under way. Each CQ's SQs are then fetched
+  // exactly once, for the one entry of room, within the return scan of its own doorbell.
+  task test_cap_return_multi();
+    localparam int unsigned Cqs = 4;
+    longint      rung  [Cqs+1];
+    longint      first [Cqs+1];
+    int unsigned reads [Cqs+1];
+    longint      bound;
+    longint      worst;
+    longint      from;
+    int unsigned limit;
+    limit = 12;
+    cap_setup(Cqs, 3, CapTagLimit, limit);
+    for (int unsigned c = 1; c <= Cqs; c++) cap_limit[c] = limit;
+    cap_checking = 1;
+    bound = 2 * longint'(cap_num_vq()) + CapPathAllowance;
+
+    model.step = "four CQs stuck at a cap of 12";
+    cap_fill(CapSqSize - 1);
+    repeat (CapSettle) @(posedge vif.clk);
+    for (int unsigned c = 1; c <= Cqs; c++) cap_expect_parked(c, limit, model.step);
+
+    worst = 0;
+    for (int unsigned round = 0; round < CapMultiRounds; round++) begin
+      model.step = $sformatf("staggered doorbells, round %0d", round);
+      from = model.cycle;
+      for (int unsigned c = 1; c <= Cqs; c++) begin
+        repeat ($urandom_range(0, cap_num_vq())) @(posedge vif.clk);
+        cap_ring(c, 1);
+        rung[c] = model.cycle;
+      end
+      repeat (bound + 200) @(posedge vif.clk);
+      for (int unsigned c = 1; c <= Cqs; c++) begin
+        first[c] = -1;
+        reads[c] = 0;
+      end
+      foreach (cap_sq_reads[i]) begin
+        if (cap_sq_reads[i] < from) continue;
+        reads[cap_sq_read_cqs[i]]++;
+        if (cap_sq_reads[i] < rung[cap_sq_read_cqs[i]]) begin
+          model.fail($sformatf(
+                     "round %0d: SQE read for CQ %0d at %0d, before its doorbell at %0d",
+                     round,
+                     cap_sq_read_cqs[i],
+                     cap_sq_reads[i],
+                     rung[cap_sq_read_cqs[i]]
+                     ));
+        end else if (first[cap_sq_read_cqs[i]] < 0) begin
+          first[cap_sq_read_cqs[i]] = cap_sq_reads[i];
+        end
+      end
+      for (int unsigned c = 1; c <= Cqs; c++) begin
+        if (first[c] < 0) begin
+          model.fail($sformatf("round %0d: no SQ of CQ %0d fetched after its doorbell", round, c));
+          continue;
+        end
+        if (first[c] - rung[c] > worst) worst = first[c] - rung[c];
+        if (first[c] - rung[c] > bound) begin
+          model.fail($sformatf(
+                     "round %0d: SQs of CQ %0d fetched %0d cycles after its doorbell, over %0d",
+                     round,
+                     c,
+                     first[c] - rung[c],
+                     bound
+                     ));
+        end
+        if (reads[c] != 1) begin
+          model.fail($sformatf(
+                     "round %0d: %0d SQE reads for CQ %0d, which had room for one entry",
+                     round,
+                     reads[c],
+                     c
+                     ));
+        end
+      end
+    end
+    $display(
+        "[%0d] %s: %0d rounds of four staggered doorbells, held SQs fetched at most %0d cycles after their doorbell, bound %0d",
+        model.cycle, cfg.test_name, CapMultiRounds, worst, bound);
+    for (int unsigned c = 1; c <= Cqs; c++) cap_expect_parked(c, limit, "after the rounds");
+    cap_drain();
   endtask
 
   // ==========================================================================
