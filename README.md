@@ -138,8 +138,6 @@ on the large build. Tests run under `make test`.
   the MSI-X unit, which no assertion checks.
 - Up to five events wait in the event sources' holding registers, ahead of
   the event FIFO, and `FW_EVT_STATUS` does not count them.
-- The return of held-aside SQs within 2 x `NUM_VQ` cycles after a cap lifts
-  is not checked by any test.
 - Mutant M023 is killed by the RAM wrapper's address assertion, not by the
   scoreboard. M002 and M030 are waived with their reasons in
   `dv/mutants/mutants.tsv`.
