@@ -185,13 +185,13 @@ class hn_tb_env;
         bit found;
         found = 1'b0;
         run_perf_test(cfg.test_name, found);
+        if (!found) run_cap_test(cfg.test_name, found);
         if (!found) run_reset_test(cfg.test_name, found);
         if (!found) run_more_test(cfg.test_name, found);
         if (!found) run_arb_test(cfg.test_name, found);
         if (!found) run_misc_test(cfg.test_name, found);
         if (!found) run_cov_test(cfg.test_name, found);
         if (!found) run_life_test(cfg.test_name, found);
-        if (!found) run_cap_test(cfg.test_name, found);
         if (!found) model.fail($sformatf("unknown test %s", cfg.test_name));
       end
     endcase
@@ -951,12 +951,12 @@ class hn_tb_env;
   // ==========================================================================
 
   `include "hn_tb_tests_perf.svh"
+  `include "hn_tb_tests_cap.svh"
   `include "hn_tb_tests_reset.svh"
   `include "hn_tb_tests_more.svh"
   `include "hn_tb_tests_arb.svh"
   `include "hn_tb_tests_misc.svh"
   `include "hn_tb_tests_cov.svh"
   `include "hn_tb_tests_life.svh"
-  `include "hn_tb_tests_cap.svh"
 
 endclass
