@@ -15,6 +15,7 @@
       "top_cap_admin":        test_cap_admin();
       "top_cap_late_return":  test_cap_late_return();
       "top_cap_return_multi": test_cap_return_multi();
+      "top_cap_flr":          test_cap_flr();
       default:                found = 1'b0;
     endcase
   endtask
@@ -323,21 +324,28 @@
     if (cap >= 0) fw.park_cap(CapFunc, cap);
     set_tag_limit(CapFunc, tag_limit);
     for (int unsigned c = 1; c <= cqs; c++) begin
-      cap_vf.create_cq(c, CapCqSize, 1, 1);
-      cap_vf.hold_cq[c] = 1;
-      cap_rung_head[c]  = 0;
-      cap_limit[c]      = cap_in_force(CapValue, tag_limit);
-      cap_held_max[c]   = 0;
-      cap_over[c]       = 0;
+      cap_limit[c]    = cap_in_force(CapValue, tag_limit);
+      cap_held_max[c] = 0;
+      cap_over[c]     = 0;
     end
-    for (int unsigned q = 1; q < cap_free_sq; q++) cap_vf.create_sq(q, CapSqSize, cap_cq_of(q));
-    cap_vf.create_cq(cap_free_cq, 64, 2, 1);
-    cap_vf.create_sq(cap_free_sq, 32, cap_free_cq);
+    cap_queues();
     fork
       cap_watch_reads();
       cap_watch_charge();
       cap_watch_dispatch();
     join_none
+  endtask
+
+  // Stuck CQs held from the host's doorbell, their SQs, and the free SQ with its CQ
+  task cap_queues();
+    for (int unsigned c = 1; c <= cap_cqs; c++) begin
+      cap_vf.create_cq(c, CapCqSize, 1, 1);
+      cap_vf.hold_cq[c] = 1;
+      cap_rung_head[c]  = 0;
+    end
+    for (int unsigned q = 1; q < cap_free_sq; q++) cap_vf.create_sq(q, CapSqSize, cap_cq_of(q));
+    cap_vf.create_cq(cap_free_cq, 64, 2, 1);
+    cap_vf.create_sq(cap_free_sq, 32, cap_free_cq);
   endtask
 
   // A batch of flushes and single-block reads on each SQ of the stuck CQs
@@ -1292,4 +1300,61 @@
     cap_expect_parked(1, limit, "after the old read returned");
     cap_drain();
     cap_stop_stream();
+  endtask
+
+  // ==========================================================================
+  // Function reset while a CQ is stuck
+  // ==========================================================================
+
+  // CQ 1 stuck at a cap of 16 when VF 1 gets an FLR. The reset flushes the parked CQEs,
+  // leaves no SQ held aside and keeps the settings, so the queues created after it fill
+  // CQ 1 to the same cap.
+  task test_cap_flr();
+    int unsigned     limit;
+    int unsigned     waited;
+    longint unsigned stale  [$];
+    limit = cap_in_force(CapValue, CapTagLimit);
+    cap_setup(1, 15, CapTagLimit, CapValue);
+    cap_limit[1] = limit;
+    cap_checking = 1;
+
+    model.step   = "CQ 1 stuck before the FLR";
+    cap_fill(6);
+    repeat (CapSettle) @(posedge vif.clk);
+    cap_expect_parked(1, limit, "before the FLR");
+
+    model.step   = "FLR of VF 1 with CQ 1 stuck";
+    cap_checking = 0;
+    cap_vf.alive = 0;
+    model.fence(CapFunc);
+    vif.flr[CapFunc] <= 1'b1;
+    @(posedge vif.clk);
+    vif.flr[CapFunc] <= 1'b0;
+    waited = 0;
+    do begin
+      @(posedge vif.clk);
+      waited++;
+    end while (!vif.flr_done[CapFunc] && waited < 200000);
+    if (!vif.flr_done[CapFunc]) model.fatal("flr_done_o of VF 1 never pulses with CQ 1 stuck");
+    $display("[%0d] %s: FLR of VF 1 took %0d cycles with %0d CQEs parked on CQ 1", model.cycle,
+             cfg.test_name, waited, cap_parked(1));
+    model.clear_function(CapFunc);
+    model.unfence(CapFunc);
+    foreach (model.cqe_count[k]) if ((k >> 16) == CapFunc) stale.push_back(k);
+    foreach (stale[i]) begin
+      model.cqe_count.delete(stale[i]);
+      if (model.msg_count.exists(stale[i])) model.msg_count.delete(stale[i]);
+    end
+    host.delete(CapFunc);
+    cap_stuck.delete();
+
+    model.step = "CQ 1 stuck after the FLR";
+    cap_vf = host_of(CapFunc);
+    cap_vf.enable();
+    cap_queues();
+    cap_checking = 1;
+    cap_fill(6);
+    repeat (CapSettle) @(posedge vif.clk);
+    cap_expect_parked(1, limit, "after the FLR");
+    cap_drain();
   endtask
