@@ -1207,38 +1207,98 @@ entry. Parked CQEs of one CQ are written in the order they were parked, and a
 new CQE for a CQ that has parked CQEs waits behind them. A full CQ never
 holds back CQEs of other CQs. Many SQs may share one CQ.
 
-Each CQ counts its parked CQEs, and each function has a parking cap
-(section 9.9). A CQ is capped while the cap of its function is not 0 and the
-count is at or above the cap. While a CQ is capped, the I/O SQs that complete
-into it are not granted (section 7.2). Every other SQ of the function keeps
-its turn, and the admin SQ is never held back. Commands granted before the CQ
-became capped still complete into it and park, so the count can exceed the
-cap by the I/O commands of its SQs that were granted and not yet completed in
-the cycle the count reached the cap. The count can never exceed the tags the
-function may hold for I/O, which is its tag limit less the admin reserve of
-two.
+Each CQ carries a charge, which counts the commands granted from the SQs that
+complete into it and not yet finished with. A grant adds its count to the
+charge of its SQ's CQ. The charge falls by one when a CQE of the CQ is handed
+to the CQE write, when a completion for the CQ is dropped (a fenced function,
+a CQ that is not valid or the ``drop`` flag), and when a parked CQE leaves
+the wait list without being written (an SQ deletion, a fence or a CQ
+deletion). It falls by the count given back when the fetch unit gives back
+the reservations of SQEs it drops (sections 9.7, 11.3 and 12). Parked CQEs
+are part of the charge, so a CQ never has more parked CQEs than its charge,
+apart from the late give-back described below. A CQE handed to the write
+still holds its tag until its B response, which does not wait for the host to
+reap the CQ.
 
-The capped state of a CQ is decided again whenever its count changes, with
-the cap the function has at that time. The count changes only when a CQE of
-the CQ is parked or leaves the wait list. A new cap (section 9.9) is applied
-to every CQ of the function that has parked CQEs by a walk over the CQs,
-which takes one cycle per CQ slot and yields to every other operation of the
-completion engine. A CQ stops being capped when its count falls below the
-cap or the cap is raised above it or turned off. This happens when a head doorbell lets a parked CQE be
-written, when an SQ deletion discards the SQ's parked CQEs (section 9.7), and
-when a fence or a CQ deletion flushes the wait list. A CQ is created with a
-count of 0 and uncapped, and a function clear (section 11.3) leaves none of
-its SQs held back. The SQs of a CQ that stops being capped take part in
-arbitration again within 2 x ``NUM_VQ`` cycles.
+Each function has a cap in force, C, set by its parking cap P
+(``FW_PARK_CAP``, section 9.9) and its tag limit L (section 7.3). L - 10 is
+the most tags a function can hold and still be granted I/O SQEs.
 
-The cap bounds parking only where its function has the tags to reach it.
-Parked CQEs hold I/O tags of the function, and I/O grants stop once the
-function's used tags reach its tag limit less 10 (section 7.3). For one
-stuck CQ to leave the function's other SQs their grants, the cap plus the
-commands of the CQ's SQs in flight when it reaches the cap must stay below
-that point, and with several stuck CQs their sum must. The commands in
-flight are not bounded by the block. Firmware sets the cap for the tag limit
-it gives the function (section 9.11).
+.. list-table:: Cap in force
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Parking cap
+     - Cap in force C
+   * - 0
+     - None. The cap is off for the function.
+   * - ``NUM_TAGS`` / 4, the reset value
+     - The smaller of ``NUM_TAGS`` / 4 and (L - 10) / 2 rounded down, or 1
+       when L is below 12
+   * - Any other value
+     - P, whatever the tag limit
+
+The reset value therefore takes the tag limit into account, and firmware
+that applies any other cap sets C itself. A CQ is capped while the cap is on
+and its charge is at or above C. While a CQ is capped, the I/O SQs that
+complete into it are not granted (section 7.2). A grant of an I/O SQ whose
+CQ is not capped is never larger than C less the charge. The charge of an
+I/O CQ therefore exceeds C only after C has been lowered, and a CQ that the
+host stops reaping holds at most C tags of its function in commands not yet
+handed to the CQE write. Every other SQ of the function keeps its turn. The
+admin SQ is never held back by an I/O CQ, and its one-SQE grants are not
+limited by the charge of the admin CQ. The cap does not bound the admin CQ
+(section 9.11).
+
+At the reset value of P, C is ``NUM_TAGS`` / 4 at tag limits of ``NUM_TAGS``
+/ 2 + 10 or more (522 in the large build, 138 in the small one), and (L - 10)
+/ 2 below that. It also bounds the commands in flight of a busy CQ, to 3 at a
+tag limit of 16 and to 27 at 64, where the tag limit alone would allow 14 and
+62. Firmware that knows the queues of a function can lift the bound with
+another parking cap. No I/O SQE is granted at a tag limit below 10, so C then
+only decides the room that the arbiter reads.
+
+The capped state of a CQ and the room left under its cap are decided again at
+every change of its charge, with the cap in force at that time. A new parking
+cap or tag limit (section 9.9) is applied to every valid CQ of the function
+by a walk over the CQs, which takes one cycle per CQ slot and yields to every
+other operation of the completion engine. A grant made before the walk
+reaches a CQ is limited by the room the CQ had under the old cap, and a CQ
+whose charge is above a lowered cap stays capped until its charge falls below
+it. A CQ stops being capped when its charge falls below C, or when C is
+raised above the charge or the cap is turned off. A CQ is created with a
+charge of 0 and uncapped. A CQ deletion leaves the charge as it stands. The
+flush of its parked CQEs and reservations given back for its SQs still take
+off from it, and the next creation in the slot sets it to 0. A function reset
+waits until the function holds no tag and no reservation (section 11.3), so
+the charges of its CQs are 0 when its queues are cleared, and a function
+clear leaves none of its SQs held back. The SQs of a CQ that stops being
+capped take part in arbitration again within 2 x ``NUM_VQ`` cycles.
+
+A fetch whose SQ is deleted gives back its reservations when its read
+returns, which can be after the SQ deletion has ended and after its CQ has
+been deleted and created again. Each CQ slot has a 2-bit generation that
+advances at every creation. The grant names the generation of its CQ, and a
+count given back for another generation is dropped, because the creation set
+the charge to 0. Only a read that stays outstanding while its CQ slot is
+created four more times meets its own generation again. It then lowers the
+charge of the CQ in the slot by up to 8, and that CQ can exceed its cap by as
+much while those commands are in flight. The charge is kept from 0 to
+``NUM_TAGS`` and never falls below 0.
+
+With k CQs of one function stuck, those CQs hold at most k x C tags, and the
+function's other I/O SQs are granted while the tags they use themselves are
+at most L - 10 - k x C and the pool condition of section 7.3 holds. At the
+reset value of P and a tag limit of 12 or more, C is at most (L - 10) / 2,
+so one or two stuck CQs always leave the other SQs a grant. Firmware keeps
+the rule of section 9.11 for more.
+
+In normal operation the charge bounds the commands in flight to one CQ at C.
+A CQ that reaches its cap while its host reaps it holds its SQs aside until
+its room opens and the return scan finds them, up to 2 x ``NUM_VQ`` cycles
+each time, so C should be set above the commands a CQ needs in flight. The
+targets of section 14 are measured at the reset settings, with a cap in
+force of 256.
 
 The status codes the block itself produces are listed below. Every other
 status comes from the back end or from firmware and is written as given. A
@@ -1354,6 +1414,8 @@ The count of one grant is the smallest of the values below.
 - The entries before the next 4 KiB boundary of the queue memory
 - 2 to the power of the function's arbitration burst (reset value 3, so 8)
 - The tags the function can still reserve
+- For an I/O SQ while the cap is on, the cap in force less the charge of
+  its CQ (section 6.3)
 
 The arbiter issues a grant every 4 cycles or faster.
 
@@ -1362,7 +1424,10 @@ the head of its ready list it is taken off the list without a grant and held
 aside. It costs that one turn each time its CQ becomes capped, and no turn
 while it is held aside, so a stuck CQ does not slow the other SQs of its
 function. The admin SQ is never held aside. An SQ held aside whose CQ is no
-longer capped is put back on its ready list if it still holds entries.
+longer capped is put back at the tail of its ready list if it still holds
+entries, in the order the return scan finds it. The shares of this section
+therefore hold among SQs whose CQs are below their caps, and SQs that share
+a CQ at its cap take turns in slot order.
 
 7.3 Tags
 --------
@@ -1402,9 +1467,9 @@ lower limit takes effect for later reservations and revokes no tag already
 held. A limit below 10 leaves the function no I/O grants.
 
 A parked CQE holds its command's tag until the CQE is written or discarded.
-The parking cap of section 6.3 bounds the tags that new grants can add to
-one CQ's parked CQEs, so that a full CQ cannot collect every I/O tag of its
-function.
+The charge of section 6.3 bounds the tags held by the commands of one CQ
+whose CQEs have not been handed to the CQE write, so that a CQ the host
+stops reaping cannot collect every I/O tag of its function.
 
 8. Back-end channels
 ====================
@@ -1729,7 +1794,7 @@ The firmware register map is listed below. Offsets and fields are defined in
      - ``FW_PARK_CAP``
      - RW
      - Parking cap per CQ in bits 10:0, reset ``NUM_TAGS`` / 4, 0 turns the
-       cap off
+       cap off (section 6.3)
    * - 0x280
      - ``FW_TIMEOUT``
      - RW
@@ -2073,7 +2138,8 @@ setting.
      - At the function's next arbitration decision
    * - 1
      - ``FW_TAG_LIMIT``
-     - For later tag reservations
+     - For later tag reservations, and for the cap in force of each CQ of
+       the function after a walk over the CQs (section 6.3)
    * - 2
      - ``FW_COAL_CFG``
      - For events after the write
@@ -2082,21 +2148,16 @@ setting.
      - At once
    * - 4
      - ``FW_PARK_CAP``
-     - For each CQ of the function with parked CQEs, after a walk over the
-       CQs (section 6.3)
+     - For each CQ of the function, after a walk over the CQs (section 6.3)
 
 ``FW_COAL_VEC`` sets the coalescing disable bit of one VI slot. The reset
 values are weight 1, arbitration burst 3, LPW, MPW and HPW 0, tag limit
 ``NUM_TAGS``, THR 0, TIME 0, power state 0, coalescing enabled and parking
 cap ``NUM_TAGS`` / 4 (256 in the large build, 64 in the small one). The
-parking cap counts parked CQEs of one CQ (section 6.3), and a cap of 0 turns
-it off for the function. The reset value suits the reset tag limit of
-``NUM_TAGS``. One CQ that is stuck at it holds a quarter of the tags plus
-the commands that were in flight into it, which leaves the rest to the
-function's other queues, while a CQ that its host reaps parks only for as
-long as it is full. The
-settings are kept across every function reset, and firmware restores NVMe
-feature defaults where the NVM Express Base Specification requires it.
+parking cap limits the charge of each CQ of the function, and its reset
+value follows the tag limit (section 6.3). The settings are kept across
+every function reset, and firmware restores NVMe feature defaults where the
+NVM Express Base Specification requires it.
 
 9.10 Events
 -----------
@@ -2241,17 +2302,26 @@ Firmware also has these duties.
 - Before the primary is first enabled after block reset, it restores the
   primary allocation and assigns secondary resources as persisted.
 - It refuses Secondary Online itself while the primary is not ready.
-- It sets each function's parking cap with its tag limit. With a tag limit
-  of L, k stuck CQs that each park C + F CQEs, where F is the commands of
-  the CQ's SQs in flight when it reached the cap C, leave the function's
-  other SQs their grants only while k x (C + F) is at most L - 10, and
-  while the free tags of the pool stay at 2 x ``NUM_FUNC`` + 8 or more
-  (section 7.3). In the large build a function alone at the reset tag limit
-  may therefore hold 888 tags, which the reset cap of 256 meets for one
-  stuck CQ while F stays at 632 or less. A function whose tag limit is below
-  10 + C + F is not protected by the cap. The pool condition is shared, so
-  the sum of the tag limits decides whether stuck CQs of one function can
-  hold back I/O of the others.
+- It sets each function's parking cap for the number of its CQs that may
+  be stuck at once. With a tag limit of L and a cap in force of C, k stuck
+  CQs hold at most k x C tags, and the function's other I/O SQs are granted
+  while the tags they use themselves are at most L - 10 - k x C and the free
+  tags of the pool stay at 2 x ``NUM_FUNC`` + 8 or more (section 7.3). For
+  the k it must allow for, firmware keeps k x C at most L - 10 - R, where R
+  is the tags the other SQs are to keep for their own commands.
+- It keeps the tag limits of all functions summed to at most ``NUM_TAGS`` -
+  2 x ``NUM_FUNC`` - 8 (888 in the large build, 216 in the small one) where
+  stuck CQs of one function must not hold back I/O of the others. Only then
+  does the pool condition never stop a grant. The reset settings do not meet
+  this rule. A function alone at them has C = 256 and may hold 888 tags, so
+  three stuck CQs leave its other SQs 120 tags, and a fourth stops the I/O of
+  that function and of every other function. The small build is the same,
+  with C = 64, 216 tags and 24 left after three.
+- It also keeps that rule to bound stuck admin CQs. The parking cap does not
+  apply to the admin CQ, so a function whose host stops reaping its admin CQ
+  can hold as many admin commands as its tag limit allows, and without the
+  rule it can take the free tags that other functions need for their admin
+  and I/O grants.
 
 9.12 Quarantine of reclaimed tags
 ---------------------------------
@@ -2523,20 +2593,28 @@ is free, either order is correct and the testbench must accept both.
        CQ has space.
    * - Two CQEs to one CQ back to back
      - Written in order with consecutive tail values and correct phase.
-   * - Head doorbell that brings a CQ below its parking cap and a turn of
-       an SQ of that CQ
+   * - CQE that brings a CQ's charge below its cap and a turn of an SQ of
+       that CQ
      - A turn that still sees the CQ capped holds the SQ aside, and the SQ
        returns to its list as for any CQ that stops being capped. No SQ stays
        held aside once its CQ is not capped.
-   * - CQE parked at the cap and a grant of an SQ of that CQ
-     - A grant made before the capped state reaches the arbiter stands, and
-       its commands park beyond the cap (section 6.3).
+   * - Grant of an SQ and a CQE of its CQ handed to the write or dropped
+       in the same cycle
+     - The charge takes both. A grant is never larger than the room it was
+       decided on, and a CQE that leaves can only add room, so the charge
+       stays at or below the cap in force (section 6.3).
+   * - Two grants of SQs of one CQ in quick succession
+     - The second grant is decided on a room that includes the charge of
+       the first, so together they never pass the cap.
+   * - Reservations given back and a grant for one CQ in the same cycle
+     - The charge takes both.
    * - SQ deletion and the SQ held aside by the parking cap
      - The SQ is on no ready list, so the deletion sees it leave at once.
-   * - ``FW_PARK_CAP`` apply and a capped CQ of the function
-     - The walk applies the new cap to the count as it stands. A CQE parked
-       or released on that CQ before the walk reaches it is decided with the
-       new cap already, because the cap is stored at the apply.
+   * - ``FW_PARK_CAP`` or ``FW_TAG_LIMIT`` apply and a CQ of the function
+     - The walk applies the new cap in force to the charge as it stands. A
+       charge change on that CQ before the walk reaches it is decided with
+       the new cap already, because the cap in force is stored at the apply.
+       A grant decided before then uses the room under the old cap.
    * - RSC_SET_COUNT and RSC_ONLINE
      - Resource commands run one at a time, in the order firmware starts
        them.
