@@ -21,8 +21,9 @@ below.
      - Admission P0, P1 registers, SQ map, ops and freed-tag queues,
        credits, tag free merge
    * - ``hn_cpl_engine_cq``
-     - P2 and P3, CQ state RAM and forwarding, wait lists, parking cap, CQE
-       build
+     - P2 and P3, CQ state RAM and forwarding, wait lists, CQE build
+   * - ``hn_cpl_engine_charge``
+     - Charge and room of every CQ, caps in force, release pulse
    * - ``hn_cpl_engine_walk``
      - Fence walk and parking cap walk
    * - ``hn_cpl_engine_write``
@@ -56,8 +57,8 @@ The operations of the pipeline are listed below.
    * - Context event
      - ``qevt_i``. Create or delete a CQ, delete an SQ, clear a function.
    * - Recap
-     - Parking cap walk. Decide the capped flag again from the parked count
-       and the function's current cap.
+     - Parking cap walk. Decide the room of the CQ again from its charge and
+       the function's cap in force.
 
 2. Pipeline
 ===========
@@ -92,9 +93,9 @@ chain keeps its ops-queue place from one pass to the next.
        of the parked CQE is checked.
    * - P2
      - Consumed head taken from the fetch unit's read register. Head, tail,
-       phase and list update, full test, parked count and capped flag, CQE
-       build, job push, park write, link read or write, tag free, ops push,
-       CQ state write
+       phase and list update, full test, charge and room, CQE build, job
+       push, park write, link read or write, tag free, ops push, CQ state
+       write
    * - P3
      - New list head from the link RAM after a pop
 
@@ -106,8 +107,8 @@ cycles.
 2.2 Same-CQ forwarding
 ----------------------
 
-The CQ state row (head, tail, phase, list tail, release pending and parked
-count) is read at P0 and written at P2. The RAM returns the old row when it is
+The CQ state row (head, tail, phase, list tail and release pending) is read
+at P0 and written at P2. The RAM returns the old row when it is
 read in the cycle of a write to the same address, and an operation in P1 was
 read before the write of the operation ahead of it. P1 therefore takes the
 row, in this order of priority, from the P2 write of the same cycle, from the
@@ -133,37 +134,90 @@ unless one is already running. Each pass of the chain posts the oldest parked
 CQE while the CQ has room. A chain posts one CQE every 3 cycles, and chains
 of different CQs interleave, up to 4 at a time.
 
-2.4 Parking cap
----------------
+2.4 Charge and parking cap
+--------------------------
 
-The parked count of a CQ is part of its state row. P2 adds one for a parked
-CQE and takes one off for every CQE that leaves the wait list, whether it is
-posted, flushed or discarded. A rotation that links a CQE at the tail again
-leaves the count alone. At each change P2 decides the capped flag of the CQ
-again from the new count and the cap of the CQ's function, which is held in
-flops per function (``park_cap_cfg_i``, reset ``NUM_TAGS`` / 4). A cap of 0
-never caps. A new cap is stored at once and requests a walk for its function.
-The fence walk logic visits every CQ, one a cycle, and admits a recap
-operation for each valid CQ of the function with parked CQEs, at the lowest
-priority of admission. The recap reserves no queue place, reads the state row
-like every operation and sets the flag from the count in P2. ``cap_release_o``
-pulses in the P2 cycle that clears a flag, so the arbiter can look for SQs
-held on that CQ. The flags of all CQs are one flop vector, driven on
-``cq_capped_o`` together with the SQ map on ``sq_cq_o``, so the arbiter can
-look up the CQ of the SQ at the head of a ready list. A CQ creation clears its
-flag and its count, and a CQ deletion clears its flag.
+The charge of a CQ (section 6.3 of the interface specification) changes at
+three ports, which can name three different CQs in one cycle.
 
-The flag is set in the cycle after the P2 of the parking that reaches the
-cap. The arbiter reads it in its stage two, so every pop that enters stage
-two from then on sees it, and only grants already made can still add to
-the count.
+.. list-table:: Charge ports
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Port
+     - Change
+   * - ``charge_i``
+     - Adds the count of a grant, in the cycle it is taken. Taken in every
+       cycle it is valid.
+   * - ``rsv_rel_i``
+     - Takes off the count of reservations the fetch unit gives back, when
+       the generation it names is that of the CQ in the slot. Registered
+       once.
+   * - P2
+     - Takes off one for a completion that is not parked, which is posted
+       or has its tag freed, and for each CQE that leaves the wait list,
+       other than by a rotation that links it at the tail again
+       (``do_pop`` without ``do_append``). Registered once, together with
+       the recap and the creation.
+
+Each port reads the charge of its CQ, adds the changes of every port that
+names the same CQ and writes the sum, so ports that meet on one CQ write the
+same value. The charge never goes below 0, and an assertion checks that no
+port would take it below. Each port writes the room of its CQ in the same
+cycle: 8 while the cap is off, 0 while the charge is at or above the cap in
+force C, and otherwise C less the charge, at most 8. The rooms form the
+``cq_room_o`` vector that the arbiter reads. A CQ creation writes a charge
+of 0 and the room of an empty CQ, and the P2 port writes last, so a
+creation wins over a give-back in the same cycle. A CQ deletion writes
+neither.
+
+The two decrement ports are registered because only an increment has to
+reach the arbiter in time. A decrement applied a cycle late leaves the room
+lower for that cycle and cannot break the bound.
+
+Each CQ slot has a 2-bit generation in flops, advanced at admission of
+every creation. ``QEVT_CREATE_SQ`` stores the generation of its CQ with the
+SQ map entry, ``sq_cq_o`` carries both to the arbiter, and the grant and
+its give-back carry them back.
+
+Every grant is charged, admin grants included, and every completion and
+given-back reservation is taken off, so no port needs to tell admin
+commands apart. The arbiter ignores the room for the admin class. The charge
+falls when a CQE is handed to the write queue rather than at its B
+response, because P2 is the last place that knows the CQ, and the write
+never waits for the host to reap.
+
+Each function keeps its parking cap (``park_cap_cfg_i``, reset ``NUM_TAGS`` /
+4), half the grant room of its tag limit (``tag_cfg_i``, (L - 10) / 2 and at
+least 1, reset (``NUM_TAGS`` - 10) / 2) and the cap in force of section 6.3
+of the interface specification, with 0 for a cap that is off. A setting is
+stored at once and requests a walk for its function. The fence walk logic
+visits every CQ, one a cycle, and admits a recap operation for each valid CQ
+of the function, at the lowest priority of admission. The recap reserves no
+queue place and writes the room from the charge at P2.
+
+``cap_release_o`` pulses in the cycle after a room of 0 becomes larger, so
+the arbiter can look for SQs held on that CQ. The walk yields to every other
+operation, so under steady traffic a new cap reaches a CQ, and its held SQs
+return, after a time that has no bound.
+
+The arbiter pops no list while a charge waits on ``charge_i``, and the charge
+and the room are written in the cycle the charge is taken. The arbiter's
+next pop reads the room in its stage two, at least one cycle later, so every
+grant is decided on a room that includes the grants before it. A grant is
+never larger than the room, and the other ports only lower the charge, so
+the charge of an I/O CQ stays at or below C while C is not lowered.
 
 2.5 Writes and vectors
 ----------------------
 
 A CQE job takes a free outstanding entry (32 entries, ID ``{MID_CPL, entry}``)
 and is presented as one AW of one beat at base + tail x 16 and one W beat with
-the strobes of the 16-byte half that holds the CQE. After the B response the
+the strobes of the 16-byte half that holds the CQE. A job can wait for a free
+entry past the rise of its function's fence. Its AW and W are then never
+shown. The entry is given back and the tag returned on ``tag_free`` as for a
+dropped CQE, in a cycle without a write response, so the host master never
+sees a new write of a fenced function. After the B response the
 tag is returned on ``tag_free`` within 2 cycles, and if the CQ has
 interrupts enabled one event goes to the coalescer. An error response pulses
 ``fatal_valid_o`` for the function, posts ``EVT_CQE_WRITE_ERROR`` with the SQ
@@ -272,18 +326,27 @@ The arrays are listed below for the large build.
      - 1,024 x 10
      - 1R1W by tag
    * - CQ state
-     - 514 x 47
-     - 1R1W: head, tail, phase, list tail, release pending, parked count.
-       Read at P0, written at P2.
+     - 514 x 36
+     - 1R1W: head, tail, phase, list tail, release pending. Read at P0,
+       written at P2.
    * - CQ flags
-     - 514 x 20
-     - Flops: valid, function, admin, list valid, list head, capped
+     - 514 x 19
+     - Flops: valid, function, admin, list valid, list head
+   * - Charges
+     - 514 x 11
+     - Flops, because three ports change up to three CQs in one cycle
+   * - Rooms
+     - 514 x 4
+     - Flops, read by the arbiter at any CQ in any cycle
    * - SQ map
-     - 514 x 14
-     - Flops: CQ slot and epoch
+     - 514 x 16
+     - Flops: CQ slot, CQ generation and epoch
+   * - CQ generations
+     - 514 x 2
+     - Flops, read for the SQ map at admission and for every give-back
    * - Parking caps
-     - 64 x 11
-     - Flops
+     - 64 x 33
+     - Flops: parking cap, half grant room, cap in force
    * - Coalescing
      - 514 x 25 and 64 x 16
      - Flops: held bit, held count, ticks, function and disable bit of each
@@ -311,8 +374,8 @@ be read, and the arbiter reads it too.
 ============================
 
 ``QEVT_CREATE_CQ`` writes the configuration RAM at P0 and sets head and tail
-to 0, phase to 1, the list to empty, the parked count to 0 and the capped
-flag to 0 at P2. ``QEVT_CREATE_SQ`` writes the
+to 0, phase to 1, the list to empty, the charge to 0 and the room to that of
+an empty CQ at P2. ``QEVT_CREATE_SQ`` writes the
 SQ map at P0, so every later completion of that SQ finds its CQ.
 ``QEVT_DELETE_CQ`` marks the CQ invalid and starts a flush chain.
 ``QEVT_DELETE_SQ`` advances the SQ's 4-bit epoch, and a parked CQE of an
@@ -392,11 +455,14 @@ or a context event can move them, and each of those wakes it.
 =========
 
 Synthesis of the unit alone at the slow corner (the script of ``make synth``
-with ``TOP=hn_cpl_engine``) meets 2,600 ps by the layout estimate with 29 ps
-to spare, with 176,966 cells of which 35,809 are registers. The latest path
-runs from ``b_i`` to the tick counters of the coalescer. The margin is about
-1% of the period, less than the 3% by which a layout can differ from the
-estimate.
+with ``TOP=hn_cpl_engine``) meets 2,600 ps by the layout estimate with 6 ps
+to spare, with 242,409 cells of which 46,462 are registers. The latest path
+runs from ``cpl_i`` through the SQ map to the read address of the CQ
+configuration RAM. The charge of a grant, from ``charge_i`` to the room
+flops, follows with 22 ps. Both start at the input delay that the unit's
+ports are given alone, while in the whole design ``charge_i`` leaves a
+register of the arbiter. The margin is less than the 3% by which a layout
+can differ from the estimate.
 
 8. Not built
 ============
