@@ -34,6 +34,11 @@ class hn_tb_axi_host;
   longint unsigned bytes_read;
 
   bit              r_busy;
+
+  // One SQE read of this function and queue is held for slow_cycles
+  int              slow_func = -1;
+  int              slow_qid;
+  longint          slow_cycles;
   int unsigned     r_id;
   bit              b_busy;
   int unsigned     b_id;
@@ -160,6 +165,12 @@ class hn_tb_axi_host;
                 txn.addr
             ).kind == REGION_SQ) begin
           txn.due = model.cycle + 4;
+        end
+        if (slow_func >= 0 && mem.region_of(txn.addr) != null &&
+            mem.region_of(txn.addr).kind == REGION_SQ &&
+            mem.region_of(txn.addr).func == slow_func && mem.region_of(txn.addr).qid == slow_qid) begin
+          txn.due   = model.cycle + slow_cycles;
+          slow_func = -1;
         end
         // Same-ID reads return in order, so a later one never overtakes
         if (rd_q[txn.id].size() != 0 && rd_q[txn.id][$].due > txn.due) begin

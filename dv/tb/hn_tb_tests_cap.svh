@@ -1240,8 +1240,6 @@
   task test_cap_late_return();
     int unsigned limit;
     int unsigned tail;
-    int unsigned lat_min;
-    int unsigned lat_max;
     longint      created;
     hn_tb_cmd    cmd;
     limit = cap_in_force(CapValue, CapTagLimit);
@@ -1255,10 +1253,9 @@
 
     // One grant of 8 SQEs whose read is slow
     model.step = "slow fetch of SQ 1";
-    lat_min = cfg.lat_min;
-    lat_max = cfg.lat_max;
-    cfg.lat_min = CapSlowRead;
-    cfg.lat_max = CapSlowRead;
+    axi.slow_qid    = 1;
+    axi.slow_cycles = CapSlowRead;
+    axi.slow_func   = int'(CapFunc);
     for (int unsigned n = 0; n < 8; n++) begin
       cmd = cap_vf.io_cmd(1, 8'h00, 0, PRP_SINGLE, 0);
       cap_vf.prepare(cmd, tail);
@@ -1270,8 +1267,6 @@
     join_none
     cap_vf.reg_wr(cap_vf.sq_db(1), tail);
     while (cap_slow_issued < 0 && model.cycle < 100000) @(posedge vif.clk);
-    cfg.lat_min = lat_min;
-    cfg.lat_max = lat_max;
 
     // The SQs and their CQ go and come back while the read is out
     model.step  = "CQ 1 deleted and created again with a fetch out";
