@@ -57,8 +57,9 @@ class hn_tb_backend;
   bit                        cpl_busy;
   bit                        ack_busy;
 
-  // Commands whose completion is withheld until an abort names them
+  // Commands whose completion is withheld until an abort names them, by count or by SQ
   int unsigned               hold_next;
+  bit                        hold_queue[longint unsigned];
   bit                        race_abort;
 
   // Chunks one tag may have open at once, 0 for no limit
@@ -222,6 +223,8 @@ class hn_tb_backend;
         if (hold_next != 0) begin
           hold_next--;
           state.held = 1;
+        end else if (hold_queue.exists(hn_tb_model::q_key(state.func, state.qid))) begin
+          state.held = 1;
         end
         tags[state.tag] = state;
         if (cfg.trace)
@@ -337,7 +340,11 @@ class hn_tb_backend;
         xfer_cur.len_dw = hn_pkg::LEN_DW_W'(bytes / 4);
         xfer_cur.total  = hn_pkg::XTOT_W'(state.cmd.total);
         state.next_off += bytes;
-        if (state.next_off == state.cmd.total) active.delete(idx);
+        if (state.next_off == state.cmd.total) begin
+          active.delete(idx);
+          // The completion may meet its tag's last request on the ports
+          if (cfg.be_cpl_with_xfer != 0 && ($urandom % 100) < cfg.be_cpl_with_xfer) queue_cpl(state);
+        end
         xfer_busy = 1;
         vif.be_xfer       <= xfer_cur;
         vif.be_xfer_valid <= 1'b1;
@@ -492,9 +499,30 @@ class hn_tb_backend;
           end
         end
       end
-      vif.be_done_ready <= ($urandom % 100) < cfg.be_ready_pct;
+      vif.be_done_ready <= ($urandom % 100) < cfg.be_ready_pct && !hold_done();
     end
   endtask
+
+  // Ready is now and then low ahead of a Transfer done. A last done of a tag that meets
+  // it is held for up to 16 cycles while the tag's completion is queued and sent, so that
+  // the done is taken in the cycle after the completion. Any other done waits one cycle.
+  int unsigned done_wait;
+
+  function bit hold_done();
+    hn_tb_be_tag state;
+    if (cfg.be_done_after_cpl == 0) return 0;
+    if (!vif.be_done_valid || vif.be_done_ready) begin
+      done_wait = 0;
+      return ($urandom % 100) < cfg.be_done_after_cpl;
+    end
+    if (!tags.exists(vif.be_done.tag)) return 0;
+    state = tags[vif.be_done.tag];
+    if (state.all_requested && state.chunks_open == 1) queue_cpl(state);
+    if (!state.cpl_queued || state.cpl_sent || done_wait >= 16) return 0;
+    if (vif.be_cpl_valid && vif.be_cpl_ready && vif.be_cpl.tag == vif.be_done.tag) return 0;
+    done_wait++;
+    return 1;
+  endfunction
 
   // The block may take a completion while the tag's last request is still
   // offered, so a tag with a request on be_xfer is kept until it is taken

@@ -25,6 +25,8 @@ class hn_tb_cfg;
   int unsigned msix_ready_pct = 100;
   int unsigned be_chunk_fixed = 0;
   bit          be_in_order    = 0;  // chunks of the oldest command first
+  int unsigned be_cpl_with_xfer = 0;  // completion offered with the last request, in percent
+  int unsigned be_done_after_cpl = 0;  // done held until the tag's queued completion is taken
 
   // Host driver
   int unsigned reap_delay_max = 0;
@@ -48,6 +50,8 @@ class hn_tb_cfg;
     void'($value$plusargs("HN_IDLE_LIMIT=%d", idle_limit));
     void'($value$plusargs("HN_BE_CHUNK=%d", be_chunk_fixed));
     void'($value$plusargs("HN_BE_EARLY_CPL=%d", be_early_cpl));
+    void'($value$plusargs("HN_BE_CPL_WITH_XFER=%d", be_cpl_with_xfer));
+    void'($value$plusargs("HN_BE_DONE_AFTER_CPL=%d", be_done_after_cpl));
     void'($value$plusargs("HN_REAP_DELAY=%d", reap_delay_max));
     void'($value$plusargs("HN_REAP_POLL=%d", reap_poll));
     if (reap_poll == 0) reap_poll = 1;
