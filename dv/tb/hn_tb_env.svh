@@ -191,6 +191,7 @@ class hn_tb_env;
         if (!found) run_misc_test(cfg.test_name, found);
         if (!found) run_cov_test(cfg.test_name, found);
         if (!found) run_life_test(cfg.test_name, found);
+        if (!found) run_trk_test(cfg.test_name, found);
         if (!found) model.fail($sformatf("unknown test %s", cfg.test_name));
       end
     endcase
@@ -956,5 +957,6 @@ class hn_tb_env;
   `include "hn_tb_tests_misc.svh"
   `include "hn_tb_tests_cov.svh"
   `include "hn_tb_tests_life.svh"
+  `include "hn_tb_tests_trk.svh"
 
 endclass

@@ -1,0 +1,1132 @@
+// ============================================================================
+// hn_tb_tests_trk.svh : tag collision, reset, timeout and generation tests
+// ============================================================================
+
+  task run_trk_test(string name, output bit found);
+    found = 1'b1;
+    case (name)
+      "top_trk_collide":  test_trk_collide();
+      "top_trk_flr":      test_trk_flr();
+      "top_trk_timeout":  test_trk_timeout();
+      "top_trk_gen_edge": test_trk_gen_edge();
+      default:            found = 1'b0;
+    endcase
+  endtask
+
+  // ==========================================================================
+  // Port records
+  // ==========================================================================
+
+  // Marker byte of firmware transfers that must never move
+  localparam byte unsigned TrkMarker = 8'h5c;
+
+  // Cycles a completion may meet the timeout of its own command
+  localparam longint TrkTimeoutWindow = 16;
+
+  typedef struct {
+    hn_tb_cmd cmd;
+    longint   cycle;
+    bit       mailbox;
+  } trk_use_t;
+
+  longint          trk_now;
+  bit              trk_on;
+  hn_tb_cmd        trk_cmd_of     [int unsigned];
+  longint          trk_disp_cycle [int unsigned];
+  longint          trk_xfer_cycle [int unsigned];
+  longint          trk_done_cycle [int unsigned];
+  longint          trk_cpl_cycle  [int unsigned];
+  longint          trk_serial_disp[int unsigned];
+  int unsigned     trk_serial_tag [int unsigned];
+  trk_use_t        trk_history    [int unsigned]    [$];
+  bit              trk_err_serial [int unsigned];
+  bit              trk_err_func   [int unsigned];
+  hn_pkg::be_abort_t trk_aborts   [$];
+  longint          trk_abort_at   [$];
+  int unsigned     trk_max_live;
+
+  // Collisions of one tag seen on the ports
+  int unsigned     trk_xfer_b2b;
+  int unsigned     trk_cpl_with_xfer;
+  int unsigned     trk_cpl_after_xfer;
+  int unsigned     trk_done_then_cpl;
+  int unsigned     trk_cpl_then_done;
+  int unsigned     trk_done_with_cpl;
+  int unsigned     trk_err_cpl_first;
+  int unsigned     trk_err_done_first;
+  int unsigned     trk_err_cmds;
+
+  // Generation of each tag, predicted from its uses since block reset
+  bit              trk_gen_on;
+  int unsigned     trk_uses       [int unsigned];
+  int unsigned     trk_gen_base   [int unsigned];
+  int unsigned     trk_gen_checks;
+  int unsigned     trk_mbox_seen;
+
+  // Marker transfers
+  int              trk_mark_handle = -1;
+  int unsigned     trk_mark_reads;
+  int unsigned     trk_mark_beats;
+
+  task trk_monitor();
+    bit              xfer_hs;
+    bit              cpl_hs;
+    bit              done_hs;
+    int unsigned     tag;
+    int unsigned     xfer_tag;
+    int unsigned     cpl_tag;
+    int unsigned     done_tag;
+    longint unsigned key;
+    hn_tb_cmd        cmd;
+    trk_use_t        rec;
+    int unsigned     hits;
+    trk_now = model.cycle;
+    trk_on  = 1;
+    forever begin
+      @(posedge vif.clk);
+      trk_now++;
+      if (!vif.rst_n) continue;
+      if (backend.tags.size() > trk_max_live) trk_max_live = backend.tags.size();
+
+      // Dispatch
+      if (vif.be_cmd_valid && vif.be_cmd_ready) begin
+        tag = vif.be_cmd.tag;
+        key = hn_tb_model::cmd_key(vif.be_cmd.func, vif.be_cmd.qid, vif.be_cmd.sqe[31:16]);
+        cmd = model.open_cmds.exists(key) ? model.open_cmds[key] : null;
+        trk_cmd_of[tag]     = cmd;
+        trk_disp_cycle[tag] = trk_now;
+        trk_xfer_cycle.delete(tag);
+        trk_done_cycle.delete(tag);
+        trk_cpl_cycle.delete(tag);
+        if (cmd != null) begin
+          trk_serial_disp[cmd.serial] = trk_now;
+          trk_serial_tag[cmd.serial]  = tag;
+        end
+        rec.cmd     = cmd;
+        rec.cycle   = trk_now;
+        rec.mailbox = 0;
+        trk_history[tag].push_back(rec);
+        if (trk_gen_on) begin
+          if (!trk_uses.exists(tag)) trk_uses[tag] = 0;
+          trk_uses[tag]++;
+        end
+      end
+
+      // Mailbox entries, as firmware reads them
+      while (trk_mbox_seen < fw.mbox_log.size()) begin
+        trk_mailbox_entry(fw.mbox_log[trk_mbox_seen]);
+        trk_mbox_seen++;
+      end
+
+      // Chunks and completions of one tag
+      xfer_hs  = vif.be_xfer_valid && vif.be_xfer_ready;
+      cpl_hs   = vif.be_cpl_valid && vif.be_cpl_ready;
+      done_hs  = vif.be_done_valid && vif.be_done_ready;
+      xfer_tag = vif.be_xfer.tag;
+      cpl_tag  = vif.be_cpl.tag;
+      done_tag = vif.be_done.tag;
+      if (xfer_hs) begin
+        if (trk_xfer_cycle.exists(xfer_tag) && trk_xfer_cycle[xfer_tag] == trk_now - 1)
+          trk_xfer_b2b++;
+        trk_xfer_cycle[xfer_tag] = trk_now;
+      end
+      if (cpl_hs) begin
+        if (trk_xfer_cycle.exists(cpl_tag)) begin
+          if (trk_xfer_cycle[cpl_tag] == trk_now) trk_cpl_with_xfer++;
+          else if (trk_xfer_cycle[cpl_tag] == trk_now - 1) trk_cpl_after_xfer++;
+        end
+        if (trk_done_cycle.exists(cpl_tag) && trk_done_cycle[cpl_tag] == trk_now - 1)
+          trk_done_then_cpl++;
+        trk_cpl_cycle[cpl_tag] = trk_now;
+      end
+      if (done_hs) begin
+        if (trk_cpl_cycle.exists(done_tag)) begin
+          if (trk_cpl_cycle[done_tag] == trk_now) trk_done_with_cpl++;
+          else if (trk_cpl_cycle[done_tag] == trk_now - 1) trk_cpl_then_done++;
+        end
+        if (vif.be_done.error) begin
+          if (trk_cpl_cycle.exists(done_tag)) trk_err_cpl_first++;
+          else trk_err_done_first++;
+          trk_error_allowed(done_tag);
+        end
+        trk_done_cycle[done_tag] = trk_now;
+      end
+
+      // Aborts
+      if (vif.be_abort_valid && vif.be_abort_ready) begin
+        trk_aborts.push_back(vif.be_abort);
+        trk_abort_at.push_back(trk_now);
+      end
+
+      // Marker data of a transfer that must not move
+      if (trk_mark_handle >= 0 && vif.be_buf_rd_valid && vif.be_buf_rd_ready &&
+          int'(vif.be_buf_rd.handle) == trk_mark_handle)
+        trk_mark_reads++;
+      if (vif.m_wvalid && vif.m_wready) begin
+        hits = 0;
+        for (int i = 0; i < 32; i++) if (vif.m_wstrb[i] && vif.m_wdata[8*i+:8] == TrkMarker) hits++;
+        if (hits >= 8) trk_mark_beats++;
+      end
+    end
+  endtask
+
+  // A chunk may end with the error flag only for a command with an injected host error,
+  // or for a function that is being reset
+  function void trk_error_allowed(int unsigned tag);
+    hn_tb_cmd cmd;
+    cmd = trk_cmd_of.exists(tag) ? trk_cmd_of[tag] : null;
+    if (cmd == null) begin
+      model.fail($sformatf("chunk of tag %0d ended with the error flag, no command known", tag));
+      return;
+    end
+    if (trk_err_serial.exists(cmd.serial) || trk_err_func.exists(cmd.func)) return;
+    model.fail($sformatf(
+               "chunk of tag %0d (function %0d SQ %0d CID %0d) ended with the error flag, the command met no host error",
+               tag,
+               cmd.func,
+               cmd.sqid,
+               cmd.cid
+               ));
+  endfunction
+
+  // A command gets its tag from the free list, and its generation moves once at the free
+  function void trk_mailbox_entry(hn_tb_fw_cmd entry);
+    longint unsigned key;
+    trk_use_t        rec;
+    int unsigned     expected;
+    key         = hn_tb_model::cmd_key(entry.func, 0, entry.dw[0][31:16]);
+    rec.cmd     = model.open_cmds.exists(key) ? model.open_cmds[key] : null;
+    rec.cycle   = trk_now;
+    rec.mailbox = 1;
+    trk_history[entry.tag].push_back(rec);
+    if (!trk_gen_on) return;
+    if (!trk_uses.exists(entry.tag)) trk_uses[entry.tag] = 0;
+    if (!trk_gen_base.exists(entry.tag)) begin
+      trk_gen_base[entry.tag] = (entry.gen + 16 - trk_uses[entry.tag] % 16) % 16;
+    end else begin
+      expected = (trk_gen_base[entry.tag] + trk_uses[entry.tag]) % 16;
+      trk_gen_checks++;
+      if (entry.gen != expected) begin
+        model.fail($sformatf(
+                   "mailbox gives tag %0d generation %0d after %0d commands on the tag, expected %0d",
+                   entry.tag,
+                   entry.gen,
+                   trk_uses[entry.tag],
+                   expected
+                   ));
+      end
+    end
+    trk_uses[entry.tag]++;
+  endfunction
+
+  // Commands that held a tag up to a cycle, the latest last
+  function void trk_owners(int unsigned tag, longint cycle, ref trk_use_t owners[$]);
+    trk_use_t history[$];
+    owners.delete();
+    if (!trk_history.exists(tag)) return;
+    history = trk_history[tag];
+    foreach (history[i]) begin
+      if (history[i].cycle > cycle) break;
+      owners.push_back(history[i]);
+    end
+  endfunction
+
+  // ==========================================================================
+  // Helpers
+  // ==========================================================================
+
+  // Random reads, writes and flushes on one SQ, some with a host error on one data page
+  task trk_stream(hn_tb_host h, int unsigned sqid, int unsigned count, int unsigned depth,
+                  int unsigned max_blocks, int unsigned err_pct);
+    hn_tb_cmd    open_q[$];
+    hn_tb_cmd    cmd;
+    int unsigned bytes;
+    int unsigned offset;
+    int unsigned page;
+    bit [7:0]    opcode;
+    for (int unsigned n = 0; n < count; n++) begin
+      while (open_q.size() >= depth) begin
+        @(posedge vif.clk);
+        for (int i = open_q.size() - 1; i >= 0; i--) begin
+          if (open_q[i].completed) begin
+            h.release_cmd(open_q[i]);
+            open_q.delete(i);
+          end
+        end
+      end
+      bytes  = 512 * (1 + ($urandom % max_blocks));
+      offset = (($urandom % 3) == 0) ? 0 : 4 * ($urandom % 1024);
+      case ($urandom % 8)
+        0:          opcode = 8'h00;
+        1, 2, 3:    opcode = 8'h01;
+        default:    opcode = 8'h02;
+      endcase
+      cmd = h.io_cmd(sqid, opcode, bytes,
+                     hn_tb_host::fit_form(bytes, offset, prp_form_e'($urandom % 4)), offset);
+      if (opcode != 8'h00 && ($urandom % 100) < err_pct) begin
+        page = $urandom % cmd.pages.size();
+        mem.inject_error(cmd.pages[page].base,
+                         ($urandom % 2) ? hn_pkg::AXI_RESP_SLVERR : hn_pkg::AXI_RESP_DECERR);
+        cmd.exp_sc = hn_pkg::SC_DATA_XFER_ERROR;
+        trk_err_serial[cmd.serial] = 1;
+        trk_err_cmds++;
+      end
+      h.submit(cmd);
+      open_q.push_back(cmd);
+    end
+    foreach (open_q[i]) h.wait_done(open_q[i]);
+    foreach (open_q[i]) h.release_cmd(open_q[i]);
+  endtask
+
+  // Flushes rung in bursts of 32, each burst waited for
+  task trk_flushes(hn_tb_host h, int unsigned sqid, int unsigned count);
+    hn_tb_cmd burst[$];
+    while (count != 0) begin
+      burst.delete();
+      for (int unsigned n = 0; n < 32 && count != 0; n++, count--) begin
+        burst.push_back(h.io_cmd(sqid, 8'h00, 0, PRP_SINGLE, 0));
+      end
+      h.submit_burst(burst);
+      foreach (burst[i]) h.wait_done(burst[i]);
+    end
+  endtask
+
+  // Get Features answered by firmware, rung in bursts of 24
+  task trk_admin_burst(hn_tb_host h, int unsigned count);
+    hn_tb_cmd burst[$];
+    while (count != 0) begin
+      burst.delete();
+      for (int unsigned n = 0; n < 24 && count != 0; n++, count--) begin
+        burst.push_back(h.admin_cmd(8'h0a));
+        burst[$].sqe_dw[10] = 32'h01;
+      end
+      h.submit_burst(burst);
+      foreach (burst[i]) h.wait_done(burst[i]);
+    end
+  endtask
+
+  // Returns once nothing has moved on the ports for the given number of cycles
+  task trk_settle(int unsigned still_cycles, int unsigned limit = 100000);
+    longint unsigned last;
+    int unsigned     still;
+    int unsigned     waited;
+    last   = model.progress_count;
+    still  = 0;
+    waited = 0;
+    while (still < still_cycles && waited < limit) begin
+      @(posedge vif.clk);
+      waited++;
+      if (model.progress_count != last) begin
+        last  = model.progress_count;
+        still = 0;
+      end else begin
+        still++;
+      end
+    end
+  endtask
+
+  function int unsigned trk_held_of(int unsigned func);
+    trk_held_of = 0;
+    foreach (fw.held_cmds[i]) if (fw.held_cmds[i].func == func) trk_held_of++;
+  endfunction
+
+  // Held back-end commands complete normally from now on
+  function void trk_release_backend();
+    backend.hold_queue.delete();
+    foreach (backend.tags[t]) begin
+      if (!backend.tags[t].held) continue;
+      backend.tags[t].held = 0;
+      if (backend.tags[t].all_requested && backend.tags[t].chunks_open == 0)
+        backend.queue_cpl(backend.tags[t]);
+    end
+  endfunction
+
+  // Firmware writes with no idle cycle between them, and idle cycles before the last
+  task trk_apb_burst(hn_regs_pkg::fw_addr_t addrs[$], bit [31:0] values[$], int unsigned gap);
+    int unsigned waited;
+    fw.lock.get();
+    @(posedge vif.clk);
+    foreach (addrs[i]) begin
+      if (i == addrs.size() - 1 && gap != 0) begin
+        vif.psel    <= 1'b0;
+        vif.penable <= 1'b0;
+        repeat (gap) @(posedge vif.clk);
+      end
+      vif.psel    <= 1'b1;
+      vif.penable <= 1'b0;
+      vif.pwrite  <= 1'b1;
+      vif.paddr   <= addrs[i];
+      vif.pwdata  <= values[i];
+      vif.pstrb   <= 4'hf;
+      @(posedge vif.clk);
+      vif.penable <= 1'b1;
+      waited = 0;
+      do begin
+        @(posedge vif.clk);
+        if (++waited > 10000) model.fatal($sformatf("APB write to %h gets no PREADY", addrs[i]));
+      end while (!vif.pready);
+      if (vif.pslverr) model.fail($sformatf("APB write to %h answered PSLVERR", addrs[i]));
+    end
+    vif.psel    <= 1'b0;
+    vif.penable <= 1'b0;
+    fw.lock.put();
+  endtask
+
+  // Back-end buffer of 512 marker bytes for a firmware transfer toward the host
+  task trk_marker_buffer(int unsigned tag, output int handle);
+    hn_tb_be_chunk chunk;
+    do begin
+      handle = backend.alloc_handle();
+      if (handle < 0) @(posedge vif.clk);
+    end while (handle < 0);
+    chunk                    = new();
+    chunk.tag                = tag;
+    chunk.bytes              = 512;
+    chunk.firmware           = 1;
+    backend.chunk_of[handle] = chunk;
+    for (int unsigned i = 0; i < 512; i++) backend.buf_write_byte(handle, i, TrkMarker);
+    trk_mark_handle = handle;
+    trk_mark_reads  = 0;
+    trk_mark_beats  = 0;
+  endtask
+
+  // After a refused marker transfer no byte of the marker may have moved
+  task trk_marker_check(string what, int handle);
+    repeat (1000) @(posedge vif.clk);
+    if (trk_mark_reads != 0 || trk_mark_beats != 0) begin
+      model.fail($sformatf(
+                 "%s: the refused transfer read its buffer %0d times and wrote %0d host beats",
+                 what,
+                 trk_mark_reads,
+                 trk_mark_beats
+                 ));
+    end
+    trk_mark_handle = -1;
+    backend.free_handle(handle);
+  endtask
+
+  task trk_xfer_poll(output bit [31:0] status);
+    int unsigned polls;
+    polls = 0;
+    do begin
+      fw.rd(hn_regs_pkg::FW_XFER_STATUS, status);
+      polls++;
+    end while (!(status[hn_regs_pkg::XFER_DONE_BIT] || status[hn_regs_pkg::XFER_REFUSED_BIT]) &&
+               polls < 4000);
+    fw.wr(hn_regs_pkg::FW_IRQ_STATUS, 32'h1 << hn_regs_pkg::IRQ_XFER_BIT);
+  endtask
+
+  function bit trk_refused(bit [31:0] status);
+    return status[hn_regs_pkg::XFER_REFUSED_BIT] && !status[hn_regs_pkg::XFER_DONE_BIT] &&
+        !status[hn_regs_pkg::XFER_BUSY_BIT];
+  endfunction
+
+  // Marker transfer toward the host with a given tag and generation, which must be refused
+  task trk_stale_xfer(hn_tb_fw_cmd cmd, int unsigned gen, int unsigned total, string what);
+    hn_regs_pkg::fw_addr_t addrs [$];
+    bit             [31:0] values[$];
+    bit             [31:0] status;
+    int                    handle;
+    trk_marker_buffer(cmd.tag, handle);
+    fw.seq.get();
+    addrs  = '{hn_regs_pkg::FW_XFER_TAG, hn_regs_pkg::FW_XFER_HANDLE, hn_regs_pkg::FW_XFER_OFFSET,
+               hn_regs_pkg::FW_XFER_LEN, hn_regs_pkg::FW_XFER_TOTAL, hn_regs_pkg::FW_XFER_GO};
+    values = '{(32'(gen % 16) << hn_regs_pkg::GEN_LSB) | cmd.tag, handle, 0, 128, total, 1};
+    trk_apb_burst(addrs, values, 0);
+    trk_xfer_poll(status);
+    fw.seq.put();
+    if (!trk_refused(status)) begin
+      model.fail($sformatf(
+                 "%s: transfer on tag %0d with generation %0d ends with status %h, expected refused",
+                 what,
+                 cmd.tag,
+                 gen % 16,
+                 status
+                 ));
+    end
+    trk_marker_check(what, handle);
+  endtask
+
+  // ==========================================================================
+  // Same-tag collisions at full rate
+  // ==========================================================================
+
+  // Transfer requests, chunk done and completion of one tag meet in consecutive cycles,
+  // with hundreds of tags open over four functions and host errors on some commands
+  task test_trk_collide();
+    localparam int unsigned PerSq = 120;
+    localparam int unsigned Depth = 64;
+    localparam int unsigned ErrPct = 6;
+    hn_tb_host   hosts  [$];
+    int unsigned running;
+    fork
+      trk_monitor();
+    join_none
+    backend.cpl_success = 1;
+    for (int unsigned f = 1; f <= 3; f++) fw.assign_vf(f, 3, 2);
+    for (int unsigned f = 0; f <= 3; f++) begin
+      hn_tb_host h;
+      h = host_of(f);
+      h.enable();
+      h.create_cq(1, 256, 1, 1);
+      h.create_sq(1, 256, 1);
+      if (f != 0) h.create_sq(2, 128, 1);
+      hosts.push_back(h);
+    end
+    for (int phase = 0; phase < 2; phase++) begin
+      model.step = $sformatf("same-tag collisions, %s chunk order",
+                             phase ? "random" : "oldest first");
+      cfg.be_in_order = (phase == 0);
+      running = 0;
+      foreach (hosts[i]) begin
+        for (int unsigned q = 1; q <= ((hosts[i].func == 0) ? 1 : 2); q++) begin
+          automatic hn_tb_host h = hosts[i];
+          automatic int unsigned sq = q;
+          automatic int unsigned depth = (h.func == 0) ? 2 * Depth : Depth;
+          running++;
+          fork
+            begin
+              trk_stream(h, sq, PerSq, depth, 8, ErrPct);
+              running--;
+            end
+          join_none
+        end
+      end
+      while (running != 0) @(posedge vif.clk);
+    end
+    cfg.be_in_order = 0;
+    $display(
+        "[%0d] %s: up to %0d tags open in the back end, %0d commands with a host error, requests of one tag back to back %0d times",
+        model.cycle, cfg.test_name, trk_max_live, trk_err_cmds, trk_xfer_b2b);
+    $display(
+        "[%0d] %s: completion with its last request %0d, one cycle after it %0d; done then completion %0d, completion then done %0d, together %0d; error chunk after the completion %0d, before it %0d",
+        model.cycle, cfg.test_name, trk_cpl_with_xfer, trk_cpl_after_xfer, trk_done_then_cpl,
+        trk_cpl_then_done, trk_done_with_cpl, trk_err_cpl_first, trk_err_done_first);
+    if (trk_max_live < cfg.num_tags / 4)
+      model.fail($sformatf("at most %0d tags were open in the back end", trk_max_live));
+    if (trk_xfer_b2b == 0) model.fail("no two requests of one tag came back to back");
+    if (trk_cpl_with_xfer + trk_cpl_after_xfer == 0)
+      model.fail("no completion met the last request of its tag");
+    if (trk_done_then_cpl == 0 || trk_cpl_then_done == 0)
+      model.fail("chunk done and completion of one tag never met in both orders");
+    if (trk_err_cpl_first == 0 || trk_err_done_first == 0)
+      model.fail("error chunks did not come both before and after their completion");
+  endtask
+
+  // ==========================================================================
+  // Function resets under traffic
+  // ==========================================================================
+
+  // Every tag held at once: back-end flushes up to the pool limit, then admin commands
+  // held by firmware for the rest. A tag lost to quarantine or a leak cannot be reached.
+  task trk_all_tags(hn_tb_host h, int unsigned sqa, int unsigned sqb);
+    localparam int unsigned Extra = 2;
+    hn_tb_cmd    flushes[$];
+    hn_tb_cmd    admins [$];
+    hn_tb_cmd    cmd;
+    hn_tb_fw_cmd held   [$];
+    bit          seen   [int unsigned];
+    int unsigned io;
+    int unsigned need;
+    int unsigned waited;
+    int unsigned pool_low;
+    model.step = "every tag in use at once";
+    backend.hold_queue[hn_tb_model::q_key(h.func, sqa)] = 1;
+    backend.hold_queue[hn_tb_model::q_key(h.func, sqb)] = 1;
+    for (int unsigned n = 0; n < cfg.num_tags - 16; n++) begin
+      cmd = h.io_cmd((n % 2) ? sqb : sqa, 8'h00, 0, PRP_SINGLE, 0);
+      flushes.push_back(cmd);
+    end
+    h.submit_burst(flushes);
+    trk_settle(3000);
+    io = 0;
+    foreach (backend.tags[t]) if (backend.tags[t].func == h.func && backend.tags[t].held) io++;
+
+    // Grants stop with 2 x NUM_FUNC to 2 x NUM_FUNC + 7 tags free
+    pool_low = 2 * cfg.num_func;
+    $display("[%0d] %s: %0d flushes held by the back end at the pool limit", model.cycle,
+             cfg.test_name, io);
+    if (io + pool_low + 7 < cfg.num_tags || io + pool_low > cfg.num_tags) begin
+      model.fail($sformatf(
+                 "I/O grants stopped at %0d tags held, expected %0d to %0d",
+                 io,
+                 cfg.num_tags - pool_low - 7,
+                 cfg.num_tags - pool_low
+                 ));
+    end
+
+    // Admin commands take the tags the pool keeps back
+    need = cfg.num_tags - io;
+    fw.hold_admin[(h.func<<8)|8'h0a] = need;
+    for (int unsigned n = 0; n < need + Extra; n++) begin
+      cmd = h.admin_cmd(8'h0a);
+      cmd.sqe_dw[10] = 32'h01;
+      admins.push_back(cmd);
+    end
+    fork
+      begin
+        foreach (admins[i]) h.submit(admins[i]);
+      end
+    join_none
+    waited = 0;
+    while (trk_held_of(h.func) < need && waited < 200000) begin
+      @(posedge vif.clk);
+      waited++;
+    end
+    trk_settle(3000);
+    foreach (fw.held_cmds[i]) if (fw.held_cmds[i].func == h.func) held.push_back(fw.held_cmds[i]);
+    foreach (backend.tags[t]) seen[t] = 1;
+    foreach (held[i]) begin
+      if (seen.exists(held[i].tag))
+        model.fail($sformatf("tag %0d is held by firmware and by the back end", held[i].tag));
+      seen[held[i].tag] = 1;
+    end
+    $display("[%0d] %s: %0d tags in use, %0d by the back end and %0d by firmware", model.cycle,
+             cfg.test_name, seen.size(), backend.tags.size(), held.size());
+    if (seen.size() != cfg.num_tags || held.size() != need) begin
+      model.fail($sformatf(
+                 "%0d distinct tags in use at once (%0d admin commands held of %0d), the build has %0d",
+                 seen.size(),
+                 held.size(),
+                 need,
+                 cfg.num_tags
+                 ));
+    end
+    foreach (seen[t]) begin
+      if (t >= cfg.num_tags) model.fail($sformatf("tag %0d is past the last tag", t));
+    end
+    for (int i = admins.size() - Extra; i < admins.size(); i++) begin
+      if (admins[i].dispatched)
+        model.fail($sformatf("admin command CID %0d reached firmware with no tag left",
+                             admins[i].cid));
+    end
+
+    // Everything completes
+    model.step = "release of every tag";
+    foreach (held[i]) begin
+      for (int k = fw.held_cmds.size() - 1; k >= 0; k--) begin
+        if (fw.held_cmds[k] == held[i]) fw.held_cmds.delete(k);
+      end
+      fw.complete(held[i], 0, 0);
+    end
+    trk_release_backend();
+    foreach (flushes[i]) h.wait_done(flushes[i]);
+    foreach (admins[i]) h.wait_done(admins[i]);
+  endtask
+
+  // EVT_FUNC_RESET events of one function from an event index on
+  function void trk_reset_events(int unsigned func, int unsigned from, ref int unsigned infos[$]);
+    infos.delete();
+    for (int i = from; i < fw.events.size(); i++) begin
+      if (fw.events[i].code == hn_pkg::EVT_FUNC_RESET && fw.events[i].func == func)
+        infos.push_back(fw.events[i].info);
+    end
+  endfunction
+
+  // VF 1 is reset again and again with admin commands held by firmware and back-end
+  // commands open, while VF 2 runs I/O whose data and completions are checked
+  task test_trk_flr();
+    localparam int unsigned Rounds = 5;
+    hn_tb_host          pf;
+    hn_tb_host          vf1;
+    hn_tb_host          vf2;
+    hn_tb_cmd           cmd;
+    hn_tb_fw_cmd        expected[$];
+    int unsigned        infos   [$];
+    int unsigned        from;
+    int unsigned        cycles;
+    int unsigned        waited;
+    int unsigned        matched;
+    longint unsigned    vf2_done;
+    fork
+      trk_monitor();
+    join_none
+    trk_err_func[1] = 1;
+    fw.evt_ack = 1;
+    fw.assign_vf(1, 3, 2);
+    fw.assign_vf(2, 3, 2);
+    pf = host_of(0);
+    pf.enable();
+    vf2 = host_of(2);
+    vf2.enable(256);
+    vf2.create_cq(1, 256, 1, 1);
+    vf2.create_sq(1, 512, 1);
+    vf2.create_sq(2, 512, 1);
+    fork
+      load(vf2, 1, 24, 8);
+      load(vf2, 2, 24, 8);
+    join_none
+
+    for (int round = 0; round < Rounds; round++) begin
+      model.step = $sformatf("VF 1 set up for reset %0d", round);
+      vf1 = host_of(1);
+      vf1.enable();
+      vf1.create_cq(1, 64, 1, 1);
+      vf1.create_sq(1, 64, 1);
+      vf1.create_sq(2, 16, 1);
+      backend.hold_queue[hn_tb_model::q_key(1, 2)] = 1;
+      fork
+        load(vf1, 1, 16, 8);
+      join_none
+
+      // Back-end commands that stay open until the reset
+      for (int n = 0; n < 3; n++) begin
+        cmd = vf1.io_cmd(2, (n == 0) ? 8'h00 : 8'h02, 2048, PRP_LIST, 0);
+        vf1.submit(cmd);
+      end
+
+      // Admin commands firmware keeps: Get Features, Identify and an event request
+      fw.hold_admin[(1<<8)|8'h0a] = 1 + round % 2;
+      fw.hold_admin[(1<<8)|8'h06] = 1;
+      for (int n = 0; n < 1 + round % 2; n++) begin
+        cmd = vf1.admin_cmd(8'h0a);
+        cmd.sqe_dw[10] = 32'h01;
+        vf1.submit(cmd);
+      end
+      cmd = vf1.admin_cmd(8'h06);
+      cmd.sqe_dw[10] = 1;
+      vf1.build_data(cmd, 4096, DIR_TO, PRP_TWO, 0);
+      vf1.submit(cmd);
+      cmd = vf1.admin_cmd(8'h0c);
+      cmd.check_status = 0;
+      vf1.submit(cmd);
+      waited = 0;
+      while (!(trk_held_of(1) == 2 + round % 2 && held_request(1) != null) && waited < 50000) begin
+        @(posedge vif.clk);
+        waited++;
+      end
+      if (waited >= 50000) model.fatal("firmware never got the admin commands of VF 1");
+      repeat (200 + $urandom % 1500) @(posedge vif.clk);
+
+      // FLR under load
+      model.step = $sformatf("FLR %0d of VF 1", round);
+      halt_load(1);
+      expected.delete();
+      foreach (fw.held_cmds[i]) if (fw.held_cmds[i].func == 1) expected.push_back(fw.held_cmds[i]);
+      foreach (fw.held_aer[i]) if (fw.held_aer[i].func == 1) expected.push_back(fw.held_aer[i]);
+      from = fw.events.size();
+      vf1.alive = 0;
+      model.fence(1);
+      flr(1, cycles);
+      check_quiet(1, "FLR");
+      waited = 0;
+      do begin
+        @(posedge vif.clk);
+        waited++;
+        trk_reset_events(1, from, infos);
+      end while (infos.size() < expected.size() && waited < 20000);
+      repeat (200) @(posedge vif.clk);
+      trk_reset_events(1, from, infos);
+
+      // One event per held command, with the generation the mailbox gave
+      matched = 0;
+      foreach (expected[i]) begin
+        int hits;
+        hits = 0;
+        foreach (infos[k]) if (infos[k] == {expected[i].gen[3:0], expected[i].tag[9:0]}) hits++;
+        if (hits == 1) matched++;
+        else
+          model.fail($sformatf(
+                     "FLR %0d: %0d EVT_FUNC_RESET events name tag %0d generation %0d of VF 1 opcode %h",
+                     round,
+                     hits,
+                     expected[i].tag,
+                     expected[i].gen,
+                     expected[i].dw[0][7:0]
+                     ));
+      end
+      if (infos.size() != expected.size()) begin
+        model.fail($sformatf(
+                   "FLR %0d: %0d EVT_FUNC_RESET events for %0d commands held by firmware",
+                   round,
+                   infos.size(),
+                   expected.size()
+                   ));
+      end
+      $display("[%0d] FLR %0d of VF 1 took %0d cycles, %0d held commands taken back", model.cycle,
+               round, cycles, matched);
+      backend.hold_queue.delete(hn_tb_model::q_key(1, 2));
+      forget_function(1);
+    end
+
+    // VF 2 ran through every reset
+    halt_load(2);
+    waited = 0;
+    while ((model.open_count() != 0 || !backend.idle()) && waited < 100000) begin
+      @(posedge vif.clk);
+      waited++;
+    end
+    vf2_done = cqes_of(2);
+    $display("[%0d] %s: %0d CQEs of VF 2", model.cycle, cfg.test_name, vf2_done);
+    if (vf2_done < 200) model.fail($sformatf("VF 2 completed only %0d commands", vf2_done));
+    if (fw.acks_waiting.size() != 0)
+      model.fail($sformatf("%0d acknowledgements never written", fw.acks_waiting.size()));
+
+    // Every tag comes back once acknowledged
+    trk_all_tags(vf2, 1, 2);
+  endtask
+
+  // ==========================================================================
+  // Timeout scan under load
+  // ==========================================================================
+
+  // Held back-end commands on VF 1 SQ 3 and VF 2 SQ 2, a Get Features held by firmware
+  // and an event request, with reads and writes flowing on three other functions' SQs
+  task test_trk_timeout();
+    localparam int unsigned Timeout = 6000;
+    localparam longint EventSlack = 400;
+    localparam longint AbortSlack = 64;
+    localparam int unsigned Held = 6;
+    hn_tb_host          pf;
+    hn_tb_host          vf1;
+    hn_tb_host          vf2;
+    hn_tb_cmd           cmd;
+    hn_tb_cmd           held_be   [$];
+    hn_tb_cmd           fw_ref;
+    hn_tb_cmd           aer;
+    hn_tb_fw_cmd        fw_held;
+    hn_tb_fw_cmd        fw_aer;
+    trk_use_t           owners    [$];
+    longint             fw_submit;
+    longint             fw_taken;
+    longint             bound;
+    longint             disp;
+    longint             slowest;
+    int unsigned        first;
+    int unsigned        waited;
+    int unsigned        hits;
+    int unsigned        tag;
+    bit                 late;
+    fork
+      trk_monitor();
+    join_none
+    fw.assign_vf(1, 4, 2);
+    fw.assign_vf(2, 3, 2);
+    pf  = host_of(0);
+    vf1 = host_of(1);
+    vf2 = host_of(2);
+    pf.enable();
+    pf.create_cq(1, 128, 1, 1);
+    pf.create_sq(1, 64, 1);
+    vf1.enable();
+    vf1.create_cq(1, 128, 1, 1);
+    vf1.create_sq(1, 64, 1);
+    vf1.create_sq(2, 64, 1);
+    vf1.create_sq(3, 16, 1);
+    vf2.enable();
+    vf2.create_cq(1, 128, 1, 1);
+    vf2.create_sq(1, 64, 1);
+    vf2.create_sq(2, 16, 1);
+    backend.hold_queue[hn_tb_model::q_key(1, 3)] = 1;
+    backend.hold_queue[hn_tb_model::q_key(2, 2)] = 1;
+
+    model.step = "timeout under load";
+    first = fw.events.size();
+    fw.wr(hn_regs_pkg::FW_TIMEOUT, Timeout);
+    fork
+      load(pf, 1, 4, 2);
+      load(vf1, 1, 4, 4);
+      load(vf1, 2, 4, 1);
+      load(vf2, 1, 4, 2);
+    join_none
+
+    // Requests held by firmware
+    aer = vf2.admin_cmd(8'h0c);
+    aer.check_status = 0;
+    vf2.submit(aer);
+    wait_held_request(2, fw_aer);
+    fw.hold_admin[(1<<8)|8'h0a] = 1;
+    fw_ref = vf1.admin_cmd(8'h0a);
+    fw_ref.sqe_dw[10] = 32'h01;
+    fw_submit = trk_now;
+    vf1.submit(fw_ref);
+    waited = 0;
+    while (trk_held_of(1) == 0 && waited < 20000) begin
+      @(posedge vif.clk);
+      waited++;
+    end
+    if (trk_held_of(1) == 0) model.fatal("firmware never got the Get Features of VF 1");
+    fw_taken = trk_now;
+    foreach (fw.held_cmds[i]) if (fw.held_cmds[i].func == 1) fw_held = fw.held_cmds[i];
+
+    // Back-end commands held beyond the timeout, one every 1,500 cycles
+    for (int n = 0; n < Held; n++) begin
+      if (n % 2) begin
+        cmd = vf2.io_cmd(2, (n % 3) ? 8'h02 : 8'h00, 4096, PRP_TWO, 512);
+        vf2.submit(cmd);
+      end else begin
+        cmd = vf1.io_cmd(3, (n % 3) ? 8'h01 : 8'h00, 2048, PRP_SINGLE, 64);
+        vf1.submit(cmd);
+      end
+      cmd.exp_sc = hn_pkg::SC_ABORT_REQUESTED;
+      held_be.push_back(cmd);
+      repeat (1500) @(posedge vif.clk);
+    end
+    foreach (held_be[i]) begin
+      if (held_be[i].func == 1) vf1.wait_done(held_be[i]);
+      else vf2.wait_done(held_be[i]);
+    end
+
+    // Firmware answers its Get Features once the timeout has named it
+    waited = 0;
+    while (waited < Timeout + 2 * cfg.num_tags + 5000) begin
+      hits = 0;
+      for (int i = first; i < fw.events.size(); i++) begin
+        if (fw.events[i].code == hn_pkg::EVT_CMD_TIMEOUT && fw.events[i].info == fw_held.tag)
+          hits++;
+      end
+      if (hits != 0) break;
+      @(posedge vif.clk);
+      waited++;
+    end
+    for (int k = fw.held_cmds.size() - 1; k >= 0; k--) begin
+      if (fw.held_cmds[k] == fw_held) fw.held_cmds.delete(k);
+    end
+    fw.complete(fw_held, 0, 32'h0);
+    vf1.wait_done(fw_ref);
+
+    // The load runs on past every bound, then stops
+    repeat (Timeout + 2 * cfg.num_tags + 1000) @(posedge vif.clk);
+    halt_load(0);
+    halt_load(1);
+    halt_load(2);
+    waited = 0;
+    while (model.open_count() > 1 && waited < 100000) begin
+      @(posedge vif.clk);
+      waited++;
+    end
+    fw.wr(hn_regs_pkg::FW_TIMEOUT, 0);
+    repeat (200) @(posedge vif.clk);
+
+    // Each held back-end command: one event and one single-tag abort inside the bound
+    model.step = "timeout checks";
+    foreach (held_be[i]) begin
+      tag  = trk_serial_tag[held_be[i].serial];
+      disp = trk_serial_disp[held_be[i].serial];
+      hits = 0;
+      for (int e = first; e < fw.events.size(); e++) begin
+        if (fw.events[e].code != hn_pkg::EVT_CMD_TIMEOUT || fw.events[e].info != tag) continue;
+        if (fw.events[e].cycle < disp || fw.events[e].cycle > held_be[i].cpl_cycle + EventSlack)
+          continue;
+        hits++;
+        if (fw.events[e].func != held_be[i].func)
+          model.fail($sformatf("timeout event of tag %0d names function %0d, the command is of %0d",
+                               tag, fw.events[e].func, held_be[i].func));
+        if (fw.events[e].cycle < disp + Timeout)
+          model.fail($sformatf("tag %0d reported %0d cycles after its dispatch, timeout %0d", tag,
+                               fw.events[e].cycle - disp, Timeout));
+        bound = disp + Timeout + 2 * cfg.num_tags + EventSlack;
+        if (fw.events[e].cycle > bound)
+          model.fail($sformatf("tag %0d reported %0d cycles after its dispatch, bound %0d", tag,
+                               fw.events[e].cycle - disp, Timeout + 2 * cfg.num_tags));
+      end
+      if (hits != 1) model.fail($sformatf("held tag %0d reported by %0d timeout events", tag, hits));
+      hits = 0;
+      foreach (trk_aborts[a]) begin
+        if (trk_aborts[a].whole_func || trk_aborts[a].tag != tag) continue;
+        if (trk_abort_at[a] < disp || trk_abort_at[a] > held_be[i].cpl_cycle) continue;
+        hits++;
+        if (trk_aborts[a].func != held_be[i].func)
+          model.fail($sformatf("abort of tag %0d names function %0d, the command is of %0d", tag,
+                               trk_aborts[a].func, held_be[i].func));
+        if (trk_abort_at[a] < disp + Timeout ||
+            trk_abort_at[a] > disp + Timeout + 2 * cfg.num_tags + AbortSlack) begin
+          model.fail($sformatf("abort of tag %0d %0d cycles after its dispatch, timeout %0d", tag,
+                               trk_abort_at[a] - disp, Timeout));
+        end
+      end
+      if (hits != 1) model.fail($sformatf("held tag %0d got %0d single-tag aborts", tag, hits));
+      hits = 0;
+      for (int e = first; e < fw.events.size(); e++) begin
+        if (fw.events[e].code == hn_pkg::EVT_ABORT_DONE && fw.events[e].func == held_be[i].func &&
+            fw.events[e].info == tag && fw.events[e].cycle >= disp)
+          hits++;
+      end
+      if (hits != 1)
+        model.fail($sformatf("held tag %0d: %0d EVT_ABORT_DONE events, expected one", tag, hits));
+    end
+
+    // The Get Features held by firmware: one event, no abort
+    hits = 0;
+    for (int e = first; e < fw.events.size(); e++) begin
+      if (fw.events[e].code != hn_pkg::EVT_CMD_TIMEOUT || fw.events[e].info != fw_held.tag ||
+          fw.events[e].cycle < fw_submit || fw.events[e].cycle > fw_ref.cpl_cycle + EventSlack)
+        continue;
+      hits++;
+      if (fw.events[e].func != 1 || fw.events[e].cycle < fw_submit + Timeout ||
+          fw.events[e].cycle > fw_taken + Timeout + 2 * cfg.num_tags + EventSlack) begin
+        model.fail($sformatf(
+                   "timeout event of the held Get Features: function %0d, %0d cycles after its submission",
+                   fw.events[e].func,
+                   fw.events[e].cycle - fw_submit
+                   ));
+      end
+    end
+    if (hits != 1)
+      model.fail($sformatf("held Get Features on tag %0d reported %0d times", fw_held.tag, hits));
+    foreach (trk_aborts[a]) begin
+      if (trk_aborts[a].whole_func) model.fail("a whole-function abort was sent");
+      hits = 0;
+      foreach (held_be[i]) if (trk_serial_tag[held_be[i].serial] == trk_aborts[a].tag) hits++;
+      if (hits == 0)
+        model.fail($sformatf("abort of tag %0d, which is not a held back-end command",
+                             trk_aborts[a].tag));
+    end
+
+    // No other command is reported unless it was still open at its timeout
+    for (int e = first; e < fw.events.size(); e++) begin
+      if (fw.events[e].code != hn_pkg::EVT_CMD_TIMEOUT) continue;
+      trk_owners(fw.events[e].info, fw.events[e].cycle, owners);
+      late = 0;
+
+      // The event may be read after its tag has moved on, so the two latest owners count
+      for (int k = owners.size() - 1; k >= 0 && k + 2 >= owners.size(); k--) begin
+        if (owners[k].cmd == null) continue;
+        if (owners[k].cmd.opcode == 8'h0c && owners[k].cmd.sqid == 0) continue;
+        if (!owners[k].cmd.completed ||
+            owners[k].cmd.cpl_cycle >= owners[k].cycle + Timeout - TrkTimeoutWindow -
+            (owners[k].mailbox ? EventSlack : 0))
+          late = 1;
+      end
+      if (!late) begin
+        model.fail($sformatf(
+                   "EVT_CMD_TIMEOUT for tag %0d of function %0d at cycle %0d, whose command completed in time",
+                   fw.events[e].info,
+                   fw.events[e].func,
+                   fw.events[e].cycle
+                   ));
+      end
+    end
+    slowest = 0;
+    foreach (trk_serial_disp[serial]) begin
+      hn_tb_cmd done_cmd;
+      done_cmd = null;
+      foreach (trk_cmd_of[t]) if (trk_cmd_of[t] != null && trk_cmd_of[t].serial == serial) done_cmd = trk_cmd_of[t];
+      if (done_cmd == null || !done_cmd.completed || done_cmd.exp_sc != 0) continue;
+      if (done_cmd.cpl_cycle - trk_serial_disp[serial] > slowest)
+        slowest = done_cmd.cpl_cycle - trk_serial_disp[serial];
+    end
+    $display("[%0d] %s: slowest command of the load took %0d cycles from dispatch to CQE",
+             model.cycle, cfg.test_name, slowest);
+    $display("[%0d] %s: %0d held commands timed out, %0d timeout events in all, %0d aborts",
+             model.cycle, cfg.test_name, held_be.size() + 1,
+             fw.count_events(hn_pkg::EVT_CMD_TIMEOUT), trk_aborts.size());
+
+    // The event request was never timed out, and firmware answers it now
+    answer_held_request(fw_aer);
+    vf2.wait_done(aer);
+  endtask
+
+  // ==========================================================================
+  // Generation check at the edge
+  // ==========================================================================
+
+  // Completion and a marker transfer with the same tag and generation, the go written
+  // gap cycles after the status write ends, then possibly a second completion
+  task trk_cpl_then_go(hn_tb_fw_cmd cmd, int unsigned total, bit [31:0] dw0, int unsigned gap,
+                       bit again, output bit [31:0] status);
+    hn_regs_pkg::fw_addr_t addrs [$];
+    bit             [31:0] values[$];
+    int                    handle;
+    trk_marker_buffer(cmd.tag, handle);
+    fw.seq.get();
+    addrs = '{hn_regs_pkg::FW_XFER_TAG, hn_regs_pkg::FW_XFER_HANDLE, hn_regs_pkg::FW_XFER_OFFSET,
+              hn_regs_pkg::FW_XFER_LEN, hn_regs_pkg::FW_XFER_TOTAL, hn_regs_pkg::FW_CPL_TAG,
+              hn_regs_pkg::FW_CPL_DW0, hn_regs_pkg::FW_CPL_STATUS, hn_regs_pkg::FW_XFER_GO};
+    values = '{(cmd.gen << hn_regs_pkg::GEN_LSB) | cmd.tag, handle, 0, 128, total,
+               (cmd.gen << hn_regs_pkg::GEN_LSB) | cmd.tag, dw0, 0, 1};
+    trk_apb_burst(addrs, values, gap);
+    if (again) fw.wr(hn_regs_pkg::FW_CPL_STATUS, 0);
+    trk_xfer_poll(status);
+    fw.seq.put();
+    trk_marker_check($sformatf("transfer %0d cycles after the completion", gap), handle);
+  endtask
+
+  // Identify commands held by firmware on tags that earlier commands used. Each round
+  // moves the data with the live generation, checks the neighbouring generations are
+  // refused, then completes and starts a transfer with the old generation 0 to 7
+  // cycles after the completion's status write ends.
+  task test_trk_gen_edge();
+    localparam int unsigned Rounds = 16;
+    localparam int unsigned MinReused = 8;
+    hn_tb_host          pf;
+    hn_tb_cmd           cmd;
+    hn_tb_fw_cmd        held;
+    bit          [31:0] status;
+    bit          [31:0] dw0;
+    bit                 ok;
+    int unsigned        reused;
+    int unsigned        prior;
+    int unsigned        waited;
+    trk_gen_on = 1;
+    fork
+      trk_monitor();
+    join_none
+    pf = host_of(0);
+    pf.enable();
+    pf.create_cq(1, 256, 1, 1);
+    pf.create_sq(1, 256, 1);
+
+    // Every tag seen once on the mailbox, then used once more by a flush
+    model.step = "admin commands over every tag";
+    trk_admin_burst(pf, cfg.num_tags + 64);
+    model.step = "flushes over every tag";
+    trk_flushes(pf, 1, cfg.num_tags + 64);
+    reused = 0;
+    for (int round = 0; round < Rounds; round++) begin
+      model.step = $sformatf("generation edge, round %0d", round);
+      fw.hold_admin[8'h06] = 1;
+      cmd = pf.admin_cmd(8'h06);
+      cmd.sqe_dw[10] = 1;
+      pf.build_data(cmd, 4096, DIR_TO, PRP_TWO, 0);
+      prior = fw.held_cmds.size();
+      pf.submit(cmd);
+      waited = 0;
+      while (fw.held_cmds.size() == prior && waited < 20000) begin
+        @(posedge vif.clk);
+        waited++;
+      end
+      if (fw.held_cmds.size() == prior) model.fatal("firmware never got the Identify");
+      held = fw.held_cmds[$];
+      void'(fw.held_cmds.pop_back());
+      @(posedge vif.clk);
+
+      // The tag has served earlier commands, so neither neighbour of its generation names it
+      if (trk_uses.exists(held.tag) && trk_uses[held.tag] > 1) begin
+        reused++;
+        trk_stale_xfer(held, held.gen + 15, cmd.total, "previous generation of a reused tag");
+        trk_stale_xfer(held, held.gen + 1, cmd.total, "next generation of a reused tag");
+      end
+
+      // The live generation moves the data
+      fw.transfer(held, cmd, 0, ok);
+      if (!ok)
+        model.fail($sformatf("transfer on live tag %0d generation %0d was not done", held.tag,
+                             held.gen));
+
+      // Completion, then a transfer of the old generation right after its end
+      dw0 = $urandom;
+      trk_cpl_then_go(held, cmd.total, dw0, round % 8, round % 3 == 1, status);
+      if (!trk_refused(status)) begin
+        model.fail($sformatf(
+                   "transfer on tag %0d %0d cycles after its completion ends with status %h, expected refused",
+                   held.tag,
+                   round % 8,
+                   status
+                   ));
+      end
+      pf.wait_done(cmd);
+      if (cmd.cqe_dw0 != dw0)
+        model.fail($sformatf("Identify completed with dword 0 %h, firmware wrote %h", cmd.cqe_dw0,
+                             dw0));
+      pf.release_cmd(cmd);
+      trk_flushes(pf, 1, 48);
+    end
+    $display("[%0d] %s: %0d rounds on reused tags, %0d generations predicted from tag uses",
+             model.cycle, cfg.test_name, reused, trk_gen_checks);
+    if (reused < MinReused)
+      model.fail($sformatf("only %0d of %0d Identify commands landed on a reused tag", reused,
+                           Rounds));
+    if (trk_gen_checks < MinReused)
+      model.fail($sformatf("only %0d mailbox generations could be predicted", trk_gen_checks));
+  endtask
