@@ -447,6 +447,20 @@
     trk_marker_check(what, handle);
   endtask
 
+  bit trk_load_stop;
+  int unsigned trk_identifies;
+
+  // Identify commands whose data firmware moves, so firmware chunks and completions share
+  // the tracker with the back end
+  task trk_identify_load(hn_tb_host h);
+    hn_tb_cmd cmd;
+    while (!trk_load_stop) begin
+      h.identify(1, cmd);
+      trk_identifies++;
+    end
+    trk_load_stop = 0;
+  endtask
+
   // ==========================================================================
   // Same-tag collisions at full rate
   // ==========================================================================
@@ -473,6 +487,9 @@
       if (f != 0) h.create_sq(2, 128, 1);
       hosts.push_back(h);
     end
+    fork
+      trk_identify_load(hosts[0]);
+    join_none
     for (int phase = 0; phase < 2; phase++) begin
       model.step = $sformatf("same-tag collisions, %s chunk order",
                              phase ? "random" : "oldest first");
@@ -495,9 +512,11 @@
       while (running != 0) @(posedge vif.clk);
     end
     cfg.be_in_order = 0;
+    trk_load_stop = 1;
+    while (trk_load_stop) @(posedge vif.clk);
     $display(
-        "[%0d] %s: up to %0d tags open in the back end, %0d commands with a host error, requests of one tag back to back %0d times",
-        model.cycle, cfg.test_name, trk_max_live, trk_err_cmds, trk_xfer_b2b);
+        "[%0d] %s: up to %0d tags open in the back end, %0d commands with a host error, requests of one tag back to back %0d times, %0d Identify commands beside them",
+        model.cycle, cfg.test_name, trk_max_live, trk_err_cmds, trk_xfer_b2b, trk_identifies);
     $display(
         "[%0d] %s: completion with its last request %0d, one cycle after it %0d; done then completion %0d, completion then done %0d, together %0d; error chunk after the completion %0d, before it %0d",
         model.cycle, cfg.test_name, trk_cpl_with_xfer, trk_cpl_after_xfer, trk_done_then_cpl,
@@ -518,8 +537,9 @@
   // ==========================================================================
 
   // Every tag held at once: back-end flushes up to the pool limit, then admin commands
-  // held by firmware for the rest. A tag lost to quarantine or a leak cannot be reached.
-  task trk_all_tags(hn_tb_host h, int unsigned sqa, int unsigned sqb);
+  // held by firmware for the rest. Tags whose reset events are not yet acknowledged stay
+  // out of use and out of the free tags until release_ack, and then fill up as well.
+  task trk_all_tags(hn_tb_host h, int unsigned sqa, int unsigned sqb, int unsigned quar[$]);
     localparam int unsigned Extra = 2;
     hn_tb_cmd    flushes[$];
     hn_tb_cmd    admins [$];
@@ -528,8 +548,8 @@
     bit          seen   [int unsigned];
     int unsigned io;
     int unsigned need;
-    int unsigned waited;
     int unsigned pool_low;
+    int unsigned usable;
     model.step = "every tag in use at once";
     backend.hold_queue[hn_tb_model::q_key(h.func, sqa)] = 1;
     backend.hold_queue[hn_tb_model::q_key(h.func, sqb)] = 1;
@@ -542,23 +562,26 @@
     io = 0;
     foreach (backend.tags[t]) if (backend.tags[t].func == h.func && backend.tags[t].held) io++;
 
-    // Grants stop with 2 x NUM_FUNC to 2 x NUM_FUNC + 7 tags free
+    // Grants stop with 2 x NUM_FUNC to 2 x NUM_FUNC + 7 tags free, quarantine not free
     pool_low = 2 * cfg.num_func;
-    $display("[%0d] %s: %0d flushes held by the back end at the pool limit", model.cycle,
-             cfg.test_name, io);
-    if (io + pool_low + 7 < cfg.num_tags || io + pool_low > cfg.num_tags) begin
+    usable   = cfg.num_tags - quar.size();
+    $display("[%0d] %s: %0d flushes held by the back end at the pool limit, %0d tags quarantined",
+             model.cycle, cfg.test_name, io, quar.size());
+    if (io + pool_low + 7 < usable || io + pool_low > usable) begin
       model.fail($sformatf(
-                 "I/O grants stopped at %0d tags held, expected %0d to %0d",
+                 "I/O grants stopped at %0d tags held with %0d quarantined, expected %0d to %0d",
                  io,
-                 cfg.num_tags - pool_low - 7,
-                 cfg.num_tags - pool_low
+                 quar.size(),
+                 usable - pool_low - 7,
+                 usable - pool_low
                  ));
     end
 
-    // Admin commands take the tags the pool keeps back
-    need = cfg.num_tags - io;
-    fw.hold_admin[(h.func<<8)|8'h0a] = need;
-    for (int unsigned n = 0; n < need + Extra; n++) begin
+    // Admin commands take the tags the pool keeps back. Those for the quarantined tags
+    // wait, and the extra ones wait to the end.
+    need = usable - io;
+    fw.hold_admin[(h.func<<8)|8'h0a] = need + quar.size();
+    for (int unsigned n = 0; n < need + quar.size() + Extra; n++) begin
       cmd = h.admin_cmd(8'h0a);
       cmd.sqe_dw[10] = 32'h01;
       admins.push_back(cmd);
@@ -568,37 +591,49 @@
         foreach (admins[i]) h.submit(admins[i]);
       end
     join_none
-    waited = 0;
-    while (trk_held_of(h.func) < need && waited < 200000) begin
-      @(posedge vif.clk);
-      waited++;
-    end
-    trk_settle(3000);
-    foreach (fw.held_cmds[i]) if (fw.held_cmds[i].func == h.func) held.push_back(fw.held_cmds[i]);
-    foreach (backend.tags[t]) seen[t] = 1;
-    foreach (held[i]) begin
-      if (seen.exists(held[i].tag))
-        model.fail($sformatf("tag %0d is held by firmware and by the back end", held[i].tag));
-      seen[held[i].tag] = 1;
-    end
-    $display("[%0d] %s: %0d tags in use, %0d by the back end and %0d by firmware", model.cycle,
-             cfg.test_name, seen.size(), backend.tags.size(), held.size());
-    if (seen.size() != cfg.num_tags || held.size() != need) begin
-      model.fail($sformatf(
-                 "%0d distinct tags in use at once (%0d admin commands held of %0d), the build has %0d",
-                 seen.size(),
-                 held.size(),
-                 need,
-                 cfg.num_tags
-                 ));
-    end
-    foreach (seen[t]) begin
-      if (t >= cfg.num_tags) model.fail($sformatf("tag %0d is past the last tag", t));
-    end
-    for (int i = admins.size() - Extra; i < admins.size(); i++) begin
-      if (admins[i].dispatched)
-        model.fail($sformatf("admin command CID %0d reached firmware with no tag left",
-                             admins[i].cid));
+    for (int step = 0; step < 2; step++) begin
+      trk_wait_held(h.func, need, 200000);
+      trk_settle(3000);
+      held.delete();
+      seen.delete();
+      foreach (fw.held_cmds[i]) if (fw.held_cmds[i].func == h.func) held.push_back(fw.held_cmds[i]);
+      foreach (backend.tags[t]) seen[t] = 1;
+      foreach (held[i]) begin
+        if (seen.exists(held[i].tag))
+          model.fail($sformatf("tag %0d is held by firmware and by the back end", held[i].tag));
+        seen[held[i].tag] = 1;
+      end
+      $display("[%0d] %s: %0d tags in use, %0d by the back end and %0d by firmware", model.cycle,
+               cfg.test_name, seen.size(), backend.tags.size(), held.size());
+      if (seen.size() != cfg.num_tags - (step ? 0 : quar.size()) || held.size() != need) begin
+        model.fail($sformatf(
+                   "%0d distinct tags in use at once (%0d admin commands held of %0d), expected %0d",
+                   seen.size(),
+                   held.size(),
+                   need,
+                   cfg.num_tags - (step ? 0 : quar.size())
+                   ));
+      end
+      foreach (seen[t]) begin
+        if (t >= cfg.num_tags) model.fail($sformatf("tag %0d is past the last tag", t));
+      end
+      foreach (quar[i]) begin
+        if (!step && seen.exists(quar[i]))
+          model.fail($sformatf("quarantined tag %0d is in use before its acknowledgement", quar[i]));
+      end
+      for (int i = need; i < admins.size(); i++) begin
+        if (admins[i].dispatched)
+          model.fail($sformatf("admin command CID %0d reached firmware with no tag left",
+                               admins[i].cid));
+      end
+
+      // The acknowledgements give the quarantined tags back
+      if (step == 0) begin
+        if (quar.size() == 0) break;
+        model.step = "acknowledgement of the quarantined tags";
+        foreach (quar[i]) fw.release_ack(quar[i]);
+        need += quar.size();
+      end
     end
 
     // Everything completes
@@ -614,6 +649,15 @@
     foreach (admins[i]) h.wait_done(admins[i]);
   endtask
 
+  task trk_wait_held(int unsigned func, int unsigned count, int unsigned limit);
+    int unsigned waited;
+    waited = 0;
+    while (trk_held_of(func) < count && waited < limit) begin
+      @(posedge vif.clk);
+      waited++;
+    end
+  endtask
+
   // EVT_FUNC_RESET events of one function from an event index on
   function void trk_reset_events(int unsigned func, int unsigned from, ref int unsigned infos[$]);
     infos.delete();
@@ -626,12 +670,16 @@
   // VF 1 is reset again and again with admin commands held by firmware and back-end
   // commands open, while VF 2 runs I/O whose data and completions are checked
   task test_trk_flr();
-    localparam int unsigned Rounds = 5;
+    localparam int unsigned Rounds = 8;
     hn_tb_host          pf;
     hn_tb_host          vf1;
     hn_tb_host          vf2;
     hn_tb_cmd           cmd;
     hn_tb_fw_cmd        expected[$];
+    hn_tb_fw_cmd        racer;
+    int unsigned        quar    [$];
+    int unsigned        race_taken;
+    int unsigned        race_refused;
     int unsigned        infos   [$];
     int unsigned        from;
     int unsigned        cycles;
@@ -705,8 +753,32 @@
       foreach (fw.held_cmds[i]) if (fw.held_cmds[i].func == 1) expected.push_back(fw.held_cmds[i]);
       foreach (fw.held_aer[i]) if (fw.held_aer[i].func == 1) expected.push_back(fw.held_aer[i]);
       from = fw.events.size();
+
+      // On odd rounds but the last, firmware completes one Get Features during the FLR.
+      // Taken before the reclaim its CQE is dropped and no event names it, taken after the
+      // reclaim it is refused.
+      racer = null;
+      if (round % 2 == 1 && round != Rounds - 1) begin
+        foreach (expected[i]) if (racer == null && expected[i].dw[0][7:0] == 8'h0a) racer = expected[i];
+        for (int k = fw.held_cmds.size() - 1; k >= 0; k--) begin
+          if (fw.held_cmds[k] == racer) fw.held_cmds.delete(k);
+        end
+      end
+
+      // The last reset's events stay unacknowledged until every other tag is in use
+      if (round == Rounds - 1) foreach (expected[i]) fw.ack_hold[expected[i].tag] = 1;
       vf1.alive = 0;
       model.fence(1);
+      fork
+        begin
+          automatic hn_tb_fw_cmd race_cmd = racer;
+          automatic int unsigned delay = (round % 4 == 1) ? $urandom % 24 : $urandom % 1200;
+          if (race_cmd != null) begin
+            repeat (delay) @(posedge vif.clk);
+            fw.complete(race_cmd, 0, 0);
+          end
+        end
+      join_none
       flr(1, cycles);
       check_quiet(1, "FLR");
       waited = 0;
@@ -714,7 +786,7 @@
         @(posedge vif.clk);
         waited++;
         trk_reset_events(1, from, infos);
-      end while (infos.size() < expected.size() && waited < 20000);
+      end while (infos.size() < expected.size() - (racer != null) && waited < 20000);
       repeat (200) @(posedge vif.clk);
       trk_reset_events(1, from, infos);
 
@@ -724,6 +796,11 @@
         int hits;
         hits = 0;
         foreach (infos[k]) if (infos[k] == {expected[i].gen[3:0], expected[i].tag[9:0]}) hits++;
+        if (expected[i] == racer && hits == 0) begin
+          race_taken++;
+          continue;
+        end
+        if (expected[i] == racer) race_refused++;
         if (hits == 1) matched++;
         else
           model.fail($sformatf(
@@ -735,12 +812,12 @@
                      expected[i].dw[0][7:0]
                      ));
       end
-      if (infos.size() != expected.size()) begin
+      if (infos.size() != matched) begin
         model.fail($sformatf(
                    "FLR %0d: %0d EVT_FUNC_RESET events for %0d commands held by firmware",
                    round,
                    infos.size(),
-                   expected.size()
+                   matched
                    ));
       end
       $display("[%0d] FLR %0d of VF 1 took %0d cycles, %0d held commands taken back", model.cycle,
@@ -759,11 +836,16 @@
     vf2_done = cqes_of(2);
     $display("[%0d] %s: %0d CQEs of VF 2", model.cycle, cfg.test_name, vf2_done);
     if (vf2_done < 200) model.fail($sformatf("VF 2 completed only %0d commands", vf2_done));
-    if (fw.acks_waiting.size() != 0)
-      model.fail($sformatf("%0d acknowledgements never written", fw.acks_waiting.size()));
+    $display("[%0d] %s: completions racing a reset taken before the reclaim %0d times, refused %0d times",
+             model.cycle, cfg.test_name, race_taken, race_refused);
+    quar.delete();
+    foreach (fw.acks_waiting[i]) quar.push_back(fw.acks_waiting[i][9:0]);
+    if (quar.size() != expected.size())
+      model.fail($sformatf("%0d acknowledgements held back, the last reset named %0d commands",
+                           quar.size(), expected.size()));
 
     // Every tag comes back once acknowledged
-    trk_all_tags(vf2, 1, 2);
+    trk_all_tags(vf2, 1, 2, quar);
   endtask
 
   // ==========================================================================
