@@ -63,6 +63,9 @@
   int unsigned     trk_gen_checks;
   int unsigned     trk_mbox_seen;
 
+  // Cycle the back end released a held completion, by command
+  longint          trk_released   [int unsigned];
+
   // Marker transfers
   int              trk_mark_handle = -1;
   int unsigned     trk_mark_reads;
@@ -473,6 +476,7 @@
     localparam int unsigned ErrPct = 6;
     hn_tb_host   hosts  [$];
     int unsigned running;
+    trk_gen_on = 1;
     fork
       trk_monitor();
     join_none
@@ -530,6 +534,11 @@
       model.fail("chunk done and completion of one tag never met in both orders");
     if (trk_err_cpl_first == 0 || trk_err_done_first == 0)
       model.fail("error chunks did not come both before and after their completion");
+
+    // No tag was lost on the way
+    trk_final_tags(4);
+    $display("[%0d] %s: %0d mailbox generations predicted from tag uses", model.cycle,
+             cfg.test_name, trk_gen_checks);
   endtask
 
   // ==========================================================================
@@ -647,6 +656,19 @@
     trk_release_backend();
     foreach (flushes[i]) h.wait_done(flushes[i]);
     foreach (admins[i]) h.wait_done(admins[i]);
+  endtask
+
+  // A VF set up only to hold every tag at the end of a test
+  task trk_final_tags(int unsigned func);
+    hn_tb_host   h;
+    int unsigned none[$];
+    fw.assign_vf(func, 3, 2);
+    h = host_of(func);
+    h.enable(256);
+    h.create_cq(1, 256, 1, 1);
+    h.create_sq(1, 512, 1);
+    h.create_sq(2, 512, 1);
+    trk_all_tags(h, 1, 2, none);
   endtask
 
   task trk_wait_held(int unsigned func, int unsigned count, int unsigned limit);
@@ -859,6 +881,11 @@
     localparam longint EventSlack = 400;
     localparam longint AbortSlack = 64;
     localparam int unsigned Held = 6;
+    localparam int unsigned Edge = 8;
+    longint             scan_phase;
+    hn_tb_cmd           edge_cmds [$];
+    int unsigned        edge_aborted;
+    int unsigned        edge_close;
     hn_tb_host          pf;
     hn_tb_host          vf1;
     hn_tb_host          vf2;
@@ -879,11 +906,12 @@
     int unsigned        hits;
     int unsigned        tag;
     bit                 late;
+    trk_gen_on = 1;
     fork
       trk_monitor();
     join_none
     fw.assign_vf(1, 4, 2);
-    fw.assign_vf(2, 3, 2);
+    fw.assign_vf(2, 4, 2);
     pf  = host_of(0);
     vf1 = host_of(1);
     vf2 = host_of(2);
@@ -899,8 +927,10 @@
     vf2.create_cq(1, 128, 1, 1);
     vf2.create_sq(1, 64, 1);
     vf2.create_sq(2, 16, 1);
+    vf2.create_sq(3, 16, 1);
     backend.hold_queue[hn_tb_model::q_key(1, 3)] = 1;
     backend.hold_queue[hn_tb_model::q_key(2, 2)] = 1;
+    backend.hold_queue[hn_tb_model::q_key(2, 3)] = 1;
 
     model.step = "timeout under load";
     first = fw.events.size();
@@ -948,6 +978,25 @@
       if (held_be[i].func == 1) vf1.wait_done(held_be[i]);
       else vf2.wait_done(held_be[i]);
     end
+
+    // Flushes whose completion the back end sends a few cycles before or after the
+    // moment the timeout of the held commands has been seen to strike
+    scan_phase = -1;
+    foreach (trk_aborts[a]) begin
+      scan_phase = (trk_abort_at[a] - trk_aborts[a].tag) % cfg.num_tags;
+      if (scan_phase < 0) scan_phase += cfg.num_tags;
+    end
+    for (int n = 0; n < Edge; n++) begin
+      cmd = vf2.io_cmd(3, 8'h00, 0, PRP_SINGLE, 0);
+      cmd.check_status = 0;
+      vf2.submit(cmd);
+      edge_cmds.push_back(cmd);
+      fork
+        trk_release_near(cmd, Timeout, scan_phase, 2 * n - int'(Edge));
+      join_none
+      repeat (300) @(posedge vif.clk);
+    end
+    foreach (edge_cmds[i]) vf2.wait_done(edge_cmds[i]);
 
     // Firmware answers its Get Features once the timeout has named it
     waited = 0;
@@ -1018,6 +1067,12 @@
         end
       end
       if (hits != 1) model.fail($sformatf("held tag %0d got %0d single-tag aborts", tag, hits));
+      foreach (trk_aborts[a]) begin
+        if (!trk_aborts[a].whole_func && trk_aborts[a].tag == tag && trk_abort_at[a] >= disp &&
+            trk_abort_at[a] <= held_be[i].cpl_cycle)
+          $display("[%0d] %s: held tag %0d aborted %0d cycles past its timeout", model.cycle,
+                   cfg.test_name, tag, trk_abort_at[a] - disp - Timeout);
+      end
       hits = 0;
       for (int e = first; e < fw.events.size(); e++) begin
         if (fw.events[e].code == hn_pkg::EVT_ABORT_DONE && fw.events[e].func == held_be[i].func &&
@@ -1050,6 +1105,7 @@
       if (trk_aborts[a].whole_func) model.fail("a whole-function abort was sent");
       hits = 0;
       foreach (held_be[i]) if (trk_serial_tag[held_be[i].serial] == trk_aborts[a].tag) hits++;
+      foreach (edge_cmds[i]) if (trk_serial_tag[edge_cmds[i].serial] == trk_aborts[a].tag) hits++;
       if (hits == 0)
         model.fail($sformatf("abort of tag %0d, which is not a held back-end command",
                              trk_aborts[a].tag));
@@ -1084,7 +1140,9 @@
       hn_tb_cmd done_cmd;
       done_cmd = null;
       foreach (trk_cmd_of[t]) if (trk_cmd_of[t] != null && trk_cmd_of[t].serial == serial) done_cmd = trk_cmd_of[t];
-      if (done_cmd == null || !done_cmd.completed || done_cmd.exp_sc != 0) continue;
+      if (done_cmd == null || !done_cmd.completed || done_cmd.exp_sc != 0 ||
+          !done_cmd.check_status)
+        continue;
       if (done_cmd.cpl_cycle - trk_serial_disp[serial] > slowest)
         slowest = done_cmd.cpl_cycle - trk_serial_disp[serial];
     end
@@ -1094,32 +1152,134 @@
              model.cycle, cfg.test_name, held_be.size() + 1,
              fw.count_events(hn_pkg::EVT_CMD_TIMEOUT), trk_aborts.size());
 
+    // Completions at the timeout: at most one event and one abort each, and the command
+    // completes once, aborted or not
+    edge_aborted = 0;
+    edge_close   = 0;
+    foreach (edge_cmds[i]) begin
+      int unsigned events_of;
+      int unsigned aborts_of;
+      int unsigned acks_of;
+      tag  = trk_serial_tag[edge_cmds[i].serial];
+      disp = trk_serial_disp[edge_cmds[i].serial];
+      events_of = 0;
+      aborts_of = 0;
+      acks_of   = 0;
+      for (int e = first; e < fw.events.size(); e++) begin
+        if (fw.events[e].info != tag || fw.events[e].cycle < disp ||
+            fw.events[e].cycle > edge_cmds[i].cpl_cycle + EventSlack)
+          continue;
+        if (fw.events[e].code == hn_pkg::EVT_CMD_TIMEOUT) events_of++;
+        if (fw.events[e].code == hn_pkg::EVT_ABORT_DONE) acks_of++;
+      end
+      foreach (trk_aborts[a]) begin
+        if (!trk_aborts[a].whole_func && trk_aborts[a].tag == tag && trk_abort_at[a] >= disp &&
+            trk_abort_at[a] <= edge_cmds[i].cpl_cycle)
+          aborts_of++;
+      end
+      if (aborts_of != 0) edge_aborted++;
+      foreach (trk_aborts[a]) begin
+        if (!trk_aborts[a].whole_func && trk_aborts[a].tag == tag && trk_abort_at[a] >= disp &&
+            trk_abort_at[a] <= edge_cmds[i].cpl_cycle && trk_released.exists(edge_cmds[i].serial) &&
+            trk_abort_at[a] >= trk_released[edge_cmds[i].serial] - 3 &&
+            trk_abort_at[a] <= trk_released[edge_cmds[i].serial] + 3)
+          edge_close++;
+      end
+      if (events_of > 1 || aborts_of > 1 || aborts_of > events_of || acks_of != aborts_of ||
+          !(edge_cmds[i].cqe_status[10:0] == 0 ||
+            edge_cmds[i].cqe_status[10:0] == {hn_pkg::SCT_GENERIC, hn_pkg::SC_ABORT_REQUESTED}) ||
+          (aborts_of == 0 && edge_cmds[i].cqe_status[10:0] != 0)) begin
+        model.fail($sformatf(
+                   "completion at the timeout on tag %0d: %0d timeout events, %0d aborts, %0d EVT_ABORT_DONE, status %h",
+                   tag,
+                   events_of,
+                   aborts_of,
+                   acks_of,
+                   edge_cmds[i].cqe_status
+                   ));
+      end
+    end
+    $display("[%0d] %s: %0d of %0d completions at their timeout met an abort, %0d within 3 cycles of it",
+             model.cycle, cfg.test_name, edge_aborted, edge_cmds.size(), edge_close);
+
     // The event request was never timed out, and firmware answers it now
     answer_held_request(fw_aer);
     vf2.wait_done(aer);
+
+    // No tag was lost to a timeout abort
+    trk_final_tags(3);
+    $display("[%0d] %s: %0d mailbox generations predicted from tag uses", model.cycle,
+             cfg.test_name, trk_gen_checks);
+  endtask
+
+  // The back end sends the completion of a held command offset cycles from the moment
+  // its timeout is expected to strike, unless an abort has already completed it. The
+  // moment is the first cycle past the timeout whose distance to the tag matches the
+  // phase seen on earlier timeout aborts, or the timeout itself when none was seen.
+  task trk_release_near(hn_tb_cmd cmd, int unsigned timeout, longint phase, int offset);
+    int unsigned tag;
+    longint      strike;
+    while (!trk_serial_disp.exists(cmd.serial)) @(posedge vif.clk);
+    tag    = trk_serial_tag[cmd.serial];
+    strike = trk_serial_disp[cmd.serial] + timeout;
+    if (phase >= 0) begin
+      while ((strike - tag - phase) % cfg.num_tags != 0) strike++;
+    end
+    while (trk_now < strike + offset) @(posedge vif.clk);
+    trk_released[cmd.serial] = trk_now;
+    if (backend.tags.exists(tag) && backend.tags[tag].held) begin
+      backend.tags[tag].held = 0;
+      backend.queue_cpl(backend.tags[tag]);
+    end
   endtask
 
   // ==========================================================================
   // Generation check at the edge
   // ==========================================================================
 
-  // Completion and a marker transfer with the same tag and generation, the go written
-  // gap cycles after the status write ends, then possibly a second completion
+  // Completion, then a marker transfer and a queue command with the same tag and
+  // generation. The first go is written gap cycles after the status write ends and the
+  // other right behind it, and a second completion may follow.
   task trk_cpl_then_go(hn_tb_fw_cmd cmd, int unsigned total, bit [31:0] dw0, int unsigned gap,
-                       bit again, output bit [31:0] status);
+                       bit qcmd_first, bit again, output bit [31:0] xfer_status,
+                       output bit [31:0] qcmd_status);
     hn_regs_pkg::fw_addr_t addrs [$];
     bit             [31:0] values[$];
     int                    handle;
+    int unsigned           polls;
     trk_marker_buffer(cmd.tag, handle);
     fw.seq.get();
+
+    // Create CQ 1023, which no function can own, so a wrong pass changes nothing
+    fw.wr(hn_regs_pkg::FW_QCMD_TAG, (cmd.gen << hn_regs_pkg::GEN_LSB) | cmd.tag);
+    fw.wr(hn_regs_pkg::FW_QCMD_OP,
+          (32'(hn_pkg::QCMD_CREATE_CQ) << hn_regs_pkg::QCMD_OP_LSB) |
+          (cmd.func << hn_regs_pkg::QCMD_FUNC_LSB) | (32'd1023 << hn_regs_pkg::QCMD_QID_LSB));
+    fw.wr(hn_regs_pkg::FW_QCMD_BASE_LO, 32'h0040_0000);
+    fw.wr(hn_regs_pkg::FW_QCMD_BASE_HI, 0);
+    fw.wr(hn_regs_pkg::FW_QCMD_SIZE, 32'd15 << hn_regs_pkg::QCMD_QSIZE_LSB);
+    fw.wr(hn_regs_pkg::FW_QCMD_ATTR, 32'h1 << hn_regs_pkg::QCMD_PC_BIT);
+
     addrs = '{hn_regs_pkg::FW_XFER_TAG, hn_regs_pkg::FW_XFER_HANDLE, hn_regs_pkg::FW_XFER_OFFSET,
               hn_regs_pkg::FW_XFER_LEN, hn_regs_pkg::FW_XFER_TOTAL, hn_regs_pkg::FW_CPL_TAG,
-              hn_regs_pkg::FW_CPL_DW0, hn_regs_pkg::FW_CPL_STATUS, hn_regs_pkg::FW_XFER_GO};
+              hn_regs_pkg::FW_CPL_DW0, hn_regs_pkg::FW_CPL_STATUS};
     values = '{(cmd.gen << hn_regs_pkg::GEN_LSB) | cmd.tag, handle, 0, 128, total,
-               (cmd.gen << hn_regs_pkg::GEN_LSB) | cmd.tag, dw0, 0, 1};
+               (cmd.gen << hn_regs_pkg::GEN_LSB) | cmd.tag, dw0, 0};
+    addrs.push_back(qcmd_first ? hn_regs_pkg::FW_QCMD_GO : hn_regs_pkg::FW_XFER_GO);
+    values.push_back(1);
     trk_apb_burst(addrs, values, gap);
+    addrs = '{qcmd_first ? hn_regs_pkg::FW_XFER_GO : hn_regs_pkg::FW_QCMD_GO};
+    values = '{1};
+    trk_apb_burst(addrs, values, 0);
     if (again) fw.wr(hn_regs_pkg::FW_CPL_STATUS, 0);
-    trk_xfer_poll(status);
+    trk_xfer_poll(xfer_status);
+    polls = 0;
+    do begin
+      fw.rd(hn_regs_pkg::FW_QCMD_STATUS, qcmd_status);
+      polls++;
+    end while (!(qcmd_status[hn_regs_pkg::QCMD_DONE_BIT] ||
+                 qcmd_status[hn_regs_pkg::QCMD_REFUSED_BIT]) && polls < 4000);
+    fw.wr(hn_regs_pkg::FW_IRQ_STATUS, 32'h1 << hn_regs_pkg::IRQ_QCMD_BIT);
     fw.seq.put();
     trk_marker_check($sformatf("transfer %0d cycles after the completion", gap), handle);
   endtask
@@ -1135,6 +1295,7 @@
     hn_tb_cmd           cmd;
     hn_tb_fw_cmd        held;
     bit          [31:0] status;
+    bit          [31:0] qstatus;
     bit          [31:0] dw0;
     bit                 ok;
     int unsigned        reused;
@@ -1188,13 +1349,22 @@
 
       // Completion, then a transfer of the old generation right after its end
       dw0 = $urandom;
-      trk_cpl_then_go(held, cmd.total, dw0, round % 8, round % 3 == 1, status);
+      trk_cpl_then_go(held, cmd.total, dw0, round % 8, round % 2 == 1, round % 3 == 1, status,
+                      qstatus);
       if (!trk_refused(status)) begin
         model.fail($sformatf(
                    "transfer on tag %0d %0d cycles after its completion ends with status %h, expected refused",
                    held.tag,
                    round % 8,
                    status
+                   ));
+      end
+      if (!qstatus[hn_regs_pkg::QCMD_REFUSED_BIT] || qstatus[hn_regs_pkg::QCMD_DONE_BIT]) begin
+        model.fail($sformatf(
+                   "queue command on tag %0d %0d cycles after its completion ends with status %h, expected refused",
+                   held.tag,
+                   round % 8,
+                   qstatus
                    ));
       end
       pf.wait_done(cmd);
