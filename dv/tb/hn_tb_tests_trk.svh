@@ -689,16 +689,106 @@
     end
   endfunction
 
+  // A VF to be reset, with a load on SQ 1, back-end commands held on SQ 2 and admin
+  // commands held by firmware: one or two Get Features, an Identify and an event request
+  task trk_victim_setup(int unsigned func, int unsigned get_features);
+    hn_tb_host   v;
+    hn_tb_cmd    cmd;
+    int unsigned waited;
+    model.step = $sformatf("VF %0d set up for its reset", func);
+    v = host_of(func);
+    v.enable();
+    v.create_cq(1, 64, 1, 1);
+    v.create_sq(1, 64, 1);
+    v.create_sq(2, 16, 1);
+    backend.hold_queue[hn_tb_model::q_key(func, 2)] = 1;
+    fork
+      load(v, 1, 16, 8);
+    join_none
+    for (int n = 0; n < 3; n++) begin
+      cmd = v.io_cmd(2, (n == 0) ? 8'h00 : 8'h02, 2048, PRP_LIST, 0);
+      v.submit(cmd);
+    end
+    // The event request is held like the others, so that a doorbell event dropped in the
+    // fence does not let firmware answer it before the reclaim
+    fw.hold_admin[(func<<8)|8'h0a] = get_features;
+    fw.hold_admin[(func<<8)|8'h06] = 1;
+    fw.hold_admin[(func<<8)|8'h0c] = 1;
+    for (int n = 0; n < get_features; n++) begin
+      cmd = v.admin_cmd(8'h0a);
+      cmd.sqe_dw[10] = 32'h01;
+      v.submit(cmd);
+    end
+    cmd = v.admin_cmd(8'h06);
+    cmd.sqe_dw[10] = 1;
+    v.build_data(cmd, 4096, DIR_TO, PRP_TWO, 0);
+    v.submit(cmd);
+    cmd = v.admin_cmd(8'h0c);
+    cmd.check_status = 0;
+    v.submit(cmd);
+    waited = 0;
+    while (trk_held_of(func) != get_features + 2 && waited < 50000) begin
+      @(posedge vif.clk);
+      waited++;
+    end
+    if (waited >= 50000)
+      model.fatal($sformatf("firmware never got the admin commands of VF %0d", func));
+  endtask
+
+  // One EVT_FUNC_RESET per held command, with the generation the mailbox gave. A racer
+  // that firmware completed during the reset is named by at most one.
+  function void trk_victim_check(int unsigned func, int unsigned round, int unsigned from,
+                                 hn_tb_fw_cmd expected[$], hn_tb_fw_cmd racer,
+                                 ref int unsigned race_taken, ref int unsigned race_refused);
+    int unsigned infos[$];
+    int unsigned matched;
+    trk_reset_events(func, from, infos);
+    matched = 0;
+    foreach (expected[i]) begin
+      int hits;
+      hits = 0;
+      foreach (infos[k]) if (infos[k] == {expected[i].gen[3:0], expected[i].tag[9:0]}) hits++;
+      if (expected[i] == racer && hits == 0) begin
+        race_taken++;
+        continue;
+      end
+      if (expected[i] == racer) race_refused++;
+      if (hits == 1) matched++;
+      else
+        model.fail($sformatf(
+                   "reset %0d: %0d EVT_FUNC_RESET events name tag %0d generation %0d of VF %0d opcode %h",
+                   round,
+                   hits,
+                   expected[i].tag,
+                   expected[i].gen,
+                   func,
+                   expected[i].dw[0][7:0]
+                   ));
+    end
+    if (infos.size() != matched) begin
+      model.fail($sformatf(
+                 "reset %0d: %0d EVT_FUNC_RESET events of VF %0d for %0d commands held by firmware",
+                 round,
+                 infos.size(),
+                 func,
+                 matched
+                 ));
+    end
+    $display("[%0d] reset %0d of VF %0d: %0d held commands taken back", model.cycle, round, func,
+             matched);
+  endfunction
+
   // VF 1 is reset again and again with admin commands held by firmware and back-end
-  // commands open, while VF 2 runs I/O whose data and completions are checked
+  // commands open, every third time together with VF 3, while VF 2 runs I/O whose data
+  // and completions are checked
   task test_trk_flr();
     localparam int unsigned Rounds = 8;
     hn_tb_host          pf;
-    hn_tb_host          vf1;
     hn_tb_host          vf2;
-    hn_tb_cmd           cmd;
-    hn_tb_fw_cmd        expected[$];
+    hn_tb_fw_cmd        expected[2]    [$];
+    hn_tb_fw_cmd        named   [$];
     hn_tb_fw_cmd        racer;
+    int unsigned        victims [$];
     int unsigned        quar    [$];
     int unsigned        race_taken;
     int unsigned        race_refused;
@@ -706,15 +796,17 @@
     int unsigned        from;
     int unsigned        cycles;
     int unsigned        waited;
-    int unsigned        matched;
+    int unsigned        last_count;
     longint unsigned    vf2_done;
     fork
       trk_monitor();
     join_none
     trk_err_func[1] = 1;
+    trk_err_func[3] = 1;
     fw.evt_ack = 1;
     fw.assign_vf(1, 3, 2);
     fw.assign_vf(2, 3, 2);
+    fw.assign_vf(3, 3, 2);
     pf = host_of(0);
     pf.enable();
     vf2 = host_of(2);
@@ -728,68 +820,47 @@
     join_none
 
     for (int round = 0; round < Rounds; round++) begin
-      model.step = $sformatf("VF 1 set up for reset %0d", round);
-      vf1 = host_of(1);
-      vf1.enable();
-      vf1.create_cq(1, 64, 1, 1);
-      vf1.create_sq(1, 64, 1);
-      vf1.create_sq(2, 16, 1);
-      backend.hold_queue[hn_tb_model::q_key(1, 2)] = 1;
-      fork
-        load(vf1, 1, 16, 8);
-      join_none
-
-      // Back-end commands that stay open until the reset
-      for (int n = 0; n < 3; n++) begin
-        cmd = vf1.io_cmd(2, (n == 0) ? 8'h00 : 8'h02, 2048, PRP_LIST, 0);
-        vf1.submit(cmd);
-      end
-
-      // Admin commands firmware keeps: Get Features, Identify and an event request
-      fw.hold_admin[(1<<8)|8'h0a] = 1 + round % 2;
-      fw.hold_admin[(1<<8)|8'h06] = 1;
-      for (int n = 0; n < 1 + round % 2; n++) begin
-        cmd = vf1.admin_cmd(8'h0a);
-        cmd.sqe_dw[10] = 32'h01;
-        vf1.submit(cmd);
-      end
-      cmd = vf1.admin_cmd(8'h06);
-      cmd.sqe_dw[10] = 1;
-      vf1.build_data(cmd, 4096, DIR_TO, PRP_TWO, 0);
-      vf1.submit(cmd);
-      cmd = vf1.admin_cmd(8'h0c);
-      cmd.check_status = 0;
-      vf1.submit(cmd);
-      waited = 0;
-      while (!(trk_held_of(1) == 2 + round % 2 && held_request(1) != null) && waited < 50000) begin
-        @(posedge vif.clk);
-        waited++;
-      end
-      if (waited >= 50000) model.fatal("firmware never got the admin commands of VF 1");
+      victims.delete();
+      victims.push_back(1);
+      if (round % 3 == 2) victims.push_back(3);
+      foreach (victims[v]) trk_victim_setup(victims[v], 1 + (round + v) % 2);
       repeat (200 + $urandom % 1500) @(posedge vif.clk);
 
       // FLR under load
-      model.step = $sformatf("FLR %0d of VF 1", round);
-      halt_load(1);
-      expected.delete();
-      foreach (fw.held_cmds[i]) if (fw.held_cmds[i].func == 1) expected.push_back(fw.held_cmds[i]);
-      foreach (fw.held_aer[i]) if (fw.held_aer[i].func == 1) expected.push_back(fw.held_aer[i]);
+      model.step = $sformatf("reset %0d", round);
+      foreach (victims[v]) halt_load(victims[v]);
+      expected[0].delete();
+      expected[1].delete();
+      foreach (victims[v]) begin
+        foreach (fw.held_cmds[i]) begin
+          if (fw.held_cmds[i].func == victims[v]) expected[v].push_back(fw.held_cmds[i]);
+        end
+        foreach (fw.held_aer[i]) begin
+          if (fw.held_aer[i].func == victims[v]) expected[v].push_back(fw.held_aer[i]);
+        end
+      end
       from = fw.events.size();
 
-      // On odd rounds but the last, firmware completes one Get Features during the FLR.
-      // Taken before the reclaim its CQE is dropped and no event names it, taken after the
-      // reclaim it is refused.
+      // On odd rounds but the last, firmware completes one Get Features of VF 1 during the
+      // FLR. Taken before the reclaim its CQE is dropped and no event names it, taken
+      // after the reclaim it is refused.
       racer = null;
       if (round % 2 == 1 && round != Rounds - 1) begin
-        foreach (expected[i]) if (racer == null && expected[i].dw[0][7:0] == 8'h0a) racer = expected[i];
+        named = expected[0];
+        foreach (named[i]) if (racer == null && named[i].dw[0][7:0] == 8'h0a) racer = named[i];
         for (int k = fw.held_cmds.size() - 1; k >= 0; k--) begin
           if (fw.held_cmds[k] == racer) fw.held_cmds.delete(k);
         end
       end
 
       // The last reset's events stay unacknowledged until every other tag is in use
-      if (round == Rounds - 1) foreach (expected[i]) fw.ack_hold[expected[i].tag] = 1;
-      vf1.alive = 0;
+      if (round == Rounds - 1) begin
+        foreach (victims[v]) begin
+          named = expected[v];
+          foreach (named[i]) fw.ack_hold[named[i].tag] = 1;
+        end
+      end
+      foreach (victims[v]) host[victims[v]].alive = 0;
       model.fence(1);
       fork
         begin
@@ -801,51 +872,40 @@
           end
         end
       join_none
-      flr(1, cycles);
-      check_quiet(1, "FLR");
+
+      // A second VF's FLR starts within 300 cycles, so both share the reclaim sweep
+      fork
+        flr(1, cycles);
+        begin
+          int unsigned other;
+          if (victims.size() > 1) begin
+            repeat ($urandom % 300) @(posedge vif.clk);
+            model.fence(3);
+            flr(3, other);
+          end
+        end
+      join
+      foreach (victims[v]) check_quiet(victims[v], "FLR");
+      last_count = 0;
+      foreach (victims[v]) last_count += expected[v].size();
       waited = 0;
       do begin
         @(posedge vif.clk);
         waited++;
-        trk_reset_events(1, from, infos);
-      end while (infos.size() < expected.size() - (racer != null) && waited < 20000);
-      repeat (200) @(posedge vif.clk);
-      trk_reset_events(1, from, infos);
-
-      // One event per held command, with the generation the mailbox gave
-      matched = 0;
-      foreach (expected[i]) begin
-        int hits;
-        hits = 0;
-        foreach (infos[k]) if (infos[k] == {expected[i].gen[3:0], expected[i].tag[9:0]}) hits++;
-        if (expected[i] == racer && hits == 0) begin
-          race_taken++;
-          continue;
+        infos.delete();
+        foreach (fw.events[e]) begin
+          if (e >= from && fw.events[e].code == hn_pkg::EVT_FUNC_RESET) infos.push_back(e);
         end
-        if (expected[i] == racer) race_refused++;
-        if (hits == 1) matched++;
-        else
-          model.fail($sformatf(
-                     "FLR %0d: %0d EVT_FUNC_RESET events name tag %0d generation %0d of VF 1 opcode %h",
-                     round,
-                     hits,
-                     expected[i].tag,
-                     expected[i].gen,
-                     expected[i].dw[0][7:0]
-                     ));
+      end while (infos.size() < last_count - (racer != null) && waited < 20000);
+      repeat (200) @(posedge vif.clk);
+      foreach (victims[v]) begin
+        trk_victim_check(victims[v], round, from, expected[v], (v == 0) ? racer : null,
+                         race_taken, race_refused);
+        backend.hold_queue.delete(hn_tb_model::q_key(victims[v], 2));
+        forget_function(victims[v]);
       end
-      if (infos.size() != matched) begin
-        model.fail($sformatf(
-                   "FLR %0d: %0d EVT_FUNC_RESET events for %0d commands held by firmware",
-                   round,
-                   infos.size(),
-                   matched
-                   ));
-      end
-      $display("[%0d] FLR %0d of VF 1 took %0d cycles, %0d held commands taken back", model.cycle,
-               round, cycles, matched);
-      backend.hold_queue.delete(hn_tb_model::q_key(1, 2));
-      forget_function(1);
+      $display("[%0d] reset %0d of %0d VFs took %0d cycles for VF 1", model.cycle, round,
+               victims.size(), cycles);
     end
 
     // VF 2 ran through every reset
@@ -862,9 +922,9 @@
              model.cycle, cfg.test_name, race_taken, race_refused);
     quar.delete();
     foreach (fw.acks_waiting[i]) quar.push_back(fw.acks_waiting[i][9:0]);
-    if (quar.size() != expected.size())
+    if (quar.size() != last_count)
       model.fail($sformatf("%0d acknowledgements held back, the last reset named %0d commands",
-                           quar.size(), expected.size()));
+                           quar.size(), last_count));
 
     // Every tag comes back once acknowledged
     trk_all_tags(vf2, 1, 2, quar);
