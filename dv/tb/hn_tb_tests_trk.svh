@@ -29,6 +29,8 @@
     bit       mailbox;
   } trk_use_t;
 
+  typedef trk_use_t hn_tb_trk_use_q[$];
+
   longint          trk_now;
   bit              trk_on;
   hn_tb_cmd        trk_cmd_of     [int unsigned];
@@ -464,6 +466,42 @@
     trk_load_stop = 0;
   endtask
 
+  // A timeout far above every latency of a test keeps the scan reading rows while
+  // nothing may be reported. Random chunk order over 500 tags takes up to 40,000 cycles.
+  localparam int unsigned TrkQuietCollide = 80000;
+  localparam int unsigned TrkQuietReset = 30000;
+
+  function void trk_no_timeouts(int unsigned timeout);
+    for (int e = 0; e < fw.events.size(); e++) begin
+      if (fw.events[e].code == hn_pkg::EVT_CMD_TIMEOUT)
+        model.fail($sformatf("EVT_CMD_TIMEOUT for tag %0d of function %0d with a timeout of %0d cycles",
+                             fw.events[e].info, fw.events[e].func, timeout));
+    end
+    for (int a = 0; a < trk_aborts.size(); a++) begin
+      if (!trk_aborts[a].whole_func)
+        model.fail($sformatf("single-tag abort of tag %0d with no timeout reached",
+                             trk_aborts[a].tag));
+    end
+  endfunction
+
+  // Longest time from dispatch to CQE among the completed back-end commands
+  hn_tb_cmd trk_slow_cmd;
+
+  function longint trk_slowest();
+    hn_tb_trk_use_q history;
+    trk_slowest = 0;
+    foreach (trk_history[t]) begin
+      history = trk_history[t];
+      foreach (history[i]) begin
+        if (history[i].mailbox || history[i].cmd == null || !history[i].cmd.completed) continue;
+        if (history[i].cmd.cpl_cycle - history[i].cycle > trk_slowest) begin
+          trk_slowest  = history[i].cmd.cpl_cycle - history[i].cycle;
+          trk_slow_cmd = history[i].cmd;
+        end
+      end
+    end
+  endfunction
+
   // ==========================================================================
   // Same-tag collisions at full rate
   // ==========================================================================
@@ -491,6 +529,7 @@
       if (f != 0) h.create_sq(2, 128, 1);
       hosts.push_back(h);
     end
+    fw.wr(hn_regs_pkg::FW_TIMEOUT, TrkQuietCollide);
     fork
       trk_identify_load(hosts[0]);
     join_none
@@ -518,6 +557,9 @@
     cfg.be_in_order = 0;
     trk_load_stop = 1;
     while (trk_load_stop) @(posedge vif.clk);
+    fw.wr(hn_regs_pkg::FW_TIMEOUT, 0);
+    repeat (200) @(posedge vif.clk);
+    trk_no_timeouts(TrkQuietCollide);
     $display(
         "[%0d] %s: up to %0d tags open in the back end, %0d commands with a host error, requests of one tag back to back %0d times, %0d Identify commands beside them",
         model.cycle, cfg.test_name, trk_max_live, trk_err_cmds, trk_xfer_b2b, trk_identifies);
@@ -534,6 +576,10 @@
       model.fail("chunk done and completion of one tag never met in both orders");
     if (trk_err_cpl_first == 0 || trk_err_done_first == 0)
       model.fail("error chunks did not come both before and after their completion");
+
+    $display("[%0d] %s: slowest command %0d cycles from dispatch to CQE (function %0d SQ %0d opcode %h, %0d bytes), timeout %0d",
+             model.cycle, cfg.test_name, trk_slowest(), trk_slow_cmd.func, trk_slow_cmd.sqid,
+             trk_slow_cmd.opcode, trk_slow_cmd.total, TrkQuietCollide);
 
     // No tag was lost on the way
     trk_final_tags(4);
@@ -814,6 +860,7 @@
     vf2.create_cq(1, 256, 1, 1);
     vf2.create_sq(1, 512, 1);
     vf2.create_sq(2, 512, 1);
+    fw.wr(hn_regs_pkg::FW_TIMEOUT, TrkQuietReset);
     fork
       load(vf2, 1, 24, 8);
       load(vf2, 2, 24, 8);
@@ -915,8 +962,12 @@
       @(posedge vif.clk);
       waited++;
     end
+    fw.wr(hn_regs_pkg::FW_TIMEOUT, 0);
+    repeat (200) @(posedge vif.clk);
+    trk_no_timeouts(TrkQuietReset);
     vf2_done = cqes_of(2);
-    $display("[%0d] %s: %0d CQEs of VF 2", model.cycle, cfg.test_name, vf2_done);
+    $display("[%0d] %s: %0d CQEs of VF 2, slowest command %0d cycles from dispatch to CQE",
+             model.cycle, cfg.test_name, vf2_done, trk_slowest());
     if (vf2_done < 200) model.fail($sformatf("VF 2 completed only %0d commands", vf2_done));
     $display("[%0d] %s: completions racing a reset taken before the reclaim %0d times, refused %0d times",
              model.cycle, cfg.test_name, race_taken, race_refused);
