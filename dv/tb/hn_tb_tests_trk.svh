@@ -822,7 +822,10 @@
     end
     $display("[%0d] reset %0d of VF %0d: %0d held commands taken back", model.cycle, round, func,
              matched);
+    trk_reclaims += matched;
   endfunction
+
+  int unsigned trk_reclaims;
 
   // VF 1 is reset again and again with admin commands held by firmware and back-end
   // commands open, every third time together with VF 3, while VF 2 runs I/O whose data
@@ -955,6 +958,14 @@
                victims.size(), cycles);
     end
 
+    // No reset event outside the resets, for instance for a command of a function that a
+    // sweep still running for another function reached
+    infos.delete();
+    foreach (fw.events[e]) if (fw.events[e].code == hn_pkg::EVT_FUNC_RESET) infos.push_back(e);
+    if (infos.size() != trk_reclaims)
+      model.fail($sformatf("%0d EVT_FUNC_RESET events in all for %0d commands taken back",
+                           infos.size(), trk_reclaims));
+
     // VF 2 ran through every reset
     halt_load(2);
     waited = 0;
@@ -992,6 +1003,8 @@
     localparam longint EventSlack = 400;
     localparam longint AbortSlack = 64;
     localparam int unsigned Held = 6;
+    localparam int unsigned Burst = 24;
+    hn_tb_cmd           burst     [$];
     localparam int unsigned Edge = 8;
     longint             scan_phase;
     hn_tb_cmd           edge_cmds [$];
@@ -1021,7 +1034,7 @@
     fork
       trk_monitor();
     join_none
-    fw.assign_vf(1, 4, 2);
+    fw.assign_vf(1, 5, 2);
     fw.assign_vf(2, 4, 2);
     pf  = host_of(0);
     vf1 = host_of(1);
@@ -1034,12 +1047,14 @@
     vf1.create_sq(1, 64, 1);
     vf1.create_sq(2, 64, 1);
     vf1.create_sq(3, 16, 1);
+    vf1.create_sq(4, 64, 1);
     vf2.enable();
     vf2.create_cq(1, 128, 1, 1);
     vf2.create_sq(1, 64, 1);
     vf2.create_sq(2, 16, 1);
     vf2.create_sq(3, 16, 1);
     backend.hold_queue[hn_tb_model::q_key(1, 3)] = 1;
+    backend.hold_queue[hn_tb_model::q_key(1, 4)] = 1;
     backend.hold_queue[hn_tb_model::q_key(2, 2)] = 1;
     backend.hold_queue[hn_tb_model::q_key(2, 3)] = 1;
 
@@ -1085,6 +1100,16 @@
       held_be.push_back(cmd);
       repeat (1500) @(posedge vif.clk);
     end
+
+    // A burst of held flushes whose timeouts strike together, on neighbouring tags
+    burst.delete();
+    for (int n = 0; n < Burst; n++) begin
+      cmd = vf1.io_cmd(4, 8'h00, 0, PRP_SINGLE, 0);
+      cmd.exp_sc = hn_pkg::SC_ABORT_REQUESTED;
+      burst.push_back(cmd);
+      held_be.push_back(cmd);
+    end
+    vf1.submit_burst(burst);
     foreach (held_be[i]) begin
       if (held_be[i].func == 1) vf1.wait_done(held_be[i]);
       else vf2.wait_done(held_be[i]);
@@ -1157,7 +1182,9 @@
         if (fw.events[e].cycle < disp + Timeout)
           model.fail($sformatf("tag %0d reported %0d cycles after its dispatch, timeout %0d", tag,
                                fw.events[e].cycle - disp, Timeout));
+        // Firmware reads the FIFO in order, so an event may also wait for the one before
         bound = disp + Timeout + 2 * cfg.num_tags + EventSlack;
+        if (e > 0 && fw.events[e-1].cycle + 60 > bound) bound = fw.events[e-1].cycle + 60;
         if (fw.events[e].cycle > bound)
           model.fail($sformatf("tag %0d reported %0d cycles after its dispatch, bound %0d", tag,
                                fw.events[e].cycle - disp, Timeout + 2 * cfg.num_tags));
