@@ -29,12 +29,10 @@
     bit       mailbox;
   } trk_use_t;
 
-  typedef trk_use_t hn_tb_trk_use_q[$];
+  typedef trk_use_t trk_use_q[$];
 
   longint          trk_now;
-  bit              trk_on;
   hn_tb_cmd        trk_cmd_of     [int unsigned];
-  longint          trk_disp_cycle [int unsigned];
   longint          trk_xfer_cycle [int unsigned];
   longint          trk_done_cycle [int unsigned];
   longint          trk_cpl_cycle  [int unsigned];
@@ -86,7 +84,6 @@
     trk_use_t        rec;
     int unsigned     hits;
     trk_now = model.cycle;
-    trk_on  = 1;
     forever begin
       @(posedge vif.clk);
       trk_now++;
@@ -98,8 +95,7 @@
         tag = vif.be_cmd.tag;
         key = hn_tb_model::cmd_key(vif.be_cmd.func, vif.be_cmd.qid, vif.be_cmd.sqe[31:16]);
         cmd = model.open_cmds.exists(key) ? model.open_cmds[key] : null;
-        trk_cmd_of[tag]     = cmd;
-        trk_disp_cycle[tag] = trk_now;
+        trk_cmd_of[tag] = cmd;
         trk_xfer_cycle.delete(tag);
         trk_done_cycle.delete(tag);
         trk_cpl_cycle.delete(tag);
@@ -237,7 +233,7 @@
   endfunction
 
   // ==========================================================================
-  // Helpers
+  // Stimulus and waits
   // ==========================================================================
 
   // Random reads, writes and flushes on one SQ, some with a host error on one data page
@@ -488,7 +484,7 @@
   hn_tb_cmd trk_slow_cmd;
 
   function longint trk_slowest();
-    hn_tb_trk_use_q history;
+    trk_use_q history;
     trk_slowest = 0;
     foreach (trk_history[t]) begin
       history = trk_history[t];
