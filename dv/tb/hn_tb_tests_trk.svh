@@ -33,6 +33,7 @@
 
   longint          trk_now;
   hn_tb_cmd        trk_cmd_of     [int unsigned];
+  longint          trk_disp_at    [int unsigned];
   longint          trk_xfer_cycle [int unsigned];
   longint          trk_done_cycle [int unsigned];
   longint          trk_cpl_cycle  [int unsigned];
@@ -55,6 +56,9 @@
   int unsigned     trk_err_cpl_first;
   int unsigned     trk_err_done_first;
   int unsigned     trk_err_cmds;
+  int unsigned     trk_immediates;
+  int unsigned     trk_cpl_after_disp;
+  int unsigned     trk_xfer_after_disp;
 
   // Generation of each tag, predicted from its uses since block reset
   bit              trk_gen_on;
@@ -96,6 +100,7 @@
         key = hn_tb_model::cmd_key(vif.be_cmd.func, vif.be_cmd.qid, vif.be_cmd.sqe[31:16]);
         cmd = model.open_cmds.exists(key) ? model.open_cmds[key] : null;
         trk_cmd_of[tag] = cmd;
+        trk_disp_at[tag] = trk_now;
         trk_xfer_cycle.delete(tag);
         trk_done_cycle.delete(tag);
         trk_cpl_cycle.delete(tag);
@@ -129,9 +134,14 @@
       if (xfer_hs) begin
         if (trk_xfer_cycle.exists(xfer_tag) && trk_xfer_cycle[xfer_tag] == trk_now - 1)
           trk_xfer_b2b++;
+        if (!trk_xfer_cycle.exists(xfer_tag) && trk_disp_at.exists(xfer_tag) &&
+            trk_disp_at[xfer_tag] >= trk_now - 2)
+          trk_xfer_after_disp++;
         trk_xfer_cycle[xfer_tag] = trk_now;
       end
       if (cpl_hs) begin
+        if (trk_disp_at.exists(cpl_tag) && trk_disp_at[cpl_tag] >= trk_now - 2)
+          trk_cpl_after_disp++;
         if (trk_xfer_cycle.exists(cpl_tag)) begin
           if (trk_xfer_cycle[cpl_tag] == trk_now) trk_cpl_with_xfer++;
           else if (trk_xfer_cycle[cpl_tag] == trk_now - 1) trk_cpl_after_xfer++;
@@ -237,6 +247,7 @@
   // ==========================================================================
 
   // Random reads, writes and flushes on one SQ, some with a host error on one data page
+  // and some with PSDT or FUSE set, which the block completes at once
   task trk_stream(hn_tb_host h, int unsigned sqid, int unsigned count, int unsigned depth,
                   int unsigned max_blocks, int unsigned err_pct);
     hn_tb_cmd    open_q[$];
@@ -271,6 +282,10 @@
         cmd.exp_sc = hn_pkg::SC_DATA_XFER_ERROR;
         trk_err_serial[cmd.serial] = 1;
         trk_err_cmds++;
+      end else if (($urandom % 100) < err_pct) begin
+        cmd.sqe_dw[0][15:8] = ($urandom % 2) ? 8'h40 : 8'h01;
+        cmd.exp_sc = hn_pkg::SC_INVALID_FIELD;
+        trk_immediates++;
       end
       h.submit(cmd);
       open_q.push_back(cmd);
@@ -510,7 +525,6 @@
     localparam int unsigned ErrPct = 6;
     hn_tb_host   hosts  [$];
     int unsigned running;
-    trk_gen_on = 1;
     fork
       trk_monitor();
     join_none
@@ -563,6 +577,9 @@
         "[%0d] %s: completion with its last request %0d, one cycle after it %0d; done then completion %0d, completion then done %0d, together %0d; error chunk after the completion %0d, before it %0d",
         model.cycle, cfg.test_name, trk_cpl_with_xfer, trk_cpl_after_xfer, trk_done_then_cpl,
         trk_cpl_then_done, trk_done_with_cpl, trk_err_cpl_first, trk_err_done_first);
+    $display(
+        "[%0d] %s: %0d commands completed at once for PSDT or FUSE; first request within 2 cycles of the dispatch %0d times, completion %0d times",
+        model.cycle, cfg.test_name, trk_immediates, trk_xfer_after_disp, trk_cpl_after_disp);
     if (trk_max_live < cfg.num_tags / 4)
       model.fail($sformatf("at most %0d tags were open in the back end", trk_max_live));
     if (trk_xfer_b2b == 0) model.fail("no two requests of one tag came back to back");
@@ -572,6 +589,7 @@
       model.fail("chunk done and completion of one tag never met in both orders");
     if (trk_err_cpl_first == 0 || trk_err_done_first == 0)
       model.fail("error chunks did not come both before and after their completion");
+    if (trk_immediates == 0) model.fail("no command was completed at once");
 
     $display("[%0d] %s: slowest command %0d cycles from dispatch to CQE (function %0d SQ %0d opcode %h, %0d bytes), timeout %0d",
              model.cycle, cfg.test_name, trk_slowest(), trk_slow_cmd.func, trk_slow_cmd.sqid,
@@ -579,8 +597,6 @@
 
     // No tag was lost on the way
     trk_final_tags(4);
-    $display("[%0d] %s: %0d mailbox generations predicted from tag uses", model.cycle,
-             cfg.test_name, trk_gen_checks);
   endtask
 
   // ==========================================================================
@@ -1000,6 +1016,7 @@
     localparam longint AbortSlack = 64;
     localparam int unsigned Held = 6;
     localparam int unsigned Burst = 24;
+    hn_tb_cmd           host_aborted [$];
     hn_tb_cmd           burst     [$];
     localparam int unsigned Edge = 8;
     longint             scan_phase;
@@ -1082,6 +1099,20 @@
     if (trk_held_of(1) == 0) model.fatal("firmware never got the Get Features of VF 1");
     fw_taken = trk_now;
     foreach (fw.held_cmds[i]) if (fw.held_cmds[i].func == 1) fw_held = fw.held_cmds[i];
+
+    // Held commands that a host Abort ends long before their timeout
+    for (int n = 0; n < 2; n++) begin
+      bit [31:0] abort_dw0;
+      cmd = vf2.io_cmd(2, n ? 8'h02 : 8'h00, 2048, PRP_SINGLE, 0);
+      cmd.exp_sc = hn_pkg::SC_ABORT_REQUESTED;
+      vf2.submit(cmd);
+      wait_dispatched(cmd);
+      repeat (500) @(posedge vif.clk);
+      host_abort(vf2, cmd, abort_dw0);
+      if (abort_dw0[0]) model.fail("a host Abort of a held command reports it not aborted");
+      vf2.wait_done(cmd);
+      host_aborted.push_back(cmd);
+    end
 
     // Back-end commands held beyond the timeout, one every 1,500 cycles
     for (int n = 0; n < Held; n++) begin
@@ -1240,6 +1271,9 @@
       hits = 0;
       foreach (held_be[i]) if (trk_serial_tag[held_be[i].serial] == trk_aborts[a].tag) hits++;
       foreach (edge_cmds[i]) if (trk_serial_tag[edge_cmds[i].serial] == trk_aborts[a].tag) hits++;
+      foreach (host_aborted[i]) begin
+        if (trk_serial_tag[host_aborted[i].serial] == trk_aborts[a].tag) hits++;
+      end
       if (hits == 0)
         model.fail($sformatf("abort of tag %0d, which is not a held back-end command",
                              trk_aborts[a].tag));
@@ -1285,6 +1319,30 @@
     $display("[%0d] %s: %0d held commands timed out, %0d timeout events in all, %0d aborts",
              model.cycle, cfg.test_name, held_be.size() + 1,
              fw.count_events(hn_pkg::EVT_CMD_TIMEOUT), trk_aborts.size());
+
+    // A host Abort: one single-tag abort and its EVT_ABORT_DONE, and no timeout report
+    foreach (host_aborted[i]) begin
+      int unsigned aborts_of;
+      int unsigned acks_of;
+      tag  = trk_serial_tag[host_aborted[i].serial];
+      disp = trk_serial_disp[host_aborted[i].serial];
+      aborts_of = 0;
+      acks_of   = 0;
+      foreach (trk_aborts[a]) begin
+        if (!trk_aborts[a].whole_func && trk_aborts[a].tag == tag && trk_abort_at[a] >= disp &&
+            trk_abort_at[a] <= host_aborted[i].cpl_cycle && trk_aborts[a].func == 2)
+          aborts_of++;
+      end
+      for (int e = first; e < fw.events.size(); e++) begin
+        if (fw.events[e].code == hn_pkg::EVT_ABORT_DONE && fw.events[e].func == 2 &&
+            fw.events[e].info == tag && fw.events[e].cycle >= disp &&
+            fw.events[e].cycle <= host_aborted[i].cpl_cycle + EventSlack)
+          acks_of++;
+      end
+      if (aborts_of != 1 || acks_of != 1)
+        model.fail($sformatf("host Abort of tag %0d: %0d aborts and %0d EVT_ABORT_DONE events",
+                             tag, aborts_of, acks_of));
+    end
 
     // Completions at the timeout: at most one event and one abort each, and the command
     // completes once, aborted or not
