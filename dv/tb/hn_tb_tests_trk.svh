@@ -618,6 +618,11 @@
     int unsigned pool_low;
     int unsigned usable;
     model.step = "every tag in use at once";
+
+    // The parking cap bounds the commands open on one CQ, so it is off to reach the pool limit
+    fw.seq.get();
+    fw.park_cap(h.func, 0);
+    fw.seq.put();
     backend.hold_queue[hn_tb_model::q_key(h.func, sqa)] = 1;
     backend.hold_queue[hn_tb_model::q_key(h.func, sqb)] = 1;
     for (int unsigned n = 0; n < cfg.num_tags - 16; n++) begin
