@@ -340,6 +340,12 @@
     set_tag_limit(5, TagLimit);
     set_tag_limit(3, TagLimit);
 
+    // The reset parking cap follows the tag limit and would hold VF 5's one CQ to 11
+    // commands, so the cap is off to keep every tag of VF 5 in use
+    fw.seq.get();
+    fw.park_cap(5, 0);
+    fw.seq.put();
+
     // Identify held by firmware
     model.step = "Identify of VF 3 held by firmware";
     fw.hold_admin[(3<<8)|8'h06] = 1;
