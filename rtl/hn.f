@@ -7,6 +7,8 @@ ${HN_ROOT}/rtl/hn_ram_tiles.sv
 ${HN_ROOT}/rtl/hn_ram_sp.sv
 ${HN_ROOT}/rtl/hn_ram_1r1w.sv
 ${HN_ROOT}/rtl/hn_fifo.sv
+${HN_ROOT}/rtl/hn_reg_decode_write.sv
+${HN_ROOT}/rtl/hn_reg_decode_msix.sv
 ${HN_ROOT}/rtl/hn_reg_decode_read.sv
 ${HN_ROOT}/rtl/hn_reg_decode.sv
 ${HN_ROOT}/rtl/hn_ctrl_state.sv

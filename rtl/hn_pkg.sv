@@ -162,6 +162,15 @@ package hn_pkg;
 
   typedef logic [63:0] msix_bar_rsp_t;
 
+  // Function register row of the host BAR, writable bits only
+  typedef struct packed {
+    logic [23:0] cc;
+    logic [11:0] acqs;
+    logic [11:0] asqs;
+    hpage_t      asq;
+    hpage_t      acq;
+  } regs_row_t;
+
   // ==========================================================================
   // Controller state
   // ==========================================================================

@@ -6,10 +6,31 @@ Register Decode Microarchitecture
 ============
 
 ``hn_reg_decode`` is the always-on AXI4 slave of the host BARs. It splits into
-a write path, a read engine (``hn_reg_decode_read``), the function register
-RAM and a single request port toward the MSI-X unit. Every beat of a burst is
-reduced to the qword that holds its address, and beat addresses advance as
-INCR for every burst type, so FIXED and WRAP bursts are treated as INCR.
+a write path, a read engine, the function register RAM and a single request
+port toward the MSI-X unit. Every beat of a burst is reduced to the qword that
+holds its address, and beat addresses advance as INCR for every burst type, so
+FIXED and WRAP bursts are treated as INCR.
+
+The unit is built from the modules below. The register row type
+``regs_row_t`` is defined in ``hn_pkg`` because it crosses from the RAM to the
+write path.
+
+.. list-table:: Parts
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Module
+     - Content
+   * - ``hn_reg_decode``
+     - Initialization sweep, function register RAM and its port arbiter,
+       register read data, and the parts below
+   * - ``hn_reg_decode_write``
+     - Write address FIFO, beat FIFO, B FIFO and write engine, with the
+       doorbell and register address classification
+   * - ``hn_reg_decode_read``
+     - Read engine
+   * - ``hn_reg_decode_msix``
+     - MSI-X BAR request port and FLR sweep
 
 The blocks of the unit are listed below.
 
