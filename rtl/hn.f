@@ -16,9 +16,11 @@ ${HN_ROOT}/rtl/hn_resource_mgr_pool.sv
 ${HN_ROOT}/rtl/hn_resource_mgr.sv
 ${HN_ROOT}/rtl/hn_queue_ctx_db.sv
 ${HN_ROOT}/rtl/hn_queue_ctx.sv
+${HN_ROOT}/rtl/hn_fw_regs_pkg.sv
 ${HN_ROOT}/rtl/hn_fw_regs_mbox.sv
 ${HN_ROOT}/rtl/hn_fw_regs_evt.sv
 ${HN_ROOT}/rtl/hn_fw_regs_cmd.sv
+${HN_ROOT}/rtl/hn_fw_regs_cfg.sv
 ${HN_ROOT}/rtl/hn_fw_regs.sv
 ${HN_ROOT}/rtl/hn_power_mgr.sv
 ${HN_ROOT}/rtl/hn_axi_master_mux_fence.sv

@@ -6,6 +6,7 @@
 
 module hn_fw_regs
   import hn_pkg::*;
+  import hn_fw_regs_pkg::*;
 #(
     parameter int unsigned NUM_FUNC    = 64,
     parameter int unsigned NUM_VQ      = 514,
@@ -117,178 +118,13 @@ module hn_fw_regs
 );
 
   // ==========================================================================
-  // Sizes and register identifiers
+  // Sizes
   // ==========================================================================
 
   localparam int unsigned MBOX_DEPTH = hn_regs_pkg::MBOX_DEPTH;
   localparam int unsigned EVT_DEPTH = hn_regs_pkg::EVT_FIFO_DEPTH;
   localparam int unsigned MBOX_CNT_W = $clog2(MBOX_DEPTH) + 1;
   localparam int unsigned EVT_CNT_W = $clog2(EVT_DEPTH) + 1;
-  localparam int unsigned FIDX_W = (NUM_FUNC > 1) ? $clog2(NUM_FUNC) : 1;
-  localparam int unsigned NUM_APPLY = 5;
-
-  typedef enum logic [5:0] {
-    R_NONE,
-    R_ID,
-    R_VERSION,
-    R_NUM_FUNC,
-    R_NUM_VQ,
-    R_NUM_VI,
-    R_NUM_TAGS,
-    R_DEPTHS,
-    R_IRQ_STATUS,
-    R_IRQ_ENABLE,
-    R_MBOX_STATUS,
-    R_MBOX_HEAD,
-    R_MBOX_POP,
-    R_MBOX_SQE,
-    R_CPL_TAG,
-    R_CPL_DW0,
-    R_CPL_STATUS,
-    R_XFER_TAG,
-    R_XFER_HANDLE,
-    R_XFER_OFFSET,
-    R_XFER_LEN,
-    R_XFER_TOTAL,
-    R_XFER_GO,
-    R_XFER_STATUS,
-    R_ABORT,
-    R_RSC_CMD,
-    R_RSC_GO,
-    R_RSC_STATUS,
-    R_RSC_DATA,
-    R_QCMD_TAG,
-    R_QCMD_OP,
-    R_QCMD_BASE_LO,
-    R_QCMD_BASE_HI,
-    R_QCMD_SIZE,
-    R_QCMD_ATTR,
-    R_QCMD_GO,
-    R_QCMD_STATUS,
-    R_FUNC_SEL,
-    R_ARB_CFG,
-    R_ARB_PRIO,
-    R_TAG_LIMIT,
-    R_COAL_CFG,
-    R_PS_SET,
-    R_CFG_APPLY,
-    R_FUNC_STATE,
-    R_COAL_VEC,
-    R_PARK_CAP,
-    R_TIMEOUT,
-    R_PWR_IDLE,
-    R_PWR_APST,
-    R_SHN_ACK,
-    R_ONLINE_LO,
-    R_ONLINE_HI,
-    R_RDY_LO,
-    R_RDY_HI,
-    R_EVT_STATUS,
-    R_EVT_HEAD,
-    R_EVT_POP,
-    R_EVT_ACK
-  } reg_e;
-
-  typedef enum logic [1:0] {
-    ACC_RO = 2'd0,
-    ACC_WO = 2'd1,
-    ACC_RW = 2'd2
-  } access_e;
-
-
-  // ==========================================================================
-  // Address decode
-  // ==========================================================================
-
-  function automatic reg_e decode(input logic [APB_ADDR_W-1:0] addr);
-    reg_e r;
-    r = R_NONE;
-    if (addr[1:0] == 2'b00) begin
-      unique case (addr)
-        hn_regs_pkg::FW_ID:           r = R_ID;
-        hn_regs_pkg::FW_VERSION:      r = R_VERSION;
-        hn_regs_pkg::FW_NUM_FUNC:     r = R_NUM_FUNC;
-        hn_regs_pkg::FW_NUM_VQ:       r = R_NUM_VQ;
-        hn_regs_pkg::FW_NUM_VI:       r = R_NUM_VI;
-        hn_regs_pkg::FW_NUM_TAGS:     r = R_NUM_TAGS;
-        hn_regs_pkg::FW_DEPTHS:       r = R_DEPTHS;
-        hn_regs_pkg::FW_IRQ_STATUS:   r = R_IRQ_STATUS;
-        hn_regs_pkg::FW_IRQ_ENABLE:   r = R_IRQ_ENABLE;
-        hn_regs_pkg::FW_MBOX_STATUS:  r = R_MBOX_STATUS;
-        hn_regs_pkg::FW_MBOX_HEAD:    r = R_MBOX_HEAD;
-        hn_regs_pkg::FW_MBOX_POP:     r = R_MBOX_POP;
-        hn_regs_pkg::FW_CPL_TAG:      r = R_CPL_TAG;
-        hn_regs_pkg::FW_CPL_DW0:      r = R_CPL_DW0;
-        hn_regs_pkg::FW_CPL_STATUS:   r = R_CPL_STATUS;
-        hn_regs_pkg::FW_XFER_TAG:     r = R_XFER_TAG;
-        hn_regs_pkg::FW_XFER_HANDLE:  r = R_XFER_HANDLE;
-        hn_regs_pkg::FW_XFER_OFFSET:  r = R_XFER_OFFSET;
-        hn_regs_pkg::FW_XFER_LEN:     r = R_XFER_LEN;
-        hn_regs_pkg::FW_XFER_TOTAL:   r = R_XFER_TOTAL;
-        hn_regs_pkg::FW_XFER_GO:      r = R_XFER_GO;
-        hn_regs_pkg::FW_XFER_STATUS:  r = R_XFER_STATUS;
-        hn_regs_pkg::FW_ABORT:        r = R_ABORT;
-        hn_regs_pkg::FW_RSC_CMD:      r = R_RSC_CMD;
-        hn_regs_pkg::FW_RSC_GO:       r = R_RSC_GO;
-        hn_regs_pkg::FW_RSC_STATUS:   r = R_RSC_STATUS;
-        hn_regs_pkg::FW_RSC_DATA:     r = R_RSC_DATA;
-        hn_regs_pkg::FW_QCMD_TAG:     r = R_QCMD_TAG;
-        hn_regs_pkg::FW_QCMD_OP:      r = R_QCMD_OP;
-        hn_regs_pkg::FW_QCMD_BASE_LO: r = R_QCMD_BASE_LO;
-        hn_regs_pkg::FW_QCMD_BASE_HI: r = R_QCMD_BASE_HI;
-        hn_regs_pkg::FW_QCMD_SIZE:    r = R_QCMD_SIZE;
-        hn_regs_pkg::FW_QCMD_ATTR:    r = R_QCMD_ATTR;
-        hn_regs_pkg::FW_QCMD_GO:      r = R_QCMD_GO;
-        hn_regs_pkg::FW_QCMD_STATUS:  r = R_QCMD_STATUS;
-        hn_regs_pkg::FW_FUNC_SEL:     r = R_FUNC_SEL;
-        hn_regs_pkg::FW_ARB_CFG:      r = R_ARB_CFG;
-        hn_regs_pkg::FW_ARB_PRIO:     r = R_ARB_PRIO;
-        hn_regs_pkg::FW_TAG_LIMIT:    r = R_TAG_LIMIT;
-        hn_regs_pkg::FW_COAL_CFG:     r = R_COAL_CFG;
-        hn_regs_pkg::FW_PS_SET:       r = R_PS_SET;
-        hn_regs_pkg::FW_CFG_APPLY:    r = R_CFG_APPLY;
-        hn_regs_pkg::FW_FUNC_STATE:   r = R_FUNC_STATE;
-        hn_regs_pkg::FW_COAL_VEC:     r = R_COAL_VEC;
-        hn_regs_pkg::FW_PARK_CAP:     r = R_PARK_CAP;
-        hn_regs_pkg::FW_TIMEOUT:      r = R_TIMEOUT;
-        hn_regs_pkg::FW_PWR_IDLE:     r = R_PWR_IDLE;
-        hn_regs_pkg::FW_PWR_APST:     r = R_PWR_APST;
-        hn_regs_pkg::FW_SHN_ACK:      r = R_SHN_ACK;
-        hn_regs_pkg::FW_ONLINE_LO:    r = R_ONLINE_LO;
-        hn_regs_pkg::FW_ONLINE_HI:    r = R_ONLINE_HI;
-        hn_regs_pkg::FW_RDY_LO:       r = R_RDY_LO;
-        hn_regs_pkg::FW_RDY_HI:       r = R_RDY_HI;
-        hn_regs_pkg::FW_EVT_STATUS:   r = R_EVT_STATUS;
-        hn_regs_pkg::FW_EVT_HEAD:     r = R_EVT_HEAD;
-        hn_regs_pkg::FW_EVT_POP:      r = R_EVT_POP;
-        hn_regs_pkg::FW_EVT_ACK:      r = R_EVT_ACK;
-        default: begin
-          if ((addr >= hn_regs_pkg::FW_MBOX_SQE)
-              && (addr < hn_regs_pkg::FW_MBOX_SQE + APB_ADDR_W'(4 * hn_regs_pkg::MBOX_SQE_DW))) begin
-            r = R_MBOX_SQE;
-          end
-        end
-      endcase
-    end
-    return r;
-  endfunction
-
-  function automatic access_e reg_access(input reg_e r);
-    access_e a;
-    unique case (r)
-      R_IRQ_STATUS, R_IRQ_ENABLE, R_CPL_TAG, R_CPL_DW0, R_XFER_TAG, R_XFER_HANDLE,
-      R_XFER_OFFSET, R_XFER_LEN, R_XFER_TOTAL, R_RSC_CMD, R_QCMD_TAG, R_QCMD_OP,
-      R_QCMD_BASE_LO, R_QCMD_BASE_HI, R_QCMD_SIZE, R_QCMD_ATTR, R_FUNC_SEL, R_ARB_CFG,
-      R_ARB_PRIO, R_TAG_LIMIT, R_COAL_CFG, R_PS_SET, R_TIMEOUT, R_PWR_IDLE,
-      R_PWR_APST, R_PARK_CAP:
-      a = ACC_RW;
-      R_MBOX_POP, R_CPL_STATUS, R_XFER_GO, R_ABORT, R_RSC_GO, R_QCMD_GO, R_CFG_APPLY,
-      R_COAL_VEC, R_SHN_ACK, R_EVT_POP, R_EVT_ACK:
-      a = ACC_WO;
-      default: a = ACC_RO;
-    endcase
-    return a;
-  endfunction
 
   // ==========================================================================
   // Signals
@@ -344,29 +180,11 @@ module hn_fw_regs
   logic      [        APB_ADDR_W-1:0] addr_q;
 
   // Settings
-  func_t                              func_sel_q;
-  logic      [                   7:0] arb_weight_q;
-  logic      [                   2:0] arb_burst_q;
-  logic      [                   7:0] arb_lpw_q;
-  logic      [                   7:0] arb_mpw_q;
-  logic      [                   7:0] arb_hpw_q;
-  logic      [                  10:0] tag_limit_q;
-  park_cnt_t                          park_cap_q;
-  logic      [                   7:0] coal_thr_q;
-  logic      [                   7:0] coal_time_q;
-  logic      [                   4:0] ps_q;
-  logic      [                  31:0] timeout_q;
-  logic      [                  15:0] pwr_idle_q;
-  logic                               apst_en_q;
-  logic      [                  31:0] apst_idle_q;
-  logic      [         NUM_APPLY-1:0] apply_sent_q;
-  logic      [         NUM_APPLY-1:0] apply_want;
-  logic      [         NUM_APPLY-1:0] apply_want_q;
-  logic      [         NUM_APPLY-1:0] apply_ready;
-  logic      [         NUM_APPLY-1:0] apply_valid;
-  logic      [                  63:0] online_all;
-  logic      [                  63:0] rdy_all;
-  logic      [            FIDX_W-1:0] sel_idx;
+  reg_e                               setup_reg;
+  logic                               post_go;
+  logic      [                  31:0] cfg_rdata;
+  logic                               apply_wait;
+  logic                               apply_valid;
 
   // ==========================================================================
   // APB access phases
@@ -386,7 +204,6 @@ module hn_fw_regs
       rdata_q      <= '0;
       mbox_snap_q  <= '0;
       evt_snap_q   <= '0;
-      apply_want_q <= '0;
     end else if (setup) begin
       reg_q <= decode(paddr_i);
       addr_q <= paddr_i;
@@ -399,7 +216,6 @@ module hn_fw_regs
       rdata_q <= rdata_d;
       mbox_snap_q <= mbox_count;
       evt_snap_q <= evt_count;
-      apply_want_q <= apply_want;
     end
   end
 
@@ -433,7 +249,7 @@ module hn_fw_regs
     if (access && pwrite_i && !err) begin
       unique case (reg_q)
         R_CPL_STATUS, R_ABORT, R_COAL_VEC, R_EVT_ACK: post_wait = !post_sent_q;
-        R_CFG_APPLY:                                  post_wait = |(apply_want_q & ~apply_sent_q);
+        R_CFG_APPLY:                                  post_wait = apply_wait;
         default:                                      post_wait = 1'b0;
       endcase
     end
@@ -492,10 +308,6 @@ module hn_fw_regs
   // Read data
   // ==========================================================================
 
-  assign online_all = 64'(func_online_i);
-  assign rdy_all    = 64'(func_rdy_i);
-  assign sel_idx    = FIDX_W'(func_sel_q);
-
   always_comb begin
     rdata_d = '0;
     unique case (decode(
@@ -524,40 +336,10 @@ module hn_fw_regs
       R_RSC_CMD, R_RSC_STATUS, R_RSC_DATA, R_QCMD_TAG, R_QCMD_OP, R_QCMD_BASE_LO,
       R_QCMD_BASE_HI, R_QCMD_SIZE, R_QCMD_ATTR, R_QCMD_STATUS:
       rdata_d = cmd_rdata;
-      R_FUNC_SEL: rdata_d = 32'(func_sel_q);
-      R_ARB_CFG: begin
-        rdata_d[hn_regs_pkg::ARB_WEIGHT_LSB+:8]                       = arb_weight_q;
-        rdata_d[hn_regs_pkg::ARB_BURST_LSB+:hn_regs_pkg::ARB_BURST_W] = arb_burst_q;
-      end
-      R_ARB_PRIO: begin
-        rdata_d[hn_regs_pkg::ARB_LPW_LSB+:8] = arb_lpw_q;
-        rdata_d[hn_regs_pkg::ARB_MPW_LSB+:8] = arb_mpw_q;
-        rdata_d[hn_regs_pkg::ARB_HPW_LSB+:8] = arb_hpw_q;
-      end
-      R_TAG_LIMIT: rdata_d = 32'(tag_limit_q);
-      R_PARK_CAP: rdata_d = 32'(park_cap_q);
-      R_COAL_CFG: begin
-        rdata_d[hn_regs_pkg::COAL_THR_LSB+:8]  = coal_thr_q;
-        rdata_d[hn_regs_pkg::COAL_TIME_LSB+:8] = coal_time_q;
-      end
-      R_PS_SET: rdata_d = 32'(ps_q);
-      R_FUNC_STATE: begin
-        if (32'(func_sel_q) < NUM_FUNC) begin
-          rdata_d[hn_regs_pkg::STATE_ONLINE_BIT]                = func_online_i[sel_idx];
-          rdata_d[hn_regs_pkg::STATE_RDY_BIT]                   = func_rdy_i[sel_idx];
-          rdata_d[hn_regs_pkg::STATE_PS_LSB+:hn_regs_pkg::PS_W] = func_ps_i[sel_idx];
-        end
-      end
-      R_TIMEOUT: rdata_d = timeout_q;
-      R_PWR_IDLE: begin
-        rdata_d[hn_regs_pkg::PWR_IDLE_LSB+:hn_regs_pkg::PWR_IDLE_W] = pwr_idle_q;
-        rdata_d[hn_regs_pkg::PWR_APST_EN_BIT]                       = apst_en_q;
-      end
-      R_PWR_APST: rdata_d = apst_idle_q;
-      R_ONLINE_LO: rdata_d = online_all[31:0];
-      R_ONLINE_HI: rdata_d = online_all[63:32];
-      R_RDY_LO: rdata_d = rdy_all[31:0];
-      R_RDY_HI: rdata_d = rdy_all[63:32];
+      R_FUNC_SEL, R_ARB_CFG, R_ARB_PRIO, R_TAG_LIMIT, R_PARK_CAP, R_COAL_CFG, R_PS_SET,
+      R_FUNC_STATE, R_TIMEOUT, R_PWR_IDLE, R_PWR_APST, R_ONLINE_LO, R_ONLINE_HI, R_RDY_LO,
+      R_RDY_HI:
+      rdata_d = cfg_rdata;
       R_EVT_STATUS: rdata_d = 32'(evt_count);
       default: rdata_d = '0;
     endcase
@@ -734,110 +516,46 @@ module hn_fw_regs
   // Settings
   // ==========================================================================
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      func_sel_q   <= '0;
-      arb_weight_q <= hn_regs_pkg::ARB_WEIGHT_RESET;
-      arb_burst_q  <= hn_regs_pkg::ARB_BURST_RESET;
-      arb_lpw_q    <= hn_regs_pkg::ARB_PRIO_RESET;
-      arb_mpw_q    <= hn_regs_pkg::ARB_PRIO_RESET;
-      arb_hpw_q    <= hn_regs_pkg::ARB_PRIO_RESET;
-      tag_limit_q  <= 11'(NUM_TAGS);
-      park_cap_q   <= park_cnt_t'(NUM_TAGS / 4);
-      coal_thr_q   <= hn_regs_pkg::COAL_THR_RESET;
-      coal_time_q  <= hn_regs_pkg::COAL_TIME_RESET;
-      ps_q         <= '0;
-      timeout_q    <= hn_regs_pkg::TIMEOUT_RESET;
-      pwr_idle_q   <= hn_regs_pkg::PWR_IDLE_RESET;
-      apst_en_q    <= 1'b0;
-      apst_idle_q  <= hn_regs_pkg::PWR_APST_RESET;
-    end else if (wr) begin
-      unique case (reg_q)
-        R_FUNC_SEL:  func_sel_q <= pwdata_i[FUNC_W-1:0];
-        R_ARB_CFG: begin
-          arb_weight_q <= pwdata_i[hn_regs_pkg::ARB_WEIGHT_LSB+:8];
-          arb_burst_q  <= pwdata_i[hn_regs_pkg::ARB_BURST_LSB+:hn_regs_pkg::ARB_BURST_W];
-        end
-        R_ARB_PRIO: begin
-          arb_lpw_q <= pwdata_i[hn_regs_pkg::ARB_LPW_LSB+:8];
-          arb_mpw_q <= pwdata_i[hn_regs_pkg::ARB_MPW_LSB+:8];
-          arb_hpw_q <= pwdata_i[hn_regs_pkg::ARB_HPW_LSB+:8];
-        end
-        R_TAG_LIMIT: tag_limit_q <= pwdata_i[hn_regs_pkg::TAG_LIMIT_W-1:0];
-        R_PARK_CAP:  park_cap_q <= pwdata_i[hn_regs_pkg::PARK_CAP_W-1:0];
-        R_COAL_CFG: begin
-          coal_thr_q  <= pwdata_i[hn_regs_pkg::COAL_THR_LSB+:8];
-          coal_time_q <= pwdata_i[hn_regs_pkg::COAL_TIME_LSB+:8];
-        end
-        R_PS_SET:    ps_q <= pwdata_i[hn_regs_pkg::PS_W-1:0];
-        R_TIMEOUT:   timeout_q <= pwdata_i;
-        R_PWR_IDLE: begin
-          pwr_idle_q <= pwdata_i[hn_regs_pkg::PWR_IDLE_LSB+:hn_regs_pkg::PWR_IDLE_W];
-          apst_en_q  <= pwdata_i[hn_regs_pkg::PWR_APST_EN_BIT];
-        end
-        R_PWR_APST:  apst_idle_q <= pwdata_i;
-        default: ;
-      endcase
-    end
-  end
+  assign setup_reg = decode(paddr_i);
+  assign post_go = access && pwrite_i && !err;
 
-  // Apply groups, each its own handshake within one posting write. The
-  // groups are taken from PWDATA in the setup phase, so PREADY does not
-  // follow PWDATA.
-  assign apply_want[hn_regs_pkg::APPLY_ARB_BIT] = pwdata_i[hn_regs_pkg::APPLY_ARB_BIT];
-  assign apply_want[hn_regs_pkg::APPLY_TAG_BIT] = pwdata_i[hn_regs_pkg::APPLY_TAG_BIT];
-  assign apply_want[hn_regs_pkg::APPLY_COAL_BIT] = pwdata_i[hn_regs_pkg::APPLY_COAL_BIT];
-  assign apply_want[hn_regs_pkg::APPLY_PS_BIT] = pwdata_i[hn_regs_pkg::APPLY_PS_BIT];
-  assign apply_want[hn_regs_pkg::APPLY_PARK_BIT] = pwdata_i[hn_regs_pkg::APPLY_PARK_BIT];
-
-  assign apply_ready[hn_regs_pkg::APPLY_ARB_BIT] = arb_cfg_ready_i;
-  assign apply_ready[hn_regs_pkg::APPLY_TAG_BIT] = tag_cfg_ready_i;
-  assign apply_ready[hn_regs_pkg::APPLY_COAL_BIT] = coal_cfg_ready_i;
-  assign apply_ready[hn_regs_pkg::APPLY_PS_BIT] = ps_cfg_ready_i;
-  assign apply_ready[hn_regs_pkg::APPLY_PARK_BIT] = park_cap_cfg_ready_i;
-
-  assign apply_valid = {NUM_APPLY{access && pwrite_i && !err && (reg_q == R_CFG_APPLY)}}
-                       & apply_want_q & ~apply_sent_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      apply_sent_q <= '0;
-    end else if (done_acc) begin
-      apply_sent_q <= '0;
-    end else begin
-      apply_sent_q <= apply_sent_q | (apply_valid & apply_ready);
-    end
-  end
-
-  assign arb_cfg_valid_o       = apply_valid[hn_regs_pkg::APPLY_ARB_BIT];
-  assign arb_cfg_o.func        = func_sel_q;
-  assign arb_cfg_o.weight      = arb_weight_q;
-  assign arb_cfg_o.burst       = arb_burst_q;
-  assign arb_cfg_o.lpw         = arb_lpw_q;
-  assign arb_cfg_o.mpw         = arb_mpw_q;
-  assign arb_cfg_o.hpw         = arb_hpw_q;
-
-  assign tag_cfg_valid_o       = apply_valid[hn_regs_pkg::APPLY_TAG_BIT];
-  assign tag_cfg_o.func        = func_sel_q;
-  assign tag_cfg_o.limit       = tag_limit_q;
-
-  assign coal_cfg_valid_o      = apply_valid[hn_regs_pkg::APPLY_COAL_BIT];
-  assign coal_cfg_o.func       = func_sel_q;
-  assign coal_cfg_o.thr        = coal_thr_q;
-  assign coal_cfg_o.time_100us = coal_time_q;
-
-  assign ps_cfg_valid_o        = apply_valid[hn_regs_pkg::APPLY_PS_BIT];
-  assign ps_cfg_o.func         = func_sel_q;
-  assign ps_cfg_o.ps           = ps_q;
-
-  assign park_cap_cfg_valid_o  = apply_valid[hn_regs_pkg::APPLY_PARK_BIT];
-  assign park_cap_cfg_o.func   = func_sel_q;
-  assign park_cap_cfg_o.cap    = park_cap_q;
-
-  assign timeout_o             = timeout_q;
-  assign pwr_cfg_o.idle_cycles = pwr_idle_q;
-  assign pwr_cfg_o.apst_idle   = apst_idle_q;
-  assign pwr_cfg_o.apst_en     = apst_en_q;
+  hn_fw_regs_cfg #(
+      .NUM_FUNC(NUM_FUNC),
+      .NUM_TAGS(NUM_TAGS)
+  ) u_cfg (
+      .clk_i               (clk_i),
+      .rst_ni              (rst_ni),
+      .setup_i             (setup),
+      .rreg_i              (setup_reg),
+      .rdata_o             (cfg_rdata),
+      .wreg_i              (reg_q),
+      .wdata_i             (pwdata_i),
+      .wr_i                (wr),
+      .post_i              (post_go),
+      .done_i              (done_acc),
+      .apply_wait_o        (apply_wait),
+      .apply_valid_o       (apply_valid),
+      .arb_cfg_o           (arb_cfg_o),
+      .arb_cfg_valid_o     (arb_cfg_valid_o),
+      .arb_cfg_ready_i     (arb_cfg_ready_i),
+      .tag_cfg_o           (tag_cfg_o),
+      .tag_cfg_valid_o     (tag_cfg_valid_o),
+      .tag_cfg_ready_i     (tag_cfg_ready_i),
+      .timeout_o           (timeout_o),
+      .coal_cfg_o          (coal_cfg_o),
+      .coal_cfg_valid_o    (coal_cfg_valid_o),
+      .coal_cfg_ready_i    (coal_cfg_ready_i),
+      .park_cap_cfg_o      (park_cap_cfg_o),
+      .park_cap_cfg_valid_o(park_cap_cfg_valid_o),
+      .park_cap_cfg_ready_i(park_cap_cfg_ready_i),
+      .pwr_cfg_o           (pwr_cfg_o),
+      .ps_cfg_o            (ps_cfg_o),
+      .ps_cfg_valid_o      (ps_cfg_valid_o),
+      .ps_cfg_ready_i      (ps_cfg_ready_i),
+      .func_online_i       (func_online_i),
+      .func_rdy_i          (func_rdy_i),
+      .func_ps_i           (func_ps_i)
+  );
 
   // ==========================================================================
   // Assertions
@@ -848,12 +566,7 @@ module hn_fw_regs
   `HN_ASSERT_HANDSHAKE(a_cpl_hs, fw_cpl_valid_o, fw_cpl_ready_i, fw_cpl_o)
   `HN_ASSERT_HANDSHAKE(a_abort_hs, fw_abort_valid_o, fw_abort_ready_i, fw_abort_o)
   `HN_ASSERT_HANDSHAKE(a_evt_ack_hs, evt_ack_valid_o, evt_ack_ready_i, evt_ack_o)
-  `HN_ASSERT_HANDSHAKE(a_arb_cfg_hs, arb_cfg_valid_o, arb_cfg_ready_i, arb_cfg_o)
-  `HN_ASSERT_HANDSHAKE(a_tag_cfg_hs, tag_cfg_valid_o, tag_cfg_ready_i, tag_cfg_o)
-  `HN_ASSERT_HANDSHAKE(a_coal_cfg_hs, coal_cfg_valid_o, coal_cfg_ready_i, coal_cfg_o)
   `HN_ASSERT_HANDSHAKE(a_coal_vec_hs, coal_vec_cfg_valid_o, coal_vec_cfg_ready_i, coal_vec_cfg_o)
-  `HN_ASSERT_HANDSHAKE(a_park_cap_hs, park_cap_cfg_valid_o, park_cap_cfg_ready_i, park_cap_cfg_o)
-  `HN_ASSERT_HANDSHAKE(a_ps_cfg_hs, ps_cfg_valid_o, ps_cfg_ready_i, ps_cfg_o)
 
   // The APB master holds an access until PREADY
   `HN_ASSUME(m_apb_hold, psel_i && penable_i && !pready_o |=> psel_i && penable_i && $stable
@@ -861,7 +574,7 @@ module hn_fw_regs
   `HN_ASSUME(m_apb_setup, psel_i && penable_i |-> $past(psel_i))
 
   `HN_ASSERT(a_one_post, $onehot0({fw_cpl_valid_o, fw_abort_valid_o, coal_vec_cfg_valid_o,
-                                   evt_ack_valid_o, |apply_valid}))
+                                   evt_ack_valid_o, apply_valid}))
   `HN_ASSERT_KNOWN(a_pready_known, pready_o)
   `HN_ASSERT_KNOWN(a_irq_known, fw_irq_o)
   `HN_COVER(c_post_wait, access && post_wait)

@@ -18,7 +18,13 @@ are listed below.
    * - Module
      - Content
    * - ``hn_fw_regs``
-     - APB access, decode, read data, interrupt, posting writes, settings
+     - APB access, errors, read data, interrupt, completion, abort, vector
+       and acknowledgement posts
+   * - ``hn_fw_regs_pkg``
+     - Register identifiers, address decode and access kinds
+   * - ``hn_fw_regs_cfg``
+     - Settings registers, their read-back with the function state, and the
+       apply channels
    * - ``hn_fw_regs_cmd``
      - Transfer, resource command and queue command registers and sequencers
    * - ``hn_fw_regs_mbox``
