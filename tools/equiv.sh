@@ -67,6 +67,7 @@ grep -vE '^(wire|memory|module|file|box) ' "$eq/findings.txt" | sed 's/^/equiv: 
   echo "clock: ['clk_i']"
   echo "hints: ['$out/synth/stages']"
   echo "budget_wall_s: 1200"
+  echo "threads: ${HN_EQUIV_THREADS:-2}"
 } > "$eq/job.yaml"
 
 status=0
