@@ -17,6 +17,7 @@ ${HN_ROOT}/rtl/hn_resource_mgr.sv
 ${HN_ROOT}/rtl/hn_queue_ctx_db.sv
 ${HN_ROOT}/rtl/hn_queue_ctx.sv
 ${HN_ROOT}/rtl/hn_fw_regs_pkg.sv
+${HN_ROOT}/rtl/hn_fw_regs_dec.sv
 ${HN_ROOT}/rtl/hn_fw_regs_mbox.sv
 ${HN_ROOT}/rtl/hn_fw_regs_evt.sv
 ${HN_ROOT}/rtl/hn_fw_regs_cmd.sv

@@ -135,6 +135,8 @@ module hn_fw_regs
   logic                               setup;
   logic                               access;
   reg_e                               reg_q;
+  reg_e                               setup_reg;
+  access_e                            setup_access;
   logic                               static_err_q;
   logic      [                   3:0] sqe_dw_q;
   logic                               dyn_err;
@@ -180,7 +182,6 @@ module hn_fw_regs
   logic      [        APB_ADDR_W-1:0] addr_q;
 
   // Settings
-  reg_e                               setup_reg;
   logic                               post_go;
   logic      [                  31:0] cfg_rdata;
   logic                               apply_wait;
@@ -195,6 +196,14 @@ module hn_fw_regs
 
   assign setup = psel_i && !penable_i;
 
+  hn_fw_regs_dec u_dec (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .addr_i  (paddr_i),
+      .reg_o   (setup_reg),
+      .access_o(setup_access)
+  );
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       reg_q        <= R_NONE;
@@ -205,13 +214,10 @@ module hn_fw_regs
       mbox_snap_q  <= '0;
       evt_snap_q   <= '0;
     end else if (setup) begin
-      reg_q <= decode(paddr_i);
+      reg_q <= setup_reg;
       addr_q <= paddr_i;
-      static_err_q <= (decode(
-          paddr_i
-      ) == R_NONE) || (pwrite_i && (reg_access(
-          decode(paddr_i)
-      ) == ACC_RO)) || (pwrite_i && (pstrb_i != '1));
+      static_err_q <= (setup_reg == R_NONE) || (pwrite_i && (setup_access == ACC_RO))
+                      || (pwrite_i && (pstrb_i != '1));
       sqe_dw_q <= paddr_i[5:2];
       rdata_q <= rdata_d;
       mbox_snap_q <= mbox_count;
@@ -219,12 +225,8 @@ module hn_fw_regs
     end
   end
 
-  assign mbox_rd = setup && !pwrite_i && ((decode(
-      paddr_i
-  ) == R_MBOX_HEAD) || (decode(
-      paddr_i
-  ) == R_MBOX_SQE));
-  assign evt_rd = setup && !pwrite_i && (decode(paddr_i) == R_EVT_HEAD);
+  assign mbox_rd = setup && !pwrite_i && ((setup_reg == R_MBOX_HEAD) || (setup_reg == R_MBOX_SQE));
+  assign evt_rd  = setup && !pwrite_i && (setup_reg == R_EVT_HEAD);
 
   // Errors that depend on the state at the access
   always_comb begin
@@ -310,9 +312,7 @@ module hn_fw_regs
 
   always_comb begin
     rdata_d = '0;
-    unique case (decode(
-        paddr_i
-    ))
+    unique case (setup_reg)
       R_ID: rdata_d = hn_regs_pkg::FW_ID_VALUE;
       R_VERSION: rdata_d = hn_regs_pkg::FW_VERSION_VALUE;
       R_NUM_FUNC: rdata_d = 32'(NUM_FUNC);
@@ -516,7 +516,6 @@ module hn_fw_regs
   // Settings
   // ==========================================================================
 
-  assign setup_reg = decode(paddr_i);
   assign post_go = access && pwrite_i && !err;
 
   hn_fw_regs_cfg #(

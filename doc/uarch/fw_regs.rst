@@ -21,7 +21,9 @@ are listed below.
      - APB access, errors, read data, interrupt, completion, abort, vector
        and acknowledgement posts
    * - ``hn_fw_regs_pkg``
-     - Register identifiers, address decode and access kinds
+     - Register identifiers and access kinds
+   * - ``hn_fw_regs_dec``
+     - Address decode of the setup phase to a register and its access kind
    * - ``hn_fw_regs_cfg``
      - Settings registers, their read-back with the function state, and the
        apply channels
