@@ -14,7 +14,10 @@ ${HN_ROOT}/rtl/hn_reg_decode.sv
 ${HN_ROOT}/rtl/hn_ctrl_state.sv
 ${HN_ROOT}/rtl/hn_resource_mgr_pool.sv
 ${HN_ROOT}/rtl/hn_resource_mgr.sv
+${HN_ROOT}/rtl/hn_queue_ctx_pkg.sv
 ${HN_ROOT}/rtl/hn_queue_ctx_db.sv
+${HN_ROOT}/rtl/hn_queue_ctx_bank.sv
+${HN_ROOT}/rtl/hn_queue_ctx_eng.sv
 ${HN_ROOT}/rtl/hn_queue_ctx.sv
 ${HN_ROOT}/rtl/hn_fw_regs_pkg.sv
 ${HN_ROOT}/rtl/hn_fw_regs_dec.sv
@@ -40,12 +43,15 @@ ${HN_ROOT}/rtl/hn_cmd_tracker_disp.sv
 ${HN_ROOT}/rtl/hn_cmd_tracker_inbuf.sv
 ${HN_ROOT}/rtl/hn_cmd_tracker_state.sv
 ${HN_ROOT}/rtl/hn_cmd_tracker_event.sv
+${HN_ROOT}/rtl/hn_cmd_tracker_decide.sv
 ${HN_ROOT}/rtl/hn_cmd_tracker_sweep.sv
 ${HN_ROOT}/rtl/hn_cmd_tracker.sv
+${HN_ROOT}/rtl/hn_prp_engine_pkg.sv
 ${HN_ROOT}/rtl/hn_prp_engine_lines.sv
 ${HN_ROOT}/rtl/hn_prp_engine_out.sv
 ${HN_ROOT}/rtl/hn_prp_engine_geom.sv
 ${HN_ROOT}/rtl/hn_prp_engine_park.sv
+${HN_ROOT}/rtl/hn_prp_engine_ctx.sv
 ${HN_ROOT}/rtl/hn_prp_engine.sv
 ${HN_ROOT}/rtl/hn_data_mover_align.sv
 ${HN_ROOT}/rtl/hn_data_mover_wr.sv
