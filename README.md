@@ -49,8 +49,10 @@ and gates the clocks of its units when the drive is idle.
   coalescing and MSI-X per function.
 - NVMe power states with autonomous transitions, and clock enables per unit
   and per context bank.
-- A parking cap per CQ, so that a CQ the host stops reaping holds back only
-  the SQs that complete into it.
+- A parking cap per CQ on the commands granted into it and not yet written,
+  so that a CQ the host stops reaping holds at most its cap of tags and holds
+  back only the SQs that complete into it. The reset cap follows the tag
+  limit.
 - Tags that a function reset takes back from firmware stay in quarantine
   until firmware acknowledges the reset event, so a late firmware request
   can never reach a reused tag.
@@ -92,10 +94,10 @@ on the large build. Tests run under `make test`.
 | Write bandwidth, same set-up with 4 KiB writes | none | 28.2 bytes per cycle | `make test`, top_perf_write |
 | Wake latency, active | 24 cycles | 17 cycles | `make test`, top_wake |
 | Wake latency, deepest state | 40 cycles | 17 cycles | `make test`, top_wake_deep |
-| Idle gating after 2,000 cycles | 95% of flop bits | 100% of 79,356 bits | `make test`, top_idle_gating |
-| Fairness, weights 1 to 8 | within 10% | worst 4.4% | `make test`, top_fairness |
-| Parking cap, one SQ beside 15 SQs of a stuck CQ | at least half its rate alone | 50.35 against 50.55 commands per 1,000 cycles | `make test`, top_park_cap_rate |
-| Clock, ASAP7 slow corner | 384 MHz (2,600 ps) | met with 61 ps to spare by the estimate, 683,964 cells | `make synth` |
+| Idle gating after 2,000 cycles | 95% of flop bits | 100% of 90,217 bits | `make test`, top_idle_gating |
+| Fairness, weights 1 to 8 | within 10% | worst 4.45% | `make test`, top_fairness |
+| Parking cap, one SQ beside 15 SQs of a stuck CQ | at least half its rate alone | 50.40 against 50.40 commands per 1,000 cycles | `make test`, top_park_cap_rate |
+| Clock, ASAP7 slow corner | 384 MHz (2,600 ps) | met with 43 ps to spare by the estimate, 744,252 cells | `make synth` |
 | Line and branch coverage, test-plan cover points | 90%, all points | lines 97.3%, branches 96.1%, 41 of 41 points | `make coverage` |
 | Mutants killed | every one, at most two waived | 32 killed, 0 survived, 2 waived, 6 rows whose line is gone | `make mutants-ci` |
 | Layout of the power manager, 16 functions | no DRC or timing violation | routed with no DRC violation, setup slack 259 ps (slow corner), hold slack 19 ps (fast corner) | `make pnr` |
@@ -103,12 +105,13 @@ on the large build. Tests run under `make test`.
 ## Known issues
 
 - The whole design meets the 2,600 ps clock by the estimate of `make synth`
-  with only 61 ps to spare, a few times the spread between runs. Its worst
+  with only 43 ps to spare, a few times the spread between runs. Its worst
   netlist path, a 32-bit ripple subtraction in the tracker's completion
-  join, misses by 973 ps before layout sizes it. Nothing has been laid out
+  join, misses by 1,006 ps before layout sizes it. Nothing has been laid out
   but the power manager. `doc/timing.rst` has the figures per unit.
-- The completion engine keeps its SQ-to-CQ map (514 x 14 bits) and its
-  wait-list heads (514 x 10 bits) in flops.
+- The completion engine keeps its SQ-to-CQ map (514 x 16 bits), its
+  wait-list heads (514 x 10 bits) and the charges and rooms of its CQs
+  (514 x 15 bits) in flops.
 - The tracker's per-tag state moved into RAMs behind its event pipeline
   after the last `make synth` run, so the clock figure above does not cover
   it. The hold of a swept tag that an event in the pipeline names is not
@@ -118,12 +121,16 @@ on the large build. Tests run under `make test`.
   `hn_reg_decode.sv`, `hn_sq_arbiter.sv`, `hn_fw_regs.sv`,
   `hn_cmd_tracker.sv` (mostly port maps of its parts), and the top,
   `hn_nvme_fe.sv`, which is wiring.
-- The parking cap counts parked CQEs only. Commands in flight when a CQ
-  reaches its cap still park beyond it, so with a tag limit below the cap
-  plus those commands, or with several stuck CQs, the other queues of the
-  function still stall. Firmware must keep the rule of section 9.11 of the
-  interface specification. The reset cap of 256 never engages with a tag
-  limit below 258, so the parking cap tests set 16.
+- The parking cap bounds what one stuck CQ holds, not the shared pool. At
+  the reset settings four stuck CQs of one function take the pool to its
+  reserve and stop the I/O of every function, and a stuck admin CQ is
+  bounded only by its function's tag limit. Firmware must keep the rules of
+  section 9.11 of the interface specification. A read of a deleted SQ that
+  stays outstanding while its CQ slot is created four more times lowers the
+  charge of the CQ then in the slot by up to 8. A CQ that reaches its cap
+  while its host reaps it holds its SQs aside until the return scan finds
+  them, and the weighted shares within a function hold only among SQs whose
+  CQs are below their caps, so the arbitration tests turn the cap off.
 - Three test-plan cover points see their collisions where the block resolves
   them (a doorbell held while a queue command runs, a resource go refused
   while one runs), because the two requests can never meet inside the unit
