@@ -7,6 +7,8 @@ ${HN_ROOT}/rtl/hn_ram_tiles.sv
 ${HN_ROOT}/rtl/hn_ram_sp.sv
 ${HN_ROOT}/rtl/hn_ram_1r1w.sv
 ${HN_ROOT}/rtl/hn_fifo.sv
+${HN_ROOT}/rtl/hn_reg_decode_write.sv
+${HN_ROOT}/rtl/hn_reg_decode_msix.sv
 ${HN_ROOT}/rtl/hn_reg_decode_read.sv
 ${HN_ROOT}/rtl/hn_reg_decode.sv
 ${HN_ROOT}/rtl/hn_ctrl_state.sv
@@ -17,9 +19,12 @@ ${HN_ROOT}/rtl/hn_queue_ctx_db.sv
 ${HN_ROOT}/rtl/hn_queue_ctx_bank.sv
 ${HN_ROOT}/rtl/hn_queue_ctx_eng.sv
 ${HN_ROOT}/rtl/hn_queue_ctx.sv
+${HN_ROOT}/rtl/hn_fw_regs_pkg.sv
+${HN_ROOT}/rtl/hn_fw_regs_dec.sv
 ${HN_ROOT}/rtl/hn_fw_regs_mbox.sv
 ${HN_ROOT}/rtl/hn_fw_regs_evt.sv
 ${HN_ROOT}/rtl/hn_fw_regs_cmd.sv
+${HN_ROOT}/rtl/hn_fw_regs_cfg.sv
 ${HN_ROOT}/rtl/hn_fw_regs.sv
 ${HN_ROOT}/rtl/hn_power_mgr.sv
 ${HN_ROOT}/rtl/hn_axi_master_mux_fence.sv
