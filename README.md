@@ -118,7 +118,7 @@ on the large build. Tests run under `make test`.
   exercised by any test: a copy of the design without it passed the tracker
   tests.
 - These files are above the split size of about 600 lines of logic:
-  `hn_reg_decode.sv`, `hn_sq_arbiter.sv`, `hn_fw_regs.sv`,
+  `hn_sq_arbiter.sv`,
   `hn_cmd_tracker.sv` (mostly port maps of its parts), and the top,
   `hn_nvme_fe.sv`, which is wiring.
 - The parking cap bounds what one stuck CQ holds, not the shared pool. At
@@ -148,8 +148,6 @@ on the large build. Tests run under `make test`.
   the MSI-X unit, which no assertion checks.
 - Up to five events wait in the event sources' holding registers, ahead of
   the event FIFO, and `FW_EVT_STATUS` does not count them.
-- The return of held-aside SQs within 2 x `NUM_VQ` cycles after a cap lifts
-  is not checked by any test.
 - Mutant M023 is killed by the RAM wrapper's address assertion, not by the
   scoreboard. M002 and M030 are waived with their reasons in
   `dv/mutants/mutants.tsv`.
