@@ -339,12 +339,6 @@
     vf5.create_sq(1, 32, 1);
     set_tag_limit(5, TagLimit);
     set_tag_limit(3, TagLimit);
-    // Every tag of VF 5 must be reused 17 times within the budget, so the parking cap of
-    // its one CQ is turned off: at the reset cap and a tag limit of 32 it would hold the
-    // CQ to 11 commands in flight (interface specification, section 6.3)
-    fw.seq.get();
-    fw.park_cap(5, 0);
-    fw.seq.put();
 
     // The reset parking cap follows the tag limit and would hold VF 5's one CQ to 11
     // commands, so the cap is off to keep every tag of VF 5 in use
