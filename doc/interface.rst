@@ -1246,9 +1246,20 @@ CQ is not capped is never larger than C less the charge. The charge of an
 I/O CQ therefore exceeds C only after C has been lowered, and a CQ that the
 host stops reaping holds at most C tags of its function in commands not yet
 handed to the CQE write. Every other SQ of the function keeps its turn. The
-admin SQ is never held back by an I/O CQ, and its one-SQE grants are not
-limited by the charge of the admin CQ. The cap does not bound the admin CQ
-(section 9.11).
+admin SQ is never held back by an I/O CQ.
+
+The admin CQ of every function has a fixed cap in force of
+``ADMIN_CQ_CAP`` (16), whatever the parking cap and the tag limit. It is
+charged like an I/O CQ, and admin commands that firmware holds, such as
+Asynchronous Event Requests, are part of its charge until their completions
+are handed to the CQE write or dropped. While the admin CQ is capped, the
+admin SQ is not granted and is held aside (section 7.2). An admin grant is
+of one SQE, so the charge of the admin CQ never exceeds 16, and an admin CQ
+that the host stops reaping holds at most 16 tags of its function in
+commands not yet handed to the CQE write. Only the admin SQ of that function
+waits. Its I/O SQs and every other function are granted as before, and the
+admin SQ is granted again once a head doorbell of the admin CQ lets a parked
+CQE be written.
 
 At the reset value of P, C is ``NUM_TAGS`` / 4 at tag limits of ``NUM_TAGS``
 / 2 + 10 or more (522 in the large build, 138 in the small one), and (L - 10)
@@ -1286,11 +1297,12 @@ charge of the CQ in the slot by up to 8, and that CQ can exceed its cap by as
 much while those commands are in flight. The charge is kept from 0 to
 ``NUM_TAGS`` and never falls below 0.
 
-With k CQs of one function stuck, those CQs hold at most k x C tags, and the
-function's other I/O SQs are granted while the tags they use themselves are
-at most L - 10 - k x C and the pool condition of section 7.3 holds. At the
-reset value of P and a tag limit of 12 or more, C is at most (L - 10) / 2,
-so one or two stuck CQs always leave the other SQs a grant. Firmware keeps
+With k I/O CQs of one function stuck, those CQs hold at most k x C tags, and
+the function's other I/O SQs are granted while the tags they use themselves
+are at most L - 10 - k x C and the pool condition of section 7.3 holds. A
+stuck admin CQ takes 16 more from the same room. At the reset value of P
+and a tag limit of 12 or more, C is at most (L - 10) / 2, so one or two
+stuck CQs always leave the other SQs a grant. Firmware keeps
 the rule of section 9.11 for more.
 
 In normal operation the charge bounds the commands in flight to one CQ at C.
@@ -1419,15 +1431,16 @@ The count of one grant is the smallest of the values below.
 
 The arbiter issues a grant every 4 cycles or faster.
 
-An I/O SQ whose CQ is capped (section 6.3) is not granted. When it comes to
-the head of its ready list it is taken off the list without a grant and held
+An SQ whose CQ is capped (section 6.3) is not granted. When it comes to the
+head of its ready list it is taken off the list without a grant and held
 aside. It costs that one turn each time its CQ becomes capped, and no turn
 while it is held aside, so a stuck CQ does not slow the other SQs of its
-function. The admin SQ is never held aside. An SQ held aside whose CQ is no
-longer capped is put back at the tail of its ready list if it still holds
-entries, in the order the return scan finds it. The shares of this section
-therefore hold among SQs whose CQs are below their caps, and SQs that share
-a CQ at its cap take turns in slot order.
+function. The admin SQ is held aside in the same way while the admin CQ is
+at ``ADMIN_CQ_CAP``, and the I/O SQs of its function go on. An SQ held
+aside whose CQ is no longer capped is put back at the tail of its ready list
+if it still holds entries, in the order the return scan finds it. The
+shares of this section therefore hold among SQs whose CQs are below their
+caps, and SQs that share a CQ at its cap take turns in slot order.
 
 7.3 Tags
 --------
@@ -1793,8 +1806,8 @@ The firmware register map is listed below. Offsets and fields are defined in
    * - 0x264
      - ``FW_PARK_CAP``
      - RW
-     - Parking cap per CQ in bits 10:0, reset ``NUM_TAGS`` / 4, 0 turns the
-       cap off (section 6.3)
+     - Parking cap per I/O CQ in bits 10:0, reset ``NUM_TAGS`` / 4, 0 turns
+       the cap off (section 6.3)
    * - 0x280
      - ``FW_TIMEOUT``
      - RW
@@ -2154,10 +2167,11 @@ setting.
 values are weight 1, arbitration burst 3, LPW, MPW and HPW 0, tag limit
 ``NUM_TAGS``, THR 0, TIME 0, power state 0, coalescing enabled and parking
 cap ``NUM_TAGS`` / 4 (256 in the large build, 64 in the small one). The
-parking cap limits the charge of each CQ of the function, and its reset
-value follows the tag limit (section 6.3). The settings are kept across
-every function reset, and firmware restores NVMe feature defaults where the
-NVM Express Base Specification requires it.
+parking cap limits the charge of each I/O CQ of the function, and its reset
+value follows the tag limit (section 6.3). It does not change the cap of the
+admin CQ. The settings are kept across every function reset, and firmware
+restores NVMe feature defaults where the NVM Express Base Specification
+requires it.
 
 9.10 Events
 -----------
@@ -2317,11 +2331,14 @@ Firmware also has these duties.
   three stuck CQs leave its other SQs 120 tags, and a fourth stops the I/O of
   that function and of every other function. The small build is the same,
   with C = 64, 216 tags and 24 left after three.
-- It also keeps that rule to bound stuck admin CQs. The parking cap does not
-  apply to the admin CQ, so a function whose host stops reaping its admin CQ
-  can hold as many admin commands as its tag limit allows, and without the
-  rule it can take the free tags that other functions need for their admin
-  and I/O grants.
+- It holds at most 8 Asynchronous Event Requests of a function at once (an
+  Asynchronous Event Request Limit of 7 or less in Identify Controller).
+  Held requests are part of the charge of the admin CQ, whose cap in force
+  is ``ADMIN_CQ_CAP`` (16, section 6.3), so the other 8 are left for admin
+  commands in flight. A function whose admin commands held by firmware
+  reach 16 gets no further admin grant until one of them completes.
+- It counts a stuck admin CQ as 16 more tags in the rule above. A function
+  whose host stops reaping its admin CQ holds at most 16 tags in it.
 
 9.12 Quarantine of reclaimed tags
 ---------------------------------
