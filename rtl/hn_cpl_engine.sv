@@ -143,6 +143,7 @@ module hn_cpl_engine
   logic                      charge_dec;
   logic                      charge_recap;
   logic                      charge_create;
+  logic                      charge_admin;
   func_t                     charge_func;
   park_cnt_t                 p2_charge;
   logic                      charge_busy;
@@ -409,6 +410,7 @@ module hn_cpl_engine
       .charge_dec_o     (charge_dec),
       .charge_recap_o   (charge_recap),
       .charge_create_o  (charge_create),
+      .charge_admin_o   (charge_admin),
       .charge_func_o    (charge_func),
       .charge_i         (p2_charge)
   );
@@ -455,6 +457,7 @@ module hn_cpl_engine
       .p2_dec_i            (charge_dec),
       .p2_recap_i          (charge_recap),
       .p2_create_i         (charge_create),
+      .p2_admin_i          (charge_admin),
       .park_cap_cfg_i      (park_cap_cfg_i),
       .park_cap_cfg_valid_i(park_cap_cfg_valid_i),
       .tag_cfg_i           (tag_cfg_i),

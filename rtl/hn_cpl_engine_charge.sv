@@ -30,6 +30,7 @@ module hn_cpl_engine_charge
     input logic  p2_dec_i,
     input logic  p2_recap_i,
     input logic  p2_create_i,
+    input logic  p2_admin_i,
 
     // Settings
     input park_cap_cfg_t park_cap_cfg_i,
@@ -53,6 +54,7 @@ module hn_cpl_engine_charge
   localparam park_cnt_t CAP_RESET = park_cnt_t'(NUM_TAGS / 4);
   localparam park_cnt_t HALF_RESET = park_cnt_t'((NUM_TAGS - GRANT_GAP) / 2);
   localparam cq_room_t ROOM_FULL = cq_room_t'(MAX_BURST_SQE);
+  localparam park_cnt_t ADMIN_CAP = park_cnt_t'(ADMIN_CQ_CAP);
 
   // The small build leaves the top slot and function bits unused
   logic unused_bits;
@@ -143,6 +145,7 @@ module hn_cpl_engine_charge
   // arbiter reads the room of any CQ in any cycle
   park_cnt_t                            charge_q     [NUM_VQ];
   cq_room_t  [  NUM_VQ-1:0]             room_q;
+  logic      [  NUM_VQ-1:0]             admin_q;
 
   logic      [NUM_PORT-1:0]             port_we;
   logic      [NUM_PORT-1:0][SIDX_W-1:0] port_cq;
@@ -151,6 +154,7 @@ module hn_cpl_engine_charge
   cq_room_t  [NUM_PORT-1:0]             port_room;
   logic      [NUM_PORT-1:0]             port_release;
   logic      [NUM_PORT-1:0]             port_floor;
+  logic      [NUM_PORT-1:0]             port_admin;
   logic                                 inc_valid;
 
   function automatic cq_room_t room_of(park_cnt_t charge, park_cnt_t cap);
@@ -174,6 +178,7 @@ module hn_cpl_engine_charge
   logic              p2_dec_q;
   logic              p2_recap_q;
   logic              p2_create_q;
+  logic              p2_admin_q;
   logic [SIDX_W-1:0] p2_cq_q;
   logic [FIDX_W-1:0] p2_func_q;
 
@@ -186,6 +191,7 @@ module hn_cpl_engine_charge
       p2_dec_q    <= 1'b0;
       p2_recap_q  <= 1'b0;
       p2_create_q <= 1'b0;
+      p2_admin_q  <= 1'b0;
       p2_cq_q     <= '0;
       p2_func_q   <= '0;
     end else begin
@@ -196,6 +202,7 @@ module hn_cpl_engine_charge
       p2_dec_q    <= p2_dec_i;
       p2_recap_q  <= p2_recap_i;
       p2_create_q <= p2_create_i;
+      p2_admin_q  <= p2_admin_i;
       p2_cq_q     <= p2_cq_i[SIDX_W-1:0];
       p2_func_q   <= p2_func_i[FIDX_W-1:0];
     end
@@ -232,10 +239,12 @@ module hn_cpl_engine_charge
       end
       port_floor[p]  = (sub > add);
       port_charge[p] = port_floor[p] ? '0 : park_cnt_t'(add - sub);
+      port_admin[p]  = admin_q[port_cq[p]];
       if (p2_create_q && (port_cq[PORT_P2] == port_cq[p])) begin
         port_charge[p] = '0;
+        port_admin[p]  = p2_admin_q;
       end
-      port_room[p]    = room_of(port_charge[p], eff_q[port_func[p]]);
+      port_room[p]    = room_of(port_charge[p], port_admin[p] ? ADMIN_CAP : eff_q[port_func[p]]);
       port_release[p] = port_we[p] && (room_q[port_cq[p]] == '0) && (port_room[p] != '0);
     end
   end
@@ -246,13 +255,17 @@ module hn_cpl_engine_charge
       for (int c = 0; c < NUM_VQ; c++) begin
         charge_q[c] <= '0;
       end
-      room_q <= '0;
+      room_q  <= '0;
+      admin_q <= '0;
     end else begin
       for (int p = 0; p < NUM_PORT; p++) begin
         if (port_we[p]) begin
           charge_q[port_cq[p]] <= port_charge[p];
           room_q[port_cq[p]]   <= port_room[p];
         end
+      end
+      if (p2_create_q) begin
+        admin_q[p2_cq_q] <= p2_admin_q;
       end
     end
   end
@@ -284,9 +297,12 @@ module hn_cpl_engine_charge
   /* verilator lint_off SYNCASYNCNET */
   `HN_ASSERT(a_room_range, port_we[PORT_INC] |-> port_room[PORT_INC] <= ROOM_FULL)
   `HN_ASSERT(a_charge_floor, !(|(port_we & port_floor)))
+  `HN_ASSERT(a_admin_bound,
+             inc_valid && port_admin[PORT_INC] |-> port_charge[PORT_INC] <= ADMIN_CAP)
   `HN_COVER(c_charge_meet, inc_valid && port_we[PORT_P2] && (port_cq[PORT_INC] == port_cq[PORT_P2]))
   `HN_COVER(c_charge_capped, inc_valid && (port_room[PORT_INC] == '0))
   `HN_COVER(c_charge_release, port_release[PORT_P2] && p2_dec_q)
+  `HN_COVER(c_charge_admin_capped, inc_valid && port_admin[PORT_INC] && (port_room[PORT_INC] == '0))
   /* verilator lint_on SYNCASYNCNET */
 
 endmodule

@@ -68,6 +68,7 @@ module hn_cpl_engine_cq
     output logic      charge_dec_o,
     output logic      charge_recap_o,
     output logic      charge_create_o,
+    output logic      charge_admin_o,
     output func_t     charge_func_o,
     input  park_cnt_t charge_i
 );
@@ -415,6 +416,7 @@ module hn_cpl_engine_cq
                          || (do_pop && !do_append);
   assign charge_recap_o = do_recap;
   assign charge_create_o = do_create;
+  assign charge_admin_o = (p2_i.qevt.qid == '0);
   assign charge_func_o = do_create ? p2_i.qevt.func : cq_func_q[c2];
 
   // Park entry and link writes

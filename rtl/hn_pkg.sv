@@ -645,6 +645,9 @@ package hn_pkg;
 
   typedef logic [PARK_CNT_W-1:0] park_cnt_t;
 
+  // Cap in force of every admin CQ
+  localparam int unsigned ADMIN_CQ_CAP = 16;
+
   typedef struct packed {
     qptr_t     head;
     qptr_t     tail;

@@ -562,7 +562,7 @@ module hn_sq_arbiter
   always_comb begin
     pop_discard = s2_pop && list_valid
                && (s_state.dead || !s_state.valid || s_state.func != op2_q.func);
-    pop_hold = s2_pop && list_valid && !pop_discard && io_cls && (room2 == '0);
+    pop_hold = s2_pop && list_valid && !pop_discard && (room2 == '0);
     pop_grant   = s2_pop && list_valid && !pop_discard && !op2_q.drain
                && func_fetch_en_i[op2_q.func] && room && (count != '0) && !pop_hold;
     pop_rotate  = s2_pop && list_valid && !pop_discard && !pop_hold
@@ -820,8 +820,8 @@ module hn_sq_arbiter
   `HN_ASSERT(a_grant_enabled, grant_load |-> func_fetch_en_i[op2_q.func])
   `HN_ASSERT(a_grant_free, grant_load |-> !grant_valid_q && !rsv_valid_q && !charge_valid_q)
 
-  // An I/O grant never passes the room of its CQ
-  `HN_ASSERT(a_grant_room, grant_load && io_cls |-> count <= room2)
+  // A grant never passes the room of its CQ
+  `HN_ASSERT(a_grant_room, grant_load |-> count <= room2)
 
   // One pop in flight, the popped slot is the list head, one list per slot
   `HN_ASSERT(a_one_pop, pop_go |-> !(op2_valid_q && op2_q.kind == OP_POP))
@@ -836,7 +836,7 @@ module hn_sq_arbiter
   `HN_ASSERT(a_r2_listed, s2_writes |-> r2_ok)
   `HN_ASSERT(a_held_fresh, op2_valid_q && op2_q.kind != OP_CLEAR |-> held2 == s2_held)
   `HN_ASSERT(a_held_unlisted, pop_hold |-> pop_remove && !pop_grant)
-  `HN_ASSERT(a_held_not_admin, pop_hold |-> op2_q.cls != CLS_ADMIN)
+  `HN_ASSERT(a_admin_one, pop_grant && !io_cls |-> count == 4'd1)
   /* verilator lint_on SYNCASYNCNET */
 
   `HN_COVER(c_pop_rotate, pop_rotate && pop_grant)
@@ -846,6 +846,7 @@ module hn_sq_arbiter
   `HN_COVER(c_state_fwd, flag_fwd_q && op2_valid_q)
   `HN_COVER(c_row_fwd, row_fwd_q && op2_valid_q)
   `HN_COVER(c_pop_hold, pop_hold)
+  `HN_COVER(c_pop_hold_admin, pop_hold && !io_cls)
   `HN_COVER(c_return_push, push_return)
   `HN_COVER(c_grant_room, grant_load && io_cls && (count == room2) && (room2 < 4'(MAX_BURST_SQE)))
 

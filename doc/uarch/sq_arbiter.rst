@@ -174,7 +174,7 @@ A pop of slot s from list L of function f ends in one of the outcomes below.
      - Outcome
    * - s is dead, invalid, or owned by another function
      - Discarded, listed bit cleared, ``unlinked`` sent when dead
-   * - L is an I/O list and the room of the CQ of s is 0
+   * - The room of the CQ of s is 0, for an I/O or the admin list
      - Removed, listed bit cleared, held bit set, no grant
    * - Drain pop, or f not fetch-enabled, or room gone
      - Moved to the tail of L, no grant
@@ -202,7 +202,9 @@ pop enters stage one until it is taken. The completion engine writes the
 room with the charge, so the next pop of any SQ of that CQ, which reads the
 room in its stage two, sees the grant. The room is what keeps the charge of
 a CQ at or below its cap, and the held bit only spares the function the
-turns of an SQ that could not be granted. A slot held aside is on no list,
+turns of an SQ that could not be granted. The admin SQ is held and returned
+in the same way. Its grant is always of 1, so a room of 1 or more lets it
+through. A slot held aside is on no list,
 and tail events do not push it, so it costs no pop until it returns. The completion engine pulses
 ``cap_release`` when a room of 0 becomes larger. The top keeps the request
 in a flop on the free-running clock, wakes the fetch side with it and passes

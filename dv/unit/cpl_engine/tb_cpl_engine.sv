@@ -1080,11 +1080,12 @@ module tb_cpl_engine;
     return chg_in[q] - chg_out[q];
   endfunction
 
+  // The admin CQ has a fixed cap in force of its own
   function automatic int room_model(int q);
     int c;
     int cap;
     c = charge_of(q);
-    cap = cap_in_force(int'(cqs[q].func));
+    cap = (cqs[q].qid == '0) ? ADMIN_CQ_CAP : cap_in_force(int'(cqs[q].func));
     if (cap == 0) return MAX_BURST_SQE;
     if (c >= cap) return 0;
     return (cap - c > MAX_BURST_SQE) ? MAX_BURST_SQE : cap - c;
@@ -1309,6 +1310,55 @@ module tb_cpl_engine;
     check_rooms("release of the CQ now in the slot");
     if (u_dut.u_charge.charge_q[35] != '0) fail("charge of CQ 35 not back to 0");
     wait_quiet("charge generation");
+    phase_admin_cap();
+  endtask
+
+  // Admin CQ 58 of function 9, 8 entries, at the fixed admin cap whatever the
+  // parking cap of the function
+  task automatic phase_admin_cap();
+    int written;
+    int releases;
+    int open;
+    reap_en[58] = 1'b0;
+    set_park_cap(9, 2);
+    check_room(58, MAX_BURST_SQE, "admin CQ beside an I/O cap of 2");
+    for (int n = 0; n < ADMIN_CQ_CAP - 1; n++) send_charge(58, 9, 1);
+    check_room(58, 1, "admin CQ one below its cap");
+    send_charge(58, 9, 1);
+    check_room(58, 0, "admin CQ at its cap");
+    set_park_cap(9, 0);
+    check_room(58, 0, "admin CQ capped with the parking cap off");
+
+    // Completions fill the CQ and the rest park and stay charged
+    written = cqs[58].written;
+    for (int n = 0; n < ADMIN_CQ_CAP; n++) send_cpl(58, 1'b0, 1'b1);
+    while (cpl_queue.size() > 0 || cpl_valid) @(posedge clk);
+    wait_cycles(100);
+    check_rooms("admin CQ full, the rest parked");
+    if (charge_of(58) < ADMIN_CQ_CAP - MAX_BURST_SQE)
+      fail($sformatf("admin CQ charge %0d with a full CQ", charge_of(58)));
+    cq_parked_sure[58] = cq_exp[58].size();
+    open = ADMIN_CQ_CAP - charge_of(58);
+    for (int n = 0; n < open; n++) send_charge(58, 9, 1);
+    check_room(58, 0, "admin CQ at its cap with CQEs parked");
+
+    // A reap writes parked CQEs and opens the room with a release pulse
+    releases = cap_release_count;
+    cq_parked_sure[58] = 0;
+    reap_cq(58);
+    wait_cycles(400);
+    check_rooms("admin CQ reaped once");
+    if (int'(cq_room[58]) == 0) fail("admin CQ room still 0 after a reap");
+    if (cap_release_count == releases) fail("no release pulse for the admin CQ");
+    if (cqs[58].written == written) fail("no parked admin CQE written after the reap");
+
+    // Completions for the grants left, then the CQ drains to no charge
+    for (int n = 0; n < open; n++) send_cpl(58, 1'b0, 1'b1);
+    set_park_cap(9, NUM_TAGS / 4);
+    reap_en[58] = 1'b1;
+    wait_quiet("admin cap");
+    check_room(58, MAX_BURST_SQE, "admin CQ drained");
+    if (charge_of(58) != 0) fail($sformatf("admin CQ charge %0d after draining", charge_of(58)));
   endtask
 
   // CQE jobs that wait for a free outstanding write while their function's

@@ -13,9 +13,9 @@ module tb_sq_arbiter;
   localparam int unsigned NUM_CQ_SLOT = 16;
   localparam int unsigned ENTRIES = 64;
 
-  // SQ slot 0 is the admin SQ of function 1 on CQ slot 0. SQs 1 to 4 of
-  // function 1 share CQ 10, SQ 5 of function 1 has CQ 11 to itself, and SQ 6
-  // of function 2 has CQ 12.
+  // SQ slot 0 is the admin SQ of function 1 on CQ slot 0, which has the admin
+  // cap. SQs 1 to 4 of function 1 share CQ 10, SQ 5 of function 1 has CQ 11
+  // to itself, and SQ 6 of function 2 has CQ 12.
   localparam int unsigned SharedCq = 10;
   localparam int unsigned SharedCap = 13;
   localparam int unsigned OwnCq = 11;
@@ -181,7 +181,7 @@ module tb_sq_arbiter;
         charge_of[charge.cq] += int'(charge.count);
         if (charge_of[charge.cq] > charge_max[charge.cq])
           charge_max[charge.cq] = charge_of[charge.cq];
-        if (s != 0 && cap[charge.cq] != 0 && charge_of[charge.cq] > cap[charge.cq]) begin
+        if (cap[charge.cq] != 0 && charge_of[charge.cq] > cap[charge.cq]) begin
           fail($sformatf(
                "CQ %0d charged to %0d over its cap of %0d by a grant of %0d to SQ %0d",
                charge.cq,
@@ -227,7 +227,7 @@ module tb_sq_arbiter;
           if (s == 0 && grant.count != 4'd1) fail("admin grant of more than one SQE");
           if (grant.count == '0 || grant.count > 4'(MAX_BURST_SQE))
             fail("grant count out of range");
-          if (s != 0 && cap[sq_cq_of[s]] != 0 && int'(grant.count) > cap[sq_cq_of[s]])
+          if (cap[sq_cq_of[s]] != 0 && int'(grant.count) > cap[sq_cq_of[s]])
             fail("grant larger than the cap");
           sq_head[s] = (sq_head[s] + int'(grant.count)) % ENTRIES;
           sq_grants[s]++;
@@ -315,6 +315,7 @@ module tb_sq_arbiter;
       cap[c]  = 0;
       reap[c] = 1'b1;
     end
+    cap[0] = ADMIN_CQ_CAP;
     cap[SharedCq] = SharedCap;
     cap[OtherCq] = OtherCap;
     rst_n = 1'b0;
@@ -375,6 +376,35 @@ module tb_sq_arbiter;
       if (sq_last_grant[s] < base)
         fail($sformatf("held SQ %0d not granted after its CQ opened", s));
     end
+
+    // The admin CQ stops being reaped: the admin SQ stops at the admin cap, and
+    // the I/O SQs of its function and the other function go on
+    reap[0] = 1'b0;
+    repeat (3000) @(posedge clk);
+    stuck_start = cycle;
+    shared_before = sq_grants[0];
+    base = grants_of(1, 6);
+    repeat (10000) @(posedge clk);
+    if (charge_of[0] != ADMIN_CQ_CAP) begin
+      fail($sformatf(
+           "stuck admin CQ holds a charge of %0d, the admin cap is %0d", charge_of[0], ADMIN_CQ_CAP
+           ));
+    end
+    if (sq_grants[0] != shared_before) fail("admin SQ of a capped admin CQ granted");
+    for (int s = 1; s <= 6; s++) begin
+      if (sq_last_grant[s] < stuck_start)
+        fail($sformatf("SQ %0d not granted beside a stuck admin CQ", s));
+    end
+    $display("tb_sq_arbiter: admin phase: %0d I/O grants beside the admin CQ at a charge of %0d",
+             grants_of(1, 6) - base, charge_of[0]);
+
+    // The admin CQ is reaped again, and the admin SQ returns
+    reap[0] = 1'b1;
+    base = cycle;
+    while (last_wake < base) @(posedge clk);
+    repeat (ReturnBound) @(posedge clk);
+    repeat (400) @(posedge clk);
+    if (sq_last_grant[0] < base) fail("held admin SQ not granted after its CQ opened");
 
     // Drain: no more tails, every CQ reaped, and the unit goes idle
     feed = 1'b0;
