@@ -400,10 +400,16 @@ what was done with it.
      - A host fills its admin SQ and never reaps its admin CQ. Every answered
        command parks with its tag, up to the function's tag limit, and
        other functions find no free tag for admin or I/O grants.
-     - Not fixed in the design, and the case predates the charge. Section
-       6.3 states that the cap does not bound the admin CQ, and section 9.11
-       bounds it by the same rule on the sum of the tag limits.
-     - Specification only
+     - The admin CQ is charged like an I/O CQ with a fixed cap in force,
+       ``ADMIN_CQ_CAP`` (16), and the arbiter holds the admin SQ aside while
+       the admin CQ is at it (sections 6.3 and 7.2). Section 9.11 sizes the
+       Asynchronous Event Requests that firmware may hold against the cap.
+     - cpl_park_cap (admin CQ room at the fixed cap, whatever the parking
+       cap), sqa_park_cap (admin SQ held at a charge of 16 while the I/O SQs
+       go on), top_park_cap_admin (a VF's stuck admin CQ holds at most 16
+       answered commands while its I/O queue and another VF keep their
+       rates, and every parked CQE is written once, in order and with its
+       phase, after the host reaps)
    * - P3
      - Medium
      - Reads of a deleted SQ give back up to 128 reservations after its CQ

@@ -11,6 +11,7 @@
       "top_park_cap_delete": test_park_cap_delete();
       "top_park_cap_limit":  test_park_cap_limit();
       "top_park_cap_three":  test_park_cap_three();
+      "top_park_cap_admin":  test_park_cap_admin();
       "top_pf_many_queues":  test_pf_many_queues();
       default:               found = 1'b0;
     endcase
@@ -865,3 +866,138 @@
     $display("[%0d] %s: %0d commands of SQ 16 completed in all", model.cycle, cfg.test_name,
              park_log.size());
   endtask
+
+  // Commands of one function's streams per 1,000 cycles, over the window that ends now
+  function automatic real park_rate_of(int unsigned func, longint from);
+    int unsigned count;
+    count = 0;
+    foreach (park_log[i]) begin
+      if (park_log[i].func == func && park_log[i].completed && park_log[i].cpl_cycle >= from &&
+          park_log[i].cpl_cycle < from + ParkRateWindow)
+        count++;
+    end
+    return 1000.0 * count / ParkRateWindow;
+  endfunction
+
+  function automatic void park_count_admin(hn_tb_cmd cmds[$], output int unsigned dispatched,
+                                           output int unsigned posted);
+    dispatched = 0;
+    posted = 0;
+    foreach (cmds[i]) begin
+      if (cmds[i].dispatched) dispatched++;
+      if (cmds[i].completed) posted++;
+    end
+  endfunction
+
+  // VF 1's host fills its admin SQ of 32 entries and stops reaping its admin CQ while
+  // SQ 1 of VF 1 and SQ 1 of VF 2 run. The admin CQ holds at most ADMIN_CQ_CAP answered
+  // commands, the two I/O streams keep at least half their rates alone, and after the
+  // host reaps every admin CQE is written once, in submission order.
+  task test_park_cap_admin();
+    localparam int unsigned AdminDepth = 32;
+    localparam int unsigned AdminCmds = (AdminDepth - 1) + hn_pkg::ADMIN_CQ_CAP + 10;
+    hn_tb_host   vf2;
+    hn_tb_cmd    admin_q    [$];
+    hn_tb_cmd    cmd;
+    real         alone      [2];
+    real         stuck      [2];
+    longint      from;
+    int unsigned dispatched;
+    int unsigned dispatched_after;
+    int unsigned posted;
+    fw.assign_vf(1, 2, 2);
+    fw.assign_vf(2, 2, 2);
+    park_vf = host_of(1);
+    vf2 = host_of(2);
+    park_vf.enable(AdminDepth);
+    vf2.enable();
+    park_vf.create_cq(1, 64, 1, 1);
+    park_vf.create_sq(1, 32, 1);
+    vf2.create_cq(1, 64, 1, 1);
+    vf2.create_sq(1, 32, 1);
+
+    model.step = "I/O of VF 1 and VF 2 alone";
+    fork
+      park_stream(park_vf, 1, ParkFreeDepth);
+      park_stream(vf2, 1, ParkFreeDepth);
+    join_none
+    repeat (3000) @(posedge vif.clk);
+    from = model.cycle;
+    repeat (ParkRateWindow) @(posedge vif.clk);
+    alone[0] = park_rate_of(1, from);
+    alone[1] = park_rate_of(2, from);
+
+    // The host reads CQEs of its admin CQ but never rings its head doorbell, so the
+    // block sees the CQ full after AdminDepth - 1 CQEs
+    model.step = "admin CQ of VF 1 stuck";
+    park_vf.hold_cq[0] = 1;
+    for (int unsigned n = 0; n < AdminCmds; n++) begin
+      cmd = park_vf.admin_cmd(8'h0a);
+      cmd.sqe_dw[10] = 8'h07;
+      park_vf.submit(cmd);
+      admin_q.push_back(cmd);
+    end
+    repeat (6000) @(posedge vif.clk);
+    park_count_admin(admin_q, dispatched, posted);
+    from = model.cycle;
+    repeat (ParkRateWindow) @(posedge vif.clk);
+    stuck[0] = park_rate_of(1, from);
+    stuck[1] = park_rate_of(2, from);
+    park_count_admin(admin_q, dispatched_after, posted);
+    $display("[%0d] %s: %0d of %0d admin commands answered, %0d posted, %0d held by the admin CQ",
+             model.cycle, cfg.test_name, dispatched_after, AdminCmds, posted,
+             dispatched_after - posted);
+    $display("[%0d] %s: VF 1 SQ 1 completes %0.2f commands per 1000 cycles alone and %0.2f beside its stuck admin CQ, VF 2 SQ 1 %0.2f and %0.2f",
+             model.cycle, cfg.test_name, alone[0], stuck[0], alone[1], stuck[1]);
+    if (posted != AdminDepth - 1) begin
+      model.fail($sformatf("%0d CQEs written to a %0d-entry admin CQ whose head never moved",
+                           posted, AdminDepth));
+    end
+    if (dispatched_after - posted > hn_pkg::ADMIN_CQ_CAP) begin
+      model.fail($sformatf("the stuck admin CQ holds %0d answered commands, over its cap of %0d",
+                           dispatched_after - posted, hn_pkg::ADMIN_CQ_CAP));
+    end
+    if (dispatched_after - posted < hn_pkg::ADMIN_CQ_CAP) begin
+      model.fail($sformatf(
+                 "the stuck admin CQ holds %0d answered commands, below its cap of %0d, with commands left",
+                 dispatched_after - posted, hn_pkg::ADMIN_CQ_CAP));
+    end
+    if (dispatched_after != dispatched) begin
+      model.fail($sformatf("the admin SQ of a capped admin CQ got %0d commands dispatched",
+                           dispatched_after - dispatched));
+    end
+    for (int f = 0; f < 2; f++) begin
+      if (stuck[f] < 0.5 * alone[f]) begin
+        model.fail($sformatf(
+                   "SQ 1 of VF %0d completes %0.2f commands per 1000 cycles beside a stuck admin CQ, under half its %0.2f alone",
+                   f + 1, stuck[f], alone[f]));
+      end
+    end
+
+    // The model checks the entry and phase of every CQE and refuses a second CQE for a
+    // command. Two CQEs are never written in one cycle, so the order shows in cpl_cycle.
+    model.step = "admin CQ of VF 1 reaped";
+    park_vf.hold_cq.delete(0);
+    park_vf.reg_wr(hn_regs_pkg::cq_head_db(0), park_vf.cqs[0].head);
+    foreach (admin_q[i]) park_vf.wait_done(admin_q[i]);
+    for (int i = 1; i < admin_q.size(); i++) begin
+      if (admin_q[i].cpl_cycle <= admin_q[i-1].cpl_cycle) begin
+        model.fail($sformatf("admin CID %0d written at cycle %0d, not after CID %0d at %0d",
+                             admin_q[i].cid, admin_q[i].cpl_cycle, admin_q[i-1].cid,
+                             admin_q[i-1].cpl_cycle));
+        break;
+      end
+    end
+    foreach (admin_q[i]) begin
+      if (admin_q[i].cqe_status != 0) begin
+        model.fail($sformatf("admin CID %0d completed with status %h", admin_q[i].cid,
+                             admin_q[i].cqe_status));
+        break;
+      end
+    end
+    cmd = park_vf.admin_cmd(8'h0a);
+    cmd.sqe_dw[10] = 8'h07;
+    park_vf.admin(cmd);
+    park_stop_stream();
+  endtask
+

@@ -52,7 +52,7 @@ and gates the clocks of its units when the drive is idle.
 - A parking cap per CQ on the commands granted into it and not yet written,
   so that a CQ the host stops reaping holds at most its cap of tags and holds
   back only the SQs that complete into it. The reset cap follows the tag
-  limit.
+  limit, and every admin CQ has a fixed cap of 16.
 - Tags that a function reset takes back from firmware stay in quarantine
   until firmware acknowledges the reset event, so a late firmware request
   can never reach a reused tag.
@@ -123,8 +123,7 @@ on the large build. Tests run under `make test`.
   `hn_nvme_fe.sv`, which is wiring.
 - The parking cap bounds what one stuck CQ holds, not the shared pool. At
   the reset settings four stuck CQs of one function take the pool to its
-  reserve and stop the I/O of every function, and a stuck admin CQ is
-  bounded only by its function's tag limit. Firmware must keep the rules of
+  reserve and stop the I/O of every function. Firmware must keep the rules of
   section 9.11 of the interface specification. A read of a deleted SQ that
   stays outstanding while its CQ slot is created four more times lowers the
   charge of the CQ then in the slot by up to 8. A CQ that reaches its cap
