@@ -345,6 +345,9 @@ The arrays are listed below for the large build.
    * - Rooms
      - 514 x 4
      - Flops, read by the arbiter at any CQ in any cycle
+   * - Admin CQ marks
+     - 514 x 1
+     - Flops, read with the charge by every port
    * - SQ map
      - 514 x 16
      - Flops: CQ slot, CQ generation and epoch

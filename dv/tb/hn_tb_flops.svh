@@ -7,4 +7,4 @@
   localparam int unsigned FlopBitsFetch = 27749;  // hn_sq_arbiter, hn_sq_fetch
   localparam int unsigned FlopBitsPrp   = 7014;   // hn_prp_engine
   localparam int unsigned FlopBitsDm    = 8991;   // hn_data_mover
-  localparam int unsigned FlopBitsCpl   = 46463;  // hn_cpl_engine
+  localparam int unsigned FlopBitsCpl   = 46978;  // hn_cpl_engine
