@@ -185,6 +185,7 @@ class hn_tb_env;
         bit found;
         found = 1'b0;
         run_perf_test(cfg.test_name, found);
+        if (!found) run_cap_test(cfg.test_name, found);
         if (!found) run_reset_test(cfg.test_name, found);
         if (!found) run_more_test(cfg.test_name, found);
         if (!found) run_arb_test(cfg.test_name, found);
@@ -950,6 +951,7 @@ class hn_tb_env;
   // ==========================================================================
 
   `include "hn_tb_tests_perf.svh"
+  `include "hn_tb_tests_cap.svh"
   `include "hn_tb_tests_reset.svh"
   `include "hn_tb_tests_more.svh"
   `include "hn_tb_tests_arb.svh"
