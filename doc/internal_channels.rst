@@ -154,12 +154,13 @@ enable, the top takes a completion into the completion engine only in a
 cycle in which the fetch unit's clock runs, and a completion valid wakes the
 fetch unit, so its clock also runs in the cycle of the address.
 
-The arbiter holds back I/O SQs whose CQ is capped by the parking cap and
-limits the grants of the others (section 6). It reads two levels from the
-completion engine. ``sq_cq`` gives the CQ slot of every SQ slot and the
-generation of the CQ in that slot, written by ``QEVT_CREATE_SQ``. ``cq_room``
-gives four bits per CQ slot: 0 while the CQ is capped, otherwise the cap in
-force less the charge, at most 8, and 8 while the cap is off. Both are flops
+The arbiter holds back SQs whose CQ is capped, by the parking cap for an
+I/O CQ and by ``ADMIN_CQ_CAP`` for the admin CQ, and limits the grants of the
+others (section 6). It reads two levels from the completion engine.
+``sq_cq`` gives the CQ slot of every SQ slot and the generation of the CQ in
+that slot, written by ``QEVT_CREATE_SQ``. ``cq_room`` gives four bits per CQ
+slot: 0 while the CQ is capped, otherwise the cap in force less the charge,
+at most 8, and 8 while the cap is off. Both are flops
 of the completion engine, so they keep their values while its clock is
 stopped.
 
