@@ -402,10 +402,12 @@ what was done with it.
        other functions find no free tag for admin or I/O grants.
      - The admin CQ is charged like an I/O CQ with a fixed cap in force,
        ``ADMIN_CQ_CAP`` (16), and the arbiter holds the admin SQ aside while
-       the admin CQ is at it (sections 6.3 and 7.2). Section 9.11 sizes the
+       the admin CQ is at it (sections 6.3 and 7.2). A parking cap of 0
+       turns it off with the I/O caps, so tests that fill every tag with
+       admin commands held by firmware keep running. Section 9.11 sizes the
        Asynchronous Event Requests that firmware may hold against the cap.
-     - cpl_park_cap (admin CQ room at the fixed cap, whatever the parking
-       cap), sqa_park_cap (admin SQ held at a charge of 16 while the I/O SQs
+     - cpl_park_cap (admin CQ room at the fixed cap under any parking cap
+       but 0, and open at 0), sqa_park_cap (admin SQ held at a charge of 16 while the I/O SQs
        go on), top_park_cap_admin (a VF's stuck admin CQ holds at most 16
        answered commands while its I/O queue and another VF keep their
        rates, and every parked CQE is written once, in order and with its

@@ -1249,8 +1249,9 @@ handed to the CQE write. Every other SQ of the function keeps its turn. The
 admin SQ is never held back by an I/O CQ.
 
 The admin CQ of every function has a fixed cap in force of
-``ADMIN_CQ_CAP`` (16), whatever the parking cap and the tag limit. It is
-charged like an I/O CQ, and admin commands that firmware holds, such as
+``ADMIN_CQ_CAP`` (16) while the cap of its function is on, whatever the
+parking cap and the tag limit. A parking cap of 0 turns it off together with
+the caps of the I/O CQs. The admin CQ is charged like an I/O CQ, and admin commands that firmware holds, such as
 Asynchronous Event Requests, are part of its charge until their completions
 are handed to the CQE write or dropped. While the admin CQ is capped, the
 admin SQ is not granted and is held aside (section 7.2). An admin grant is
@@ -1807,7 +1808,7 @@ The firmware register map is listed below. Offsets and fields are defined in
      - ``FW_PARK_CAP``
      - RW
      - Parking cap per I/O CQ in bits 10:0, reset ``NUM_TAGS`` / 4, 0 turns
-       the cap off (section 6.3)
+       the cap off, that of the admin CQ included (section 6.3)
    * - 0x280
      - ``FW_TIMEOUT``
      - RW
@@ -2168,8 +2169,8 @@ values are weight 1, arbitration burst 3, LPW, MPW and HPW 0, tag limit
 ``NUM_TAGS``, THR 0, TIME 0, power state 0, coalescing enabled and parking
 cap ``NUM_TAGS`` / 4 (256 in the large build, 64 in the small one). The
 parking cap limits the charge of each I/O CQ of the function, and its reset
-value follows the tag limit (section 6.3). It does not change the cap of the
-admin CQ. The settings are kept across every function reset, and firmware
+value follows the tag limit (section 6.3). Any value but 0 leaves the cap of
+the admin CQ at 16. The settings are kept across every function reset, and firmware
 restores NVMe feature defaults where the NVM Express Base Specification
 requires it.
 
@@ -2338,7 +2339,8 @@ Firmware also has these duties.
   commands in flight. A function whose admin commands held by firmware
   reach 16 gets no further admin grant until one of them completes.
 - It counts a stuck admin CQ as 16 more tags in the rule above. A function
-  whose host stops reaping its admin CQ holds at most 16 tags in it.
+  whose host stops reaping its admin CQ holds at most 16 tags in it, unless
+  firmware has turned the function's cap off.
 
 9.12 Quarantine of reclaimed tags
 ---------------------------------

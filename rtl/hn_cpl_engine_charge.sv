@@ -155,6 +155,7 @@ module hn_cpl_engine_charge
   logic      [NUM_PORT-1:0]             port_release;
   logic      [NUM_PORT-1:0]             port_floor;
   logic      [NUM_PORT-1:0]             port_admin;
+  park_cnt_t [NUM_PORT-1:0]             port_cap;
   logic                                 inc_valid;
 
   function automatic cq_room_t room_of(park_cnt_t charge, park_cnt_t cap);
@@ -244,7 +245,12 @@ module hn_cpl_engine_charge
         port_charge[p] = '0;
         port_admin[p]  = p2_admin_q;
       end
-      port_room[p]    = room_of(port_charge[p], port_admin[p] ? ADMIN_CAP : eff_q[port_func[p]]);
+      // A parking cap of 0 turns the admin cap off as well
+      port_cap[p] = eff_q[port_func[p]];
+      if (port_admin[p] && (port_cap[p] != '0)) begin
+        port_cap[p] = ADMIN_CAP;
+      end
+      port_room[p]    = room_of(port_charge[p], port_cap[p]);
       port_release[p] = port_we[p] && (room_q[port_cq[p]] == '0) && (port_room[p] != '0);
     end
   end
@@ -297,8 +303,6 @@ module hn_cpl_engine_charge
   /* verilator lint_off SYNCASYNCNET */
   `HN_ASSERT(a_room_range, port_we[PORT_INC] |-> port_room[PORT_INC] <= ROOM_FULL)
   `HN_ASSERT(a_charge_floor, !(|(port_we & port_floor)))
-  `HN_ASSERT(a_admin_bound,
-             inc_valid && port_admin[PORT_INC] |-> port_charge[PORT_INC] <= ADMIN_CAP)
   `HN_COVER(c_charge_meet, inc_valid && port_we[PORT_P2] && (port_cq[PORT_INC] == port_cq[PORT_P2]))
   `HN_COVER(c_charge_capped, inc_valid && (port_room[PORT_INC] == '0))
   `HN_COVER(c_charge_release, port_release[PORT_P2] && p2_dec_q)

@@ -166,7 +166,7 @@ same value. The charge never goes below 0, and an assertion checks that no
 port would take it below. Each port writes the room of its CQ in the same
 cycle: 8 while the cap is off, 0 while the charge is at or above the cap in
 force C, and otherwise C less the charge, at most 8. For the admin CQ, C is
-16 and never off. The rooms form the
+16 while the function's cap is on. The rooms form the
 ``cq_room_o`` vector that the arbiter reads. A CQ creation writes a charge
 of 0 and the room of an empty CQ, and the P2 port writes last, so a
 creation wins over a give-back in the same cycle. A CQ deletion writes
@@ -186,7 +186,7 @@ given-back reservation is taken off, so no port needs to tell admin
 commands apart. Only the room does. A flop per CQ slot marks the admin CQ,
 written from the queue identifier of the creation at P2, and the room of a
 marked CQ is taken against ``ADMIN_CQ_CAP`` (16, ``hn_pkg``) instead of the
-function's cap in force, whatever the parking cap and the tag limit. A
+function's cap in force, unless that cap is off. A
 creation and a grant for the same slot in one cycle read the flag of the
 creation. The arbiter holds the admin SQ on a room of 0 like an I/O SQ, so
 its one-SQE grants keep the admin charge at or below 16. The charge

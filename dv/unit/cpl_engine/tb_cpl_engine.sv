@@ -1080,12 +1080,13 @@ module tb_cpl_engine;
     return chg_in[q] - chg_out[q];
   endfunction
 
-  // The admin CQ has a fixed cap in force of its own
+  // The admin CQ has a fixed cap in force of its own, off with the parking cap
   function automatic int room_model(int q);
     int c;
     int cap;
     c = charge_of(q);
-    cap = (cqs[q].qid == '0) ? ADMIN_CQ_CAP : cap_in_force(int'(cqs[q].func));
+    cap = cap_in_force(int'(cqs[q].func));
+    if (cqs[q].qid == '0 && cap != 0) cap = ADMIN_CQ_CAP;
     if (cap == 0) return MAX_BURST_SQE;
     if (c >= cap) return 0;
     return (cap - c > MAX_BURST_SQE) ? MAX_BURST_SQE : cap - c;
@@ -1327,7 +1328,9 @@ module tb_cpl_engine;
     send_charge(58, 9, 1);
     check_room(58, 0, "admin CQ at its cap");
     set_park_cap(9, 0);
-    check_room(58, 0, "admin CQ capped with the parking cap off");
+    check_room(58, MAX_BURST_SQE, "admin cap off with the parking cap");
+    set_park_cap(9, NUM_TAGS);
+    check_room(58, 0, "admin CQ at its cap under a raised parking cap");
 
     // Completions fill the CQ and the rest park and stay charged
     written = cqs[58].written;

@@ -52,7 +52,7 @@ and gates the clocks of its units when the drive is idle.
 - A parking cap per CQ on the commands granted into it and not yet written,
   so that a CQ the host stops reaping holds at most its cap of tags and holds
   back only the SQs that complete into it. The reset cap follows the tag
-  limit, and every admin CQ has a fixed cap of 16.
+  limit, and every admin CQ has a fixed cap of 16 while the cap is on.
 - Tags that a function reset takes back from firmware stay in quarantine
   until firmware acknowledges the reset event, so a late firmware request
   can never reach a reused tag.
