@@ -1251,13 +1251,14 @@ admin SQ is never held back by an I/O CQ.
 The admin CQ of every function has a fixed cap in force of
 ``ADMIN_CQ_CAP`` (16) while the cap of its function is on, whatever the
 parking cap and the tag limit. A parking cap of 0 turns it off together with
-the caps of the I/O CQs. The admin CQ is charged like an I/O CQ, and admin commands that firmware holds, such as
-Asynchronous Event Requests, are part of its charge until their completions
-are handed to the CQE write or dropped. While the admin CQ is capped, the
-admin SQ is not granted and is held aside (section 7.2). An admin grant is
-of one SQE, so the charge of the admin CQ never exceeds 16, and an admin CQ
-that the host stops reaping holds at most 16 tags of its function in
-commands not yet handed to the CQE write. Only the admin SQ of that function
+the caps of the I/O CQs. The admin CQ is charged like an I/O CQ, and admin
+commands that firmware holds, such as Asynchronous Event Requests, are part
+of its charge until their completions are handed to the CQE write or
+dropped. While the admin CQ is capped, the admin SQ is not granted and is
+held aside (section 7.2). An admin grant is of one SQE, so the charge of the
+admin CQ exceeds 16 only after the cap was off, and an admin CQ that the
+host stops reaping holds at most 16 tags of its function in commands not
+yet handed to the CQE write. Only the admin SQ of that function
 waits. Its I/O SQs and every other function are granted as before, and the
 admin SQ is granted again once a head doorbell of the admin CQ lets a parked
 CQE be written.
