@@ -1149,8 +1149,9 @@
   // ==========================================================================
 
   // The host stops reaping the admin CQ of VF 1, whose parking cap is 4. Admin commands
-  // are still fetched and handed to firmware with more than 4 CQEs parked, because the cap
-  // does not bound the admin CQ, and each is posted once the host reaps again.
+  // are still fetched and handed to firmware with more than 4 CQEs parked, because the
+  // parking cap bounds the I/O CQs only and the 12 parked here stay below the admin cap of
+  // 16, and each is posted once the host reaps again.
   task test_cap_admin();
     hn_tb_host   vf;
     hn_tb_cmd    cmds      [$];
