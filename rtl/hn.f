@@ -46,8 +46,11 @@ ${HN_ROOT}/rtl/hn_cmd_tracker_disp.sv
 ${HN_ROOT}/rtl/hn_cmd_tracker_inbuf.sv
 ${HN_ROOT}/rtl/hn_cmd_tracker_state.sv
 ${HN_ROOT}/rtl/hn_cmd_tracker_event.sv
+${HN_ROOT}/rtl/hn_cmd_tracker_src.sv
 ${HN_ROOT}/rtl/hn_cmd_tracker_decide.sv
 ${HN_ROOT}/rtl/hn_cmd_tracker_sweep.sv
+${HN_ROOT}/rtl/hn_cmd_tracker_gen.sv
+${HN_ROOT}/rtl/hn_cmd_tracker_prp.sv
 ${HN_ROOT}/rtl/hn_cmd_tracker.sv
 ${HN_ROOT}/rtl/hn_prp_engine_pkg.sv
 ${HN_ROOT}/rtl/hn_prp_engine_lines.sv

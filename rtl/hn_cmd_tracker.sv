@@ -113,40 +113,6 @@ module hn_cmd_tracker
   localparam int unsigned EVT_DEPTH = 4;
   localparam int unsigned ABT_DEPTH = 4;
   localparam int unsigned INVAL_DEPTH = 4;
-  localparam int unsigned FL_W = TAG_W + GEN_W;
-
-  // ==========================================================================
-  // Free list
-  // ==========================================================================
-  // Each entry carries the generation with the tag, so the landing reads no
-  // per-tag state
-
-  logic            fl_ready;
-  logic            fl_push;
-  logic [FL_W-1:0] fl_push_entry;
-  logic            fl_pop;
-  logic [FL_W-1:0] fl_entry;
-  tag_t            fl_tag;
-  gen_t            fl_gen;
-  logic            fl_valid;
-
-  hn_cmd_tracker_tagq #(
-      .DEPTH(NUM_TAGS),
-      .FILL (1'b1),
-      .WIDTH(FL_W)
-  ) u_free_list (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .ready_o(fl_ready),
-      .push_i (fl_push),
-      .tag_i  (fl_push_entry),
-      .pop_i  (fl_pop),
-      .tag_o  (fl_entry),
-      .valid_o(fl_valid)
-  );
-
-  assign fl_tag = fl_entry[TAG_W-1:0];
-  assign fl_gen = fl_entry[FL_W-1:TAG_W];
 
   // ==========================================================================
   // Per-tag state
@@ -168,10 +134,10 @@ module hn_cmd_tracker
   trk_scan_row_t  scan_row;
   logic           chk_re;
   trk_gen_row_t   chk_row;
-
-  // Both the RAM clear and the free list fill take NUM_TAGS cycles
-  assign enable = fl_ready && init_done;
-  assign chk_re = gen_chk_valid_i && enable;
+  tag_t           fl_tag;
+  gen_t           fl_gen;
+  logic           fl_valid;
+  logic           gen_busy;
 
   hn_cmd_tracker_state #(
       .NUM_TAGS(NUM_TAGS)
@@ -236,8 +202,6 @@ module hn_cmd_tracker
   // command already in an output register.
   logic [NUM_FUNC-1:0] fence_q;
 
-  assign fl_pop = land_fire;
-
   hn_cmd_tracker_disp #(
       .NUM_FUNC(NUM_FUNC)
   ) u_disp (
@@ -288,69 +252,11 @@ module hn_cmd_tracker
   );
 
   // ==========================================================================
-  // Input buffers
-  // ==========================================================================
-
-  be_xfer_t  buf_xfer;
-  logic      buf_xfer_valid;
-  logic      buf_xfer_take;
-  be_cpl_t   buf_cpl;
-  logic      buf_cpl_valid;
-  logic      buf_cpl_take;
-  be_abort_t buf_ack;
-  logic      buf_ack_valid;
-  logic      buf_ack_take;
-  fw_cpl_t   buf_fw_cpl;
-  logic      buf_fw_cpl_valid;
-  logic      buf_fw_cpl_take;
-  logic      fw_cpl_finish;
-  evt_ack_t  buf_evt_ack;
-  logic      buf_evt_ack_valid;
-  logic      buf_evt_ack_take;
-  logic      inbuf_empty;
-
-  hn_cmd_tracker_inbuf u_inbuf (
-      .clk_i               (clk_i),
-      .rst_ni              (rst_ni),
-      .enable_i            (enable),
-      .be_xfer_i           (be_xfer_i),
-      .be_xfer_valid_i     (be_xfer_valid_i),
-      .be_xfer_ready_o     (be_xfer_ready_o),
-      .be_cpl_i            (be_cpl_i),
-      .be_cpl_valid_i      (be_cpl_valid_i),
-      .be_cpl_ready_o      (be_cpl_ready_o),
-      .be_abort_ack_i      (be_abort_ack_i),
-      .be_abort_ack_valid_i(be_abort_ack_valid_i),
-      .be_abort_ack_ready_o(be_abort_ack_ready_o),
-      .fw_cpl_i            (fw_cpl_i),
-      .fw_cpl_valid_i      (fw_cpl_valid_i),
-      .fw_cpl_ready_o      (fw_cpl_ready_o),
-      .evt_ack_i           (evt_ack_i),
-      .evt_ack_valid_i     (evt_ack_valid_i),
-      .evt_ack_ready_o     (evt_ack_ready_o),
-      .xfer_o              (buf_xfer),
-      .xfer_valid_o        (buf_xfer_valid),
-      .xfer_take_i         (buf_xfer_take),
-      .cpl_o               (buf_cpl),
-      .cpl_valid_o         (buf_cpl_valid),
-      .cpl_take_i          (buf_cpl_take),
-      .ack_o               (buf_ack),
-      .ack_valid_o         (buf_ack_valid),
-      .ack_take_i          (buf_ack_take),
-      .fw_cpl_o            (buf_fw_cpl),
-      .fw_cpl_valid_o      (buf_fw_cpl_valid),
-      .fw_cpl_take_i       (buf_fw_cpl_take),
-      .fw_cpl_finish_i     (fw_cpl_finish),
-      .evt_ack_o           (buf_evt_ack),
-      .evt_ack_valid_o     (buf_evt_ack_valid),
-      .evt_ack_take_i      (buf_evt_ack_take),
-      .empty_o             (inbuf_empty)
-  );
-
-  // ==========================================================================
   // Event pipeline
   // ==========================================================================
 
+  logic                      fw_cpl_finish;
+  logic                      inbuf_empty;
   logic                      need_valid;
   tag_t                      need_tag;
   logic                      need_take;
@@ -396,13 +302,13 @@ module hn_cmd_tracker
   logic                      abt_empty;
   logic                      abt_pop;
 
-  hn_cmd_tracker_event #(
+  hn_cmd_tracker_src #(
       .EVT_DEPTH  (EVT_DEPTH),
       .ABT_DEPTH  (ABT_DEPTH),
       .INVAL_DEPTH(INVAL_DEPTH),
       .XFER_DEPTH (XFER_DEPTH),
       .STRAY_DEPTH(STRAY_DEPTH)
-  ) u_event (
+  ) u_src (
       .clk_i               (clk_i),
       .rst_ni              (rst_ni),
       .enable_i            (enable),
@@ -419,12 +325,12 @@ module hn_cmd_tracker
       .mb_disp_valid_i     (mb_ev_valid),
       .mb_disp_tag_i       (mb_out_tag),
       .mb_disp_take_o      (mb_ev_take),
-      .be_cpl_i            (buf_cpl),
-      .be_cpl_valid_i      (buf_cpl_valid),
-      .be_cpl_ready_o      (buf_cpl_take),
-      .fw_cpl_i            (buf_fw_cpl),
-      .fw_cpl_valid_i      (buf_fw_cpl_valid),
-      .fw_cpl_ready_o      (buf_fw_cpl_take),
+      .be_cpl_i            (be_cpl_i),
+      .be_cpl_valid_i      (be_cpl_valid_i),
+      .be_cpl_ready_o      (be_cpl_ready_o),
+      .fw_cpl_i            (fw_cpl_i),
+      .fw_cpl_valid_i      (fw_cpl_valid_i),
+      .fw_cpl_ready_o      (fw_cpl_ready_o),
       .chunk_start_tag_i   (chunk_start_tag_i),
       .chunk_start_valid_i (chunk_start_valid_i),
       .chunk_start_ready_o (chunk_start_ready_o),
@@ -434,18 +340,18 @@ module hn_cmd_tracker
       .tag_free_i          (tag_free_i),
       .tag_free_valid_i    (tag_free_valid_i),
       .tag_free_ready_o    (tag_free_ready_o),
-      .be_abort_ack_i      (buf_ack),
-      .be_abort_ack_valid_i(buf_ack_valid),
-      .be_abort_ack_ready_o(buf_ack_take),
+      .be_abort_ack_i      (be_abort_ack_i),
+      .be_abort_ack_valid_i(be_abort_ack_valid_i),
+      .be_abort_ack_ready_o(be_abort_ack_ready_o),
       .fw_abort_i          (fw_abort_i),
       .fw_abort_valid_i    (fw_abort_valid_i),
       .fw_abort_ready_o    (fw_abort_ready_o),
-      .be_xfer_i           (buf_xfer),
-      .be_xfer_valid_i     (buf_xfer_valid),
-      .be_xfer_ready_o     (buf_xfer_take),
-      .evt_ack_i           (buf_evt_ack),
-      .evt_ack_valid_i     (buf_evt_ack_valid),
-      .evt_ack_ready_o     (buf_evt_ack_take),
+      .be_xfer_i           (be_xfer_i),
+      .be_xfer_valid_i     (be_xfer_valid_i),
+      .be_xfer_ready_o     (be_xfer_ready_o),
+      .evt_ack_i           (evt_ack_i),
+      .evt_ack_valid_i     (evt_ack_valid_i),
+      .evt_ack_ready_o     (evt_ack_ready_o),
       .imm_valid_i         (imm_valid),
       .imm_tag_i           (imm_tag),
       .imm_take_o          (imm_take),
@@ -470,7 +376,9 @@ module hn_cmd_tracker
       .rd_en_o             (rd_en),
       .rd_tag_o            (rd_tag),
       .dec_valid_o         (dec_valid),
-      .dec_o               (dec_ev)
+      .dec_o               (dec_ev),
+      .fw_cpl_finish_i     (fw_cpl_finish),
+      .inbuf_empty_o       (inbuf_empty)
   );
 
   hn_cmd_tracker_decide #(
@@ -523,10 +431,34 @@ module hn_cmd_tracker
       .abt_count_o     (abt_count)
   );
 
-  // A freed tag returns with the generation its free gave it, and a released
-  // quarantined tag with the one it already has
-  assign fl_push       = wr_push;
-  assign fl_push_entry = {wr_word.row.gen, wr_tag};
+  // ==========================================================================
+  // Free list and generation check
+  // ==========================================================================
+
+  hn_cmd_tracker_gen #(
+      .NUM_TAGS(NUM_TAGS)
+  ) u_gen (
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .init_done_i        (init_done),
+      .enable_o           (enable),
+      .pop_i              (land_fire),
+      .tag_o              (fl_tag),
+      .gen_o              (fl_gen),
+      .valid_o            (fl_valid),
+      .push_i             (wr_push),
+      .wr_we_i            (wr_we),
+      .wr_tag_i           (wr_tag),
+      .wr_gen_i           (wr_word.row.gen),
+      .gen_chk_i          (gen_chk_i),
+      .gen_chk_valid_i    (gen_chk_valid_i),
+      .gen_chk_ready_o    (gen_chk_ready_o),
+      .gen_chk_ok_o       (gen_chk_ok_o),
+      .gen_chk_rsp_valid_o(gen_chk_rsp_valid_o),
+      .chk_re_o           (chk_re),
+      .chk_row_i          (chk_row),
+      .busy_o             (gen_busy)
+  );
 
   // ==========================================================================
   // Fence, aborts and sweep
@@ -583,126 +515,47 @@ module hn_cmd_tracker
   );
 
   // ==========================================================================
-  // Transfer requests toward the PRP engine
+  // Transfer requests and contexts toward the PRP engine
   // ==========================================================================
-  // A request for a tag that the back end does not hold is not counted. It is
-  // sent on as failed, so its Transfer done still returns with the error flag,
-  // and its tag is kept in the stray table until its chunk_done comes back,
-  // which the table then absorbs.
 
-  logic xfer_empty;
+  logic prp_empty;
 
-  hn_cmd_tracker_xfer #(
-      .DEPTH      (XFER_DEPTH),
-      .STRAY_DEPTH(STRAY_DEPTH)
-  ) u_xfer (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .count_o     (xfer_count),
-      .stray_used_o(stray_used),
-      .push_i      (wr_xfer_push),
-      .failed_i    (wr_xfer_failed),
-      .xfer_i      (wr_xfer),
-      .stray_i     (wr_stray),
-      .stray_tag_i (wr_tag),
-      .done_i      (dec_valid && (dec_ev.ev == TRK_EV_CHUNK_DONE)),
-      .done_tag_i  (dec_ev.tag),
-      .retire_o    (stray_retire),
-      .xfer_o      (xfer_o),
-      .xfer_valid_o(xfer_valid_o),
-      .xfer_ready_i(xfer_ready_i),
-      .empty_o     (xfer_empty)
+  hn_cmd_tracker_prp #(
+      .XFER_DEPTH (XFER_DEPTH),
+      .STRAY_DEPTH(STRAY_DEPTH),
+      .INVAL_DEPTH(INVAL_DEPTH)
+  ) u_prp (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .xfer_count_o    (xfer_count),
+      .stray_used_o    (stray_used),
+      .inval_count_o   (inval_count),
+      .wr_tag_i        (wr_tag),
+      .xfer_push_i     (wr_xfer_push),
+      .xfer_failed_i   (wr_xfer_failed),
+      .xfer_i          (wr_xfer),
+      .stray_i         (wr_stray),
+      .free_i          (wr_free),
+      .admin_i         (wr_admin),
+      .inval_i         (wr_inval),
+      .fw_cpl_i        (wr_is_fw_cpl),
+      .next_gen_i      (wr_next_gen),
+      .func_i          (wr_func),
+      .done_i          (dec_valid && (dec_ev.ev == TRK_EV_CHUNK_DONE)),
+      .done_tag_i      (dec_ev.tag),
+      .retire_o        (stray_retire),
+      .disp_ctx_i      (disp_ctx),
+      .disp_ctx_valid_i(disp_ctx_valid),
+      .disp_ctx_ready_o(disp_ctx_ready),
+      .prp_ctx_o       (prp_ctx_o),
+      .prp_ctx_valid_o (prp_ctx_valid_o),
+      .prp_ctx_ready_i (prp_ctx_ready_i),
+      .xfer_o          (xfer_o),
+      .xfer_valid_o    (xfer_valid_o),
+      .xfer_ready_i    (xfer_ready_i),
+      .fw_cpl_finish_o (fw_cpl_finish),
+      .empty_o         (prp_empty)
   );
-
-  // ==========================================================================
-  // PRP context invalidation
-  // ==========================================================================
-  // A freed admin tag gets a context with the next generation and no PRPs, so
-  // the PRP engine refuses a late firmware transfer that still names the old
-  // generation. A firmware completion and a reclaim send the same context at
-  // once, because the command stops being live for firmware there. The
-  // invalidation goes ahead of the next landing's context unless that context
-  // is already being presented.
-
-  typedef struct packed {
-    tag_t  tag;
-    gen_t  gen;
-    func_t func;
-  } inval_t;
-
-  inval_t                             inval_in;
-  inval_t                             inval_head;
-  logic                               inval_push;
-  logic                               inval_empty;
-  logic                               inval_sel;
-  logic                               ctx_hold_q;
-  logic   [$clog2(INVAL_DEPTH+1)-1:0] inval_fill;
-  logic                               inval_pop;
-
-  assign inval_push  = (wr_free && wr_admin) || wr_inval;
-  assign inval_in    = '{tag: wr_tag, gen: wr_next_gen, func: wr_func};
-  assign inval_count = 3'(inval_fill);
-
-  // The fullness flag is not needed beside the count
-  /* verilator lint_off PINCONNECTEMPTY */
-  hn_fifo #(
-      .DEPTH(INVAL_DEPTH),
-      .WIDTH($bits(inval_t))
-  ) u_inval_fifo (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .push_i (inval_push),
-      .data_i (inval_in),
-      .pop_i  (inval_pop),
-      .data_o (inval_head),
-      .empty_o(inval_empty),
-      .full_o (),
-      .count_o(inval_fill)
-  );
-  /* verilator lint_on PINCONNECTEMPTY */
-
-  assign inval_sel = !inval_empty && !ctx_hold_q;
-  assign disp_ctx_ready = prp_ctx_ready_i && !inval_sel;
-  assign prp_ctx_valid_o = inval_sel || disp_ctx_valid;
-  assign prp_ctx_o = inval_sel ?
-      '{tag: inval_head.tag, gen: inval_head.gen, func: inval_head.func, prp1: '0, prp2: '0}
-      : disp_ctx;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      ctx_hold_q <= 1'b0;
-    end else begin
-      ctx_hold_q <= !inval_sel && disp_ctx_valid && !prp_ctx_ready_i;
-    end
-  end
-
-  // A firmware completion ends once the PRP engine has taken its context,
-  // counted in pops of the invalidation FIFO from the push of that context
-  logic                             fw_wait_q;
-  logic [$clog2(INVAL_DEPTH+1)-1:0] fw_wait_left_q;
-
-  assign inval_pop = inval_sel && prp_ctx_ready_i;
-  assign fw_cpl_finish = (wr_is_fw_cpl && !wr_inval)
-                       || (fw_wait_q && inval_pop && (fw_wait_left_q == $bits(
-      fw_wait_left_q
-  )'(1)));
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      fw_wait_q      <= 1'b0;
-      fw_wait_left_q <= '0;
-    end else begin
-      if (wr_is_fw_cpl && wr_inval) begin
-        fw_wait_q      <= 1'b1;
-        fw_wait_left_q <= inval_fill + 1'b1 - $bits(inval_fill)'(inval_pop);
-      end else if (fw_wait_q && inval_pop) begin
-        fw_wait_left_q <= fw_wait_left_q - 1'b1;
-        if (fw_wait_left_q == $bits(fw_wait_left_q)'(1)) begin
-          fw_wait_q <= 1'b0;
-        end
-      end
-    end
-  end
 
   // ==========================================================================
   // Records, completion build and timeout scan
@@ -807,32 +660,10 @@ module hn_cmd_tracker
   );
 
   // ==========================================================================
-  // Generation check and tag limits
+  // Tag limits
   // ==========================================================================
 
-  // The answer is formed from the generation copy in the cycle after the
-  // check. The copy returns a row written in the cycle of the check, so a
-  // generation moved in cycle n fails a check made in cycle n or later.
-  logic gen_rsp_q;
-  gen_t gen_q;
-
-  assign gen_chk_ready_o = enable;
   assign tag_cfg_ready_o = enable;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      gen_rsp_q <= 1'b0;
-      gen_q     <= '0;
-    end else begin
-      gen_rsp_q <= chk_re;
-      if (chk_re) begin
-        gen_q <= gen_chk_i.gen;
-      end
-    end
-  end
-
-  assign gen_chk_ok_o = gen_rsp_q && chk_row.busy && (chk_row.gen == gen_q) && !chk_row.done;
-  assign gen_chk_rsp_valid_o = gen_rsp_q;
 
   // ==========================================================================
   // Idle
@@ -842,10 +673,9 @@ module hn_cmd_tracker
   // awake, because their completions wake it, except that the timeout clock
   // must run while a timed command is outstanding.
 
-  assign idle_o = enable && inbuf_empty && !dec_valid && !wr_valid && disp_idle && xfer_empty
-                && inval_empty
+  assign idle_o = enable && inbuf_empty && !dec_valid && !wr_valid && disp_idle && prp_empty
                 && !join_busy && !tout_busy && !evt_valid_o && abt_empty && sweep_idle
-                && !gen_rsp_q && !drain_busy && ((timeout_i == '0) || !timed_busy);
+                && !gen_busy && !drain_busy && ((timeout_i == '0) || !timed_busy);
 
   // ==========================================================================
   // Assertions
@@ -854,14 +684,6 @@ module hn_cmd_tracker
   // disable iff reads the asynchronous reset, which Verilator takes for a synchronous use
   /* verilator lint_off SYNCASYNCNET */
   `HN_ASSERT_KNOWN(a_room_known, func_room_o)
-  `HN_ASSERT_HANDSHAKE(a_ctx_hs, prp_ctx_valid_o, prp_ctx_ready_i, prp_ctx_o)
-  `HN_ASSERT(a_inval_no_overflow, inval_push |-> (32'(inval_fill) < INVAL_DEPTH))
-  `HN_ASSERT(a_fw_wait_one, (wr_is_fw_cpl && wr_inval) |-> !fw_wait_q)
-  `HN_COVER(c_inval, inval_sel && prp_ctx_ready_i)
-  `HN_ASSERT(a_gen_rsp_next, (gen_chk_valid_i && gen_chk_ready_o) |=> gen_chk_rsp_valid_o)
-  `HN_ASSERT(a_fill_with_clear, fl_ready == init_done)
-  `HN_COVER(c_gen_chk_on_write,
-            chk_re && wr_we && (wr_tag == gen_chk_i.tag) && (wr_word.row.gen != gen_chk_i.gen))
   /* verilator lint_on SYNCASYNCNET */
 
 endmodule

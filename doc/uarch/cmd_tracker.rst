@@ -17,7 +17,9 @@ The unit is built from the parts below.
    * - Module
      - Content
    * - ``hn_cmd_tracker``
-     - Top of the unit, PRP context invalidation, generation check and idle
+     - Top of the unit, tag limit ready and idle
+   * - ``hn_cmd_tracker_src``
+     - Input buffer and event parts, joined by the buffer heads
    * - ``hn_cmd_tracker_inbuf``
      - Input buffers with registered readies, and the hold of a completion
        behind the requests of its tag
@@ -38,11 +40,17 @@ The unit is built from the parts below.
    * - ``hn_cmd_tracker_join``
      - Command records, join queue, completion build, dispatch times and
        timeout scan
+   * - ``hn_cmd_tracker_prp``
+     - Transfer request part, PRP context invalidation FIFO and its select
+       against the landing context, and the end of a firmware completion
    * - ``hn_cmd_tracker_xfer``
      - Transfer request FIFO toward the PRP engine and stray table
    * - ``hn_cmd_tracker_count``
      - Per-function and per-SQ counts, reservations, limits, room, busy,
        quarantine count and SQ drain
+   * - ``hn_cmd_tracker_gen``
+     - Free list, the enable after the reset fill and the ``gen_chk``
+       answer
    * - ``hn_cmd_tracker_tagq``
      - Tag queue in a one-read one-write RAM with a three-entry read-ahead
        buffer, used for the free list (tag and generation) and the join queue
