@@ -118,9 +118,7 @@ on the large build. Tests run under `make test`.
   exercised by any test: a copy of the design without it passed the tracker
   tests.
 - These files are above the split size of about 600 lines of logic:
-  `hn_sq_arbiter.sv`,
-  `hn_cmd_tracker.sv` (mostly port maps of its parts), and the top,
-  `hn_nvme_fe.sv`, which is wiring.
+  `hn_sq_arbiter.sv` and the top, `hn_nvme_fe.sv`, which is wiring.
 - The parking cap bounds what one stuck CQ holds, not the shared pool. At
   the reset settings four stuck CQs of one function take the pool to its
   reserve and stop the I/O of every function, and a stuck admin CQ is
