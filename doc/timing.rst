@@ -34,7 +34,7 @@ After the changes every unit meets 2,600 ps alone by the estimate. The
 consumed head read of ``hn_sq_fetch``, which missed the generic port budgets
 by 97 ps while it was combinational, is now registered in the fetch unit,
 and the unit alone meets the clock with 50 ps to spare. The whole design meets the clock by the estimate
-of ``make synth`` in its last run, with 43 ps to spare (section 6.2).
+of ``make synth`` in its last run, with 44 ps to spare (section 6.2).
 
 2. Results before the changes
 =============================
@@ -460,6 +460,14 @@ same latest path as the last row of section 6.1.
      - 250
      - 43
      - ``cfg_msix_fmask_i`` to the MSI-X unit's pending flag
+   * - As above, with the tracker's per-tag state in RAMs behind its event
+       pipeline, the admin CQ cap and the queue context, PRP engine, decode
+       and firmware registers in parts
+     - 624,774
+     - 126,905
+     - 274
+     - 44
+     - Controller state fence register to ``m_axi_wvalid_o``
 
 In the third run only three paths missed the clock by the estimate, all
 from the back-end transfer request ``be_xfer_i`` through the tracker's event
@@ -511,13 +519,24 @@ charge by the estimate are listed below.
      - 87
      - Tracker
 
-The worst netlist path of the last run runs from the tracker's time
-register ``u_join.now_q`` to the age register ``u_join.cmp_age_q``,
-through a 32-bit ripple subtraction of one-drive full adders behind a net of
-18 loads, at -973 ps (-1,019 ps in the fourth run, -1,006 ps in the run
-after the charge). The estimate, which
-counts the sizing and buffering that layout adds, meets it. It is the first
-path to check in a layout of the tracker.
+The last run moves the tracker's 24,576 flop bits of per-tag state into
+24 RAM macros and adds the charges, rooms and admin marks of the completion
+engine, so it has 23,642 fewer flops than the run before it. Its latest paths
+by the estimate are the fence register to ``m_axi_wvalid_o`` (44 ps), the
+mailbox RAM's read flag to ``apb_prdata_o`` (51 ps) and the PRP engine's
+stage-two row to its stage-three register (86 ps).
+
+Up to the run after the charge, the worst netlist path ran from the
+tracker's time register ``u_join.now_q`` to the age register
+``u_join.cmp_age_q``, through a 32-bit ripple subtraction, at -973 ps
+(-1,019 ps in the fourth run, -1,006 ps in the run after the charge). The
+subtraction now takes two cycles of 16 bits each. The worst netlist path of
+the last run runs from the count of the tracker's context invalidation FIFO
+through the PRP engine's context select to the address pins of its 20
+context RAM macros, at -712 ps, behind single inverters that drive 20 macro
+pins with a slew of about 1,500 ps. The estimate, which counts the sizing
+and buffering that layout adds, meets it. It is the first path to check in a
+layout of the PRP engine.
 No timing exception was added in either round, and the port budgets of
 ``syn/constraints.sdc`` are unchanged.
 

@@ -104,25 +104,26 @@ on the large build. Tests run under `make test`.
 
 ## Known issues
 
-- The whole design meets the 2,600 ps clock by the estimate of `make synth`
-  with only 43 ps to spare, a few times the spread between runs. Its worst
-  netlist path, a 32-bit ripple subtraction in the tracker's completion
-  join, misses by 1,006 ps before layout sizes it. Nothing has been laid out
-  but the power manager. `doc/timing.rst` has the figures per unit.
-- The completion engine keeps its SQ-to-CQ map (514 x 16 bits), its
-  wait-list heads (514 x 10 bits) and the charges and rooms of its CQs
-  (514 x 15 bits) in flops.
-- The tracker's per-tag state moved into RAMs behind its event pipeline
-  after the last `make synth` run, so the clock figure above does not cover
-  it. The hold of a swept tag that an event in the pipeline names is not
-  exercised by any test: a copy of the design without it passed the tracker
-  tests.
-- These files are above the split size of about 600 lines of logic:
-  `hn_sq_arbiter.sv` and the top, `hn_nvme_fe.sv`, which is wiring.
-- The parking cap bounds what one stuck CQ holds, not the shared pool. At
-  the reset settings four stuck CQs of one function take the pool to its
-  reserve and stop the I/O of every function. Firmware must keep the rules of
-  section 9.11 of the interface specification. A read of a deleted SQ that
+- The completion engine keeps in flops its SQ-to-CQ map (514 x 16 bits),
+  its wait-list heads (514 x 10 bits), and the charges, rooms and admin
+  marks of its CQs (514 x 16 bits), because up to three CQs change their
+  charge in one cycle and the arbiter reads the room of any CQ.
+- The hold of a swept tag that an event in the tracker's pipeline names is
+  not exercised by any test: a copy of the design without it passed the
+  tracker tests.
+- `hn_sq_arbiter.sv` (about 660 lines of logic) is above the split size of
+  about 600, and so is the top, `hn_nvme_fe.sv`, which is wiring. The splits
+  of the PRP engine, the register decode and the firmware registers were
+  proved equal to the code before them by the equivalence checker. The
+  proofs for the queue context, the tracker top and the arbiter ran out of
+  time, so those splits rest on the tests, on identical simulation logs and,
+  for the queue context, on a lockstep random simulation against the unit
+  before the split.
+- The parking cap has these limits, which section 6.3 of the interface
+  specification states. Several stuck CQs of one function hold up to the
+  cap each, so at the reset settings four of them take the shared pool to
+  its reserve, and firmware must keep the rules of section 9.11. A cap of 0
+  turns off the admin CQ's cap of 16 as well. A read of a deleted SQ that
   stays outstanding while its CQ slot is created four more times lowers the
   charge of the CQ then in the slot by up to 8. A CQ that reaches its cap
   while its host reaps it holds its SQs aside until the return scan finds
@@ -130,7 +131,25 @@ on the large build. Tests run under `make test`.
   CQs are below their caps, so the arbitration tests turn the cap off. At
   the reset cap a small tag limit also bounds the commands in flight of a
   busy CQ, to 11 at a limit of 32, so the quarantine test turns the cap off
-  for the function whose tags it cycles.
+  for the function whose tags it cycles. The walk that applies a new cap
+  yields to every other operation and has no bound on its length. SQs that
+  share a CQ at its cap can starve: under Verilator the arbiter unit test
+  `sqa_park_cap` sees SQs 2 to 4 of a shared CQ get no grant in 20,000
+  cycles while SQ 1 takes every room that opens, so it is listed in
+  `dv/coverage/verilator_known_fail.txt`. It passes under the simulator of
+  the test list, whose random sequence differs.
+- `top_reset_traffic_rand` fails under Verilator in `make coverage`: after
+  the block reset in traffic, from a random start state, the host slave
+  never takes a CQ head doorbell write. It passes under the simulator of the
+  test list, and it passed under Verilator before the tracker's per-tag
+  state moved into RAMs, which is where a bisection places the change. The
+  cause has not been found, and the test is listed in
+  `dv/coverage/verilator_known_fail.txt`.
+- One SQ whose SQE read the host holds can take every fetch slot, because
+  its later reads land and wait behind it in grant order, so no SQ of any
+  function is fetched until that read returns. A test whose host held one
+  read for 8,000 cycles while raising the latency of the reads issued with
+  it showed this.
 - Three test-plan cover points see their collisions where the block resolves
   them (a doorbell held while a queue command runs, a resource go refused
   while one runs), because the two requests can never meet inside the unit
@@ -152,9 +171,12 @@ on the large build. Tests run under `make test`.
   checks there cannot fire. The reset and performance tests place doorbells
   with the stride of `DSTRD` = 0 and are valid only there.
 - Only the power manager has been laid out (`make pnr`), proved equal to its
-  RTL and simulated as a netlist. No other unit has been laid out, the
-  whole-design netlist has not been simulated from X, and the check that no
-  one-port macro takes two accesses a cycle has not been run.
+  RTL and simulated as a netlist. No other unit has been laid out, so the
+  clock figure of the whole design is the estimate of `make synth`, with 44
+  ps to spare. Its unsized netlist is 712 ps short on nets that layout
+  buffers (`doc/timing.rst`, section 6.2). The whole-design netlist has not
+  been simulated from X, and the check that no one-port macro takes two
+  accesses a cycle has not been run.
 - An FLR of the primary resets its MSI-X table with internal BAR writes,
   about 18,000 cycles. A VF takes about 700 to 1,200.
 - The idle gating test counts flop bits of the large build, so it is valid
