@@ -52,11 +52,13 @@ status is also written to ``build/cov/exit_status``.
 ==========
 
 The figures below are those of the last full run of ``make coverage``, on
-the 87 tests of the list. Lines (97.3%) and branches (96.1%) meet the
+the 123 tests of the list. Lines (97.8%) and branches (96.7%) meet the
 target, every one of the 41 cover points is hit, and the script exits with
-status 0. Every test of the list passed under Verilator, and no test was
-marked known-fail in ``dv/tests.txt`` or in
-``dv/coverage/verilator_known_fail.txt``.
+status 0. Two tests fail under Verilator and are listed with their reasons
+in ``dv/coverage/verilator_known_fail.txt`` (``top_reset_traffic_rand`` and
+``sqa_park_cap``). They still add the coverage they reached before they
+stopped. Every other test passed under Verilator, and no test is marked
+known-fail in ``dv/tests.txt``.
 
 The table below gives the figures per module.
 
@@ -77,59 +79,68 @@ The table below gives the figures per module.
      - 73/75 (97.3%)
      - 85/88 (96.6%)
    * - hn_axi_master_mux_wr
-     - 49/60 (81.7%)
-     - 62/76 (81.6%)
+     - 60/60 (100.0%)
+     - 76/76 (100.0%)
    * - hn_clock_gate
      - 3/3 (100.0%)
      - 2/2 (100.0%)
-   * - hn_cmd_tracker
-     - 29/29 (100.0%)
-     - 36/36 (100.0%)
    * - hn_cmd_tracker_count
      - 73/74 (98.6%)
      - 83/85 (97.6%)
+   * - hn_cmd_tracker_decide
+     - 242/253 (95.7%)
+     - 276/293 (94.2%)
    * - hn_cmd_tracker_disp
-     - 32/32 (100.0%)
-     - 37/37 (100.0%)
+     - 40/40 (100.0%)
+     - 45/45 (100.0%)
    * - hn_cmd_tracker_event
-     - 264/276 (95.7%)
-     - 305/323 (94.4%)
+     - 122/122 (100.0%)
+     - 133/133 (100.0%)
+   * - hn_cmd_tracker_gen
+     - 9/9 (100.0%)
+     - 11/11 (100.0%)
    * - hn_cmd_tracker_inbuf
-     - 34/35 (97.1%)
-     - 42/43 (97.7%)
-   * - hn_cmd_tracker_join
-     - 100/102 (98.0%)
-     - 113/115 (98.3%)
-   * - hn_cmd_tracker_state
-     - 27/27 (100.0%)
      - 35/35 (100.0%)
+     - 43/43 (100.0%)
+   * - hn_cmd_tracker_join
+     - 121/121 (100.0%)
+     - 136/136 (100.0%)
+   * - hn_cmd_tracker_prp
+     - 21/21 (100.0%)
+     - 26/26 (100.0%)
+   * - hn_cmd_tracker_state
+     - 39/39 (100.0%)
+     - 51/51 (100.0%)
    * - hn_cmd_tracker_sweep
-     - 75/77 (97.4%)
-     - 91/95 (95.8%)
+     - 93/93 (100.0%)
+     - 113/113 (100.0%)
    * - hn_cmd_tracker_tagq
      - 31/31 (100.0%)
      - 41/41 (100.0%)
    * - hn_cmd_tracker_xfer
      - 22/27 (81.5%)
-     - 27/35 (77.1%)
+     - 28/35 (80.0%)
    * - hn_cpl_engine
-     - 99/99 (100.0%)
-     - 115/115 (100.0%)
+     - 101/101 (100.0%)
+     - 117/117 (100.0%)
+   * - hn_cpl_engine_charge
+     - 101/105 (96.2%)
+     - 127/135 (94.1%)
    * - hn_cpl_engine_coal
      - 115/115 (100.0%)
      - 143/143 (100.0%)
    * - hn_cpl_engine_cq
-     - 263/276 (95.3%)
-     - 323/339 (95.3%)
+     - 238/249 (95.6%)
+     - 288/302 (95.4%)
    * - hn_cpl_engine_walk
      - 26/26 (100.0%)
      - 30/30 (100.0%)
    * - hn_cpl_engine_write
-     - 55/56 (98.2%)
-     - 66/67 (98.5%)
+     - 64/65 (98.5%)
+     - 77/78 (98.7%)
    * - hn_ctrl_state
-     - 284/288 (98.6%)
-     - 333/343 (97.1%)
+     - 285/288 (99.0%)
+     - 335/343 (97.7%)
    * - hn_data_mover
      - 93/93 (100.0%)
      - 115/116 (99.1%)
@@ -137,8 +148,8 @@ The table below gives the figures per module.
      - 70/70 (100.0%)
      - 85/85 (100.0%)
    * - hn_data_mover_rd
-     - 138/140 (98.6%)
-     - 174/179 (97.2%)
+     - 140/140 (100.0%)
+     - 178/179 (99.4%)
    * - hn_data_mover_wr
      - 141/141 (100.0%)
      - 180/180 (100.0%)
@@ -146,11 +157,17 @@ The table below gives the figures per module.
      - 22/23 (95.7%)
      - 28/30 (93.3%)
    * - hn_fw_regs
-     - 244/265 (92.1%)
-     - 260/285 (91.2%)
+     - 108/114 (94.7%)
+     - 120/129 (93.0%)
+   * - hn_fw_regs_cfg
+     - 78/83 (94.0%)
+     - 81/87 (93.1%)
    * - hn_fw_regs_cmd
      - 217/219 (99.1%)
      - 33/36 (91.7%)
+   * - hn_fw_regs_dec
+     - 64/71 (90.1%)
+     - 4/4 (100.0%)
    * - hn_fw_regs_evt
      - 44/47 (93.6%)
      - 23/25 (92.0%)
@@ -167,26 +184,35 @@ The table below gives the figures per module.
      - 77/77 (100.0%)
      - 92/92 (100.0%)
    * - hn_prp_engine
-     - 176/177 (99.4%)
-     - 208/210 (99.0%)
+     - 90/91 (98.9%)
+     - 112/114 (98.2%)
+   * - hn_prp_engine_ctx
+     - 86/86 (100.0%)
+     - 96/96 (100.0%)
    * - hn_prp_engine_geom
      - 59/61 (96.7%)
      - 9/9 (100.0%)
    * - hn_prp_engine_lines
-     - 161/163 (98.8%)
-     - 193/199 (97.0%)
+     - 156/163 (95.7%)
+     - 184/199 (92.5%)
    * - hn_prp_engine_out
-     - 48/49 (98.0%)
-     - 22/23 (95.7%)
+     - 49/49 (100.0%)
+     - 23/23 (100.0%)
    * - hn_prp_engine_park
      - 60/60 (100.0%)
      - 73/73 (100.0%)
    * - hn_queue_ctx
-     - 349/363 (96.1%)
-     - 400/422 (94.8%)
+     - 51/53 (96.2%)
+     - 67/70 (95.7%)
+   * - hn_queue_ctx_bank
+     - 19/19 (100.0%)
+     - 21/21 (100.0%)
    * - hn_queue_ctx_db
      - 82/83 (98.8%)
      - 97/99 (98.0%)
+   * - hn_queue_ctx_eng
+     - 281/293 (95.9%)
+     - 315/333 (94.6%)
    * - hn_ram_1r1w
      - 5/5 (100.0%)
      - 7/7 (100.0%)
@@ -197,11 +223,17 @@ The table below gives the figures per module.
      - 12/12 (100.0%)
      - 16/16 (100.0%)
    * - hn_reg_decode
-     - 253/262 (96.6%)
-     - 293/314 (93.3%)
+     - 45/45 (100.0%)
+     - 48/48 (100.0%)
+   * - hn_reg_decode_msix
+     - 62/64 (96.9%)
+     - 35/37 (94.6%)
    * - hn_reg_decode_read
      - 64/67 (95.5%)
      - 72/84 (85.7%)
+   * - hn_reg_decode_write
+     - 146/153 (95.4%)
+     - 166/182 (91.2%)
    * - hn_resource_mgr
      - 162/181 (89.5%)
      - 178/203 (87.7%)
@@ -209,17 +241,26 @@ The table below gives the figures per module.
      - 175/177 (98.9%)
      - 207/209 (99.0%)
    * - hn_sq_arbiter
-     - 301/306 (98.4%)
-     - 367/377 (97.3%)
+     - 227/228 (99.6%)
+     - 274/275 (99.6%)
+   * - hn_sq_arbiter_hold
+     - 32/32 (100.0%)
+     - 43/43 (100.0%)
+   * - hn_sq_arbiter_out
+     - 38/38 (100.0%)
+     - 43/43 (100.0%)
    * - hn_sq_arbiter_select
-     - 162/164 (98.8%)
-     - 191/197 (97.0%)
+     - 163/164 (99.4%)
+     - 193/197 (98.0%)
+   * - hn_sq_arbiter_unlink
+     - 21/24 (87.5%)
+     - 26/33 (78.8%)
    * - hn_sq_fetch
-     - 241/243 (99.2%)
-     - 292/296 (98.6%)
+     - 246/246 (100.0%)
+     - 298/299 (99.7%)
 
-The write block of the host master mux and the transfer block of the command
-tracker have the lowest figures. The mux's own cover points ``c_aw_answer``
+The transfer block of the command tracker and the unlink block of the
+arbiter have the lowest figures. The mux's own cover points ``c_aw_answer``
 (write block) and ``c_lr_behind_burst`` (read block) are not hit. The
 resource manager follows, because no test yet sends a
 resource command naming a controller that it does not apply to, or a primary

@@ -462,7 +462,8 @@ same latest path as the last row of section 6.1.
      - ``cfg_msix_fmask_i`` to the MSI-X unit's pending flag
    * - As above, with the tracker's per-tag state in RAMs behind its event
        pipeline, the admin CQ cap and the queue context, PRP engine, decode
-       and firmware registers in parts
+       and firmware registers in parts (the tracker top was split after
+       this run)
      - 624,774
      - 126,905
      - 274
