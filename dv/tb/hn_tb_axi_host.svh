@@ -34,14 +34,14 @@ class hn_tb_axi_host;
   longint unsigned bytes_read;
 
   bit              r_busy;
+  int unsigned     r_id;
+  bit              b_busy;
+  int unsigned     b_id;
 
   // One SQE read of this function and queue is held for slow_cycles
   int              slow_func = -1;
   int              slow_qid;
   longint          slow_cycles;
-  int unsigned     r_id;
-  bit              b_busy;
-  int unsigned     b_id;
 
   function new(virtual hn_tb_if vif, hn_tb_cfg cfg, hn_tb_mem mem, hn_tb_model model);
     this.vif   = vif;
@@ -133,6 +133,7 @@ class hn_tb_axi_host;
 
   task run_ar();
     hn_tb_axi_txn txn;
+    hn_tb_region  region;
     forever begin
       @(posedge vif.clk);
       if (!vif.rst_n) begin
@@ -158,17 +159,13 @@ class hn_tb_axi_host;
               txn.beats,
               txn.func
           );
+        region    = mem.region_of(txn.addr);
         // SQE reads can be made to overtake data reads
-        if (cfg.sqe_fast && mem.region_of(
-                txn.addr
-            ) != null && mem.region_of(
-                txn.addr
-            ).kind == REGION_SQ) begin
+        if (cfg.sqe_fast && region != null && region.kind == REGION_SQ) begin
           txn.due = model.cycle + 4;
         end
-        if (slow_func >= 0 && mem.region_of(txn.addr) != null &&
-            mem.region_of(txn.addr).kind == REGION_SQ &&
-            mem.region_of(txn.addr).func == slow_func && mem.region_of(txn.addr).qid == slow_qid) begin
+        if (slow_func >= 0 && region != null && region.kind == REGION_SQ &&
+            region.func == slow_func && region.qid == slow_qid) begin
           txn.due   = model.cycle + slow_cycles;
           slow_func = -1;
         end
