@@ -1274,8 +1274,11 @@ only decides the room that the arbiter reads.
 The capped state of a CQ and the room left under its cap are decided again at
 every change of its charge, with the cap in force at that time. A new parking
 cap or tag limit (section 9.9) is applied to every valid CQ of the function
-by a walk over the CQs, which takes one cycle per CQ slot and yields to every
-other operation of the completion engine. A grant made before the walk
+by a walk over the CQs, which takes one cycle per CQ slot. A CQ of the
+function that holds parked CQEs needs one operation of the completion
+engine's pipeline. The walk yields to the other operations for at most 8
+cycles and is then given the pipeline, so a walk ends within 9 x ``NUM_VQ``
+cycles of its start. A grant made before the walk
 reaches a CQ is limited by the room the CQ had under the old cap, and a CQ
 whose charge is above a lowered cap stays capped until its charge falls below
 it. A CQ stops being capped when its charge falls below C, or when C is
@@ -1285,19 +1288,25 @@ flush of its parked CQEs and reservations given back for its SQs still take
 off from it, and the next creation in the slot sets it to 0. A function reset
 waits until the function holds no tag and no reservation (section 11.3), so
 the charges of its CQs are 0 when its queues are cleared, and a function
-clear leaves none of its SQs held back. The SQs of a CQ that stops being
-capped take part in arbitration again within 2 x ``NUM_VQ`` cycles.
+clear leaves none of its SQs held back.
+
+A CQ whose room goes from 0 to above 0 is woken. The completion engine keeps
+one wake bit per CQ slot and offers the woken CQs to the arbiter one at a
+time. The arbiter then puts the SQs it holds aside for that CQ back on their
+ready lists (section 7.2). The first of them is put back within 16 cycles of
+the change of room when no other wake is in progress, and a wake takes one
+cycle for each SQ that it puts back.
 
 A fetch whose SQ is deleted gives back its reservations when its read
 returns, which can be after the SQ deletion has ended and after its CQ has
-been deleted and created again. Each CQ slot has a 2-bit generation that
-advances at every creation. The grant names the generation of its CQ, and a
-count given back for another generation is dropped, because the creation set
-the charge to 0. Only a read that stays outstanding while its CQ slot is
-created four more times meets its own generation again. It then lowers the
-charge of the CQ in the slot by up to 8, and that CQ can exceed its cap by as
-much while those commands are in flight. The charge is kept from 0 to
-``NUM_TAGS`` and never falls below 0.
+been deleted and created again. The creation of a CQ marks every read of the
+fetch unit that names its slot, and every give-back not yet taken that names
+it, as uncharged. An uncharged give-back returns its tag reservations and
+leaves every charge as it stands, because the creation set the charge to 0.
+Each CQ slot also has a 2-bit generation that advances at every creation,
+and the grant names it. A give-back is taken off the charge only when it is
+charged and names the generation of the CQ now in the slot. The charge is
+kept from 0 to ``NUM_TAGS`` and never falls below 0.
 
 With k I/O CQs of one function stuck, those CQs hold at most k x C tags, and
 the function's other I/O SQs are granted while the tags they use themselves
@@ -1307,10 +1316,8 @@ and a tag limit of 12 or more, C is at most (L - 10) / 2, so one or two
 stuck CQs always leave the other SQs a grant. Firmware keeps
 the rule of section 9.11 for more.
 
-In normal operation the charge bounds the commands in flight to one CQ at C.
-A CQ that reaches its cap while its host reaps it holds its SQs aside until
-its room opens and the return scan finds them, up to 2 x ``NUM_VQ`` cycles
-each time, so C should be set above the commands a CQ needs in flight. The
+In normal operation the charge bounds the commands in flight to one CQ at C,
+so C should be set above the commands a CQ needs in flight. The
 targets of section 14 are measured at the reset settings, with a cap in
 force of 256.
 
@@ -1439,10 +1446,17 @@ aside. It costs that one turn each time its CQ becomes capped, and no turn
 while it is held aside, so a stuck CQ does not slow the other SQs of its
 function. The admin SQ is held aside in the same way while the admin CQ is
 at ``ADMIN_CQ_CAP``, and the I/O SQs of its function go on. An SQ held
-aside whose CQ is no longer capped is put back at the tail of its ready list
-if it still holds entries, in the order the return scan finds it. The
-shares of this section therefore hold among SQs whose CQs are below their
-caps, and SQs that share a CQ at its cap take turns in slot order.
+aside stays off its ready list until its CQ is woken (section 6.3). Each SQ
+slot has a turn bit. A wake puts back the SQs held aside for the CQ one a
+cycle, each at the tail of its ready list if it still holds entries, while
+the CQ's room is above 0. SQs with a clear turn bit go first, each group in
+slot order. A wake that finds the turn bit of every SQ held aside for the CQ
+set first clears those bits, and the first SQ that a wake puts back sets its
+own. The creation of an SQ clears its turn bit. SQs
+that share a CQ at its cap therefore take the room that opens in turn, and
+those put back behind the one that takes it are held aside again at the cost
+of one turn each. The shares of this section hold among SQs whose CQs are
+below their caps.
 
 7.3 Tags
 --------

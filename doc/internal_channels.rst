@@ -162,14 +162,35 @@ that slot, written by ``QEVT_CREATE_SQ``. ``cq_room`` gives four bits per CQ
 slot: 0 while the CQ is capped, otherwise the cap in force less the charge,
 at most 8, and 8 while the cap is off. Both are flops
 of the completion engine, so they keep their values while its clock is
-stopped.
+stopped. ``sq_cq`` stays in flops because the arbiter compares the CQ slot
+of every SQ slot with a woken CQ in one cycle, and ``cq_room`` because up to
+three CQs change their charge in one cycle.
+
+``cq_wake`` (completion engine to arbiter, valid and ready) carries the slot
+of one woken CQ. The completion engine sets the wake bit of a CQ slot in
+every cycle in which the room of that CQ goes from 0 to above 0, clears it
+when the arbiter takes the slot and when the CQ is created or deleted, and
+offers the wake bits in turn. The handshake completes only in a cycle in
+which the clocks of both units run, and the top wakes both units while
+``cq_wake`` is valid. On taking a slot the arbiter compares it with the CQ
+of every SQ it holds aside, no earlier than the cycle after it takes the
+slot, so every SQ held on a room read before the change of room is seen.
+It puts back the matching SQs as section 7.2 of the interface specification
+orders, one a cycle, while ``cq_room`` of the slot is above 0, and then
+takes the next wake.
 
 For a fenced function the fetch unit issues no read, and drops SQEs of reads
 already issued when they land. It gives the tag reservations of every dropped
 SQE and unissued grant back with ``rsv_rel`` (``release_rsv`` = 1), which
-also names the CQ slot and generation of the grant. The tracker and the
+also names the CQ slot and generation of the grant and a ``charged`` bit.
+The tracker and the
 completion engine take ``rsv_rel`` in the same cycle, and the completion
-engine takes the count off that CQ's charge. A read of a deleted SQ is
+engine takes the count off that CQ's charge when ``charged`` is 1 and the
+generation is that of the CQ in the slot. A ``QEVT_CREATE_CQ`` that the fetch
+unit takes clears ``charged`` of every read it holds and of a ``rsv_rel``
+not yet taken, when they name the created slot. The completion engine sets
+the charge of the created CQ to 0 after every ``rsv_rel`` it took in or
+before the cycle of that ``QEVT_CREATE_CQ`` has been applied. A read of a deleted SQ is
 dropped and given back in the same way. An error response on an SQE read
 drops the read's SQEs, gives back their reservations, and reports ``fatal``
 (function) to the controller state manager, which sets CSTS.CFS, plus
@@ -292,7 +313,7 @@ function's threshold and time. An error response on a CQE write reports
 The completion engine keeps the charge of each CQ (section 6.3 of the
 interface specification). It adds the count of each ``cq_charge`` in the
 cycle it takes it, and ``cq_room`` of that CQ is written at the end of that
-cycle. It takes off the count of each ``rsv_rel`` whose CQ generation is that
+cycle. It takes off the count of each charged ``rsv_rel`` whose CQ generation is that
 of the CQ now in the slot, and one for each CQE it hands to the write or
 drops. These decrements are registered once and applied a cycle later, which
 can only leave a room lower for that cycle. A give-back is never taken
@@ -306,10 +327,7 @@ and the tag limit on ``tag_cfg`` (function, limit), which the tracker and the
 completion engine take in the same cycle. The cap in force is stored at once
 and applied to every valid CQ of the function by a walk over the CQs.
 Creating a CQ sets its charge to 0, and deleting one leaves it as it stands.
-``cap_release`` pulses in every cycle in which a room of 0 becomes larger.
-The top holds it in a flop until the fetch clock runs, uses it as a wake of
-the fetch side, and gives it to the arbiter, which then looks at every held
-SQ once.
+A CQ whose room of 0 becomes larger is woken with ``cq_wake`` (section 3).
 
 The MSI-X unit sends a message for a ``vec`` event, or sets the pending bit
 when the entry or function is masked or MSI-X is disabled, and sends pending
