@@ -103,10 +103,8 @@ module hn_cpl_engine
   // The map is written at admission, so every later completion of a new SQ
   // finds its CQ.
 
-  slot_t                     sq_cq_q         [NUM_VQ];
-  cq_gen_t                   sq_gen_q        [NUM_VQ];
-  cpl_epoch_t                sq_epoch_q      [NUM_VQ];
-  cq_gen_t                   cq_gen_q        [NUM_VQ];
+  slot_t                     sq_cq_q         [NUM_VQ];  // the arbiter reads every SQ slot
+  cq_gen_t                   sq_gen_q        [NUM_VQ];  // the arbiter reads every SQ slot
 
   cpl_pipe_t                 p1_q;
   logic                      p1_valid_q;
@@ -114,7 +112,6 @@ module hn_cpl_engine
   logic                      p2_valid_q;
   cpl_cfg_t                  p2_cfg_q;
   cpl_park_t                 p2_park_q;
-  logic                      p2_keep_q;
 
   logic                      rot_busy;
   logic                      p3_busy;
@@ -147,6 +144,29 @@ module hn_cpl_engine
   func_t                     charge_func;
   park_cnt_t                 p2_charge;
   logic                      charge_busy;
+  cq_gen_t                   p2_gen;
+
+  // ==========================================================================
+  // RAM clear after reset
+  // ==========================================================================
+  // Every RAM of one row per slot is cleared before the first context event,
+  // so the generations and epochs start from 0.
+
+  logic                      init_done_q;
+  logic       [  SIDX_W-1:0] init_ptr_q;
+  logic                      init_we;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      init_done_q <= 1'b0;
+      init_ptr_q  <= '0;
+    end else if (!init_done_q) begin
+      init_ptr_q  <= init_ptr_q + 1'b1;
+      init_done_q <= (init_ptr_q == SIDX_W'(NUM_VQ - 1));
+    end
+  end
+
+  assign init_we = !init_done_q;
 
   // ==========================================================================
   // P0: admission
@@ -186,16 +206,16 @@ module hn_cpl_engine
   assign ops_need_ok = (ops_head.op == CPL_OP_RELEASE) ? (job_ok && free_ok) : free_ok;
 
   // An SQ deletion holds context events and completions until its rotation ends
-  assign qevt_ready_o = ops_ok && !rot_busy;
+  assign qevt_ready_o = ops_ok && !rot_busy && init_done_q;
   assign take_qevt = qevt_valid_i;
   assign take_ops = !take_qevt && !ops_empty && ops_need_ok;
-  assign cq_head_ready_o = !take_qevt && !take_ops && ops_ok;
+  assign cq_head_ready_o = !take_qevt && !take_ops && ops_ok && init_done_q;
   assign take_head = cq_head_valid_i && cq_head_ready_o;
   assign cpl_ready_o     = !take_qevt && !take_ops && !cq_head_valid_i && !rot_busy
-                         && job_ok && free_ok;
+                         && job_ok && free_ok && init_done_q;
   assign take_cpl = cpl_valid_i && cpl_ready_o;
   assign take_walk       = walk_want && !take_qevt && !take_ops && !cq_head_valid_i
-                         && !cpl_valid_i && free_ok && ops_ok;
+                         && !cpl_valid_i && free_ok && ops_ok && init_done_q;
   assign take_any = take_qevt || take_ops || take_head || take_cpl || take_walk;
 
   always_comb begin
@@ -210,6 +230,10 @@ module hn_cpl_engine
       if (qevt_i.op == QEVT_DELETE_SQ) begin
         p0.cq = sq_cq_q[qevt_i.slot[SIDX_W-1:0]];
       end
+      // The row of the CQ gives the new SQ its generation at P2
+      if (qevt_i.op == QEVT_CREATE_SQ) begin
+        p0.cq = qevt_i.cq_slot;
+      end
     end else if (take_ops) begin
       p0.op        = ops_head.op;
       p0.cq        = ops_head.cq;
@@ -223,7 +247,6 @@ module hn_cpl_engine
     end else if (take_cpl) begin
       p0.op        = CPL_OP_CPL;
       p0.cq        = sq_cq_q[cpl_i.sq_slot[SIDX_W-1:0]];
-      p0.epoch     = sq_epoch_q[cpl_i.sq_slot[SIDX_W-1:0]];
       p0.cred_job  = 1'b1;
       p0.cred_free = 1'b1;
     end else if (walk_flush) begin
@@ -298,16 +321,9 @@ module hn_cpl_engine
   // P1: context read
   // ==========================================================================
 
-  logic p1_keep;
-
   // The fetch unit registers the consumed head of this slot, and P2 takes it
   // from that register
   assign chead_rd_slot_o = p1_q.cpl.sq_slot;
-
-  // A parked CQE whose SQ was deleted after it was parked is discarded
-  assign p1_keep = (park_rdata.epoch == sq_epoch_q[park_rdata.sq_slot[SIDX_W-1:0]])
-                 && !(p2_valid_q && (p2_q.op == CPL_OP_QEVT) && (p2_q.qevt.op == QEVT_DELETE_SQ)
-                      && (p2_q.qevt.slot == park_rdata.sq_slot));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -317,7 +333,6 @@ module hn_cpl_engine
       p2_valid_q <= 1'b0;
       p2_cfg_q   <= '0;
       p2_park_q  <= '0;
-      p2_keep_q  <= 1'b0;
     end else begin
       p1_valid_q <= take_any;
       if (take_any) begin
@@ -328,34 +343,108 @@ module hn_cpl_engine
         p2_q      <= p1_q;
         p2_cfg_q  <= cfg_rdata;
         p2_park_q <= park_rdata;
-        p2_keep_q <= p1_keep;
       end
     end
   end
 
-  // A CQ slot's generation advances at each creation, so reservations given
-  // back for an SQ of an earlier CQ in the slot are told apart
+  // The SQ generation is written at P2 from the CQ row, two cycles after the
+  // CQ slot. The arbiter reads the pair only for a pop of the SQ, which
+  // follows its tail event and link, at least three cycles after the creation.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       for (int s = 0; s < NUM_VQ; s++) begin
-        sq_cq_q[s]    <= '0;
-        sq_gen_q[s]   <= '0;
-        sq_epoch_q[s] <= '0;
-        cq_gen_q[s]   <= '0;
+        sq_cq_q[s]  <= '0;
+        sq_gen_q[s] <= '0;
       end
     end else begin
       if (take_qevt && (qevt_i.op == QEVT_CREATE_SQ)) begin
-        sq_cq_q[qevt_i.slot[SIDX_W-1:0]]  <= qevt_i.cq_slot;
-        sq_gen_q[qevt_i.slot[SIDX_W-1:0]] <= cq_gen_q[qevt_i.cq_slot[SIDX_W-1:0]];
+        sq_cq_q[qevt_i.slot[SIDX_W-1:0]] <= qevt_i.cq_slot;
       end
-      if (cfg_we) begin
-        cq_gen_q[qevt_i.slot[SIDX_W-1:0]] <= cq_gen_q[qevt_i.slot[SIDX_W-1:0]] + 1'b1;
-      end
-      if (do_delete_sq) begin
-        sq_epoch_q[p2_q.qevt.slot[SIDX_W-1:0]] <= sq_epoch_q[p2_q.qevt.slot[SIDX_W-1:0]] + 1'b1;
+      if (p2_valid_q && (p2_q.op == CPL_OP_QEVT) && (p2_q.qevt.op == QEVT_CREATE_SQ)) begin
+        sq_gen_q[p2_q.qevt.slot[SIDX_W-1:0]] <= p2_gen;
       end
     end
   end
+
+  // ==========================================================================
+  // SQ epochs
+  // ==========================================================================
+  // The epoch RAM is read at P1, for the SQ of a completion, of an SQ
+  // deletion or of the parked CQE that a release or rotation has just read,
+  // and written at P2 by the deletion. The write of the cycle before is
+  // forwarded at P2, because the read in P1 missed it.
+
+  logic                       epoch_re;
+  logic          [SIDX_W-1:0] epoch_raddr;
+  cpl_epoch_t                 epoch_rdata;
+  logic                       epoch_we;
+  logic          [SIDX_W-1:0] epoch_waddr;
+  cpl_epoch_t                 epoch_wdata;
+  logic          [SIDX_W-1:0] epoch_slot_q;
+  logic                       epoch_fwd_valid_q;
+  logic          [SIDX_W-1:0] epoch_fwd_slot_q;
+  cpl_epoch_t                 epoch_fwd_q;
+  cpl_epoch_t                 p2_epoch;
+  logic                       p2_keep;
+
+  always_comb begin
+    epoch_re    = 1'b0;
+    epoch_raddr = p1_q.cpl.sq_slot[SIDX_W-1:0];
+    if (p1_valid_q) begin
+      unique case (p1_q.op)
+        CPL_OP_CPL: epoch_re = 1'b1;
+        CPL_OP_QEVT: begin
+          epoch_re    = (p1_q.qevt.op == QEVT_DELETE_SQ);
+          epoch_raddr = p1_q.qevt.slot[SIDX_W-1:0];
+        end
+        CPL_OP_RELEASE, CPL_OP_ROTATE: begin
+          epoch_re    = p1_q.snap_valid;
+          epoch_raddr = park_rdata.sq_slot[SIDX_W-1:0];
+        end
+        default: epoch_re = 1'b0;
+      endcase
+    end
+  end
+
+  assign epoch_we     = do_delete_sq || init_we;
+  assign epoch_waddr  = init_we ? init_ptr_q : p2_q.qevt.slot[SIDX_W-1:0];
+  assign epoch_wdata  = init_we ? '0 : p2_epoch + 1'b1;
+
+  hn_ram_1r1w #(
+      .DEPTH(NUM_VQ),
+      .WIDTH(CPL_EPOCH_W)
+  ) u_epoch_ram (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .re_i   (epoch_re),
+      .raddr_i(epoch_raddr),
+      .rdata_o(epoch_rdata),
+      .we_i   (epoch_we),
+      .waddr_i(epoch_waddr),
+      .wdata_i(epoch_wdata)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      epoch_slot_q      <= '0;
+      epoch_fwd_valid_q <= 1'b0;
+      epoch_fwd_slot_q  <= '0;
+      epoch_fwd_q       <= '0;
+    end else begin
+      if (epoch_re) begin
+        epoch_slot_q <= epoch_raddr;
+      end
+      epoch_fwd_valid_q <= do_delete_sq;
+      epoch_fwd_slot_q  <= epoch_waddr;
+      epoch_fwd_q       <= epoch_wdata;
+    end
+  end
+
+  assign p2_epoch = (epoch_fwd_valid_q && (epoch_fwd_slot_q == epoch_slot_q)) ? epoch_fwd_q
+                                                                               : epoch_rdata;
+
+  // A parked CQE whose SQ was deleted after it was parked is discarded
+  assign p2_keep = (p2_park_q.epoch == p2_epoch);
 
   // ==========================================================================
   // P2 and P3
@@ -369,6 +458,8 @@ module hn_cpl_engine
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
       .func_fence_i     (func_fence_i),
+      .init_we_i        (init_we),
+      .init_addr_i      (slot_t'(init_ptr_q)),
       .p0_take_i        (take_any),
       .p0_cq_i          (p0.cq),
       .ops_cq_i         (ops_head.cq),
@@ -384,7 +475,9 @@ module hn_cpl_engine
       .p2_qsize_i       (p2_cfg_q.qsize),
       .p2_chead_i       (chead_rd_i),
       .p2_park_i        (p2_park_q),
-      .p2_keep_i        (p2_keep_q),
+      .p2_keep_i        (p2_keep),
+      .p2_epoch_i       (p2_epoch),
+      .p2_gen_o         (p2_gen),
       .do_post_o        (do_post),
       .post_tag_o       (post_tag),
       .post_func_o      (post_func),
@@ -429,15 +522,72 @@ module hn_cpl_engine
   // for an earlier CQ in its slot is dropped, because the creation of the
   // CQ now there set its charge to 0.
 
-  logic rel_valid;
   logic unused_rel;
+  logic rel_charged;
 
   assign unused_rel = rsv_rel_i.release_rsv;
+  assign rel_charged = rsv_rel_valid_i;
 
   assign charge_ready_o = 1'b1;
   assign park_cap_cfg_ready_o = 1'b1;
-  assign rel_valid = rsv_rel_valid_i
-                   && (rsv_rel_cq_i.gen == cq_gen_q[rsv_rel_cq_i.slot[SIDX_W-1:0]]);
+
+  // CQ generations for the give-backs. The RAM is read in the cycle a
+  // give-back is taken and compared a cycle later, where the charge port
+  // takes it. A creation writes it at P2 together with the row.
+
+  logic                gen_we;
+  logic   [SIDX_W-1:0] gen_waddr;
+  cq_gen_t             gen_wdata;
+  cq_gen_t             gen_rdata;
+  logic                rel_take_q;
+  logic   [SIDX_W-1:0] rel_slot_q;
+  cq_gen_t             rel_gen_q;
+  logic                gen_fwd_valid_q;
+  logic   [SIDX_W-1:0] gen_fwd_slot_q;
+  cq_gen_t             gen_fwd_q;
+  cq_gen_t             rel_gen_now;
+  logic                rel_gen_ok;
+
+  assign gen_we    = charge_create || init_we;
+  assign gen_waddr = init_we ? init_ptr_q : p2_q.cq[SIDX_W-1:0];
+  assign gen_wdata = init_we ? '0 : p2_gen + 1'b1;
+
+  hn_ram_1r1w #(
+      .DEPTH(NUM_VQ),
+      .WIDTH(CQ_GEN_W)
+  ) u_gen_ram (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .re_i   (rel_charged),
+      .raddr_i(rsv_rel_cq_i.slot[SIDX_W-1:0]),
+      .rdata_o(gen_rdata),
+      .we_i   (gen_we),
+      .waddr_i(gen_waddr),
+      .wdata_i(gen_wdata)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rel_take_q      <= 1'b0;
+      rel_slot_q      <= '0;
+      rel_gen_q       <= '0;
+      gen_fwd_valid_q <= 1'b0;
+      gen_fwd_slot_q  <= '0;
+      gen_fwd_q       <= '0;
+    end else begin
+      rel_take_q <= rel_charged;
+      if (rel_charged) begin
+        rel_slot_q <= rsv_rel_cq_i.slot[SIDX_W-1:0];
+        rel_gen_q  <= rsv_rel_cq_i.gen;
+      end
+      gen_fwd_valid_q <= charge_create;
+      gen_fwd_slot_q  <= gen_waddr;
+      gen_fwd_q       <= gen_wdata;
+    end
+  end
+
+  assign rel_gen_now = (gen_fwd_valid_q && (gen_fwd_slot_q == rel_slot_q)) ? gen_fwd_q : gen_rdata;
+  assign rel_gen_ok  = (rel_gen_now == rel_gen_q);
 
   hn_cpl_engine_charge #(
       .NUM_FUNC(NUM_FUNC),
@@ -451,7 +601,8 @@ module hn_cpl_engine
       .rel_cq_i            (rsv_rel_cq_i.slot),
       .rel_func_i          (rsv_rel_i.func),
       .rel_count_i         (rsv_rel_i.count),
-      .rel_valid_i         (rel_valid),
+      .rel_valid_i         (rel_charged),
+      .rel_gen_ok_i        (rel_gen_ok),
       .p2_cq_i             (p2_q.cq),
       .p2_func_i           (charge_func),
       .p2_dec_i            (charge_dec),
@@ -685,7 +836,7 @@ module hn_cpl_engine
   // Parked CQEs do not keep the unit awake, because only a head doorbell,
   // a fence or a context change can release them, and each of those wakes it.
 
-  assign idle_o = !p1_valid_q && !p2_valid_q && !p3_busy && !rot_busy && ops_empty && !cap_release_o
+  assign idle_o = init_done_q && !p1_valid_q && !p2_valid_q && !p3_busy && !rot_busy && ops_empty && !cap_release_o
                 && !charge_busy
                 && free_pipe_empty
                 && !tf_valid_q && write_idle && coal_idle && walk_idle;
@@ -702,6 +853,40 @@ module hn_cpl_engine
   `HN_ASSERT(a_ops_no_overflow, do_ops |-> !ops_full || take_ops)
   `HN_ASSERT(a_job_credit, job_cred_q + CRED_W'(job_count) <= CRED_W'(JOB_DEPTH))
   `HN_COVER(c_back_to_back, p2_valid_q && p1_valid_q && (p1_q.cq == p2_q.cq) && do_post)
+
+  // Nothing reaches the unit before its RAMs are cleared
+  `HN_ASSERT(a_init_quiet, !init_done_q |-> !(qevt_valid_i || charge_valid_i || rsv_rel_valid_i))
+
+`ifndef SYNTHESIS
+  // Epochs and generations as flops, to check the forwarding of both RAMs
+  cpl_epoch_t shadow_epoch_q[NUM_VQ];
+  cq_gen_t    shadow_gen_q  [NUM_VQ];
+  logic       epoch_read_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int s = 0; s < NUM_VQ; s++) begin
+        shadow_epoch_q[s] <= '0;
+        shadow_gen_q[s]   <= '0;
+      end
+      epoch_read_q <= 1'b0;
+    end else begin
+      if (do_delete_sq) begin
+        shadow_epoch_q[epoch_waddr] <= shadow_epoch_q[epoch_waddr] + 1'b1;
+      end
+      if (charge_create) begin
+        shadow_gen_q[gen_waddr] <= shadow_gen_q[gen_waddr] + 1'b1;
+      end
+      epoch_read_q <= epoch_re;
+    end
+  end
+
+  `HN_ASSERT(a_epoch_fwd, epoch_read_q |-> (p2_epoch == shadow_epoch_q[epoch_slot_q]))
+  `HN_ASSERT(a_gen_fwd, rel_take_q |-> (rel_gen_now == shadow_gen_q[rel_slot_q]))
+  `HN_ASSERT(a_epoch_read, do_delete_sq |-> epoch_read_q)
+  `HN_COVER(c_epoch_fwd, epoch_read_q && epoch_fwd_valid_q && (epoch_fwd_slot_q == epoch_slot_q))
+  `HN_COVER(c_gen_fwd, rel_take_q && gen_fwd_valid_q && (gen_fwd_slot_q == rel_slot_q))
+`endif
   /* verilator lint_on SYNCASYNCNET */
 
 endmodule

@@ -23,6 +23,7 @@ module hn_cpl_engine_charge
     input func_t       rel_func_i,
     input logic  [3:0] rel_count_i,
     input logic        rel_valid_i,
+    input logic        rel_gen_ok_i,
 
     // Operation in P2
     input slot_t p2_cq_i,
@@ -212,7 +213,8 @@ module hn_cpl_engine_charge
   assign inc_valid = charge_valid_i && (charge_i.count != '0);
 
   assign port_we[PORT_INC] = inc_valid;
-  assign port_we[PORT_REL] = rel_valid_q;
+  // The generation of a give-back is checked a cycle after it is taken
+  assign port_we[PORT_REL] = rel_valid_q && rel_gen_ok_i;
   assign port_we[PORT_P2] = p2_dec_q || p2_recap_q || p2_create_q;
 
   assign port_cq[PORT_INC] = charge_i.cq[SIDX_W-1:0];
@@ -232,7 +234,7 @@ module hn_cpl_engine_charge
       if (inc_valid && (port_cq[PORT_INC] == port_cq[p])) begin
         add = add + (PARK_CNT_W + 1)'(charge_i.count);
       end
-      if (rel_valid_q && (port_cq[PORT_REL] == port_cq[p])) begin
+      if (port_we[PORT_REL] && (port_cq[PORT_REL] == port_cq[p])) begin
         sub = sub + (PARK_CNT_W + 1)'(rel_count_q);
       end
       if (p2_dec_q && (port_cq[PORT_P2] == port_cq[p])) begin

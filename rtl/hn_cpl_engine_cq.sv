@@ -16,6 +16,10 @@ module hn_cpl_engine_cq
 
     input logic [NUM_FUNC-1:0] func_fence_i,
 
+    // Row RAM clear after reset
+    input logic  init_we_i,
+    input slot_t init_addr_i,
+
     // CQ state read at admission and taken in P1
     input  logic  p0_take_i,
     input  slot_t p0_cq_i,
@@ -35,8 +39,10 @@ module hn_cpl_engine_cq
     input cpl_pipe_t p2_i,
     input qptr_t     p2_qsize_i,
     input qptr_t     p2_chead_i,
-    input cpl_park_t p2_park_i,
-    input logic      p2_keep_i,
+    input cpl_park_t  p2_park_i,
+    input logic       p2_keep_i,
+    input cpl_epoch_t p2_epoch_i,
+    output cq_gen_t   p2_gen_o,
 
     // Actions of P2
     output logic                  do_post_o,
@@ -84,11 +90,10 @@ module hn_cpl_engine_cq
   // head of a list after a pop comes from the link RAM one cycle later and is
   // forwarded to P0 and P2 in that cycle.
 
-  logic                     cq_valid_q   [NUM_VQ];
-  func_t                    cq_func_q    [NUM_VQ];
-  logic                     cq_admin_q   [NUM_VQ];
-  logic                     wl_valid_q   [NUM_VQ];
-  tag_t                     wl_head_q    [NUM_VQ];
+  logic                     cq_valid_q   [NUM_VQ];  // cleared for every CQ of a function at once
+  func_t                    cq_func_q    [NUM_VQ];  // compared for every CQ at a function clear
+  logic                     wl_valid_q   [NUM_VQ];  // read for the walk, ops head and P2 in a cycle
+  tag_t                     wl_head_q    [NUM_VQ];  // read for two CQs, written at P2 and P3
 
   logic                     p3_head_we_q;
   slot_t                    p3_cq_q;
@@ -332,6 +337,12 @@ module hn_cpl_engine_cq
   // before, which its read missed, before the RAM data. Back-to-back
   // operations on one CQ therefore see each other without a stall.
 
+  logic        [SIDX_W-1:0] row_waddr;
+  cpl_cq_row_t              row_wdata;
+
+  assign row_waddr = init_we_i ? init_addr_i[SIDX_W-1:0] : c2;
+  assign row_wdata = init_we_i ? '0 : row_next;
+
   hn_ram_1r1w #(
       .DEPTH(NUM_VQ),
       .WIDTH($bits(cpl_cq_row_t))
@@ -341,9 +352,9 @@ module hn_cpl_engine_cq
       .re_i   (p0_take_i),
       .raddr_i(c0),
       .rdata_o(row_rdata),
-      .we_i   (row_we),
-      .waddr_i(c2),
-      .wdata_i(row_next)
+      .we_i   (row_we || init_we_i),
+      .waddr_i(row_waddr),
+      .wdata_i(row_wdata)
   );
 
   always_comb begin
@@ -400,6 +411,8 @@ module hn_cpl_engine_cq
       row_next.tail     = '0;
       row_next.phase    = 1'b1;
       row_next.rel_pend = 1'b0;
+      row_next.gen      = p2_row_q.gen + 1'b1;
+      row_next.admin    = (p2_i.qevt.qid == '0);
     end
   end
 
@@ -430,7 +443,7 @@ module hn_cpl_engine_cq
           status: p2_i.cpl.status,
           dw0: p2_i.cpl.dw0,
           sq_head: p2_chead_i,
-          epoch: p2_i.epoch
+          epoch: p2_epoch_i
       };
   assign link_we = (do_park && s_wl_valid) || do_append;
   assign link_re = do_pop;
@@ -440,7 +453,7 @@ module hn_cpl_engine_cq
   // narrower than a slot in the small build
   logic unused_bits;
 
-  assign unused_bits = ^{p2_park_i.sq_slot, p2_park_i.epoch, walk_cq_i, p0_cq_i};
+  assign unused_bits = ^{p2_park_i.sq_slot, p2_park_i.epoch, walk_cq_i, p0_cq_i, init_addr_i};
 
   hn_ram_1r1w #(
       .DEPTH(NUM_TAGS),
@@ -497,7 +510,6 @@ module hn_cpl_engine_cq
       for (int c = 0; c < NUM_VQ; c++) begin
         cq_valid_q[c] <= 1'b0;
         cq_func_q[c]  <= '0;
-        cq_admin_q[c] <= 1'b0;
         wl_valid_q[c] <= 1'b0;
         wl_head_q[c]  <= '0;
       end
@@ -543,7 +555,6 @@ module hn_cpl_engine_cq
       if (do_create) begin
         cq_valid_q[c2] <= 1'b1;
         cq_func_q[c2]  <= p2_i.qevt.func;
-        cq_admin_q[c2] <= (p2_i.qevt.qid == '0);
         wl_valid_q[c2] <= 1'b0;
       end
       if (do_delete_cq) begin
@@ -565,7 +576,8 @@ module hn_cpl_engine_cq
 
   assign do_post_o      = do_post;
   assign post_tail_o    = p2_row_q.tail;
-  assign post_admin_o   = cq_admin_q[c2];
+  assign post_admin_o   = p2_row_q.admin;
+  assign p2_gen_o       = p2_row_q.gen;
   assign do_free_o      = do_free;
   assign free_tag_o     = free_tag;
   assign do_ops_o       = do_ops;
@@ -647,6 +659,26 @@ module hn_cpl_engine_cq
       end
     end
   end
+
+  // Generation and admin mark of each CQ, to check the row forwarding
+  cq_gen_t shadow_gen_q  [NUM_VQ];
+  logic    shadow_admin_q[NUM_VQ];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int c = 0; c < NUM_VQ; c++) begin
+        shadow_gen_q[c]   <= '0;
+        shadow_admin_q[c] <= 1'b0;
+      end
+    end else if (do_create) begin
+      shadow_gen_q[c2]   <= shadow_gen_q[c2] + 1'b1;
+      shadow_admin_q[c2] <= (p2_i.qevt.qid == '0);
+    end
+  end
+
+  `HN_ASSERT(a_row_fwd_gen, (p2_valid_i && (32'(c2) < NUM_VQ))
+                            |-> ((p2_row_q.gen == shadow_gen_q[c2])
+                                 && (p2_row_q.admin == shadow_admin_q[c2])))
 
   // No tag is parked twice or freed twice, and lists match their counts
   `HN_ASSERT(a_park_once, do_park |-> !shadow_parked_q[p2_i.cpl.tag[TIDX_W-1:0]])

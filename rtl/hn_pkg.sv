@@ -618,7 +618,6 @@ package hn_pkg;
     cpl_req_t   cpl;
     qptr_t      head;
     qevt_t      qevt;
-    cpl_epoch_t epoch;
     logic       snap_valid;
     tag_t       snap_tag;
     logic       cred_job;
@@ -663,6 +662,8 @@ package hn_pkg;
     logic      phase;
     tag_t      wl_tail;
     logic      rel_pend;
+    cq_gen_t   gen;
+    logic      admin;
   } cpl_cq_row_t;
 
   typedef struct packed {

@@ -301,6 +301,14 @@ module tb_cpl_engine;
 
   cq_charge_t charge_queue[$];
   rel_req_t rel_queue[$];
+
+  // Inputs are held until these cycles, so a test can place a context
+  // event, a charge and a give-back at known distances
+  int qevt_hold_until;
+  int charge_hold_until;
+  int rel_hold_until;
+  int head_hold_until;
+  bit head_now;
   tag_cfg_t tag_cfg_queue[$];
   qevt_t qevt_queue[$];
   cq_head_evt_t head_queue[$];
@@ -414,7 +422,7 @@ module tb_cpl_engine;
         last_progress = cycle;
       end
       if (!qevt_want || qevt_ready) begin
-        if (qevt_queue.size() > 0) begin
+        if (qevt_queue.size() > 0 && cycle >= qevt_hold_until) begin
           qevt <= qevt_queue[0];
           qevt_want <= 1'b1;
         end else begin
@@ -429,7 +437,7 @@ module tb_cpl_engine;
         last_progress = cycle;
       end
       if (!cq_head_valid || cq_head_ready) begin
-        if (head_queue.size() > 0 && chance(80)) begin
+        if (head_queue.size() > 0 && cycle >= head_hold_until && (head_now || chance(80))) begin
           cq_head <= head_queue[0];
           cq_head_valid <= 1'b1;
         end else begin
@@ -444,7 +452,7 @@ module tb_cpl_engine;
         charges_taken++;
       end
       if (!charge_valid || charge_ready) begin
-        charge_valid <= charge_queue.size() > 0;
+        charge_valid <= charge_queue.size() > 0 && cycle >= charge_hold_until;
         if (charge_queue.size() > 0) charge <= charge_queue[0];
       end
 
@@ -456,7 +464,7 @@ module tb_cpl_engine;
         void'(rel_queue.pop_front());
       end
       rsv_rel_valid <= 1'b0;
-      if (!rsv_rel_valid && rel_queue.size() > 0) begin
+      if (!rsv_rel_valid && rel_queue.size() > 0 && cycle >= rel_hold_until) begin
         rsv_rel.func <= rel_queue[0].func;
         rsv_rel.release_rsv <= 1'b1;
         rsv_rel.count <= rel_queue[0].count;
@@ -1965,6 +1973,231 @@ module tb_cpl_engine;
   endtask
 
   // ==========================================================================
+  // RAM forwarding and repeated CQ creation
+  // ==========================================================================
+  // Slots at the top of the slot range, clear of the other phases
+
+  localparam int unsigned FwdCq = NUM_VQ - 8;
+  localparam int unsigned FwdSqA = NUM_VQ - 7;
+  localparam int unsigned FwdSqB = NUM_VQ - 6;
+  localparam int unsigned FwdAdminCq = NUM_VQ - 5;
+  localparam int unsigned FwdAdminSq = NUM_VQ - 4;
+  localparam int unsigned FwdFunc = NUM_FUNC - 1;
+
+  // Cycles in which a RAM read of the completion engine took its data from a
+  // forwarding register or from the write of the same cycle
+  int hits_epoch_fwd;
+  int hits_gen_fwd;
+  int hits_row_live;
+  int hits_row_reg;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (u_dut.epoch_read_q && u_dut.epoch_fwd_valid_q
+          && (u_dut.epoch_fwd_slot_q == u_dut.epoch_slot_q))
+        hits_epoch_fwd++;
+      if (u_dut.rel_take_q && u_dut.gen_fwd_valid_q && (u_dut.gen_fwd_slot_q == u_dut.rel_slot_q))
+        hits_gen_fwd++;
+      if (u_dut.p1_valid_q && u_dut.u_cq.row_we && (u_dut.p2_q.cq == u_dut.p1_q.cq))
+        hits_row_live++;
+      else if (u_dut.p1_valid_q && u_dut.u_cq.fwd_valid_q && (u_dut.u_cq.fwd_cq_q == u_dut.p1_q.cq))
+        hits_row_reg++;
+    end
+  end
+
+  // No CQE of a deleted SQ is posted after its deletion has passed P2
+  bit sq_gone[NUM_VQ];
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (u_dut.do_post && u_dut.u_cq.post_parked
+          && sq_gone[u_dut.p2_park_q.sq_slot])
+        fail($sformatf("parked CQE of deleted SQ %0d posted", u_dut.p2_park_q.sq_slot));
+      if (u_dut.do_delete_sq) sq_gone[u_dut.p2_q.qevt.slot] = 1'b1;
+      if (qevt_valid && qevt.op == QEVT_CREATE_SQ) sq_gone[qevt.slot] = 1'b0;
+    end
+  end
+
+  task automatic check_sq_gen(int sq, string what);
+    if (sq_cq[sq].slot != slot_t'(cq_of_sq(slot_t'(sq))) ||
+        int'(sq_cq[sq].gen) != cq_gen_model[cq_of_sq(slot_t'(sq))]) begin
+      fail($sformatf("%s: SQ %0d maps to CQ %0d generation %0d, expected %0d generation %0d", what,
+                     sq, sq_cq[sq].slot, sq_cq[sq].gen, cq_of_sq(slot_t'(sq)),
+                     cq_gen_model[cq_of_sq(slot_t'(sq))]));
+    end
+  endtask
+
+  // Back-to-back operations on one CQ through every RAM the engine reads a
+  // cycle ahead: the row (generation and admin mark), the SQ epochs and the
+  // CQ generations of the give-backs
+  task automatic phase_b2b();
+    int x;
+    x = FwdCq;
+    hits_epoch_fwd = 0;
+    hits_gen_fwd = 0;
+    hits_row_live = 0;
+    hits_row_reg = 0;
+
+    // Creation of a CQ, then of its SQs and completions in the next cycles
+    for (int n = 0; n < 6; n++) begin
+      if (n != 0) begin
+        delete_sq(FwdSqA, FwdFunc);
+        delete_sq(FwdSqB, FwdFunc);
+        delete_sq(FwdAdminSq, FwdFunc);
+        delete_cq(x, FwdFunc);
+        delete_cq(FwdAdminCq, FwdFunc);
+        wait_quiet("b2b delete");
+      end
+      create_cq(x, FwdFunc, 20, 4, x, 1'b1);
+      create_sq(FwdSqA, FwdFunc, 20, x);
+      create_sq(FwdSqB, FwdFunc, 21, x);
+      create_cq(FwdAdminCq, FwdFunc, 0, 8, FwdAdminCq, 1'b1);
+      create_sq(FwdAdminSq, FwdFunc, 0, FwdAdminCq);
+      reap_en[x] = 1'b1;
+      reap_en[FwdAdminCq] = 1'b1;
+      wait_quiet("b2b create");
+      check_sq_gen(FwdSqA, "create then SQ");
+      check_sq_gen(FwdSqB, "create then SQ");
+      check_sq_gen(FwdAdminSq, "admin create then SQ");
+      pct_cpl_valid = 100;
+      for (int c = 0; c < 12; c++) send_cpl((c % 4 < 2) ? FwdAdminSq : FwdSqA);
+      wait_quiet("b2b completions");
+      set_pressure(70);
+    end
+
+    // A release chain and the deletion of one of its SQs, swept over the
+    // distance between the head update and the deletion
+    pct_cpl_valid = 100;
+    head_now = 1'b1;
+    for (int d = 0; d < 16; d++) begin
+      int written;
+      reap_en[x] = 1'b0;
+      if (d != 0) create_sq(FwdSqA, FwdFunc, 20, x);
+      wait_quiet("b2b sweep setup");
+      written = cqs[x].written;
+      for (int c = 0; c < 3 - (cqs[x].written - cqs[x].reaped); c++) send_cpl(FwdSqB);
+      while (cpl_queue.size() > 0 || cpl_valid) @(posedge clk);
+      wait_cycles(40);
+      for (int c = 0; c < 6; c++) send_cpl((c % 3 == 0) ? FwdSqB : FwdSqA);
+      while (cpl_queue.size() > 0 || cpl_valid) @(posedge clk);
+      wait_cycles(40);
+      begin
+        cq_head_evt_t h;
+        int base;
+        base = cycle + 4;
+        cqs[x].reaped = cqs[x].written;
+        h.slot = slot_t'(x);
+        h.head = qptr_t'(cqs[x].reaped % cqs[x].entries);
+        head_hold_until = base;
+        qevt_hold_until = base + d / 2;
+        head_queue.push_back(h);
+        delete_sq(FwdSqA, FwdFunc);
+      end
+      wait_cycles(100);
+      head_hold_until = 0;
+      qevt_hold_until = 0;
+      reap_en[x] = 1'b1;
+      wait_quiet("b2b sweep");
+    end
+    head_now = 1'b0;
+    set_pressure(70);
+    create_sq(FwdSqA, FwdFunc, 20, x);
+    wait_quiet("b2b end");
+    $display("tb_cpl_engine: forwarding hits: epoch %0d, generation %0d, row %0d and %0d",
+             hits_epoch_fwd, hits_gen_fwd, hits_row_live, hits_row_reg);
+    if (hits_epoch_fwd == 0) fail("no epoch read took the forwarded write");
+    if (hits_row_live == 0 || hits_row_reg == 0) fail("a row forwarding path was not taken");
+    check_rooms("b2b");
+  endtask
+
+  // A give-back placed k cycles from the creation of its CQ slot, for k
+  // from -3 to 4. It names the CQ deleted before, whose charge it may leave
+  // only before the creation sets the charge to 0. A grant into the new CQ
+  // follows 5 cycles after the creation.
+  task automatic give_back_at(int k, bit charged);
+    int x;
+    int gen_old;
+    int base;
+    x = FwdCq;
+    gen_old = cq_gen_model[x];
+    grant_into(x, 16);
+    check_rooms("give-back setup");
+    delete_sq(FwdSqA, FwdFunc);
+    delete_sq(FwdSqB, FwdFunc);
+    delete_cq(x, FwdFunc);
+    wait_quiet("give-back delete");
+    base = cycle + 6;
+    qevt_hold_until = base;
+    rel_hold_until = base + k;
+    charge_hold_until = base + 5;
+    create_cq(x, FwdFunc, 20, 4, x, 1'b1);
+    send_release(x, gen_old, FwdFunc, MAX_BURST_SQE);
+    send_charge(x, FwdFunc, 6);
+    wait_cycles(20);
+    qevt_hold_until = 0;
+    rel_hold_until = 0;
+    charge_hold_until = 0;
+    create_sq(FwdSqA, FwdFunc, 20, x);
+    create_sq(FwdSqB, FwdFunc, 21, x);
+    check_rooms($sformatf("give-back %0d cycles from the creation", k));
+    if (charge_of(x) != 6) fail($sformatf("model charge %0d, expected 6", charge_of(x)));
+    check_sq_gen(FwdSqA, "give-back");
+    // The new CQ's own reservations given back, then its completions
+    send_release(x, cq_gen_model[x], FwdFunc, 6);
+    check_rooms("give-back of the new CQ");
+    if (u_dut.u_charge.charge_q[x] != '0) fail("charge of the new CQ not back to 0");
+  endtask
+
+  task automatic phase_give_back();
+    hits_gen_fwd = 0;
+    create_cq(FwdCq, FwdFunc, 20, 4, FwdCq, 1'b1);
+    create_sq(FwdSqA, FwdFunc, 20, FwdCq);
+    create_sq(FwdSqB, FwdFunc, 21, FwdCq);
+    reap_en[FwdCq] = 1'b1;
+    wait_quiet("give-back setup");
+    for (int k = -3; k <= 4; k++) give_back_at(k, 1'b1);
+    $display("tb_cpl_engine: give-backs that took the forwarded generation: %0d", hits_gen_fwd);
+    if (hits_gen_fwd == 0) fail("no give-back took the forwarded generation");
+  endtask
+
+  // One CQ slot created and deleted over and over, past the wrap of its
+  // generation, with completions, parking, head updates, grants and
+  // give-backs of the current and of earlier generations in between
+  task automatic phase_cq_cycle();
+    int x;
+    int gens[$];
+    x = FwdCq;
+    for (int n = 0; n < 10; n++) begin
+      create_cq(x, FwdFunc, 20 + n % 3, 4 + 4 * (n % 2), x, n % 2);
+      create_sq(FwdSqA, FwdFunc, 20, x);
+      create_sq(FwdSqB, FwdFunc, 21, x);
+      reap_en[x] = (n % 3 != 0);
+      wait_quiet("cycle create");
+      check_sq_gen(FwdSqA, "created again");
+      check_sq_gen(FwdSqB, "created again");
+      gens.push_back(cq_gen_model[x]);
+      grant_into(x, 12);
+      for (int c = 0; c < 10; c++) send_cpl((c % 2 == 0) ? FwdSqA : FwdSqB);
+      while (cpl_queue.size() > 0 || cpl_valid) @(posedge clk);
+      // Give-backs of this and of earlier generations in the slot
+      foreach (gens[g]) send_release(x, gens[g], FwdFunc, 2);
+      check_rooms($sformatf("cycle %0d traffic", n));
+      reap_en[x] = 1'b1;
+      wait_quiet("cycle reap");
+      check_rooms($sformatf("cycle %0d reaped", n));
+      delete_sq(FwdSqA, FwdFunc);
+      delete_sq(FwdSqB, FwdFunc);
+      delete_cq(x, FwdFunc);
+      wait_quiet("cycle delete");
+    end
+    create_cq(x, FwdFunc, 20, 4, x, 1'b1);
+    create_sq(FwdSqA, FwdFunc, 20, x);
+    create_sq(FwdSqB, FwdFunc, 21, x);
+    wait_quiet("cycle end");
+    check_rooms("cycle end");
+  endtask
+
+  // ==========================================================================
   // Main sequence
   // ==========================================================================
 
@@ -2038,6 +2271,11 @@ module tb_cpl_engine;
       half_model[f] = (NUM_TAGS - 10) / 2;
     end
     evt_ready = 1'b0;
+    qevt_hold_until = 0;
+    charge_hold_until = 0;
+    rel_hold_until = 0;
+    head_hold_until = 0;
+    head_now = 1'b0;
     rst_n = 1'b0;
     repeat (5) @(posedge clk);
     rst_n <= 1'b1;
@@ -2069,6 +2307,18 @@ module tb_cpl_engine;
     end
     if (test == "cap" || test == "all") begin
       phase_park_cap();
+      phase_random(count / 8);
+    end
+    if (test == "b2b" || test == "all") begin
+      phase_b2b();
+      phase_random(count / 8);
+    end
+    if (test == "give_back" || test == "all") begin
+      phase_give_back();
+      phase_random(count / 8);
+    end
+    if (test == "cq_cycle" || test == "all") begin
+      phase_cq_cycle();
       phase_random(count / 8);
     end
     if (test == "coalescing" || test == "all") begin
