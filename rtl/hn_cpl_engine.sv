@@ -66,6 +66,7 @@ module hn_cpl_engine
     output logic                       charge_ready_o,
     input  tag_rsv_t                   rsv_rel_i,
     input  cq_ref_t                    rsv_rel_cq_i,
+    input  logic                       rsv_rel_charged_i,
     input  logic                       rsv_rel_valid_i,
     input  tag_cfg_t                   tag_cfg_i,
     input  logic                       tag_cfg_valid_i,
@@ -526,7 +527,9 @@ module hn_cpl_engine
   logic rel_charged;
 
   assign unused_rel = rsv_rel_i.release_rsv;
-  assign rel_charged = rsv_rel_valid_i;
+
+  // An uncharged give-back left the charge when its CQ slot was created
+  assign rel_charged = rsv_rel_valid_i && rsv_rel_charged_i;
 
   assign charge_ready_o = 1'b1;
   assign park_cap_cfg_ready_o = 1'b1;
@@ -853,6 +856,12 @@ module hn_cpl_engine
   `HN_ASSERT(a_ops_no_overflow, do_ops |-> !ops_full || take_ops)
   `HN_ASSERT(a_job_credit, job_cred_q + CRED_W'(job_count) <= CRED_W'(JOB_DEPTH))
   `HN_COVER(c_back_to_back, p2_valid_q && p1_valid_q && (p1_q.cq == p2_q.cq) && do_post)
+
+  // A give-back taken in the cycle of a CQ creation, or before, reaches the
+  // charge a cycle after it is taken. The creation sets the charge to 0 from
+  // P2 through the same register, three cycles after it is taken.
+  `HN_ASSERT(a_create_after_give_back, cfg_we |-> ##2 (charge_create && (p2_q.cq == $past(qevt_i.slot, 2))))
+  `HN_ASSERT(a_give_back_next, rel_charged |=> rel_take_q)
 
   // Nothing reaches the unit before its RAMs are cleared
   `HN_ASSERT(a_init_quiet, !init_done_q |-> !(qevt_valid_i || charge_valid_i || rsv_rel_valid_i))

@@ -38,6 +38,7 @@ module hn_sq_fetch
     input  logic      sqe_ready_i,
     output tag_rsv_t  rsv_rel_o,
     output cq_ref_t   rsv_rel_cq_o,
+    output logic      rsv_rel_charged_o,
     output logic      rsv_rel_valid_o,
     input  logic      rsv_rel_ready_i,
 
@@ -106,6 +107,7 @@ module hn_sq_fetch
   idx_t        [FETCH_SLOTS-1:0]              pred_q;
   logic        [FETCH_SLOTS-1:0][        3:0] rel_count_q;
   logic        [FETCH_SLOTS-1:0]              need_evt_q;
+  logic        [FETCH_SLOTS-1:0]              charged_q;
 
   logic                                       ready_q;
   logic        [FETCH_SLOTS-1:0]              slot_free;
@@ -139,6 +141,16 @@ module hn_sq_fetch
   end
 
   assign any_free = |slot_free;
+
+  // A CQ creation set the charge of its slot to 0, so the reads and the
+  // give-back that name the slot are no longer part of it
+  logic create_cq;
+
+  assign create_cq = qevt_valid_i && (qevt_i.op == QEVT_CREATE_CQ);
+
+  function automatic logic uncharges(slot_t cq_slot);
+    return create_cq && (cq_slot == qevt_i.slot);
+  endfunction
 
   // ==========================================================================
   // Queue base and size
@@ -462,6 +474,7 @@ module hn_sq_fetch
   logic                       rel_valid_q;
   tag_rsv_t                   rel_q;
   cq_ref_t                    rel_cq_q;
+  logic                       rel_charged_q;
   logic                       evt_valid_q;
   fw_evt_t                    evt_q;
   logic                       fatal_q;
@@ -488,10 +501,11 @@ module hn_sq_fetch
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      rel_valid_q  <= 1'b0;
-      rel_q        <= '0;
-      rel_cq_q     <= '0;
-      evt_valid_q  <= 1'b0;
+      rel_valid_q   <= 1'b0;
+      rel_q         <= '0;
+      rel_cq_q      <= '0;
+      rel_charged_q <= 1'b0;
+      evt_valid_q   <= 1'b0;
       evt_q        <= '0;
       fatal_q      <= 1'b0;
       fatal_func_q <= '0;
@@ -502,8 +516,11 @@ module hn_sq_fetch
         rel_q.release_rsv <= 1'b1;
         rel_q.count       <= rel_count_q[rel_idx];
         rel_cq_q          <= info_q[rel_idx].cq;
+        rel_charged_q     <= charged_q[rel_idx] && !uncharges(info_q[rel_idx].cq.slot);
       end else if (rsv_rel_ready_i) begin
         rel_valid_q <= 1'b0;
+      end else if (uncharges(rel_cq_q.slot)) begin
+        rel_charged_q <= 1'b0;
       end
 
       fatal_q <= evt_load;
@@ -521,6 +538,7 @@ module hn_sq_fetch
 
   assign rsv_rel_o       = rel_q;
   assign rsv_rel_cq_o    = rel_cq_q;
+  assign rsv_rel_charged_o = rel_charged_q;
   assign rsv_rel_valid_o = rel_valid_q;
   assign evt_o           = evt_q;
   assign evt_valid_o     = evt_valid_q;
@@ -585,6 +603,7 @@ module hn_sq_fetch
       pred_q      <= '0;
       rel_count_q <= '0;
       need_evt_q  <= '0;
+      charged_q   <= '0;
     end else begin
       state_q <= state_d;
 
@@ -600,6 +619,9 @@ module hn_sq_fetch
                                              : (info_q[i].sq == qevt_i.slot)) begin
             stale_q[i] <= 1'b1;
           end
+        end
+        if (!slot_free[i] && uncharges(info_q[i].cq.slot)) begin
+          charged_q[i] <= 1'b0;
         end
       end
 
@@ -624,6 +646,7 @@ module hn_sq_fetch
         pred_q[alloc_idx]       <= pred_idx;
         need_evt_q[alloc_idx]   <= 1'b0;
         rel_count_q[alloc_idx]  <= '0;
+        charged_q[alloc_idx]    <= !uncharges(grant_i.cq.slot);
       end
 
       if (s1_valid_q) begin
@@ -734,6 +757,14 @@ module hn_sq_fetch
   `HN_ASSERT(a_hand_order, hand_pick |-> !has_pred_q[hand_pick_idx])
   `HN_ASSERT(a_rel_count, rel_any |-> rel_count_q[rel_idx] <= 4'(MAX_BURST_SQE))
   `HN_ASSERT(a_err_loud, (err_loud_q & ~err_q) == '0)
+
+  // The charged bit of a give-back only falls while it is offered
+  `HN_ASSERT(a_rel_charged_falls,
+             (rsv_rel_valid_o && !rsv_rel_ready_i) |=> !(rsv_rel_charged_o && !$past(rsv_rel_charged_o)))
+  `HN_ASSERT(a_rel_uncharged,
+             (rsv_rel_valid_o && !rsv_rel_ready_i && uncharges(rsv_rel_cq_o.slot)) |=> !rsv_rel_charged_o)
+  `HN_COVER(c_rel_uncharged, rsv_rel_valid_o && !rsv_rel_charged_o)
+  `HN_COVER(c_rel_uncharged_offered, rsv_rel_valid_o && !rsv_rel_ready_i && uncharges(rsv_rel_cq_o.slot))
 
   `HN_COVER(c_bank_conflict, hand_active_q && bank_wr[0] && !got_q[0])
   `HN_COVER(c_cand_drop, cand_drop)

@@ -74,6 +74,7 @@ module tb_cpl_engine;
   logic charge_ready;
   tag_rsv_t rsv_rel;
   cq_ref_t rsv_rel_cq;
+  logic rsv_rel_charged;
   logic rsv_rel_valid;
   tag_cfg_t tag_cfg;
   logic tag_cfg_valid;
@@ -133,6 +134,7 @@ module tb_cpl_engine;
       .charge_ready_o      (charge_ready),
       .rsv_rel_i           (rsv_rel),
       .rsv_rel_cq_i        (rsv_rel_cq),
+      .rsv_rel_charged_i   (rsv_rel_charged),
       .rsv_rel_valid_i     (rsv_rel_valid),
       .tag_cfg_i           (tag_cfg),
       .tag_cfg_valid_i     (tag_cfg_valid),
@@ -297,6 +299,7 @@ module tb_cpl_engine;
     cq_ref_t cq;
     func_t func;
     logic [3:0] count;
+    bit charged;
   } rel_req_t;
 
   cq_charge_t charge_queue[$];
@@ -458,7 +461,7 @@ module tb_cpl_engine;
 
       // The top shows a release or a tag limit for the cycle of its handshake
       if (rsv_rel_valid) begin
-        if (int'(rsv_rel_cq.gen) == cq_gen_model[rsv_rel_cq.slot]) begin
+        if (rsv_rel_charged && int'(rsv_rel_cq.gen) == cq_gen_model[rsv_rel_cq.slot]) begin
           chg_out[rsv_rel_cq.slot] += int'(rsv_rel.count);
         end
         void'(rel_queue.pop_front());
@@ -469,6 +472,7 @@ module tb_cpl_engine;
         rsv_rel.release_rsv <= 1'b1;
         rsv_rel.count <= rel_queue[0].count;
         rsv_rel_cq <= rel_queue[0].cq;
+        rsv_rel_charged <= rel_queue[0].charged;
         rsv_rel_valid <= 1'b1;
       end
       if (tag_cfg_valid) begin
@@ -1119,12 +1123,13 @@ module tb_cpl_engine;
     wait_cycles(NUM_VQ + 20);
   endtask
 
-  task automatic send_release(int cq_slot, int gen, int func, int count);
+  task automatic send_release(int cq_slot, int gen, int func, int count, bit charged = 1'b1);
     rel_req_t r;
     r.cq.slot = slot_t'(cq_slot);
     r.cq.gen = cq_gen_t'(gen);
     r.func = func_t'(func);
     r.count = 4'(count);
+    r.charged = charged;
     rel_queue.push_back(r);
   endtask
 
@@ -2131,7 +2136,7 @@ module tb_cpl_engine;
     rel_hold_until = base + k;
     charge_hold_until = base + 5;
     create_cq(x, FwdFunc, 20, 4, x, 1'b1);
-    send_release(x, gen_old, FwdFunc, MAX_BURST_SQE);
+    send_release(x, gen_old, FwdFunc, MAX_BURST_SQE, charged);
     send_charge(x, FwdFunc, 6);
     wait_cycles(20);
     qevt_hold_until = 0;
@@ -2155,7 +2160,23 @@ module tb_cpl_engine;
     create_sq(FwdSqB, FwdFunc, 21, FwdCq);
     reap_en[FwdCq] = 1'b1;
     wait_quiet("give-back setup");
-    for (int k = -3; k <= 4; k++) give_back_at(k, 1'b1);
+    // The fetch unit uncharges a give-back that it still offers at the
+    // creation, so only one taken in or before that cycle is charged
+    for (int k = -3; k <= 4; k++) give_back_at(k, k <= 0);
+    give_back_at(-1, 1'b0);
+    give_back_at(2, 1'b1);
+
+    // An uncharged give-back of the CQ now in the slot leaves its charge
+    grant_into(FwdCq, 16);
+    send_release(FwdCq, cq_gen_model[FwdCq], FwdFunc, MAX_BURST_SQE, 1'b0);
+    check_rooms("uncharged give-back");
+    if (int'(u_dut.u_charge.charge_q[FwdCq]) != 16)
+      fail($sformatf("charge %0d after an uncharged give-back, expected 16",
+                     u_dut.u_charge.charge_q[FwdCq]));
+    send_release(FwdCq, cq_gen_model[FwdCq], FwdFunc, MAX_BURST_SQE, 1'b1);
+    send_release(FwdCq, cq_gen_model[FwdCq], FwdFunc, MAX_BURST_SQE, 1'b1);
+    check_rooms("charged give-backs");
+    if (u_dut.u_charge.charge_q[FwdCq] != '0) fail("charge not back to 0 after its give-backs");
     $display("tb_cpl_engine: give-backs that took the forwarded generation: %0d", hits_gen_fwd);
     if (hits_gen_fwd == 0) fail("no give-back took the forwarded generation");
   endtask
@@ -2179,8 +2200,10 @@ module tb_cpl_engine;
       grant_into(x, 12);
       for (int c = 0; c < 10; c++) send_cpl((c % 2 == 0) ? FwdSqA : FwdSqB);
       while (cpl_queue.size() > 0 || cpl_valid) @(posedge clk);
-      // Give-backs of this and of earlier generations in the slot
-      foreach (gens[g]) send_release(x, gens[g], FwdFunc, 2);
+      // Give-backs of this and of earlier generations in the slot. Those of
+      // earlier CQs were uncharged by the creations since, and the generation
+      // of one four creations back is the slot's own again.
+      foreach (gens[g]) send_release(x, gens[g], FwdFunc, 2, g == gens.size() - 1);
       check_rooms($sformatf("cycle %0d traffic", n));
       reap_en[x] = 1'b1;
       wait_quiet("cycle reap");
@@ -2263,6 +2286,7 @@ module tb_cpl_engine;
     charge_valid = 1'b0;
     rsv_rel = '0;
     rsv_rel_cq = '0;
+    rsv_rel_charged = 1'b0;
     rsv_rel_valid = 1'b0;
     tag_cfg = '0;
     tag_cfg_valid = 1'b0;

@@ -38,6 +38,7 @@ module tb_sq_fetch;
   logic sqe_ready;
   tag_rsv_t rsv_rel;
   cq_ref_t rsv_rel_cq;
+  logic rsv_rel_charged;
   logic rsv_rel_valid;
   logic rsv_rel_ready;
   slot_t chead_slot;
@@ -73,6 +74,7 @@ module tb_sq_fetch;
       .sqe_ready_i    (sqe_ready),
       .rsv_rel_o      (rsv_rel),
       .rsv_rel_cq_o   (rsv_rel_cq),
+      .rsv_rel_charged_o(rsv_rel_charged),
       .rsv_rel_valid_o(rsv_rel_valid),
       .rsv_rel_ready_i(rsv_rel_ready),
       .chead_rd_slot_i(chead_slot),
@@ -503,6 +505,15 @@ module tb_sq_fetch;
 
   int sqe_ready_pct;
 
+  // Give-backs as taken, for the checks of the charged bit
+  typedef struct {
+    cq_ref_t cq;
+    bit charged;
+  } rel_seen_t;
+
+  rel_seen_t rel_seen[$];
+  bit rel_ready_direct;
+
   always @(posedge clk) begin
     if (!rst_n) begin
       sqe_ready <= 1'b0;
@@ -575,6 +586,7 @@ module tb_sq_fetch;
           end
         end
         released[rsv_rel.func] += rsv_rel.count;
+        rel_seen.push_back('{cq: rsv_rel_cq, charged: rsv_rel_charged});
         last_progress = cycle;
       end
       if (fatal_valid) begin
@@ -600,7 +612,7 @@ module tb_sq_fetch;
         reports[evt.func]++;
       end
       sqe_ready <= chance(sqe_ready_pct);
-      rsv_rel_ready <= chance(50);
+      if (!rel_ready_direct) rsv_rel_ready <= chance(50);
       evt_ready <= chance(50);
     end
   end
@@ -897,6 +909,124 @@ module tb_sq_fetch;
     $display("tb_sq_fetch: phase fetch error done at cycle %0d (%0d cycles)", cycle, cycle - start);
   endtask
 
+  // ==========================================================================
+  // Charged bit of the give-backs
+  // ==========================================================================
+  // SQ 2 (function 5) names CQ slot 202. Its function is fenced, so each
+  // grant is dropped before its read and given back. A QEVT_CREATE_CQ of slot
+  // 202 uncharges every read held for the slot and a give-back offered and
+  // not taken, but not a give-back taken in the cycle of the creation.
+
+  task automatic create_cq_event(int slot);
+    qevt_t event_value;
+    event_value = '0;
+    event_value.op = QEVT_CREATE_CQ;
+    event_value.slot = slot_t'(slot);
+    event_value.func = func_t'(5);
+    event_value.qsize = 12'd15;
+    send_qevt(event_value);
+  endtask
+
+  // The give-back of one grant of SQ 2, offered and held, then taken in the
+  // cycle that is offset cycles after the creation of CQ slot cq_slot. The
+  // creation is shown in the cycle after the negedge it is sent at.
+  task automatic charged_case(int offset, int cq_slot, bit want_charged, string what);
+    rel_seen.delete();
+    rel_ready_direct = 1'b1;
+    @(negedge clk);
+    rsv_rel_ready = 1'b0;
+    @(negedge clk);
+    grant_one(2, (grant_room(2) < 2) ? grant_room(2) : 2);
+    while (!rsv_rel_valid) @(negedge clk);
+    repeat (3) @(negedge clk);
+    fork
+      begin
+        repeat (4) @(negedge clk);
+        create_cq_event(cq_slot);
+      end
+      begin
+        repeat (5 + offset) @(negedge clk);
+        rsv_rel_ready = 1'b1;
+        @(negedge clk);
+        rsv_rel_ready = 1'b0;
+      end
+    join
+    repeat (4) @(negedge clk);
+    rel_ready_direct = 1'b0;
+    settle(what);
+    if (rel_seen.size() != 1) begin
+      fail($sformatf("%s: %0d give-backs taken, expected one", what, rel_seen.size()));
+    end else if (rel_seen[0].charged != want_charged) begin
+      fail($sformatf("%s: give-back charged %0d, expected %0d", what, rel_seen[0].charged,
+                     want_charged));
+    end
+  endtask
+
+  // A grant read while its CQ slot is created gives back uncharged
+  task automatic held_case(bit same_cycle, string what);
+    int unsigned count;
+    rel_seen.delete();
+    count = (grant_room(2) < 3) ? grant_room(2) : 3;
+    ar_ready_pct = 0;
+    fence[5] = 1'b0;
+    @(negedge clk);
+    if (same_cycle) begin
+      fork
+        begin
+          @(negedge clk);
+          grant_one(2, count);
+        end
+        create_cq_event(202);
+      join
+    end else begin
+      grant_one(2, count);
+      repeat (3) @(negedge clk);
+      create_cq_event(202);
+    end
+    repeat (3) @(negedge clk);
+    fence[5] = 1'b1;
+    ar_ready_pct = 50;
+    while (rel_seen.size() == 0) @(negedge clk);
+    if (rel_seen[0].charged) begin
+      fail($sformatf("%s: give-back of a read held at the creation of its CQ slot is charged",
+                     what));
+    end
+  endtask
+
+  task automatic phase_charged();
+    int start;
+    start = cycle;
+    fence[5] = 1'b1;
+    may_release[5] = 1'b1;
+    dropping[2] = 1'b1;
+    dropping[3] = 1'b1;
+    charged_case(-2, 202, 1'b1, "give-back taken two cycles before the creation");
+    charged_case(-1, 202, 1'b1, "give-back taken one cycle before the creation");
+    charged_case(0, 202, 1'b1, "give-back taken in the cycle of the creation");
+    charged_case(1, 202, 1'b0, "give-back taken one cycle after the creation");
+    charged_case(2, 202, 1'b0, "give-back taken two cycles after the creation");
+    charged_case(1, 203, 1'b1, "creation of another CQ slot");
+    held_case(1'b0, "read held");
+    drain("read held");
+    settle("read held");
+    held_case(1'b1, "grant taken in the cycle of the creation");
+    drain("grant at creation");
+    settle("grant at creation");
+    drain("charged");
+    settle("charged");
+    fence[5] = 1'b0;
+    may_release[5] = 1'b0;
+    begin
+      qevt_t event_value;
+      event_value = '0;
+      event_value.op = QEVT_CLEAR_FUNC;
+      event_value.func = func_t'(5);
+      send_qevt(event_value);
+    end
+    foreach (sqs[q]) if (sqs[q].func == 5) create_sq(q);
+    $display("tb_sq_fetch: phase charged done at cycle %0d (%0d cycles)", cycle, cycle - start);
+  endtask
+
   initial begin
     string test;
     cycle = 0;
@@ -918,6 +1048,7 @@ module tb_sq_fetch;
     r = '0;
     foreach (undelivered[s]) undelivered[s] = 0;
     error_read_sq = -1;
+    rel_ready_direct = 1'b0;
     chead_pause = 1'b1;
     chead_fixed_slot = '0;
     rst_n = 1'b0;
@@ -941,6 +1072,10 @@ module tb_sq_fetch;
       phase_fence();
       run_phase("after fence", 300, 50, 70, 80);
       phase_fetch_error();
+    end else if (test == "charged") begin
+      run_phase("before", 300, 50, 70, 60);
+      phase_charged();
+      run_phase("after", 300, 50, 70, 60);
     end else begin
       fail($sformatf("unknown test %s", test));
     end
