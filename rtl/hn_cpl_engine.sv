@@ -193,6 +193,9 @@ module hn_cpl_engine
   logic                      take_walk;
   logic                      take_any;
   logic                      walk_want;
+  logic                      walk_turn;
+  logic                      walk_ok;
+  logic                      walk_first;
   slot_t                     walk_cq;
 
   cpl_pipe_t                 p0;
@@ -206,17 +209,23 @@ module hn_cpl_engine
 
   assign ops_need_ok = (ops_head.op == CPL_OP_RELEASE) ? (job_ok && free_ok) : free_ok;
 
+  // A recap takes no queue place, a flush of the fence walk takes two. On its
+  // turn the walk goes first. The ops queue still goes while the walk waits
+  // for its places, because only the chains can give them back.
+  assign walk_ok = !walk_flush || (free_ok && ops_ok);
+  assign walk_first = walk_turn && walk_ok;
+
   // An SQ deletion holds context events and completions until its rotation ends
-  assign qevt_ready_o = ops_ok && !rot_busy && init_done_q;
+  assign qevt_ready_o = ops_ok && !rot_busy && init_done_q && !walk_turn;
   assign take_qevt = qevt_valid_i;
-  assign take_ops = !take_qevt && !ops_empty && ops_need_ok;
-  assign cq_head_ready_o = !take_qevt && !take_ops && ops_ok && init_done_q;
+  assign take_ops = !take_qevt && !ops_empty && ops_need_ok && !walk_first;
+  assign cq_head_ready_o = !take_qevt && !take_ops && ops_ok && init_done_q && !walk_turn;
   assign take_head = cq_head_valid_i && cq_head_ready_o;
   assign cpl_ready_o     = !take_qevt && !take_ops && !cq_head_valid_i && !rot_busy
-                         && job_ok && free_ok && init_done_q;
+                         && job_ok && free_ok && init_done_q && !walk_turn;
   assign take_cpl = cpl_valid_i && cpl_ready_o;
-  assign take_walk       = walk_want && !take_qevt && !take_ops && !cq_head_valid_i
-                         && !cpl_valid_i && free_ok && ops_ok && init_done_q;
+  assign take_walk       = walk_want && walk_ok && init_done_q && !take_qevt && !take_ops
+                         && (walk_turn || (!cq_head_valid_i && !cpl_valid_i));
   assign take_any = take_qevt || take_ops || take_head || take_cpl || take_walk;
 
   always_comb begin
@@ -713,7 +722,9 @@ module hn_cpl_engine
       .walk_recap_mask_o(walk_recap_mask),
       .walk_match_i     (walk_match),
       .walk_want_o      (walk_want),
+      .walk_turn_o      (walk_turn),
       .take_walk_i      (take_walk),
+      .admit_i          (take_any),
       .idle_o           (walk_idle)
   );
 
@@ -862,6 +873,9 @@ module hn_cpl_engine
   // P2 through the same register, three cycles after it is taken.
   `HN_ASSERT(a_create_after_give_back, cfg_we |-> ##2 (charge_create && (p2_q.cq == $past(qevt_i.slot, 2))))
   `HN_ASSERT(a_give_back_next, rel_charged |=> rel_take_q)
+
+  // No context event is taken on the turn of the walk
+  `HN_ASSERT(a_walk_turn_alone, walk_turn |-> !qevt_valid_i)
 
   // Nothing reaches the unit before its RAMs are cleared
   `HN_ASSERT(a_init_quiet, !init_done_q |-> !(qevt_valid_i || charge_valid_i || rsv_rel_valid_i))

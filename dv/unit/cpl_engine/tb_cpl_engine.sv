@@ -2220,6 +2220,59 @@ module tb_cpl_engine;
     check_rooms("cycle end");
   endtask
 
+  // A new parking cap under a completion offered in every cycle. The walk
+  // that applies it must end within 9 x NUM_VQ cycles of its start, and the
+  // rooms must then follow the new cap.
+  task automatic phase_walk();
+    int start;
+    int stop;
+    int busy;
+    int walks;
+    for (int c = 0; c < 8; c++) begin
+      create_cq(NUM_VQ - 40 + c, FwdFunc, 30 + c, 16, NUM_VQ - 40 + c, 1'b1);
+      reap_en[NUM_VQ-40+c] = 1'b1;
+    end
+    wait_quiet("walk setup");
+    set_pressure(100);
+    reap_pct = 30;
+    walks = 0;
+    fork
+      for (int n = 0; n < 3000; n++) begin
+        int f;
+        f = $urandom_range(NUM_FUNC - 1);
+        send_cpl(40 + 2 * f + $urandom_range(1), chance(5));
+      end
+      for (int w = 0; w < 4; w++) begin
+        while (cpl_queue.size() < 40) @(posedge clk);
+        park_cap_cfg.func <= func_t'(FwdFunc);
+        park_cap_cfg.cap <= park_cnt_t'((w % 2 == 0) ? 3 : NUM_TAGS / 4);
+        park_cap_cfg_valid <= 1'b1;
+        @(posedge clk);
+        park_cap_cfg_valid <= 1'b0;
+        cap_model[FwdFunc] = (w % 2 == 0) ? 3 : NUM_TAGS / 4;
+        while (!u_dut.u_walk.walk_active_q) @(posedge clk);
+        start = cycle;
+        busy  = 0;
+        while (u_dut.u_walk.walk_active_q && cycle - start <= 10 * NUM_VQ) begin
+          @(posedge clk);
+          if (cpl_valid) busy++;
+        end
+        stop = cycle;
+        walks++;
+        $display("tb_cpl_engine: cap walk of %0d cycles, completion offered in %0d of them",
+                 stop - start, busy);
+        if (stop - start > 9 * NUM_VQ)
+          fail($sformatf("cap walk took %0d cycles, bound %0d", stop - start, 9 * NUM_VQ));
+        if (busy * 10 < (stop - start) * 9)
+          fail("completions were not offered in nine cycles of ten during the walk");
+      end
+    join
+    set_pressure(70);
+    wait_quiet("walk");
+    check_rooms("after the cap walks");
+    if (walks != 4) fail("not every cap walk was seen");
+  endtask
+
   // ==========================================================================
   // Main sequence
   // ==========================================================================
@@ -2343,6 +2396,10 @@ module tb_cpl_engine;
     end
     if (test == "cq_cycle" || test == "all") begin
       phase_cq_cycle();
+      phase_random(count / 8);
+    end
+    if (test == "walk" || test == "all") begin
+      phase_walk();
       phase_random(count / 8);
     end
     if (test == "coalescing" || test == "all") begin
