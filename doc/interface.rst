@@ -1215,10 +1215,9 @@ a CQ that is not valid or the ``drop`` flag), and when a parked CQE leaves
 the wait list without being written (an SQ deletion, a fence or a CQ
 deletion). It falls by the count given back when the fetch unit gives back
 the reservations of SQEs it drops (sections 9.7, 11.3 and 12). Parked CQEs
-are part of the charge, so a CQ never has more parked CQEs than its charge,
-apart from the late give-back described below. A CQE handed to the write
-still holds its tag until its B response, which does not wait for the host to
-reap the CQ.
+are part of the charge, so a CQ never has more parked CQEs than its charge.
+A CQE handed to the write still holds its tag until its B response, which
+does not wait for the host to reap the CQ.
 
 Each function has a cap in force, C, set by its parking cap P
 (``FW_PARK_CAP``, section 9.9) and its tag limit L (section 7.3). L - 10 is
@@ -1260,8 +1259,8 @@ admin CQ exceeds 16 only after the cap was off, and an admin CQ that the
 host stops reaping holds at most 16 tags of its function in commands not
 yet handed to the CQE write. Only the admin SQ of that function
 waits. Its I/O SQs and every other function are granted as before, and the
-admin SQ is granted again once a head doorbell of the admin CQ lets a parked
-CQE be written.
+admin SQ is put back by the wake of the admin CQ once a head doorbell lets a
+parked CQE be written.
 
 At the reset value of P, C is ``NUM_TAGS`` / 4 at tag limits of ``NUM_TAGS``
 / 2 + 10 or more (522 in the large build, 138 in the small one), and (L - 10)
@@ -1274,14 +1273,17 @@ only decides the room that the arbiter reads.
 The capped state of a CQ and the room left under its cap are decided again at
 every change of its charge, with the cap in force at that time. A new parking
 cap or tag limit (section 9.9) is applied to every valid CQ of the function
-by a walk over the CQs, which takes one cycle per CQ slot. A CQ of the
-function that holds parked CQEs needs one operation of the completion
-engine's pipeline. The walk yields to the other operations for at most 8
-cycles and is then given the pipeline, so a walk ends within 9 x ``NUM_VQ``
-cycles of its start. A grant made before the walk
-reaches a CQ is limited by the room the CQ had under the old cap, and a CQ
-whose charge is above a lowered cap stays capped until its charge falls below
-it. A CQ stops being capped when its charge falls below C, or when C is
+by a walk over the CQ slots, one slot a cycle. Each valid CQ of the function
+needs one operation of the completion engine's pipeline, which decides its
+room again. That operation yields to the other operations for at most 8
+cycles and is then given the pipeline. Walks run one at a time, and a walk
+that is requested while another runs starts when that one ends. The room of
+the last CQ of a walk is written within 9 x ``NUM_VQ`` + 2 cycles of the
+start of the walk, whatever other operations arrive. Cycles in which the
+pipeline admits no operation at all are not counted. A grant made before the
+walk reaches a CQ is limited by the room the CQ had under the old cap, and a
+CQ whose charge is above a lowered cap stays capped until its charge falls
+below it. A CQ stops being capped when its charge falls below C, or when C is
 raised above the charge or the cap is turned off. A CQ is created with a
 charge of 0 and uncapped. A CQ deletion leaves the charge as it stands. The
 flush of its parked CQEs and reservations given back for its SQs still take
@@ -1290,23 +1292,46 @@ waits until the function holds no tag and no reservation (section 11.3), so
 the charges of its CQs are 0 when its queues are cleared, and a function
 clear leaves none of its SQs held back.
 
-A CQ whose room goes from 0 to above 0 is woken. The completion engine keeps
-one wake bit per CQ slot and offers the woken CQs to the arbiter one at a
-time. The arbiter then puts the SQs it holds aside for that CQ back on their
-ready lists (section 7.2). The first of them is put back within 16 cycles of
-the change of room when no other wake is in progress, and a wake takes one
-cycle for each SQ that it puts back.
+A valid CQ whose room goes from 0 to above 0 is woken, unless the change is
+made by the creation of the CQ. The completion engine keeps one wake bit per
+CQ slot and offers the woken CQs to the arbiter one at a time, in slot order
+from the slot after the last one taken. The arbiter compares the woken CQ
+with the CQ of every SQ it holds aside and puts the matching SQs back on
+their ready lists (section 7.2). An SQ held on a room of 0 that was read in
+the cycle of the change of room, or earlier, is seen by the wake. A slot is
+put back only if it is still held aside for that CQ when its turn comes, so
+an SQ that is deleted, created again or cleared with its function after the
+compare is passed by. The wake ends when every matching SQ is put back or
+the room of the CQ is 0, and SQs it did not reach stay held aside for the
+next wake of the CQ. A wake never waits for room. The creation and deletion
+of a CQ and a function clear take back the wake bits of those CQs that have
+not been offered, and a wake already offered is served as any other.
+
+The first SQ of a wake is put back within 16 cycles, counted from the first
+cycle in which the room of its CQ is above 0 to the first cycle in which
+that SQ is on its ready list again. The figure holds when no other wake bit
+is set or served and no context event arrives in that time and the room
+stays above 0, and it includes the start of a stopped clock. Each further SQ
+takes at most 3 cycles, plus one for each context event. A set wake bit is
+taken within 5 x ``NUM_VQ`` cycles of being set, plus one cycle for each
+context event in that time.
 
 A fetch whose SQ is deleted gives back its reservations when its read
 returns, which can be after the SQ deletion has ended and after its CQ has
-been deleted and created again. The creation of a CQ marks every read of the
-fetch unit that names its slot, and every give-back not yet taken that names
-it, as uncharged. An uncharged give-back returns its tag reservations and
-leaves every charge as it stands, because the creation set the charge to 0.
-Each CQ slot also has a 2-bit generation that advances at every creation,
-and the grant names it. A give-back is taken off the charge only when it is
-charged and names the generation of the CQ now in the slot. The charge is
-kept from 0 to ``NUM_TAGS`` and never falls below 0.
+been deleted and created again. Every grant is charged when it is made. The
+creation of a CQ marks as uncharged every grant and read that names its slot
+and is still held by the arbiter or the fetch unit, including a grant that
+the fetch unit takes in the cycle of the creation, and every give-back that
+names the slot and has not been taken. An uncharged give-back returns its
+tag reservations and leaves every charge as it stands, because the creation
+set the charge to 0. A give-back taken in or before the cycle of the
+creation is taken off the charge of the earlier CQ before the creation sets
+it to 0. Each CQ slot also has a 2-bit generation that advances at every
+creation, and the grant names it. A give-back is taken off the charge only
+when it is charged and names the generation of the CQ now in the slot. The
+generation is kept as a second check, because no charged give-back outlives
+a creation of its slot. The charge is kept from 0 to ``NUM_TAGS`` and never
+falls below 0.
 
 With k I/O CQs of one function stuck, those CQs hold at most k x C tags, and
 the function's other I/O SQs are granted while the tags they use themselves
@@ -1446,17 +1471,19 @@ aside. It costs that one turn each time its CQ becomes capped, and no turn
 while it is held aside, so a stuck CQ does not slow the other SQs of its
 function. The admin SQ is held aside in the same way while the admin CQ is
 at ``ADMIN_CQ_CAP``, and the I/O SQs of its function go on. An SQ held
-aside stays off its ready list until its CQ is woken (section 6.3). Each SQ
-slot has a turn bit. A wake puts back the SQs held aside for the CQ one a
-cycle, each at the tail of its ready list if it still holds entries, while
-the CQ's room is above 0. SQs with a clear turn bit go first, each group in
-slot order. A wake that finds the turn bit of every SQ held aside for the CQ
-set first clears those bits, and the first SQ that a wake puts back sets its
-own. The creation of an SQ clears its turn bit. SQs
-that share a CQ at its cap therefore take the room that opens in turn, and
-those put back behind the one that takes it are held aside again at the cost
-of one turn each. The shares of this section hold among SQs whose CQs are
-below their caps.
+aside stays off its ready list until a wake of its CQ (section 6.3) puts it
+back.
+
+Each SQ slot has a turn bit, which is set when the SQ is granted and cleared
+when the SQ is created. A wake puts back the SQs held aside for its CQ, each
+at the tail of its ready list if it still holds entries. SQs with a clear
+turn bit go first, and each group goes in slot order. A wake that finds the
+turn bit of every SQ held aside for its CQ set clears those bits first. SQs
+of one class that share a CQ at its cap therefore take the room that opens
+in turn. The room falls only when a put-back SQ is granted, so a wake can
+put back more SQs than the room lets through. Each of those is held aside
+again and costs its function one more turn for that wake. The shares of
+this section hold among SQs whose CQs are below their caps.
 
 7.3 Tags
 --------
@@ -2499,9 +2526,9 @@ steps.
    tag is not a tag of the function, so the reset does not wait for
    firmware's acknowledgement. It does wait for room in the event FIFO and
    in the mailbox (section 9.12).
-5. The function's contexts, ready lists, listed bits, held-aside bits and
-   pending bits are cleared, the FLR resets the registers and MSI-X table,
-   and the fence is dropped.
+5. The function's contexts, ready lists, listed bits, held-aside bits, the
+   wake bits of its CQs and pending bits are cleared, the FLR resets the
+   registers and MSI-X table, and the fence is dropped.
 
 CSTS.RDY keeps its value through steps 1 to 4 and reads 0 from the end of
 step 5, so a host that waits for CSTS.RDY = 0 after clearing CC.EN sees the
@@ -2629,9 +2656,10 @@ is free, either order is correct and the testbench must accept both.
      - Written in order with consecutive tail values and correct phase.
    * - CQE that brings a CQ's charge below its cap and a turn of an SQ of
        that CQ
-     - A turn that still sees the CQ capped holds the SQ aside, and the SQ
-       returns to its list as for any CQ that stops being capped. No SQ stays
-       held aside once its CQ is not capped.
+     - A turn that reads a room of 0 holds the SQ aside, and the change of
+       room that follows wakes the CQ. The wake sees the hold, so an SQ stays
+       held aside with its CQ below the cap only until that wake is served
+       (section 6.3).
    * - Grant of an SQ and a CQE of its CQ handed to the write or dropped
        in the same cycle
      - The charge takes both. A grant is never larger than the room it was
@@ -2643,7 +2671,9 @@ is free, either order is correct and the testbench must accept both.
    * - Reservations given back and a grant for one CQ in the same cycle
      - The charge takes both.
    * - SQ deletion and the SQ held aside by the parking cap
-     - The SQ is on no ready list, so the deletion sees it leave at once.
+     - The SQ is on no ready list, so the deletion sees it leave at once. A
+       wake of its CQ that reaches the slot afterwards finds it no longer
+       held and passes it by.
    * - ``FW_PARK_CAP`` or ``FW_TAG_LIMIT`` apply and a CQ of the function
      - The walk applies the new cap in force to the charge as it stands. A
        charge change on that CQ before the walk reaches it is decided with

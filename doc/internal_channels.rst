@@ -100,8 +100,9 @@ in the QSIZE field of the creation command.
    * - ``QEVT_CREATE_CQ``
      - slot, func, qid, base_page, qsize, vi_slot, ien
      - Completion engine sets head and tail to 0, phase to 1 and the charge
-       to 0, records base, size, vector and interrupt enable, and empties the
-       wait list.
+       to 0, records base, size, vector and interrupt enable, empties the
+       wait list and clears the wake bit of the slot. Arbiter and fetch mark
+       their grants and reads of the slot uncharged (section 3).
    * - ``QEVT_DELETE_SQ``
      - slot, func
      - Arbiter marks the slot dead. A dead slot is discarded when popped and
@@ -128,8 +129,9 @@ tracker (no command of that SQ outstanding).
 ========================
 
 ``grant`` (arbiter to fetch) names one SQ slot, its function and qid, the
-slot and generation of the SQ's CQ, the fetch head and a count of one to
-eight SQEs. The
+slot and generation of the SQ's CQ, the fetch head, a count of one to
+eight SQEs and the ``charged`` and ``stale`` bits of this section. These two
+bits are the only fields of a grant that may change while it is offered. The
 count never passes the queue's wrap point or a 4 KiB boundary of the queue.
 With the grant the arbiter sends ``rsv`` (function, count, ``release_rsv`` =
 0) to the tracker, which reserves that many tags, and ``cq_charge`` (CQ
@@ -167,17 +169,28 @@ of every SQ slot with a woken CQ in one cycle, and ``cq_room`` because up to
 three CQs change their charge in one cycle.
 
 ``cq_wake`` (completion engine to arbiter, valid and ready) carries the slot
-of one woken CQ. The completion engine sets the wake bit of a CQ slot in
-every cycle in which the room of that CQ goes from 0 to above 0, clears it
-when the arbiter takes the slot and when the CQ is created or deleted, and
-offers the wake bits in turn. The handshake completes only in a cycle in
-which the clocks of both units run, and the top wakes both units while
-``cq_wake`` is valid. On taking a slot the arbiter compares it with the CQ
-of every SQ it holds aside, no earlier than the cycle after it takes the
-slot, so every SQ held on a room read before the change of room is seen.
-It puts back the matching SQs as section 7.2 of the interface specification
-orders, one a cycle, while ``cq_room`` of the slot is above 0, and then
-takes the next wake.
+of one woken CQ. The completion engine sets the wake bit of a valid CQ slot
+at the end of every cycle in which it writes a room above 0 over a room of
+0, other than by the creation of the CQ. It loads the set bits in slot
+order, from the slot after the last one taken, into an output register that
+holds the slot until the arbiter takes it, and clears a bit when its slot is
+loaded. A bit that is set again in the cycle of its load stays set.
+``QEVT_CREATE_CQ``, ``QEVT_DELETE_CQ`` and ``QEVT_CLEAR_FUNC`` clear the
+bits of their CQ slots but not a slot already in the output register. The
+handshake completes only in a cycle in which the clocks of both units run.
+The top wakes both units from the valid of the output register before it is
+qualified. The completion engine is not idle while a wake bit is set or a
+slot is offered, and the arbiter is not idle while it serves a wake.
+
+The arbiter records a hold at the end of the cycle in which it reads a room
+of 0. In the cycle after it takes a slot, it compares the slot with the CQ
+of every SQ it holds aside, so every SQ held on a room read in or before the
+cycle of the change of room is seen. It then puts back the matching SQs in
+the order of section 7.2 of the interface specification. A put-back enters
+list stage one like a return, after context events and pops, and only for a
+slot that is valid, live and held aside with the woken CQ in that cycle. The
+wake ends when no matching SQ is left or ``cq_room`` of the slot is 0, and
+the arbiter then takes the next wake.
 
 For a fenced function the fetch unit issues no read, and drops SQEs of reads
 already issued when they land. It gives the tag reservations of every dropped
@@ -186,17 +199,27 @@ also names the CQ slot and generation of the grant and a ``charged`` bit.
 The tracker and the
 completion engine take ``rsv_rel`` in the same cycle, and the completion
 engine takes the count off that CQ's charge when ``charged`` is 1 and the
-generation is that of the CQ in the slot. A ``QEVT_CREATE_CQ`` that the fetch
-unit takes clears ``charged`` of every read it holds and of a ``rsv_rel``
-not yet taken, when they name the created slot. The completion engine sets
-the charge of the created CQ to 0 after every ``rsv_rel`` it took in or
-before the cycle of that ``QEVT_CREATE_CQ`` has been applied. A read of a deleted SQ is
+generation is that of the CQ in the slot. Every grant leaves the arbiter
+with ``charged`` set. A ``QEVT_CREATE_CQ`` clears ``charged`` of a grant
+that the arbiter still holds, of every grant and read that the fetch unit
+holds, including a grant it takes in that cycle, and of a ``rsv_rel`` not
+yet taken, when they name the created slot. ``charged`` is the one field of
+``rsv_rel`` that may change while it is offered. It only falls, and the
+tracker ignores it. The completion engine sets the charge of the created CQ
+to 0 after every ``rsv_rel`` it took in or before the cycle of that
+``QEVT_CREATE_CQ`` has been applied. A read of a deleted SQ is
 dropped and given back in the same way. An error response on an SQE read
 drops the read's SQEs, gives back their reservations, and reports ``fatal``
 (function) to the controller state manager, which sets CSTS.CFS, plus
 ``EVT_SQE_FETCH_ERROR``. An error that the host master mux gives for a
 request of a fenced function only drops the SQEs and gives back the
 reservations.
+
+A ``QEVT_CREATE_SQ``, ``QEVT_DELETE_SQ`` or ``QEVT_CLEAR_FUNC`` that names
+the SQ slot or the function of a grant that the arbiter still holds, or of a
+grant that the fetch unit takes in that cycle, sets ``stale`` of that grant,
+and the fetch unit treats it as a stale read of its own. Its read is never
+issued and its reservations are given back.
 
 4. Tracker
 ==========
