@@ -490,3 +490,178 @@ what was done with it.
        findings L2 and C2 still described the parked count.
      - The rule is given once, in section 6.3, and L2 and C2 are updated.
      - Specification only
+
+6. Review of the wake and give-back rules
+=========================================
+
+The return scan of held SQs was replaced by a wake of each CQ whose room
+opens, with turn bits among the SQs that share it, and the generation check
+of give-backs by a ``charged`` bit. The amended specification was reviewed
+before the RTL, independently of the change, by working the cases below
+through sections 6.3, 7.2, 9.7, 9.11, 11.3 and 13 of the interface
+specification and sections 1, 2, 3 and 6 of the internal channels. The table
+gives each finding and the text that fixes it.
+
+.. list-table:: Findings on the wake and give-back rules
+   :header-rows: 1
+   :widths: 6 8 32 30 24
+
+   * - ID
+     - Severity
+     - Finding
+     - Fix
+     - Test
+   * - W1
+     - High
+     - The compare of a woken CQ with the held SQs was timed from the take
+       of the wake, not from the write of the held bit. A hold decided on a
+       room of 0 and written a cycle later than the room read is missed, and
+       the SQ stays held with room above 0 and no wake to come. A wake bit
+       set and taken in one cycle had no rule.
+     - A hold is recorded at the end of the cycle that reads the room of 0,
+       the compare is made in the cycle after the take, and a bit set in the
+       cycle of its load stays set (internal channels, section 3).
+     - To be named
+   * - W2
+     - High
+     - The held SQs were matched once and put back later, one at a time. A
+       slot deleted, created again on another CQ or cleared with its function
+       in between is still matched, so a dead slot whose deletion has ended
+       is linked, or an SQ held on another CQ is put back.
+     - A slot is put back only if it is valid, live and held aside with the
+       woken CQ in the cycle it is put back (sections 6.3 and 13).
+     - To be named
+   * - W3
+     - Medium
+     - A CQ creation or deletion cleared a wake bit while its slot was
+       offered, against the stable payload of section 1 of the internal
+       channels. The creation's own room write and the falling charge of a
+       deleted CQ also set wake bits.
+     - The offered slot waits in an output register until taken and is
+       served even if stale. Only a valid CQ is woken, and not by its
+       creation. Creation, deletion and a function clear take back bits not
+       yet offered (section 6.3, section 11.3 step 5).
+     - To be named
+   * - W4
+     - Medium
+     - One put-back a cycle cannot be met, because list stage one takes
+       context events and pops first and a pop of an empty list waits behind
+       a return.
+     - A put-back enters stage one like a return and takes at most 3 cycles,
+       plus one for each context event (section 6.3).
+     - To be named
+   * - W5
+     - Medium
+     - The 16-cycle figure had no defined start or end, "no other wake in
+       progress" did not cover bits waiting their turn, and no bound was
+       left for a wake under load, so a check for a starved SQ could not
+       fail.
+     - The figure runs from the first cycle with room above 0 to the first
+       cycle with the SQ listed, under stated conditions and including the
+       start of a stopped clock. Bits are offered in slot order from the
+       last one taken, and a set bit is taken within 5 x ``NUM_VQ`` cycles
+       plus one for each context event. Both are internal and are to be
+       checked by assertions at the top.
+     - To be named
+   * - W6
+     - Medium
+     - A wake puts back every held SQ while the room is above 0, and the
+       room falls only at a grant. With a room of 1 and n SQs held, n - 1 of
+       them are held again, each a turn of their function without a grant.
+     - Not fixed in the design. Putting back no more SQs than the room would
+       leave the rest held with room above 0 and no wake to come. Section
+       7.2 states the cost.
+     - To be named
+   * - W7
+     - Medium
+     - The turn bit was set by the first SQ that a wake put back, not by the
+       SQ that took the room. Across classes, or when the first one is
+       passed by, another SQ takes the room every time.
+     - The turn bit is set at every grant of the SQ, and the claim of taking
+       the room in turn is made for SQs of one class (section 7.2).
+     - To be named
+   * - W8
+     - Medium
+     - Nothing kept the completion engine awake with a wake bit set, or the
+       arbiter awake while it served a wake.
+     - Neither unit is idle in those states, and the top wakes both from the
+       unqualified valid (internal channels, section 3).
+     - To be named
+   * - W9
+     - Medium
+     - A grant still held by the arbiter at a CQ creation kept ``charged``.
+       If the fetch unit takes it only after four creations of its CQ slot,
+       its generation matches again and its give-back lowers the new CQ's
+       charge by up to 8. Grants and
+       give-backs that change hands in the cycle of the creation had no
+       rule.
+     - The creation clears ``charged`` of a grant the arbiter holds and of
+       one the fetch unit takes in that cycle. A give-back taken in or
+       before that cycle is applied before the charge is set to 0 (section
+       6.3).
+     - To be named
+   * - W10
+     - Low
+     - ``charged`` falls while ``rsv_rel`` is offered, against section 1 of
+       the internal channels.
+     - Stated as the one field that may change, only downward, and ignored
+       by the tracker.
+     - To be named
+   * - W11
+     - Low
+     - Section 6.3 still allowed more parked CQEs than the charge after a
+       late give-back, a case the ``charged`` bit removes.
+     - The clause is removed, and the generation is kept as a second check.
+     - To be named
+   * - W12
+     - Low
+     - The room falling to 0 during a wake had no rule in the interface
+       specification. A wake that waited for room would hold up every other
+       CQ.
+     - The wake ends, and the SQs it did not reach stay held with their turn
+       bits for the next wake (section 6.3).
+     - To be named
+   * - W13
+     - Medium
+     - Section 13 still said that no SQ stays held once its CQ is not
+       capped, and section 6.3 that the admin SQ is granted again once a
+       parked CQE is written.
+     - Both speak of the wake and its latency.
+     - To be named
+   * - W14
+     - Medium
+     - The cap walk gave an operation only to CQs with parked CQEs, against
+       the completion engine page, and its bound had no start or end when
+       another walk or a fence walk runs.
+     - Every valid CQ of the function takes one operation, walks run one at
+       a time, and the room of the last CQ is written within 9 x
+       ``NUM_VQ`` + 2 counted cycles of the start (section 6.3).
+     - To be named
+   * - W15
+     - Low
+     - Section 11.3 did not list the wake bits among the state that a
+       function clear takes back.
+     - Added to step 5.
+     - To be named
+   * - W16
+     - High
+     - Outside the amended text. A grant still held by the arbiter at a
+       deletion of its SQ is taken later by the fetch unit without the stale
+       mark, because the mark reaches only reads the fetch unit already
+       holds. The deletion does not wait for it, so a read of the deleted SQ
+       is issued after the deletion ends, possibly into the memory of an SQ
+       created again in the slot.
+     - A context event that names the grant's SQ slot or function sets
+       ``stale`` of a grant the arbiter holds or the fetch unit takes in
+       that cycle (internal channels, section 3). The case was found by
+       reading the RTL and has not been run.
+     - To be named
+
+Several cases gave no finding. The admin SQ is the only SQ of the admin CQ
+and is woken like an I/O SQ. A give-back taken just before a creation lowers
+the earlier charge before the creation sets it to 0, and one taken just
+after is uncharged. A read that returns after five creations of its CQ slot
+was made uncharged by the first. Several CQs woken in one cycle each keep
+their bit. A CQ deletion needs every SQ of the CQ deleted first (section
+9.7), so no SQ is held on a deleted CQ. Section 9.11 does not depend on the
+wake.
