@@ -656,12 +656,28 @@ gives each finding and the text that fixes it.
        that cycle (internal channels, section 3). The case was found by
        reading the RTL and has not been run.
      - To be named
+   * - W17
+     - Low
+     - The compare of a woken CQ matches the CQ slot of all 514 SQ slots
+       and reduces the matches with the held and turn bits in one cycle.
+       The CQ slots come from ``sq_cq``, flops of the completion engine, so
+       the compare starts after the wire between the units, in an arbiter
+       that meets 2,600 ps with 12 ps to spare.
+     - None in the text. The arbiter may keep its own copy of the CQ slot of
+       each SQ slot from ``QEVT_CREATE_SQ``, which carries it. To be
+       decided with the synthesis of the arbiter.
+     - To be named
+
+The wake replaces the return scan of findings C5 and P5, and the bound of
+the cap walk (W14) answers finding P11.
 
 Several cases gave no finding. The admin SQ is the only SQ of the admin CQ
 and is woken like an I/O SQ. A give-back taken just before a creation lowers
 the earlier charge before the creation sets it to 0, and one taken just
 after is uncharged. A read that returns after five creations of its CQ slot
 was made uncharged by the first. Several CQs woken in one cycle each keep
-their bit. A CQ deletion needs every SQ of the CQ deleted first (section
+their bit. An SQ deleted while it is being put back is either pushed and
+then discarded at its pop, or passed by, in the order in which the two enter
+list stage one. A CQ deletion needs every SQ of the CQ deleted first (section
 9.7), so no SQ is held on a deleted CQ. Section 9.11 does not depend on the
 wake.
