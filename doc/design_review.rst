@@ -559,7 +559,7 @@ gives each finding and the text that fixes it.
      - The figure runs from the first cycle with room above 0 to the first
        cycle with the SQ listed, under stated conditions and including the
        start of a stopped clock. Bits are offered in slot order from the
-       last one taken, and a set bit is taken within 5 x ``NUM_VQ`` cycles
+       last one taken, and a set bit is taken within 6 x ``NUM_VQ`` cycles
        plus one for each context event. Both are internal and are to be
        checked by assertions at the top.
      - To be named

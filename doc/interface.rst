@@ -1313,8 +1313,10 @@ that SQ is on its ready list again. The figure holds when no other wake bit
 is set or served and no context event arrives in that time and the room
 stays above 0, and it includes the start of a stopped clock. Each further SQ
 takes at most 3 cycles, plus one for each context event. A set wake bit is
-taken within 5 x ``NUM_VQ`` cycles of being set, plus one cycle for each
-context event in that time.
+taken within 6 x ``NUM_VQ`` cycles of being set, plus one cycle for each
+context event in that time. This bound allows 3 cycles for each wake and 3
+for each SQ put back, because a pass over the wake bits serves every CQ at
+most once and every held SQ belongs to one CQ.
 
 A fetch whose SQ is deleted gives back its reservations when its read
 returns, which can be after the SQ deletion has ended and after its CQ has
