@@ -592,13 +592,12 @@ gives each finding and the text that fixes it.
      - A grant still held by the arbiter at a CQ creation kept ``charged``.
        If the fetch unit takes it only after four creations of its CQ slot,
        its generation matches again and its give-back lowers the new CQ's
-       charge by up to 8. Grants and
-       give-backs that change hands in the cycle of the creation had no
-       rule.
+       charge by up to 8. Grants and give-backs that change hands in the
+       cycle of the creation had no rule.
      - The creation clears ``charged`` of a grant the arbiter holds and of
        one the fetch unit takes in that cycle. A give-back taken in or
-       before that cycle is applied before the charge is set to 0 (section
-       6.3).
+       before that cycle is applied, if at all, before the charge is set to
+       0 (section 6.3).
      - To be named
    * - W10
      - Low

@@ -1327,8 +1327,8 @@ the fetch unit takes in the cycle of the creation, and every give-back that
 names the slot and has not been taken. An uncharged give-back returns its
 tag reservations and leaves every charge as it stands, because the creation
 set the charge to 0. A give-back taken in or before the cycle of the
-creation is taken off the charge of the earlier CQ before the creation sets
-it to 0. Each CQ slot also has a 2-bit generation that advances at every
+creation is taken off the charge of the earlier CQ, if at all, before the
+creation sets it to 0. Each CQ slot also has a 2-bit generation that advances at every
 creation, and the grant names it. A give-back is taken off the charge only
 when it is charged and names the generation of the CQ now in the slot. The
 generation is kept as a second check, because no charged give-back outlives
