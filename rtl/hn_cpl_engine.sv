@@ -66,6 +66,7 @@ module hn_cpl_engine
     output logic                       charge_ready_o,
     input  tag_rsv_t                   rsv_rel_i,
     input  cq_ref_t                    rsv_rel_cq_i,
+    input  logic                       rsv_rel_charged_i,
     input  logic                       rsv_rel_valid_i,
     input  tag_cfg_t                   tag_cfg_i,
     input  logic                       tag_cfg_valid_i,
@@ -436,7 +437,7 @@ module hn_cpl_engine
 
   assign charge_ready_o = 1'b1;
   assign park_cap_cfg_ready_o = 1'b1;
-  assign rel_valid = rsv_rel_valid_i
+  assign rel_valid = rsv_rel_valid_i && rsv_rel_charged_i
                    && (rsv_rel_cq_i.gen == cq_gen_q[rsv_rel_cq_i.slot[SIDX_W-1:0]]);
 
   hn_cpl_engine_charge #(

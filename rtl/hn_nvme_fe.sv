@@ -264,6 +264,7 @@ module hn_nvme_fe
   logic                               arb_rsv_ready;
   tag_rsv_t                           fetch_rel;
   cq_ref_t                            fetch_rel_cq;
+  logic                               fetch_rel_charged;
   logic                               fetch_rel_valid;
   logic                               fetch_rel_ready;
   cq_charge_t                         cq_charge;
@@ -1140,6 +1141,7 @@ module hn_nvme_fe
     .sqe_ready_i    (sqe_land_ready),
     .rsv_rel_o      (fetch_rel),
     .rsv_rel_cq_o   (fetch_rel_cq),
+    .rsv_rel_charged_o(fetch_rel_charged),
     .rsv_rel_valid_o(fetch_rel_valid_u),
     .rsv_rel_ready_i(fetch_rel_ready),
     .chead_rd_slot_i(chead_rd_slot),
@@ -1356,6 +1358,7 @@ module hn_nvme_fe
     .charge_ready_o      (cq_charge_ready_u),
     .rsv_rel_i           (fetch_rel),
     .rsv_rel_cq_i        (fetch_rel_cq),
+    .rsv_rel_charged_i   (fetch_rel_charged),
     .rsv_rel_valid_i     (fetch_rel_valid & fetch_rel_ready),
     .tag_cfg_i           (tag_cfg),
     .tag_cfg_valid_i     (tag_cfg_valid & tag_cfg_ready),

@@ -362,7 +362,9 @@ package hn_pkg;
     qid_t        qid;
     cq_ref_t     cq;
     qptr_t       head;
-    logic [3:0]  count;  // 1 to MAX_BURST_SQE
+    logic [3:0]  count;    // 1 to MAX_BURST_SQE
+    logic        charged;  // cleared by a creation of its CQ slot
+    logic        stale;    // set by a change of its SQ slot or function
   } grant_t;
 
   // Commands granted into one CQ, for its charge

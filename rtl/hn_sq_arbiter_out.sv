@@ -77,6 +77,8 @@ module hn_sq_arbiter_out
         grant_q.cq        <= cq_i;
         grant_q.head      <= head_i;
         grant_q.count     <= count_i;
+        grant_q.charged   <= 1'b1;
+        grant_q.stale     <= 1'b0;
         rsv_valid_q       <= 1'b1;
         rsv_q.func        <= func_t'(func_i);
         rsv_q.release_rsv <= 1'b0;

@@ -38,6 +38,7 @@ module hn_sq_fetch
     input  logic      sqe_ready_i,
     output tag_rsv_t  rsv_rel_o,
     output cq_ref_t   rsv_rel_cq_o,
+    output logic      rsv_rel_charged_o,
     output logic      rsv_rel_valid_o,
     input  logic      rsv_rel_ready_i,
 
@@ -101,6 +102,7 @@ module hn_sq_fetch
   logic        [FETCH_SLOTS-1:0]              err_q;
   logic        [FETCH_SLOTS-1:0]              err_loud_q;
   logic        [FETCH_SLOTS-1:0]              stale_q;
+  logic        [FETCH_SLOTS-1:0]              charged_q;
   logic        [FETCH_SLOTS-1:0]              youngest_q;
   logic        [FETCH_SLOTS-1:0]              has_pred_q;
   idx_t        [FETCH_SLOTS-1:0]              pred_q;
@@ -454,6 +456,7 @@ module hn_sq_fetch
   // Reservation release and error report
   // ==========================================================================
 
+  logic                       create_cq_evt;
   logic     [FETCH_SLOTS-1:0] rel_elig;
   idx_t                       rel_idx;
   logic                       rel_any;
@@ -462,10 +465,13 @@ module hn_sq_fetch
   logic                       rel_valid_q;
   tag_rsv_t                   rel_q;
   cq_ref_t                    rel_cq_q;
+  logic                       rel_charged_q;
   logic                       evt_valid_q;
   fw_evt_t                    evt_q;
   logic                       fatal_q;
   func_t                      fatal_func_q;
+
+  assign create_cq_evt = qevt_valid_i && (qevt_i.op == QEVT_CREATE_CQ);
 
   always_comb begin
     for (int unsigned i = 0; i < FETCH_SLOTS; i++) begin
@@ -491,6 +497,7 @@ module hn_sq_fetch
       rel_valid_q  <= 1'b0;
       rel_q        <= '0;
       rel_cq_q     <= '0;
+      rel_charged_q <= 1'b0;
       evt_valid_q  <= 1'b0;
       evt_q        <= '0;
       fatal_q      <= 1'b0;
@@ -502,8 +509,16 @@ module hn_sq_fetch
         rel_q.release_rsv <= 1'b1;
         rel_q.count       <= rel_count_q[rel_idx];
         rel_cq_q          <= info_q[rel_idx].cq;
-      end else if (rsv_rel_ready_i) begin
-        rel_valid_q <= 1'b0;
+        rel_charged_q     <= charged_q[rel_idx]
+                          && !(create_cq_evt && (info_q[rel_idx].cq.slot == qevt_i.slot));
+      end else begin
+        if (rsv_rel_ready_i) begin
+          rel_valid_q <= 1'b0;
+        end
+        // A give-back not yet taken loses its charge to a creation of its CQ
+        if (create_cq_evt && (rel_cq_q.slot == qevt_i.slot)) begin
+          rel_charged_q <= 1'b0;
+        end
       end
 
       fatal_q <= evt_load;
@@ -521,6 +536,7 @@ module hn_sq_fetch
 
   assign rsv_rel_o       = rel_q;
   assign rsv_rel_cq_o    = rel_cq_q;
+  assign rsv_rel_charged_o = rel_charged_q;
   assign rsv_rel_valid_o = rel_valid_q;
   assign evt_o           = evt_q;
   assign evt_valid_o     = evt_valid_q;
@@ -532,8 +548,16 @@ module hn_sq_fetch
   // ==========================================================================
 
   logic stale_evt;
+  logic grant_stale;
+  logic grant_charged;
 
   assign stale_evt = qevt_valid_i && (qevt_i.op inside {QEVT_CREATE_SQ, QEVT_DELETE_SQ, QEVT_CLEAR_FUNC});
+
+  // A grant taken in the cycle of a context event sees that event too
+  assign grant_stale = grant_i.stale
+                     || (stale_evt && ((qevt_i.op == QEVT_CLEAR_FUNC) ? (grant_i.func == qevt_i.func)
+                                                                    : (grant_i.slot == qevt_i.slot)));
+  assign grant_charged = grant_i.charged && !(create_cq_evt && (grant_i.cq.slot == qevt_i.slot));
 
   always_comb begin
     state_d  = state_q;
@@ -580,6 +604,7 @@ module hn_sq_fetch
       err_q       <= '0;
       err_loud_q  <= '0;
       stale_q     <= '0;
+      charged_q   <= '0;
       youngest_q  <= '0;
       has_pred_q  <= '0;
       pred_q      <= '0;
@@ -601,6 +626,9 @@ module hn_sq_fetch
             stale_q[i] <= 1'b1;
           end
         end
+        if (create_cq_evt && !slot_free[i] && (info_q[i].cq.slot == qevt_i.slot)) begin
+          charged_q[i] <= 1'b0;
+        end
       end
 
       if (grant_take) begin
@@ -615,10 +643,11 @@ module hn_sq_fetch
         info_q[alloc_idx].cq    <= grant_i.cq;
         info_q[alloc_idx].head  <= grant_i.head;
         info_q[alloc_idx].count <= grant_i.count;
+        charged_q[alloc_idx]    <= grant_charged;
         beats_q[alloc_idx]      <= '0;
         err_q[alloc_idx]        <= 1'b0;
         err_loud_q[alloc_idx]   <= 1'b0;
-        stale_q[alloc_idx]      <= 1'b0;
+        stale_q[alloc_idx]      <= grant_stale;
         youngest_q[alloc_idx]   <= 1'b1;
         has_pred_q[alloc_idx]   <= |pred_match;
         pred_q[alloc_idx]       <= pred_idx;

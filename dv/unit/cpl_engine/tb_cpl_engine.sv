@@ -133,6 +133,7 @@ module tb_cpl_engine;
       .charge_ready_o      (charge_ready),
       .rsv_rel_i           (rsv_rel),
       .rsv_rel_cq_i        (rsv_rel_cq),
+      .rsv_rel_charged_i   (1'b1),
       .rsv_rel_valid_i     (rsv_rel_valid),
       .tag_cfg_i           (tag_cfg),
       .tag_cfg_valid_i     (tag_cfg_valid),

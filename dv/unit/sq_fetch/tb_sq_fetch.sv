@@ -38,6 +38,7 @@ module tb_sq_fetch;
   logic sqe_ready;
   tag_rsv_t rsv_rel;
   cq_ref_t rsv_rel_cq;
+  logic    rsv_rel_charged;
   logic rsv_rel_valid;
   logic rsv_rel_ready;
   slot_t chead_slot;
@@ -73,6 +74,7 @@ module tb_sq_fetch;
       .sqe_ready_i    (sqe_ready),
       .rsv_rel_o      (rsv_rel),
       .rsv_rel_cq_o   (rsv_rel_cq),
+      .rsv_rel_charged_o(rsv_rel_charged),
       .rsv_rel_valid_o(rsv_rel_valid),
       .rsv_rel_ready_i(rsv_rel_ready),
       .chead_rd_slot_i(chead_slot),
@@ -314,6 +316,8 @@ module tb_sq_fetch;
       grant.cq    = cq_ref_of(s);
       grant.head  = qptr_t'(fetch_head[s]);
       grant.count = 4'(count);
+      grant.charged = 1'b1;
+      grant.stale = 1'b0;
       grant_valid = 1'b1;
       do @(posedge clk); while (!grant_ready);
       begin
