@@ -102,12 +102,12 @@ module hn_sq_fetch
   logic        [FETCH_SLOTS-1:0]              err_q;
   logic        [FETCH_SLOTS-1:0]              err_loud_q;
   logic        [FETCH_SLOTS-1:0]              stale_q;
+  logic        [FETCH_SLOTS-1:0]              charged_q;
   logic        [FETCH_SLOTS-1:0]              youngest_q;
   logic        [FETCH_SLOTS-1:0]              has_pred_q;
   idx_t        [FETCH_SLOTS-1:0]              pred_q;
   logic        [FETCH_SLOTS-1:0][        3:0] rel_count_q;
   logic        [FETCH_SLOTS-1:0]              need_evt_q;
-  logic        [FETCH_SLOTS-1:0]              charged_q;
 
   logic                                       ready_q;
   logic        [FETCH_SLOTS-1:0]              slot_free;
@@ -141,16 +141,6 @@ module hn_sq_fetch
   end
 
   assign any_free = |slot_free;
-
-  // A CQ creation set the charge of its slot to 0, so the reads and the
-  // give-back that name the slot are no longer part of it
-  logic create_cq;
-
-  assign create_cq = qevt_valid_i && (qevt_i.op == QEVT_CREATE_CQ);
-
-  function automatic logic uncharges(slot_t cq_slot);
-    return create_cq && (cq_slot == qevt_i.slot);
-  endfunction
 
   // ==========================================================================
   // Queue base and size
@@ -466,6 +456,7 @@ module hn_sq_fetch
   // Reservation release and error report
   // ==========================================================================
 
+  logic                       create_cq_evt;
   logic     [FETCH_SLOTS-1:0] rel_elig;
   idx_t                       rel_idx;
   logic                       rel_any;
@@ -479,6 +470,8 @@ module hn_sq_fetch
   fw_evt_t                    evt_q;
   logic                       fatal_q;
   func_t                      fatal_func_q;
+
+  assign create_cq_evt = qevt_valid_i && (qevt_i.op == QEVT_CREATE_CQ);
 
   always_comb begin
     for (int unsigned i = 0; i < FETCH_SLOTS; i++) begin
@@ -501,11 +494,11 @@ module hn_sq_fetch
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      rel_valid_q   <= 1'b0;
-      rel_q         <= '0;
-      rel_cq_q      <= '0;
+      rel_valid_q  <= 1'b0;
+      rel_q        <= '0;
+      rel_cq_q     <= '0;
       rel_charged_q <= 1'b0;
-      evt_valid_q   <= 1'b0;
+      evt_valid_q  <= 1'b0;
       evt_q        <= '0;
       fatal_q      <= 1'b0;
       fatal_func_q <= '0;
@@ -516,11 +509,16 @@ module hn_sq_fetch
         rel_q.release_rsv <= 1'b1;
         rel_q.count       <= rel_count_q[rel_idx];
         rel_cq_q          <= info_q[rel_idx].cq;
-        rel_charged_q     <= charged_q[rel_idx] && !uncharges(info_q[rel_idx].cq.slot);
-      end else if (rsv_rel_ready_i) begin
-        rel_valid_q <= 1'b0;
-      end else if (uncharges(rel_cq_q.slot)) begin
-        rel_charged_q <= 1'b0;
+        rel_charged_q     <= charged_q[rel_idx]
+                          && !(create_cq_evt && (info_q[rel_idx].cq.slot == qevt_i.slot));
+      end else begin
+        if (rsv_rel_ready_i) begin
+          rel_valid_q <= 1'b0;
+        end
+        // A give-back not yet taken loses its charge to a creation of its CQ
+        if (create_cq_evt && (rel_cq_q.slot == qevt_i.slot)) begin
+          rel_charged_q <= 1'b0;
+        end
       end
 
       fatal_q <= evt_load;
@@ -550,8 +548,16 @@ module hn_sq_fetch
   // ==========================================================================
 
   logic stale_evt;
+  logic grant_stale;
+  logic grant_charged;
 
   assign stale_evt = qevt_valid_i && (qevt_i.op inside {QEVT_CREATE_SQ, QEVT_DELETE_SQ, QEVT_CLEAR_FUNC});
+
+  // A grant taken in the cycle of a context event sees that event too
+  assign grant_stale = grant_i.stale
+                     || (stale_evt && ((qevt_i.op == QEVT_CLEAR_FUNC) ? (grant_i.func == qevt_i.func)
+                                                                    : (grant_i.slot == qevt_i.slot)));
+  assign grant_charged = grant_i.charged && !(create_cq_evt && (grant_i.cq.slot == qevt_i.slot));
 
   always_comb begin
     state_d  = state_q;
@@ -598,12 +604,12 @@ module hn_sq_fetch
       err_q       <= '0;
       err_loud_q  <= '0;
       stale_q     <= '0;
+      charged_q   <= '0;
       youngest_q  <= '0;
       has_pred_q  <= '0;
       pred_q      <= '0;
       rel_count_q <= '0;
       need_evt_q  <= '0;
-      charged_q   <= '0;
     end else begin
       state_q <= state_d;
 
@@ -620,7 +626,7 @@ module hn_sq_fetch
             stale_q[i] <= 1'b1;
           end
         end
-        if (!slot_free[i] && uncharges(info_q[i].cq.slot)) begin
+        if (create_cq_evt && !slot_free[i] && (info_q[i].cq.slot == qevt_i.slot)) begin
           charged_q[i] <= 1'b0;
         end
       end
@@ -637,16 +643,16 @@ module hn_sq_fetch
         info_q[alloc_idx].cq    <= grant_i.cq;
         info_q[alloc_idx].head  <= grant_i.head;
         info_q[alloc_idx].count <= grant_i.count;
+        charged_q[alloc_idx]    <= grant_charged;
         beats_q[alloc_idx]      <= '0;
         err_q[alloc_idx]        <= 1'b0;
         err_loud_q[alloc_idx]   <= 1'b0;
-        stale_q[alloc_idx]      <= 1'b0;
+        stale_q[alloc_idx]      <= grant_stale;
         youngest_q[alloc_idx]   <= 1'b1;
         has_pred_q[alloc_idx]   <= |pred_match;
         pred_q[alloc_idx]       <= pred_idx;
         need_evt_q[alloc_idx]   <= 1'b0;
         rel_count_q[alloc_idx]  <= '0;
-        charged_q[alloc_idx]    <= !uncharges(grant_i.cq.slot);
       end
 
       if (s1_valid_q) begin
@@ -758,13 +764,15 @@ module hn_sq_fetch
   `HN_ASSERT(a_rel_count, rel_any |-> rel_count_q[rel_idx] <= 4'(MAX_BURST_SQE))
   `HN_ASSERT(a_err_loud, (err_loud_q & ~err_q) == '0)
 
-  // The charged bit of a give-back only falls while it is offered
+  // The charged bit of a give-back only falls while it is offered, and a
+  // creation of its CQ slot clears it
   `HN_ASSERT(a_rel_charged_falls,
              (rsv_rel_valid_o && !rsv_rel_ready_i) |=> !(rsv_rel_charged_o && !$past(rsv_rel_charged_o)))
   `HN_ASSERT(a_rel_uncharged,
-             (rsv_rel_valid_o && !rsv_rel_ready_i && uncharges(rsv_rel_cq_o.slot)) |=> !rsv_rel_charged_o)
+             (rsv_rel_valid_o && !rsv_rel_ready_i && create_cq_evt && (rsv_rel_cq_o.slot == qevt_i.slot))
+             |=> !rsv_rel_charged_o)
   `HN_COVER(c_rel_uncharged, rsv_rel_valid_o && !rsv_rel_charged_o)
-  `HN_COVER(c_rel_uncharged_offered, rsv_rel_valid_o && !rsv_rel_ready_i && uncharges(rsv_rel_cq_o.slot))
+  `HN_COVER(c_grant_stale, grant_take && grant_stale)
 
   `HN_COVER(c_bank_conflict, hand_active_q && bank_wr[0] && !got_q[0])
   `HN_COVER(c_cand_drop, cand_drop)

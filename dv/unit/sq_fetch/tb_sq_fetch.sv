@@ -316,6 +316,8 @@ module tb_sq_fetch;
       grant.cq    = cq_ref_of(s);
       grant.head  = qptr_t'(fetch_head[s]);
       grant.count = 4'(count);
+      grant.charged = 1'b1;
+      grant.stale = 1'b0;
       grant_valid = 1'b1;
       do @(posedge clk); while (!grant_ready);
       begin
@@ -993,6 +995,36 @@ module tb_sq_fetch;
     end
   endtask
 
+  // A grant accepted in the cycle of the deletion of its SQ is stale, so its
+  // read is never issued and its reservations are given back
+  task automatic stale_grant_case();
+    int ars_before;
+    qevt_t event_value;
+    rel_seen.delete();
+    fence[5] = 1'b0;
+    ars_before = ars_total;
+    event_value = '0;
+    event_value.op = QEVT_DELETE_SQ;
+    event_value.slot = sqs[3].slot;
+    event_value.func = sqs[3].func;
+    @(negedge clk);
+    fork
+      begin
+        @(negedge clk);
+        grant_one(3, (grant_room(3) < 4) ? grant_room(3) : 4);
+      end
+      send_qevt(event_value);
+    join
+    repeat (40) @(negedge clk);
+    if (ars_total != ars_before) fail("read issued for a grant accepted as its SQ was deleted");
+    if (rel_seen.size() != 1 || !rel_seen[0].charged) begin
+      fail("grant accepted as its SQ was deleted not given back once, charged");
+    end
+    fence[5] = 1'b1;
+    drain("stale grant");
+    settle("stale grant");
+  endtask
+
   task automatic phase_charged();
     int start;
     start = cycle;
@@ -1012,6 +1044,7 @@ module tb_sq_fetch;
     held_case(1'b1, "grant taken in the cycle of the creation");
     drain("grant at creation");
     settle("grant at creation");
+    stale_grant_case();
     drain("charged");
     settle("charged");
     fence[5] = 1'b0;
