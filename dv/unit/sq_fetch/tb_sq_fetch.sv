@@ -308,7 +308,7 @@ module tb_sq_fetch;
     return r;
   endfunction
 
-  task automatic grant_one(int s, int unsigned count);
+  task automatic grant_one(int s, int unsigned count, bit charged = 1'b1, bit stale = 1'b0);
     begin
       grant.slot  = sqs[s].slot;
       grant.func  = sqs[s].func;
@@ -316,8 +316,8 @@ module tb_sq_fetch;
       grant.cq    = cq_ref_of(s);
       grant.head  = qptr_t'(fetch_head[s]);
       grant.count = 4'(count);
-      grant.charged = 1'b1;
-      grant.stale = 1'b0;
+      grant.charged = charged;
+      grant.stale = stale;
       grant_valid = 1'b1;
       do @(posedge clk); while (!grant_ready);
       begin
@@ -1020,7 +1020,19 @@ module tb_sq_fetch;
     if (rel_seen.size() != 1 || !rel_seen[0].charged) begin
       fail("grant accepted as its SQ was deleted not given back once, charged");
     end
+    // The arbiter marks a grant it held at such an event stale, or at a
+    // creation of its CQ slot uncharged
+    rel_seen.delete();
+    ars_before = ars_total;
+    grant_one(3, (grant_room(3) < 2) ? grant_room(3) : 2, 1'b1, 1'b1);
+    repeat (40) @(negedge clk);
+    if (ars_total != ars_before) fail("read issued for a grant that arrived stale");
+    if (rel_seen.size() != 1) fail("grant that arrived stale not given back once");
     fence[5] = 1'b1;
+    rel_seen.delete();
+    grant_one(3, (grant_room(3) < 2) ? grant_room(3) : 2, 1'b0, 1'b0);
+    while (rel_seen.size() == 0) @(negedge clk);
+    if (rel_seen[0].charged) fail("grant that arrived uncharged given back charged");
     drain("stale grant");
     settle("stale grant");
   endtask
