@@ -18,14 +18,14 @@ below.
    * - Module
      - Content
    * - ``hn_cpl_engine``
-     - Admission P0, P1 registers, SQ map, ops and freed-tag queues,
-       credits, tag free merge
+     - Admission P0, P1 registers, SQ map, SQ epoch and CQ generation RAMs,
+       RAM clear, ops and freed-tag queues, credits, tag free merge
    * - ``hn_cpl_engine_cq``
      - P2 and P3, CQ state RAM and forwarding, wait lists, CQE build
    * - ``hn_cpl_engine_charge``
      - Charge and room of every CQ, caps in force, release pulse
    * - ``hn_cpl_engine_walk``
-     - Fence walk and parking cap walk
+     - Fence walk and parking cap walk, and the turn of the walk
    * - ``hn_cpl_engine_write``
      - CQE job queue, AW and W registers, 32 outstanding writes, B handling
    * - ``hn_cpl_engine_coal``
@@ -67,9 +67,11 @@ The operations of the pipeline are listed below.
 ----------
 
 Operations are admitted at P0 in the priority order context event, ops queue,
-head update, completion, fence and cap walk. The context event is taken in
-every cycle its valid is high, and ``qevt_ready_o`` depends only on the
-ops-queue credit and on a running SQ deletion (section 4.1). At admission
+head update, completion, fence and cap walk. An operation of a walk that has
+yielded for 8 cycles is given the next turn instead (section 2.4). The
+context event is taken in every cycle its valid is high, and ``qevt_ready_o``
+depends only on the ops-queue credit, on a running SQ deletion (section
+4.1), on the RAM clear after reset and on the turn of the walk. At admission
 every operation reserves a place in each queue it may write (CQE jobs, freed
 tags, ops queue), so no stage after P0 ever stalls. A release, flush or rotate
 chain keeps its ops-queue place from one pass to the next.
@@ -82,20 +84,23 @@ chain keeps its ops-queue place from one pass to the next.
      - Work
    * - P0
      - Admission. The CQ of a completion is read from the SQ map flops.
-       The CQ configuration RAM and the CQ state RAM are read. When a
+       The CQ configuration RAM and the CQ state RAM are read, for a
+       ``QEVT_CREATE_SQ`` at the slot of its CQ. When a
        release or rotation is at the head of the ops queue, its list head is
        noted and its parked CQE is read, whether or not it is admitted in
        that cycle, so the read does not wait for the admission priority.
    * - P1
      - The CQ state row is taken from the RAM or forwarded (section 2.2).
        ``chead_rd_slot_o`` presents the SQ slot of the completion to the
-       fetch unit's read register. For a release or rotation, the SQ epoch
-       of the parked CQE is checked.
+       fetch unit's read register. The SQ epoch RAM is read for the SQ of a
+       completion, of an SQ deletion, or of the parked CQE that a release or
+       rotation has just read.
    * - P2
-     - Consumed head taken from the fetch unit's read register. Head, tail,
-       phase and list update, full test, charge and room, CQE build, job
-       push, park write, link read or write, tag free, ops push, CQ state
-       write
+     - Consumed head taken from the fetch unit's read register. SQ epoch
+       taken from the RAM or forwarded and compared with that of a parked
+       CQE. Head, tail, phase and list update, full test, charge and room,
+       CQE build, job push, park write, link read or write, tag free, ops
+       push, CQ state write, epoch write of an SQ deletion
    * - P3
      - New list head from the link RAM after a pop
 
@@ -121,6 +126,17 @@ and a completion parked just before a head update is released by it. After a
 pop, the new list head arrives from the link RAM in P3 and is forwarded to P0
 and P2 in that cycle. A release whose noted head no longer matches in P2 puts
 itself back on the ops queue and reads again.
+
+The SQ epoch RAM is read at P1 and written at P2 by an SQ deletion, so an
+operation in P2 takes the epoch from the write register of the cycle before
+when that write named its SQ, and from the RAM otherwise. A release or
+rotation of a CQE of an SQ whose deletion is one stage ahead therefore sees
+the new epoch. The CQ generation RAM is read in the cycle a give-back
+is taken and written at P2 of a creation. The comparison a cycle later takes
+the generation from the write register of the cycle before in the same way.
+Each forwarding path has an assertion that compares the value taken with a
+copy of the array in flops, kept for simulation only
+(``a_row_fwd_gen``, ``a_epoch_fwd``, ``a_gen_fwd``).
 
 2.3 Parking and release
 -----------------------
@@ -151,8 +167,9 @@ three ports, which can name three different CQs in one cycle.
        cycle it is valid.
    * - ``rsv_rel_i``
      - Takes off the count of reservations the fetch unit gives back, when
-       the generation it names is that of the CQ in the slot. Registered
-       once.
+       ``rsv_rel_charged_i`` is 1 and the generation it names is that of the
+       CQ in the slot. Registered once, with the generation compared after
+       the register.
    * - P2
      - Takes off one for a completion that is not parked, which is posted
        or has its tag freed, and for each CQE that leaves the wait list,
@@ -176,10 +193,25 @@ The two decrement ports are registered because only an increment has to
 reach the arbiter in time. A decrement applied a cycle late leaves the room
 lower for that cycle and cannot break the bound.
 
-Each CQ slot has a 2-bit generation in flops, advanced at admission of
-every creation. ``QEVT_CREATE_SQ`` stores the generation of its CQ with the
-SQ map entry, ``sq_cq_o`` carries both to the arbiter, and the grant and
-its give-back carry them back.
+Each CQ slot has a 2-bit generation, kept in the CQ state row and, for the
+give-backs, in a RAM of its own. Both are advanced at P2 of every creation.
+``QEVT_CREATE_SQ`` reads the row of its CQ and writes the generation to the
+SQ map at P2, two cycles after the CQ slot. The arbiter reads the pair only
+for a pop of the SQ, which comes after its tail event and link, at least
+three cycles after the creation. ``sq_cq_o`` carries both to the arbiter,
+and the grant and its give-back carry them back.
+
+A give-back that the fetch unit held while the CQ slot was created arrives
+with ``rsv_rel_charged_i`` at 0 and leaves every charge as it stands. A
+give-back taken in the cycle of a ``QEVT_CREATE_CQ``, or before, is taken
+off the charge a cycle after it is taken. The creation reaches P2 two cycles
+after it is taken and sets the charge to 0 in the cycle after that, so the
+give-back is always applied first. The assertion
+``a_create_after_give_back`` holds the creation to that timing. A
+give-back that is charged and names the earlier generation, taken in the two
+cycles after the creation, is compared with the generation before the
+creation and may be taken off the earlier charge, which the creation then
+sets to 0. Later, the generation no longer matches.
 
 Every grant is charged, admin grants included, and every completion and
 given-back reservation is taken off, so no port needs to tell admin
@@ -188,8 +220,10 @@ written from the queue identifier of the creation at P2, and the room of a
 marked CQ is taken against ``ADMIN_CQ_CAP`` (16, ``hn_pkg``) instead of the
 function's cap in force, unless that cap is off. A
 creation and a grant for the same slot in one cycle read the flag of the
-creation. The arbiter holds the admin SQ on a room of 0 like an I/O SQ, so
-its one-SQE grants keep the admin charge at or below 16. The charge
+creation. The CQ state row holds a copy of the mark for the CQE write, which
+sends the events of the admin CQ's vector at once. The arbiter holds the
+admin SQ on a room of 0 like an I/O SQ, so its one-SQE grants keep the admin
+charge at or below 16. The charge
 falls when a CQE is handed to the write queue rather than at its B
 response, because P2 is the last place that knows the CQ, and the write
 never waits for the host to reap.
@@ -203,10 +237,21 @@ visits every CQ, one a cycle, and admits a recap operation for each valid CQ
 of the function, at the lowest priority of admission. The recap reserves no
 queue place and writes the room from the charge at P2.
 
+An operation of the walk that is not admitted counts the cycles it waits.
+After 8 of them it is given the next turn. ``qevt_ready_o``,
+``cq_head_ready_o`` and ``cpl_ready_o`` are low in that cycle, the ops queue
+waits, and the walk is admitted. The turn comes from the count register
+alone, so the walk lookup stays off the ready outputs. A flush of the fence
+walk needs a place in the freed-tag and ops queues, and while it waits for
+one on its turn the ops queue still goes, because only the chains in it can
+give places back. Each CQ slot of a walk therefore takes at most 9 cycles,
+and a walk that applies caps alone ends within 9 x ``NUM_VQ`` cycles of its
+start, which ``a_walk_bound`` checks, counting only cycles in which the
+pipeline admits an operation. Walks run one at a time. A walk that carries a
+fence can take longer, by the cycles its flushes wait for queue places.
+
 ``cap_release_o`` pulses in the cycle after a room of 0 becomes larger, so
-the arbiter can look for SQs held on that CQ. The walk yields to every other
-operation, so under steady traffic a new cap reaches a CQ, and its held SQs
-return, after a time that has no bound.
+the arbiter can look for SQs held on that CQ.
 
 The arbiter pops no list while a charge waits on ``charge_i``, and the charge
 and the room are written in the cycle the charge is taken. The arbiter's
@@ -313,80 +358,123 @@ register sends one event every 2 cycles at most.
 3. Memories
 ===========
 
-The arrays are listed below for the large build.
+The RAMs of the unit are listed below for the large build. Each sits behind
+``hn_ram_1r1w``, which keeps an array of fewer than 4,097 bits in flops of
+its own and tiles a larger one from macros.
 
-.. list-table:: Arrays
+.. list-table:: RAMs
    :header-rows: 1
-   :widths: 30 20 50
+   :widths: 22 14 30 34
+
+   * - RAM
+     - Size
+     - Content
+     - Read and written
+   * - CQ configuration
+     - 514 x 75
+     - Base page, size, vector slot, interrupt enable
+     - Read at P0, written at P0 by a creation
+   * - CQ state
+     - 514 x 39
+     - Head, tail, phase, list tail, release pending, generation, admin mark
+     - Read at P0, written at P2, forwarded at P1
+   * - SQ epochs
+     - 514 x 4
+     - Epoch of each SQ slot
+     - Read at P1, written at P2 by an SQ deletion, forwarded at P2
+   * - CQ generations
+     - 514 x 2
+     - Generation of each CQ slot, for the give-backs
+     - Read when a give-back is taken, written at P2 by a creation,
+       forwarded a cycle later
+   * - Parked CQEs
+     - 1,024 x 105
+     - Function, SQ slot, SQ id, CID, status, dword 0, SQ head, SQ epoch
+     - Read at P0 by tag, written at P2
+   * - Wait-list links
+     - 1,024 x 10
+     - Next tag of each parked CQE
+     - Read and written at P2
+   * - Coalescing phase
+     - 514 x 16
+     - Prescaler value at the first held event
+     - Read by the time scan
+
+After reset the CQ state, SQ epoch and CQ generation RAMs are cleared, one
+row of each per cycle for ``NUM_VQ`` cycles. ``qevt_ready_o``,
+``cq_head_ready_o`` and ``cpl_ready_o`` stay low and ``idle_o`` stays low
+until the clear ends, which is well inside the block's initialization of
+section 11.1 of the interface specification. The other RAMs are read only
+for a CQ or tag written since reset, because the CQ valid and list valid
+flops guard them.
+
+The arrays that stay in flops are listed below with the reason for each.
+
+.. list-table:: Arrays in flops
+   :header-rows: 1
+   :widths: 22 14 64
 
    * - Array
      - Size
-     - Kind
-   * - CQ configuration
-     - 514 x 75
-     - 1R1W: base page, size, vector slot, interrupt enable
-   * - Parked CQEs
-     - 1,024 x 105
-     - 1R1W by tag: function, SQ slot, SQ id, CID, status, dword 0, SQ
-       head, SQ epoch
-   * - Wait-list links
-     - 1,024 x 10
-     - 1R1W by tag
-   * - CQ state
-     - 514 x 36
-     - 1R1W: head, tail, phase, list tail, release pending. Read at P0,
-       written at P2.
-   * - CQ flags
-     - 514 x 19
-     - Flops: valid, function, admin, list valid, list head
+     - Reason
+   * - SQ map
+     - 514 x 12
+     - CQ slot and generation of each SQ slot. The arbiter reads every entry
+       on ``sq_cq_o`` in every cycle.
    * - Charges
      - 514 x 11
-     - Flops, because three ports change up to three CQs in one cycle
+     - Three ports change up to three CQs in one cycle.
    * - Rooms
      - 514 x 4
-     - Flops, read by the arbiter at any CQ in any cycle
+     - The arbiter reads every entry on ``cq_room_o``, and three ports write
+       in one cycle.
    * - Admin CQ marks
      - 514 x 1
-     - Flops, read with the charge by every port
-   * - SQ map
-     - 514 x 16
-     - Flops: CQ slot, CQ generation and epoch
-   * - CQ generations
-     - 514 x 2
-     - Flops, read for the SQ map at admission and for every give-back
+     - Read with the charge by each of the three ports in one cycle.
+   * - CQ valid and function
+     - 514 x 7
+     - A function clear compares the function of every CQ and clears the
+       valid bit of each CQ of the function in one cycle.
+   * - List valid
+     - 514 x 1
+     - Read in one cycle for the CQ of the ops-queue head at P0, for the
+       walk and at P2. Not moved to a RAM.
+   * - List heads
+     - 514 x 10
+     - Read in one cycle for the CQ of the ops-queue head at P0 and at P2,
+       and written at P2 and at P3 in one cycle. Not moved to a RAM.
    * - Parking caps
      - 64 x 33
-     - Flops: parking cap, half grant room, cap in force
+     - Parking cap, half grant room and cap in force of each function, read
+       by the three charge ports in one cycle.
    * - Coalescing
      - 514 x 25 and 64 x 16
-     - Flops: held bit, held count, ticks, function and disable bit of each
-       vector, THR and TIME of each function
-   * - Coalescing phase
-     - 514 x 16
-     - 1R1W: prescaler value at the first held event, read by the time scan
+     - Held bit, held count, ticks, function and disable bit of each vector,
+       THR and TIME of each function. A function clear drops the held events
+       of every vector of the function in one cycle.
    * - Outstanding writes
      - 32 x 38
-     - Flops
+     - Searched for a free entry in one cycle.
 
-The RAMs are read only for a CQ or tag written since reset, because the CQ
-valid and list valid flops guard them. A row of the CQ state RAM read for a
-CQ that was never created is never written back, because P2 writes the row
-only for an operation that changes it on a valid CQ or for the creation.
+A row of the CQ state RAM read for a CQ that was never created is never
+written back, because P2 writes the row only for an operation that changes
+it on a valid CQ or for the creation.
 
-Some CQ state stays in flops for a reason. The list head is written at P3
-from the link RAM, a second write in the cycle of a P2 write, and the fence
-walk reads it with the list valid bit. Valid and function are cleared for
-every CQ of a function in one cycle at a function clear, and read by the
-fence walk. The SQ map is read at P0 to find the CQ before the CQ state can
-be read, and the arbiter reads it too.
+The unit held 46,978 flop bits before the SQ epochs, CQ generations and
+admin marks moved into RAMs, and holds 46,538 after, with the epoch and
+generation RAMs still in flops inside the wrapper. Both figures count the
+sequential cells in the netlist of ``make synth TOP=hn_cpl_engine`` at the
+large build, as ``dv/tb/gen_flop_counts.py`` counts them.
 
 4. Context events and resets
 ============================
 
 ``QEVT_CREATE_CQ`` writes the configuration RAM at P0 and sets head and tail
 to 0, phase to 1, the list to empty, the charge to 0 and the room to that of
-an empty CQ at P2. ``QEVT_CREATE_SQ`` writes the
-SQ map at P0, so every later completion of that SQ finds its CQ.
+an empty CQ at P2, where it also advances the generation in the CQ state row
+and in the generation RAM. ``QEVT_CREATE_SQ`` writes the CQ slot to the SQ
+map at P0, so every later completion of that SQ finds its CQ, and the
+generation at P2.
 ``QEVT_DELETE_CQ`` marks the CQ invalid and starts a flush chain.
 ``QEVT_DELETE_SQ`` advances the SQ's 4-bit epoch, and a parked CQE of an
 older epoch is discarded and its tag freed (section 4.1).
@@ -453,7 +541,8 @@ The outcomes below hold inside the unit.
 6. Idle
 =======
 
-``idle_o`` is 1 when no operation is in P1, P2 or P3, the ops queue, the
+``idle_o`` is 1 when the RAM clear after reset has ended, no operation is
+in P1, P2 or P3, the ops queue, the
 freed-tag queues and the ``tag_free`` register are empty, no CQE write is
 queued, presented or outstanding, no vector event is held or presented, no
 fence walk is running or requested, no SQ deletion is running, and every
@@ -464,15 +553,15 @@ or a context event can move them, and each of those wakes it.
 7. Timing
 =========
 
-Synthesis of the unit alone at the slow corner (the script of ``make synth``
-with ``TOP=hn_cpl_engine``) meets 2,600 ps by the layout estimate with 6 ps
-to spare, with 242,409 cells of which 46,462 are registers. The latest path
-runs from ``cpl_i`` through the SQ map to the read address of the CQ
-configuration RAM. The charge of a grant, from ``charge_i`` to the room
-flops, follows with 22 ps. Both start at the input delay that the unit's
-ports are given alone, while in the whole design ``charge_i`` leaves a
-register of the arbiter. The margin is less than the 3% by which a layout
-can differ from the estimate.
+Synthesis of the unit alone at the slow corner (``make synth
+TOP=hn_cpl_engine``) meets 2,600 ps by the layout estimate with 79 ps to
+spare, with 236,285 cells of which 46,538 are registers. The latest path is
+the charge of a grant, from ``charge_i`` to the room flops. It starts at the
+input delay that the unit's ports are given alone, while in the whole design
+``charge_i`` leaves a register of the arbiter. The margin is about the 3% by
+which a layout can differ from the estimate. The unsized netlist misses the
+clock by 1,112 ps from ``cpl_i`` through the SQ map, where the same run
+before the RAM changes missed it by 1,052 ps from ``qevt_i``.
 
 8. Not built
 ============
@@ -483,5 +572,7 @@ The items below are not built.
   deleted and created 16 times is posted instead of discarded.
 - Completion inputs wait while head updates arrive in every cycle.
 - Completions of every CQ wait while an SQ deletion rotates a wait list.
-- The SQ map (514 x 14) stays in flops. Moving it to RAM would put its
-  read one stage ahead of admission.
+- The wait-list heads and list valid bits stay in flops. A RAM would need a
+  read of the head for the ops-queue head a cycle ahead of admission, and
+  one write port for the P2 and P3 writes.
+- The SQ map stays in flops, because the arbiter reads every entry.

@@ -59,7 +59,8 @@ captured into the output register the cycle after. An SQE therefore leaves
 every 2 cycles when no beat is in the way. Before each SQE the slot's error
 flag, stale flag and function fence are checked. If any is set, the rest of
 the read is dropped and the count not yet sent is given back on ``rsv_rel``,
-with the CQ slot that the grant named.
+with the CQ slot and generation that the grant named and the charged bit of
+the slot (section 4).
 A read with an error response drops all its SQEs and posts
 ``EVT_SQE_FETCH_ERROR`` with the qid and a one-cycle ``fatal`` pulse. An
 error beat that lands while the function is fenced is the host master's own
@@ -88,7 +89,7 @@ The arrays are listed below for the large build.
      - 514 x 12
      - Flops, registered read on ``chead_rd``
    * - Slot records
-     - 16 x 85
+     - 16 x 86
      - Flops
 
 Landing rows are read only after the slot's beats have been written. The base
@@ -105,10 +106,43 @@ consumed head of its SQ is written with the fetch head after the read, so it
 covers only entries that have landed.
 
 A creation, deletion or function clear that names a held slot's SQ or
-function marks it stale. A stale slot still lands its beats, then drops its
-SQEs and gives its reservation back, and it never writes the consumed head.
+function marks it stale, and so does one that names the SQ or function of a
+grant accepted in its cycle. A grant that arrives with its ``stale`` bit set,
+because the arbiter held it at such an event, is stale from the start. A
+stale slot still lands its beats, then drops its SQEs and gives its
+reservation back, and it never writes the consumed head.
 A creation in the same cycle as a slot's last SQE wins the consumed head
 write.
+
+Each slot has a charged bit, taken from the grant's ``charged`` bit when the
+grant is accepted. A ``QEVT_CREATE_CQ`` clears it in every held slot whose
+grant names the created CQ slot, and in a slot whose grant is accepted in the
+cycle of the creation. The ``rsv_rel`` output register copies the bit when it is loaded and clears
+its copy at such a creation while it waits for ready. A give-back taken in
+the cycle of the creation keeps its bit, because the completion engine
+applies it before the creation sets the charge to 0. The bit is the only
+field of ``rsv_rel`` that changes while it is offered, and it only falls. The
+tracker does not read it. The cases below are checked by the ``sqf_charged``
+test.
+
+.. list-table:: Charged bit of a give-back at a creation of its CQ slot
+   :header-rows: 1
+   :widths: 60 40
+
+   * - Give-back
+     - Charged
+   * - Taken one or two cycles before the creation
+     - 1
+   * - Taken in the cycle of the creation
+     - 1
+   * - Taken one or two cycles after the creation, offered meanwhile
+     - 0
+   * - Of a read held at the creation, or of a grant accepted in its cycle
+     - 0
+   * - Of a grant that arrives with ``charged`` at 0
+     - 0
+   * - Naming another CQ slot
+     - 1
 
 The consumed head read (``chead_rd_slot_i`` to ``chead_rd_o``) is a
 514-to-1 selection into the ``chead_rd_o`` register, so the slot input has the
