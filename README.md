@@ -104,10 +104,11 @@ on the large build. Tests run under `make test`.
 
 ## Known issues
 
-- The completion engine keeps in flops its SQ-to-CQ map (514 x 16 bits),
-  its wait-list heads (514 x 10 bits), and the charges, rooms and admin
-  marks of its CQs (514 x 16 bits), because up to three CQs change their
-  charge in one cycle and the arbiter reads the room of any CQ.
+- The completion engine keeps in flops its SQ-to-CQ map (514 x 12 bits),
+  which the arbiter reads whole, its wait-list heads and list valid bits
+  (514 x 11 bits), which are not yet moved to a RAM, and the charges, rooms
+  and admin marks of its CQs (514 x 16 bits), because up to three CQs change
+  their charge in one cycle and the arbiter reads the room of any CQ.
 - The hold of a swept tag that an event in the tracker's pipeline names is
   not exercised by any test: a copy of the design without it passed the
   tracker tests.
@@ -123,16 +124,15 @@ on the large build. Tests run under `make test`.
   specification states. Several stuck CQs of one function hold up to the
   cap each, so at the reset settings four of them take the shared pool to
   its reserve, and firmware must keep the rules of section 9.11. A cap of 0
-  turns off the admin CQ's cap of 16 as well. A read of a deleted SQ that
-  stays outstanding while its CQ slot is created four more times lowers the
-  charge of the CQ then in the slot by up to 8. A CQ that reaches its cap
+  turns off the admin CQ's cap of 16 as well. A CQ that reaches its cap
   while its host reaps it holds its SQs aside until the return scan finds
   them, and the weighted shares within a function hold only among SQs whose
   CQs are below their caps, so the arbitration tests turn the cap off. At
   the reset cap a small tag limit also bounds the commands in flight of a
   busy CQ, to 11 at a limit of 32, so the quarantine test turns the cap off
-  for the function whose tags it cycles. The walk that applies a new cap
-  yields to every other operation and has no bound on its length. SQs that
+  for the function whose tags it cycles. A walk that applies a new cap and
+  also carries a fence can take longer than 9 x `NUM_VQ` cycles, by the
+  cycles its flushes wait for queue places. SQs that
   share a CQ at its cap can starve: under Verilator the arbiter unit test
   `sqa_park_cap` sees SQs 2 to 4 of a shared CQ get no grant in 20,000
   cycles while SQ 1 takes every room that opens, so it is listed in
