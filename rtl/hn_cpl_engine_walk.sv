@@ -61,7 +61,7 @@ module hn_cpl_engine_walk
   assign walk_mask_o = walk_mask_q;
   assign walk_recap_mask_o = recap_mask_q;
   assign walk_step = walk_active_q && (!walk_match_i || take_walk_i);
-  // The turn leaves the counter alone, to keep the walk lookup off the
+  // The turn is decoded from the count alone, to keep the walk lookup off the
   // ready outputs. A turn whose CQ no longer wants the pipeline costs a cycle.
   assign walk_turn_o = (wait_q == WAIT_W'(MAX_YIELD));
 

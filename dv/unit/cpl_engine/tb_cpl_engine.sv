@@ -1176,9 +1176,13 @@ module tb_cpl_engine;
 
   // Waits until every input is taken and every CQE written so far is freed,
   // then compares the room of every valid CQ with the model
+  // The model takes a CQE off the charge at its tag free, the engine when it
+  // posts it, so the two agree only after 60 cycles with no CQE between them.
   task automatic check_rooms(string what);
     bit busy;
-    do begin
+    int quiet;
+    quiet = 0;
+    while (quiet < 60) begin
       @(posedge clk);
       busy = cpl_queue.size() > 0 || cpl_valid || head_queue.size() > 0 ||
              charge_queue.size() > 0 || rel_queue.size() > 0 || qevt_queue.size() > 0 || qevt_want;
@@ -1186,8 +1190,8 @@ module tb_cpl_engine;
         if (tag_state[t] == T_WRITTEN || tag_state[t] == T_ACKED || tag_state[t] == T_DROP)
           busy = 1'b1;
       end
-    end while (busy);
-    wait_cycles(60);
+      quiet = busy ? 0 : quiet + 1;
+    end
     for (int q = 0; q < NUM_VQ; q++) begin
       if (cqs[q].valid && int'(u_dut.u_charge.charge_q[q]) != charge_of(q)) begin
         fail($sformatf("%s: CQ %0d charge %0d, expected %0d", what, q,
