@@ -275,6 +275,7 @@ module tb_cmd_tracker;
   int held[NUM_FUNC];
   int limit[NUM_FUNC];
   int func_aborts_pending[NUM_FUNC];
+  bit abort_owed[NUM_FUNC];  // fenced, whole-function abort not yet sent
   int whole_aborts_seen[NUM_FUNC];
   int abort_cycle[NUM_FUNC];
   int next_cid;
@@ -389,6 +390,7 @@ module tb_cmd_tracker;
 
   bit be_cmd_block;
   bit mbox_block;
+  bit mbox_open_once;  // mailbox ready for exactly the next cycle
   int gen_chk_expect;
   bit gen_chk_wait;
   int gen_chk_count;
@@ -1029,8 +1031,9 @@ module tb_cmd_tracker;
     // meets an allocation
     be_cmd_ready <= !be_cmd_block && chance(pct_ready)
                  && (!disp_with_sqe || sqe_next || sqe_q.size() == 0);
-    mbox_ready <= !mbox_block && chance(pct_ready)
-               && (!disp_with_sqe || sqe_next || sqe_q.size() == 0);
+    mbox_ready <= mbox_open_once || (!mbox_block && chance(pct_ready)
+               && (!disp_with_sqe || sqe_next || sqe_q.size() == 0));
+    mbox_open_once = 1'b0;
     be_abort_ready <= chance(pct_ready);
     prp_ctx_ready <= chance(pct_ready);
     xfer_ready <= chance(pct_ready);
@@ -1047,6 +1050,7 @@ module tb_cmd_tracker;
   bit race_mode;
   bit be_hold_all;
   bit fw_hold_all;
+  bit fw_early_cpl;  // firmware may complete before the last chunk is done
 
   task automatic wait_cycles(int n);
     repeat (n) @(posedge clk);
@@ -1193,7 +1197,7 @@ module tb_cmd_tracker;
     bit early;
     chunk_status_e err;
     n = race_mode ? 0 : $urandom_range(2);
-    early = (n > 0) && chance(30);
+    early = fw_early_cpl && (n > 0) && chance(30);
     err = CHUNK_OK;
     if (!early && chance(6)) err = chance(50) ? CHUNK_DATA_ERR : CHUNK_PRP_ERR;
     wait_cycles($urandom_range(20));
@@ -1363,6 +1367,7 @@ module tb_cmd_tracker;
         end
       end
       func_aborts_pending[a.func]++;
+      abort_owed[a.func] = 1'b0;
     end else begin
       cmd_c c;
       c = cmd_by_tag[a.tag];
@@ -1503,7 +1508,7 @@ module tb_cmd_tracker;
         room_exp = (used + 8 <= limit[f] - 2) && (free - 8 >= 2 * int'(NUM_FUNC));
         admin_exp = (used + 1 <= limit[f]) && (free >= 1);
         busy_exp = (held[f] > 0) || (reserved[f] > 0) || (func_aborts_pending[f] > 0) ||
-            any_abort_pending(f);
+            abort_owed[f] || any_abort_pending(f);
         drain_exp = busy_exp && !only_aer_held(f);
         if (func_room[f] != room_exp) begin
           fail($sformatf(
@@ -2386,6 +2391,174 @@ module tb_cmd_tracker;
   endtask
 
   // ==========================================================================
+  // Events meeting the reclaim sweep
+  // ==========================================================================
+  // A function is reset while one of its admin commands waits in the mailbox
+  // output register and another function's reset keeps the sweep running.
+  // The mailbox takes the command at a steered moment, from just after the
+  // sweep has read its tag to a few cycles before, so that the dispatch event
+  // meets the sweep's read of the tag and the function's request joining the
+  // sweep. The back end and the other functions go on meanwhile.
+
+  int mb_join_meets;
+  int mb_select_meets;
+  int sweep_meet_kind[NUM_EV];
+  bit probe_read_prev;
+  tag_t probe_tag_prev;
+
+  // Fences a function and gives the model the reset's expectations. A
+  // firmware completion already on its way would race the reclaim, so the
+  // fence waits for those to be taken.
+  task automatic fence_func(int f);
+    bit racing;
+    do begin
+      racing = 1'b0;
+      for (int t = 0; t < NUM_TAGS; t++) begin
+        if (cmd_by_tag[t] != null && cmd_by_tag[t].func == f && cmd_by_tag[t].state == C_FW
+            && cmd_by_tag[t].cpl_arrived)
+          racing = 1'b1;
+      end
+      if (racing) @(posedge clk);
+    end while (racing);
+    for (int t = 0; t < NUM_TAGS; t++) begin
+      cmd_c c;
+      c = cmd_by_tag[t];
+      if (c != null && c.func == f && c.state == C_FW && !c.reclaimed) begin
+        evt_func_reset_exp[t]++;
+        c.reclaimed = 1'b1;
+      end
+    end
+    foreach (cmd_by_cid[i]) begin
+      if (cmd_by_cid[i].func == f && !cmd_by_cid[i].fenced) begin
+        cmd_by_cid[i].fenced = 1'b1;
+        cmd_by_cid[i].fence_cycle = cycle;
+      end
+    end
+    fence[f] = 1'b1;
+    abort_owed[f] = 1'b1;
+    state_change = cycle;
+    drop_unsent_sqes(f);
+  endtask
+
+  // Waits for a fenced function to empty and for its reset to end. Firmware
+  // holds its commands, so only the reclaim can empty it.
+  task automatic unfence_func(int f);
+    int waited;
+    waited = 0;
+    while ((live_of(f) > 0 || any_reserved_of(f)) && waited < 8 * NUM_TAGS + 4000) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (live_of(f) > 0) begin
+      fail($sformatf("function %0d still holds commands %0d cycles after its fence (%s)", f,
+                     waited, describe_func(f)));
+      $finish;
+    end
+    waited = 0;
+    while (trk_busy[f] && waited < 400 + 2 * NUM_TAGS) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (trk_busy[f]) fail($sformatf("trk_busy[%0d] high after the function emptied", f));
+    fence[f] = 1'b0;
+    whole_aborts_seen[f] = 0;
+  endtask
+
+  task automatic phase_sweep_meet(int rounds);
+    int victim;
+    int other;
+    int lead;
+    int tag;
+    int waited;
+    invalid_pct = 0;
+    fw_early_cpl = 1'b0;
+    ack_delay = 4;
+    for (int round = 0; round < rounds; round++) begin
+      victim = 1 + 2 * (round % 3);
+      other = victim + 1;
+      lead = round % 6 - 2;
+
+      // Firmware and the back end hold commands of the victim, and one more
+      // admin command waits in the mailbox output register
+      be_hold_all = 1'b1;
+      fw_hold_all = 1'b1;
+      aer_pct = 30;
+      if (!admin_mode) for (int n = 0; n < 3; n++) grant(victim, $urandom_range(8, 1), 1'b0);
+      for (int n = 0; n < 3; n++) grant(victim, 1, 1'b1);
+      aer_pct = 0;
+      wait_cycles(80);
+      mbox_block = 1'b1;
+      grant(victim, 1, 1'b1);
+      waited = 0;
+      while (!(mbox_valid && int'(mbox.func) == victim) && waited < 2000) begin
+        @(posedge clk);
+        waited++;
+      end
+      if (!mbox_valid) begin
+        fail($sformatf("round %0d: no admin command of function %0d in the mailbox", round, victim));
+        mbox_block = 1'b0;
+        continue;
+      end
+      tag = int'(mbox.tag);
+
+      // The other function's reset starts the sweep, and the victim's
+      // request waits for the mailbox. Both whole-function aborts are
+      // acknowledged before the handshake, so no later request restarts the
+      // sweep after it.
+      fence_func(other);
+      wait_cycles(4);
+      fence_func(victim);
+      be_hold_all = 1'b0;
+      waited = 0;
+      while ((whole_aborts_seen[victim] == 0 || whole_aborts_seen[other] == 0
+              || func_aborts_pending[victim] != 0 || func_aborts_pending[other] != 0)
+             && waited < NUM_TAGS) begin
+        @(posedge clk);
+        waited++;
+      end
+
+      // The sweep reads one tag a cycle while nothing else moves, so the
+      // handshake is placed from just after the sweep passed the command's
+      // tag to a few cycles ahead of it. A read in the cycle a tag is held is
+      // dropped, so it does not count.
+      waited = 0;
+      while (waited < 4 * NUM_TAGS && !(u_dut.u_sweep.sweep_left_q >= 8 && u_dut.u_sweep.probe_re_o
+             && !u_dut.u_sweep.sweep_need
+             && int'(u_dut.u_sweep.probe_tag_o) == (tag + NUM_TAGS - 2 - lead) % NUM_TAGS)) begin
+        @(posedge clk);
+        waited++;
+      end
+      mbox_open_once = 1'b1;
+      wait_cycles(2);
+      mbox_block = 1'b0;
+      for (int g = 0; g < NUM_FUNC; g++) func_run[g] = (g != victim && g != other);
+
+      unfence_func(other);
+      unfence_func(victim);
+      for (int g = 0; g < NUM_FUNC; g++) func_run[g] = 1'b0;
+      fw_hold_all = 1'b0;
+      for (int t = 0; t < NUM_TAGS; t++) begin
+        if (evt_func_reset_exp[t] != 0) begin
+          fail($sformatf("round %0d: no EVT_FUNC_RESET for firmware-held tag %0d", round, t));
+          evt_func_reset_exp[t] = 0;
+        end
+      end
+      wait_quiet($sformatf("sweep meeting round %0d, lead %0d", round, lead));
+    end
+    invalid_pct = 3;
+    fw_early_cpl = 1'b1;
+    ack_delay = 60;
+    $display("tb_cmd_tracker: %0d mailbox dispatch events decided as their function joined the sweep at their tag, %0d selected as the sweep read their tag",
+             mb_join_meets, mb_select_meets);
+    for (int e = 0; e < NUM_EV; e++) begin
+      if (sweep_meet_kind[e] != 0)
+        $display("tb_cmd_tracker: %0d %s events on a tag the sweep was reading", sweep_meet_kind[e],
+                 event_name(e));
+    end
+    if (mb_join_meets == 0) fail("no mailbox dispatch event met the sweep as its function joined");
+  endtask
+
+  // ==========================================================================
   // Main sequence
   // ==========================================================================
 
@@ -2407,6 +2580,7 @@ module tb_cmd_tracker;
     prp_clear_count = 0;
     trace = $test$plusargs("HN_TRACE");
     echo_mode = 1'b0;
+    fw_early_cpl = 1'b1;
     disp_with_sqe = 1'b0;
     echo_cpl_pct = 40;
     pct_sqe = -1;
@@ -2558,6 +2732,9 @@ module tb_cmd_tracker;
     if (test == "pipe") begin
       phase_pipe(count);
     end
+    if (test == "sweep") begin
+      phase_sweep_meet(count);
+    end
 
     // End of test
     for (int f = 0; f < NUM_FUNC; f++) func_run[f] = 1'b0;
@@ -2603,6 +2780,31 @@ module tb_cmd_tracker;
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED");
     $finish;
+  end
+
+
+  // ==========================================================================
+  // Sweep observation
+  // ==========================================================================
+  // This block stays last, because a process added ahead of the others
+  // would move their random streams.
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      // Mailbox dispatch event against the sweep's read of its tag
+      if (u_dut.dec_valid && u_dut.dec_ev.ev == TRK_EV_MB_DISP && u_dut.u_sweep.sweep_load
+          && u_dut.u_sweep.probe_re_o && u_dut.u_sweep.probe_tag_o == u_dut.dec_ev.tag)
+        mb_join_meets++;
+      if (u_dut.mb_ev_take && u_dut.u_sweep.probe_re_o && u_dut.u_sweep.probe_tag_o == mbox.tag)
+        mb_select_meets++;
+      // Events decided on a tag the sweep read in this cycle or the one before
+      if (u_dut.dec_valid && ((u_dut.u_sweep.probe_re_o && u_dut.u_sweep.probe_tag_o == u_dut.dec_ev.tag)
+                              || (probe_read_prev && probe_tag_prev == u_dut.dec_ev.tag))
+          && (u_dut.u_sweep.reclaim_mask_q | u_dut.u_sweep.release_mask_q) != '0)
+        sweep_meet_kind[int'(u_dut.dec_ev.ev)]++;
+      probe_read_prev = u_dut.u_sweep.probe_re_o;
+      probe_tag_prev = u_dut.u_sweep.probe_tag_o;
+    end
   end
 
 endmodule
