@@ -9,6 +9,7 @@
       "top_trk_flr":      test_trk_flr();
       "top_trk_timeout":  test_trk_timeout();
       "top_trk_gen_edge": test_trk_gen_edge();
+      "top_trk_flr_busy": test_trk_flr_busy();
       default:            found = 1'b0;
     endcase
   endtask
@@ -1007,6 +1008,148 @@
 
     // Every tag comes back once acknowledged
     trk_all_tags(vf2, 1, 2, quar);
+  endtask
+
+  // ==========================================================================
+  // Function resets with the back end busy on the function
+  // ==========================================================================
+
+  // VF 1 runs short reads and writes on two SQs, so that completions and chunk requests of
+  // its tags reach the tracker in nearly every cycle, besides back-end commands held on a
+  // third SQ and admin commands held by firmware. It is reset at a random moment, every
+  // other time a few cycles after VF 3, so that its request joins the sweep of VF 3 while
+  // its commands still finish. VF 2 runs checked I/O throughout.
+  task test_trk_flr_busy();
+    localparam int unsigned Rounds = 8;
+    hn_tb_host       pf;
+    hn_tb_host       vf2;
+    hn_tb_host       v;
+    hn_tb_fw_cmd     expected[2][$];
+    int unsigned     victims [$];
+    int unsigned     infos   [$];
+    int unsigned     races;
+    int unsigned     from;
+    int unsigned     cycles;
+    int unsigned     waited;
+    int unsigned     last_count;
+    int unsigned     open_at_flr;
+    longint unsigned vf2_done;
+    fork
+      trk_monitor();
+    join_none
+    trk_err_func[1] = 1;
+    trk_err_func[3] = 1;
+    fw.evt_ack = 1;
+    fw.assign_vf(1, 4, 2);
+    fw.assign_vf(2, 3, 2);
+    fw.assign_vf(3, 3, 2);
+    pf = host_of(0);
+    pf.enable();
+    vf2 = host_of(2);
+    vf2.enable(256);
+    vf2.create_cq(1, 256, 1, 1);
+    vf2.create_sq(1, 512, 1);
+    vf2.create_sq(2, 512, 1);
+    fw.wr(hn_regs_pkg::FW_TIMEOUT, TrkQuietReset);
+    fork
+      load(vf2, 1, 24, 8);
+      load(vf2, 2, 24, 8);
+    join_none
+
+    for (int round = 0; round < Rounds; round++) begin
+      victims.delete();
+      if (round % 2 == 1) victims.push_back(3);
+      victims.push_back(1);
+      foreach (victims[i]) trk_victim_setup(victims[i], 1 + (round + i) % 2);
+
+      // One or two chunks a command, up to 64 commands open on VF 1
+      v = host_of(1);
+      v.create_sq(3, 64, 1);
+      fork
+        load(v, 3, 32, 2);
+      join_none
+      repeat (300 + $urandom % 1200) @(posedge vif.clk);
+
+      model.step = $sformatf("busy reset %0d", round);
+      foreach (victims[i]) halt_load(victims[i]);
+      open_at_flr = 0;
+      foreach (backend.tags[t]) if (backend.tags[t].func == 1) open_at_flr++;
+      expected[0].delete();
+      expected[1].delete();
+      foreach (victims[i]) begin
+        foreach (fw.held_cmds[k]) begin
+          if (fw.held_cmds[k].func == victims[i]) expected[i].push_back(fw.held_cmds[k]);
+        end
+        foreach (fw.held_aer[k]) begin
+          if (fw.held_aer[k].func == victims[i]) expected[i].push_back(fw.held_aer[k]);
+        end
+      end
+      from = fw.events.size();
+      foreach (victims[i]) host[victims[i]].alive = 0;
+
+      // VF 3 first and VF 1 within 40 cycles, or VF 1 alone
+      if (victims.size() > 1) begin
+        fork
+          begin
+            int unsigned other;
+            model.fence(3);
+            flr(3, other);
+          end
+          begin
+            repeat ($urandom % 40) @(posedge vif.clk);
+            model.fence(1);
+            flr(1, cycles);
+          end
+        join
+      end else begin
+        model.fence(1);
+        flr(1, cycles);
+      end
+      foreach (victims[i]) check_quiet(victims[i], "FLR");
+
+      last_count = 0;
+      foreach (victims[i]) last_count += expected[i].size();
+      waited = 0;
+      do begin
+        @(posedge vif.clk);
+        waited++;
+        infos.delete();
+        foreach (fw.events[e]) begin
+          if (e >= from && fw.events[e].code == hn_pkg::EVT_FUNC_RESET) infos.push_back(e);
+        end
+      end while (infos.size() < last_count && waited < 20000);
+      repeat (200) @(posedge vif.clk);
+      foreach (victims[i]) begin
+        trk_victim_check(victims[i], round, from, expected[i], null, races, races);
+        backend.hold_queue.delete(hn_tb_model::q_key(victims[i], 2));
+        forget_function(victims[i]);
+      end
+      $display("[%0d] busy reset %0d: VF 1 reset in %0d cycles with %0d of its commands in the back end",
+               model.cycle, round, cycles, open_at_flr);
+    end
+
+    infos.delete();
+    foreach (fw.events[e]) if (fw.events[e].code == hn_pkg::EVT_FUNC_RESET) infos.push_back(e);
+    if (infos.size() != trk_reclaims)
+      model.fail($sformatf("%0d EVT_FUNC_RESET events in all for %0d commands taken back",
+                           infos.size(), trk_reclaims));
+
+    halt_load(2);
+    waited = 0;
+    while ((model.open_count() != 0 || !backend.idle()) && waited < 100000) begin
+      @(posedge vif.clk);
+      waited++;
+    end
+    fw.wr(hn_regs_pkg::FW_TIMEOUT, 0);
+    repeat (200) @(posedge vif.clk);
+    trk_no_timeouts(TrkQuietReset);
+    vf2_done = cqes_of(2);
+    $display("[%0d] %s: %0d CQEs of VF 2, %0d requests of one tag back to back, %0d completions with their last request",
+             model.cycle, cfg.test_name, vf2_done, trk_xfer_b2b, trk_cpl_with_xfer);
+    if (vf2_done < 200) model.fail($sformatf("VF 2 completed only %0d commands", vf2_done));
+
+    // No tag was lost to the resets
+    trk_final_tags(4);
   endtask
 
   // ==========================================================================
