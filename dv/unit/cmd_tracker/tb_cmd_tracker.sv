@@ -19,6 +19,7 @@ module tb_cmd_tracker;
   localparam int unsigned MAX_CMDS = 65536;
   localparam int unsigned STABLE = 8;
   localparam logic [7:0] OPC_AER = 8'h0C;
+  localparam int unsigned FAIL_LIMIT = 25;
 
   // ==========================================================================
   // Clock, reset and DUT
@@ -189,10 +190,7 @@ module tb_cmd_tracker;
       .idle_o              (idle)
   );
 
-  initial begin
-    clk = 1'b0;
-    forever #1 clk = ~clk;
-  end
+  `include "hn_unit_util.svh"
 
   // ==========================================================================
   // Interface assertions
@@ -259,8 +257,6 @@ module tb_cmd_tracker;
     bit xfer_owed;
   endclass
 
-  int cycle;
-  int errors;
   int max_cycles;
   int watchdog_limit;
   int last_progress;
@@ -321,19 +317,6 @@ module tb_cmd_tracker;
   bit echo_mode;  // back end and firmware answer in the cycle after the dispatch
   bit disp_with_sqe;  // dispatch readies only beside an SQE offer
   int echo_cpl_pct;  // echo completions with no chunk
-
-  task automatic fail(string what);
-    errors++;
-    $error("cycle %0d: %s", cycle, what);
-    if (errors >= 25) begin
-      $display("TEST FAILED: stopped after %0d errors", errors);
-      $finish;
-    end
-  endtask
-
-  function automatic bit chance(int pct);
-    return $urandom_range(99) < pct;
-  endfunction
 
   // A tag taken back from firmware stays out of the pool from its free until
   // its acknowledgement is taken

@@ -18,6 +18,7 @@ module tb_data_mover;
   localparam int unsigned PERF_B_LATENCY = 64;
   localparam real TARGET_BPC = 20.0;
   localparam real CAPABILITY_BPC = 32.0;
+  localparam int unsigned FAIL_LIMIT = 20;
 
   // ==========================================================================
   // Clock, reset and DUT
@@ -108,10 +109,7 @@ module tb_data_mover;
       .idle_o            (idle)
   );
 
-  initial begin
-    clk = 1'b0;
-    forever #1 clk = ~clk;
-  end
+  `include "hn_unit_util.svh"
 
   // ==========================================================================
   // Interface assertions
@@ -166,8 +164,6 @@ module tb_data_mover;
     endfunction
   endclass
 
-  int cycle;
-  int errors;
   int watchdog_limit;
   int last_progress;
 
@@ -194,19 +190,6 @@ module tb_data_mover;
   int b_lat_min;
   int b_lat_max;
   int buf_lat_max;
-
-  task automatic fail(string what);
-    errors++;
-    $error("cycle %0d: %s", cycle, what);
-    if (errors >= 20) begin
-      $display("TEST FAILED: stopped after %0d errors", errors);
-      $finish;
-    end
-  endtask
-
-  function automatic bit chance(int pct);
-    return $urandom_range(99) < pct;
-  endfunction
 
   function automatic logic [7:0] host_byte(longint addr);
     longint unsigned h;

@@ -14,6 +14,7 @@ module tb_power_mgr;
   localparam int unsigned CYCLES = 30000;
   localparam logic [4:0] PS_ACTIVE = 5'd0;
   localparam logic [4:0] PS_APST = 5'd1;
+  localparam int unsigned FAIL_LIMIT = 0;
 
   logic                              clk;
   logic                              rst_n;
@@ -75,17 +76,12 @@ module tb_power_mgr;
   );
 `endif
 
-  initial begin
-    clk = 1'b0;
-    forever #1 clk = ~clk;
-  end
+  `include "hn_unit_util.svh"
 
   // ==========================================================================
   // Reference
   // ==========================================================================
 
-  int         cycle;
-  int         errors;
   bit         exp_en          [NUM_GATED + 1];
   int         idle_run        [NUM_GATED + 1];
   logic [4:0] exp_ps          [     NUM_FUNC];
@@ -119,11 +115,6 @@ module tb_power_mgr;
   function automatic bit gate_allowed(int u);
     return (u == NUM_GATED || u == int'(UNIT_TRK)) ? deep : 1'b1;
   endfunction
-
-  task automatic fail(string what);
-    errors++;
-    $error("cycle %0d: %s", cycle, what);
-  endtask
 
   // Compare what the last edge produced, then take this edge's inputs
   always @(posedge clk) begin
@@ -223,11 +214,11 @@ module tb_power_mgr;
         pwr_cfg.idle_cycles <= 16'($urandom_range(3) * 7);
       end
       for (int u = 0; u < NUM_GATED; u++) begin
-        unit_wake[u] <= $urandom_range(99) < busy_pct;
-        unit_idle[u] <= $urandom_range(99) >= 2 * busy_pct;
+        unit_wake[u] <= chance(busy_pct);
+        unit_idle[u] <= !chance(2 * busy_pct);
       end
-      qctx_wake <= $urandom_range(99) < busy_pct;
-      qctx_idle <= $urandom_range(99) >= 2 * busy_pct;
+      qctx_wake <= chance(busy_pct);
+      qctx_idle <= !chance(2 * busy_pct);
       db_wake   <= $urandom_range(199) < busy_pct;
       func_db   <= '0;
       if ($urandom_range(199) < busy_pct) begin
@@ -285,8 +276,7 @@ module tb_power_mgr;
         "tb_power_mgr: %0d gatings, %0d autonomous steps, %0d entries to all non-operational, %0d doorbell wakes from it, %0d errors",
         gated_count, auto_count, deep_count, deep_wake_count, errors);
     if (gated_count == 0 || auto_count == 0 || deep_count == 0 || deep_wake_count == 0) begin
-      $error("a behaviour was never exercised");
-      errors++;
+      fail("a behaviour was never exercised");
     end
     if (errors != 0) begin
       $fatal(1, "tb_power_mgr FAILED");

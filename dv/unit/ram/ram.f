@@ -1,3 +1,4 @@
++incdir+${HN_ROOT}/dv/unit
 +incdir+${HN_ROOT}/rtl/include
 -f ${HN_ROOT}/rtl/sim/macros.f
 ${HN_ROOT}/rtl/hn_ram_tiles.sv

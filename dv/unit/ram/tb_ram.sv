@@ -8,6 +8,7 @@ module tb_ram;
   localparam int unsigned NUM_SP = 5;
   localparam int unsigned NUM_1R1W = 4;
   localparam int unsigned WATCHDOG_NS = 200000;
+  localparam int unsigned FAIL_LIMIT = 0;
 
   logic                clk;
   logic                rst_n;
@@ -19,10 +20,9 @@ module tb_ram;
   int                  tp_checks [NUM_1R1W];
   int                  tp_collide[NUM_1R1W];
 
-  initial begin
-    clk = 1'b0;
-    forever #1 clk = ~clk;
-  end
+  `include "hn_unit_util.svh"
+
+  always @(posedge clk) cycle <= cycle + 1;
 
   // ==========================================================================
   // Configurations
@@ -140,7 +140,6 @@ module tb_ram;
   // ==========================================================================
 
   initial begin
-    int errors;
     int checks;
     int collisions;
     rst_n = 1'b0;
@@ -163,8 +162,7 @@ module tb_ram;
       errors += sp_errors[i];
       checks += sp_checks[i];
       if (sp_checks[i] < int'(CYCLES / 10)) begin
-        $error("one-port configuration %0d made only %0d checks", i, sp_checks[i]);
-        errors++;
+        fail($sformatf("one-port configuration %0d made only %0d checks", i, sp_checks[i]));
       end
     end
     for (int i = 0; i < NUM_1R1W; i++) begin
@@ -172,13 +170,11 @@ module tb_ram;
       checks += tp_checks[i];
       collisions += tp_collide[i];
       if (tp_checks[i] < int'(CYCLES / 10)) begin
-        $error("1R1W configuration %0d made only %0d checks", i, tp_checks[i]);
-        errors++;
+        fail($sformatf("1R1W configuration %0d made only %0d checks", i, tp_checks[i]));
       end
     end
     if (collisions == 0) begin
-      $error("no same-row read and write was exercised");
-      errors++;
+      fail("no same-row read and write was exercised");
     end
 
     $display("tb_ram: %0d read checks, %0d collisions, %0d errors", checks, collisions, errors);
