@@ -255,6 +255,7 @@ module tb_cmd_tracker;
     bit be_cpl_sent;
     int abort_count;
     bit xfer_owed;
+    bit delivered;  // reached the mailbox
   endclass
 
   int max_cycles;
@@ -528,6 +529,7 @@ module tb_cmd_tracker;
       fenced_mbox_delivered++;
     end
     c.state = to_fw ? C_FW : C_BE;
+    c.delivered = to_fw;
     c.dispatch_cycle = cycle;
     state_change = cycle;
     if (echo_mode && !c.fenced) begin
@@ -1564,8 +1566,11 @@ module tb_cmd_tracker;
       cmd_c c;
       c = cmd_by_tag[t];
       if (c != null && c.func == f) begin
-        // An AER whose completion is on its way is not counted either
-        if (!(c.admin && c.opcode == OPC_AER && (c.state == C_FW || c.state == C_CPL))) return 0;
+        // An AER that reached the mailbox is not counted, also while its
+        // completion is on its way. One completed at once or dropped before
+        // delivery is counted until its tag is freed.
+        if (!(c.admin && c.opcode == OPC_AER && c.delivered && (c.state == C_FW || c.state == C_CPL)))
+          return 0;
         n++;
       end
     end
@@ -1966,6 +1971,7 @@ module tb_cmd_tracker;
       end
     end
     fence[f] = 1'b1;
+    abort_owed[f] = 1'b1;
     drop_unsent_sqes(f);
     // Other functions keep running and recycling tags
     aer_pct = 0;
