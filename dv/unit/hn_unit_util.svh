@@ -1,5 +1,5 @@
 // ============================================================================
-// hn_unit_util.svh : clock, failure and chance helpers for unit testbenches
+// hn_unit_util.svh : clock, failure and chance routines for unit testbenches
 // ============================================================================
 // Included inside a testbench module after clk and the localparam FAIL_LIMIT
 // are declared. A FAIL_LIMIT of 0 lets the run go on after any failure.
