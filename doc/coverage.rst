@@ -54,11 +54,13 @@ status is also written to ``build/cov/exit_status``.
 The figures below are those of the last full run of ``make coverage``, on
 the 123 tests of the list. Lines (97.8%) and branches (96.7%) meet the
 target, every one of the 41 cover points is hit, and the script exits with
-status 0. Two tests fail under Verilator and are listed with their reasons
-in ``dv/coverage/verilator_known_fail.txt`` (``top_reset_traffic_rand`` and
-``sqa_park_cap``). They still add the coverage they reached before they
-stopped. Every other test passed under Verilator, and no test is marked
-known-fail in ``dv/tests.txt``.
+status 0. Two tests failed under Verilator in that run
+(``top_reset_traffic_rand`` and ``sqa_park_cap``). They still added the
+coverage they reached before they stopped. Every other test passed under
+Verilator, and no test is marked known-fail in ``dv/tests.txt``. The first
+was since traced to a race in the testbench (design review, finding L5) and
+passes under Verilator, so only ``sqa_park_cap`` is still listed in
+``dv/coverage/verilator_known_fail.txt``.
 
 The table below gives the figures per module.
 

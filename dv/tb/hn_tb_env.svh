@@ -42,7 +42,14 @@ class hn_tb_env;
   // Reset and processes
   // ==========================================================================
 
+  // The host slave is taken first, so that an access in progress ends before the reset
   task block_reset(int unsigned cycles = 8, bit early_read = 0);
+    mmio.lock.get();
+    drive_reset(cycles, early_read);
+    mmio.lock.put();
+  endtask
+
+  task drive_reset(int unsigned cycles, bit early_read);
     int unsigned waited;
     vif.rst_n <= 1'b0;
     axi.reset();
@@ -499,8 +506,12 @@ class hn_tb_env;
 
     // Block reset in mid-traffic; the models forget everything
     model.step = "block reset in traffic";
-    if (load != null) load.kill();
     h.alive = 0;
+
+    // The load is stopped between slave accesses, so that it never dies holding the slave
+    mmio.lock.get();
+    if (load != null) load.kill();
+    mmio.lock.put();
     fw.stop = 1;
     fw.seq.get();
     fw.lock.get();

@@ -9,14 +9,22 @@ class hn_tb_mmio;
   semaphore              lock;
   int unsigned           writes_open;
   bit              [7:0] next_id;
+  int unsigned           resets;
+  bit                    in_flight;
 
   function new(virtual hn_tb_if vif, hn_tb_model model);
     this.vif   = vif;
     this.model = model;
     lock       = new(1);
+    resets     = 0;
+    in_flight  = 0;
   endfunction
 
+  // The caller holds the lock, so no access of this class is cut in half
   function void reset();
+    if (in_flight) model.fail("block reset with a host slave access in flight");
+    in_flight = 0;
+    resets++;
     writes_open = 0;
     vif.s_awvalid <= 1'b0;
     vif.s_wvalid  <= 1'b0;
@@ -60,9 +68,18 @@ class hn_tb_mmio;
     bit w_done;
     int unsigned waited;
     int unsigned lane;
+    int unsigned issued;
+    issued = resets;
     lock.get();
+
+    // A block reset drops an access that was still waiting for the slave
+    if (resets != issued) begin
+      lock.put();
+      return;
+    end
     lane = addr % 32;
     @(posedge vif.clk);
+    in_flight = 1;
     vif.s_awvalid <= 1'b1;
     vif.s_awid    <= next_id;
     vif.s_awaddr  <= hn_pkg::S_ADDR_W'(addr);
@@ -91,6 +108,7 @@ class hn_tb_mmio;
         vif.s_wvalid <= 1'b0;
       end
     end
+    in_flight = 0;
     lock.put();
   endtask
 
@@ -98,10 +116,17 @@ class hn_tb_mmio;
   task write_stream(int unsigned funcs[$], int unsigned addrs[$], bit [31:0] values[$]);
     int unsigned aw_next;
     int unsigned w_next;
+    int unsigned issued;
+    issued = resets;
     lock.get();
+    if (resets != issued) begin
+      lock.put();
+      return;
+    end
     aw_next = 0;
     w_next  = 0;
     @(posedge vif.clk);
+    in_flight = 1;
     while (aw_next < addrs.size() || w_next < addrs.size()) begin
       if (vif.s_awvalid && vif.s_awready) begin
         aw_next++;
@@ -129,6 +154,7 @@ class hn_tb_mmio;
       end
       if (aw_next < addrs.size() || w_next < addrs.size()) @(posedge vif.clk);
     end
+    in_flight = 0;
     lock.put();
   endtask
 
@@ -141,10 +167,18 @@ class hn_tb_mmio;
     bit [255:0] beat;
     int unsigned lane;
     int unsigned waited;
+    int unsigned issued;
+    issued = resets;
     wait_writes();
     lock.get();
+    if (resets != issued) begin
+      data = '0;
+      lock.put();
+      return;
+    end
     lane = addr % 32;
     @(posedge vif.clk);
+    in_flight = 1;
     vif.s_arvalid <= 1'b1;
     vif.s_arid    <= next_id;
     vif.s_araddr  <= hn_pkg::S_ADDR_W'(addr);
@@ -169,6 +203,7 @@ class hn_tb_mmio;
     beat = vif.s_rdata;
     data = beat[8*lane+:64];
     if (bytes == 4) data[63:32] = '0;
+    in_flight = 0;
     lock.put();
   endtask
 

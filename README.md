@@ -138,13 +138,6 @@ on the large build. Tests run under `make test`.
   cycles while SQ 1 takes every room that opens, so it is listed in
   `dv/coverage/verilator_known_fail.txt`. It passes under the simulator of
   the test list, whose random sequence differs.
-- `top_reset_traffic_rand` fails under Verilator in `make coverage`: after
-  the block reset in traffic, from a random start state, the host slave
-  never takes a CQ head doorbell write. It passes under the simulator of the
-  test list, and it passed under Verilator before the tracker's per-tag
-  state moved into RAMs, which is where a bisection places the change. The
-  cause has not been found, and the test is listed in
-  `dv/coverage/verilator_known_fail.txt`.
 - One SQ whose SQE read the host holds can take every fetch slot, because
   its later reads land and wait behind it in grant order, so no SQ of any
   function is fetched until that read returns. A test whose host held one
