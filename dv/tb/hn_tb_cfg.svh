@@ -34,6 +34,10 @@ class hn_tb_cfg;
   bit          trace          = 0;
   bit          fw_poll        = 0;
 
+  // Block reset in traffic, started with the first host slave write to this address after
+  // the random wait (0 for none)
+  int unsigned reset_at_write = 0;
+
   // Watchdog
   longint      max_cycles     = 400000;
   longint      idle_limit     = 20000;
@@ -54,6 +58,7 @@ class hn_tb_cfg;
     void'($value$plusargs("HN_BE_DONE_AFTER_CPL=%d", be_done_after_cpl));
     void'($value$plusargs("HN_REAP_DELAY=%d", reap_delay_max));
     void'($value$plusargs("HN_REAP_POLL=%d", reap_poll));
+    void'($value$plusargs("HN_RESET_AT_WRITE=%h", reset_at_write));
     if (reap_poll == 0) reap_poll = 1;
     if ($test$plusargs("HN_BE_REFUSE")) be_refuse_mode = 1;
     if ($test$plusargs("HN_BE_IN_ORDER")) be_in_order = 1;

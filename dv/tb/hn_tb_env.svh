@@ -503,6 +503,10 @@ class hn_tb_env;
       end
     join_none
     repeat (3000 + $urandom % 2000) @(posedge vif.clk);
+    if (cfg.reset_at_write != 0) begin
+      do @(mmio.write_start); while (mmio.write_addr != cfg.reset_at_write);
+      $display("[%0d] block reset starts with the write to %h", model.cycle, mmio.write_addr);
+    end
 
     // Block reset in mid-traffic; the models forget everything
     model.step = "block reset in traffic";

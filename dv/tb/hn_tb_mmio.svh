@@ -11,6 +11,8 @@ class hn_tb_mmio;
   bit              [7:0] next_id;
   int unsigned           resets;
   bit                    in_flight;
+  event                  write_start;
+  int unsigned           write_addr;
 
   function new(virtual hn_tb_if vif, hn_tb_model model);
     this.vif   = vif;
@@ -79,7 +81,9 @@ class hn_tb_mmio;
     end
     lane = addr % 32;
     @(posedge vif.clk);
-    in_flight = 1;
+    in_flight  = 1;
+    write_addr = addr;
+    ->write_start;
     vif.s_awvalid <= 1'b1;
     vif.s_awid    <= next_id;
     vif.s_awaddr  <= hn_pkg::S_ADDR_W'(addr);
