@@ -251,6 +251,24 @@ section given. A finding is not covered until the tests it names are in
        every request of its tag that was accepted or offered with it
        (section 8.2).
      - trk_race, trk_traffic, top_smoke
+   * - L5
+     - Low
+     - ``top_reset_traffic_rand`` stopped under Verilator on seed 52 because
+       the host slave never took a CQ head doorbell write (0x100c) after the
+       block reset in traffic. The testbench started the reset in the cycle
+       in which its CQ reaper began that write, so the reset withdrew
+       AWVALID and WVALID before the block sampled them. The write then
+       waited without end for its handshake while it held the slave, and
+       every later access waited behind it. A load stopped while it held
+       the slave hung in the same way. Both simulators fail once the reset
+       is started in that cycle, and the tracker RAM change only moved the
+       seed's timing onto it.
+     - Testbench only. The block and the specification are unchanged. A
+       block reset takes the host slave first, so an access in progress
+       ends before the reset, and an access still waiting for the slave is
+       dropped. The load is stopped while the test holds the slave, and a
+       block reset with a slave access in flight fails the test.
+     - top_reset_traffic_rand, top_reset_meets_cq_db, top_reset_meets_sq_db
 
 4. Review of the amended lifecycle
 ==================================
