@@ -810,8 +810,10 @@ class hn_tb_env;
       begin
         repeat (2500 + $urandom % 1500) @(posedge vif.clk);
         model.step = "FLR of function 1";
-        if (load != null) load.kill();
         vf.alive = 0;
+        mmio.lock.get();
+        if (load != null) load.kill();
+        mmio.lock.put();
         model.fence(1);
         vif.flr[1] <= 1'b1;
         @(posedge vif.clk);
