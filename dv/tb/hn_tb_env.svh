@@ -42,7 +42,14 @@ class hn_tb_env;
   // Reset and processes
   // ==========================================================================
 
+  // The host slave is taken first, so that an access in progress ends before the reset
   task block_reset(int unsigned cycles = 8, bit early_read = 0);
+    mmio.lock.get();
+    drive_reset(cycles, early_read);
+    mmio.lock.put();
+  endtask
+
+  task drive_reset(int unsigned cycles, bit early_read);
     int unsigned waited;
     vif.rst_n <= 1'b0;
     axi.reset();
@@ -496,11 +503,19 @@ class hn_tb_env;
       end
     join_none
     repeat (3000 + $urandom % 2000) @(posedge vif.clk);
+    if (cfg.reset_at_write != 0) begin
+      do @(mmio.write_start); while (mmio.write_addr != cfg.reset_at_write);
+      $display("[%0d] block reset starts with the write to %h", model.cycle, mmio.write_addr);
+    end
 
     // Block reset in mid-traffic; the models forget everything
     model.step = "block reset in traffic";
-    if (load != null) load.kill();
     h.alive = 0;
+
+    // The load is stopped between slave accesses, so that it never dies holding the slave
+    mmio.lock.get();
+    if (load != null) load.kill();
+    mmio.lock.put();
     fw.stop = 1;
     fw.seq.get();
     fw.lock.get();
@@ -795,8 +810,10 @@ class hn_tb_env;
       begin
         repeat (2500 + $urandom % 1500) @(posedge vif.clk);
         model.step = "FLR of function 1";
-        if (load != null) load.kill();
         vf.alive = 0;
+        mmio.lock.get();
+        if (load != null) load.kill();
+        mmio.lock.put();
         model.fence(1);
         vif.flr[1] <= 1'b1;
         @(posedge vif.clk);
