@@ -66,6 +66,7 @@ ${HN_ROOT}/rtl/hn_data_mover.sv
 ${HN_ROOT}/rtl/hn_cpl_engine_coal.sv
 ${HN_ROOT}/rtl/hn_cpl_engine_write.sv
 ${HN_ROOT}/rtl/hn_cpl_engine_walk.sv
+${HN_ROOT}/rtl/hn_cpl_engine_gen.sv
 ${HN_ROOT}/rtl/hn_cpl_engine_charge.sv
 ${HN_ROOT}/rtl/hn_cpl_engine_cq.sv
 ${HN_ROOT}/rtl/hn_cpl_engine.sv

@@ -147,27 +147,14 @@ module hn_cpl_engine
   logic                      charge_busy;
   cq_gen_t                   p2_gen;
 
-  // ==========================================================================
-  // RAM clear after reset
-  // ==========================================================================
-  // Every RAM of one row per slot is cleared before the first context event,
-  // so the generations and epochs start from 0.
-
-  logic                      init_done_q;
-  logic       [  SIDX_W-1:0] init_ptr_q;
+  // RAM clear after reset, and the epoch and generation of P2 and of a
+  // give-back, from hn_cpl_engine_gen
+  logic                      init_done;
   logic                      init_we;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      init_done_q <= 1'b0;
-      init_ptr_q  <= '0;
-    end else if (!init_done_q) begin
-      init_ptr_q  <= init_ptr_q + 1'b1;
-      init_done_q <= (init_ptr_q == SIDX_W'(NUM_VQ - 1));
-    end
-  end
-
-  assign init_we = !init_done_q;
+  slot_t                     init_addr;
+  cpl_epoch_t                p2_epoch;
+  logic                      p2_keep;
+  logic                      rel_gen_ok;
 
   // ==========================================================================
   // P0: admission
@@ -216,15 +203,15 @@ module hn_cpl_engine
   assign walk_first = walk_turn && walk_ok;
 
   // An SQ deletion holds context events and completions until its rotation ends
-  assign qevt_ready_o = ops_ok && !rot_busy && init_done_q && !walk_turn;
+  assign qevt_ready_o = ops_ok && !rot_busy && init_done && !walk_turn;
   assign take_qevt = qevt_valid_i;
   assign take_ops = !take_qevt && !ops_empty && ops_need_ok && !walk_first;
-  assign cq_head_ready_o = !take_qevt && !take_ops && ops_ok && init_done_q && !walk_turn;
+  assign cq_head_ready_o = !take_qevt && !take_ops && ops_ok && init_done && !walk_turn;
   assign take_head = cq_head_valid_i && cq_head_ready_o;
   assign cpl_ready_o     = !take_qevt && !take_ops && !cq_head_valid_i && !rot_busy
-                         && job_ok && free_ok && init_done_q && !walk_turn;
+                         && job_ok && free_ok && init_done && !walk_turn;
   assign take_cpl = cpl_valid_i && cpl_ready_o;
-  assign take_walk       = walk_want && walk_ok && init_done_q && !take_qevt && !take_ops
+  assign take_walk       = walk_want && walk_ok && init_done && !take_qevt && !take_ops
                          && (walk_turn || (!cq_head_valid_i && !cpl_valid_i));
   assign take_any = take_qevt || take_ops || take_head || take_cpl || take_walk;
 
@@ -377,86 +364,6 @@ module hn_cpl_engine
   end
 
   // ==========================================================================
-  // SQ epochs
-  // ==========================================================================
-  // The epoch RAM is read at P1, for the SQ of a completion, of an SQ
-  // deletion or of the parked CQE that a release or rotation has just read,
-  // and written at P2 by the deletion. The write of the cycle before is
-  // forwarded at P2, because the read in P1 missed it.
-
-  logic                       epoch_re;
-  logic          [SIDX_W-1:0] epoch_raddr;
-  cpl_epoch_t                 epoch_rdata;
-  logic                       epoch_we;
-  logic          [SIDX_W-1:0] epoch_waddr;
-  cpl_epoch_t                 epoch_wdata;
-  logic          [SIDX_W-1:0] epoch_slot_q;
-  logic                       epoch_fwd_valid_q;
-  logic          [SIDX_W-1:0] epoch_fwd_slot_q;
-  cpl_epoch_t                 epoch_fwd_q;
-  cpl_epoch_t                 p2_epoch;
-  logic                       p2_keep;
-
-  always_comb begin
-    epoch_re    = 1'b0;
-    epoch_raddr = p1_q.cpl.sq_slot[SIDX_W-1:0];
-    if (p1_valid_q) begin
-      unique case (p1_q.op)
-        CPL_OP_CPL: epoch_re = 1'b1;
-        CPL_OP_QEVT: begin
-          epoch_re    = (p1_q.qevt.op == QEVT_DELETE_SQ);
-          epoch_raddr = p1_q.qevt.slot[SIDX_W-1:0];
-        end
-        CPL_OP_RELEASE, CPL_OP_ROTATE: begin
-          epoch_re    = p1_q.snap_valid;
-          epoch_raddr = park_rdata.sq_slot[SIDX_W-1:0];
-        end
-        default: epoch_re = 1'b0;
-      endcase
-    end
-  end
-
-  assign epoch_we     = do_delete_sq || init_we;
-  assign epoch_waddr  = init_we ? init_ptr_q : p2_q.qevt.slot[SIDX_W-1:0];
-  assign epoch_wdata  = init_we ? '0 : p2_epoch + 1'b1;
-
-  hn_ram_1r1w #(
-      .DEPTH(NUM_VQ),
-      .WIDTH(CPL_EPOCH_W)
-  ) u_epoch_ram (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .re_i   (epoch_re),
-      .raddr_i(epoch_raddr),
-      .rdata_o(epoch_rdata),
-      .we_i   (epoch_we),
-      .waddr_i(epoch_waddr),
-      .wdata_i(epoch_wdata)
-  );
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      epoch_slot_q      <= '0;
-      epoch_fwd_valid_q <= 1'b0;
-      epoch_fwd_slot_q  <= '0;
-      epoch_fwd_q       <= '0;
-    end else begin
-      if (epoch_re) begin
-        epoch_slot_q <= epoch_raddr;
-      end
-      epoch_fwd_valid_q <= do_delete_sq;
-      epoch_fwd_slot_q  <= epoch_waddr;
-      epoch_fwd_q       <= epoch_wdata;
-    end
-  end
-
-  assign p2_epoch = (epoch_fwd_valid_q && (epoch_fwd_slot_q == epoch_slot_q)) ? epoch_fwd_q
-                                                                               : epoch_rdata;
-
-  // A parked CQE whose SQ was deleted after it was parked is discarded
-  assign p2_keep = (p2_park_q.epoch == p2_epoch);
-
-  // ==========================================================================
   // P2 and P3
   // ==========================================================================
 
@@ -469,7 +376,7 @@ module hn_cpl_engine
       .rst_ni           (rst_ni),
       .func_fence_i     (func_fence_i),
       .init_we_i        (init_we),
-      .init_addr_i      (slot_t'(init_ptr_q)),
+      .init_addr_i      (init_addr),
       .p0_take_i        (take_any),
       .p0_cq_i          (p0.cq),
       .ops_cq_i         (ops_head.cq),
@@ -543,63 +450,29 @@ module hn_cpl_engine
   assign charge_ready_o = 1'b1;
   assign park_cap_cfg_ready_o = 1'b1;
 
-  // CQ generations for the give-backs. The RAM is read in the cycle a
-  // give-back is taken and compared a cycle later, where the charge port
-  // takes it. A creation writes it at P2 together with the row.
-
-  logic                gen_we;
-  logic   [SIDX_W-1:0] gen_waddr;
-  cq_gen_t             gen_wdata;
-  cq_gen_t             gen_rdata;
-  logic                rel_take_q;
-  logic   [SIDX_W-1:0] rel_slot_q;
-  cq_gen_t             rel_gen_q;
-  logic                gen_fwd_valid_q;
-  logic   [SIDX_W-1:0] gen_fwd_slot_q;
-  cq_gen_t             gen_fwd_q;
-  cq_gen_t             rel_gen_now;
-  logic                rel_gen_ok;
-
-  assign gen_we    = charge_create || init_we;
-  assign gen_waddr = init_we ? init_ptr_q : p2_q.cq[SIDX_W-1:0];
-  assign gen_wdata = init_we ? '0 : p2_gen + 1'b1;
-
-  hn_ram_1r1w #(
-      .DEPTH(NUM_VQ),
-      .WIDTH(CQ_GEN_W)
-  ) u_gen_ram (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .re_i   (rel_charged),
-      .raddr_i(rsv_rel_cq_i.slot[SIDX_W-1:0]),
-      .rdata_o(gen_rdata),
-      .we_i   (gen_we),
-      .waddr_i(gen_waddr),
-      .wdata_i(gen_wdata)
+  hn_cpl_engine_gen #(
+      .NUM_VQ(NUM_VQ)
+  ) u_gen (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .init_done_o    (init_done),
+      .init_we_o      (init_we),
+      .init_addr_o    (init_addr),
+      .p1_valid_i     (p1_valid_q),
+      .p1_i           (p1_q),
+      .p1_park_sq_i   (park_rdata.sq_slot),
+      .p2_delete_sq_i (do_delete_sq),
+      .p2_sq_i        (p2_q.qevt.slot),
+      .p2_park_epoch_i(p2_park_q.epoch),
+      .p2_epoch_o     (p2_epoch),
+      .p2_keep_o      (p2_keep),
+      .rel_valid_i    (rel_charged),
+      .rel_cq_i       (rsv_rel_cq_i),
+      .create_i       (charge_create),
+      .create_cq_i    (p2_q.cq),
+      .create_gen_i   (p2_gen),
+      .rel_gen_ok_o   (rel_gen_ok)
   );
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      rel_take_q      <= 1'b0;
-      rel_slot_q      <= '0;
-      rel_gen_q       <= '0;
-      gen_fwd_valid_q <= 1'b0;
-      gen_fwd_slot_q  <= '0;
-      gen_fwd_q       <= '0;
-    end else begin
-      rel_take_q <= rel_charged;
-      if (rel_charged) begin
-        rel_slot_q <= rsv_rel_cq_i.slot[SIDX_W-1:0];
-        rel_gen_q  <= rsv_rel_cq_i.gen;
-      end
-      gen_fwd_valid_q <= charge_create;
-      gen_fwd_slot_q  <= gen_waddr;
-      gen_fwd_q       <= gen_wdata;
-    end
-  end
-
-  assign rel_gen_now = (gen_fwd_valid_q && (gen_fwd_slot_q == rel_slot_q)) ? gen_fwd_q : gen_rdata;
-  assign rel_gen_ok  = (rel_gen_now == rel_gen_q);
 
   hn_cpl_engine_charge #(
       .NUM_FUNC(NUM_FUNC),
@@ -850,7 +723,7 @@ module hn_cpl_engine
   // Parked CQEs do not keep the unit awake, because only a head doorbell,
   // a fence or a context change can release them, and each of those wakes it.
 
-  assign idle_o = init_done_q && !p1_valid_q && !p2_valid_q && !p3_busy && !rot_busy && ops_empty && !cap_release_o
+  assign idle_o = init_done && !p1_valid_q && !p2_valid_q && !p3_busy && !rot_busy && ops_empty && !cap_release_o
                 && !charge_busy
                 && free_pipe_empty
                 && !tf_valid_q && write_idle && coal_idle && walk_idle;
@@ -872,44 +745,13 @@ module hn_cpl_engine
   // charge a cycle after it is taken. The creation sets the charge to 0 from
   // P2 through the same register, three cycles after it is taken.
   `HN_ASSERT(a_create_after_give_back, cfg_we |-> ##2 (charge_create && (p2_q.cq == $past(qevt_i.slot, 2))))
-  `HN_ASSERT(a_give_back_next, rel_charged |=> rel_take_q)
 
   // No context event is taken on the turn of the walk
   `HN_ASSERT(a_walk_turn_alone, walk_turn |-> !qevt_valid_i)
 
   // Nothing reaches the unit before its RAMs are cleared
-  `HN_ASSERT(a_init_quiet, !init_done_q |-> !(qevt_valid_i || charge_valid_i || rsv_rel_valid_i))
+  `HN_ASSERT(a_init_quiet, !init_done |-> !(qevt_valid_i || charge_valid_i || rsv_rel_valid_i))
 
-`ifndef SYNTHESIS
-  // Epochs and generations as flops, to check the forwarding of both RAMs
-  cpl_epoch_t shadow_epoch_q[NUM_VQ];
-  cq_gen_t    shadow_gen_q  [NUM_VQ];
-  logic       epoch_read_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      for (int s = 0; s < NUM_VQ; s++) begin
-        shadow_epoch_q[s] <= '0;
-        shadow_gen_q[s]   <= '0;
-      end
-      epoch_read_q <= 1'b0;
-    end else begin
-      if (do_delete_sq) begin
-        shadow_epoch_q[epoch_waddr] <= shadow_epoch_q[epoch_waddr] + 1'b1;
-      end
-      if (charge_create) begin
-        shadow_gen_q[gen_waddr] <= shadow_gen_q[gen_waddr] + 1'b1;
-      end
-      epoch_read_q <= epoch_re;
-    end
-  end
-
-  `HN_ASSERT(a_epoch_fwd, epoch_read_q |-> (p2_epoch == shadow_epoch_q[epoch_slot_q]))
-  `HN_ASSERT(a_gen_fwd, rel_take_q |-> (rel_gen_now == shadow_gen_q[rel_slot_q]))
-  `HN_ASSERT(a_epoch_read, do_delete_sq |-> epoch_read_q)
-  `HN_COVER(c_epoch_fwd, epoch_read_q && epoch_fwd_valid_q && (epoch_fwd_slot_q == epoch_slot_q))
-  `HN_COVER(c_gen_fwd, rel_take_q && gen_fwd_valid_q && (gen_fwd_slot_q == rel_slot_q))
-`endif
   /* verilator lint_on SYNCASYNCNET */
 
 endmodule

@@ -18,8 +18,11 @@ below.
    * - Module
      - Content
    * - ``hn_cpl_engine``
-     - Admission P0, P1 registers, SQ map, SQ epoch and CQ generation RAMs,
-       RAM clear, ops and freed-tag queues, credits, tag free merge
+     - Admission P0, P1 registers, SQ map, ops and freed-tag queues,
+       credits, tag free merge
+   * - ``hn_cpl_engine_gen``
+     - SQ epoch and CQ generation RAMs and their forwarding, RAM clear
+       after reset
    * - ``hn_cpl_engine_cq``
      - P2 and P3, CQ state RAM and forwarding, wait lists, CQE build
    * - ``hn_cpl_engine_charge``

@@ -2002,10 +2002,10 @@ module tb_cpl_engine;
 
   always @(posedge clk) begin
     if (rst_n) begin
-      if (u_dut.epoch_read_q && u_dut.epoch_fwd_valid_q
-          && (u_dut.epoch_fwd_slot_q == u_dut.epoch_slot_q))
+      if (u_dut.u_gen.epoch_read_q && u_dut.u_gen.epoch_fwd_valid_q
+          && (u_dut.u_gen.epoch_fwd_slot_q == u_dut.u_gen.epoch_slot_q))
         hits_epoch_fwd++;
-      if (u_dut.rel_take_q && u_dut.gen_fwd_valid_q && (u_dut.gen_fwd_slot_q == u_dut.rel_slot_q))
+      if (u_dut.u_gen.rel_take_q && u_dut.u_gen.gen_fwd_valid_q && (u_dut.u_gen.gen_fwd_slot_q == u_dut.u_gen.rel_slot_q))
         hits_gen_fwd++;
       if (u_dut.p1_valid_q && u_dut.u_cq.row_we && (u_dut.p2_q.cq == u_dut.p1_q.cq))
         hits_row_live++;
