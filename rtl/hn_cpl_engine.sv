@@ -154,6 +154,7 @@ module hn_cpl_engine
   slot_t                     init_addr;
   cpl_epoch_t                p2_epoch;
   logic                      p2_keep;
+  logic                      p2_sq_gone;
   logic                      rel_gen_ok;
 
   // ==========================================================================
@@ -394,6 +395,7 @@ module hn_cpl_engine
       .p2_park_i        (p2_park_q),
       .p2_keep_i        (p2_keep),
       .p2_epoch_i       (p2_epoch),
+      .p2_sq_gone_i     (p2_sq_gone),
       .p2_gen_o         (p2_gen),
       .do_post_o        (do_post),
       .post_tag_o       (post_tag),
@@ -462,10 +464,12 @@ module hn_cpl_engine
       .p1_i           (p1_q),
       .p1_park_sq_i   (park_rdata.sq_slot),
       .p2_delete_sq_i (do_delete_sq),
+      .p2_create_sq_i (p2_valid_q && (p2_q.op == CPL_OP_QEVT) && (p2_q.qevt.op == QEVT_CREATE_SQ)),
       .p2_sq_i        (p2_q.qevt.slot),
       .p2_park_epoch_i(p2_park_q.epoch),
       .p2_epoch_o     (p2_epoch),
       .p2_keep_o      (p2_keep),
+      .p2_sq_gone_o   (p2_sq_gone),
       .rel_valid_i    (rel_charged),
       .rel_cq_i       (rsv_rel_cq_i),
       .create_i       (charge_create),

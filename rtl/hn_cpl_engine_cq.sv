@@ -42,6 +42,7 @@ module hn_cpl_engine_cq
     input cpl_park_t  p2_park_i,
     input logic       p2_keep_i,
     input cpl_epoch_t p2_epoch_i,
+    input logic       p2_sq_gone_i,
     output cq_gen_t   p2_gen_o,
 
     // Actions of P2
@@ -207,7 +208,8 @@ module hn_cpl_engine_cq
     if (p2_valid_i) begin
       unique case (p2_i.op)
         CPL_OP_CPL: begin
-          if (!s_valid || s_fenced || p2_i.cpl.drop) begin
+          // A completion that arrives after its SQ's deletion started is dropped
+          if (!s_valid || s_fenced || p2_i.cpl.drop || p2_sq_gone_i) begin
             do_free = 1'b1;
           end else if (s_wl_valid || s_full) begin
             do_park = 1'b1;

@@ -22,10 +22,12 @@ module hn_cpl_engine_gen
     input  cpl_pipe_t  p1_i,
     input  slot_t      p1_park_sq_i,
     input  logic       p2_delete_sq_i,
+    input  logic       p2_create_sq_i,
     input  slot_t      p2_sq_i,
     input  cpl_epoch_t p2_park_epoch_i,
     output cpl_epoch_t p2_epoch_o,
     output logic       p2_keep_o,
+    output logic       p2_sq_gone_o,
 
     // CQ generation of a charged give-back, compared a cycle after it is taken
     input  logic    rel_valid_i,
@@ -67,20 +69,28 @@ module hn_cpl_engine_gen
   // SQ epochs
   // ==========================================================================
   // The epoch RAM is read at P1, for the SQ of a completion, of an SQ
-  // deletion or of the parked CQE that a release or rotation has just read,
-  // and written at P2 by the deletion. The write of the cycle before is
-  // forwarded at P2, because the read in P1 missed it.
+  // creation or deletion or of the parked CQE that a release or rotation has
+  // just read, and written at P2 by the creation or deletion. The write of
+  // the cycle before is forwarded at P2, because the read in P1 missed it.
+  // Each row also marks an SQ whose deletion has started, so that the
+  // completions of its commands that arrive later are dropped.
+
+  typedef struct packed {
+    logic       gone;
+    cpl_epoch_t epoch;
+  } sq_row_t;
 
   logic                epoch_re;
   logic   [SIDX_W-1:0] epoch_raddr;
-  cpl_epoch_t          epoch_rdata;
+  sq_row_t             epoch_rdata;
   logic                epoch_we;
   logic   [SIDX_W-1:0] epoch_waddr;
-  cpl_epoch_t          epoch_wdata;
+  sq_row_t             epoch_wdata;
   logic   [SIDX_W-1:0] epoch_slot_q;
   logic                epoch_fwd_valid_q;
   logic   [SIDX_W-1:0] epoch_fwd_slot_q;
-  cpl_epoch_t          epoch_fwd_q;
+  sq_row_t             epoch_fwd_q;
+  sq_row_t             p2_row;
   cpl_epoch_t          p2_epoch;
 
   always_comb begin
@@ -90,7 +100,7 @@ module hn_cpl_engine_gen
       unique case (p1_i.op)
         CPL_OP_CPL: epoch_re = 1'b1;
         CPL_OP_QEVT: begin
-          epoch_re    = (p1_i.qevt.op == QEVT_DELETE_SQ);
+          epoch_re    = (p1_i.qevt.op inside {QEVT_CREATE_SQ, QEVT_DELETE_SQ});
           epoch_raddr = p1_i.qevt.slot[SIDX_W-1:0];
         end
         CPL_OP_RELEASE, CPL_OP_ROTATE: begin
@@ -102,13 +112,20 @@ module hn_cpl_engine_gen
     end
   end
 
-  assign epoch_we    = p2_delete_sq_i || init_we;
+  always_comb begin
+    epoch_wdata = '0;
+    if (!init_we) begin
+      epoch_wdata.gone  = p2_delete_sq_i;
+      epoch_wdata.epoch = p2_delete_sq_i ? p2_epoch + 1'b1 : p2_epoch;
+    end
+  end
+
+  assign epoch_we    = p2_delete_sq_i || p2_create_sq_i || init_we;
   assign epoch_waddr = init_we ? init_ptr_q : p2_sq_i[SIDX_W-1:0];
-  assign epoch_wdata = init_we ? '0 : p2_epoch + 1'b1;
 
   hn_ram_1r1w #(
       .DEPTH(NUM_VQ),
-      .WIDTH(CPL_EPOCH_W)
+      .WIDTH($bits(sq_row_t))
   ) u_epoch_ram (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
@@ -130,15 +147,17 @@ module hn_cpl_engine_gen
       if (epoch_re) begin
         epoch_slot_q <= epoch_raddr;
       end
-      epoch_fwd_valid_q <= p2_delete_sq_i;
+      epoch_fwd_valid_q <= p2_delete_sq_i || p2_create_sq_i;
       epoch_fwd_slot_q  <= epoch_waddr;
       epoch_fwd_q       <= epoch_wdata;
     end
   end
 
-  assign p2_epoch = (epoch_fwd_valid_q && (epoch_fwd_slot_q == epoch_slot_q)) ? epoch_fwd_q
-                                                                               : epoch_rdata;
-  assign p2_epoch_o = p2_epoch;
+  assign p2_row = (epoch_fwd_valid_q && (epoch_fwd_slot_q == epoch_slot_q)) ? epoch_fwd_q
+                                                                             : epoch_rdata;
+  assign p2_epoch     = p2_row.epoch;
+  assign p2_epoch_o   = p2_epoch;
+  assign p2_sq_gone_o = p2_row.gone;
 
   // A parked CQE whose SQ was deleted after it was parked is discarded
   assign p2_keep_o = (p2_park_epoch_i == p2_epoch);
@@ -220,6 +239,7 @@ module hn_cpl_engine_gen
 `ifndef SYNTHESIS
   // Epochs and generations as flops, to check the forwarding of both RAMs
   cpl_epoch_t shadow_epoch_q[NUM_VQ];
+  logic       shadow_gone_q [NUM_VQ];
   cq_gen_t    shadow_gen_q  [NUM_VQ];
   logic       epoch_read_q;
 
@@ -227,12 +247,16 @@ module hn_cpl_engine_gen
     if (!rst_ni) begin
       for (int s = 0; s < NUM_VQ; s++) begin
         shadow_epoch_q[s] <= '0;
+        shadow_gone_q[s]  <= 1'b0;
         shadow_gen_q[s]   <= '0;
       end
       epoch_read_q <= 1'b0;
     end else begin
       if (p2_delete_sq_i) begin
         shadow_epoch_q[epoch_waddr] <= shadow_epoch_q[epoch_waddr] + 1'b1;
+      end
+      if (p2_delete_sq_i || p2_create_sq_i) begin
+        shadow_gone_q[epoch_waddr] <= p2_delete_sq_i;
       end
       if (create_i) begin
         shadow_gen_q[gen_waddr] <= shadow_gen_q[gen_waddr] + 1'b1;
@@ -241,9 +265,10 @@ module hn_cpl_engine_gen
     end
   end
 
-  `HN_ASSERT(a_epoch_fwd, epoch_read_q |-> (p2_epoch == shadow_epoch_q[epoch_slot_q]))
+  `HN_ASSERT(a_epoch_fwd, epoch_read_q |-> ((p2_epoch == shadow_epoch_q[epoch_slot_q])
+                                           && (p2_row.gone == shadow_gone_q[epoch_slot_q])))
   `HN_ASSERT(a_gen_fwd, rel_take_q |-> (rel_gen_now == shadow_gen_q[rel_slot_q]))
-  `HN_ASSERT(a_epoch_read, p2_delete_sq_i |-> epoch_read_q)
+  `HN_ASSERT(a_epoch_read, (p2_delete_sq_i || p2_create_sq_i) |-> epoch_read_q)
   `HN_COVER(c_epoch_fwd, epoch_read_q && epoch_fwd_valid_q && (epoch_fwd_slot_q == epoch_slot_q))
   `HN_COVER(c_gen_fwd, rel_take_q && gen_fwd_valid_q && (gen_fwd_slot_q == rel_slot_q))
 `endif

@@ -130,7 +130,8 @@ pop, the new list head arrives from the link RAM in P3 and is forwarded to P0
 and P2 in that cycle. A release whose noted head no longer matches in P2 puts
 itself back on the ops queue and reads again.
 
-The SQ epoch RAM is read at P1 and written at P2 by an SQ deletion, so an
+The SQ epoch RAM is read at P1 and written at P2 by an SQ creation or
+deletion, so an
 operation in P2 takes the epoch from the write register of the cycle before
 when that write named its SQ, and from the RAM otherwise. A release or
 rotation of a CQE of an SQ whose deletion is one stage ahead therefore sees
@@ -382,9 +383,11 @@ its own and tiles a larger one from macros.
      - Head, tail, phase, list tail, release pending, generation, admin mark
      - Read at P0, written at P2, forwarded at P1
    * - SQ epochs
-     - 514 x 4
-     - Epoch of each SQ slot
-     - Read at P1, written at P2 by an SQ deletion, forwarded at P2
+     - 514 x 5
+     - Epoch of each SQ slot, and a bit set from its deletion to its next
+       creation
+     - Read at P1, written at P2 by an SQ creation or deletion, forwarded
+       at P2
    * - CQ generations
      - 514 x 2
      - Generation of each CQ slot, for the give-backs
@@ -484,8 +487,8 @@ older epoch is discarded and its tag freed (section 4.1).
 ``QEVT_CLEAR_FUNC`` marks every CQ of the function invalid and clears its
 held vector events.
 
-A completion for an invalid CQ, a fenced function or with ``drop`` set
-writes no CQE and frees its tag at once. A rising fence bit starts a walk
+A completion for an invalid CQ, a fenced function, an SQ whose deletion has
+started or with ``drop`` set writes no CQE and frees its tag at once. A rising fence bit starts a walk
 over every CQ, one per cycle, that starts a flush chain on each valid CQ of
 a fenced function with parked CQEs. Several functions can be walked at once.
 The walk takes ``NUM_VQ`` cycles (514 in the large build), and each parked
@@ -504,6 +507,14 @@ its tag (older SQ epoch) or links it at the tail again. The chain ends after
 the pass that pops the stop tag, so every CQE parked before the deletion is
 visited once and the survivors keep their order. A pass takes 3 cycles, so
 a list of N CQEs is rotated in about 3 x N cycles.
+
+The deletion also marks the SQ's row of the epoch RAM at P2, and the next
+``QEVT_CREATE_SQ`` of the slot clears the mark. The commands of the SQ still
+held by the tracker or the back end complete after the ``QEVT_DELETE_SQ``,
+because the deletion waits for them, and their completions are dropped at
+P2 with their tags freed, as section 9.7 of the interface specification
+requires. The ``cpl_delete_late`` test sends completions on both sides of
+the deletion.
 
 From the admission of the deletion to the end of its chain,
 ``qevt_ready_o`` and ``cpl_ready_o`` are held low, so no new CQE is parked

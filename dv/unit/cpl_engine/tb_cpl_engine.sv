@@ -329,7 +329,8 @@ module tb_cpl_engine;
     outstanding++;
     q = cq_of_sq(c.sq_slot);
     tag_cq[c.tag] = slot_t'(q);
-    if (c.drop || fence[c.func]) begin
+    // A completion taken after the deletion of its SQ started is dropped
+    if (c.drop || fence[c.func] || !sqs[c.sq_slot].valid) begin
       tag_state[c.tag] = T_DROP;
       drop_count++;
       return;
@@ -2224,6 +2225,34 @@ module tb_cpl_engine;
     check_rooms("cycle end");
   endtask
 
+  // Completions of an SQ that arrive after its deletion has started are
+  // dropped, and those taken before it are written or discarded with the
+  // parked CQEs. The SQ is created again after each deletion.
+  task automatic phase_delete_late();
+    int drops_before;
+    create_cq(FwdCq, FwdFunc, 20, 8, FwdCq, 1'b1);
+    create_sq(FwdSqA, FwdFunc, 20, FwdCq);
+    create_sq(FwdSqB, FwdFunc, 21, FwdCq);
+    reap_en[FwdCq] = 1'b1;
+    wait_quiet("late delete setup");
+    drops_before = drop_count;
+    for (int d = 0; d < 8; d++) begin
+      pct_cpl_valid = 100;
+      for (int n = 0; n < 12; n++) send_cpl((n % 3 == 0) ? FwdSqB : FwdSqA);
+      wait_cycles(d);
+      delete_sq(FwdSqA, FwdFunc);
+      wait_quiet("late delete");
+      create_sq(FwdSqA, FwdFunc, 20, FwdCq);
+      for (int n = 0; n < 4; n++) send_cpl(FwdSqA);
+      wait_quiet("late delete, SQ created again");
+    end
+    set_pressure(70);
+    $display("tb_cpl_engine: %0d completions dropped after the deletion of their SQ",
+             drop_count - drops_before);
+    if (drop_count == drops_before) fail("no completion arrived after the deletion of its SQ");
+    check_rooms("late delete");
+  endtask
+
   // A new parking cap under a completion offered in every cycle. The walk
   // that applies it must end within 9 x NUM_VQ cycles of its start, and the
   // rooms must then follow the new cap.
@@ -2400,6 +2429,10 @@ module tb_cpl_engine;
     end
     if (test == "cq_cycle" || test == "all") begin
       phase_cq_cycle();
+      phase_random(count / 8);
+    end
+    if (test == "delete_late" || test == "all") begin
+      phase_delete_late();
       phase_random(count / 8);
     end
     if (test == "walk" || test == "all") begin
