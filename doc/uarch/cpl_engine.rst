@@ -467,10 +467,12 @@ written back, because P2 writes the row only for an operation that changes
 it on a valid CQ or for the creation.
 
 The unit held 46,978 flop bits before the SQ epochs, CQ generations and
-admin marks moved into RAMs, and holds 46,538 after, with the epoch and
-generation RAMs still in flops inside the wrapper. Both figures count the
-sequential cells in the netlist of ``make synth TOP=hn_cpl_engine`` at the
-large build, as ``dv/tb/gen_flop_counts.py`` counts them.
+admin marks moved into RAMs, and holds 47,054 after. The epoch and
+generation RAMs (2,570 and 1,028 bits) stay below the macro size, so the
+wrapper keeps them in flops, and the epoch row gained the bit of a deleted
+SQ. Both figures count the sequential cells in the netlist of ``make synth
+TOP=hn_cpl_engine`` at the large build, as ``dv/tb/gen_flop_counts.py``
+counts them.
 
 4. Context events and resets
 ============================
@@ -568,14 +570,14 @@ or a context event can move them, and each of those wakes it.
 =========
 
 Synthesis of the unit alone at the slow corner (``make synth
-TOP=hn_cpl_engine``) meets 2,600 ps by the layout estimate with 79 ps to
-spare, with 236,285 cells of which 46,538 are registers. The latest path is
-the charge of a grant, from ``charge_i`` to the room flops. It starts at the
-input delay that the unit's ports are given alone, while in the whole design
-``charge_i`` leaves a register of the arbiter. The margin is about the 3% by
-which a layout can differ from the estimate. The unsized netlist misses the
-clock by 1,112 ps from ``cpl_i`` through the SQ map, where the same run
-before the RAM changes missed it by 1,052 ps from ``qevt_i``.
+TOP=hn_cpl_engine``) meets 2,600 ps by the layout estimate with 24 ps to
+spare, with 237,666 cells of which 47,054 are registers. The latest path
+runs from the walk pointer through the walk lookup and the ops-queue
+admission to ``cpl_ready_o``, because a flush on its turn lets the ops queue
+go while it waits for queue places. The margin is less than the 3% by which
+a layout can differ from the estimate. The same run before the RAM changes
+met the estimate with 16 ps to spare. The unsized netlist misses the clock
+by 871 ps from ``qevt_i`` to P1, and missed it by 1,052 ps before.
 
 8. Not built
 ============
