@@ -1084,15 +1084,17 @@
     cap_stuck = kept;
   endtask
 
-  // CQ 1 stuck at a cap of 16. SQ 1 is deleted, which discards its parked CQEs and takes
-  // them off the charge, so SQs 2 to 15 fill CQ 1 back to exactly the cap. SQs 2 to 15
-  // and CQ 1 are then deleted and created again, and the new CQ 1 fills to the cap from
-  // an empty charge.
+  // CQ 1 stuck at a cap of 16. The SQ with the most parked CQEs is deleted, which
+  // discards them and takes them off the charge, so the other SQs fill CQ 1 back to
+  // exactly the cap. The other SQs and CQ 1 are then deleted and created again, and the
+  // new CQ 1 fills to the cap from an empty charge.
   task test_cap_delete();
     int unsigned limit;
     int unsigned dispatched;
     int unsigned posted;
     int unsigned gone;
+    int unsigned victim;
+    int unsigned parked[int unsigned];
     string       what;
     limit = cap_in_force(CapValue, CapTagLimit);
     cap_setup(1, 15, CapTagLimit, CapValue);
@@ -1108,24 +1110,34 @@
     repeat (CapSettle) @(posedge vif.clk);
     cap_expect_parked(1, limit, what);
 
-    // One SQ of the stuck CQ
-    what       = "SQ 1 deleted";
-    model.step = what;
-    gone       = 0;
+    // The SQ of the stuck CQ with the most parked CQEs
     foreach (cap_stuck[i]) begin
-      if (cap_stuck[i].sqid == 1 && cap_stuck[i].dispatched && !cap_stuck[i].completed) gone++;
+      if (cap_stuck[i].dispatched && !cap_stuck[i].completed) begin
+        if (!parked.exists(cap_stuck[i].sqid)) parked[cap_stuck[i].sqid] = 0;
+        parked[cap_stuck[i].sqid]++;
+      end
     end
-    cap_delete_sq(1);
+    victim = 1;
+    gone   = 0;
+    foreach (parked[q]) begin
+      if (parked[q] > gone) begin
+        victim = q;
+        gone   = parked[q];
+      end
+    end
+    what       = $sformatf("SQ %0d deleted", victim);
+    model.step = what;
+    cap_delete_sq(victim);
     repeat (CapSettle) @(posedge vif.clk);
-    $display("[%0d] %s: SQ 1 deleted with %0d of its CQEs parked", model.cycle, cfg.test_name,
-             gone);
-    if (gone == 0) model.fail("SQ 1 had no parked CQE to discard, so the deletion tests nothing");
+    $display("[%0d] %s: SQ %0d deleted with %0d of its CQEs parked", model.cycle,
+             cfg.test_name, victim, gone);
+    if (gone == 0) model.fail("no SQ had a parked CQE to discard, so the deletion tests nothing");
     cap_expect_parked(1, limit, what);
 
     // The rest of its SQs and the CQ itself, then all created again
     what       = "CQ 1 deleted and created again";
     model.step = what;
-    for (int unsigned q = 2; q <= 15; q++) cap_delete_sq(q);
+    for (int unsigned q = 1; q <= 15; q++) if (q != victim) cap_delete_sq(q);
     cap_vf.delete_cq(1);
     cap_vf.create_cq(1, CapCqSize, 1, 1);
     cap_rung_head[1] = 0;
