@@ -67,6 +67,7 @@ ${HN_ROOT}/rtl/hn_cpl_engine_coal.sv
 ${HN_ROOT}/rtl/hn_cpl_engine_write.sv
 ${HN_ROOT}/rtl/hn_cpl_engine_walk.sv
 ${HN_ROOT}/rtl/hn_cpl_engine_charge.sv
+${HN_ROOT}/rtl/hn_cpl_engine_wake.sv
 ${HN_ROOT}/rtl/hn_cpl_engine_cq.sv
 ${HN_ROOT}/rtl/hn_cpl_engine.sv
 ${HN_ROOT}/rtl/hn_msix.sv

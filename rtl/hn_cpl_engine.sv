@@ -74,7 +74,9 @@ module hn_cpl_engine
     output logic                       park_cap_cfg_ready_o,
     output cq_ref_t       [NUM_VQ-1:0] sq_cq_o,
     output cq_room_t      [NUM_VQ-1:0] cq_room_o,
-    output logic                       cap_release_o,
+    output slot_t                      cq_wake_o,
+    output logic                       cq_wake_valid_o,
+    input  logic                       cq_wake_ready_i,
 
     // CQE write errors
     output logic    fatal_valid_o,
@@ -147,6 +149,7 @@ module hn_cpl_engine
   func_t                     charge_func;
   park_cnt_t                 p2_charge;
   logic                      charge_busy;
+  logic       [  NUM_VQ-1:0] cq_valid;
 
   // ==========================================================================
   // P0: admission
@@ -412,7 +415,8 @@ module hn_cpl_engine
       .charge_create_o  (charge_create),
       .charge_admin_o   (charge_admin),
       .charge_func_o    (charge_func),
-      .charge_i         (p2_charge)
+      .charge_i         (p2_charge),
+      .cq_valid_o       (cq_valid)
   );
 
   always_comb begin
@@ -431,6 +435,13 @@ module hn_cpl_engine
 
   logic rel_valid;
   logic unused_rel;
+
+  // Rooms that open, one event per port of the charge unit
+  localparam int unsigned CHARGE_PORTS = 3;
+
+  logic  [CHARGE_PORTS-1:0] room_open;
+  slot_t [CHARGE_PORTS-1:0] room_open_cq;
+  logic                     wake_busy;
 
   assign unused_rel = rsv_rel_i.release_rsv;
 
@@ -464,9 +475,29 @@ module hn_cpl_engine
       .tag_cfg_valid_i     (tag_cfg_valid_i),
       .recap_req_o         (recap_req),
       .cq_room_o           (cq_room_o),
-      .cap_release_o       (cap_release_o),
+      .room_open_o         (room_open),
+      .room_open_cq_o      (room_open_cq),
       .p2_charge_o         (p2_charge),
       .busy_o              (charge_busy)
+  );
+
+  // ==========================================================================
+  // CQ wakes
+  // ==========================================================================
+
+  hn_cpl_engine_wake #(
+      .NUM_VQ  (NUM_VQ),
+      .NUM_PORT(CHARGE_PORTS)
+  ) u_wake (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .open_i         (room_open),
+      .open_cq_i      (room_open_cq),
+      .cq_valid_i     (cq_valid),
+      .cq_wake_o      (cq_wake_o),
+      .cq_wake_valid_o(cq_wake_valid_o),
+      .cq_wake_ready_i(cq_wake_ready_i),
+      .busy_o         (wake_busy)
   );
 
   // ==========================================================================
@@ -685,7 +716,7 @@ module hn_cpl_engine
   // Parked CQEs do not keep the unit awake, because only a head doorbell,
   // a fence or a context change can release them, and each of those wakes it.
 
-  assign idle_o = !p1_valid_q && !p2_valid_q && !p3_busy && !rot_busy && ops_empty && !cap_release_o
+  assign idle_o = !p1_valid_q && !p2_valid_q && !p3_busy && !rot_busy && ops_empty && !wake_busy
                 && !charge_busy
                 && free_pipe_empty
                 && !tf_valid_q && write_idle && coal_idle && walk_idle;

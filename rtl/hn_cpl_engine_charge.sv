@@ -7,9 +7,10 @@
 module hn_cpl_engine_charge
   import hn_pkg::*;
 #(
-    parameter int unsigned NUM_FUNC = 64,
-    parameter int unsigned NUM_VQ   = 514,
-    parameter int unsigned NUM_TAGS = 1024
+    parameter  int unsigned NUM_FUNC = 64,
+    parameter  int unsigned NUM_VQ   = 514,
+    parameter  int unsigned NUM_TAGS = 1024,
+    localparam int unsigned NUM_PORT = 3
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -40,7 +41,8 @@ module hn_cpl_engine_charge
 
     output logic      [NUM_FUNC-1:0] recap_req_o,
     output cq_room_t  [  NUM_VQ-1:0] cq_room_o,
-    output logic                     cap_release_o,
+    output logic      [NUM_PORT-1:0] room_open_o,
+    output slot_t     [NUM_PORT-1:0] room_open_cq_o,
     output park_cnt_t                p2_charge_o,
     output logic                     busy_o
 );
@@ -136,7 +138,6 @@ module hn_cpl_engine_charge
   // sums the changes of every port on its own CQ, so ports that meet on one
   // CQ write the same value.
 
-  localparam int unsigned NUM_PORT = 3;
   localparam int unsigned PORT_INC = 0;
   localparam int unsigned PORT_REL = 1;
   localparam int unsigned PORT_P2 = 2;
@@ -280,20 +281,26 @@ module hn_cpl_engine_charge
   assign p2_charge_o = charge_q[p2_cq_i[SIDX_W-1:0]];
   assign busy_o      = rel_valid_q || p2_dec_q || p2_recap_q || p2_create_q;
 
-  // The arbiter looks for held SQs after every room that opens. The pulse
-  // leaves a register, a cycle after the room, to keep the inputs off the
-  // output port.
-  logic cap_release_q;
+  // Each port reports a room of its CQ that opens. The events leave
+  // registers, a cycle after the room, to keep the charge adders off the wake
+  // bits. A creation resets the CQ and is no wake.
+  logic  [NUM_PORT-1:0] room_open_q;
+  slot_t [NUM_PORT-1:0] room_open_cq_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      cap_release_q <= 1'b0;
+      room_open_q    <= '0;
+      room_open_cq_q <= '0;
     end else begin
-      cap_release_q <= |port_release;
+      for (int p = 0; p < NUM_PORT; p++) begin
+        room_open_q[p]    <= port_release[p] && !(p2_create_q && (port_cq[p] == p2_cq_q));
+        room_open_cq_q[p] <= slot_t'(port_cq[p]);
+      end
     end
   end
 
-  assign cap_release_o = cap_release_q;
+  assign room_open_o    = room_open_q;
+  assign room_open_cq_o = room_open_cq_q;
 
   // ==========================================================================
   // Assertions

@@ -70,7 +70,10 @@ module hn_cpl_engine_cq
     output logic      charge_create_o,
     output logic      charge_admin_o,
     output func_t     charge_func_o,
-    input  park_cnt_t charge_i
+    input  park_cnt_t charge_i,
+
+    // Valid CQs, for the wake bits
+    output logic [NUM_VQ-1:0] cq_valid_o
 );
 
   localparam int unsigned FIDX_W = $clog2(NUM_FUNC);
@@ -418,6 +421,12 @@ module hn_cpl_engine_cq
   assign charge_create_o = do_create;
   assign charge_admin_o = (p2_i.qevt.qid == '0);
   assign charge_func_o = do_create ? p2_i.qevt.func : cq_func_q[c2];
+
+  always_comb begin
+    for (int c = 0; c < NUM_VQ; c++) begin
+      cq_valid_o[c] = cq_valid_q[c];
+    end
+  end
 
   // Park entry and link writes
   assign park_we_o = do_park;

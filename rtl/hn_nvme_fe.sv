@@ -343,8 +343,9 @@ module hn_nvme_fe
   logic                               park_cap_cfg_ready;
   cq_ref_t       [NUM_VQ-1:0]         sq_cq;
   cq_room_t      [NUM_VQ-1:0]         cq_room;
-  logic                               cap_release;
-  logic                               cap_wake_q;
+  slot_t                              cq_wake;
+  logic                               cq_wake_valid;
+  logic                               cq_wake_ready;
   coal_vec_cfg_t                      coal_vec_cfg;
   logic                               coal_vec_cfg_valid;
   logic                               coal_vec_cfg_ready;
@@ -597,6 +598,8 @@ module hn_nvme_fe
   logic park_cap_cfg_ready_u;
   logic cq_charge_ready_u;
   logic coal_vec_cfg_ready_u;
+  logic cq_wake_valid_u;
+  logic cq_wake_ready_u;
   logic fatal_cpl_valid_u;
   logic evt_cpl_valid_u;
 
@@ -613,6 +616,8 @@ module hn_nvme_fe
   assign park_cap_cfg_ready = park_cap_cfg_ready_u & en_cpl;
   assign cq_charge_ready    = cq_charge_ready_u & en_cpl;
   assign coal_vec_cfg_ready = coal_vec_cfg_ready_u & en_cpl;
+  assign cq_wake_valid      = cq_wake_valid_u & en_cpl;
+  assign cq_wake_ready      = cq_wake_ready_u & en_fetch;
   assign fatal_cpl_valid    = fatal_cpl_valid_u & en_cpl;
   assign evt_valid[EVT_CPL] = evt_cpl_valid_u & en_cpl;
 
@@ -660,8 +665,8 @@ module hn_nvme_fe
   assign msix_cfg_change = |((msix_enable_q ^ cfg_msix_enable_i) | (msix_fmask_q ^ cfg_msix_fmask_i));
 
   assign unit_wake[UNIT_FETCH] = db_wake | sq_tail_valid | qevt_valid | arb_cfg_valid
-                               | grant_valid_u | fetch_r_valid | cpl_req_valid_u | cap_wake_q
-                               | any_fence;
+                               | grant_valid_u | fetch_r_valid | cpl_req_valid_u
+                               | cq_wake_valid_u | any_fence;
   assign unit_wake[UNIT_TRK]   = sqe_land_valid_u | arb_rsv_valid_u | fetch_rel_valid_u
                                | be_cpl_valid_i | be_xfer_valid_i | be_abort_ack_valid_i | fw_cpl_valid
                                | fw_abort_valid | gen_chk_valid | tag_cfg_valid | evt_ack_valid
@@ -674,22 +679,9 @@ module hn_nvme_fe
   assign unit_wake[UNIT_CPL]   = cpl_req_valid_u | cq_head_valid | qevt_valid
                                | coal_cfg_valid | coal_vec_cfg_valid | park_cap_cfg_valid
                                | cq_charge_valid_u | fetch_rel_valid_u | tag_cfg_valid
-                               | cpl_b_valid | any_fence;
+                               | cpl_b_valid | cq_wake_valid_u | any_fence;
   assign unit_wake[UNIT_MSIX]  = msix_bar_req_valid | vi_init_valid | msix_reset_valid
                                | vec_valid_u | msix_cfg_change | any_fence;
-
-  // A CQ leaving its parking cap wakes the arbiter for one pass of its return
-  // scan, which may find the CQ's held SQs. The request waits here, on the
-  // free-running clock, until the arbiter's clock runs.
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      cap_wake_q <= 1'b0;
-    end else if (cap_release && en_cpl) begin
-      cap_wake_q <= 1'b1;
-    end else if (en_fetch) begin
-      cap_wake_q <= 1'b0;
-    end
-  end
 
   // ==========================================================================
   // Always-on front
@@ -1110,7 +1102,9 @@ module hn_nvme_fe
     .unlinked_valid_o(unlinked_valid_u),
     .sq_cq_i         (sq_cq),
     .cq_room_i       (cq_room),
-    .cap_wake_i      (cap_wake_q & en_fetch),
+    .cq_wake_i       (cq_wake),
+    .cq_wake_valid_i (cq_wake_valid),
+    .cq_wake_ready_o (cq_wake_ready_u),
     .idle_o         (arb_idle)
   );
 
@@ -1364,7 +1358,9 @@ module hn_nvme_fe
     .park_cap_cfg_ready_o(park_cap_cfg_ready_u),
     .sq_cq_o             (sq_cq),
     .cq_room_o           (cq_room),
-    .cap_release_o       (cap_release),
+    .cq_wake_o           (cq_wake),
+    .cq_wake_valid_o     (cq_wake_valid_u),
+    .cq_wake_ready_i     (cq_wake_ready),
     .coal_vec_cfg_i      (coal_vec_cfg),
     .coal_vec_cfg_valid_i(coal_vec_cfg_valid),
     .coal_vec_cfg_ready_o(coal_vec_cfg_ready_u),

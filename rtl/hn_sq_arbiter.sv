@@ -49,10 +49,12 @@ module hn_sq_arbiter
     output slot_t unlinked_slot_o,
     output logic  unlinked_valid_o,
 
-    // CQ of every SQ and room of every CQ under its parking cap
-    input cq_ref_t  [NUM_VQ-1:0] sq_cq_i,
-    input cq_room_t [NUM_VQ-1:0] cq_room_i,
-    input logic                  cap_wake_i,
+    // CQ of every SQ, room of every CQ under its parking cap, woken CQs
+    input  cq_ref_t  [NUM_VQ-1:0] sq_cq_i,
+    input  cq_room_t [NUM_VQ-1:0] cq_room_i,
+    input  slot_t                 cq_wake_i,
+    input  logic                  cq_wake_valid_i,
+    output logic                  cq_wake_ready_o,
 
     output logic idle_o
 );
@@ -714,22 +716,27 @@ module hn_sq_arbiter
   hn_sq_arbiter_hold #(
       .NUM_VQ(NUM_VQ)
   ) u_hold (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .rd_slot_i  (rd_addr),
-      .rd_held_o  (s1_held),
-      .s2_slot_i  (s2_slot),
-      .s2_held_o  (s2_held),
-      .hold_i     (pop_hold),
-      .unhold_i   (s2_unhold),
-      .clear_i    (clear_match),
-      .sq_cq_i    (sq_cq_i),
-      .cq_room_i  (cq_room_i),
-      .cap_wake_i (cap_wake_i),
-      .ret_valid_o(ret_valid),
-      .ret_slot_o (ret_slot),
-      .ret_take_i (ret_take),
-      .busy_o     (hold_busy)
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .rd_slot_i      (rd_addr),
+      .rd_held_o      (s1_held),
+      .s2_slot_i      (s2_slot),
+      .s2_held_o      (s2_held),
+      .hold_i         (pop_hold),
+      .unhold_i       (s2_unhold),
+      .grant_i        (pop_grant),
+      .create_i       (s2_create),
+      .delete_i       (s2_delete),
+      .clear_i        (clear_match),
+      .sq_cq_i        (sq_cq_i),
+      .cq_room_i      (cq_room_i),
+      .cq_wake_i      (cq_wake_i),
+      .cq_wake_valid_i(cq_wake_valid_i),
+      .cq_wake_ready_o(cq_wake_ready_o),
+      .ret_valid_o    (ret_valid),
+      .ret_slot_o     (ret_slot),
+      .ret_take_i     (ret_take),
+      .busy_o         (hold_busy)
   );
 
   hn_sq_arbiter_unlink #(

@@ -20,52 +20,73 @@ module hn_sq_arbiter_hold
     output logic                s2_held_o,
     input  logic                hold_i,
     input  logic                unhold_i,
+    input  logic                grant_i,
+    input  logic                create_i,
+    input  logic                delete_i,
     input  logic [  NUM_VQ-1:0] clear_i,
 
-    // Return scan
+    // Woken CQs
     input  cq_ref_t  [NUM_VQ-1:0] sq_cq_i,
     input  cq_room_t [NUM_VQ-1:0] cq_room_i,
-    input  logic                  cap_wake_i,
-    output logic                  ret_valid_o,
-    output slot_t                 ret_slot_o,
-    input  logic                  ret_take_i,
-    output logic                  busy_o
+    input  slot_t                 cq_wake_i,
+    input  logic                  cq_wake_valid_i,
+    output logic                  cq_wake_ready_o,
+
+    // Put-backs, taken by list stage one
+    output logic  ret_valid_o,
+    output slot_t ret_slot_o,
+    input  logic  ret_take_i,
+    output logic  busy_o
 );
 
-  // ==========================================================================
-  // Held bits and return scan
-  // ==========================================================================
-  // A pop that finds the CQ of an I/O SQ capped takes the SQ off its list
-  // and holds it aside. After each wake from a CQ leaving its cap, the return
-  // scan visits every slot once, one a cycle, reads the room of a held slot's
-  // CQ in the next cycle, and queues a return for it once the CQ has room.
-  // The scan stops while a return waits.
+  localparam int unsigned GROUP = 32;
+  localparam int unsigned GROUP_W = $clog2(GROUP);
+  localparam int unsigned NUM_GROUP = (NUM_VQ + GROUP - 1) / GROUP;
+  localparam int unsigned NUM_ORDER = 2 * NUM_GROUP;
+  localparam int unsigned ORDER_W = $clog2(NUM_ORDER);
+  localparam int unsigned RET_DEPTH = 2;
 
-  logic  [  NUM_VQ-1:0] held_q;
-  logic  [VQ_IDX_W-1:0] ret_ptr_q;
-  logic                 ret_seen_q;
-  slot_t                ret_seen_slot_q;
-  logic  [VQ_IDX_W-1:0] ret_seen_cq_q;
-  logic                 ret_found;
-  logic  [  VQ_IDX_W:0] ret_pass_q;
-  logic                 ret_valid_q;
-  slot_t                ret_slot_q;
+  typedef logic [GROUP-1:0] word_t;
+
+  typedef enum logic [1:0] {
+    WAKE_IDLE,
+    WAKE_MATCH,
+    WAKE_PUT
+  } wake_state_e;
+
+  // ==========================================================================
+  // Held and turn bits
+  // ==========================================================================
+  // Flops, because a wake compares every held SQ with its CQ in one cycle
+
+  logic        [  NUM_VQ-1:0] held_q;
+  logic        [  NUM_VQ-1:0] turn_q;
+  logic        [  NUM_VQ-1:0] match_q;
+  wake_state_e                state_q;
+  slot_t                      wake_cq_q;
+
+  logic        [  NUM_VQ-1:0] match;
+  logic                       all_turned;
+  logic                       put;
+  logic        [VQ_IDX_W-1:0] put_slot;
 
   assign rd_held_o = held_q[rd_slot_i];
   assign s2_held_o = held_q[s2_slot_i];
-  assign ret_found = ret_seen_q && held_q[VQ_IDX_W'(ret_seen_slot_q)]
-                   && (cq_room_i[ret_seen_cq_q] != '0);
+
+  // Held SQs of the woken CQ, registered the cycle after the wake is taken so
+  // that every hold decided before it is seen
+  always_comb begin
+    for (int unsigned s = 0; s < NUM_VQ; s++) begin
+      match[s] = held_q[s] && (sq_cq_i[s].slot == wake_cq_q);
+    end
+  end
+
+  assign all_turned = &(turn_q | ~match);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      held_q          <= '0;
-      ret_ptr_q       <= '0;
-      ret_seen_q      <= 1'b0;
-      ret_seen_slot_q <= '0;
-      ret_seen_cq_q   <= '0;
-      ret_valid_q     <= 1'b0;
-      ret_slot_q      <= '0;
-      ret_pass_q      <= '0;
+      held_q <= '0;
+      turn_q <= '0;
     end else begin
       if (hold_i) begin
         held_q[s2_slot_i] <= 1'b1;
@@ -79,31 +100,135 @@ module hn_sq_arbiter_hold
         end
       end
 
-      if (ret_take_i) begin
-        ret_valid_q <= 1'b0;
+      if ((state_q == WAKE_MATCH) && all_turned) begin
+        turn_q <= turn_q & ~match;
       end
-      // One more slot than a full pass, so the last one read is also decided
-      if (cap_wake_i) begin
-        ret_pass_q <= (VQ_IDX_W + 1)'(NUM_VQ + 1);
-      end else if (!ret_valid_q && (ret_pass_q != '0)) begin
-        ret_pass_q <= ret_pass_q - 1'b1;
+      if (grant_i) begin
+        turn_q[s2_slot_i] <= 1'b1;
       end
-      if (!ret_valid_q && (ret_pass_q != '0)) begin
-        ret_seen_q      <= held_q[ret_ptr_q];
-        ret_seen_slot_q <= slot_t'(ret_ptr_q);
-        ret_seen_cq_q   <= VQ_IDX_W'(sq_cq_i[ret_ptr_q].slot);
-        ret_ptr_q       <= (ret_ptr_q == VQ_IDX_W'(NUM_VQ - 1)) ? '0 : ret_ptr_q + 1'b1;
-        if (ret_found) begin
-          ret_valid_q <= 1'b1;
-          ret_slot_q  <= ret_seen_slot_q;
-        end
+      if (create_i) begin
+        turn_q[s2_slot_i] <= 1'b0;
       end
     end
   end
 
-  assign ret_valid_o = ret_valid_q;
-  assign ret_slot_o  = ret_slot_q;
-  assign busy_o      = (ret_pass_q != '0) || ret_valid_q;
+  // ==========================================================================
+  // Put-back order
+  // ==========================================================================
+  // SQs with a clear turn bit come first, then those with it set, each group
+  // in slot order. The order is split into groups of 32 slots, so the pick
+  // is a search over the group flags and then one group.
+
+  word_t [NUM_ORDER-1:0] order;
+  logic  [NUM_ORDER-1:0] order_any;
+  logic  [  ORDER_W-1:0] order_grp;
+  word_t                 order_bits;
+  logic  [  GROUP_W-1:0] order_pos;
+  logic                  room_open;
+
+  always_comb begin
+    order = '0;
+    for (int unsigned s = 0; s < NUM_VQ; s++) begin
+      order[s/GROUP][s%GROUP]           = match_q[s] && held_q[s] && !turn_q[s];
+      order[NUM_GROUP+s/GROUP][s%GROUP] = match_q[s] && held_q[s] && turn_q[s];
+    end
+    for (int unsigned g = 0; g < NUM_ORDER; g++) begin
+      order_any[g] = |order[g];
+    end
+    order_grp = '0;
+    for (int g = NUM_ORDER - 1; g >= 0; g--) begin
+      if (order_any[g]) begin
+        order_grp = ORDER_W'(g);
+      end
+    end
+    order_bits = order[order_grp];
+    order_pos  = '0;
+    for (int i = GROUP - 1; i >= 0; i--) begin
+      if (order_bits[i]) begin
+        order_pos = GROUP_W'(i);
+      end
+    end
+  end
+
+  always_comb begin
+    logic [ORDER_W-1:0] grp;
+    grp = (order_grp >= ORDER_W'(NUM_GROUP)) ? order_grp - ORDER_W'(NUM_GROUP) : order_grp;
+    put_slot = VQ_IDX_W'({grp, order_pos});
+  end
+
+  // ==========================================================================
+  // Wakes and put-backs
+  // ==========================================================================
+  // A wake is taken only when no put-back of the last one is still queued or
+  // in stage two, so its match sees their held bits cleared. Put-backs wait
+  // in a queue of two, so the pick never waits on the pipeline's own take.
+
+  slot_t [RET_DEPTH-1:0] ret_q;
+  logic  [          1:0] ret_cnt_q;
+  logic                  ret_in_s2_q;
+  logic                  ret_push;
+  logic                  take_wake;
+
+  assign room_open = (cq_room_i[VQ_IDX_W'(wake_cq_q)] != '0);
+  assign cq_wake_ready_o = (state_q == WAKE_IDLE) && (ret_cnt_q == '0) && !ret_in_s2_q;
+  assign take_wake = cq_wake_valid_i && cq_wake_ready_o;
+  assign put = (state_q == WAKE_PUT) && room_open && (|order_any) && (ret_cnt_q != 2'(RET_DEPTH));
+  assign ret_push = put;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q     <= WAKE_IDLE;
+      wake_cq_q   <= '0;
+      match_q     <= '0;
+      ret_q       <= '0;
+      ret_cnt_q   <= '0;
+      ret_in_s2_q <= 1'b0;
+    end else begin
+      unique case (state_q)
+        WAKE_IDLE: begin
+          if (take_wake) begin
+            state_q   <= WAKE_MATCH;
+            wake_cq_q <= cq_wake_i;
+          end
+        end
+        WAKE_MATCH: begin
+          state_q <= WAKE_PUT;
+          match_q <= match;
+        end
+        default: begin
+          if (!room_open || !(|order_any)) begin
+            state_q <= WAKE_IDLE;
+          end
+          if (put) begin
+            match_q[put_slot] <= 1'b0;
+          end
+        end
+      endcase
+
+      // A slot deleted, created or cleared since the compare leaves the wake
+      if (delete_i || create_i) begin
+        match_q[s2_slot_i] <= 1'b0;
+      end
+      for (int unsigned s = 0; s < NUM_VQ; s++) begin
+        if (clear_i[s]) begin
+          match_q[s] <= 1'b0;
+        end
+      end
+
+      if (ret_take_i) begin
+        ret_q[0] <= ret_q[1];
+      end
+      if (ret_push) begin
+        ret_q[1'(ret_cnt_q-2'(ret_take_i))] <= slot_t'(put_slot);
+      end
+      ret_cnt_q   <= ret_cnt_q + 2'(ret_push) - 2'(ret_take_i);
+      ret_in_s2_q <= ret_take_i;
+    end
+  end
+
+  assign ret_valid_o = (ret_cnt_q != '0);
+  assign ret_slot_o  = ret_q[0];
+  assign busy_o      = (state_q != WAKE_IDLE) || (ret_cnt_q != '0) || ret_in_s2_q;
 
   // ==========================================================================
   // Assertions
@@ -111,8 +236,20 @@ module hn_sq_arbiter_hold
 
   // disable iff reads the asynchronous reset, which Verilator takes for a synchronous use
   /* verilator lint_off SYNCASYNCNET */
-  `HN_ASSERT(a_ret_take, ret_take_i |-> ret_valid_q)
+  `HN_ASSERT(a_ret_take, ret_take_i |-> ret_valid_o)
   `HN_ASSERT(a_hold_alone, !(hold_i && unhold_i))
+  `HN_ASSERT(a_hold_new, hold_i |-> !held_q[s2_slot_i])
+  `HN_ASSERT(a_put_held, put |-> held_q[put_slot] && match_q[put_slot])
+  `HN_ASSERT(a_put_room, put |-> cq_room_i[VQ_IDX_W'(wake_cq_q)] != '0)
+  `HN_ASSERT(a_put_cq, put |-> sq_cq_i[put_slot].slot == wake_cq_q)
+  `HN_ASSERT(a_ret_fill, ret_cnt_q <= 2'(RET_DEPTH))
+  `HN_ASSERT(a_wake_known, cq_wake_valid_i |-> !$isunknown(cq_wake_i))
   /* verilator lint_on SYNCASYNCNET */
+
+  `HN_COVER(c_wake_none, (state_q == WAKE_MATCH) && !(|match))
+  `HN_COVER(c_wake_turned, (state_q == WAKE_MATCH) && all_turned && (|match))
+  `HN_COVER(c_wake_shut, (state_q == WAKE_PUT) && !room_open && (|order_any))
+  `HN_COVER(c_put_turned, put && turn_q[put_slot])
+  `HN_COVER(c_ret_full, ret_cnt_q == 2'(RET_DEPTH))
 
 endmodule

@@ -80,9 +80,13 @@ module tb_cpl_engine;
   cq_ref_t [NUM_VQ-1:0] sq_cq;
   cq_room_t [NUM_VQ-1:0] cq_room;
   logic [NUM_VQ-1:0] cq_capped;
-  logic cap_release;
+  slot_t cq_wake;
+  logic cq_wake_valid;
+  logic cq_wake_ready;
   logic [NUM_VQ-1:0] cq_capped_last;
-  int cap_release_count;
+  logic [NUM_VQ-1:0] wake_due;
+  int wake_due_since[NUM_VQ];
+  int wake_count;
 
   // The top qualifies the broadcast with the combined ready
   assign qevt_valid = qevt_want && qevt_ready;
@@ -141,7 +145,9 @@ module tb_cpl_engine;
       .park_cap_cfg_ready_o(park_cap_cfg_ready),
       .sq_cq_o             (sq_cq),
       .cq_room_o           (cq_room),
-      .cap_release_o       (cap_release),
+      .cq_wake_o           (cq_wake),
+      .cq_wake_valid_o     (cq_wake_valid),
+      .cq_wake_ready_i     (cq_wake_ready),
       .fatal_valid_o       (fatal_valid),
       .fatal_func_o        (fatal_func),
       .evt_o               (evt),
@@ -1137,19 +1143,48 @@ module tb_cpl_engine;
     qevt_queue.push_back(e);
   endtask
 
-  // A release pulse comes with every room of 0 that opens, and a room opens
-  // only with a pulse or a function clear
+  // A room of 0 that opens on a valid CQ, other than by its creation, is
+  // due a wake, which is loaded into the offer and taken within the bound of
+  // section 6.3 of the specification. Every wake loaded names a CQ that was
+  // due one.
+  localparam int unsigned WakeTakeBound = 6 * NUM_VQ + 64;
+
+  logic created_last;
+  slot_t created_cq_last;
+  int offered_since;
+
   always @(posedge clk) begin
     if (!rst_n) begin
       cq_capped_last <= '0;
-      cap_release_count <= 0;
+      created_last <= 1'b0;
+      wake_due <= '0;
+      wake_count <= 0;
+      cq_wake_ready <= 1'b0;
     end else begin
       cq_capped_last <= cq_capped;
-      if (cap_release) cap_release_count <= cap_release_count + 1;
-      if (cap_release && ((cq_capped_last & ~cq_capped) == '0))
-        fail("release pulse without a capped CQ opening");
-      if (((cq_capped_last & ~cq_capped) != '0) && !cap_release && !$past(u_dut.do_clear))
-        fail("capped CQ opened without a release pulse");
+      created_last <= u_dut.u_charge.p2_create_q;
+      created_cq_last <= slot_t'(u_dut.u_charge.p2_cq_q);
+      cq_wake_ready <= $urandom_range(99) < 70;
+      if (u_dut.u_wake.load) begin
+        if (!wake_due[u_dut.u_wake.load_slot])
+          fail($sformatf("wake of CQ %0d, whose room did not open", u_dut.u_wake.load_slot));
+        wake_due[u_dut.u_wake.load_slot] <= 1'b0;
+      end
+      for (int q = 0; q < NUM_VQ; q++) begin
+        if (cq_capped_last[q] && !cq_capped[q] && u_dut.cq_valid[q]
+            && !(created_last && int'(created_cq_last) == q)) begin
+          if (!wake_due[q] || (u_dut.u_wake.load && int'(u_dut.u_wake.load_slot) == q))
+            wake_due_since[q] <= cycle;
+          wake_due[q] <= 1'b1;
+        end
+        if (wake_due[q] && !u_dut.cq_valid[q]) wake_due[q] <= 1'b0;
+        if (wake_due[q] && cycle - wake_due_since[q] == WakeTakeBound)
+          fail($sformatf("CQ %0d not woken %0d cycles after its room opened", q, WakeTakeBound));
+      end
+      if (cq_wake_valid && !cq_wake_ready) offered_since <= offered_since + 1;
+      else offered_since <= 0;
+      if (offered_since == WakeTakeBound) fail("wake offered and never taken");
+      if (cq_wake_valid && cq_wake_ready) wake_count <= wake_count + 1;
     end
   end
 
@@ -1232,10 +1267,10 @@ module tb_cpl_engine;
     check_room(36, MAX_BURST_SQE, "cap 0 opens a capped CQ");
     set_park_cap(9, cap);
     check_room(36, 0, "cap set again");
-    releases = cap_release_count;
+    releases = wake_count;
     set_park_cap(9, NUM_TAGS);
     check_room(36, MAX_BURST_SQE, "cap raised above the charge");
-    if (cap_release_count != releases + 1) fail("no release pulse for a raised cap");
+    if (wake_count != releases + 1) fail("no wake for a raised cap");
 
     // At the reset cap the tag limit lowers the cap in force to half its grant
     // room, and any other cap ignores the tag limit
@@ -1345,14 +1380,14 @@ module tb_cpl_engine;
     for (int n = 0; n < open; n++) send_charge(58, 9, 1);
     check_room(58, 0, "admin CQ at its cap with CQEs parked");
 
-    // A reap writes parked CQEs and opens the room with a release pulse
-    releases = cap_release_count;
+    // A reap writes parked CQEs and opens the room with a wake
+    releases = wake_count;
     cq_parked_sure[58] = 0;
     reap_cq(58);
     wait_cycles(400);
     check_rooms("admin CQ reaped once");
     if (int'(cq_room[58]) == 0) fail("admin CQ room still 0 after a reap");
-    if (cap_release_count == releases) fail("no release pulse for the admin CQ");
+    if (wake_count == releases) fail("no wake for the admin CQ");
     if (cqs[58].written == written) fail("no parked admin CQE written after the reap");
 
     // Completions for the grants left, then the CQ drains to no charge
