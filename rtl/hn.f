@@ -32,10 +32,14 @@ ${HN_ROOT}/rtl/hn_axi_master_mux_rd.sv
 ${HN_ROOT}/rtl/hn_axi_master_mux_wr.sv
 ${HN_ROOT}/rtl/hn_axi_master_mux_outst.sv
 ${HN_ROOT}/rtl/hn_axi_master_mux.sv
+${HN_ROOT}/rtl/hn_sq_arbiter_pkg.sv
 ${HN_ROOT}/rtl/hn_sq_arbiter_select.sv
 ${HN_ROOT}/rtl/hn_sq_arbiter_hold.sv
 ${HN_ROOT}/rtl/hn_sq_arbiter_unlink.sv
 ${HN_ROOT}/rtl/hn_sq_arbiter_out.sv
+${HN_ROOT}/rtl/hn_sq_arbiter_lists.sv
+${HN_ROOT}/rtl/hn_sq_arbiter_rams.sv
+${HN_ROOT}/rtl/hn_sq_arbiter_stage2.sv
 ${HN_ROOT}/rtl/hn_sq_arbiter.sv
 ${HN_ROOT}/rtl/hn_sq_fetch.sv
 ${HN_ROOT}/rtl/hn_cmd_tracker_tagq.sv

@@ -466,10 +466,10 @@ module tb_sq_arbiter;
           end
         end
       end
-      if (u_dut.push_return) begin
+      if (u_dut.u_stage2.push_return) begin
         int s;
         int c;
-        s = sq_of_slot(u_dut.op2_q.slot);
+        s = sq_of_slot(u_dut.u_stage2.op2_q.slot);
         c = (s < NUM_SQ) ? sq_cq_of[s] : NUM_CQ;
         // Only a wake that ran alone counts
         if (c < NUM_CQ && lat_armed[c] && wake_takes != lat_takes[c] + 1) begin
@@ -852,10 +852,10 @@ module tb_sq_arbiter;
       start = cycle;
       while (cycle - start < 400) begin
         @(negedge clk);
-        if (u_dut.pop_hold && sq_of_slot(
-                u_dut.op2_q.slot
+        if (u_dut.u_stage2.pop_hold && sq_of_slot(
+                u_dut.u_stage2.op2_q.slot
             ) inside {[1 : 4]} && cq_wake_ready && !eng_wake_valid && !wake_busy) begin
-          hold_sq = sq_of_slot(u_dut.op2_q.slot);
+          hold_sq = sq_of_slot(u_dut.u_stage2.op2_q.slot);
           held_at = cycle;
           takes = wake_takes;
           force_cq = slot_t'(cq_slot(SharedCq));
