@@ -23,7 +23,9 @@ below.
    * - ``hn_cpl_engine_cq``
      - P2 and P3, CQ state RAM and forwarding, wait lists, CQE build
    * - ``hn_cpl_engine_charge``
-     - Charge and room of every CQ, caps in force, release pulse
+     - Charge and room of every CQ, caps in force, room events
+   * - ``hn_cpl_engine_wake``
+     - Wake bits of the CQs and the ``cq_wake`` offer
    * - ``hn_cpl_engine_walk``
      - Fence walk and parking cap walk
    * - ``hn_cpl_engine_write``
@@ -203,10 +205,23 @@ visits every CQ, one a cycle, and admits a recap operation for each valid CQ
 of the function, at the lowest priority of admission. The recap reserves no
 queue place and writes the room from the charge at P2.
 
-``cap_release_o`` pulses in the cycle after a room of 0 becomes larger, so
-the arbiter can look for SQs held on that CQ. The walk yields to every other
-operation, so under steady traffic a new cap reaches a CQ, and its held SQs
-return, after a time that has no bound.
+Each of the three charge ports reports the slot of a CQ whose room it
+raises from 0, from a register written with the room. A creation raises the
+room of its slot too and is no such event. ``hn_cpl_engine_wake`` keeps one
+wake bit per CQ slot in flops, because the three ports, the offer and the
+context events each change the bit of a different CQ in one cycle. A bit is
+set by an event and dropped while its CQ is not valid, which a deletion and
+a function clear make it. The bits are offered in slot order from the slot
+after the last one offered, in two registered steps. The first finds the
+group of 32 slots that holds the next set bit, and the second the bit in
+that group, which is loaded into the ``cq_wake_o`` register and cleared. A
+bit set again in the cycle of its load stays set. The register holds its
+slot until the arbiter takes it, even if the CQ is deleted meanwhile, since
+no SQ can be held on a deleted CQ. A wake is offered 3 cycles after the
+first cycle that shows the new room, when no other bit is set.
+
+The walk yields to every other operation, so under steady traffic a new cap
+reaches a CQ, and its held SQs return, after a time that has no bound.
 
 The arbiter pops no list while a charge waits on ``charge_i``, and the charge
 and the room are written in the cycle the charge is taken. The arbiter's
@@ -348,6 +363,9 @@ The arrays are listed below for the large build.
    * - Admin CQ marks
      - 514 x 1
      - Flops, read with the charge by every port
+   * - Wake bits
+     - 514 x 1
+     - Flops, set by the three charge ports
    * - SQ map
      - 514 x 16
      - Flops: CQ slot, CQ generation and epoch
@@ -457,7 +475,7 @@ The outcomes below hold inside the unit.
 freed-tag queues and the ``tag_free`` register are empty, no CQE write is
 queued, presented or outstanding, no vector event is held or presented, no
 fence walk is running or requested, no SQ deletion is running, and every
-fence edge has been seen.
+fence edge has been seen, and no wake bit is set or offered.
 Parked CQEs do not keep the unit awake, because only a head update, a fence
 or a context event can move them, and each of those wakes it.
 

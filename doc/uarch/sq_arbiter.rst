@@ -20,18 +20,27 @@ is built from the parts below.
    * - Module
      - Content
    * - ``hn_sq_arbiter``
-     - Tail event queue, list stages one and two, slot flags, list heads and
-       tails, slot and link RAMs
+     - Tail event queue, list stage one and the choice of its operation
+   * - ``hn_sq_arbiter_stage2``
+     - List stage two: stage registers and forwarding, slot flags, burst
+       size, pop outcome and the writes of slot, link and list state
+   * - ``hn_sq_arbiter_lists``
+     - List heads, tails and valid bits, deleted slots still listed
+   * - ``hn_sq_arbiter_rams``
+     - Slot and link RAMs with the forwarding of their writes
    * - ``hn_sq_arbiter_select``
      - Function and class selection, credits, settings, function holds
    * - ``hn_sq_arbiter_hold``
-     - Held bits of the parking cap and the return scan
+     - Held and turn bits of the parking cap, wakes of CQs and their
+       put-backs
    * - ``hn_sq_arbiter_unlink``
      - Pending unlink marks of a function clear and their scan
    * - ``hn_sq_arbiter_out``
      - Grant, reservation, charge and credit registers
+   * - ``hn_sq_arbiter_pkg``
+     - Class and operation types
 
-The pipeline takes one operation a cycle from three sources, in the priority
+The pipeline takes one operation a cycle from four sources, in the priority
 order below. Context events are never held, so ``qevt_ready_o`` is a
 constant 1 once reset has ended. Tail events wait in a two-entry queue whose
 ready depends on its own fill level only.
@@ -61,16 +70,17 @@ ready depends on its own fill level only.
      - The head of one list is granted, moved to the list tail, or discarded
        (section 4).
    * - 3
-     - Return
-     - A slot held aside by the parking cap whose CQ is no longer capped.
-       Its held bit is cleared, and it is pushed on its list when it is
-       valid, live, unlisted and its tail differs from its fetch head.
+     - Put-back
+     - A slot held aside by the parking cap, put back by a wake of its CQ
+       (section 5). Its held bit is cleared, and it is pushed on its list
+       when it is valid, live, unlisted and its tail differs from its fetch
+       head.
    * - 4
      - Tail event
      - The tail is written. A valid, live, unlisted slot that is not held
        aside and whose new tail differs from its fetch head is pushed on its
-       list. A held slot keeps its new tail and returns only by a return
-       operation.
+       list. A held slot keeps its new tail and is listed again only by a
+       put-back.
 
 2. Pipeline
 ===========
@@ -202,21 +212,11 @@ pop enters stage one until it is taken. The completion engine writes the
 room with the charge, so the next pop of any SQ of that CQ, which reads the
 room in its stage two, sees the grant. The room is what keeps the charge of
 a CQ at or below its cap, and the held bit only spares the function the
-turns of an SQ that could not be granted. The admin SQ is held and returned
+turns of an SQ that could not be granted. The admin SQ is held and put back
 in the same way. Its grant is always of 1, so a room of 1 or more lets it
-through. A slot held aside is on no list,
-and tail events do not push it, so it costs no pop until it returns. The completion engine pulses
-``cap_release`` when a room of 0 becomes larger. The top keeps the request
-in a flop on the free-running clock, wakes the fetch side with it and passes
-it to the arbiter in the first cycle its clock runs. The arbiter then runs
-one pass of the return scan, which visits every slot once, one a cycle. It
-registers the held bit and the CQ of the slot, reads the CQ's room in the
-next cycle, and queues a return operation for a held slot whose CQ has room
-again. The return waits in its own register, ahead of tail events, and the
-scan stops while it waits. A held slot therefore returns within 2 x
-``NUM_VQ`` cycles after its CQ stops being capped. A return of a slot whose
-CQ has been capped again puts it back on its list, and its next pop holds it
-aside again.
+through. The hold is recorded at the end of the cycle in which stage two
+reads the room of 0. A slot held aside is on no list, and tail events do
+not push it, so it costs no pop until a wake of its CQ puts it back.
 
 A deleted slot that is still listed waits for a pop. Because its function
 may no longer be selected, a function holding such a slot (counted per
@@ -226,7 +226,95 @@ marks its dead, listed slots for an unlink report. A scan looks at one group
 of 32 slots a cycle, sends one report a cycle when stage two sends none, and
 moves to the next group when the group is empty.
 
-5. Memories
+5. Wakes of CQs
+===============
+
+The completion engine offers the slot of a CQ whose room went from 0 to
+above 0 on ``cq_wake_i`` (valid and ready). The arbiter keeps a held bit, a
+turn bit and a match bit per SQ slot, in flops because a wake compares every
+slot in one cycle. It is ready for a wake when it serves none and no
+put-back of the last one waits in its queue or is in stage two, so the held
+bits it compares show every earlier put-back. A wake goes through the steps
+below.
+
+.. list-table:: Steps of a wake
+   :header-rows: 1
+   :widths: 15 85
+
+   * - Step
+     - Work
+   * - Take
+     - The slot is registered in the cycle of the handshake.
+   * - Match
+     - In the next cycle the slot is compared with the CQ slot of every SQ
+       slot on ``sq_cq_i``, and the held slots that match are registered as
+       the match bits. When every one of them has its turn bit set, those
+       turn bits are cleared.
+   * - Put-back
+     - One matching slot a cycle is put into a queue of two, while
+       ``cq_room_i`` of the woken CQ is above 0. Slots with a clear turn bit
+       go first, then those with it set, each group in slot order.
+   * - End
+     - The wake ends in the first cycle in which no matching slot is left or
+       the room is 0. Slots it did not reach stay held for the next wake of
+       the CQ.
+
+The queue feeds list stage one as its third source, after context events
+and pops, so a pop never waits for a put-back and the pick of the next one
+never waits for the pipeline. The pick looks at the held and matching slots
+split by turn bit, in groups of 32 slots (34 groups in the large build). It
+takes the first group with a candidate and the first candidate in it.
+
+A slot that is deleted, created or cleared with its function after the match
+leaves the match, and only slots still held are picked, so no slot is put
+back by the wake of a CQ it no longer belongs to. A put-back that meets a
+deletion or a function clear of its slot in the pipeline finds the held bit
+cleared in stage two and pushes nothing.
+
+The turn bit of an SQ is set when it is granted and cleared when it is
+created. SQs that share a CQ at its cap therefore take the rooms that open in
+turn, as long as each room opens after all of them are held again. A wake
+puts back every matching SQ while the room is above 0, because the room
+falls only once the first of them is granted. The others are held again at
+their next pop, each at the cost of one turn of its function.
+
+The cycles of a wake that meets no other wake are listed below, counted from
+the first cycle R in which the room of the CQ is above 0.
+
+.. list-table:: Cycles of a wake
+   :header-rows: 1
+   :widths: 15 85
+
+   * - Cycle
+     - Event
+   * - R
+     - The room and the room event of the charge unit are registered
+   * - R + 1
+     - The wake bit is set
+   * - R + 2
+     - The group of the next wake bit is registered
+   * - R + 3
+     - The wake is offered and taken
+   * - R + 4
+     - Match
+   * - R + 5
+     - The first put-back is picked
+   * - R + 6
+     - The put-back enters list stage one
+   * - R + 7
+     - Stage two pushes the SQ on its list
+   * - R + 8
+     - The SQ is on its ready list
+
+A pop in list stage one delays the put-back by a cycle. In the whole design a
+stopped fetch clock starts the cycle after the wake is offered, which adds
+one more. The arbiter unit test ``sqa_park_cap`` (``make test``) measures the
+wakes that meet no other wake, with the completion engine's wake bits in
+the testbench and its room events registered with the rooms as the charge
+unit does. It printed 8 to 9 cycles over 491 wakes, against the 16 cycles of
+section 6.3 of the interface specification.
+
+6. Memories
 ===========
 
 The arrays are listed below for the large build (514 slots, 64 functions).
@@ -250,6 +338,12 @@ The arrays are listed below for the large build (514 slots, 64 functions).
    * - Valid, dead, listed, unlink pending, held
      - 514 x 5
      - Flops
+   * - Turn, match
+     - 514 x 2
+     - Flops
+   * - Put-back queue
+     - 2 x 10
+     - Flops
    * - Charge register
      - 1 x 20
      - Flops: CQ slot, function, count
@@ -266,7 +360,7 @@ created writes back an undefined row, which its create overwrites. The flags
 stay in flops because a function clear changes every slot of the function in
 one cycle.
 
-6. Ordering and collisions
+7. Ordering and collisions
 ==========================
 
 Operations on one slot take effect in the order they enter stage one. Slot
@@ -288,32 +382,38 @@ entries is therefore listed or held, and never both.
 
 A deletion of a held slot sends ``unlinked`` at once and clears its held
 bit, as for any slot that is not listed. A function clear clears the held
-bits of the function with its listed bits.
+bits of the function with its listed bits. Both take the slot out of a wake
+in progress (section 5). A hold decided in the cycle in which a wake is
+taken is seen by that wake's match in the next cycle.
 
-7. Idle
+8. Idle
 =======
 
 ``idle_o`` is high when every ready list is empty, the tail queue, both
-pipeline stages, the pick, the pop request, the grant, reservation, charge,
-unlink and return registers are empty, no unlink report is pending, no
-function is held and no pass of the return scan is running. A slot held aside does not
-keep the unit awake, because the release request of section 4 wakes it. A
-listed SQ keeps the unit awake even while its function has no room, because a
-change of room does not wake the unit.
+pipeline stages, the pick, the pop request, the grant, reservation, charge
+and unlink registers are empty, no unlink report is pending, no function is
+held and no wake is served or has a put-back queued or in stage two. A slot
+held aside does not keep the unit awake, because the top starts the fetch
+clock while ``cq_wake`` is valid. A listed SQ keeps the unit awake even while
+its function has no room, because a change of room does not wake the unit.
 
-8. Not built
+9. Not built
 ============
 
-The class weights count grants, not SQEs. The cross-function part of
+The class weights count grants, not SQEs. The turns of SQs that share a CQ
+at its cap are kept only among the SQs held when a wake matches. An SQ that
+is still on its list when the room opens again, because it was granted and
+not yet popped since, can take that room before the SQs put back behind it. The cross-function part of
 ``func_room`` (the free tags of the pool) can lag by the tracker's latency
 when two functions are granted within it, because the hold covers only each
 function's own reservations.
 
 Synthesis of the unit alone at the slow corner (the script of ``make synth``
-with ``TOP=hn_sq_arbiter``) meets 2,600 ps by the layout estimate with 12 ps
-to spare, with 95,890 cells of which 18,656 are registers. The latest path
-runs from ``cq_room_i`` through the burst size to a list valid bit. It starts
-at the input delay that a port is given when the unit is alone, while in the
-whole design ``cq_room_i`` leaves flops of the completion engine. The next
-path runs from ``rsv_ready_i`` through the pop admission to the slot flags
-read in stage one, with 28 ps.
+with ``TOP=hn_sq_arbiter``) meets 2,600 ps by the layout estimate with 38 ps
+to spare, with 112,824 cells of which 19,666 are registers. The latest path
+runs from the function of the pop request through the list head to the slot
+flags read for stage two. The path from ``cq_room_i`` through the burst size
+to a list head follows with 63 ps. It starts at the input delay that a port
+is given when the unit is alone, while in the whole design ``cq_room_i``
+leaves flops of the completion engine. None of the paths that the estimate
+report lists runs through the wake logic.
