@@ -22,6 +22,12 @@ module hn_sq_arbiter_out
     input qptr_t                head_i,
     input logic    [       3:0] count_i,
 
+    // Context events, which mark the grant held here
+    input qevt_op_e qevt_op_i,
+    input slot_t    qevt_slot_i,
+    input func_t    qevt_func_i,
+    input logic     qevt_valid_i,
+
     output grant_t     grant_o,
     output logic       grant_valid_o,
     input  logic       grant_ready_i,
@@ -54,6 +60,27 @@ module hn_sq_arbiter_out
   logic       [FIDX_W-1:0] debit_func_q;
   logic       [       3:0] debit_count_q;
 
+  // A creation of the grant's CQ slot makes its give-back uncharged, and a
+  // change of its SQ slot or function makes its read stale. The event may
+  // come in the cycle the grant is loaded, before the fetch unit can see it.
+  logic                    cq_event;
+  logic                    sq_event;
+  logic                    func_event;
+  logic                    new_uncharged;
+  logic                    new_stale;
+  logic                    held_uncharged;
+  logic                    held_stale;
+
+  assign cq_event = qevt_valid_i && (qevt_op_i == QEVT_CREATE_CQ);
+  assign sq_event = qevt_valid_i && (qevt_op_i inside {QEVT_CREATE_SQ, QEVT_DELETE_SQ});
+  assign func_event = qevt_valid_i && (qevt_op_i == QEVT_CLEAR_FUNC);
+  assign new_uncharged = cq_event && (qevt_slot_i == cq_i.slot);
+  assign new_stale      = (sq_event && (qevt_slot_i == slot_i))
+                       || (func_event && (qevt_func_i == func_t'(func_i)));
+  assign held_uncharged = cq_event && (qevt_slot_i == grant_q.cq.slot);
+  assign held_stale     = (sq_event && (qevt_slot_i == grant_q.slot))
+                       || (func_event && (qevt_func_i == grant_q.func));
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       grant_valid_q  <= 1'b0;
@@ -77,8 +104,8 @@ module hn_sq_arbiter_out
         grant_q.cq        <= cq_i;
         grant_q.head      <= head_i;
         grant_q.count     <= count_i;
-        grant_q.charged   <= 1'b1;
-        grant_q.stale     <= 1'b0;
+        grant_q.charged   <= !new_uncharged;
+        grant_q.stale     <= new_stale;
         rsv_valid_q       <= 1'b1;
         rsv_q.func        <= func_t'(func_i);
         rsv_q.release_rsv <= 1'b0;
@@ -90,6 +117,12 @@ module hn_sq_arbiter_out
       end else begin
         if (grant_ready_i) begin
           grant_valid_q <= 1'b0;
+        end
+        if (held_uncharged) begin
+          grant_q.charged <= 1'b0;
+        end
+        if (held_stale) begin
+          grant_q.stale <= 1'b1;
         end
         if (rsv_ready_i) begin
           rsv_valid_q <= 1'b0;
@@ -115,11 +148,27 @@ module hn_sq_arbiter_out
   // Assertions
   // ==========================================================================
 
+  // Only the charged and stale bits of an offered grant may change, charged
+  // only falling and stale only rising
+  grant_t grant_fixed;
+
+  always_comb begin
+    grant_fixed         = grant_q;
+    grant_fixed.charged = 1'b0;
+    grant_fixed.stale   = 1'b0;
+  end
+
   // disable iff reads the asynchronous reset, which Verilator takes for a synchronous use
   /* verilator lint_off SYNCASYNCNET */
-  `HN_ASSERT_HANDSHAKE(a_grant_hs, grant_valid_o, grant_ready_i, grant_o)
+  `HN_ASSERT_HANDSHAKE(a_grant_hs, grant_valid_o, grant_ready_i, grant_fixed)
+  `HN_ASSERT(a_charged_falls,
+             grant_valid_o && !grant_ready_i && !grant_o.charged |=> !grant_o.charged)
+  `HN_ASSERT(a_stale_rises, grant_valid_o && !grant_ready_i && grant_o.stale |=> grant_o.stale)
   `HN_ASSERT_HANDSHAKE(a_rsv_hs, rsv_valid_o, rsv_ready_i, rsv_o)
   `HN_ASSERT_HANDSHAKE(a_charge_hs, charge_valid_o, charge_ready_i, charge_o)
   /* verilator lint_on SYNCASYNCNET */
+
+  `HN_COVER(c_grant_uncharged, grant_valid_o && held_uncharged)
+  `HN_COVER(c_grant_stale, grant_valid_o && held_stale)
 
 endmodule

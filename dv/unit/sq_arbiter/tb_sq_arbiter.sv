@@ -62,6 +62,7 @@ module tb_sq_arbiter;
   grant_t grant;
   logic grant_valid;
   logic grant_ready;
+  logic grant_ready_draw;
   tag_rsv_t rsv;
   logic rsv_valid;
   logic rsv_ready;
@@ -156,7 +157,24 @@ module tb_sq_arbiter;
     forever #1 clk = ~clk;
   end
 
-  `HN_ASSERT_HANDSHAKE(grant_hs, grant_valid, grant_ready, grant, clk, rst_n)
+  // A grant of SQ grant_hold_sq stays offered while grant_hold is set
+  int grant_hold_sq;
+
+  assign grant_ready = grant_ready_draw
+                    && !(grant_hold && grant_valid && int'(grant.slot) == sq_slot(
+      grant_hold_sq
+  ));
+
+  // The charged and stale bits of an offered grant may change
+  grant_t grant_fixed;
+
+  always_comb begin
+    grant_fixed         = grant;
+    grant_fixed.charged = 1'b0;
+    grant_fixed.stale   = 1'b0;
+  end
+
+  `HN_ASSERT_HANDSHAKE(grant_hs, grant_valid, grant_ready, grant_fixed, clk, rst_n)
   `HN_ASSERT_HANDSHAKE(rsv_hs, rsv_valid, rsv_ready, rsv, clk, rst_n)
   `HN_ASSERT_HANDSHAKE(charge_hs, charge_valid, charge_ready, charge, clk, rst_n)
 
@@ -183,6 +201,12 @@ module tb_sq_arbiter;
   int sq_gone_cycle[NUM_SQ];
   int sq_unlinked[NUM_SQ];
   int sq_held_open[NUM_SQ];
+  int sq_last_event[NUM_SQ];
+  int grant_first;
+  bit grant_shown;
+  int stale_grants;
+  int uncharged_grants;
+  int cq_last_create[NUM_CQ];
 
   int cap[NUM_CQ];
   int charge_of[NUM_CQ];
@@ -209,6 +233,7 @@ module tb_sq_arbiter;
   sq_tail_evt_t tail_queue[$];
   bit feed;
   bit cpl_en_random;
+  bit grant_hold;
 
   task automatic fail(string what);
     errors++;
@@ -343,20 +368,72 @@ module tb_sq_arbiter;
     end
   end
 
+  // A context event that names the SQ slot or the function of a grant marks
+  // the grant stale, from the cycle the grant is loaded, which is the one
+  // before it is first shown, to the cycle before it is taken. A creation of
+  // its CQ slot in that time makes it uncharged.
+  always @(posedge clk) begin
+    if (rst_n && qevt_valid && qevt_ready && qevt.op == QEVT_CREATE_CQ) begin
+      for (int c = 0; c < NUM_CQ; c++) begin
+        if (int'(qevt.slot) == cq_slot(c)) cq_last_create[c] <= cycle;
+      end
+    end
+    if (rst_n && qevt_valid && qevt_ready) begin
+      for (int s = 0; s < NUM_SQ; s++) begin
+        if (((qevt.op == QEVT_CREATE_SQ || qevt.op == QEVT_DELETE_SQ) && int'(qevt.slot) == sq_slot(
+                s
+            )) || (qevt.op == QEVT_CLEAR_FUNC && int'(qevt.func) == sq_func[s])) begin
+          sq_last_event[s] <= cycle;
+        end
+      end
+    end
+  end
+
   // Grants, reservations and charges are taken at random
   always @(posedge clk) begin
     if (!rst_n) begin
-      grant_ready  <= 1'b0;
+      grant_ready_draw <= 1'b0;
       rsv_ready    <= 1'b0;
       charge_ready <= 1'b0;
+      grant_shown  <= 1'b0;
     end else begin
+      if (grant_valid && !grant_shown) grant_first = cycle;
+      grant_shown <= grant_valid && !grant_ready;
       if (grant_valid && grant_ready) begin
         int s;
+        int c;
+        bit stale_due;
+        bit uncharged_due;
         s = sq_of_slot(grant.slot);
+        c = cq_of_slot(grant.cq.slot);
+        uncharged_due = (c < NUM_CQ) && cq_last_create[c] >= grant_first - 1
+                     && cq_last_create[c] < cycle;
+        if (grant.charged == uncharged_due) begin
+          fail($sformatf(
+               "grant of CQ %0d shown at cycle %0d is %0scharged, CQ created at %0d",
+               c,
+               grant_first,
+               grant.charged ? "" : "not ",
+               cq_last_create[c]
+               ));
+        end
+        if (!grant.charged) uncharged_grants++;
+        stale_due = (s < NUM_SQ) && sq_last_event[s] >= grant_first - 1 && sq_last_event[s] < cycle;
         if (s >= NUM_SQ) begin
           fail($sformatf("grant of slot %0d, which was never created", grant.slot));
+        end else if (grant.stale != stale_due) begin
+          fail($sformatf(
+               "grant of SQ %0d shown at cycle %0d is %0sstale, its last event at %0d",
+               s,
+               grant_first,
+               grant.stale ? "" : "not ",
+               sq_last_event[s]
+               ));
+        end else if (grant.stale) begin
+          // A stale grant is dropped by the fetch unit and moves no head here
+          stale_grants++;
         end else begin
-          if (!sq_live[s] && cycle - sq_gone_cycle[s] > 8) begin
+          if (!sq_live[s]) begin
             fail($sformatf("grant of SQ %0d, deleted or cleared at cycle %0d", s, sq_gone_cycle[s]
                  ));
           end
@@ -376,7 +453,7 @@ module tb_sq_arbiter;
       if (rsv_valid && rsv_ready && (rsv.count != grant.count || rsv.func != grant.func)) begin
         fail("reservation differs from its grant");
       end
-      grant_ready  <= chance(70);
+      grant_ready_draw <= chance(70);
       rsv_ready    <= chance(70);
       charge_ready <= chance(70);
     end
@@ -629,6 +706,7 @@ module tb_sq_arbiter;
     fetch_en = 4'b0110;
     feed = 1'b0;
     cpl_en_random = 1'b1;
+    grant_hold = 1'b0;
     force_valid = 1'b0;
     force_cq = '0;
     reap_pct = 15;
@@ -668,7 +746,8 @@ module tb_sq_arbiter;
           "tb_sq_arbiter: room open to first SQ listed again: %0d to %0d cycles over %0d wakes",
           lat_min, lat_max, lat_count);
     end
-    $display("tb_sq_arbiter: %0d wakes taken, %0d put-backs, %0d errors", wake_takes, puts, errors);
+    $display("tb_sq_arbiter: %0d wakes taken, %0d put-backs, %0d stale grants, %0d errors",
+             wake_takes, puts, stale_grants, errors);
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED");
     $finish;
@@ -927,6 +1006,76 @@ module tb_sq_arbiter;
     end
 
     $display("tb_sq_arbiter: SQ 3 deleted while put back, delays 0 to 3, at cycle %0d", cycle);
+
+    // A grant held in the output register while its SQ is deleted, and a
+    // grant loaded in the cycle its SQ is deleted, both leave stale
+    count = stale_grants;
+    @(negedge clk);
+    grant_hold_sq = 5;
+    grant_hold = 1'b1;
+    start = cycle;
+    while (!(grant_valid && int'(grant.slot) == sq_slot(5)) && cycle - start < 2000) @(negedge clk);
+    if (!(grant_valid && int'(grant.slot) == sq_slot(5))) fail("no grant of SQ 5 to hold");
+    delete_sq(5);
+    @(negedge clk);
+    grant_hold = 1'b0;
+    wait_unlinked(5);
+    drain_tails(5);
+    repeat (20) @(posedge clk);
+    if (stale_grants != count + 1) fail("grant held across its SQ's deletion not stale");
+    create_sq(5, 1, OwnCq, 1'b0);
+    count = stale_grants;
+    start = cycle;
+    begin
+      bit met;
+      met = 1'b0;
+      while (!met && cycle - start < 4000) begin
+        @(negedge clk);
+        if (u_dut.u_stage2.pop_grant && int'(u_dut.u_stage2.op2_q.slot) == sq_slot(6)) begin
+          qevt = '0;
+          qevt.op = QEVT_DELETE_SQ;
+          qevt.slot = slot_t'(sq_slot(6));
+          qevt.func = func_t'(sq_func[6]);
+          qevt_valid = 1'b1;
+          sq_live[6] = 1'b0;
+          sq_gone_cycle[6] = cycle;
+          met = 1'b1;
+          @(negedge clk);
+          qevt_valid = 1'b0;
+        end
+      end
+      if (!met) fail("no grant of SQ 6 to delete in its load cycle");
+    end
+    wait_unlinked(6);
+    drain_tails(6);
+    repeat (20) @(posedge clk);
+    if (stale_grants != count + 1) fail("grant loaded in the cycle of its SQ's deletion not stale");
+    create_sq(6, 2, OtherCq, 1'b0);
+    $display("tb_sq_arbiter: grants held and loaded across a deletion left stale at cycle %0d",
+             cycle);
+
+    // A grant held while its CQ slot is created again leaves uncharged
+    count = uncharged_grants;
+    @(negedge clk);
+    grant_hold_sq = 5;
+    grant_hold = 1'b1;
+    start = cycle;
+    while (!(grant_valid && int'(grant.slot) == sq_slot(5)) && cycle - start < 2000) @(negedge clk);
+    if (!(grant_valid && int'(grant.slot) == sq_slot(5))) fail("no grant of SQ 5 to hold");
+    begin
+      qevt_t e;
+      e = '0;
+      e.op = QEVT_CREATE_CQ;
+      e.slot = slot_t'(cq_slot(OwnCq));
+      e.func = func_t'(1);
+      send_qevt(e);
+    end
+    @(negedge clk);
+    grant_hold = 1'b0;
+    repeat (20) @(posedge clk);
+    if (uncharged_grants != count + 1) fail("grant held across a creation of its CQ charged");
+    $display("tb_sq_arbiter: grant held across a creation of its CQ left uncharged at cycle %0d",
+             cycle);
 
     // A function clear in the middle of a wake
     fetch_en[1] = 1'b0;
