@@ -1162,7 +1162,7 @@ module hn_nvme_fe
     .arb_rsv_valid_i     (arb_rsv_valid),
     .arb_rsv_ready_o     (arb_rsv_ready_u),
     .fetch_rel_i         (fetch_rel),
-    .fetch_rel_valid_i   (fetch_rel_valid),
+    .fetch_rel_valid_i   (fetch_rel_valid & en_cpl),
     .fetch_rel_ready_o   (fetch_rel_ready_u),
     .func_room_o         (func_room),
     .func_admin_room_o   (func_admin_room),
