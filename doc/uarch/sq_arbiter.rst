@@ -202,6 +202,15 @@ charge carry the same count. The grant carries the CQ slot and its
 generation, which the fetch unit gives back with any reservation it
 returns, and the charge carries the CQ slot.
 
+A grant leaves stage two charged and not stale. While it waits in the grant
+register, a ``QEVT_CREATE_CQ`` of its CQ slot clears its charged bit, and a
+``QEVT_CREATE_SQ`` or ``QEVT_DELETE_SQ`` of its SQ slot or a
+``QEVT_CLEAR_FUNC`` of its function sets its stale bit. An event in the
+cycle in which the grant is loaded counts as well, because the fetch unit
+sees the grant only from the next cycle and marks only the grants it takes
+in the cycle of the event. These two bits are the only fields of a grant
+that change while it is offered.
+
 The CQ of s and its generation are looked up in stage one from ``sq_cq_i``
 and registered, and
 its room on ``cq_room_i`` is read in stage two, in parallel with the slot

@@ -1,5 +1,5 @@
 // ============================================================================
-// tb_sq_arbiter.sv : SQ arbiter parking cap unit testbench
+// tb_sq_arbiter.sv : SQ arbiter parking cap and CQ wake unit testbench
 // ============================================================================
 
 `include "hn_assert.svh"
