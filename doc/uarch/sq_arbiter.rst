@@ -320,7 +320,7 @@ stopped fetch clock starts the cycle after the wake is offered, which adds
 one more. The arbiter unit test ``sqa_park_cap`` (``make test``) measures the
 wakes that meet no other wake, with the completion engine's wake bits in
 the testbench and its room events registered with the rooms as the charge
-unit does. It printed 8 to 9 cycles over 491 wakes, against the 16 cycles of
+unit does. It printed 8 to 9 cycles over 467 wakes, against the 16 cycles of
 section 6.3 of the interface specification.
 
 6. Memories
