@@ -111,8 +111,8 @@ on the large build. Tests run under `make test`.
 - The hold of a swept tag that an event in the tracker's pipeline names is
   not exercised by any test: a copy of the design without it passed the
   tracker tests.
-- `hn_sq_arbiter.sv` (about 660 lines of logic) is above the split size of
-  about 600, and so is the top, `hn_nvme_fe.sv`, which is wiring. The splits
+- The top, `hn_nvme_fe.sv`, which is wiring, is above the split size of
+  about 600 lines of logic. The splits
   of the PRP engine, the register decode and the firmware registers were
   proved equal to the code before them by the equivalence checker. The
   proofs for the queue context, the tracker top and the arbiter ran out of
@@ -126,18 +126,22 @@ on the large build. Tests run under `make test`.
   turns off the admin CQ's cap of 16 as well. A read of a deleted SQ that
   stays outstanding while its CQ slot is created four more times lowers the
   charge of the CQ then in the slot by up to 8. A CQ that reaches its cap
-  while its host reaps it holds its SQs aside until the return scan finds
-  them, and the weighted shares within a function hold only among SQs whose
-  CQs are below their caps, so the arbitration tests turn the cap off. At
+  while its host reaps it holds its SQs aside until a wake of the CQ puts
+  them back, and the weighted shares within a function hold only among SQs
+  whose CQs are below their caps, so the arbitration tests turn the cap off. At
   the reset cap a small tag limit also bounds the commands in flight of a
   busy CQ, to 11 at a limit of 32, so the quarantine test turns the cap off
   for the function whose tags it cycles. The walk that applies a new cap
   yields to every other operation and has no bound on its length. SQs that
-  share a CQ at its cap can starve: under Verilator the arbiter unit test
-  `sqa_park_cap` sees SQs 2 to 4 of a shared CQ get no grant in 20,000
-  cycles while SQ 1 takes every room that opens, so it is listed in
-  `dv/coverage/verilator_known_fail.txt`. It passes under the simulator of
-  the test list, whose random sequence differs.
+  share a CQ at its cap take the rooms that open in turn only while each
+  room opens after all of them are held again. An SQ still on its list when
+  a room opens can take it before the SQs put back behind it.
+- `top_cap_delete` fails under Verilator in `make coverage`. It deletes SQ 1
+  of a stuck CQ and requires SQ 1 to hold parked CQEs, but the turns of
+  section 7.2 give the rooms after SQ 1's first grant to the other SQs of the
+  CQ, and in Verilator's sequence none of the 16 parked CQEs is SQ 1's. It
+  passes under the simulator of the test list and is listed in
+  `dv/coverage/verilator_known_fail.txt`.
 - One SQ whose SQE read the host holds can take every fetch slot, because
   its later reads land and wait behind it in grant order, so no SQ of any
   function is fetched until that read returns. A test whose host held one
