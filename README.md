@@ -137,11 +137,11 @@ on the large build. Tests run under `make test`.
   room opens after all of them are held again. An SQ still on its list when
   a room opens can take it before the SQs put back behind it.
 - `top_cap_delete` fails under Verilator in `make coverage`. It deletes SQ 1
-  of a stuck CQ and requires SQ 1 to hold parked CQEs, but the turns of
-  section 7.2 give the rooms after SQ 1's first grant to the other SQs of the
-  CQ, and in Verilator's sequence none of the 16 parked CQEs is SQ 1's. It
-  passes under the simulator of the test list and is listed in
-  `dv/coverage/verilator_known_fail.txt`.
+  of a stuck CQ and requires SQ 1 to hold parked CQEs. The turns of section
+  7.2 changed the order in which the SQs of the CQ are granted, and in
+  Verilator's sequence none of the 16 parked CQEs is now SQ 1's. It passed
+  under Verilator before the turns, passes under the simulator of the test
+  list, and is listed in `dv/coverage/verilator_known_fail.txt`.
 - One SQ whose SQE read the host holds can take every fetch slot, because
   its later reads land and wait behind it in grant order, so no SQ of any
   function is fetched until that read returns. A test whose host held one
