@@ -26,7 +26,9 @@ below.
    * - ``hn_cpl_engine_cq``
      - P2 and P3, CQ state RAM and forwarding, wait lists, CQE build
    * - ``hn_cpl_engine_charge``
-     - Charge and room of every CQ, caps in force, release pulse
+     - Charge and room of every CQ, caps in force, room events
+   * - ``hn_cpl_engine_wake``
+     - Wake bits of the CQs and the ``cq_wake`` offer
    * - ``hn_cpl_engine_walk``
      - Fence walk and parking cap walk, and the turn of the walk
    * - ``hn_cpl_engine_write``
@@ -254,8 +256,20 @@ start, which ``a_walk_bound`` checks, counting only cycles in which the
 pipeline admits an operation. Walks run one at a time. A walk that carries a
 fence can take longer, by the cycles its flushes wait for queue places.
 
-``cap_release_o`` pulses in the cycle after a room of 0 becomes larger, so
-the arbiter can look for SQs held on that CQ.
+Each of the three charge ports reports the slot of a CQ whose room it
+raises from 0, from a register written with the room. A creation raises the
+room of its slot too and is no such event. ``hn_cpl_engine_wake`` keeps one
+wake bit per CQ slot in flops, because the three ports, the offer and the
+context events each change the bit of a different CQ in one cycle. A bit is
+set by an event and dropped while its CQ is not valid, which a deletion and
+a function clear make it. The bits are offered in slot order from the slot
+after the last one offered, in two registered steps. The first finds the
+group of 32 slots that holds the next set bit, and the second the bit in
+that group, which is loaded into the ``cq_wake_o`` register and cleared. A
+bit set again in the cycle of its load stays set. The register holds its
+slot until the arbiter takes it, even if the CQ is deleted meanwhile, since
+no SQ can be held on a deleted CQ. A wake is offered 3 cycles after the
+first cycle that shows the new room, when no other bit is set.
 
 The arbiter pops no list while a charge waits on ``charge_i``, and the charge
 and the room are written in the cycle the charge is taken. The arbiter's
@@ -449,6 +463,10 @@ The arrays that stay in flops are listed below with the reason for each.
      - 514 x 10
      - Read in one cycle for the CQ of the ops-queue head at P0 and at P2,
        and written at P2 and at P3 in one cycle. Not moved to a RAM.
+   * - Wake bits
+     - 514 x 1
+     - Set by the three charge ports and cleared by the offer and the
+       context events, each for a different CQ, in one cycle.
    * - Parking caps
      - 64 x 33
      - Parking cap, half grant room and cap in force of each function, read
@@ -562,7 +580,7 @@ in P1, P2 or P3, the ops queue, the
 freed-tag queues and the ``tag_free`` register are empty, no CQE write is
 queued, presented or outstanding, no vector event is held or presented, no
 fence walk is running or requested, no SQ deletion is running, and every
-fence edge has been seen.
+fence edge has been seen, and no wake bit is set or offered.
 Parked CQEs do not keep the unit awake, because only a head update, a fence
 or a context event can move them, and each of those wakes it.
 
