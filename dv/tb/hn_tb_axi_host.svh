@@ -42,6 +42,7 @@ class hn_tb_axi_host;
   int              slow_func = -1;
   int              slow_qid;
   longint          slow_cycles;
+  hn_tb_axi_txn    slow_txn;
 
   function new(virtual hn_tb_if vif, hn_tb_cfg cfg, hn_tb_mem mem, hn_tb_model model);
     this.vif   = vif;
@@ -60,6 +61,7 @@ class hn_tb_axi_host;
     wr_outstanding = 0;
     r_busy         = 0;
     b_busy         = 0;
+    slow_txn       = null;
     vif.m_arready <= 1'b0;
     vif.m_awready <= 1'b0;
     vif.m_wready  <= 1'b0;
@@ -71,6 +73,18 @@ class hn_tb_axi_host;
     vif.m_rlast   <= 1'b0;
     vif.m_bid     <= '0;
     vif.m_bresp   <= '0;
+  endfunction
+
+  // Lets the held read return now. Later reads of its ID waited behind it, so they
+  // return within the usual latency.
+  function void release_slow();
+    if (slow_txn == null) return;
+    foreach (rd_q[slow_txn.id][i]) begin
+      if (rd_q[slow_txn.id][i].due > model.cycle + cfg.lat_max)
+        rd_q[slow_txn.id][i].due = model.cycle + cfg.lat_max;
+    end
+    slow_txn.due = model.cycle;
+    slow_txn = null;
   endfunction
 
   function bit busy();
@@ -168,6 +182,7 @@ class hn_tb_axi_host;
             region.func == slow_func && region.qid == slow_qid) begin
           txn.due   = model.cycle + slow_cycles;
           slow_func = -1;
+          slow_txn  = txn;
         end
         // Same-ID reads return in order, so a later one never overtakes
         if (rd_q[txn.id].size() != 0 && rd_q[txn.id][$].due > txn.due) begin
