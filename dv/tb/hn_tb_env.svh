@@ -193,6 +193,7 @@ class hn_tb_env;
         if (!found) run_cov_test(cfg.test_name, found);
         if (!found) run_life_test(cfg.test_name, found);
         if (!found) run_trk_test(cfg.test_name, found);
+        if (!found) run_wake_test(cfg.test_name, found);
         if (!found) model.fail($sformatf("unknown test %s", cfg.test_name));
       end
     endcase
@@ -960,5 +961,6 @@ class hn_tb_env;
   `include "hn_tb_tests_cov.svh"
   `include "hn_tb_tests_life.svh"
   `include "hn_tb_tests_trk.svh"
+  `include "hn_tb_tests_wake.svh"
 
 endclass
