@@ -9,6 +9,9 @@
       "top_wake_latency":        test_wake_latency();
       "top_wake_stale_giveback": test_wake_stale_giveback();
       "top_wake_walk":           test_wake_walk();
+      "top_wake_sq_delete":      test_wake_sq_delete();
+      "top_wake_flr":            test_wake_flr();
+      "top_wake_cq_recreate":    test_wake_cq_recreate();
       default:                   found = 1'b0;
     endcase
   endtask
@@ -31,8 +34,10 @@
   // Longest gap between two grants of the arbiter
   localparam longint WakeGrantGap = 4;
 
-  // Cycles of the cap walk for each CQ slot
+  // Cycles of the cap walk for each CQ slot, and the cycles after it in which the room of
+  // its last CQ is written
   localparam longint WakeWalkPerSlot = 9;
+  localparam longint WakeWalkEnd = 2;
 
   // ==========================================================================
   // Set-up
@@ -44,6 +49,7 @@
 
   hn_tb_cmd    wake_log                     [$];
   bit          wake_stop;
+  bit          wake_sq_stop                 [int unsigned];
   int unsigned wake_running;
 
   // SQE reads of the function, each one grant
@@ -83,23 +89,35 @@
     end
   endfunction
 
+  // Stream of each SQ, so that one can be ended when its SQ goes
+  process      wake_proc                    [int unsigned];
+
   // Keeps an SQ near depth with flushes, up to 8 behind each doorbell
   task wake_stream(int unsigned sqid, int unsigned depth);
     hn_tb_cmd    open_q[$];
     hn_tb_cmd    cmd;
     int unsigned tail;
     int unsigned batch;
+    hn_tb_hq     sq;
+    int unsigned room;
+    wake_proc[sqid] = process::self();
     wake_running++;
-    while (!wake_stop) begin
+    sq = cap_vf.sqs[sqid];
+    while (!wake_stop && !wake_sq_stop.exists(sqid)) begin
       for (int i = open_q.size() - 1; i >= 0; i--) begin
         if (open_q[i].completed) open_q.delete(i);
       end
-      if (open_q.size() + 4 > depth) begin
+
+      // Never more than the entries free in the host's view, so the stream never waits
+      // inside the driver and can be stopped at any cycle
+      room  = sq.size - 1 - (sq.tail + sq.size - sq.head) % sq.size;
+      batch = depth - open_q.size();
+      if (batch > 8) batch = 8;
+      if (batch > room) batch = room;
+      if (open_q.size() + 4 > depth || batch == 0) begin
         @(posedge vif.clk);
         continue;
       end
-      batch = depth - open_q.size();
-      if (batch > 8) batch = 8;
       for (int unsigned n = 0; n < batch; n++) begin
         cmd = cap_vf.io_cmd(sqid, 8'h00, 0, PRP_SINGLE, 0);
         cap_vf.prepare(cmd, tail);
@@ -108,8 +126,80 @@
       end
       cap_vf.reg_wr(cap_vf.sq_db(sqid), tail);
     end
-    foreach (open_q[i]) cap_vf.wait_done(open_q[i]);
+    if (!wake_sq_stop.exists(sqid)) foreach (open_q[i]) cap_vf.wait_done(open_q[i]);
     wake_running--;
+  endtask
+
+  task wake_start(int unsigned sqid);
+    fork
+      wake_stream(sqid, WakeSqDepth);
+    join_none
+    #0;
+  endtask
+
+  // Ends the stream of an SQ about to go, without waiting for its commands, and forgets
+  // them
+  task wake_end_stream(int unsigned sqid);
+    hn_tb_cmd kept  [$];
+    longint   from;
+    wake_sq_stop[sqid] = 1;
+    from = model.cycle;
+    while (wake_proc.exists(sqid) && wake_proc[sqid].status() != process::FINISHED &&
+           model.cycle - from < 2000)
+      @(posedge vif.clk);
+    if (wake_proc.exists(sqid) && wake_proc[sqid].status() != process::FINISHED)
+      model.fatal($sformatf("the stream of SQ %0d does not stop", sqid));
+    wake_sq_stop.delete(sqid);
+    wake_proc.delete(sqid);
+    foreach (wake_log[i]) if (wake_log[i].sqid != sqid) kept.push_back(wake_log[i]);
+    wake_log = kept;
+  endtask
+
+  // Waits for CQ 1 to fill, and checks that it parks exactly the cap and that its SQs are
+  // no longer fetched
+  task wake_settle_capped(int unsigned first_sq, int unsigned last_sq, int unsigned cap,
+                          string what);
+    longint from;
+    wake_wait_full(1);
+    repeat (CapSettle / 2) @(posedge vif.clk);
+    wake_expect_parked(1, first_sq, last_sq, cap, what);
+    from = model.cycle;
+    repeat (2000) @(posedge vif.clk);
+    if (wake_reads_between(from, model.cycle, first_sq, last_sq) != 0) begin
+      model.fail($sformatf("%s: SQs of CQ 1 fetched while it is at its cap with no entry free",
+                           what));
+    end
+  endtask
+
+  // Frees one entry of CQ 1 at short random spacings while wake_ring_on is set, each time
+  // the host has read past the last doorbell
+  bit wake_ring_on;
+  bit wake_ring_busy;
+
+  task wake_ringer();
+    int unsigned read;
+    wake_ring_busy = 1;
+    while (wake_ring_on) begin
+      repeat ($urandom_range(10, 60)) @(posedge vif.clk);
+      if (!wake_ring_on) break;
+      read = (cap_vf.cqs[1].head + CapCqSize - cap_rung_head[1]) % CapCqSize;
+      if (read == 0) continue;
+      cap_rung_head[1] = (cap_rung_head[1] + 1) % CapCqSize;
+      cap_vf.reg_wr(cap_vf.cq_db(1), cap_rung_head[1]);
+    end
+    wake_ring_busy = 0;
+  endtask
+
+  task wake_ringer_start();
+    wake_ring_on = 1;
+    fork
+      wake_ringer();
+    join_none
+  endtask
+
+  task wake_ringer_stop();
+    wake_ring_on = 0;
+    while (wake_ring_busy) @(posedge vif.clk);
   endtask
 
   // Streams stop, every held CQ is reaped again and every command completes
@@ -166,27 +256,24 @@
   // SQs that share a CQ at its cap take turns
   // ==========================================================================
 
-  // SQs 1 to n of VF 1 share CQ 1 at a parking cap of C and are kept full of flushes.
-  // The host reads CQ 1 at once but rings its head doorbell one entry at a time, so the
-  // room of CQ 1 goes from 0 to 1 at each doorbell and one wake follows.
+  // Rings the head doorbell of CQ 1 one entry at a time, rings times at random spacings,
+  // and checks the share of each listed SQ of CQ 1 over that window.
   //
-  // Bound on the counts. The SQ that a wake puts back first takes the one entry of room,
-  // and those put back behind it are held aside again without a grant (section 7.2). The
-  // first SQ of a wake is the lowest slot with a clear turn bit, and the bits are cleared
-  // only when every held SQ has its own set, so each SQ is first exactly once in every run
-  // of n wakes. A window holds whole runs and a partial run at each end, so the SQEs of
+  // Bound on the counts. Each doorbell frees one entry, so the room of CQ 1 goes from 0
+  // to 1 and one wake follows. The SQ that a wake puts back first takes that entry and
+  // its grant sets its turn bit, and those put back behind it are held aside again
+  // without a grant (section 7.2). The first SQ of a wake is the lowest slot with a clear
+  // turn bit, and the bits are cleared only when every held SQ has its own set, so each
+  // SQ is first exactly once in every run of n wakes. A window holds whole runs and a partial run at each end, so the SQEs of
   // two SQs fetched in it differ by at most 2, and the window's fetches number exactly its
   // doorbells. A command fetched before the window may complete in it, and one fetched in
   // it may complete after it. Each side holds at most C + 1 such commands, the charge and
   // one CQE handed to the write for the one free entry, so the completions of two SQs in
   // the window differ by at most 2 + 2 x (C + 1).
-  task test_wake_turns();
-    int unsigned sqs;
-    int unsigned cap;
-    int unsigned rounds;
-    int unsigned rings;
-    int unsigned fetched [int unsigned];
-    int unsigned done    [int unsigned];
+  task wake_turn_window(int unsigned sq_list[$], int unsigned cap, int unsigned rings);
+    int unsigned fetched     [int unsigned];
+    int unsigned done        [int unsigned];
+    bit          listed      [int unsigned];
     int unsigned fetched_all;
     int unsigned fetch_bound;
     int unsigned done_bound;
@@ -196,40 +283,14 @@
     longint      to;
     string       line;
 
-    sqs    = 4;
-    cap    = 4;
-    rounds = 40;
-    void'($value$plusargs("HN_WAKE_SQS=%d", sqs));
-    void'($value$plusargs("HN_WAKE_CAP=%d", cap));
-    void'($value$plusargs("HN_WAKE_ROUNDS=%d", rounds));
-    rings       = rounds * sqs;
     fetch_bound = 2;
     done_bound  = 2 + 2 * (cap + 1);
-
-    cap_setup(1, sqs, CapTagLimit, int'(cap));
-    cap_limit[1] = cap;
-    cap_checking = 1;
-    fork
-      wake_watch_reads();
-    join_none
-
-    model.step = $sformatf("%0d SQs filling CQ 1 to a cap of %0d", sqs, cap);
-    for (int unsigned q = 1; q <= sqs; q++) begin
-      automatic int unsigned sq = q;
-      fork
-        wake_stream(sq, WakeSqDepth);
-      join_none
-    end
-    wake_wait_full(1);
-    repeat (CapSettle / 2) @(posedge vif.clk);
-    wake_expect_parked(1, 1, sqs, cap, "CQ 1 filled");
-    from = model.cycle;
-    repeat (2000) @(posedge vif.clk);
-    if (wake_reads_between(from, model.cycle, 1, sqs) != 0) begin
-      model.fail("SQs of CQ 1 are still fetched while CQ 1 is at its cap with no entry free");
+    foreach (sq_list[i]) begin
+      listed[sq_list[i]]  = 1;
+      fetched[sq_list[i]] = 0;
+      done[sq_list[i]]    = 0;
     end
 
-    // One entry freed per doorbell, at random spacings
     model.step = $sformatf("%0d head doorbells of one entry on CQ 1", rings);
     from = model.cycle;
     for (int unsigned r = 0; r < rings; r++) begin
@@ -240,27 +301,28 @@
     to = model.cycle;
 
     fetched_all = 0;
-    for (int unsigned q = 1; q <= sqs; q++) begin
-      fetched[q] = 0;
-      done[q]    = 0;
-    end
     foreach (wake_rd_cycle[i]) begin
       if (wake_rd_cycle[i] < from || wake_rd_cycle[i] >= to) continue;
-      if (wake_rd_qid[i] < 1 || wake_rd_qid[i] > sqs) continue;
+      if (!listed.exists(wake_rd_qid[i])) continue;
       fetched[wake_rd_qid[i]] += wake_rd_entries[i];
       fetched_all += wake_rd_entries[i];
     end
     foreach (wake_log[i]) begin
+      if (!listed.exists(wake_log[i].sqid)) continue;
       if (wake_log[i].completed && wake_log[i].cpl_cycle >= from && wake_log[i].cpl_cycle < to)
         done[wake_log[i].sqid]++;
     end
 
     line = "";
-    for (int unsigned q = 1; q <= sqs; q++) begin
-      line = {line, $sformatf(" SQ %0d: %0d fetched, %0d completed;", q, fetched[q], done[q])};
+    foreach (sq_list[i]) begin
+      line = {
+        line,
+        $sformatf(" SQ %0d: %0d fetched, %0d completed;", sq_list[i], fetched[sq_list[i]],
+                  done[sq_list[i]])
+      };
     end
     $display("[%0d] %s: %0d SQs at a cap of %0d over %0d doorbells in %0d cycles:%s", model.cycle,
-             cfg.test_name, sqs, cap, rings, to - from, line);
+             cfg.test_name, sq_list.size(), cap, rings, to - from, line);
     $display("[%0d] %s: bounds on the spread, %0d fetched and %0d completed", model.cycle,
              cfg.test_name, fetch_bound, done_bound);
 
@@ -271,12 +333,14 @@
                  rings
                  ));
     end
-    low  = fetched[1];
-    high = fetched[1];
-    for (int unsigned q = 1; q <= sqs; q++) begin
-      if (fetched[q] < low) low = fetched[q];
-      if (fetched[q] > high) high = fetched[q];
-      if (done[q] == 0) model.fail($sformatf("SQ %0d completed nothing over the window", q));
+    low  = fetched[sq_list[0]];
+    high = low;
+    foreach (sq_list[i]) begin
+      if (fetched[sq_list[i]] < low) low = fetched[sq_list[i]];
+      if (fetched[sq_list[i]] > high) high = fetched[sq_list[i]];
+      if (done[sq_list[i]] == 0) begin
+        model.fail($sformatf("SQ %0d completed nothing over the window", sq_list[i]));
+      end
     end
     if (high - low > fetch_bound) begin
       model.fail($sformatf(
@@ -286,11 +350,11 @@
                  fetch_bound
                  ));
     end
-    low  = done[1];
-    high = done[1];
-    for (int unsigned q = 1; q <= sqs; q++) begin
-      if (done[q] < low) low = done[q];
-      if (done[q] > high) high = done[q];
+    low  = done[sq_list[0]];
+    high = low;
+    foreach (sq_list[i]) begin
+      if (done[sq_list[i]] < low) low = done[sq_list[i]];
+      if (done[sq_list[i]] > high) high = done[sq_list[i]];
     end
     if (high - low > done_bound) begin
       model.fail($sformatf(
@@ -300,7 +364,36 @@
                  done_bound
                  ));
     end
+  endtask
 
+  // SQs 1 to n of VF 1 share CQ 1 at a parking cap of C and are kept full of flushes. The
+  // host reads CQ 1 at once but frees its entries one at a time.
+  task test_wake_turns();
+    int unsigned sqs;
+    int unsigned cap;
+    int unsigned rounds;
+    int unsigned sq_list[$];
+
+    sqs    = 4;
+    cap    = 4;
+    rounds = 40;
+    void'($value$plusargs("HN_WAKE_SQS=%d", sqs));
+    void'($value$plusargs("HN_WAKE_CAP=%d", cap));
+    void'($value$plusargs("HN_WAKE_ROUNDS=%d", rounds));
+
+    cap_setup(1, sqs, CapTagLimit, int'(cap));
+    cap_limit[1] = cap;
+    cap_checking = 1;
+    fork
+      wake_watch_reads();
+    join_none
+
+    model.step = $sformatf("%0d SQs filling CQ 1 to a cap of %0d", sqs, cap);
+    for (int unsigned q = 1; q <= sqs; q++) wake_start(q);
+    wake_settle_capped(1, sqs, cap, "CQ 1 filled");
+
+    for (int unsigned q = 1; q <= sqs; q++) sq_list.push_back(q);
+    wake_turn_window(sq_list, cap, rounds * sqs);
     repeat (CapSettle) @(posedge vif.clk);
     wake_expect_parked(1, 1, sqs, cap, "after the doorbells");
     wake_finish();
@@ -315,6 +408,12 @@
   // held SQ must follow within the bound below. With +HN_WAKE_BUSY the free SQ runs at a
   // depth below the cap on its own CQ, which never caps, so no other wake is in progress
   // and the put-back SQ can find it ahead on the ready list.
+  //
+  // The bound adds the doorbell path of section 10 (40 cycles), two stages of the CQ
+  // pipeline of section 15.2 and the charge decrement a cycle later (3), the first
+  // put-back of section 6.3 (16) and one gap between grants of section 7.2 (4), and one
+  // more gap with the free SQ busy. No figure of the specification covers the completion
+  // engine's answer to a head doorbell beyond those two stages.
   task test_wake_latency();
     localparam int unsigned Cap = 8;
     localparam int unsigned Rounds = 12;
@@ -511,9 +610,11 @@
   // batches of up to 8. CQ 1 is not reaped and sits at the parking cap with parked CQEs,
   // while CQs 2 to 4 are reaped and complete without pause.
   //
-  // Raised: the walk ends within 9 x NUM_VQ cycles of the apply (section 6.3), CQ 1's room
-  // then opens and its held SQs are put back within 16 cycles, and the put-back SQ's grant
-  // reaches the host port within the doorbell path's 40 cycles.
+  // Raised: the room of the last CQ of the walk is written within 9 x NUM_VQ + 2 cycles of
+  // the apply (section 6.3), CQ 1's held SQs are put back within 16 cycles of its room
+  // opening, and the put-back SQ's grant reaches the host port within the doorbell path's
+  // 40 cycles. The host takes every CQE write at once, so no cycle of the walk is one in
+  // which the pipeline admits nothing.
   //
   // Lowered below what CQ 1 holds: once the walk has ended no grant of the function is
   // wider than the new cap, CQ 1 stays capped until its charge falls below it, and every
@@ -531,7 +632,7 @@
     int unsigned wide;
     int unsigned held;
 
-    walk  = WakeWalkPerSlot * longint'(cap_num_vq());
+    walk  = WakeWalkPerSlot * longint'(cap_num_vq()) + WakeWalkEnd;
     bound = walk + WakePutBack + WakeDoorbellPath;
 
     cap_cqs     = Cqs;
@@ -640,4 +741,141 @@
              model.cycle, cfg.test_name, held, CapLower, wide);
     cap_checking = 0;
     wake_finish();
+  endtask
+
+  // ==========================================================================
+  // Cases of the review of the wake rules
+  // ==========================================================================
+
+  localparam int unsigned WakeCaseSqs = 4;
+  localparam int unsigned WakeCaseCap = 4;
+  localparam int unsigned WakeCaseRounds = 4;
+  localparam int unsigned WakeCaseTurns = 20;
+
+  task wake_case_setup();
+    cap_setup(1, WakeCaseSqs, CapTagLimit, int'(WakeCaseCap));
+    cap_limit[1] = WakeCaseCap;
+    cap_checking = 1;
+    fork
+      wake_watch_reads();
+    join_none
+    model.step = "CQ 1 filled to its cap";
+    for (int unsigned q = 1; q <= WakeCaseSqs; q++) wake_start(q);
+    wake_settle_capped(1, WakeCaseSqs, WakeCaseCap, model.step);
+  endtask
+
+  // The SQs of CQ 1 share its room in turn once the case is over, and it parks the cap
+  task wake_case_end();
+    int unsigned sq_list[$];
+    wake_settle_capped(1, WakeCaseSqs, WakeCaseCap, "CQ 1 filled again");
+    for (int unsigned q = 1; q <= WakeCaseSqs; q++) sq_list.push_back(q);
+    wake_turn_window(sq_list, WakeCaseCap, WakeCaseTurns * WakeCaseSqs);
+    repeat (CapSettle) @(posedge vif.clk);
+    wake_expect_parked(1, 1, WakeCaseSqs, WakeCaseCap, "after the doorbells");
+    wake_finish();
+  endtask
+
+  // SQs 1 to 4 share CQ 1 at a cap of 4. While the host frees entries of CQ 1 at short
+  // spacings, so that wakes of CQ 1 come often, SQ 2 is deleted, held aside or put back,
+  // and created again on CQ 1. A deleted SQ is never fetched after its deletion has ended,
+  // and the creation clears its turn bit, so SQ 2 then takes its turn with the others.
+  task test_wake_sq_delete();
+    longint gone;
+    string  what;
+    wake_case_setup();
+    for (int unsigned round = 0; round < WakeCaseRounds; round++) begin
+      what = $sformatf("SQ 2 deleted under wakes of CQ 1, round %0d", round);
+      model.step = what;
+      wake_ringer_start();
+      repeat ($urandom_range(0, 300)) @(posedge vif.clk);
+      wake_end_stream(2);
+      cap_delete_sq(2);
+      gone = model.cycle;
+      repeat ($urandom_range(200, 600)) @(posedge vif.clk);
+      wake_ringer_stop();
+      if (wake_reads_between(gone, model.cycle, 2, 2) != 0) begin
+        model.fail($sformatf("round %0d: SQ 2 fetched after its deletion ended", round));
+      end
+      cap_vf.create_sq(2, CapSqSize, 1);
+      cap_deleting.delete(2);
+      wake_start(2);
+      wake_settle_capped(1, WakeCaseSqs, WakeCaseCap, what);
+    end
+    wake_case_end();
+  endtask
+
+  // SQs 1 to 4 share CQ 1 at a cap of 4. The host frees one entry of CQ 1 and VF 1 gets an
+  // FLR 0 to 24 cycles later, while the wake of CQ 1 is in progress. After each reset the
+  // queues are created again in the same slots, CQ 1 fills to the same cap, which the reset
+  // keeps (section 9.9), and no SQ is left held or put back by the old wake.
+  task test_wake_flr();
+    int unsigned     waited;
+    longint unsigned stale  [$];
+    string           what;
+    wake_case_setup();
+    for (int unsigned round = 0; round < WakeCaseRounds; round++) begin
+      what = $sformatf("FLR of VF 1 during a wake of CQ 1, round %0d", round);
+      model.step = what;
+      cap_ring(1, 1);
+      repeat ($urandom_range(0, 24)) @(posedge vif.clk);
+      vif.flr[CapFunc] <= 1'b1;
+      @(posedge vif.clk);
+      vif.flr[CapFunc] <= 1'b0;
+      cap_checking = 0;
+      model.fence(CapFunc);
+      for (int unsigned q = 1; q <= WakeCaseSqs; q++) wake_end_stream(q);
+      cap_vf.alive = 0;
+      waited = 0;
+      while (!vif.flr_done[CapFunc] && waited < 200000) begin
+        @(posedge vif.clk);
+        waited++;
+      end
+      if (!vif.flr_done[CapFunc]) model.fatal("flr_done_o of VF 1 never pulses");
+      model.clear_function(CapFunc);
+      model.unfence(CapFunc);
+      stale.delete();
+      foreach (model.cqe_count[k]) if ((k >> 16) == CapFunc) stale.push_back(k);
+      foreach (stale[i]) begin
+        model.cqe_count.delete(stale[i]);
+        if (model.msg_count.exists(stale[i])) model.msg_count.delete(stale[i]);
+      end
+      host.delete(CapFunc);
+      wake_log.delete();
+
+      cap_vf = host_of(CapFunc);
+      cap_vf.enable();
+      cap_queues();
+      cap_checking = 1;
+      for (int unsigned q = 1; q <= WakeCaseSqs; q++) wake_start(q);
+      wake_settle_capped(1, WakeCaseSqs, WakeCaseCap, what);
+    end
+    wake_case_end();
+  endtask
+
+  // SQs 1 to 4 share CQ 1 at a cap of 4. In each round they are deleted while the host
+  // frees entries of CQ 1 at short spacings, so the doorbells and the discard of their
+  // parked CQEs raise the room of CQ 1 from 0 as the deletions land. CQ 1 is then deleted
+  // and created again in the same slot with SQs 1 to 4, and fills to exactly its cap.
+  task test_wake_cq_recreate();
+    string what;
+    wake_case_setup();
+    for (int unsigned round = 0; round < WakeCaseRounds; round++) begin
+      what = $sformatf("CQ 1 deleted and created again while woken, round %0d", round);
+      model.step = what;
+      wake_ringer_start();
+      for (int unsigned q = 1; q <= WakeCaseSqs; q++) begin
+        repeat ($urandom_range(0, 100)) @(posedge vif.clk);
+        wake_end_stream(q);
+        cap_delete_sq(q);
+      end
+      wake_ringer_stop();
+      cap_vf.delete_cq(1);
+      cap_vf.create_cq(1, CapCqSize, 1, 1);
+      cap_rung_head[1] = 0;
+      for (int unsigned q = 1; q <= WakeCaseSqs; q++) cap_vf.create_sq(q, CapSqSize, 1);
+      cap_deleting.delete();
+      for (int unsigned q = 1; q <= WakeCaseSqs; q++) wake_start(q);
+      wake_settle_capped(1, WakeCaseSqs, WakeCaseCap, what);
+    end
+    wake_case_end();
   endtask
