@@ -12,6 +12,7 @@
       "top_wake_sq_delete":      test_wake_sq_delete();
       "top_wake_flr":            test_wake_flr();
       "top_wake_cq_recreate":    test_wake_cq_recreate();
+      "top_wake_grant_delete":   test_wake_grant_delete();
       default:                   found = 1'b0;
     endcase
   endtask
@@ -53,20 +54,30 @@
   int unsigned wake_running;
 
   // SQE reads of the function, each one grant
-  longint      wake_rd_cycle                [$];
-  int unsigned wake_rd_qid                  [$];
-  int unsigned wake_rd_entries              [$];
+  longint          wake_rd_cycle            [$];
+  int unsigned     wake_rd_qid              [$];
+  int unsigned     wake_rd_entries          [$];
+  longint unsigned wake_rd_addr             [$];
+
+  // SQE reads of any function issued and not yet answered, by AXI ID
+  bit              wake_fetch_open          [int unsigned];
 
   task wake_watch_reads();
     hn_tb_region region;
     forever begin
       @(posedge vif.clk);
-      if (!vif.rst_n || !(vif.m_arvalid && vif.m_arready)) continue;
+      if (!vif.rst_n) continue;
+      if (vif.m_rvalid && vif.m_rready && vif.m_rlast && wake_fetch_open.exists(vif.m_rid))
+        wake_fetch_open.delete(vif.m_rid);
+      if (!(vif.m_arvalid && vif.m_arready)) continue;
+      region = mem.region_of(vif.m_araddr);
+      if (region != null && region.kind == REGION_SQ) wake_fetch_open[vif.m_arid] = 1;
       region = mem.region_of(vif.m_araddr);
       if (region == null || region.kind != REGION_SQ || region.func != int'(WakeFunc)) continue;
       wake_rd_cycle.push_back(model.cycle);
       wake_rd_qid.push_back(region.qid);
       wake_rd_entries.push_back((vif.m_arlen + 1) / 2);
+      wake_rd_addr.push_back(vif.m_araddr);
     end
   endtask
 
@@ -878,4 +889,70 @@
       wake_settle_capped(1, WakeCaseSqs, WakeCaseCap, what);
     end
     wake_case_end();
+  endtask
+
+  // SQs 1 and 2 of VF 1 share CQ 1 with the cap off and are kept full of flushes, with
+  // one SQE per grant. With the row's host latency every fetch slot is taken, so the arbiter often holds a grant it
+  // has made until a slot frees. SQ 2 is deleted and created again several times. Reads
+  // of an SQ are issued only before its deletion ends (section 9.7), so no SQE read may
+  // reach the deleted queue's memory after that, and none of its SQEs may be dispatched.
+  task test_wake_grant_delete();
+    localparam int unsigned Rounds = 8;
+    localparam int unsigned FetchSlots = 16;
+    longint unsigned base;
+    longint          gone;
+    int unsigned     late;
+    int unsigned     open_now;
+    int unsigned     open_most;
+    cap_setup(1, 2, CapTagLimit, 0);
+    cap_vf.hold_cq.delete(1);
+
+    // An arbitration burst of 0 makes every grant one SQE and one read
+    fw.arbitration_set(WakeFunc, 32'h0);
+    fork
+      wake_watch_reads();
+    join_none
+    for (int unsigned q = 1; q <= 2; q++) wake_start(q);
+    repeat (4000) @(posedge vif.clk);
+
+    for (int unsigned round = 0; round < Rounds; round++) begin
+      model.step = $sformatf("SQ 2 deleted with every fetch slot taken, round %0d", round);
+      repeat ($urandom_range(0, 400)) @(posedge vif.clk);
+      base     = cap_vf.sqs[2].region.base;
+      open_now = wake_fetch_open.size();
+      if (open_now > open_most) open_most = open_now;
+      $display("[%0d] %s: round %0d, %0d SQE reads outstanding as SQ 2 is deleted", model.cycle,
+               cfg.test_name, round, open_now);
+      wake_end_stream(2);
+      cap_delete_sq(2);
+      gone = model.cycle;
+      $display("[%0d] %s: round %0d, deletion of SQ 2 ended", model.cycle, cfg.test_name, round);
+      repeat (3000) @(posedge vif.clk);
+      late = 0;
+      foreach (wake_rd_cycle[i]) begin
+        if (wake_rd_cycle[i] > gone && wake_rd_addr[i] >= base &&
+            wake_rd_addr[i] < base + 64 * CapSqSize)
+          late++;
+      end
+      if (late != 0) begin
+        model.fail($sformatf(
+                   "round %0d: %0d SQE reads of deleted SQ 2 issued after its deletion ended",
+                   round,
+                   late
+                   ));
+      end
+      cap_vf.create_sq(2, CapSqSize, 1);
+      cap_deleting.delete(2);
+      wake_start(2);
+    end
+    $display("[%0d] %s: SQ 2 deleted and created again %0d times, at most %0d SQE reads outstanding",
+             model.cycle, cfg.test_name, Rounds, open_most);
+    if (open_most < FetchSlots) begin
+      model.fail($sformatf(
+                 "set-up: at most %0d SQE reads outstanding at a deletion, so the %0d fetch slots were never all taken",
+                 open_most,
+                 FetchSlots
+                 ));
+    end
+    wake_finish();
   endtask
