@@ -48,31 +48,30 @@
   localparam int unsigned WakeSqDepth = 15;
   localparam longint WakeHoldMax = 400000;
 
-  hn_tb_cmd    wake_log                     [$];
-  bit          wake_stop;
-  bit          wake_sq_stop                 [int unsigned];
-  int unsigned wake_running;
+  hn_tb_cmd        wake_log                      [$];
+  bit              wake_stop;
+  bit              wake_sq_stop[int unsigned];
+  int unsigned     wake_running;
 
   // SQE reads of the function, each one grant
-  longint          wake_rd_cycle            [$];
-  int unsigned     wake_rd_qid              [$];
-  int unsigned     wake_rd_entries          [$];
-  longint unsigned wake_rd_addr             [$];
+  longint          wake_rd_cycle                 [$];
+  int unsigned     wake_rd_qid                   [$];
+  int unsigned     wake_rd_entries               [$];
+  longint unsigned wake_rd_addr                  [$];
 
   // SQE reads of any function issued and not yet answered, by AXI ID
-  bit              wake_fetch_open          [int unsigned];
+  bit              wake_fetch_open[int unsigned];
 
   task wake_watch_reads();
     hn_tb_region region;
     forever begin
       @(posedge vif.clk);
       if (!vif.rst_n) continue;
-      if (vif.m_rvalid && vif.m_rready && vif.m_rlast && wake_fetch_open.exists(vif.m_rid))
-        wake_fetch_open.delete(vif.m_rid);
+      if (vif.m_rvalid && vif.m_rready && vif.m_rlast && wake_fetch_open.exists(int'(vif.m_rid)))
+        wake_fetch_open.delete(int'(vif.m_rid));
       if (!(vif.m_arvalid && vif.m_arready)) continue;
       region = mem.region_of(vif.m_araddr);
-      if (region != null && region.kind == REGION_SQ) wake_fetch_open[vif.m_arid] = 1;
-      region = mem.region_of(vif.m_araddr);
+      if (region != null && region.kind == REGION_SQ) wake_fetch_open[int'(vif.m_arid)] = 1;
       if (region == null || region.kind != REGION_SQ || region.func != int'(WakeFunc)) continue;
       wake_rd_cycle.push_back(model.cycle);
       wake_rd_qid.push_back(region.qid);
@@ -101,7 +100,7 @@
   endfunction
 
   // Stream of each SQ, so that one can be ended when its SQ goes
-  process      wake_proc                    [int unsigned];
+  process wake_proc[int unsigned];
 
   // Keeps an SQ near depth with flushes, up to 8 behind each doorbell
   task wake_stream(int unsigned sqid, int unsigned depth);
@@ -114,7 +113,9 @@
     wake_proc[sqid] = process::self();
     wake_running++;
     sq = cap_vf.sqs[sqid];
-    while (!wake_stop && !wake_sq_stop.exists(sqid)) begin
+    while (!wake_stop && !wake_sq_stop.exists(
+        sqid
+    )) begin
       for (int i = open_q.size() - 1; i >= 0; i--) begin
         if (open_q[i].completed) open_q.delete(i);
       end
@@ -151,12 +152,13 @@
   // Ends the stream of an SQ about to go, without waiting for its commands, and forgets
   // them
   task wake_end_stream(int unsigned sqid);
-    hn_tb_cmd kept  [$];
+    hn_tb_cmd kept [$];
     longint   from;
     wake_sq_stop[sqid] = 1;
     from = model.cycle;
-    while (wake_proc.exists(sqid) && wake_proc[sqid].status() != process::FINISHED &&
-           model.cycle - from < 2000)
+    while (wake_proc.exists(
+        sqid
+    ) && wake_proc[sqid].status() != process::FINISHED && model.cycle - from < 2000)
       @(posedge vif.clk);
     if (wake_proc.exists(sqid) && wake_proc[sqid].status() != process::FINISHED)
       model.fatal($sformatf("the stream of SQ %0d does not stop", sqid));
@@ -177,8 +179,8 @@
     from = model.cycle;
     repeat (2000) @(posedge vif.clk);
     if (wake_reads_between(from, model.cycle, first_sq, last_sq) != 0) begin
-      model.fail($sformatf("%s: SQs of CQ 1 fetched while it is at its cap with no entry free",
-                           what));
+      model.fail($sformatf("%s: SQs of CQ 1 fetched while it is at its cap with no entry free", what
+                 ));
     end
   endtask
 
@@ -216,7 +218,7 @@
   // Streams stop, every held CQ is reaped again and every command completes
   task wake_finish();
     model.step = "streams stopped and CQs reaped";
-    wake_stop = 1;
+    wake_stop  = 1;
     cap_drain();
     while (wake_running != 0) @(posedge vif.clk);
     wake_stop = 0;
@@ -232,8 +234,10 @@
       read = (cap_vf.cqs[cq].head + CapCqSize - cap_rung_head[cq]) % CapCqSize;
     end while (read < CapCqRoom && model.cycle - from < 50000);
     if (read < CapCqRoom) begin
-      model.fail($sformatf("CQ %0d holds %0d entries after %0d cycles, it never fills",
-                           cq, read, model.cycle - from));
+      model.fail(
+          $sformatf(
+          "CQ %0d holds %0d entries after %0d cycles, it never fills", cq, read, model.cycle - from
+          ));
     end
   endtask
 
@@ -328,8 +332,12 @@
     foreach (sq_list[i]) begin
       line = {
         line,
-        $sformatf(" SQ %0d: %0d fetched, %0d completed;", sq_list[i], fetched[sq_list[i]],
-                  done[sq_list[i]])
+        $sformatf(
+            " SQ %0d: %0d fetched, %0d completed;",
+            sq_list[i],
+            fetched[sq_list[i]],
+            done[sq_list[i]]
+        )
       };
     end
     $display("[%0d] %s: %0d SQs at a cap of %0d over %0d doorbells in %0d cycles:%s", model.cycle,
@@ -354,12 +362,10 @@
       end
     end
     if (high - low > fetch_bound) begin
-      model.fail($sformatf(
-                 "SQEs fetched per SQ range from %0d to %0d, over the bound of %0d",
-                 low,
-                 high,
-                 fetch_bound
-                 ));
+      model.fail(
+          $sformatf(
+          "SQEs fetched per SQ range from %0d to %0d, over the bound of %0d", low, high, fetch_bound
+          ));
     end
     low  = done[sq_list[0]];
     high = low;
@@ -437,7 +443,7 @@
     longint      quiet_from;
     int unsigned reads;
 
-    busy = $test$plusargs("HN_WAKE_BUSY");
+    busy  = $test$plusargs("HN_WAKE_BUSY");
     bound = WakeDoorbellPath + WakeCplStages + WakePutBack + WakeGrantGap;
     if (busy) bound += WakeGrantGap;
 
@@ -465,15 +471,16 @@
       model.step = $sformatf("wake latency, round %0d", round);
       repeat ($urandom_range(300, 1500)) @(posedge vif.clk);
       if (wake_reads_between(quiet_from, model.cycle, 1, 4) != 0) begin
-        model.fail($sformatf(
-                   "round %0d: SQs of CQ 1 fetched while it was at its cap with no entry free",
-                   round
-                   ));
+        model.fail(
+            $sformatf(
+            "round %0d: SQs of CQ 1 fetched while it was at its cap with no entry free", round));
       end
       cap_ring(1, 1);
       start = model.cycle;
-      while (wake_first_read(start - 1, 1, 4) < 0 && model.cycle - start < bound + 2000)
-        @(posedge vif.clk);
+      while (wake_first_read(
+          start - 1, 1, 4
+      ) < 0 && model.cycle - start < bound + 2000)
+      @(posedge vif.clk);
       first = wake_first_read(start - 1, 1, 4);
       if (first < 0) begin
         model.fail($sformatf("round %0d: no held SQ fetched after the head doorbell", round));
@@ -586,8 +593,8 @@
     end
     repeat (CapSettle) @(posedge vif.clk);
     if (cap_slow_back >= 0) begin
-      model.fail($sformatf(
-                 "the held read returned at %0d, before the host let it go", cap_slow_back));
+      model.fail($sformatf("the held read returned at %0d, before the host let it go", cap_slow_back
+                 ));
     end
     wake_expect_parked(1, 2, 3, Cap, "new CQ 1 at its cap, old read still held");
 
@@ -643,8 +650,8 @@
     int unsigned wide;
     int unsigned held;
 
-    walk  = WakeWalkPerSlot * longint'(cap_num_vq()) + WakeWalkEnd;
-    bound = walk + WakePutBack + WakeDoorbellPath;
+    walk        = WakeWalkPerSlot * longint'(cap_num_vq()) + WakeWalkEnd;
+    bound       = walk + WakePutBack + WakeDoorbellPath;
 
     cap_cqs     = Cqs;
     cap_sqs_per = 2;
@@ -682,12 +689,14 @@
     fw.wr(hn_regs_pkg::FW_PARK_CAP, CapHigh);
     applied = model.cycle;
     fw.wr(hn_regs_pkg::FW_CFG_APPLY, 32'h1 << hn_regs_pkg::APPLY_PARK_BIT);
-    while (wake_first_read(applied, 1, 2) < 0 && model.cycle - applied < bound + 4000)
+    while (wake_first_read(
+        applied, 1, 2
+    ) < 0 && model.cycle - applied < bound + 4000)
       @(posedge vif.clk);
     first = wake_first_read(applied, 1, 2);
     if (first < 0) begin
-      model.fail($sformatf("SQs of CQ 1 not fetched in %0d cycles after the cap was raised",
-                           bound + 4000));
+      model.fail($sformatf(
+                 "SQs of CQ 1 not fetched in %0d cycles after the cap was raised", bound + 4000));
     end else begin
       $display(
           "[%0d] %s: SQs of CQ 1 fetched %0d cycles after the raised cap was applied, bound %0d (walk %0d)",
@@ -715,8 +724,8 @@
     cap_ring(1, CapHigh - CapLower - 1);
     repeat (2000) @(posedge vif.clk);
     if (wake_reads_between(applied, model.cycle, 1, 2) != 0)
-      model.fail($sformatf("SQs 1 and 2 fetched while CQ 1 holds %0d, at the lowered cap",
-                           CapLower + 1));
+      model.fail($sformatf(
+                 "SQs 1 and 2 fetched while CQ 1 holds %0d, at the lowered cap", CapLower + 1));
     cap_ring(1, 2);
     repeat (CapSettle) @(posedge vif.clk);
     if (wake_reads_between(applied, model.cycle, 1, 2) == 0)
@@ -935,18 +944,18 @@
           late++;
       end
       if (late != 0) begin
-        model.fail($sformatf(
-                   "round %0d: %0d SQE reads of deleted SQ 2 issued after its deletion ended",
-                   round,
-                   late
-                   ));
+        model.fail(
+            $sformatf(
+            "round %0d: %0d SQE reads of deleted SQ 2 issued after its deletion ended", round, late
+            ));
       end
       cap_vf.create_sq(2, CapSqSize, 1);
       cap_deleting.delete(2);
       wake_start(2);
     end
-    $display("[%0d] %s: SQ 2 deleted and created again %0d times, at most %0d SQE reads outstanding",
-             model.cycle, cfg.test_name, Rounds, open_most);
+    $display(
+        "[%0d] %s: SQ 2 deleted and created again %0d times, at most %0d SQE reads outstanding",
+        model.cycle, cfg.test_name, Rounds, open_most);
     if (open_most < FetchSlots) begin
       model.fail($sformatf(
                  "set-up: at most %0d SQE reads outstanding at a deletion, so the %0d fetch slots were never all taken",
