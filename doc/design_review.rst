@@ -539,7 +539,7 @@ gives each finding and the text that fixes it.
      - A hold is recorded at the end of the cycle that reads the room of 0,
        the compare is made in the cycle after the take, and a bit set in the
        cycle of its load stays set (internal channels, section 3).
-     - To be named
+     - sqa_wake (a hold in the cycle of the wake), top_wake_latency
    * - W2
      - High
      - The held SQs were matched once and put back later, one at a time. A
@@ -548,7 +548,8 @@ gives each finding and the text that fixes it.
        is linked, or an SQ held on another CQ is put back.
      - A slot is put back only if it is valid, live and held aside with the
        woken CQ in the cycle it is put back (sections 6.3 and 13).
-     - To be named
+     - sqa_wake (a held SQ deleted before and while it is put back, a function
+       clear during a wake), top_wake_sq_delete, top_wake_flr
    * - W3
      - Medium
      - A CQ creation or deletion cleared a wake bit while its slot was
@@ -559,7 +560,7 @@ gives each finding and the text that fixes it.
        served even if stale. Only a valid CQ is woken, and not by its
        creation. Creation, deletion and a function clear take back bits not
        yet offered (section 6.3, section 11.3 step 5).
-     - To be named
+     - sqa_wake, top_wake_cq_recreate
    * - W4
      - Medium
      - One put-back a cycle cannot be met, because list stage one takes
@@ -567,7 +568,7 @@ gives each finding and the text that fixes it.
        a return.
      - A put-back enters stage one like a return and takes at most 3 cycles,
        plus one for each context event (section 6.3).
-     - To be named
+     - sqa_park_cap (put-backs of each wake timed), top_wake_latency_busy
    * - W5
      - Medium
      - The 16-cycle figure had no defined start or end, "no other wake in
@@ -580,7 +581,9 @@ gives each finding and the text that fixes it.
        last one taken, and a set bit is taken within 6 x ``NUM_VQ`` cycles
        plus one for each context event. Both are internal and are to be
        checked by assertions at the top.
-     - To be named
+     - sqa_park_cap (8 to 9 cycles from the room event to the SQ listed again),
+       top_wake_latency (30 cycles from the head doorbell to the SQE read,
+       bound 63)
    * - W6
      - Medium
      - A wake puts back every held SQ while the room is above 0, and the
@@ -589,7 +592,7 @@ gives each finding and the text that fixes it.
      - Not fixed in the design. Putting back no more SQs than the room would
        leave the rest held with room above 0 and no wake to come. Section
        7.2 states the cost.
-     - To be named
+     - None. The cost is stated in section 7.2 and not changed.
    * - W7
      - Medium
      - The turn bit was set by the first SQ that a wake put back, not by the
@@ -597,14 +600,15 @@ gives each finding and the text that fixes it.
        passed by, another SQ takes the room every time.
      - The turn bit is set at every grant of the SQ, and the claim of taking
        the room in turn is made for SQs of one class (section 7.2).
-     - To be named
+     - sqa_park_cap (turns window, grants of any two SQs within 2),
+       top_wake_turns, top_wake_turns_six
    * - W8
      - Medium
      - Nothing kept the completion engine awake with a wake bit set, or the
        arbiter awake while it served a wake.
      - Neither unit is idle in those states, and the top wakes both from the
        unqualified valid (internal channels, section 3).
-     - To be named
+     - top_idle_gating, top_wake_latency
    * - W9
      - Medium
      - A grant still held by the arbiter at a CQ creation kept ``charged``.
@@ -616,20 +620,21 @@ gives each finding and the text that fixes it.
        one the fetch unit takes in that cycle. A give-back taken in or
        before that cycle is applied, if at all, before the charge is set to
        0 (section 6.3).
-     - To be named
+     - sqa_wake (a held grant across a CQ creation), sqf_charged,
+       top_wake_stale_giveback, top_wake_stale_giveback_twelve
    * - W10
      - Low
      - ``charged`` falls while ``rsv_rel`` is offered, against section 1 of
        the internal channels.
      - Stated as the one field that may change, only downward, and ignored
        by the tracker.
-     - To be named
+     - sqf_charged
    * - W11
      - Low
      - Section 6.3 still allowed more parked CQEs than the charge after a
        late give-back, a case the ``charged`` bit removes.
      - The clause is removed, and the generation is kept as a second check.
-     - To be named
+     - top_wake_stale_giveback_twelve
    * - W12
      - Low
      - The room falling to 0 during a wake had no rule in the interface
@@ -637,14 +642,14 @@ gives each finding and the text that fixes it.
        CQ.
      - The wake ends, and the SQs it did not reach stay held with their turn
        bits for the next wake (section 6.3).
-     - To be named
+     - sqa_wake (a wake whose room is 0 when it is served)
    * - W13
      - Medium
      - Section 13 still said that no SQ stays held once its CQ is not
        capped, and section 6.3 that the admin SQ is granted again once a
        parked CQE is written.
      - Both speak of the wake and its latency.
-     - To be named
+     - None. Text only.
    * - W14
      - Medium
      - The cap walk gave an operation only to CQs with parked CQEs, against
@@ -653,13 +658,14 @@ gives each finding and the text that fixes it.
      - Every valid CQ of the function takes one operation, walks run one at
        a time, and the room of the last CQ is written within 9 x
        ``NUM_VQ`` + 2 counted cycles of the start (section 6.3).
-     - To be named
+     - cpl_walk_bound, cpl_walk_bound_large (assertion a_walk_bound),
+       top_wake_walk
    * - W15
      - Low
      - Section 11.3 did not list the wake bits among the state that a
        function clear takes back.
      - Added to step 5.
-     - To be named
+     - top_wake_flr
    * - W16
      - High
      - Outside the amended text. A grant still held by the arbiter at a
@@ -672,7 +678,8 @@ gives each finding and the text that fixes it.
        ``stale`` of a grant the arbiter holds or the fetch unit takes in
        that cycle (internal channels, section 3). The case was found by
        reading the RTL and has not been run.
-     - To be named
+     - sqa_wake (stale bit in the load cycle and while held), sqf_charged (a
+       grant taken in the cycle of its SQ deletion), top_wake_grant_delete
    * - W17
      - Low
      - The compare of a woken CQ matches the CQ slot of all 514 SQ slots
@@ -683,7 +690,8 @@ gives each finding and the text that fixes it.
      - None in the text. The arbiter may keep its own copy of the CQ slot of
        each SQ slot from ``QEVT_CREATE_SQ``, which carries it. To be
        decided with the synthesis of the arbiter.
-     - To be named
+     - make synth on the whole design: met with 56 ps to spare by the estimate
+       (doc/timing.rst, section 6.2)
 
 The wake replaces the return scan of findings C5 and P5, and the bound of
 the cap walk (W14) answers finding P11.

@@ -1305,7 +1305,10 @@ compare is passed by. The wake ends when every matching SQ is put back or
 the room of the CQ is 0, and SQs it did not reach stay held aside for the
 next wake of the CQ. A wake never waits for room. The creation and deletion
 of a CQ and a function clear take back the wake bits of those CQs that have
-not been offered, and a wake already offered is served as any other.
+not been offered, and a wake already offered is served as any other. A
+change of room of the earlier CQ in the slot in the cycle before a creation
+can still set the wake bit of the new CQ. That wake puts back only SQs held
+aside for the new CQ while it has room, as any wake does.
 
 The first SQ of a wake is put back within 16 cycles, counted from the first
 cycle in which the room of its CQ is above 0 to the first cycle in which
@@ -1482,7 +1485,10 @@ at the tail of its ready list if it still holds entries. SQs with a clear
 turn bit go first, and each group goes in slot order. A wake that finds the
 turn bit of every SQ held aside for its CQ set clears those bits first. SQs
 of one class that share a CQ at its cap therefore take the room that opens
-in turn. The room falls only when a put-back SQ is granted, so a wake can
+in turn. An SQ of the CQ that is still on its ready list when the room
+opens, because its turn has not yet come to find the CQ capped, can take
+the room ahead of the SQs put back, so the turns hold among the SQs held
+aside. The room falls only when a put-back SQ is granted, so a wake can
 put back more SQs than the room lets through. Each of those is held aside
 again and costs its function one more turn for that wake. The shares of
 this section hold among SQs whose CQs are below their caps.
