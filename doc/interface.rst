@@ -1280,7 +1280,9 @@ cycles and is then given the pipeline. Walks run one at a time, and a walk
 that is requested while another runs starts when that one ends. The room of
 the last CQ of a walk is written within 9 x ``NUM_VQ`` + 2 cycles of the
 start of the walk, whatever other operations arrive. Cycles in which the
-pipeline admits no operation at all are not counted. A grant made before the
+pipeline admits no operation at all are not counted, nor are the cycles in
+which a walk that also flushes the parked CQEs of a fenced function waits
+for a place in the flush queue. A grant made before the
 walk reaches a CQ is limited by the room the CQ had under the old cap, and a
 CQ whose charge is above a lowered cap stays capped until its charge falls
 below it. A CQ stops being capped when its charge falls below C, or when C is

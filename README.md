@@ -52,7 +52,13 @@ and gates the clocks of its units when the drive is idle.
 - A parking cap per CQ on the commands granted into it and not yet written,
   so that a CQ the host stops reaping holds at most its cap of tags and holds
   back only the SQs that complete into it. The reset cap follows the tag
-  limit, and every admin CQ has a fixed cap of 16 while the cap is on.
+  limit, and every admin CQ has a fixed cap of 16 while the cap is on (a
+  cap of 0 turns both off). Each stuck CQ holds up to its own cap, so
+  firmware keeps the rule of section 9.11 of the specification for several
+  stuck CQs of one function, and at the reset cap a small tag limit also
+  bounds the commands in flight of one CQ (11 at a limit of 32). A CQ whose
+  room opens is woken by slot, and the SQs held aside for it take the rooms
+  that open in turn.
 - Tags that a function reset takes back from firmware stay in quarantine
   until firmware acknowledges the reset event, so a late firmware request
   can never reach a reused tag.
@@ -104,44 +110,36 @@ on the large build. Tests run under `make test`.
 
 ## Known issues
 
-- The completion engine keeps in flops its SQ-to-CQ map (514 x 12 bits),
-  which the arbiter reads whole, its wait-list heads and list valid bits
-  (514 x 11 bits), which are not yet moved to a RAM, and the charges, rooms
-  and admin marks of its CQs (514 x 16 bits), because up to three CQs change
-  their charge in one cycle and the arbiter reads the room of any CQ.
-- The hold of a swept tag that an event in the tracker's pipeline names is
-  not exercised by any test: a copy of the design without it passed the
-  tracker tests.
+- The completion engine keeps its wait-list heads and list valid bits
+  (514 x 11 bits) in flops. A RAM for them would need a read for the CQ of
+  the operation queue's head a cycle ahead of admission and one write port
+  for the writes of two stages, which were not built. Its SQ-to-CQ map
+  (514 x 12 bits, which the arbiter compares whole with a woken CQ), the
+  charges, rooms and admin marks (514 x 16 bits, changed by three ports in
+  one cycle) and the CQ valid bits and functions (514 x 7 bits, cleared for
+  a whole function in one cycle) stay in flops with those reasons. The SQ
+  epoch and CQ generation RAMs are below the macro size, so the RAM wrapper
+  keeps them in flops too, and the unit holds 47,054 flop bits against
+  46,978 before (`make synth TOP=hn_cpl_engine`).
+- The SQ epoch of the completion engine has 4 bits. A CQE that stays parked
+  while its SQ slot is deleted and created 16 times is posted instead of
+  discarded.
+- The tracker's sweep holds a tag that an event in its pipeline names, for
+  events of every function. The unit test `trk_sweep_meet` steers a
+  mailbox dispatch into that hold, but a copy of the design without the
+  hold passed every tracker test, because without it the tag is taken back
+  one sweep pass later, which the specification allows. Under traffic the
+  hold slows a sweep: on seed 158 of the `trk_fence` set-up, which is not a
+  row of the test list, a release sweep runs past the test's 400-cycle
+  check. Narrowing the hold to the functions being swept made
+  `trk_fence_admin_s10` fail, so the hold is unchanged.
 - The top, `hn_nvme_fe.sv`, which is wiring, is above the split size of
-  about 600 lines of logic. The splits
-  of the PRP engine, the register decode and the firmware registers were
-  proved equal to the code before them by the equivalence checker. The
-  proofs for the queue context, the tracker top and the arbiter ran out of
-  time, so those splits rest on the tests, on identical simulation logs and,
-  for the queue context, on a lockstep random simulation against the unit
-  before the split.
-- The parking cap has these limits, which section 6.3 of the interface
-  specification states. Several stuck CQs of one function hold up to the
-  cap each, so at the reset settings four of them take the shared pool to
-  its reserve, and firmware must keep the rules of section 9.11. A cap of 0
-  turns off the admin CQ's cap of 16 as well. A CQ that reaches its cap
-  while its host reaps it holds its SQs aside until a wake of the CQ puts
-  them back, and the weighted shares within a function hold only among SQs
-  whose CQs are below their caps, so the arbitration tests turn the cap off. At
-  the reset cap a small tag limit also bounds the commands in flight of a
-  busy CQ, to 11 at a limit of 32, so the quarantine test turns the cap off
-  for the function whose tags it cycles. A walk that applies a new cap and
-  also carries a fence can take longer than 9 x `NUM_VQ` cycles, by the
-  cycles its flushes wait for queue places. SQs that
-  share a CQ at its cap take the rooms that open in turn only while each
-  room opens after all of them are held again. An SQ still on its list when
-  a room opens can take it before the SQs put back behind it.
-- `top_cap_delete` fails under Verilator in `make coverage`. It deletes SQ 1
-  of a stuck CQ and requires SQ 1 to hold parked CQEs. The turns of section
-  7.2 changed the order in which the SQs of the CQ are granted, and in
-  Verilator's sequence none of the 16 parked CQEs is now SQ 1's. It passed
-  under Verilator before the turns, passes under the simulator of the test
-  list, and is listed in `dv/coverage/verilator_known_fail.txt`.
+  about 600 lines of logic. The splits of the PRP engine, the register
+  decode and the firmware registers were proved equal to the code before
+  them by the equivalence checker. The proofs for the queue context, the
+  tracker top and the arbiter ran out of time, so those splits rest on the
+  tests, on identical simulation logs and, for the queue context, on a
+  lockstep random simulation against the unit before the split.
 - One SQ whose SQE read the host holds can take every fetch slot, because
   its later reads land and wait behind it in grant order, so no SQ of any
   function is fetched until that read returns. A test whose host held one
@@ -169,11 +167,11 @@ on the large build. Tests run under `make test`.
   with the stride of `DSTRD` = 0 and are valid only there.
 - Only the power manager has been laid out (`make pnr`), proved equal to its
   RTL and simulated as a netlist. No other unit has been laid out, so the
-  clock figure of the whole design is the estimate of `make synth`, with 44
-  ps to spare. Its unsized netlist is 712 ps short on nets that layout
-  buffers (`doc/timing.rst`, section 6.2). The whole-design netlist has not
-  been simulated from X, and the check that no one-port macro takes two
-  accesses a cycle has not been run.
+  clock figure of the whole design is the estimate of `make synth`, with
+  SLACK_PS ps to spare. Its unsized netlist is UNSIZED_PS ps short on paths
+  that layout sizes and buffers (`doc/timing.rst`, section 6.2). The
+  whole-design netlist has not been simulated from X, and the check that no
+  one-port macro takes two accesses a cycle has not been run.
 - An FLR of the primary resets its MSI-X table with internal BAR writes,
   about 18,000 cycles. A VF takes about 700 to 1,200.
 - The idle gating test counts flop bits of the large build, so it is valid
