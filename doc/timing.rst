@@ -34,7 +34,7 @@ After the changes every unit meets 2,600 ps alone by the estimate. The
 consumed head read of ``hn_sq_fetch``, which missed the generic port budgets
 by 97 ps while it was combinational, is now registered in the fetch unit,
 and the unit alone meets the clock with 50 ps to spare. The whole design meets the clock by the estimate
-of ``make synth`` in its last run, with 44 ps to spare (section 6.2).
+of ``make synth`` in its last run, with 79 ps to spare (section 6.2).
 
 2. Results before the changes
 =============================
@@ -469,6 +469,22 @@ same latest path as the last row of section 6.1.
      - 274
      - 44
      - Controller state fence register to ``m_axi_wvalid_o``
+   * - As above, with the wake of CQs by slot and the put-backs in turn in
+       the arbiter, the charged and stale bits of grants, and the arbiter
+       split along its stages
+     - 638,181
+     - 128,497
+     - 274
+     - 56
+     - Queue context job register to the arbiter's stage-two flags
+   * - As above, with the completion engine's SQ epoch and CQ generation
+       RAMs, the bounded cap walk and the drop of completions of an SQ whose
+       deletion has started
+     - 632,391
+     - 128,583
+     - 274
+     - 79
+     - Controller state fence register to ``m_axi_wvalid_o``
 
 In the third run only three paths missed the clock by the estimate, all
 from the back-end transfer request ``be_xfer_i`` through the tracker's event
@@ -538,6 +554,14 @@ context RAM macros, at -712 ps, behind single inverters that drive 20 macro
 pins with a slew of about 1,500 ps. The estimate, which counts the sizing
 and buffering that layout adds, meets it. It is the first path to check in a
 layout of the PRP engine.
+The two runs after it add the wake bits of the completion engine (514
+flops) and the arbiter's held, turn and match bits (3 x 514 flops) with the
+compare of a woken CQ against the CQ of every SQ slot, which the estimate
+meets with 56 and 79 ps to spare. In the last run the worst netlist path
+runs from the queue context's job register through the context event into
+the completion engine's first pipeline register, at -630 ps, on the same
+unbuffered context event net as in the third run. The estimate meets it.
+
 No timing exception was added in either round, and the port budgets of
 ``syn/constraints.sdc`` are unchanged.
 

@@ -102,8 +102,8 @@ on the large build. Tests run under `make test`.
 | Wake latency, deepest state | 40 cycles | 17 cycles | `make test`, top_wake_deep |
 | Idle gating after 2,000 cycles | 95% of flop bits | 100% of 90,732 bits | `make test`, top_idle_gating |
 | Fairness, weights 1 to 8 | within 10% | worst 4.45% | `make test`, top_fairness |
-| Parking cap, one SQ beside 15 SQs of a stuck CQ | at least half its rate alone | 50.40 against 50.55 commands per 1,000 cycles | `make test`, top_park_cap_rate |
-| Clock, ASAP7 slow corner | 384 MHz (2,600 ps) | met with 44 ps to spare by the estimate, 624,774 cells | `make synth` |
+| Parking cap, one SQ beside 15 SQs of a stuck CQ | at least half its rate alone | 50.20 against 50.45 commands per 1,000 cycles | `make test`, top_park_cap_rate |
+| Clock, ASAP7 slow corner | 384 MHz (2,600 ps) | met with 79 ps to spare by the estimate, 632,391 cells | `make synth` |
 | Line and branch coverage, test-plan cover points | 90%, all points | lines 97.8%, branches 96.7%, 41 of 41 points | `make coverage` |
 | Mutants killed | every one, at most two waived | 33 killed, 0 survived, 2 waived, 5 rows whose line is gone | `make mutants-ci` |
 | Layout of the power manager, 16 functions | no DRC or timing violation | routed with no DRC violation, setup slack 259 ps (slow corner), hold slack 19 ps (fast corner) | `make pnr` |
@@ -168,7 +168,7 @@ on the large build. Tests run under `make test`.
 - Only the power manager has been laid out (`make pnr`), proved equal to its
   RTL and simulated as a netlist. No other unit has been laid out, so the
   clock figure of the whole design is the estimate of `make synth`, with
-  SLACK_PS ps to spare. Its unsized netlist is UNSIZED_PS ps short on paths
+  79 ps to spare. Its unsized netlist is 630 ps short on paths
   that layout sizes and buffers (`doc/timing.rst`, section 6.2). The
   whole-design netlist has not been simulated from X, and the check that no
   one-port macro takes two accesses a cycle has not been run.
