@@ -100,7 +100,7 @@ on the large build. Tests run under `make test`.
 | Write bandwidth, same set-up with 4 KiB writes | none | 28.2 bytes per cycle | `make test`, top_perf_write |
 | Wake latency, active | 24 cycles | 17 cycles | `make test`, top_wake |
 | Wake latency, deepest state | 40 cycles | 17 cycles | `make test`, top_wake_deep |
-| Idle gating after 2,000 cycles | 95% of flop bits | 100% of 90,732 bits | `make test`, top_idle_gating |
+| Idle gating after 2,000 cycles | 95% of flop bits | 100% of 92,361 bits | `make test`, top_idle_gating |
 | Fairness, weights 1 to 8 | within 10% | worst 4.45% | `make test`, top_fairness |
 | Parking cap, one SQ beside 15 SQs of a stuck CQ | at least half its rate alone | 50.20 against 50.45 commands per 1,000 cycles | `make test`, top_park_cap_rate |
 | Clock, ASAP7 slow corner | 384 MHz (2,600 ps) | met with 79 ps to spare by the estimate, 632,391 cells | `make synth` |
@@ -119,11 +119,14 @@ on the large build. Tests run under `make test`.
   one cycle) and the CQ valid bits and functions (514 x 7 bits, cleared for
   a whole function in one cycle) stay in flops with those reasons. The SQ
   epoch and CQ generation RAMs are below the macro size, so the RAM wrapper
-  keeps them in flops too, and the unit holds 47,054 flop bits against
-  46,978 before (`make synth TOP=hn_cpl_engine`).
-- The SQ epoch of the completion engine has 4 bits. A CQE that stays parked
-  while its SQ slot is deleted and created 16 times is posted instead of
-  discarded.
+  keeps them in flops too. With its new wake bits the unit holds 47,578
+  flop bits against 46,978 before, as `dv/tb/gen_flop_counts.py` counts them
+  from synthesis of the unit.
+- The SQ epoch of the completion engine has 4 bits. An SQ deletion rotates
+  its CQ's wait list and frees the SQ's parked CQEs, and completions that
+  arrive after the deletion has started are dropped, so the epoch is a
+  second guard. That no CQE can stay parked while its SQ slot is deleted and
+  created 16 times, where the epoch would match again, has not been shown.
 - The tracker's sweep holds a tag that an event in its pipeline names, for
   events of every function. The unit test `trk_sweep_meet` steers a
   mailbox dispatch into that hold, but a copy of the design without the
