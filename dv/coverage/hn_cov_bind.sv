@@ -42,7 +42,7 @@ bind hn_nvme_fe hn_cov_points #(
     .cpl_post_parked_i    (u_cpl_engine.u_cq.post_parked),
     .cpl_walk_flush_i     (u_cpl_engine.walk_want && u_cpl_engine.walk_flush),
     .cpl_pop_i            (u_cpl_engine.u_cq.do_pop),
-    .cpl_keep_i           (u_cpl_engine.p2_keep_q),
+    .cpl_keep_i           (u_cpl_engine.p2_keep),
     .cpl_cq_valid_i       (u_cpl_engine.u_cq.s_valid),
     .cpl_cq_fenced_i      (u_cpl_engine.u_cq.s_fenced),
     .cpl_snap_valid_i     (u_cpl_engine.p2_q.snap_valid),
