@@ -52,15 +52,13 @@ status is also written to ``build/cov/exit_status``.
 ==========
 
 The figures below are those of the last full run of ``make coverage``, on
-the 123 tests of the list. Lines (97.8%) and branches (96.7%) meet the
+the 153 tests of the list. Lines (97.9%) and branches (96.9%) meet the
 target, every one of the 41 cover points is hit, and the script exits with
-status 0. Two tests failed under Verilator in that run
-(``top_reset_traffic_rand`` and ``sqa_park_cap``). They still added the
-coverage they reached before they stopped. Every other test passed under
-Verilator, and no test is marked known-fail in ``dv/tests.txt``. The first
-was since traced to a race in the testbench (design review, finding L5) and
-passes under Verilator, so only ``sqa_park_cap`` is still listed in
-``dv/coverage/verilator_known_fail.txt``.
+status 0. Every test passed under Verilator, no test is marked known-fail in
+``dv/tests.txt``, and ``dv/coverage/verilator_known_fail.txt`` lists no test.
+The two tests that failed only under Verilator before were traced to a race
+in the testbench (design review, finding L5) and to SQ creations in the
+arbiter's unit testbench that raced its clock.
 
 The table below gives the figures per module.
 
@@ -123,20 +121,26 @@ The table below gives the figures per module.
      - 22/27 (81.5%)
      - 28/35 (80.0%)
    * - hn_cpl_engine
-     - 101/101 (100.0%)
-     - 117/117 (100.0%)
+     - 95/95 (100.0%)
+     - 111/111 (100.0%)
    * - hn_cpl_engine_charge
-     - 101/105 (96.2%)
-     - 127/135 (94.1%)
+     - 104/108 (96.3%)
+     - 131/139 (94.2%)
    * - hn_cpl_engine_coal
      - 115/115 (100.0%)
      - 143/143 (100.0%)
    * - hn_cpl_engine_cq
-     - 238/249 (95.6%)
-     - 288/302 (95.4%)
+     - 252/262 (96.2%)
+     - 307/319 (96.2%)
+   * - hn_cpl_engine_gen
+     - 76/76 (100.0%)
+     - 95/95 (100.0%)
+   * - hn_cpl_engine_wake
+     - 71/72 (98.6%)
+     - 85/86 (98.8%)
    * - hn_cpl_engine_walk
-     - 26/26 (100.0%)
-     - 30/30 (100.0%)
+     - 39/39 (100.0%)
+     - 44/45 (97.8%)
    * - hn_cpl_engine_write
      - 64/65 (98.5%)
      - 77/78 (98.7%)
@@ -171,8 +175,8 @@ The table below gives the figures per module.
      - 64/71 (90.1%)
      - 4/4 (100.0%)
    * - hn_fw_regs_evt
-     - 44/47 (93.6%)
-     - 23/25 (92.0%)
+     - 46/47 (97.9%)
+     - 24/25 (96.0%)
    * - hn_fw_regs_mbox
      - 21/21 (100.0%)
      - 14/14 (100.0%)
@@ -180,8 +184,8 @@ The table below gives the figures per module.
      - 230/234 (98.3%)
      - 267/281 (95.0%)
    * - hn_nvme_fe
-     - 22/22 (100.0%)
-     - 25/25 (100.0%)
+     - 15/15 (100.0%)
+     - 17/17 (100.0%)
    * - hn_power_mgr
      - 77/77 (100.0%)
      - 92/92 (100.0%)
@@ -243,23 +247,32 @@ The table below gives the figures per module.
      - 175/177 (98.9%)
      - 207/209 (99.0%)
    * - hn_sq_arbiter
-     - 227/228 (99.6%)
-     - 274/275 (99.6%)
+     - 52/52 (100.0%)
+     - 58/58 (100.0%)
    * - hn_sq_arbiter_hold
-     - 32/32 (100.0%)
-     - 43/43 (100.0%)
+     - 79/79 (100.0%)
+     - 100/100 (100.0%)
+   * - hn_sq_arbiter_lists
+     - 30/30 (100.0%)
+     - 39/39 (100.0%)
    * - hn_sq_arbiter_out
-     - 38/38 (100.0%)
-     - 43/43 (100.0%)
+     - 50/50 (100.0%)
+     - 57/57 (100.0%)
+   * - hn_sq_arbiter_rams
+     - 15/15 (100.0%)
+     - 18/18 (100.0%)
    * - hn_sq_arbiter_select
      - 163/164 (99.4%)
-     - 193/197 (98.0%)
+     - 194/197 (98.5%)
+   * - hn_sq_arbiter_stage2
+     - 149/149 (100.0%)
+     - 182/182 (100.0%)
    * - hn_sq_arbiter_unlink
      - 21/24 (87.5%)
      - 26/33 (78.8%)
    * - hn_sq_fetch
-     - 246/246 (100.0%)
-     - 298/299 (99.7%)
+     - 258/258 (100.0%)
+     - 313/314 (99.7%)
 
 The transfer block of the command tracker and the unlink block of the
 arbiter have the lowest figures. The mux's own cover points ``c_aw_answer``

@@ -104,8 +104,8 @@ on the large build. Tests run under `make test`.
 | Fairness, weights 1 to 8 | within 10% | worst 4.45% | `make test`, top_fairness |
 | Parking cap, one SQ beside 15 SQs of a stuck CQ | at least half its rate alone | 50.20 against 50.45 commands per 1,000 cycles | `make test`, top_park_cap_rate |
 | Clock, ASAP7 slow corner | 384 MHz (2,600 ps) | met with 79 ps to spare by the estimate, 632,391 cells | `make synth` |
-| Line and branch coverage, test-plan cover points | 90%, all points | lines 97.8%, branches 96.7%, 41 of 41 points | `make coverage` |
-| Mutants killed | every one, at most two waived | 33 killed, 0 survived, 2 waived, 5 rows whose line is gone | `make mutants-ci` |
+| Line and branch coverage, test-plan cover points | 90%, all points | lines 97.9%, branches 96.9%, 41 of 41 points | `make coverage` |
+| Mutants killed | every one, at most two waived | 34 killed, 0 survived, 2 waived, 5 rows whose line is gone | `make mutants-ci` |
 | Layout of the power manager, 16 functions | no DRC or timing violation | routed with no DRC violation, setup slack 259 ps (slow corner), hold slack 19 ps (fast corner) | `make pnr` |
 
 ## Known issues
