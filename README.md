@@ -142,7 +142,15 @@ on the large build. Tests run under `make test`.
   them by the equivalence checker. The proofs for the queue context, the
   tracker top and the arbiter ran out of time, so those splits rest on the
   tests, on identical simulation logs and, for the queue context, on a
-  lockstep random simulation against the unit before the split.
+  lockstep random simulation against the unit before the split. The later
+  split of the arbiter into its stage-two, list and RAM parts rests on
+  identical simulation logs, with no proof tried.
+- Two rules of the CQ wake are checked only in unit tests, because a
+  top-level test cannot hold the fetch slots or the completion engine's
+  pipeline full for them: a grant waiting in the arbiter's grant register
+  across CQ creations (`sqa_wake`) and the bound of the cap walk
+  (`cpl_walk_bound`). The bound of section 6.3 on taking a set wake bit
+  (6 x `NUM_VQ` cycles) has no check.
 - One SQ whose SQE read the host holds can take every fetch slot, because
   its later reads land and wait behind it in grant order, so no SQ of any
   function is fetched until that read returns. A test whose host held one
