@@ -183,6 +183,11 @@ on the large build. Tests run under `make test`.
   that layout sizes and buffers (`doc/timing.rst`, section 6.2). The
   whole-design netlist has not been simulated from X, and the check that no
   one-port macro takes two accesses a cycle has not been run.
+- A full run of `bash .ci/run` on eight cores takes about 30 minutes of
+  wall time and 12,600 s of processor time, so on a machine with two cores
+  it is estimated at about 105 minutes, close to the limit of 120. The
+  Verilator builds of the coverage step (five of the whole design) and the
+  153 tests run under both simulators make up most of it.
 - An FLR of the primary resets its MSI-X table with internal BAR writes,
   about 18,000 cycles. A VF takes about 700 to 1,200.
 - The idle gating test counts flop bits of the large build, so it is valid
