@@ -700,6 +700,23 @@ package hn_pkg;
   } pwr_cfg_t;
 
   // ==========================================================================
+  // Context events against a grant or read
+  // ==========================================================================
+
+  // A change of its SQ slot or a clear of its function makes a grant stale
+  function automatic logic qevt_stales(input qevt_op_e op, input slot_t evt_slot,
+                                       input func_t evt_func, input slot_t sq, input func_t func);
+    return ((op inside {QEVT_CREATE_SQ, QEVT_DELETE_SQ}) && (sq == evt_slot))
+        || ((op == QEVT_CLEAR_FUNC) && (func == evt_func));
+  endfunction
+
+  // A creation of its CQ slot leaves a grant's give-back uncharged
+  function automatic logic qevt_uncharges(input qevt_op_e op, input slot_t evt_slot,
+                                          input slot_t cq);
+    return (op == QEVT_CREATE_CQ) && (cq == evt_slot);
+  endfunction
+
+  // ==========================================================================
   // Function fence
   // ==========================================================================
 

@@ -63,23 +63,17 @@ module hn_sq_arbiter_out
   // A creation of the grant's CQ slot makes its give-back uncharged, and a
   // change of its SQ slot or function makes its read stale. The event may
   // come in the cycle the grant is loaded, before the fetch unit can see it.
-  logic                    cq_event;
-  logic                    sq_event;
-  logic                    func_event;
   logic                    new_uncharged;
   logic                    new_stale;
   logic                    held_uncharged;
   logic                    held_stale;
 
-  assign cq_event = qevt_valid_i && (qevt_op_i == QEVT_CREATE_CQ);
-  assign sq_event = qevt_valid_i && (qevt_op_i inside {QEVT_CREATE_SQ, QEVT_DELETE_SQ});
-  assign func_event = qevt_valid_i && (qevt_op_i == QEVT_CLEAR_FUNC);
-  assign new_uncharged = cq_event && (qevt_slot_i == cq_i.slot);
-  assign new_stale      = (sq_event && (qevt_slot_i == slot_i))
-                       || (func_event && (qevt_func_i == func_t'(func_i)));
-  assign held_uncharged = cq_event && (qevt_slot_i == grant_q.cq.slot);
-  assign held_stale     = (sq_event && (qevt_slot_i == grant_q.slot))
-                       || (func_event && (qevt_func_i == grant_q.func));
+  assign new_uncharged  = qevt_valid_i && qevt_uncharges(qevt_op_i, qevt_slot_i, cq_i.slot);
+  assign new_stale      = qevt_valid_i
+                       && qevt_stales(qevt_op_i, qevt_slot_i, qevt_func_i, slot_i, func_t'(func_i));
+  assign held_uncharged = qevt_valid_i && qevt_uncharges(qevt_op_i, qevt_slot_i, grant_q.cq.slot);
+  assign held_stale     = qevt_valid_i
+                       && qevt_stales(qevt_op_i, qevt_slot_i, qevt_func_i, grant_q.slot, grant_q.func);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

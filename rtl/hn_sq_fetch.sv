@@ -456,7 +456,6 @@ module hn_sq_fetch
   // Reservation release and error report
   // ==========================================================================
 
-  logic                       create_cq_evt;
   logic     [FETCH_SLOTS-1:0] rel_elig;
   idx_t                       rel_idx;
   logic                       rel_any;
@@ -470,8 +469,6 @@ module hn_sq_fetch
   fw_evt_t                    evt_q;
   logic                       fatal_q;
   func_t                      fatal_func_q;
-
-  assign create_cq_evt = qevt_valid_i && (qevt_i.op == QEVT_CREATE_CQ);
 
   always_comb begin
     for (int unsigned i = 0; i < FETCH_SLOTS; i++) begin
@@ -510,13 +507,14 @@ module hn_sq_fetch
         rel_q.count       <= rel_count_q[rel_idx];
         rel_cq_q          <= info_q[rel_idx].cq;
         rel_charged_q     <= charged_q[rel_idx]
-                          && !(create_cq_evt && (info_q[rel_idx].cq.slot == qevt_i.slot));
+                          && !(qevt_valid_i
+                               && qevt_uncharges(qevt_i.op, qevt_i.slot, info_q[rel_idx].cq.slot));
       end else begin
         if (rsv_rel_ready_i) begin
           rel_valid_q <= 1'b0;
         end
         // A give-back not yet taken loses its charge to a creation of its CQ
-        if (create_cq_evt && (rel_cq_q.slot == qevt_i.slot)) begin
+        if (qevt_valid_i && qevt_uncharges(qevt_i.op, qevt_i.slot, rel_cq_q.slot)) begin
           rel_charged_q <= 1'b0;
         end
       end
@@ -547,17 +545,15 @@ module hn_sq_fetch
   // Slot state
   // ==========================================================================
 
-  logic stale_evt;
   logic grant_stale;
   logic grant_charged;
 
-  assign stale_evt = qevt_valid_i && (qevt_i.op inside {QEVT_CREATE_SQ, QEVT_DELETE_SQ, QEVT_CLEAR_FUNC});
-
   // A grant taken in the cycle of a context event sees that event too
-  assign grant_stale = grant_i.stale
-                     || (stale_evt && ((qevt_i.op == QEVT_CLEAR_FUNC) ? (grant_i.func == qevt_i.func)
-                                                                    : (grant_i.slot == qevt_i.slot)));
-  assign grant_charged = grant_i.charged && !(create_cq_evt && (grant_i.cq.slot == qevt_i.slot));
+  assign grant_stale   = grant_i.stale
+                       || (qevt_valid_i
+                           && qevt_stales(qevt_i.op, qevt_i.slot, qevt_i.func, grant_i.slot, grant_i.func));
+  assign grant_charged = grant_i.charged
+                       && !(qevt_valid_i && qevt_uncharges(qevt_i.op, qevt_i.slot, grant_i.cq.slot));
 
   always_comb begin
     state_d  = state_q;
@@ -620,13 +616,12 @@ module hn_sq_fetch
         if (has_pred_q[i] && free_now[pred_q[i]]) begin
           has_pred_q[i] <= 1'b0;
         end
-        if (stale_evt && !slot_free[i]) begin
-          if ((qevt_i.op == QEVT_CLEAR_FUNC) ? (info_q[i].func == qevt_i.func)
-                                             : (info_q[i].sq == qevt_i.slot)) begin
-            stale_q[i] <= 1'b1;
-          end
+        if (qevt_valid_i && !slot_free[i]
+            && qevt_stales(qevt_i.op, qevt_i.slot, qevt_i.func, info_q[i].sq, info_q[i].func)) begin
+          stale_q[i] <= 1'b1;
         end
-        if (create_cq_evt && !slot_free[i] && (info_q[i].cq.slot == qevt_i.slot)) begin
+        if (qevt_valid_i && !slot_free[i]
+            && qevt_uncharges(qevt_i.op, qevt_i.slot, info_q[i].cq.slot)) begin
           charged_q[i] <= 1'b0;
         end
       end
@@ -769,7 +764,8 @@ module hn_sq_fetch
   `HN_ASSERT(a_rel_charged_falls,
              (rsv_rel_valid_o && !rsv_rel_ready_i) |=> !(rsv_rel_charged_o && !$past(rsv_rel_charged_o)))
   `HN_ASSERT(a_rel_uncharged,
-             (rsv_rel_valid_o && !rsv_rel_ready_i && create_cq_evt && (rsv_rel_cq_o.slot == qevt_i.slot))
+             (rsv_rel_valid_o && !rsv_rel_ready_i && qevt_valid_i
+              && qevt_uncharges(qevt_i.op, qevt_i.slot, rsv_rel_cq_o.slot))
              |=> !rsv_rel_charged_o)
   `HN_COVER(c_rel_uncharged, rsv_rel_valid_o && !rsv_rel_charged_o)
   `HN_COVER(c_grant_stale, grant_take && grant_stale)
