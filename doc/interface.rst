@@ -1186,6 +1186,27 @@ pointer that is not qword aligned completes the command with PRP Offset
 Invalid. Every chunk of that command
 from the failing entry on skips DMA and ends with the error flag.
 
+Data reads from the host are held in one of 32 read slots from the read
+request until the data has been written to the back-end buffer. A function
+may hold at most the number of read slots given by ``FW_SLOT_LIMIT.READ_FUNC``
+(16 after reset, 0 for no bound below the 32). A data read that the host
+holds, for example on a translation miss, delays only the chunk it belongs
+to, and with it the completion of that chunk's command. Data of other reads,
+of the same function or of any other, is written to the back end and their
+chunks finish while it is held. The rules below bound what a held data read
+of one function may delay.
+
+- It never delays the buffer writes or the Transfer done of another chunk
+  whose segments the block has already taken.
+- While a function holds its limit of read slots, up to four of its further
+  data reads wait inside the block, and reads of other functions pass them.
+  With a limit other than 0, the other functions keep at least 32 minus the
+  limit read slots.
+- It delays chunks not yet taken, of every function, only when its function
+  holds its limit of read slots and four more of its data reads wait. The
+  block then takes no further chunk segment until one of those reads
+  returns.
+
 6.3 Completion
 --------------
 
@@ -1358,6 +1379,9 @@ status comes from the back end or from firmware and is written as given. A
 status that the block records for a command (Data Transfer Error or PRP
 Offset Invalid, the first one recorded) replaces the status and dword 0 of
 its completion, whether the completion arrived before or after the error.
+Chunks of one command may finish in any order (section 8.2), so when two of
+its chunks end with different errors, the status is that of the chunk that
+finished first, which need not be the chunk of the lower offset.
 
 .. list-table:: Status codes produced by the block
    :header-rows: 1
@@ -1578,12 +1602,20 @@ receives one Transfer done on ``be_done``. The rules below apply.
   Transfer done that arrives after that is matched to its chunk by
   ``handle``, because the tag can be given to a new command as soon as the
   block has seen both the completion and every Transfer done.
+- Transfer done of different chunks, the chunks of one tag included, comes
+  in any order, not the order of the requests. The back end matches each to
+  its chunk by ``handle``.
 
 Toward the host the block reads the buffer with ``be_buf_rd``, one beat per
 request. The back end returns the data on ``be_buf_rdata_i`` in request
 order, one or more cycles after the request transfer, and the block always
 takes it. From the host the block writes the buffer with ``be_buf_wr``, with
-strobes that cover exactly the chunk's bytes.
+strobes that cover exactly the chunk's bytes. A chunk of two segments is
+written as two runs of beats, one per segment, and the beat where the two
+segments meet is written once by each run with disjoint strobes. Each run
+is written in increasing beat order and is never interleaved with another
+run. The runs of different chunks, and the two runs of one chunk, come in
+any order.
 
 Transfer done comes after the last B response of a chunk toward the host,
 and after the last buffer write of a chunk from the host. Every chunk
@@ -1635,6 +1667,14 @@ collected below.
    * - No command sent after the whole-function abort of its reset
      - Block
    * - Transfer done with the error flag for every chunk without full DMA
+     - Block
+   * - Buffer writes of one segment in increasing beat order, never
+       interleaved with those of another segment
+     - Block
+   * - Transfer done of a chunk from the host after its last buffer write
+     - Block
+   * - No order of Transfer done between chunks, nor of buffer writes
+       between segments, even within one tag
      - Block
 
 9. Firmware interface

@@ -317,9 +317,26 @@ and ``chunk_done`` to the tracker. A skipped segment does no DMA and its
 chunk ends with the error flag set. After an error response the remaining
 back-end chunks of that command skip DMA, because the tracker forwards
 their requests with ``failed`` set and the PRP engine turns them into
-skipped segments. The data mover keeps no error memory of its own. A
-firmware chunk after an error is firmware's decision, since firmware sees
-the error flag of every one of its chunks.
+skipped segments. The data mover's own tag error flag covers only the
+chunks of the tag that it still holds. A firmware chunk after an error is
+firmware's decision, since firmware sees the error flag of every one of its
+chunks.
+
+Chunks finish and retire in any order, so ``chunk_done`` may name the tags
+of different commands in any order, and the chunks of one tag in any order.
+The tracker only counts them, so the order changes no count. When chunks of
+one command end with different errors, the status recorded for the command
+is that of the first ``chunk_done`` with an error to reach the tracker. The
+``chunk_done`` of a chunk and its ``be_done`` or ``fw_done`` are loaded in
+the same cycle, so the two streams carry the chunks in the same order, and
+Transfer done of a chunk from the host never comes before the last
+``buf_wr`` of that chunk.
+
+``cfg_read_func_limit`` (6 bits, a level from the firmware registers, field
+READ_FUNC of ``FW_SLOT_LIMIT``) bounds the read slots of the data mover that
+one function may hold. A value of 0 means no bound below the 32 slots. A
+change applies to the next read the data mover starts, and reads already
+started keep their slots.
 
 6. Completion, interrupts and reset
 ===================================

@@ -6,19 +6,27 @@ Heuchera-NVMe Data Mover
 ============
 
 The data mover (``hn_data_mover``) takes segments from the PRP engine into an
-input register and keeps one chunk queue per direction. The write path
+input register and keeps one chunk table per direction. The write path
 (``hn_data_mover_wr``) moves buffer data to the host, and the read path
 (``hn_data_mover_rd``) moves host data into back-end buffers through the
 reorder buffer. Both paths shift data with the same aligner
 (``hn_data_mover_align``), which rotates by whole dwords between two
 consecutive beats.
 
-Each chunk queue holds 32 chunks and retires them in arrival order. A chunk
-record holds the tag, handle, ``from_fw``, status, a count of DMA jobs still
-open, a closed flag (last segment seen) and a tag error flag. A chunk retires
-when it is closed and has no open job. Retirement loads ``chunk_done`` and,
-by ``from_fw``, ``be_done`` or ``fw_done`` in the same cycle, and alternates
-between the two queues when both have a finished head.
+Each chunk table holds 36 chunks, the 32 read slots plus the four places of
+the read wait list (section 3.1), so that a function at its read limit
+never holds a chunk entry that the other functions need for their share of
+the slots. A chunk record holds the tag, handle, ``from_fw``, status, a
+count of DMA jobs still open, a closed flag (last segment seen) and a tag
+error flag. A first segment takes the lowest free entry of its direction's
+table, and a second segment joins the entry its first segment took. A chunk
+is finished when it is closed and has no open job. Section 4 gives the order
+in which finished chunks retire.
+
+A segment leaves the input register when its chunk can be recorded and its
+path can take its DMA job, which for a read is a place in the wait list.
+The input register therefore never waits for a read slot or for the read
+limit of a function.
 
 2. Write path
 =============
@@ -33,6 +41,8 @@ The AW of a burst is presented once all of its buffer beats have landed, so W
 never waits on the back end. The W beats of a burst follow in AW order
 through the aligner. A B response frees the slot and closes one job of the
 chunk, with ``CHUNK_DATA_ERR`` on an error response.
+
+The resources of the write path are listed below.
 
 .. list-table:: Write path resources
    :header-rows: 1
@@ -55,12 +65,57 @@ chunk, with ``CHUNK_DATA_ERR`` on an error response.
 3. Read path
 ============
 
-A segment takes one read slot of 17 rows for its whole life. It is split at
-the 512-byte host window into at most two ARs on the slot's ID, so their
-beats land in order in rows 0 to 16 of the slot. Row r of slot s is global
-row 17s + r of the reorder buffer. Even global rows sit in bank 0 and odd
-rows in bank 1, at address (17s + r) / 2. A slot's rows therefore alternate
-between the banks.
+3.1 Wait list and read limit
+----------------------------
+
+A read segment with DMA goes from the input register into the wait list,
+which holds four segments. The AR stage takes one segment at a time from
+the wait list, the oldest one whose function may take a read slot, when the
+AR stage is empty and a read slot is free. A function may take a slot while
+the slots it holds are fewer than its read limit. Segments of one function
+therefore leave the wait list in arrival order, and a segment of a function
+at its limit waits there while segments of other functions pass it.
+
+The read limit is the input ``cfg_read_func_limit_i`` (field READ_FUNC of
+``FW_SLOT_LIMIT``), the same for every function. Its values are listed
+below.
+
+.. list-table:: Read limit
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Value
+     - Slots one function may hold
+   * - 0
+     - 32, no bound below the whole pool
+   * - 1 to 32
+     - The value
+   * - 33 to 63
+     - 32, as for 0
+
+A slot counts for its function from the cycle after the AR stage takes its
+segment until the cycle after the slot's last event (section 3.3). A changed
+limit applies from the next segment taken. Slots already held above a
+lowered limit keep their reads, and the function takes no new slot until it
+is below the new limit. At the reset value of 16, a function at its limit
+leaves 16 slots to the other functions, and with the four places of the
+wait list the chunk tables always have room for those 16 reads.
+
+A segment in the wait list whose function is fenced leaves without a read.
+It closes its job with ``CHUNK_FENCED`` and takes no slot. The wait list
+gives the AR stage priority, so such a drop waits at most one cycle for it.
+
+3.2 Read slots and reorder buffer
+---------------------------------
+
+A segment takes one read slot of 17 rows from the AR stage until its last
+event. It is split at the 512-byte host window into at most two ARs on the
+slot's ID, so their beats land in order in rows 0 to 16 of the slot. Row r of
+slot s is global row 17s + r of the reorder buffer. Even global rows sit in
+bank 0 and odd rows in bank 1, at address (17s + r) / 2. A slot's rows
+therefore alternate between the banks.
+
+The two banks are listed below.
 
 .. list-table:: Reorder buffer
    :header-rows: 1
@@ -77,19 +132,94 @@ between the banks.
      - ``hn_ram_sp``
 
 An R beat is written in the cycle it arrives, and ``r_ready_o`` is always
-high. The drain reads the slots in the order their ARs were issued. It reads
-the head slot's next row once that row has landed, when the landing beat of
-the same cycle uses the other bank and the 4-entry row queue has room. The
-aligner turns host-aligned rows into buffer beats with strobes, and each
-beat goes out on ``buf_wr``. The slot closes one job of its chunk when its
-last buffer beat has been accepted.
+high.
 
-4. Pipeline and throughput
+3.3 Drain
+---------
+
+A slot is complete when both of its ARs have been issued or dropped and all
+of its rows have landed. The drain takes only complete slots, so a read that
+the host holds never stops it. When the drain is free, it takes the next
+complete slot in round-robin order of slot number, starting after the slot it
+took last, and queues its job to the aligner. It then reads the slot's rows
+in order, one a cycle, when the landing beat of the same cycle uses the other
+bank and the 4-entry row queue has room. The aligner turns host-aligned rows
+into buffer beats with strobes, and each beat goes out on ``buf_wr``. A slot
+is drained whole before the next one starts, so the beats of one segment
+leave in increasing beat order and never interleave with those of another
+segment. The slot's event, which closes one job of its chunk and frees the
+slot, comes when its last buffer beat has been accepted.
+
+A complete slot whose read was dropped by the fence (section 6) does not
+enter the drain. Its event comes in the first cycle that no aligner event
+takes the event port, with ``CHUNK_FENCED``.
+
+The read path gives its events to the chunk table one a cycle, in the
+priority order below.
+
+.. list-table:: Read path events
+   :header-rows: 1
+   :widths: 10 40 50
+
+   * - Priority
+     - Event
+     - Status
+   * - 1
+     - Last buffer beat of a slot accepted
+     - ``CHUNK_OK``, or ``CHUNK_DATA_ERR`` after an error response
+   * - 2
+     - Complete slot whose read the fence dropped
+     - ``CHUNK_FENCED``
+   * - 3
+     - Wait list segment of a fenced function
+     - ``CHUNK_FENCED``
+
+4. Chunk retirement and order
+=============================
+
+A finished chunk retires in any order relative to the other chunks of its
+table. Each table takes its finished chunks in round-robin order of entry,
+starting after the entry it retired last, and retirement alternates between
+the two tables when both have a finished chunk. Retirement loads
+``chunk_done`` and, by ``from_fw``, ``be_done`` or ``fw_done`` in the same
+cycle, one chunk a cycle, once both output registers are free. The
+``chunk_done`` stream and the merged stream of ``be_done`` and ``fw_done``
+therefore carry the chunks in the same order.
+
+The orders that hold at the outputs are listed below. No other order is
+kept. In particular the chunks of one tag may finish in any order, and a
+held read delays only its own chunk.
+
+.. list-table:: Output order
+   :header-rows: 1
+   :widths: 50 50
+
+   * - Order
+     - Reason
+   * - Buffer beats of one segment in increasing beat order, not interleaved
+       with other segments
+     - A slot is drained whole, its rows in order
+   * - Transfer done of a chunk from the host after every ``buf_wr`` of the
+       chunk
+     - The slot event comes at the last accepted beat, and the chunk
+       retires after its last event
+   * - Transfer done of a chunk to the host after every B response and every
+       ``buf_rd`` of the chunk
+     - As before, section 2
+   * - ``chunk_done`` and Transfer done of one chunk loaded together
+     - One retirement loads both
+   * - Reads of one function issued in the order its segments arrived
+     - The wait list takes the oldest segment of a function first
+
+5. Pipeline and throughput
 ==========================
 
 Both directions move one 32-byte beat a cycle. The aligner spends one extra
 cycle on a job whose data starts later in the input beat than in the output
-beat. A 512-byte chunk at a dword host offset is 17 beats in two bursts.
+beat. The drain spends one cycle between slots to queue the next job. A
+512-byte chunk at a dword host offset is 17 beats in two bursts.
+
+The latencies of the unit are listed below.
 
 .. list-table:: Latencies
    :header-rows: 1
@@ -101,14 +231,20 @@ beat. A 512-byte chunk at a dword host offset is 17 beats in two bursts.
      - 2
    * - Last buffer beat landed to AW valid
      - 1
-   * - Segment input register to AR valid
-     - 2
-   * - Last row landed to its ``buf_wr`` valid
-     - 3 to 4
+   * - Segment input register to AR valid, empty wait list
+     - 3
+   * - Last row of a slot landed to the slot's first ``buf_wr`` valid,
+       drain free
+     - 4 to 5
    * - Last job closed to ``chunk_done`` valid
      - 2
 
-5. Errors, fence and the tag error flag
+A slot is held from its AR to its last buffer beat, about the read latency
+plus twice its row count in cycles. At the read latency of 384 cycles the 32
+slots carry 512-byte reads at up to about 38 bytes a cycle, and one
+function at the reset limit of 16 at up to about 19 bytes a cycle.
+
+6. Errors, fence and the tag error flag
 =======================================
 
 A segment does no DMA when its ``skip`` is not ``CHUNK_OK``, when its
@@ -116,36 +252,52 @@ function is fenced as it leaves the input register, or when its tag is
 flagged. The chunk then records that status, and a chunk's status is the
 first error recorded for it.
 
-The fence is checked again when an AR or AW is first presented. A fenced
-write burst is dropped once all of its buffer beats have landed, and its
-data is discarded, with ``CHUNK_FENCED``. Waiting for the beats keeps every
-buffer read of a chunk ahead of its Transfer done. A fenced read is not issued. The slot then waits only for
-the beats of a read already issued and ends with ``CHUNK_FENCED``.
+The fence is checked again when a read segment leaves the wait list and
+when an AR or AW is first presented. A fenced write burst is dropped once
+all of its buffer beats have landed, and its data is discarded, with
+``CHUNK_FENCED``. Waiting for the beats keeps every buffer read of a chunk
+ahead of its Transfer done. A fenced read segment in the wait list leaves
+without a slot (section 3.1). A fenced AR is not issued, and its slot then
+waits only for the beats of a read already issued and ends with
+``CHUNK_FENCED``.
 
 An error response on a data read or write sets the tag error flag of every
-chunk of that tag held in either queue, and a new chunk of a tag with a
+chunk of that tag held in either table, and a new chunk of a tag with a
 flagged chunk is flagged and skips its DMA with ``CHUNK_DATA_ERR``. The flag
 ends with the tag's last held chunk. It can never reach the next command on
 the tag, because that command starts only after every chunk of this one has
 retired. Beats of a read slot with an error response are not written to the
-buffer unless already presented.
+buffer unless already presented. The slot still drains its rows through the
+aligner, in the same order as any other slot.
 
 The tag error flag covers chunks that were already past the tracker when the
 error happened. A chunk requested after the tracker has recorded the error
 arrives with ``skip`` set by the PRP engine and needs no flag.
 
-6. Idle
+7. Idle
 =======
 
-``idle_o`` is high when the input register and both chunk queues are empty,
-no done report waits to leave, no slot is in use, no buffer beat is reserved
-or queued, and the aligners hold nothing.
+``idle_o`` is high when the input register, the wait list and both chunk
+tables are empty, no done report waits to leave, no slot is in use, no
+buffer beat is reserved or queued, and the aligners hold nothing.
 
-7. Not built
+8. Not built
 ============
 
 A chunk that the tracker forwarded before the error was recorded, and that
-reaches the data mover after every earlier chunk of the tag has retired, is
-not flagged and does its DMA. The window is the few cycles between the
+reaches the data mover after every chunk of the tag held there has retired,
+is not flagged and does its DMA. The window is the few cycles between the
 retirement of the failing chunk and the tracker taking its ``chunk_done``,
-plus the PRP engine's pipeline.
+plus the PRP engine's pipeline. Because chunks of one tag now retire in any
+order, the failing chunk can retire before earlier chunks of its tag, and
+those still held keep the flag up for later chunks.
+
+The segments come in one stream. When the four places of the wait list hold
+segments of functions at their limit, the next read segment waits in the
+input register and stops every segment behind it, of both directions, until
+one of those functions frees a slot. A function whose reads the host holds
+can reach that point only with its limit's worth of held reads and four
+more segments behind them.
+
+A read segment that is in the wait list when a data error flags its tag
+still does its DMA. Only the input register checks the flag.
