@@ -1190,22 +1190,33 @@ Data reads from the host are held in one of 32 read slots from the read
 request until the data has been written to the back-end buffer. A function
 may hold at most the number of read slots given by ``FW_SLOT_LIMIT.READ_FUNC``
 (16 after reset, 0 for no bound below the 32). A data read that the host
-holds, for example on a translation miss, delays only the chunk it belongs
-to, and with it the completion of that chunk's command. Data of other reads,
-of the same function or of any other, is written to the back end and their
-chunks finish while it is held. The rules below bound what a held data read
-of one function may delay.
+holds, for example on a translation miss, delays its own chunk, and with it
+the completion of that chunk's command. The data of other reads, of the same
+function or of any other, is written to the back end and their chunks finish
+while it is held. The rules below bound what held data reads of one
+function may delay, with L the limit in force.
 
-- It never delays the buffer writes or the Transfer done of another chunk
-  whose segments the block has already taken.
-- While a function holds its limit of read slots, up to four of its further
-  data reads wait inside the block, and reads of other functions pass them.
-  With a limit other than 0, the other functions keep at least 32 minus the
-  limit read slots.
-- It delays chunks not yet taken, of every function, only when its function
-  holds its limit of read slots and four more of its data reads wait. The
-  block then takes no further chunk segment until one of those reads
-  returns.
+- A held read never delays the buffer writes or the Transfer done of a
+  chunk of another function, once that chunk's reads have their slots.
+- While a function holds L read slots, up to four of its further data reads
+  wait inside the block, and reads of other functions pass them. Slots taken
+  under the limit in force leave the other functions at least 32 minus L
+  read slots. Slots taken before firmware lowered the limit keep their reads
+  until they end.
+- When a function holds L slots and four more of its data reads wait, the
+  next data read of any function waits at the entry of the data mover. The
+  block then takes no further chunk segment, of any function and of either
+  direction, until one of that function's slots frees. L held reads of one
+  function and five more of its data reads therefore stop the data of every
+  function for as long as the host holds them. The five need not be held
+  themselves, so a small L also paces the other functions behind a function
+  that streams data reads. The back end can avoid this only by requesting
+  fewer read chunks of a function whose reads are slow.
+
+A held PRP list read is not bounded by these rules. It holds a park slot of
+the PRP engine for each chunk that waits for the list line, and once the
+five park slots are full, no chunk request of any function can enter until
+the host answers.
 
 6.3 Completion
 --------------
@@ -1380,8 +1391,9 @@ status that the block records for a command (Data Transfer Error or PRP
 Offset Invalid, the first one recorded) replaces the status and dword 0 of
 its completion, whether the completion arrived before or after the error.
 Chunks of one command may finish in any order (section 8.2), so when two of
-its chunks end with different errors, the status is that of the chunk that
-finished first, which need not be the chunk of the lower offset.
+its chunks end with different errors, the status is that of the chunk whose
+Transfer done (``be_done``, or ``fw_done`` for firmware) is given first,
+which need not be the chunk of the lower offset.
 
 .. list-table:: Status codes produced by the block
    :header-rows: 1
@@ -2847,6 +2859,12 @@ that runs it. Measured values are recorded in the README from those runs.
        shared CQ is stuck at its cap
      - The uncapped SQ keeps at least half of the command rate it has alone
      - ``make test``, top_park_cap_rate
+   * - Data read isolation, VFs 1 to 8 each with one I/O SQ of 4 KiB writes
+       at depth 16, one data read of VF 1 held by the host for 8,000 cycles,
+       reset value of ``FW_SLOT_LIMIT``
+     - Each of VFs 2 to 8 keeps at least half of its command rate without
+       the hold
+     - ``make test``, top_iso_data
    * - Clock
      - 384 MHz (2.6 ns) at the ASAP7 slow corner
      - ``make synth``

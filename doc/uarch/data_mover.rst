@@ -25,8 +25,9 @@ in which finished chunks retire.
 
 A segment leaves the input register when its chunk can be recorded and its
 path can take its DMA job, which for a read is a place in the wait list.
-The input register therefore never waits for a read slot or for the read
-limit of a function.
+A read segment therefore waits in the input register only while the wait
+list is full, which needs four segments that cannot take a slot (section
+8).
 
 2. Write path
 =============
@@ -150,9 +151,10 @@ leave in increasing beat order and never interleave with those of another
 segment. The slot's event, which closes one job of its chunk and frees the
 slot, comes when its last buffer beat has been accepted.
 
-A complete slot whose read was dropped by the fence (section 6) does not
-enter the drain. Its event comes in the first cycle that no aligner event
-takes the event port, with ``CHUNK_FENCED``.
+A complete slot whose read was dropped by the fence, or that had an error
+response (section 6), does not enter the drain and writes none of its beats.
+Its event comes in the first cycle that no aligner event takes the event
+port, with the slot's status.
 
 The read path gives its events to the chunk table one a cycle, in the
 priority order below.
@@ -166,10 +168,11 @@ priority order below.
      - Status
    * - 1
      - Last buffer beat of a slot accepted
-     - ``CHUNK_OK``, or ``CHUNK_DATA_ERR`` after an error response
+     - ``CHUNK_OK``
    * - 2
-     - Complete slot whose read the fence dropped
-     - ``CHUNK_FENCED``
+     - Complete slot whose read the fence dropped, or with an error
+       response
+     - ``CHUNK_FENCED`` or ``CHUNK_DATA_ERR``, the first recorded
    * - 3
      - Wait list segment of a fenced function
      - ``CHUNK_FENCED``
@@ -266,9 +269,8 @@ chunk of that tag held in either table, and a new chunk of a tag with a
 flagged chunk is flagged and skips its DMA with ``CHUNK_DATA_ERR``. The flag
 ends with the tag's last held chunk. It can never reach the next command on
 the tag, because that command starts only after every chunk of this one has
-retired. Beats of a read slot with an error response are not written to the
-buffer unless already presented. The slot still drains its rows through the
-aligner, in the same order as any other slot.
+retired. A read slot with an error response writes none of its beats to the
+buffer, because its status is final before the drain would take it.
 
 The tag error flag covers chunks that were already past the tracker when the
 error happened. A chunk requested after the tracker has recorded the error
@@ -292,12 +294,23 @@ plus the PRP engine's pipeline. Because chunks of one tag now retire in any
 order, the failing chunk can retire before earlier chunks of its tag, and
 those still held keep the flag up for later chunks.
 
-The segments come in one stream. When the four places of the wait list hold
-segments of functions at their limit, the next read segment waits in the
-input register and stops every segment behind it, of both directions, until
-one of those functions frees a slot. A function whose reads the host holds
-can reach that point only with its limit's worth of held reads and four
-more segments behind them.
+The segments come in one stream, and the data mover cannot hold back the
+segments of one function before they reach it. When the four places of the
+wait list hold segments of functions at their limit, the next read segment
+waits in the input register and stops every segment behind it, of both
+directions, until one of those functions frees a slot. With the limit at L,
+L held reads of one function and five more of its segments behind them
+therefore stop the segments of every function for as long as the host holds
+the reads, where without a limit it took 32 held reads and five more
+segments. The five need not be held themselves. A function that streams reads alone at a small limit paces the
+other functions the same way: once five of its segments wait, a segment of
+another function behind them enters only when one of its slots frees. The
+limit therefore protects the other functions only together with a producer
+that stops requesting reads of a function at its limit. A per-function
+level of read room (slots held plus segments waiting below the limit), sent
+to the back end with a rule that it requests no chunk from the host for a
+function without room, would give that, but it needs a new back-end port
+and is not built.
 
 A read segment that is in the wait list when a data error flags its tag
 still does its DMA. Only the input register checks the flag.
