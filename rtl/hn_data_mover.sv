@@ -17,6 +17,7 @@ module hn_data_mover
     input  logic                seg_valid_i,
     output logic                seg_ready_o,
     input  logic [NUM_FUNC-1:0] func_fence_i,
+    input  logic [         5:0] cfg_read_func_limit_i,
 
     // Host reads
     output axi_a_t ar_o,
@@ -66,12 +67,13 @@ module hn_data_mover
   // ==========================================================================
 
   localparam int unsigned FENCE_W = (NUM_FUNC > 1) ? $clog2(NUM_FUNC) : 1;
-  localparam int unsigned CHUNKS = 32;
+  localparam int unsigned READ_WAIT = 4;
+  localparam int unsigned CHUNKS = READ_SLOTS + READ_WAIT;
   localparam int unsigned CHUNK_W = $clog2(CHUNKS);
   localparam int unsigned NUM_DIR = 2;
   localparam int unsigned PEND_W = 3;
 
-  // Chunk record, one queue per direction, retired in arrival order
+  // Chunk record, one table per direction, retired in any order
   typedef struct packed {
     tag_t              tag;
     handle_t           handle;
@@ -83,18 +85,28 @@ module hn_data_mover
   } chunk_t;
 
   // ==========================================================================
-  // Chunk queues
+  // Chunk tables
   // ==========================================================================
+  // A first segment takes the lowest free entry, and a second segment joins
+  // the entry of the first segment just before it in its direction.
 
   chunk_t               ch_q     [NUM_DIR] [CHUNKS];
   logic   [ CHUNKS-1:0] ch_live_q[NUM_DIR];
-  logic   [CHUNK_W-1:0] ch_rd_q  [NUM_DIR];
-  logic   [CHUNK_W-1:0] ch_wr_q  [NUM_DIR];
-  logic   [  CHUNK_W:0] ch_cnt_q [NUM_DIR];
+  logic   [CHUNK_W-1:0] ch_last_q[NUM_DIR];
+  logic   [CHUNK_W-1:0] ch_free  [NUM_DIR];
   logic   [NUM_DIR-1:0] ch_full;
 
-  for (genvar d = 0; d < NUM_DIR; d++) begin : g_full
-    assign ch_full[d] = (ch_cnt_q[d] == (CHUNK_W + 1)'(CHUNKS));
+  for (genvar d = 0; d < NUM_DIR; d++) begin : g_free
+    assign ch_full[d] = (ch_live_q[d] == '1);
+
+    always_comb begin
+      ch_free[d] = '0;
+      for (int e = CHUNKS - 1; e >= 0; e--) begin
+        if (!ch_live_q[d][e]) begin
+          ch_free[d] = CHUNK_W'(e);
+        end
+      end
+    end
   end
 
   // ==========================================================================
@@ -121,10 +133,10 @@ module hn_data_mover
   // Input register, so the ready seen by the PRP engine never depends on
   // the segment it offers
   assign seg_d = (seg_q.dir == DIR_FROM_HOST);
-  assign seg_fire    = seg_valid_q && (seg_d ? (!ch_full[1] && rd_job_ready)
-                                             : (!ch_full[0] && wr_job_ready));
+  assign seg_fire    = seg_valid_q && !(seg_q.first && ch_full[seg_d])
+                    && (seg_d ? rd_job_ready : wr_job_ready);
   assign seg_ready_o = !seg_valid_q || seg_fire;
-  assign seg_idx = seg_q.first ? ch_wr_q[seg_d] : (ch_wr_q[seg_d] - 1'b1);
+  assign seg_idx = seg_q.first ? ch_free[seg_d] : ch_last_q[seg_d];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -210,8 +222,9 @@ module hn_data_mover
   );
 
   hn_data_mover_rd #(
-      .NUM_FUNC(NUM_FUNC),
-      .CHUNK_W (CHUNK_W)
+      .NUM_FUNC  (NUM_FUNC),
+      .CHUNK_W   (CHUNK_W),
+      .WAIT_DEPTH(READ_WAIT)
   ) u_rd (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
@@ -220,6 +233,7 @@ module hn_data_mover
       .job_seg_i     (seg_q),
       .job_chunk_i   (seg_idx),
       .func_fence_i  (func_fence_i),
+      .read_limit_i  (cfg_read_func_limit_i),
       .ar_o          (ar_o),
       .ar_valid_o    (ar_valid_o),
       .ar_ready_i    (ar_ready_i),
@@ -239,9 +253,15 @@ module hn_data_mover
   // Retire
   // ==========================================================================
 
+  logic          [ CHUNKS-1:0] ch_done   [NUM_DIR];
+  logic          [ CHUNKS-1:0] ch_after  [NUM_DIR];
+  logic          [ CHUNKS-1:0] ch_pool   [NUM_DIR];
+  logic          [CHUNK_W-1:0] ch_pick   [NUM_DIR];
+  logic          [CHUNK_W-1:0] ret_last_q[NUM_DIR];
   logic          [NUM_DIR-1:0] head_done;
   logic                        rr_q;
   logic                        ret_d;
+  logic          [CHUNK_W-1:0] ret_idx;
   logic                        ret_any;
   logic                        ret_fire;
   tag_t                        ret_tag;
@@ -256,17 +276,33 @@ module hn_data_mover
   logic                        cd_free;
   logic                        xd_free;
 
+  // Finished chunks of a table in round-robin order of entry
   for (genvar d = 0; d < NUM_DIR; d++) begin : g_head
-    assign head_done[d] = (ch_cnt_q[d] != '0) && ch_q[d][ch_rd_q[d]].closed
-                        && (ch_q[d][ch_rd_q[d]].pend == '0);
+    for (genvar e = 0; e < CHUNKS; e++) begin : g_entry
+      assign ch_done[d][e] = ch_live_q[d][e] && ch_q[d][e].closed && (ch_q[d][e].pend == '0);
+    end
+
+    assign ch_after[d]  = ch_done[d] & ~((CHUNKS'(2) << ret_last_q[d]) - 1'b1);
+    assign ch_pool[d]   = (ch_after[d] != '0) ? ch_after[d] : ch_done[d];
+    assign head_done[d] = (ch_done[d] != '0);
+
+    always_comb begin
+      ch_pick[d] = '0;
+      for (int e = CHUNKS - 1; e >= 0; e--) begin
+        if (ch_pool[d][e]) begin
+          ch_pick[d] = CHUNK_W'(e);
+        end
+      end
+    end
   end
 
   assign ret_d       = (head_done[1] && (rr_q || !head_done[0]));
+  assign ret_idx     = ch_pick[ret_d];
   assign ret_any     = |head_done;
-  assign ret_tag     = ch_q[ret_d][ch_rd_q[ret_d]].tag;
-  assign ret_handle  = ch_q[ret_d][ch_rd_q[ret_d]].handle;
-  assign ret_from_fw = ch_q[ret_d][ch_rd_q[ret_d]].from_fw;
-  assign ret_status  = ch_q[ret_d][ch_rd_q[ret_d]].status;
+  assign ret_tag     = ch_q[ret_d][ret_idx].tag;
+  assign ret_handle  = ch_q[ret_d][ret_idx].handle;
+  assign ret_from_fw = ch_q[ret_d][ret_idx].from_fw;
+  assign ret_status  = ch_q[ret_d][ret_idx].status;
   assign cd_free     = !cd_valid_q || chunk_done_ready_i;
   assign xd_free     = !xd_valid_q || (xd_fw_q ? fw_done_ready_i : be_done_ready_i);
   assign ret_fire    = ret_any && cd_free && xd_free;
@@ -330,10 +366,9 @@ module hn_data_mover
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       for (int d = 0; d < NUM_DIR; d++) begin
-        ch_rd_q[d]   <= '0;
-        ch_wr_q[d]   <= '0;
-        ch_cnt_q[d]  <= '0;
-        ch_live_q[d] <= '0;
+        ch_last_q[d]  <= '0;
+        ret_last_q[d] <= CHUNK_W'(CHUNKS - 1);
+        ch_live_q[d]  <= '0;
         for (int e = 0; e < CHUNKS; e++) begin
           ch_q[d][e] <= '0;
         end
@@ -361,18 +396,15 @@ module hn_data_mover
 
         // Retire
         if (ret_fire && (ret_d == 1'(d))) begin
-          ch_rd_q[d]               <= ch_rd_q[d] + 1'b1;
-          ch_live_q[d][ch_rd_q[d]] <= 1'b0;
+          ret_last_q[d]         <= ret_idx;
+          ch_live_q[d][ret_idx] <= 1'b0;
         end
-        ch_cnt_q[d] <= ch_cnt_q[d]
-                     + (CHUNK_W + 1)'(seg_fire && seg_q.first && (seg_d == 1'(d)))
-                     - (CHUNK_W + 1)'(ret_fire && (ret_d == 1'(d)));
       end
 
       // New chunk or its second segment
       if (seg_fire) begin
         if (seg_q.first) begin
-          ch_wr_q[seg_d] <= ch_wr_q[seg_d] + 1'b1;
+          ch_last_q[seg_d] <= seg_idx;
           ch_live_q[seg_d][seg_idx] <= 1'b1;
           ch_q[seg_d][seg_idx].tag <= seg_q.tag;
           ch_q[seg_d][seg_idx].handle <= seg_q.handle;
@@ -401,8 +433,8 @@ module hn_data_mover
   // Idle when no segment or chunk is held, no done report waits to leave, and neither
   // path holds a slot, a buffer read in flight or data.
 
-  assign idle_o = !seg_valid_q && (ch_cnt_q[0] == '0) && (ch_cnt_q[1] == '0) && !cd_valid_q && !xd_valid_q
-                && !wr_busy && !rd_busy;
+  assign idle_o = !seg_valid_q && (ch_live_q[0] == '0) && (ch_live_q[1] == '0) && !cd_valid_q
+                && !xd_valid_q && !wr_busy && !rd_busy;
 
   // ==========================================================================
   // Assertions
@@ -418,12 +450,16 @@ module hn_data_mover
   `HN_ASSERT(a_rd_evt_live,
              rd_evt_valid |-> ch_live_q[1][rd_evt_chunk] && (ch_q[1][rd_evt_chunk].pend != '0))
   `HN_ASSERT(a_chunk_no_overflow, (seg_fire && seg_q.first) |-> !ch_full[seg_d])
+  `HN_ASSERT(a_chunk_alloc_free, (seg_fire && seg_q.first) |-> !ch_live_q[seg_d][seg_idx])
   `HN_ASSERT(
       a_second_seg_open,
       (seg_fire && !seg_q.first) |-> (ch_live_q[seg_d][seg_idx] && !ch_q[seg_d][seg_idx].closed && (ch_q[seg_d][seg_idx].tag == seg_q.tag)))
   `HN_ASSERT(
       a_first_seg_after_close,
-      (seg_fire && seg_q.first && (ch_cnt_q[seg_d] != '0)) |-> ch_q[seg_d][ch_wr_q[seg_d]-1'b1].closed)
+      (seg_fire && seg_q.first && ch_live_q[seg_d][ch_last_q[seg_d]]) |-> ch_q[seg_d][ch_last_q[seg_d]].closed)
+  `HN_ASSERT(a_retire_finished,
+             ret_fire |-> ch_live_q[ret_d][ret_idx] && ch_q[ret_d][ret_idx].closed
+                          && (ch_q[ret_d][ret_idx].pend == '0))
   `HN_ASSERT(
       a_seg_len,
       seg_valid_i |-> ((seg_i.len != '0) && (seg_i.len <= 10'd512) && (seg_i.len[1:0] == 2'b0) && (seg_i.buf_off[1:0] == 2'b0)))
@@ -433,6 +469,7 @@ module hn_data_mover
   `HN_COVER(c_two_seg_chunk, seg_fire && !seg_q.first)
   `HN_COVER(c_tag_err_skip, seg_fire && seg_tag_err)
   `HN_COVER(c_fenced_seg, seg_fire && (seg_status == CHUNK_FENCED))
+  `HN_COVER(c_retire_past_open, ret_fire && ((ch_live_q[ret_d] & ~ch_done[ret_d]) != '0))
   /* verilator lint_on SYNCASYNCNET */
 
 endmodule

@@ -1274,6 +1274,8 @@ module hn_nvme_fe
     .seg_valid_i       (seg_valid),
     .seg_ready_o       (seg_ready_u),
     .func_fence_i      (func_fence),
+    // READ_FUNC reset value until FW_SLOT_LIMIT drives it
+    .cfg_read_func_limit_i(6'd16),
     .ar_o              (dm_ar),
     .ar_valid_o        (dm_ar_valid_u),
     .ar_ready_i        (dm_ar_ready),
