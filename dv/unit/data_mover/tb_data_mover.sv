@@ -31,6 +31,7 @@ module tb_data_mover;
   logic seg_valid;
   logic seg_ready;
   logic [NUM_FUNC-1:0] fence;
+  logic [5:0] read_limit;
   axi_a_t ar;
   logic ar_valid;
   logic ar_ready;
@@ -74,6 +75,7 @@ module tb_data_mover;
       .seg_valid_i       (seg_valid),
       .seg_ready_o       (seg_ready),
       .func_fence_i      (fence),
+      .cfg_read_func_limit_i(read_limit),
       .ar_o              (ar),
       .ar_valid_o        (ar_valid),
       .ar_ready_i        (ar_ready),
@@ -153,8 +155,9 @@ module tb_data_mover;
     bit error_seen;
     bit xfer_done;
     bit chunk_done;
-    int last_beat;
     int last_rd_beat;
+    int first_ar_cycle;
+    int done_cycle;
     bit buf_written[int];
     bit host_written[longint];
 
@@ -243,8 +246,9 @@ module tb_data_mover;
     c.len = len;
     c.skip = skip;
     c.bad = bad;
-    c.last_beat = -1;
     c.last_rd_beat = -1;
+    c.first_ar_cycle = -1;
+    c.done_cycle = -1;
     c.haddr[0] = haddr_t'(longint'(next_page) * PAGE + page_off);
     by_page[next_page] = c;
     if (bad) bad_page[next_page] = 1'b1;
@@ -343,9 +347,48 @@ module tb_data_mover;
     axi_a_t a;
     int ready_at;
     int beat;
+    bit held;
   } rd_burst_t;
 
   rd_burst_t rd_by_id[int][$];
+  int func_of_id[int];
+
+  // Held reads: the next read of one function, or every read of one function
+  int hold_one_func;
+  int hold_one_cycles;
+  chunk_c held_chunk;
+  int hold_all_func;
+  bit limit_check;
+  int max_func_slots;
+
+  // IDs of a function with a read outstanding, the slots it is seen to hold
+  function automatic int func_slots(int f);
+    int n;
+    n = 0;
+    foreach (rd_by_id[i]) begin
+      if (rd_by_id[i].size() > 0) begin
+        if (func_of_id[i] == f) n++;
+      end
+    end
+    return n;
+  endfunction
+
+  function automatic int limit_now();
+    return (read_limit == 0 || read_limit > 32) ? 32 : int'(read_limit);
+  endfunction
+
+  task automatic release_holds();
+    foreach (rd_by_id[i]) begin
+      for (int k = 0; k < rd_by_id[i].size(); k++) begin
+        if (rd_by_id[i][k].held) begin
+          rd_by_id[i][k].ready_at = cycle + $urandom_range(lat_max, lat_min);
+          rd_by_id[i][k].held = 1'b0;
+        end
+      end
+    end
+    hold_all_func = -1;
+    hold_one_func = -1;
+  endtask
 
   task automatic check_burst(axi_a_t a, chunk_c c, bit is_read);
     longint start;
@@ -401,7 +444,28 @@ module tb_data_mover;
         rb.a = ar;
         rb.ready_at = cycle + $urandom_range(lat_max, lat_min);
         rb.beat = 0;
+        rb.held = 1'b0;
+        if (int'(ar.user) == hold_all_func) rb.held = 1'b1;
+        if (int'(ar.user) == hold_one_func) begin
+          rb.ready_at = cycle + hold_one_cycles;
+          hold_one_func = -1;
+          held_chunk = c;
+        end
+        if (c != null && c.first_ar_cycle < 0) c.first_ar_cycle = cycle;
+        // A new slot of a function only below its limit
+        if (limit_check && (!rd_by_id.exists(int'(ar.id)) || rd_by_id[int'(ar.id)].size() == 0)) begin
+          int held_before;
+          held_before = func_slots(int'(ar.user));
+          if (held_before >= limit_now()) begin
+            fail($sformatf("read for function %0d with %0d slots held, limit %0d", ar.user,
+                           held_before, limit_now()));
+          end
+        end
+        func_of_id[int'(ar.id)] = int'(ar.user);
         rd_by_id[int'(ar.id)].push_back(rb);
+        if (func_slots(int'(ar.user)) > max_func_slots && int'(ar.user) == hold_all_func) begin
+          max_func_slots = func_slots(int'(ar.user));
+        end
         last_progress = cycle;
       end
       ar_ready <= chance(pct_ar_ready);
@@ -417,7 +481,9 @@ module tb_data_mover;
         int ids[$];
         ids.delete();
         foreach (rd_by_id[i]) begin
-          if (rd_by_id[i].size() > 0 && rd_by_id[i][0].ready_at <= cycle) ids.push_back(i);
+          if (rd_by_id[i].size() > 0 && rd_by_id[i][0].ready_at <= cycle && !rd_by_id[i][0].held) begin
+            ids.push_back(i);
+          end
         end
         if (ids.size() > 0) begin
           int id;
@@ -574,6 +640,59 @@ module tb_data_mover;
   end
 
   // ==========================================================================
+  // Buffer write runs
+  // ==========================================================================
+  // The beats of one segment come as one run in increasing beat order, and
+  // runs never interleave. The segment of a beat is that of its first byte.
+
+  bit run_open;
+  chunk_c run_chunk;
+  int run_seg;
+  int run_next;
+  int run_count;
+
+  task automatic check_run(chunk_c c);
+    int first_byte;
+    int s;
+    int first_beat;
+    int last_beat;
+    first_byte = -1;
+    for (int k = 31; k >= 0; k--) if (buf_wr.strb[k]) first_byte = 32 * int'(buf_wr.beat) + k;
+    if (first_byte < 0) begin
+      fail($sformatf("handle %0d beat %0d written with no strobe", c.handle, buf_wr.beat));
+      return;
+    end
+    s = (c.nseg == 2 && first_byte >= c.buf_off[1]) ? 1 : 0;
+    first_beat = c.buf_off[s] / 32;
+    last_beat = (c.buf_off[s] + c.seg_len[s] - 1) / 32;
+    if (!run_open) begin
+      if (int'(buf_wr.beat) != first_beat) begin
+        fail($sformatf("handle %0d segment %0d starts at beat %0d, expected %0d", c.handle, s,
+                       buf_wr.beat, first_beat));
+      end
+      run_open = 1'b1;
+      run_chunk = c;
+      run_seg = s;
+      run_next = int'(buf_wr.beat);
+    end else if (run_chunk != c || run_seg != s) begin
+      fail($sformatf("handle %0d segment %0d beat %0d interleaved with handle %0d segment %0d",
+                     c.handle, s, buf_wr.beat, run_chunk.handle, run_seg));
+      run_chunk = c;
+      run_seg = s;
+      run_next = int'(buf_wr.beat);
+    end else if (int'(buf_wr.beat) != run_next) begin
+      fail($sformatf("handle %0d segment %0d beat %0d written, expected beat %0d", c.handle, s,
+                     buf_wr.beat, run_next));
+      run_next = int'(buf_wr.beat);
+    end
+    run_next++;
+    if (run_next > last_beat) begin
+      run_open = 1'b0;
+      run_count++;
+    end
+  endtask
+
+  // ==========================================================================
   // Back-end buffer
   // ==========================================================================
 
@@ -641,11 +760,8 @@ module tb_data_mover;
           if (c.dir != DIR_FROM_HOST)
             fail($sformatf("buffer write of to-host handle %0d", c.handle));
           if (c.skip != CHUNK_OK) fail($sformatf("buffer write for skipped handle %0d", c.handle));
-          if (int'(buf_wr.beat) < c.last_beat) begin
-            fail($sformatf(
-                 "handle %0d beat %0d written after beat %0d", c.handle, buf_wr.beat, c.last_beat));
-          end
-          c.last_beat = int'(buf_wr.beat);
+          if (c.bad) fail($sformatf("buffer write for handle %0d after its error response", c.handle));
+          check_run(c);
           for (int d = 0; d < 8; d++) begin
             if (buf_wr.strb[4*d+:4] != 4'h0 && buf_wr.strb[4*d+:4] != 4'hF) begin
               fail($sformatf(
@@ -699,6 +815,8 @@ module tb_data_mover;
 
   int done_count;
   int last_done_cycle;
+  chunk_c xd_order[$];
+  chunk_done_t cd_order[$];
 
   task automatic check_xfer_done(xfer_done_t d, bit fw_channel);
     chunk_c c;
@@ -734,21 +852,18 @@ module tb_data_mover;
       fail($sformatf("handle %0d done before every B response", d.handle));
     end
     c.xfer_done = 1'b1;
+    xd_order.push_back(c);
   endtask
 
-  task automatic check_chunk_done(chunk_done_t d);
-    chunk_c c;
-    c = null;
-    foreach (chunks[i]) begin
-      if (chunks[i].tag == d.tag && !chunks[i].chunk_done) begin
-        c = chunks[i];
-        break;
-      end
+  // Retirement loads chunk_done and Transfer done together, so the k-th
+  // chunk_done belongs to the chunk of the k-th Transfer done.
+
+  task automatic check_chunk_done(chunk_c c, chunk_done_t d);
+    if (d.tag != c.tag) begin
+      fail($sformatf("chunk_done names tag %0d, its Transfer done was handle %0d of tag %0d", d.tag,
+                     c.handle, c.tag));
     end
-    if (c == null) begin
-      fail($sformatf("chunk_done for tag %0d with no chunk outstanding", d.tag));
-      return;
-    end
+    if (c.chunk_done) fail($sformatf("second chunk_done for handle %0d", c.handle));
     if (c.any_error_ok && d.status != CHUNK_OK) begin
     end else if (c.skip != CHUNK_OK) begin
       if (d.status != c.skip)
@@ -785,15 +900,24 @@ module tb_data_mover;
     end else begin
       if (be_done_valid && be_done_ready) check_xfer_done(be_done, 1'b0);
       if (fw_done_valid && fw_done_ready) check_xfer_done(fw_done, 1'b1);
-      if (chunk_done_valid && chunk_done_ready) check_chunk_done(chunk_done);
+      if (be_done_valid && be_done_ready && fw_done_valid && fw_done_ready) begin
+        fail("Transfer done on both channels in one cycle");
+      end
+      if (chunk_done_valid && chunk_done_ready) cd_order.push_back(chunk_done);
+      while (xd_order.size() > 0 && cd_order.size() > 0) begin
+        check_chunk_done(xd_order.pop_front(), cd_order.pop_front());
+      end
       if ((be_done_valid && be_done_ready) || (fw_done_valid && fw_done_ready) ||
           (chunk_done_valid && chunk_done_ready)) begin
         last_progress = cycle;
       end
-      // Retire chunks with both done reports
-      while (chunks.size() > 0 && chunks[0].xfer_done && chunks[0].chunk_done) begin
+      // Retire chunks with both done reports, in any order
+      for (int i = chunks.size() - 1; i >= 0; i--) begin
         chunk_c c;
-        c = chunks.pop_front();
+        if (!(chunks[i].xfer_done && chunks[i].chunk_done)) continue;
+        c = chunks[i];
+        chunks.delete(i);
+        c.done_cycle = cycle;
         by_handle.delete(int'(c.handle));
         // The tag error flag ends with the tag's last held chunk
         if (chunks.find_first_index(x) with (x.tag == c.tag).size() == 0) begin
@@ -972,6 +1096,165 @@ module tb_data_mover;
     fence[f] = 1'b0;
   endtask
 
+  // --------------------------------------------------------------------------
+  // Held reads
+  // --------------------------------------------------------------------------
+
+  function automatic int open_chunks_of(int first_id, int last_id, func_t f, bit same);
+    int n;
+    n = 0;
+    foreach (chunks[i]) begin
+      if (chunks[i].id >= first_id && chunks[i].id <= last_id && ((chunks[i].func == f) == same)) n++;
+    end
+    return n;
+  endfunction
+
+  // One read of function 1 held while functions 1 to 8 stream chunks from the
+  // host. Every other chunk must finish before the read is answered.
+  task automatic phase_hold_one(int hold);
+    int first_id;
+    int release_at;
+    pct_seg_valid = 100;
+    lat_min = 50;
+    lat_max = 300;
+    first_id = next_id;
+    held_chunk = null;
+    hold_one_cycles = hold;
+    hold_one_func = 1;
+    for (int n = 0; n < 160; n++) begin
+      func_t f;
+      f = func_t'(1 + n % 8);
+      if (n == 45) begin
+        // A read error among them writes nothing and ends with the error flag
+        add_chunk(tag_t'(700 + n), 6'd3, DIR_FROM_HOST, 1'b0, 512, 4 * $urandom_range(1023),
+                  CHUNK_OK, 1'b1);
+      end else begin
+        add_chunk(tag_t'(700 + n), f, DIR_FROM_HOST, n % 5 == 0, 4 * $urandom_range(128, 1),
+                  4 * $urandom_range(1023));
+      end
+    end
+    while (held_chunk == null) @(posedge clk);
+    release_at = cycle + hold - 20;
+    while (cycle < release_at && !(chunks.size() == 1 && chunks[0] == held_chunk)) @(posedge clk);
+    if (!(chunks.size() == 1 && chunks[0] == held_chunk)) begin
+      fail($sformatf("hold: %0d chunks open beside the held one %0d cycles into the hold",
+                     chunks.size() - 1, hold - 20));
+    end else begin
+      $display("tb_data_mover: hold: 159 chunks finished %0d cycles before the held read returned",
+               release_at + 20 - cycle);
+    end
+    wait_drained("held read");
+    if (held_chunk.done_cycle < release_at) fail("the held chunk finished during its hold");
+  endtask
+
+  // Every read of function 1 held. At limit L, function 1 holds L slots and
+  // three more of its segments wait, and chunks of the other functions behind
+  // them finish. A fourth fills the wait list and stops the input.
+  task automatic phase_limit(int limit, int others);
+    int eff;
+    int first_id;
+    int last_f1;
+    int start;
+    read_limit = 6'(limit);
+    eff = limit_now();
+    limit_check = 1'b1;
+    pct_seg_valid = 100;
+    lat_min = 20;
+    lat_max = 200;
+    for (int extra = 3; extra <= 4; extra++) begin
+      hold_all_func = 1;
+      max_func_slots = 0;
+      first_id = next_id;
+      for (int n = 0; n < eff + extra; n++) begin
+        add_chunk(tag_t'(n), 6'd1, DIR_FROM_HOST, 1'b0, 512, 512 * $urandom_range(7));
+      end
+      last_f1 = next_id - 1;
+      for (int n = 0; n < others; n++) begin
+        add_chunk(tag_t'(100 + n), func_t'(2 + n % 7), DIR_FROM_HOST, 1'b0, 512,
+                  4 * $urandom_range(1023));
+      end
+      start = cycle;
+      while (cycle - start < 4000 && open_chunks_of(last_f1 + 1, next_id - 1, 6'd1, 1'b0) != 0) begin
+        @(posedge clk);
+      end
+      if (max_func_slots != eff) begin
+        fail($sformatf("limit %0d: function 1 holds %0d slots, expected %0d", limit, max_func_slots,
+                       eff));
+      end
+      if (open_chunks_of(first_id, last_f1, 6'd1, 1'b1) != eff + extra) begin
+        fail($sformatf("limit %0d: a chunk of function 1 finished while its reads were held", limit));
+      end
+      // With no bound function 1 takes every slot, so nothing passes it
+      if (extra == 3 && eff < 32 && open_chunks_of(last_f1 + 1, next_id - 1, 6'd1, 1'b0) != 0) begin
+        fail($sformatf("limit %0d, %0d segments over: %0d chunks of other functions stopped", limit,
+                       extra, open_chunks_of(last_f1 + 1, next_id - 1, 6'd1, 1'b0)));
+      end
+      if ((extra == 4 || eff == 32) && open_chunks_of(last_f1 + 1, next_id - 1, 6'd1, 1'b0) != others) begin
+        fail($sformatf("limit %0d, %0d segments over: chunks of other functions passed a full wait list",
+                       limit, extra));
+      end
+      $display("tb_data_mover: limit %0d, %0d segments over: function 1 holds %0d slots, %0d of %0d other chunks finished in %0d cycles",
+               limit, extra, max_func_slots, others - open_chunks_of(last_f1 + 1, next_id - 1, 6'd1, 1'b0),
+               others, cycle - start);
+      release_holds();
+      wait_drained($sformatf("limit %0d", limit));
+    end
+    limit_check = 1'b0;
+    read_limit = 6'd16;
+  endtask
+
+  // Limit lowered from 8 to 3 while function 1 holds 8 slots, then raised to
+  // no bound. No new slot is taken above the limit in force.
+  task automatic phase_limit_change();
+    read_limit = 6'd8;
+    limit_check = 1'b1;
+    pct_seg_valid = 100;
+    lat_min = 20;
+    lat_max = 200;
+    hold_all_func = 1;
+    max_func_slots = 0;
+    for (int n = 0; n < 12; n++) add_chunk(tag_t'(n), 6'd1, DIR_FROM_HOST, 1'b0, 512, 0);
+    while (max_func_slots < 8) @(posedge clk);
+    read_limit = 6'd3;
+    release_holds();
+    repeat (600) @(posedge clk);
+    read_limit = 6'd0;
+    for (int n = 0; n < 40; n++) add_chunk(tag_t'(20 + n), 6'd1, DIR_FROM_HOST, 1'b0, 512, 0);
+    wait_drained("limit change");
+    limit_check = 1'b0;
+    read_limit = 6'd16;
+  endtask
+
+  // Function 9 fenced while its reads are held and three of its segments wait.
+  // The waiting ones end at once without a read, the others when answered.
+  task automatic phase_fence_held();
+    int first_id;
+    pct_seg_valid = 100;
+    lat_min = 20;
+    lat_max = 200;
+    hold_all_func = 9;
+    max_func_slots = 0;
+    first_id = next_id;
+    for (int n = 0; n < 19; n++) add_chunk(tag_t'(n), 6'd9, DIR_FROM_HOST, 1'b0, 512, 0);
+    for (int n = 0; n < 30; n++) begin
+      add_chunk(tag_t'(40 + n), func_t'(10 + n % 3), DIR_FROM_HOST, 1'b0, 512,
+                4 * $urandom_range(1023));
+    end
+    while (open_chunks_of(first_id, next_id - 1, 6'd9, 1'b0) != 0) @(posedge clk);
+    fence[9] = 1'b1;
+    foreach (chunks[i]) if (chunks[i].func == 9) chunks[i].any_error_ok = 1'b1;
+    repeat (100) @(posedge clk);
+    foreach (chunks[i]) begin
+      if (chunks[i].first_ar_cycle < 0) begin
+        fail($sformatf("fence: waiting chunk handle %0d not ended within 100 cycles", chunks[i].handle));
+      end
+    end
+    if (chunks.size() != 16) fail($sformatf("fence: %0d chunks open, expected the 16 held", chunks.size()));
+    release_holds();
+    wait_drained("fence with held reads");
+    fence[9] = 1'b0;
+  endtask
+
   // Streams of aligned 512-byte chunks with an ideal buffer
   task automatic phase_perf(xfer_dir_e dir, output real bpc);
     int start;
@@ -1017,6 +1300,12 @@ module tb_data_mover;
     if (!$value$plusargs("HN_CHUNKS=%d", random_chunks)) random_chunks = 3000;
     if (!$value$plusargs("HN_MAX_CYCLES=%d", max_cycles)) max_cycles = 2000000;
     set_pressure(70);
+    if (!$value$plusargs("HN_READ_LIMIT=%d", read_limit)) read_limit = 6'd16;
+    hold_one_func = -1;
+    hold_all_func = -1;
+    limit_check = 1'b0;
+    run_open = 1'b0;
+    run_count = 0;
     fence = '0;
     seg = '0;
     seg_valid = 1'b0;
@@ -1061,6 +1350,25 @@ module tb_data_mover;
     if (test == "errors" || test == "all") begin
       set_pressure(50);
       phase_errors();
+    end
+
+    if (test == "hold" || test == "all") begin
+      set_pressure(100);
+      phase_hold_one(8000);
+      set_pressure(70);
+      phase_hold_one(4000);
+      set_pressure(100);
+      phase_fence_held();
+    end
+
+    if (test == "limit" || test == "all") begin
+      set_pressure(100);
+      phase_limit(16, 40);
+      phase_limit(1, 40);
+      phase_limit(0, 20);
+      set_pressure(70);
+      phase_limit(5, 40);
+      phase_limit_change();
     end
 
     if (test == "perf" || test == "all") begin
