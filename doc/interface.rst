@@ -1198,8 +1198,9 @@ function may delay, with L the limit in force.
 
 - A held read never delays the buffer writes or the Transfer done of a
   chunk of another function, once that chunk's reads have their slots.
-- While a function holds L read slots, up to four of its further data reads
-  wait inside the block, and reads of other functions pass them. Slots taken
+- While a function holds L read slots, its further data reads wait inside
+  the block in a wait list of four places shared by every function, and
+  reads of other functions pass them while a place is free. Slots taken
   under the limit in force leave the other functions at least 32 minus L
   read slots. Slots taken before firmware lowered the limit keep their reads
   until they end.
@@ -1207,8 +1208,8 @@ function may delay, with L the limit in force.
   next data read of any function waits at the entry of the data mover. The
   block then takes no further chunk segment, of any function and of either
   direction, until one of that function's slots frees. L held reads of one
-  function and five more of its data reads therefore stop the data of every
-  function for as long as the host holds them. The five need not be held
+  function and four more of its data reads therefore stop the data of every
+  function for as long as the host holds them. The four need not be held
   themselves, so a small L also paces the other functions behind a function
   that streams data reads. The back end can avoid this only by requesting
   fewer read chunks of a function whose reads are slow.

@@ -26,7 +26,7 @@ in which finished chunks retire.
 A segment leaves the input register when its chunk can be recorded and its
 path can take its DMA job, which for a read is a place in the wait list.
 A read segment therefore waits in the input register only while the wait
-list is full, which needs four segments that cannot take a slot (section
+list is full, which takes four segments that cannot take a slot (section
 8).
 
 2. Write path
@@ -299,18 +299,18 @@ segments of one function before they reach it. When the four places of the
 wait list hold segments of functions at their limit, the next read segment
 waits in the input register and stops every segment behind it, of both
 directions, until one of those functions frees a slot. With the limit at L,
-L held reads of one function and five more of its segments behind them
+L held reads of one function and four more of its segments behind them
 therefore stop the segments of every function for as long as the host holds
-the reads, where without a limit it took 32 held reads and five more
-segments. The five need not be held themselves. A function that streams reads alone at a small limit paces the
-other functions the same way: once five of its segments wait, a segment of
-another function behind them enters only when one of its slots frees. The
-limit therefore protects the other functions only together with a producer
-that stops requesting reads of a function at its limit. A per-function
-level of read room (slots held plus segments waiting below the limit), sent
-to the back end with a rule that it requests no chunk from the host for a
-function without room, would give that, but it needs a new back-end port
-and is not built.
+the reads, where without a limit it took 32 held reads and four more
+segments. The four need not be held themselves. A function that streams
+reads at a small limit paces the other functions the same way: once four of
+its segments wait, a segment of another function behind them enters only
+when one of its slots frees. The limit therefore protects the other
+functions only together with a producer that stops requesting reads of a
+function at its limit. A per-function level of read room (slots held plus
+segments waiting, below the limit), sent to the back end with a rule that it
+requests no chunk from the host for a function without room, would give
+that, but it needs a new back-end port and is not built.
 
 A read segment that is in the wait list when a data error flags its tag
 still does its DMA. Only the input register checks the flag.
