@@ -1097,6 +1097,38 @@ module tb_data_mover;
   endtask
 
   // --------------------------------------------------------------------------
+  // Read latencies of the unit page, on an idle unit
+  // --------------------------------------------------------------------------
+
+  task automatic phase_latency();
+    int t_seg;
+    int t_ar;
+    int t_r;
+    int t_wr;
+    set_pressure(100);
+    lat_min = 40;
+    lat_max = 40;
+    for (int n = 0; n < 4; n++) begin
+      add_chunk(tag_t'(800 + n), 6'd2, DIR_FROM_HOST, 1'b0, 32 * (n + 1), 4 * n);
+      while (!(seg_valid && seg_ready)) @(posedge clk);
+      t_seg = cycle;
+      while (!ar_valid) @(posedge clk);
+      t_ar = cycle;
+      while (!(r_valid && r_ready && r.last)) @(posedge clk);
+      t_r = cycle;
+      while (!buf_wr_valid) @(posedge clk);
+      t_wr = cycle;
+      $display("tb_data_mover: latency: segment to AR valid %0d, last row landed to buf_wr valid %0d",
+               t_ar - t_seg, t_wr - t_r);
+      if (t_ar - t_seg != 3) fail($sformatf("segment to AR valid in %0d cycles, expected 3", t_ar - t_seg));
+      if (t_wr - t_r < 5 || t_wr - t_r > 6) begin
+        fail($sformatf("last row to buf_wr valid in %0d cycles, expected 5 to 6", t_wr - t_r));
+      end
+      wait_drained("latency");
+    end
+  endtask
+
+  // --------------------------------------------------------------------------
   // Held reads
   // --------------------------------------------------------------------------
 
@@ -1353,6 +1385,7 @@ module tb_data_mover;
     end
 
     if (test == "hold" || test == "all") begin
+      phase_latency();
       set_pressure(100);
       phase_hold_one(8000);
       set_pressure(70);
