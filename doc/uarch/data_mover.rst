@@ -238,7 +238,7 @@ The latencies of the unit are listed below.
      - 3
    * - Last row of a slot landed to the slot's first ``buf_wr`` valid,
        drain free
-     - 4 to 5
+     - 5 to 6
    * - Last job closed to ``chunk_done`` valid
      - 2
 
