@@ -574,6 +574,7 @@ module hn_data_mover_rd
       slot_issued_q <= '0;
       slot_drain_q  <= '0;
       for (int s = 0; s < READ_SLOTS; s++) begin
+        slot_func_q[s]   <= '0;
         slot_rows_q[s]   <= '0;
         slot_landed_q[s] <= '0;
         slot_err_q[s]    <= CHUNK_OK;
@@ -600,6 +601,7 @@ module hn_data_mover_rd
         slot_drain_q[evt_slot] <= 1'b0;
       end
       if (job_take) begin
+        slot_func_q[free_slot]   <= take_job.func;
         slot_busy_q[free_slot]   <= 1'b1;
         slot_issued_q[free_slot] <= 1'b0;
         slot_landed_q[free_slot] <= '0;
@@ -613,7 +615,6 @@ module hn_data_mover_rd
     if (job_take) begin
       slot_chunk_q[free_slot]   <= take_job.chunk;
       slot_handle_q[free_slot]  <= take_job.handle;
-      slot_func_q[free_slot]    <= take_job.func;
       slot_lane_q[free_slot]    <= take_job.haddr[4:0];
       slot_buf_off_q[free_slot] <= take_job.buf_off;
       slot_len_q[free_slot]     <= take_job.len;
