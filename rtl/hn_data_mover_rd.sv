@@ -18,7 +18,7 @@ module hn_data_mover_rd
     input  logic               job_valid_i,
     output logic               job_ready_o,
     /* verilator lint_off UNUSEDSIGNAL */
-    // Tag, direction, chunk flags and skip belong to the chunk queue
+    // Tag, direction, chunk flags and skip belong to the chunk table
     input  seg_t               job_seg_i,
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic [CHUNK_W-1:0] job_chunk_i,

@@ -17,7 +17,7 @@ module hn_data_mover_wr
     input  logic               job_valid_i,
     output logic               job_ready_o,
     /* verilator lint_off UNUSEDSIGNAL */
-    // Tag, direction, chunk flags and skip belong to the chunk queue
+    // Tag, direction, chunk flags and skip belong to the chunk table
     input  seg_t               job_seg_i,
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic [CHUNK_W-1:0] job_chunk_i,
@@ -98,7 +98,7 @@ module hn_data_mover_wr
   logic [        1:0] jq_cnt_q;
   logic               jq_pop;
   /* verilator lint_off UNUSEDSIGNAL */
-  // Tag, direction, chunk flags and skip belong to the chunk queue
+  // Tag, direction, chunk flags and skip belong to the chunk table
   seg_t               head;
   /* verilator lint_on UNUSEDSIGNAL */
   logic               second_q;
