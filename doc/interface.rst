@@ -1214,6 +1214,10 @@ function may delay, with L the limit in force.
   that streams data reads. The back end can avoid this only by requesting
   fewer read chunks of a function whose reads are slow.
 
+The limit also bounds the data read bandwidth of one function, to L slots
+of 512 bytes per read round trip. At the reset value and a host latency of
+384 cycles, that is about 19 bytes a cycle.
+
 A held PRP list read is not bounded by these rules. It holds a park slot of
 the PRP engine for each chunk that waits for the list line, and once the
 five park slots are full, no chunk request of any function can enter until
