@@ -1186,6 +1186,43 @@ pointer that is not qword aligned completes the command with PRP Offset
 Invalid. Every chunk of that command
 from the failing entry on skips DMA and ends with the error flag.
 
+Data reads from the host are held in one of 32 read slots from the read
+request until the data has been written to the back-end buffer. A function
+may hold at most the number of read slots given by ``FW_SLOT_LIMIT.READ_FUNC``
+(16 after reset, 0 for no bound below the 32). A data read that the host
+holds, for example on a translation miss, delays its own chunk, and with it
+the completion of that chunk's command. The data of other reads, of the same
+function or of any other, is written to the back end and their chunks finish
+while it is held. The rules below bound what held data reads of one
+function may delay, with L the limit in force.
+
+- A held read never delays the buffer writes or the Transfer done of a
+  chunk of another function, once that chunk's reads have their slots.
+- While a function holds L read slots, its further data reads wait inside
+  the block in a wait list of four places shared by every function, and
+  reads of other functions pass them while a place is free. Slots taken
+  under the limit in force leave the other functions at least 32 minus L
+  read slots. Slots taken before firmware lowered the limit keep their reads
+  until they end.
+- When a function holds L slots and four more of its data reads wait, the
+  next data read of any function waits at the entry of the data mover. The
+  block then takes no further chunk segment, of any function and of either
+  direction, until one of that function's slots frees. L held reads of one
+  function and four more of its data reads therefore stop the data of every
+  function for as long as the host holds them. The four need not be held
+  themselves, so a small L also paces the other functions behind a function
+  that streams data reads. The back end can avoid this only by requesting
+  fewer read chunks of a function whose reads are slow.
+
+The limit also bounds the data read bandwidth of one function, to L slots
+of 512 bytes per read round trip. At the reset value and a host latency of
+384 cycles, that is about 19 bytes a cycle.
+
+A held PRP list read is not bounded by these rules. It holds a park slot of
+the PRP engine for each chunk that waits for the list line, and once the
+five park slots are full, no chunk request of any function can enter until
+the host answers.
+
 6.3 Completion
 --------------
 
@@ -1358,6 +1395,10 @@ status comes from the back end or from firmware and is written as given. A
 status that the block records for a command (Data Transfer Error or PRP
 Offset Invalid, the first one recorded) replaces the status and dword 0 of
 its completion, whether the completion arrived before or after the error.
+Chunks of one command may finish in any order (section 8.2), so when two of
+its chunks end with different errors, the status is that of the chunk whose
+Transfer done (``be_done``, or ``fw_done`` for firmware) is given first,
+which need not be the chunk of the lower offset.
 
 .. list-table:: Status codes produced by the block
    :header-rows: 1
@@ -1578,12 +1619,20 @@ receives one Transfer done on ``be_done``. The rules below apply.
   Transfer done that arrives after that is matched to its chunk by
   ``handle``, because the tag can be given to a new command as soon as the
   block has seen both the completion and every Transfer done.
+- Transfer done of different chunks, the chunks of one tag included, comes
+  in any order, not the order of the requests. The back end matches each to
+  its chunk by ``handle``.
 
 Toward the host the block reads the buffer with ``be_buf_rd``, one beat per
 request. The back end returns the data on ``be_buf_rdata_i`` in request
 order, one or more cycles after the request transfer, and the block always
 takes it. From the host the block writes the buffer with ``be_buf_wr``, with
-strobes that cover exactly the chunk's bytes.
+strobes that cover exactly the chunk's bytes. A chunk of two segments is
+written as two runs of beats, one per segment, and the beat where the two
+segments meet is written once by each run with disjoint strobes. Each run
+is written in increasing beat order and is never interleaved with another
+run. The runs of different chunks, and the two runs of one chunk, come in
+any order.
 
 Transfer done comes after the last B response of a chunk toward the host,
 and after the last buffer write of a chunk from the host. Every chunk
@@ -1635,6 +1684,14 @@ collected below.
    * - No command sent after the whole-function abort of its reset
      - Block
    * - Transfer done with the error flag for every chunk without full DMA
+     - Block
+   * - Buffer writes of one segment in increasing beat order, never
+       interleaved with those of another segment
+     - Block
+   * - Transfer done of a chunk from the host after its last buffer write
+     - Block
+   * - No order of Transfer done between chunks, nor of buffer writes
+       between segments, even within one tag
      - Block
 
 9. Firmware interface
@@ -2807,6 +2864,12 @@ that runs it. Measured values are recorded in the README from those runs.
        shared CQ is stuck at its cap
      - The uncapped SQ keeps at least half of the command rate it has alone
      - ``make test``, top_park_cap_rate
+   * - Data read isolation, VFs 1 to 8 each with one I/O SQ of 4 KiB writes
+       at depth 16, one data read of VF 1 held by the host for 8,000 cycles,
+       reset value of ``FW_SLOT_LIMIT``
+     - Each of VFs 2 to 8 keeps at least half of its command rate without
+       the hold
+     - ``make test``, top_iso_data
    * - Clock
      - 384 MHz (2.6 ns) at the ASAP7 slow corner
      - ``make synth``
