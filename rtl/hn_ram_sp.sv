@@ -199,6 +199,12 @@ module hn_ram_sp #(
       end
     end
 
+    // Every tile takes the read address and the wrapper's write enable, so a
+    // read and a write in one cycle would put the write at the read address
+    /* verilator lint_off SYNCASYNCNET */
+    `HN_ASSERT(a_one_port, !((|tile_ren) && (|tile_wen)))
+    /* verilator lint_on SYNCASYNCNET */
+
   end
 
   // ==========================================================================
