@@ -2,6 +2,9 @@
 // hn_cov_bind.sv : binds the test-plan cover points into the top
 // ============================================================================
 
+// The cover points read unit internals, which a netlist does not keep
+`ifndef HN_NETLIST
+
 bind hn_nvme_fe hn_cov_points #(
     .NUM_FUNC(NUM_FUNC)
 ) u_cov_points (
@@ -89,3 +92,5 @@ bind hn_nvme_fe hn_cov_points #(
     .apb_write_i          (u_fw_regs.psel_i && u_fw_regs.penable_i && u_fw_regs.pwrite_i),
     .host_write_i         (u_reg_decode.s_wvalid_i && u_reg_decode.s_wready_o)
 );
+
+`endif

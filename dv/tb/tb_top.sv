@@ -42,14 +42,21 @@ module tb_top;
   logic [TbNumFunc-1:0] flr_done;
   assign tb_if.flr_done = NUM_FUNC_MAX'(flr_done);
 
-  // Power targets are counted from the enables of the power manager
+  // Power targets are counted from the enables of the power manager. A
+  // netlist keeps no net by that name, so the power tests cannot run on one.
+`ifndef HN_NETLIST
   assign tb_if.unit_en  = dut.unit_en;
   assign tb_if.bank_en  = dut.bank_en;
+`endif
 
   // ==========================================================================
   // Device under test
   // ==========================================================================
 
+`ifdef HN_NETLIST
+  // The netlist is the large build and has no parameters
+  hn_nvme_fe dut (
+`else
   hn_nvme_fe #(
       .NUM_VF  (TbNumVf),
       .VQ_FLEX (TbVqFlex),
@@ -60,6 +67,7 @@ module tb_top;
       .DSTRD   (TbDstrd)
 `endif
   ) dut (
+`endif
       .clk_i               (clk),
       .rst_ni              (tb_if.rst_n),
       .test_en_i           (1'b0),
