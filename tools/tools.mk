@@ -18,6 +18,14 @@ HN_SIM_RUN_RANDOM := poppy sim -f {filelist} --top {top} --seed {seed} --timesca
                      --two-state=random:{seed} --two-state-module {state_module} {plusargs}
 
 # ----------------------------------------------------------------------------
+# Netlist simulation
+# ----------------------------------------------------------------------------
+# Followed by the netlist, then filled in by the test runner like the
+# templates above. Cell models without timing, four states from X.
+
+HN_NETLIST_SIM := bash $(abspath $(TOOLS_DIR))/netlist.sh
+
+# ----------------------------------------------------------------------------
 # Synthesis structural check, synthesis and layout
 # ----------------------------------------------------------------------------
 
