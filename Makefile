@@ -29,7 +29,7 @@ VERILATOR_RUN_RANDOM := verilator --binary --timing --assert -Wno-fatal --timesc
                  && ./obj/sim +verilator+seed+{seed} +verilator+rand+reset+2 {plusargs}
 
 .PHONY: all ci tools-check lint lint-large lint-small elab test test-verilator model \
-        mutants mutants-ci synth pnr clean
+        mutants mutants-ci synth pnr netlist-test netlist-reset clean
 
 all: lint elab test
 
@@ -134,6 +134,30 @@ PNR_TEST   ?= dv/unit/power/power.f tb_power_mgr 1
 pnr:
 	HN_NETLIST_TEST='$(PNR_TEST)' $(HN_PNR) $(BUILD)/pnr/$(PNR_UNIT) $(PNR_UNIT) $(PNR_PARAMS)
 
+# ============================================================================
+# Netlist simulation
+# ============================================================================
+# The whole-design netlist of make synth runs one top-level test and a reset
+# from X. Synthesis runs first when the netlist is missing or older than the
+# RTL.
+
+NETLIST         ?= $(BUILD)/synth/large/$(TOP).v
+NETLIST_TEST    ?= top_pf_vf1
+NETLIST_TIMEOUT ?= 10800
+NETLIST_RUN      = python3 dv/run_tests.py \
+                   --sim '$(HN_NETLIST_SIM) $(abspath $(NETLIST)) {filelist} {top} {seed} {plusargs}' \
+                   --build-dir $(BUILD)/netlist --jobs 1 --timeout $(NETLIST_TIMEOUT)
+
+$(BUILD)/synth/large/$(TOP).v: $(wildcard $(HN_ROOT)/rtl/*.sv $(HN_ROOT)/rtl/include/*.svh)
+	$(MAKE) synth
+
+netlist-test: $(NETLIST)
+	$(NETLIST_RUN) --tests '$(NETLIST_TEST)'
+
+netlist-reset: $(NETLIST)
+	$(NETLIST_RUN) --list dv/netlist/tests.txt --tests netlist_reset
+
 clean:
 	rm -rf $(BUILD)/elab $(BUILD)/test $(BUILD)/test-verilator $(BUILD)/model \
-	  $(BUILD)/mutants $(BUILD)/synth $(BUILD)/pnr $(BUILD)/formal $(BUILD)/cov
+	  $(BUILD)/mutants $(BUILD)/synth $(BUILD)/pnr $(BUILD)/formal $(BUILD)/cov \
+	  $(BUILD)/netlist
