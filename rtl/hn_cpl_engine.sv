@@ -787,6 +787,50 @@ module hn_cpl_engine
   // Nothing reaches the unit before its RAMs are cleared
   `HN_ASSERT(a_init_quiet, !init_done |-> !(qevt_valid_i || charge_valid_i || rsv_rel_valid_i))
 
+`ifndef SYNTHESIS
+  // A set wake bit is loaded into the offer, or dropped with its CQ, within
+  // 6 x NUM_VQ cycles of being set, not counting cycles with a context event.
+  // The bits and the load are read from the wake part, which sees no context
+  // event.
+  localparam int unsigned WAKE_BOUND = 6 * NUM_VQ;
+
+  int unsigned wake_age_q[NUM_VQ];
+  logic        wake_late;
+  slot_t       wake_late_cq;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int s = 0; s < NUM_VQ; s++) begin
+        wake_age_q[s] <= 0;
+      end
+    end else begin
+      for (int s = 0; s < NUM_VQ; s++) begin
+        if (!u_wake.wake_q[s] || !cq_valid[s]
+            || (u_wake.load && (u_wake.load_slot == slot_t'(s)))) begin
+          wake_age_q[s] <= 0;
+        end else if (!take_qevt) begin
+          wake_age_q[s] <= wake_age_q[s] + 1;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    wake_late    = 1'b0;
+    wake_late_cq = '0;
+    for (int s = 0; s < NUM_VQ; s++) begin
+      if (u_wake.wake_q[s] && (wake_age_q[s] > WAKE_BOUND)) begin
+        wake_late    = 1'b1;
+        wake_late_cq = slot_t'(s);
+      end
+    end
+  end
+
+  a_wake_bound :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !wake_late)
+  else $error("%m: wake bit of CQ %0d not taken within %0d cycles", wake_late_cq, WAKE_BOUND);
+`endif
+
   /* verilator lint_on SYNCASYNCNET */
 
 endmodule

@@ -708,6 +708,57 @@ module hn_cpl_engine_cq
       ((p2_i.op == CPL_OP_ROTATE) && p2_valid_i && (do_pop || rot_last)) |-> (shadow_rot_left_q != 0))
   `HN_ASSERT(a_rotate_order, (p2_valid_i && rot_last) |-> (shadow_rot_left_q == 1))
   `HN_ASSERT(a_rotate_stop, (p2_valid_i && rot_last) |-> (s_wl_head == rot_stop_q))
+
+  // SQ slot and CQ of each parked CQE, and whether its SQ slot was deleted
+  // after it was parked
+  slot_t shadow_sq_q    [NUM_TAGS];
+  slot_t shadow_cq_q    [NUM_TAGS];
+  logic  shadow_stale_q [NUM_TAGS];
+  slot_t shadow_delete_q;
+  logic  stale_parked;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int t = 0; t < NUM_TAGS; t++) begin
+        shadow_sq_q[t]    <= '0;
+        shadow_cq_q[t]    <= '0;
+        shadow_stale_q[t] <= 1'b0;
+      end
+      shadow_delete_q <= '0;
+    end else begin
+      if (do_park) begin
+        shadow_sq_q[p2_i.cpl.tag[TIDX_W-1:0]]    <= p2_i.cpl.sq_slot;
+        shadow_cq_q[p2_i.cpl.tag[TIDX_W-1:0]]    <= p2_i.cq;
+        shadow_stale_q[p2_i.cpl.tag[TIDX_W-1:0]] <= 1'b0;
+      end
+      if (do_delete_sq) begin
+        shadow_delete_q <= p2_i.qevt.slot;
+        for (int t = 0; t < NUM_TAGS; t++) begin
+          if (shadow_sq_q[t] == p2_i.qevt.slot) begin
+            shadow_stale_q[t] <= 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  // Stale CQEs may stay only while their own deletion rotates the list, or
+  // on a CQ that is deleted or fenced, whose flush frees them. The epoch is
+  // then never the only guard, whatever the count of deletions.
+  always_comb begin
+    stale_parked = 1'b0;
+    for (int t = 0; t < NUM_TAGS; t++) begin
+      if (shadow_parked_q[t] && shadow_stale_q[t]
+          && !(rot_busy_q && (shadow_sq_q[t] == shadow_delete_q))
+          && cq_valid_q[shadow_cq_q[t][SIDX_W-1:0]]
+          && !func_fence_i[cq_func_q[shadow_cq_q[t][SIDX_W-1:0]][FIDX_W-1:0]]) begin
+        stale_parked = 1'b1;
+      end
+    end
+  end
+
+  `HN_ASSERT(a_no_stale_parked, !stale_parked)
+  `HN_ASSERT(a_no_stale_post, (do_post && post_parked) |-> !shadow_stale_q[s_wl_head[TIDX_W-1:0]])
 `endif
   /* verilator lint_on SYNCASYNCNET */
 
