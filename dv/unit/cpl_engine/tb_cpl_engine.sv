@@ -2288,6 +2288,44 @@ module tb_cpl_engine;
     check_rooms("late delete");
   endtask
 
+  // One SQ slot deleted and created again 20 times, more than its epoch
+  // counts, each time with CQEs of the SQ parked among CQEs of a second SQ
+  // on a full CQ that is not reaped. Every deletion must free exactly the
+  // parked CQEs of its SQ, and the others are written in order at the end.
+  localparam int unsigned EpochRounds = 20;
+
+  task automatic phase_delete_cycle();
+    int freed;
+    create_cq(FwdCq, FwdFunc, 20, 4, FwdCq, 1'b1);
+    create_sq(FwdSqA, FwdFunc, 20, FwdCq);
+    create_sq(FwdSqB, FwdFunc, 21, FwdCq);
+    reap_en[FwdCq] = 1'b0;
+    wait_quiet("delete cycle setup");
+    for (int n = 0; n < 3; n++) send_cpl(FwdSqB);
+    while (cqs[FwdCq].written < 3) @(posedge clk);
+    for (int r = 0; r < EpochRounds; r++) begin
+      send_cpl(FwdSqA);
+      if (r % 4 == 0) send_cpl(FwdSqB);
+      send_cpl(FwdSqA);
+      while (cpl_queue.size() > 0 || cpl_valid) @(posedge clk);
+      wait_cycles(50);
+      cq_parked_sure[FwdCq] = cq_exp[FwdCq].size();
+      freed = outstanding;
+      delete_sq(FwdSqA, FwdFunc);
+      wait_cycles(100);
+      if (outstanding != freed - 2) begin
+        fail($sformatf("deletion %0d of SQ %0d freed %0d parked tags, expected 2", r, FwdSqA,
+                       freed - outstanding));
+      end
+      cq_parked_sure[FwdCq] = 0;
+      create_sq(FwdSqA, FwdFunc, 20, FwdCq);
+      while (qevt_queue.size() > 0 || qevt_want) @(posedge clk);
+    end
+    reap_en[FwdCq] = 1'b1;
+    wait_quiet("delete cycle");
+    check_rooms("delete cycle");
+  endtask
+
   // A new parking cap under a completion offered in every cycle. The walk
   // that applies it must end within 9 x NUM_VQ cycles of its start, and the
   // rooms must then follow the new cap.
@@ -2468,6 +2506,10 @@ module tb_cpl_engine;
     end
     if (test == "delete_late" || test == "all") begin
       phase_delete_late();
+      phase_random(count / 8);
+    end
+    if (test == "delete_cycle" || test == "all") begin
+      phase_delete_cycle();
       phase_random(count / 8);
     end
     if (test == "walk" || test == "all") begin
