@@ -19,7 +19,8 @@ FORMAL_RUNS := \
   mux:write_prove   mux:write_cover \
   mux:fence_prove   mux:fence_cover \
   mux:route_prove   mux:route_cover \
-  power:prove       power:cover
+  power:prove       power:cover \
+  cpl:epoch_bmc     cpl:epoch_cover
 
 .PHONY: formal
 
