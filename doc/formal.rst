@@ -32,10 +32,11 @@ failure fails the run like any other assertion.
 2. Runs
 =======
 
-Every run below is an unbounded proof except the cover runs, which search
-for a trace up to the depth given. A cover run shows that the harness
-reaches the case its properties are about, so that no proof passes only
-because its assumptions exclude every interesting trace.
+Every run below is an unbounded proof except ``cpl epoch_bmc``, which is
+bounded, and the cover runs, which search for a trace up to the depth given.
+A cover run shows that the harness reaches the case its properties are
+about, so that no proof passes only because its assumptions exclude every
+interesting trace.
 
 .. list-table:: Proof runs
    :header-rows: 1
@@ -111,16 +112,32 @@ because its assumptions exclude every interesting trace.
      - NUM_FUNC 4
      - Unbounded (PDR)
      - abc pdr
+   * - cpl epoch_bmc
+     - hn_cpl_engine
+     - NUM_FUNC 2, NUM_VQ 4, NUM_VI 2, NUM_TAGS 4, CQs of 2 or 3 entries
+     - Bounded, depth 17
+     - abc bmc3
    * - each cover
      - as its proof
      - as its proof
-     - Bounded cover, depth 24 to 60
+     - Bounded cover, depth 17 to 60
      - smtbmc yices
 
 Data widths are cut where the unit treats every data bit alike. The FIFO
 proof at three bits holds for any width, because no bit of an entry steers
 the FIFO. The tag queue stores full 10-bit tags, and the environment pushes
 only tags below DEPTH, as the tracker does.
+
+The completion engine proof checks every trace of 17 cycles from reset. The
+RAM clear after reset takes the first 5 of them, which leaves room for a CQ
+and an SQ creation, a parked CQE, the deletion of its SQ and the rotation
+that frees it. The covers ``c_rotate_free`` and ``c_release`` (a parked CQE
+written by a release) are reached at step 15. A rotation that links a CQE
+of another SQ at the tail again is first reached at step 17, one beyond the
+depth. Deeper runs grow fast. The same run with depth 30 took 34 s of solver
+time to finish step 16 and had not finished step 17 after four minutes. An
+unbounded proof would need lemmas on the wait lists that were not written,
+and abc pdr on the same harness had not closed after 22 minutes.
 
 3. Properties
 =============
@@ -196,6 +213,15 @@ The properties proved for each unit are listed below.
      - Each R and B beat reaches exactly once, unchanged, the unit that its
        ID names, and the mux never holds R or B back while every unit is
        ready.
+   * - Completion engine
+     - p_no_stale_parked
+     - Once the rotation of an SQ deletion has ended, no CQE parked before
+       the deletion of its SQ slot is left on the wait list of a valid CQ of
+       an unfenced function. A token tag is followed, so a proof for every
+       token covers every tag.
+   * - Completion engine
+     - p_no_stale_post
+     - No CQE parked before a deletion of its SQ slot is written to its CQ.
    * - Power manager
      - p_wake, p_bank_wake
      - A unit enable, and every bank enable, is high the cycle after a wake
@@ -248,6 +274,20 @@ in reset and may reset again at any cycle.
        the route proof, where no function is fenced.
    * - Power manager
      - A power state write names a function below NUM_FUNC.
+   * - Completion engine
+     - Context events come only while ``qevt_ready_o`` is high and name
+       slots below NUM_VQ. A CQ is created only in a slot that is not valid,
+       whose wait list is empty, for an unfenced function, and deleted only
+       when no live SQ completes into it. An SQ is created only in a slot
+       that is not live, into a valid CQ of its function, for an unfenced
+       function, and deleted only while live. A function is cleared only
+       when none of its CQs has parked CQEs and no completion of it is in P1
+       or P2, and its fence falls only when none of its CQs has parked CQEs.
+       A completion names a live SQ, or a deleted SQ whose slot was not
+       created again, with that SQ's function and a tag below NUM_TAGS that
+       is not parked and not in P1 or P2. Write responses name outstanding
+       writes. Charges, give-backs and coalescing settings are held off,
+       because they change only rooms and vectors.
 
 5. Simulation counterparts
 ==========================
@@ -287,14 +327,20 @@ the unit testbench scoreboards replace.
      - a_bank_wake, a_bank_stop_when_idle
    * - Power p_trk_deep, p_bank_deep, p_doorbell
      - a_trk_gated_deep, a_bank_gated_deep, a_doorbell_wakes
+   * - Completion engine p_no_stale_parked, p_no_stale_post
+     - a_no_stale_parked, a_no_stale_post (hn_cpl_engine_cq), over every tag
 
 6. Results
 ==========
 
-All 23 runs passed in the last full run of ``make formal``, with the wall
+All 25 runs passed in the last full run of ``make formal``, with the wall
 times below. The runs went two at a time (``FORMAL_JOBS=2``) on a machine
 that was also busy with simulations and synthesis, so the wall times are
-longer than those of a proof run alone.
+longer than those of a proof run alone. The two ``cpl`` runs were run again
+after the last change of their harness, with ``FORMAL_RUNS`` set to them
+alone, at a load average of 57 on eight cores. They used 34 s and 41 s of
+processor time, and earlier runs of the two took 99 s and 138 s of wall
+time.
 
 .. list-table:: Results
    :header-rows: 1
@@ -372,6 +418,12 @@ longer than those of a proof run alone.
    * - power cover
      - PASS
      - 1 s
+   * - cpl epoch_bmc
+     - PASS
+     - 189 s
+   * - cpl epoch_cover
+     - PASS
+     - 200 s
 
 Each proof was also run once against a copy of its unit with a one-line
 fault, to show that it can fail. Every such run failed, as listed below.
@@ -412,6 +464,10 @@ These runs are not part of ``make formal``.
    * - power prove
      - Doorbell wake left out of the bank wake
      - p_bank_wake
+   * - cpl epoch_bmc
+     - A rotation links every CQE at the tail again, those of the deleted
+       SQ included
+     - p_no_stale_parked, at step 16
 
 7. Not covered
 ==============
@@ -420,3 +476,8 @@ The SQ arbiter's progress bound, the tracker as a whole, the per-function
 DMA busy flags of the mux and the full-size builds have no proof. The mux
 busy flags keep a function table per ID, and a proof of them needs a shadow
 per ID in flight. These rules are checked in simulation only.
+
+The completion engine's deletion rule is proved only for traces of 17
+cycles from reset. Longer traces, such as a rotation that links a CQE of
+another SQ at the tail again or an SQ slot deleted a second time, are
+checked only by ``a_no_stale_parked`` and ``a_no_stale_post`` in simulation.

@@ -269,7 +269,12 @@ that group, which is loaded into the ``cq_wake_o`` register and cleared. A
 bit set again in the cycle of its load stays set. The register holds its
 slot until the arbiter takes it, even if the CQ is deleted meanwhile, since
 no SQ can be held on a deleted CQ. A wake is offered 3 cycles after the
-first cycle that shows the new room, when no other bit is set.
+first cycle that shows the new room, when no other bit is set. The
+assertion ``a_wake_bound`` in ``hn_cpl_engine`` checks the bound of section
+6.3 of the interface specification in every simulation. Each set bit must be
+loaded into the offer, or dropped with its CQ, within 6 x ``NUM_VQ`` cycles of
+the first cycle it is set, and cycles in which a context event is taken are
+not counted. Its counters are kept for simulation only.
 
 The arbiter pops no list while a charge waits on ``charge_i``, and the charge
 and the room are written in the cycle the charge is taken. The arbiter's
@@ -544,6 +549,41 @@ until the rotation ends, and a head update keeps its normal meaning. If the
 CQ is deleted or fenced during the rotation, the chain ends and the flush
 frees the rest.
 
+Once the rotation of a deletion has ended, no CQE parked before the deletion
+of its SQ slot is left on the wait list of a valid CQ of an unfenced
+function. A deletion whose CQ is deleted or fenced starts no rotation, and
+the flush of that CQ frees the CQEs instead, before they can be posted. Every
+parked CQE that a rotation or a release compares was therefore parked at the
+current epoch of its SQ or, during the rotation of its own deletion, at the
+one before. The 4-bit epoch cannot wrap between the park and the comparison,
+however often the slot is deleted and created again. The rule holds under
+the host and firmware rules below.
+
+- A CQ is deleted only after every SQ that completes into it.
+- An SQ slot is created again only after its deletion has ended, and no
+  completion of the deleted SQ arrives after that.
+- A function is cleared, and its fence falls, only when none of its CQs has
+  parked CQEs. A CQ or SQ of a fenced function is not created.
+- A CQ slot is created only when the wait list of the earlier CQ in the
+  slot is empty.
+
+The table below lists the checks of the rule.
+
+.. list-table:: Checks of the deletion rule
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Check
+     - Scope
+   * - ``a_no_stale_parked``, ``a_no_stale_post`` (``hn_cpl_engine_cq``)
+     - Every simulation of the unit, alone or in the whole design
+   * - ``cpl epoch_bmc`` (``make formal``)
+     - Bounded proof of the same two properties, depth 17, at small sizes
+       (``doc/formal.rst``, section 2)
+   * - ``cpl_delete_cycle`` (``make test``)
+     - One SQ slot deleted and created again 20 times with CQEs of the SQ
+       parked each time, and each deletion frees exactly those CQEs
+
 5. Ordering and collisions
 ==========================
 
@@ -602,8 +642,10 @@ by 871 ps from ``qevt_i`` to P1, and missed it by 1,052 ps before.
 
 The items below are not built.
 
-- The SQ epoch has 4 bits. A CQE that stays parked while its SQ slot is
-  deleted and created 16 times is posted instead of discarded.
+- The SQ epoch has 4 bits and is not made wider. It is exact only because
+  no CQE outlives a deletion of its SQ slot on a CQ that can post it
+  (section 4.1). That rule is proved to a bounded depth and checked in
+  simulation, and has no unbounded proof.
 - Completion inputs wait while head updates arrive in every cycle.
 - Completions of every CQ wait while an SQ deletion rotates a wait list.
 - The wait-list heads and list valid bits stay in flops. A RAM would need a
