@@ -5,10 +5,10 @@
 module hn_formal_cpl
   import hn_pkg::*;
 #(
-    parameter int unsigned NUM_FUNC = 2,
-    parameter int unsigned NUM_VQ   = 4,
-    parameter int unsigned NUM_VI   = 2,
-    parameter int unsigned NUM_TAGS = 4,
+    parameter int unsigned NUM_FUNC  = 2,
+    parameter int unsigned NUM_VQ    = 4,
+    parameter int unsigned NUM_VI    = 2,
+    parameter int unsigned NUM_TAGS  = 4,
     parameter int unsigned MAX_QSIZE = 2
 ) (
     input logic clk_i,
@@ -168,12 +168,12 @@ module hn_formal_cpl
     token   <= token_i;
   end
 
-  logic  [SIDX_W-1:0] ev_slot;
-  logic  [SIDX_W-1:0] ev_cq;
-  logic  [SIDX_W-1:0] cpl_sq;
-  logic               cq_has_live_sq;
-  logic               func_lists_empty [NUM_FUNC];
-  logic               fence_fall_ok;
+  logic [  SIDX_W-1:0] ev_slot;
+  logic [  SIDX_W-1:0] ev_cq;
+  logic [  SIDX_W-1:0] cpl_sq;
+  logic                cq_has_live_sq;
+  logic                func_lists_empty [NUM_FUNC];
+  logic                fence_fall_ok;
   logic [NUM_FUNC-1:0] fence_q;
   logic [NUM_TAGS-1:0] parked_q;
 
