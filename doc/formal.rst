@@ -136,8 +136,10 @@ written by a release) are reached at step 15. A rotation that links a CQE
 of another SQ at the tail again is first reached at step 17, one beyond the
 depth. Deeper runs grow fast. The same run with depth 30 took 34 s of solver
 time to finish step 16 and had not finished step 17 after four minutes. An
-unbounded proof would need lemmas on the wait lists that were not written,
-and abc pdr on the same harness had not closed after 22 minutes.
+unbounded proof would need lemmas on the wait lists that were not written.
+abc pdr on the same harness had not closed after 22 minutes, nor at NUM_VQ
+2, NUM_TAGS 2 and CQs of 2 entries after 20 minutes, with or without write
+responses.
 
 3. Properties
 =============
@@ -338,9 +340,8 @@ times below. The runs went two at a time (``FORMAL_JOBS=2``) on a machine
 that was also busy with simulations and synthesis, so the wall times are
 longer than those of a proof run alone. The two ``cpl`` runs were run again
 after the last change of their harness, with ``FORMAL_RUNS`` set to them
-alone, at a load average of 57 on eight cores. They used 34 s and 41 s of
-processor time, and earlier runs of the two took 99 s and 138 s of wall
-time.
+alone, at a load average of about 50 on eight cores. They used 34 s and
+41 s of processor time.
 
 .. list-table:: Results
    :header-rows: 1
@@ -420,10 +421,10 @@ time.
      - 1 s
    * - cpl epoch_bmc
      - PASS
-     - 189 s
+     - 133 s
    * - cpl epoch_cover
      - PASS
-     - 200 s
+     - 141 s
 
 Each proof was also run once against a copy of its unit with a one-line
 fault, to show that it can fail. Every such run failed, as listed below.
