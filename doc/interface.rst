@@ -1146,6 +1146,28 @@ the access, as listed below.
      - CSTS.CFS is set for the function, fetching stops and
        ``EVT_CQE_WRITE_ERROR`` is posted
 
+5.3 Held SQE reads
+------------------
+
+The host may take as long as it likes to answer a read. An SQE read that it
+holds delays the hand-off of its own SQEs and of every later fetch of the
+same SQ, and the consumed head of that SQ, because both follow grant order.
+The SQ is granted further fetches until it holds FETCH_SQ fetch slots, and
+its function until it holds FETCH_FUNC slots (section 9.13). The tag
+reservations of those fetches stay with the function until their SQEs land.
+
+A held SQE read does not hold back the fetches of any other function. Of the
+16 fetch slots, at least 16 - FETCH_FUNC (8 at the reset values) stay free
+for the other functions, and the reads of other SQs land and are handed off
+whatever the held read does. The other SQs of the function go on while it
+holds fewer than FETCH_FUNC slots. Each SQ with a held read holds at most
+FETCH_SQ slots, so reads held for three SQs of any functions still leave
+four slots to the rest at the reset values. The other functions lose only
+the slots the held reads occupy and the pops that the arbiter spends on an
+SQ at its limit (section 7.2). With FETCH_FUNC and FETCH_SQ both 0, one held
+read can take every fetch slot, and no SQ of any function is fetched until
+the host answers it.
+
 6. Command flow
 ===============
 
@@ -1449,6 +1471,11 @@ next round. A function with no grantable SQ loses its remaining deficit.
 Over any interval in which a set of functions stays backlogged, each is
 granted SQEs in proportion to its weight.
 
+A function that holds FETCH_FUNC fetch slots or more (section 9.13) is
+skipped until one of them is freed. It takes no turn meanwhile and keeps its
+deficit while it has SQs with entries, so a function whose reads the host
+holds does not slow the round of the others.
+
 7.2 Inside a function
 ---------------------
 
@@ -1471,6 +1498,13 @@ The count of one grant is the smallest of the values below.
   its CQ (section 6.3)
 
 The arbiter issues a grant every 4 cycles or faster.
+
+An SQ that holds FETCH_SQ fetch slots or more (section 9.13) is not granted.
+When it comes to the head of its ready list it is moved to the tail without
+a grant, and eight SQEs are taken from its function's deficit, as for a
+grant of eight. The other SQs of its list come first. A function whose
+every SQ with entries is at its limit therefore uses its deficit at the
+pace of its grants and waits for the next round like any other function.
 
 An SQ whose CQ is capped (section 6.3) is not granted. When it comes to the
 head of its ready list it is taken off the list without a grant and held
@@ -1894,6 +1928,11 @@ The firmware register map is listed below. Offsets and fields are defined in
      - ``FW_RDY_HI``
      - RO
      - CSTS.RDY of functions 32 to 63
+   * - 0x2A0
+     - ``FW_SLOT_LIMIT``
+     - RW
+     - Fetch and data read slots of one function and one SQ (section
+       9.13), reset 0x0010_0408
    * - 0x2C0
      - ``FW_EVT_STATUS``
      - RO
@@ -2443,6 +2482,54 @@ ends with refused set. After the acknowledgement firmware must make no
 request for the command. The generation check refuses such a request until
 the tag has been reused 16 times and its 4-bit generation comes round again.
 
+9.13 Slot limits
+----------------
+
+``FW_SLOT_LIMIT`` bounds the fetch slots and data read slots that one
+function, or one SQ, may hold, so that reads the host holds for one function
+leave slots to the others (section 5.3). It applies to every function alike
+and is kept across function resets. Its fields are listed below.
+
+.. list-table:: FW_SLOT_LIMIT fields
+   :header-rows: 1
+   :widths: 10 16 10 64
+
+   * - Bits
+     - Field
+     - Reset
+     - Content
+   * - 4:0
+     - FETCH_FUNC
+     - 8
+     - Fetch slots that one function may hold, 1 to 16
+   * - 12:8
+     - FETCH_SQ
+     - 4
+     - Fetch slots that one SQ may hold, 1 to 16
+   * - 21:16
+     - READ_FUNC
+     - 16
+     - Data read slots of the data mover that one function may hold, 1 to 32
+
+A field of 0, or above the pool (16 fetch slots, 32 read slots), sets no
+bound below the pool. A fetch slot counts against its function and SQ from
+its grant until every SQE of the read has been handed on or given back, and
+a read that is dropped (a deleted SQ, a function reset, an error) counts
+until its data has landed.
+
+A write takes effect for fetch grants decided from the second cycle after
+the write and for data reads issued after it. Slots already held above a
+lowered limit keep their reads, and only new grants and reads are stopped. A
+grant decided for a function before the write may still be issued, at most
+one per function.
+
+FETCH_SQ resets to half of FETCH_FUNC, so that an SQ whose read is held
+leaves its function four slots for its admin SQ and its other SQs. Four
+reads of eight SQEs still let one SQ fetch 32 SQEs per host round trip, one
+every 13 cycles at a latency of 384 cycles. Firmware should keep FETCH_SQ
+below FETCH_FUNC. With FETCH_SQ at or above FETCH_FUNC, one held read can
+stop every SQ of its function, admin SQ included, until the host answers.
+
 10. Power
 =========
 
@@ -2807,6 +2894,12 @@ that runs it. Measured values are recorded in the README from those runs.
        shared CQ is stuck at its cap
      - The uncapped SQ keeps at least half of the command rate it has alone
      - ``make test``, top_park_cap_rate
+   * - Fetch isolation, VFs 1 to 8 each with one I/O SQ of 512-byte reads
+       at depth 16, one SQE read of VF 1 held by the host for 8,000 cycles,
+       reset value of ``FW_SLOT_LIMIT``
+     - Each of VFs 2 to 8 keeps at least half of its command rate without
+       the hold
+     - ``make test``, top_iso_fetch
    * - Clock
      - 384 MHz (2.6 ns) at the ASAP7 slow corner
      - ``make synth``

@@ -50,6 +50,10 @@ Function state is given to the units as one bit per function, as levels.
    * - ``func_admin_room``
      - Tracker
      - At least one tag of the function's admin reserve is free.
+   * - ``fetch_room``
+     - Fetch unit
+     - The function holds fewer fetch slots than FETCH_FUNC of
+       ``FW_SLOT_LIMIT``, counting a grant of it offered on ``grant``.
    * - ``trk_busy``
      - Tracker
      - The function holds tags, tag reservations or an unacknowledged abort.
@@ -140,6 +144,22 @@ CQ's charge. The arbiter must not grant one function twice within the
 latency of its room signal, and pops no list while a ``cq_charge`` waits,
 so every grant is decided on a room that includes every earlier grant. It
 sends ``unlinked`` when a dead slot leaves its list.
+
+The fetch unit accepts every grant it has a free slot for, whatever the
+slot limits, because a grant refused in the grant register would hold back
+the grants of every other function. The limits of ``FW_SLOT_LIMIT`` are
+applied by the arbiter before a grant is made, from two levels of the fetch
+unit. ``fetch_room`` (one bit per function) falls while the function holds
+FETCH_FUNC slots or more, counting a grant offered on ``grant``. It shows a
+grant from the second cycle after the arbiter loads it, which is within the
+hold of section 3 of the arbiter page, so the rule of the room signal above
+covers it too. ``slot_sq`` gives the SQ slot of every fetch slot not free.
+The arbiter counts the slots of the SQ in list stage two, where every
+earlier grant has been accepted, and moves an SQ that holds FETCH_SQ slots
+or more to the tail of its list without a grant. A slot counts from the
+acceptance of its grant until it is freed by its hand-off or by the loading
+of its ``rsv_rel``. Stale grants, fenced reads and reads of deleted SQs
+count until then, and ``fetch_room`` shows the release two cycles after it.
 
 The fetch unit reserves a free fetch slot (512-byte landing buffer) before it
 issues the read of a grant, so R beats are always accepted. Its AR carries ID

@@ -141,6 +141,27 @@ reset to the values of ``hn_regs_pkg``, with the tag limit at ``NUM_TAGS``.
 ``timeout_o`` and ``pwr_cfg_o`` follow their registers. The staged groups
 reach the units only through ``FW_CFG_APPLY``.
 
+``FW_SLOT_LIMIT`` is one register for every function and needs no apply.
+Its fields leave the block as levels straight from the register, as listed
+below, so a write reaches the units in the cycle after its access ends.
+
+.. list-table:: Slot limit outputs
+   :header-rows: 1
+   :widths: 25 30 45
+
+   * - Field
+     - Output
+     - Receiver
+   * - FETCH_FUNC
+     - ``cfg_fetch_func_limit_o``
+     - Fetch unit
+   * - FETCH_SQ
+     - ``cfg_fetch_sq_limit_o``
+     - Arbiter
+   * - READ_FUNC
+     - ``cfg_read_func_limit_o``
+     - Data mover
+
 6. Not built
 ============
 

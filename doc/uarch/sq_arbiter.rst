@@ -23,7 +23,8 @@ is built from the parts below.
      - Tail event queue, list stage one and the choice of its operation
    * - ``hn_sq_arbiter_stage2``
      - List stage two: stage registers and forwarding, slot flags, burst
-       size, pop outcome and the writes of slot, link and list state
+       size, SQ fetch limit, pop outcome and the writes of slot, link and
+       list state
    * - ``hn_sq_arbiter_lists``
      - List heads, tails and valid bits, deleted slots still listed
    * - ``hn_sq_arbiter_rams``
@@ -129,11 +130,11 @@ free or being taken, so a grant can be made every 3 cycles.
 3. Function and class selection
 ===============================
 
-A function is ready when it is fetch-enabled, not held, and has either a
-non-empty I/O list and ``func_room`` or a non-empty admin list and
-``func_admin_room``. Every function has a credit in SQEs. The ready
-functions with positive credit are taken in round robin after the last one
-granted. When no ready function has positive credit, every function with a
+A function is ready when it is fetch-enabled, not held, below its fetch
+limit (``fetch_room``), and has either a non-empty I/O list and
+``func_room`` or a non-empty admin list and ``func_admin_room``. Every
+function has a credit in SQEs. The ready functions with positive credit are
+taken in round robin after the last one granted. When no ready function has positive credit, every function with a
 listed SQ gets its quantum of 8 times its weight (a weight of 0 acts as 1),
 and the credit is capped at two quanta. The refill is applied in the cycle after it
 is decided, and a grant subtracts its count in the cycle after the grant. A
@@ -143,8 +144,16 @@ so it can be taken as soon as an SQ of it is listed.
 A function is held from the cycle its pop request is formed until 4 cycles
 after the tracker takes the reservation. This covers the two registers of the
 tracker's room signals and the select stage, so a function is never granted
-on a room signal that does not yet show its last reservation. A pop that ends
-without a grant releases the hold at once.
+on a room signal that does not yet show its last reservation. It also covers
+``fetch_room``, which shows a grant from the second cycle after the grant is
+loaded (section 5 of the fetch unit page). A pop that ends without a grant
+releases the hold at once, except a pop stopped by the SQ limit (section 4),
+which releases it in the cycle its credit is taken.
+
+A function at its fetch limit is not ready, so it takes no turn and does not
+block the refill of the others. Its credit stays as it is, and it is refilled
+with the functions that have a listed SQ. The class stage checks
+``fetch_room`` again, with the hold, before it forms the pop request.
 
 Inside the function the admin list goes first when ``func_admin_room`` is
 set. With ``func_room`` set the urgent list goes next, then the high, medium
@@ -190,6 +199,8 @@ A pop of slot s from list L of function f ends in one of the outcomes below.
      - Moved to the tail of L, no grant
    * - Fetch head equal to tail
      - Removed, listed bit cleared, no grant
+   * - s holds FETCH_SQ fetch slots or more
+     - Moved to the tail of L, no grant, 8 SQEs taken from the credit of f
    * - Otherwise
      - Granted, fetch head advanced, moved to the tail of L when entries
        remain, removed otherwise
@@ -226,6 +237,24 @@ in the same way. Its grant is always of 1, so a room of 1 or more lets it
 through. The hold is recorded at the end of the cycle in which stage two
 reads the room of 0. A slot held aside is on no list, and tail events do
 not push it, so it costs no pop until a wake of its CQ puts it back.
+
+The SQ limit is checked in stage two, because the slot of a pop is known
+only from its list head. Stage two counts the fetch slots whose valid bit on
+``slot_sq_i`` is set and whose SQ slot is s, and compares the count with
+FETCH_SQ (``cfg_fetch_sq_limit_i``). A FETCH_SQ of 0 or above 16 sets no
+bound. The count is exact, because a pop enters stage one only when the
+grant before it is being accepted or already was, and the fetch unit records
+an accepted grant by the next cycle. The check comes after the other
+outcomes, so a pop that would not be granted anyway is not charged.
+
+A pop stopped by the SQ limit moves s behind the other SQs of its list, so
+the next pop of L takes another SQ of f. Its credit charge, that of a full
+grant, keeps a function whose every listed SQ is at its limit from holding
+the only positive credit and blocking the refill of the others. Such a
+function spends its credit as if it were granted, one pop for every eight
+SQEs. The charge is taken through the grant's credit register a cycle after
+stage two, and the hold of the function ends in that cycle, so the next pick
+sees the new credit.
 
 A deleted slot that is still listed waits for a pop. Because its function
 may no longer be selected, a function holding such a slot (counted per
@@ -408,6 +437,11 @@ its function has no room, because a change of room does not wake the unit.
 
 9. Not built
 ============
+
+The SQ limit is checked only when the SQ reaches the head of its list. An SQ
+at its limit therefore costs its function a pop and eight SQEs of credit at
+each turn, where an SQ whose CQ is capped is held aside and costs nothing
+until it is put back.
 
 The class weights count grants, not SQEs. The turns of SQs that share a CQ
 at its cap are kept only among the SQs held when a wake matches. An SQ that

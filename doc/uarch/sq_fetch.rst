@@ -10,7 +10,10 @@ grant is accepted and freed when every SQE of its read has been handed to the
 tracker, or dropped with its reservation given back. Each slot owns 512 bytes
 of the landing buffer, so every R beat is accepted in the cycle it arrives.
 The unit also keeps the base address and size of every SQ and the consumed
-head of every SQ, which it alone writes.
+head of every SQ, which it alone writes. It counts the slots that each
+function holds and tells the arbiter which functions and SQs have reached
+their fetch limits (section 5), so that a read the host holds leaves slots
+for the other functions.
 
 A slot moves through the states below.
 
@@ -91,6 +94,9 @@ The arrays are listed below for the large build.
    * - Slot records
      - 16 x 86
      - Flops
+   * - Function slot counts and fetch room
+     - 64 x 6
+     - Flops
 
 Landing rows are read only after the slot's beats have been written. The base
 RAM is read only for a slot created since reset.
@@ -162,13 +168,99 @@ A beat and a hand-off read never meet on one bank. The beat takes the bank,
 and the hand-off reads the other half in that cycle. The delay is bounded
 because the beats in flight are bounded by the 16 slots.
 
-5. Idle
+5. Slot limits
+==============
+
+Two limits from ``FW_SLOT_LIMIT`` (section 9.13 of the interface
+specification) bound the slots of one function and of one SQ. Both steer the
+arbiter's choice before a grant is made. The fetch unit never refuses a
+grant for a limit, because a grant waiting in the arbiter's grant register
+would hold back the grants of every other function. ``grant_ready_o`` is
+therefore the same as without the limits.
+
+A slot counts against its function and its SQ from the cycle its grant is
+accepted until the cycle it becomes Free, whatever the path. The paths that
+free a slot are listed below.
+
+.. list-table:: Release of a slot's counts
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Path
+     - Cycle the slot is freed
+   * - Hand-off
+     - The last SQE of the read is captured into the SQE output register
+   * - Give-back of a stale or fenced read not issued
+     - The give-back is loaded into the ``rsv_rel`` register, one or two
+       cycles after the first cycle the AR would have been presented
+   * - Give-back of a read that landed stale, fenced or with an error
+     - The give-back, and the error event if there is one, are loaded into
+       their output registers
+   * - Read of a function being cleared or an SQ being deleted
+     - As the give-back above, once every beat has landed
+
+A slot is freed when its give-back is loaded, not when the tracker takes it,
+so a tracker that holds ``rsv_rel`` ready low delays the release of at most
+one slot at a time. A stale slot keeps counting until its beats land. A read
+the host holds for an SQ that is then deleted and created again therefore
+counts against the new SQ of that slot until the host answers it. Function
+clears and creations change no count.
+
+The function limit is kept by a count per function (0 to 16) and the level
+``fetch_room_o``, one bit per function. The count rises when a grant is
+accepted and falls by one for each slot of the function freed in the cycle.
+Two slots can be freed in one cycle, one by the hand-off and one by the
+release. The level is registered from the count, plus one when a grant of
+the function is offered on ``grant_i`` and not yet accepted, compared with
+the limit. It is 1 when FETCH_FUNC is 0 or above 16, and otherwise when that
+sum is below FETCH_FUNC. The offered grant is counted so that a grant that
+waits in the arbiter's grant register is seen without a gap until its slot
+counts it.
+
+The SQ limit is applied in the arbiter's list stage two, which needs the SQ
+of every slot held. The unit shows it on the level ``slot_sq_o``, a valid
+bit and the SQ slot of each fetch slot, from the slot records. The valid bit
+is set while the slot is not Free.
+
+The timing of the limits is listed below for a grant loaded into the
+arbiter's grant register at the end of cycle G, accepted in cycle A and
+freed in cycle F.
+
+.. list-table:: Timing of the limits
+   :header-rows: 1
+   :widths: 45 55
+
+   * - Event
+     - Seen by the arbiter
+   * - The grant waits in the grant register
+     - In ``fetch_room_o`` from G + 2, as an offered grant
+   * - The grant is accepted
+     - In ``fetch_room_o`` without a gap, and in ``slot_sq_o`` from A + 1
+   * - The grant is made stale in the register or in its slot
+     - No change. It counts until its slot is freed.
+   * - The slot is freed
+     - In ``slot_sq_o`` from F + 1 and in ``fetch_room_o`` from F + 2
+   * - ``FW_SLOT_LIMIT`` is written
+     - FETCH_SQ from the cycle after the write, FETCH_FUNC in
+       ``fetch_room_o`` one cycle later
+
+The arbiter holds a function from its pop request until at least G + 5
+(section 3 of the arbiter page), so its next pop request always sees its
+last grant in ``fetch_room_o``. A pop reaches stage two only after the grant
+before it has been accepted, so ``slot_sq_o`` holds every earlier grant when
+stage two reads it. A release is seen up to two cycles late, which costs
+only rate. Both limits hold exactly for every grant decided after the
+write has reached the arbiter. A pop decided before a write that lowers
+FETCH_FUNC is still granted, so a function can receive one grant after such
+a write. Slots held above a lowered limit keep their reads.
+
+6. Idle
 =======
 
 ``idle_o`` is high when every slot is free and no address stage, landing
 register or output register (SQE, release, event, fatal) holds anything.
 
-6. Not built
+7. Not built
 ============
 
 The hand-off takes landed slots in fixed priority of slot index, not in
