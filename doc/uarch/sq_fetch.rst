@@ -196,7 +196,7 @@ free a slot are listed below.
    * - Give-back of a read that landed stale, fenced or with an error
      - The give-back, and the error event if there is one, are loaded into
        their output registers
-   * - Read of a function being cleared or an SQ being deleted
+   * - Issued read of a function being cleared or of an SQ being deleted
      - As the give-back above, once every beat has landed
 
 A slot is freed when its give-back is loaded, not when the tracker takes it,
