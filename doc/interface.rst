@@ -1153,20 +1153,21 @@ The host may take as long as it likes to answer a read. An SQE read that it
 holds delays the hand-off of its own SQEs and of every later fetch of the
 same SQ, and the consumed head of that SQ, because both follow grant order.
 The SQ is granted further fetches until it holds FETCH_SQ fetch slots, and
-its function until it holds FETCH_FUNC slots (section 9.13). The tag
+is then held aside until one of them is freed (section 7.2). Its function
+is granted until it holds FETCH_FUNC slots (section 9.13). The tag
 reservations of those fetches stay with the function until their SQEs land.
 
 A held SQE read does not hold back the fetches of any other function. Of the
 16 fetch slots, at least 16 - FETCH_FUNC (8 at the reset values) stay free
 for the other functions, and the reads of other SQs land and are handed off
-whatever the held read does. The other SQs of the function go on while it
-holds fewer than FETCH_FUNC slots. Each SQ with a held read holds at most
-FETCH_SQ slots, so reads held for three SQs of any functions still leave
-four slots to the rest at the reset values. The other functions lose only
-the slots the held reads occupy and the pops that the arbiter spends on an
-SQ at its limit (section 7.2). With FETCH_FUNC and FETCH_SQ both 0, one held
-read can take every fetch slot, and no SQ of any function is fetched until
-the host answers it.
+whatever the held read does. The other SQs of the function, its admin SQ
+included, go on while it holds fewer than FETCH_FUNC slots. Each SQ with a
+held read holds at most FETCH_SQ slots, so reads held for three SQs of any
+functions still leave four slots to the rest at the reset values. The other
+functions lose only the slots the held reads occupy and one turn of the
+arbiter each time an SQ reaches its limit. With FETCH_FUNC and FETCH_SQ both
+0, one held read can take every fetch slot, and no SQ of any function is
+fetched until the host answers it.
 
 6. Command flow
 ===============
@@ -1472,9 +1473,12 @@ Over any interval in which a set of functions stays backlogged, each is
 granted SQEs in proportion to its weight.
 
 A function that holds FETCH_FUNC fetch slots or more (section 9.13) is
-skipped until one of them is freed. It takes no turn meanwhile and keeps its
-deficit while it has SQs with entries, so a function whose reads the host
-holds does not slow the round of the others.
+skipped until one of them is freed, so a function whose reads the host holds
+does not slow the round of the others. It takes no turn meanwhile, keeps its
+deficit and takes part in the refills of the rounds, up to two quanta, like
+every function with an SQ on a ready list. A function whose SQs with
+entries are all held aside (below and section 6.3) has none on a ready list
+and holds one quantum when one of them comes back.
 
 7.2 Inside a function
 ---------------------
@@ -1499,12 +1503,19 @@ The count of one grant is the smallest of the values below.
 
 The arbiter issues a grant every 4 cycles or faster.
 
+A pop that ends without a grant, because the SQ is held aside or its
+function lost its room, adds 2 cycles before the next grant.
+
 An SQ that holds FETCH_SQ fetch slots or more (section 9.13) is not granted.
-When it comes to the head of its ready list it is moved to the tail without
-a grant, and eight SQEs are taken from its function's deficit, as for a
-grant of eight. The other SQs of its list come first. A function whose
-every SQ with entries is at its limit therefore uses its deficit at the
-pace of its grants and waits for the next round like any other function.
+When it comes to the head of its ready list it is taken off the list without
+a grant and held aside, at the cost of that one turn of its function and no
+deficit. Its class and the other SQs of its function go on without it, the
+I/O SQs when it is the admin SQ, and the other classes when it is the only
+urgent SQ. It is put back on its ready list 5 cycles after one of its
+fetch slots is freed, when no other arbiter operation is in the way, and is
+held aside again if it is still at its
+limit when its turn comes, at most once for each fetch slot of it that is
+freed. An SQ held aside for this limit is not put back by a wake of its CQ.
 
 An SQ whose CQ is capped (section 6.3) is not granted. When it comes to the
 head of its ready list it is taken off the list without a grant and held
@@ -2521,7 +2532,8 @@ A write takes effect for fetch grants decided from the second cycle after
 the write and for data reads issued after it. Slots already held above a
 lowered limit keep their reads, and only new grants and reads are stopped. A
 grant decided for a function before the write may still be issued, at most
-one per function.
+one per function. An SQ held aside for FETCH_SQ stays held aside until one
+of its fetch slots is freed, so a raised FETCH_SQ reaches it only then.
 
 FETCH_SQ resets to half of FETCH_FUNC, so that an SQ whose read is held
 leaves its function four slots for its admin SQ and its other SQs. Four

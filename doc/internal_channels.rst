@@ -155,11 +155,13 @@ grant from the second cycle after the arbiter loads it, which is within the
 hold of section 3 of the arbiter page, so the rule of the room signal above
 covers it too. ``slot_sq`` gives the SQ slot of every fetch slot not free.
 The arbiter counts the slots of the SQ in list stage two, where every
-earlier grant has been accepted, and moves an SQ that holds FETCH_SQ slots
-or more to the tail of its list without a grant. A slot counts from the
-acceptance of its grant until it is freed by its hand-off or by the loading
-of its ``rsv_rel``. Stale grants, fenced reads and reads of deleted SQs
-count until then, and ``fetch_room`` shows the release two cycles after it.
+earlier grant has been accepted, and holds aside, without a grant, an SQ
+that holds FETCH_SQ slots or more. It puts the SQ back when it sees the
+valid bit of one of those slots fall. A slot counts from the acceptance of
+its grant until it is freed, as section 5 of the fetch unit page gives.
+Stale grants, fenced reads and reads of deleted SQs count until then.
+``slot_sq`` shows a release in the next cycle and ``fetch_room`` two cycles
+after it.
 
 The fetch unit reserves a free fetch slot (512-byte landing buffer) before it
 issues the read of a grant, so R beats are always accepted. Its AR carries ID

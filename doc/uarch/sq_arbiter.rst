@@ -23,8 +23,7 @@ is built from the parts below.
      - Tail event queue, list stage one and the choice of its operation
    * - ``hn_sq_arbiter_stage2``
      - List stage two: stage registers and forwarding, slot flags, burst
-       size, SQ fetch limit, pop outcome and the writes of slot, link and
-       list state
+       size, pop outcome and the writes of slot, link and list state
    * - ``hn_sq_arbiter_lists``
      - List heads, tails and valid bits, deleted slots still listed
    * - ``hn_sq_arbiter_rams``
@@ -36,6 +35,9 @@ is built from the parts below.
        put-backs
    * - ``hn_sq_arbiter_unlink``
      - Pending unlink marks of a function clear and their scan
+   * - ``hn_sq_arbiter_limit``
+     - SQ fetch limit of stage two, limit bits of the SQs held for it and
+       their put-backs
    * - ``hn_sq_arbiter_out``
      - Grant, reservation, charge and credit registers
    * - ``hn_sq_arbiter_pkg``
@@ -73,9 +75,10 @@ ready depends on its own fill level only.
    * - 3
      - Put-back
      - A slot held aside by the parking cap, put back by a wake of its CQ
-       (section 5). Its held bit is cleared, and it is pushed on its list
-       when it is valid, live, unlisted and its tail differs from its fetch
-       head.
+       (section 5), or held aside by the fetch limit and put back after a
+       release of its fetch slots (section 6). Its held bit is cleared, and
+       it is pushed on its list when it is valid, live, unlisted and its
+       tail differs from its fetch head. Put-backs of wakes go first.
    * - 4
      - Tail event
      - The tail is written. A valid, live, unlisted slot that is not held
@@ -147,12 +150,11 @@ tracker's room signals and the select stage, so a function is never granted
 on a room signal that does not yet show its last reservation. It also covers
 ``fetch_room``, which shows a grant from the second cycle after the grant is
 loaded (section 5 of the fetch unit page). A pop that ends without a grant
-releases the hold at once, except a pop stopped by the SQ limit (section 4),
-which releases it in the cycle its credit is taken.
+releases the hold at once.
 
 A function at its fetch limit is not ready, so it takes no turn and does not
-block the refill of the others. Its credit stays as it is, and it is refilled
-with the functions that have a listed SQ. The class stage checks
+block the refill of the others. It keeps its credit and is refilled, up to
+two quanta, like every function with a listed SQ. The class stage checks
 ``fetch_room`` again, with the hold, before it forms the pop request.
 
 Inside the function the admin list goes first when ``func_admin_room`` is
@@ -200,7 +202,7 @@ A pop of slot s from list L of function f ends in one of the outcomes below.
    * - Fetch head equal to tail
      - Removed, listed bit cleared, no grant
    * - s holds FETCH_SQ fetch slots or more
-     - Moved to the tail of L, no grant, 8 SQEs taken from the credit of f
+     - Removed, listed bit cleared, held and limit bits set, no grant
    * - Otherwise
      - Granted, fetch head advanced, moved to the tail of L when entries
        remain, removed otherwise
@@ -245,16 +247,15 @@ FETCH_SQ (``cfg_fetch_sq_limit_i``). A FETCH_SQ of 0 or above 16 sets no
 bound. The count is exact, because a pop enters stage one only when the
 grant before it is being accepted or already was, and the fetch unit records
 an accepted grant by the next cycle. The check comes after the other
-outcomes, so a pop that would not be granted anyway is not charged.
+outcomes, so only a pop that would otherwise be granted is stopped by it.
 
-A pop stopped by the SQ limit moves s behind the other SQs of its list, so
-the next pop of L takes another SQ of f. Its credit charge, that of a full
-grant, keeps a function whose every listed SQ is at its limit from holding
-the only positive credit and blocking the refill of the others. Such a
-function spends its credit as if it were granted, one pop for every eight
-SQEs. The charge is taken through the grant's credit register a cycle after
-stage two, and the hold of the function ends in that cycle, so the next pick
-sees the new credit.
+A pop stopped by the SQ limit holds s aside as the parking cap does, and
+also sets its limit bit. It costs f that turn and no credit. The admin,
+urgent and other lists of f go on without s, and a function whose SQs are
+all held aside has no listed SQ and takes no turn. The limit bit keeps s out
+of the wakes of CQs, and s is put back after one of its fetch slots is
+freed (section 6). The limit bit is cleared wherever the held bit is, by a
+put-back, a deletion, a creation or a function clear.
 
 A deleted slot that is still listed waits for a pop. Because its function
 may no longer be selected, a function holding such a slot (counted per
@@ -285,8 +286,8 @@ below.
      - The slot is registered in the cycle of the handshake.
    * - Match
      - In the next cycle the slot is compared with the CQ slot of every SQ
-       slot on ``sq_cq_i``, and the held slots that match are registered as
-       the match bits. When every one of them has its turn bit set, those
+       slot on ``sq_cq_i``, and the held slots without the limit bit that
+       match are registered as the match bits. When every one of them has its turn bit set, those
        turn bits are cleared.
    * - Put-back
      - One matching slot a cycle is put into a queue of two, while
@@ -352,7 +353,57 @@ the testbench and its room events registered with the rooms as the charge
 unit does. It printed 8 to 9 cycles over 467 wakes, against the 16 cycles of
 section 6.3 of the interface specification.
 
-6. Memories
+6. Put-backs after the fetch limit
+==================================
+
+The SQs held aside by the fetch limit are put back by ``hn_sq_arbiter_limit``
+from a pending bit per SQ slot. The unit registers ``slot_sq_i`` every cycle.
+A fetch slot whose valid bit was set in the cycle before and is clear now
+has been freed, and the pending bit of the SQ slot it held is set. At most
+two fetch slots are freed in one cycle. The hold of stage two clears the
+pending bit of its slot, and wins over a set in the same cycle, because a
+fetch slot seen free in that cycle was freed before the count that the hold
+was decided on.
+
+Every fetch slot that stage two counted for the hold is freed in or after the
+cycle of the hold, and is seen freed from the next cycle, so each SQ held
+for the limit gets a pending bit once the first of those slots is freed.
+The pending bits of slots with the limit bit set are searched in groups of
+32, and the first is loaded into a put-back register, which clears its
+pending bit. List stage one takes the register as its third source, after
+the put-backs of wakes. A put-back whose slot is no longer held, because it
+was deleted, created or cleared meanwhile, pushes nothing.
+
+The cycles of a put-back that meets no other operation are listed below,
+counted from the cycle F in which the fetch unit frees the slot.
+
+.. list-table:: Cycles of a put-back after the fetch limit
+   :header-rows: 1
+   :widths: 15 85
+
+   * - Cycle
+     - Event
+   * - F
+     - The last SQE or the give-back of the fetch slot is loaded
+   * - F + 1
+     - The slot is seen freed and the pending bit is set
+   * - F + 2
+     - The put-back register is loaded
+   * - F + 3
+     - The put-back enters list stage one
+   * - F + 4
+     - Stage two pushes the SQ on its list
+   * - F + 5
+     - The SQ is on its ready list
+
+The put-back does not wait for the count of the SQ to fall below FETCH_SQ.
+An SQ still at its limit when it is popped again is held aside again, which
+happens at most once for each fetch slot of it that is freed. A new FETCH_SQ
+applies to an SQ held for the limit at its next pop after a put-back, so a
+raised limit reaches an SQ whose read the host holds only when one of its
+slots is freed.
+
+7. Memories
 ===========
 
 The arrays are listed below for the large build (514 slots, 64 functions).
@@ -379,6 +430,12 @@ The arrays are listed below for the large build (514 slots, 64 functions).
    * - Turn, match
      - 514 x 2
      - Flops
+   * - Limit, pending
+     - 514 x 2
+     - Flops
+   * - Fetch slots seen in the cycle before
+     - 16 x 11
+     - Flops
    * - Put-back queue
      - 2 x 10
      - Flops
@@ -398,7 +455,7 @@ created writes back an undefined row, which its create overwrites. The flags
 stay in flops because a function clear changes every slot of the function in
 one cycle.
 
-7. Ordering and collisions
+8. Ordering and collisions
 ==========================
 
 Operations on one slot take effect in the order they enter stage one. Slot
@@ -424,24 +481,22 @@ bits of the function with its listed bits. Both take the slot out of a wake
 in progress (section 5). A hold decided in the cycle in which a wake is
 taken is seen by that wake's match in the next cycle.
 
-8. Idle
+9. Idle
 =======
 
 ``idle_o`` is high when every ready list is empty, the tail queue, both
 pipeline stages, the pick, the pop request, the grant, reservation, charge
 and unlink registers are empty, no unlink report is pending, no function is
-held and no wake is served or has a put-back queued or in stage two. A slot
-held aside does not keep the unit awake, because the top starts the fetch
-clock while ``cq_wake`` is valid. A listed SQ keeps the unit awake even while
+held, no wake is served or has a put-back queued or in stage two, and no
+SQ held for the fetch limit has its pending bit set or waits in the
+put-back register. A slot held aside does not keep the unit awake, because
+the top starts the fetch clock while ``cq_wake`` is valid, and the fetch
+unit, which shares the clock enable, is not idle while a fetch slot that
+would put back an SQ is held. A listed SQ keeps the unit awake even while
 its function has no room, because a change of room does not wake the unit.
 
-9. Not built
-============
-
-The SQ limit is checked only when the SQ reaches the head of its list. An SQ
-at its limit therefore costs its function a pop and eight SQEs of credit at
-each turn, where an SQ whose CQ is capped is held aside and costs nothing
-until it is put back.
+10. Not built
+=============
 
 The class weights count grants, not SQEs. The turns of SQs that share a CQ
 at its cap are kept only among the SQs held when a wake matches. An SQ that

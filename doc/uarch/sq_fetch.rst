@@ -190,18 +190,18 @@ free a slot are listed below.
      - Cycle the slot is freed
    * - Hand-off
      - The last SQE of the read is captured into the SQE output register
-   * - Give-back of a stale or fenced read not issued
-     - The give-back is loaded into the ``rsv_rel`` register, one or two
-       cycles after the first cycle the AR would have been presented
-   * - Give-back of a read that landed stale, fenced or with an error
-     - The give-back, and the error event if there is one, are loaded into
-       their output registers
-   * - Issued read of a function being cleared or of an SQ being deleted
-     - As the give-back above, once every beat has landed
+   * - Release (Release state)
+     - The give-back is loaded into the ``rsv_rel`` register, and the error
+       event into its register when the read has one to report
 
-A slot is freed when its give-back is loaded, not when the tracker takes it,
-so a tracker that holds ``rsv_rel`` ready low delays the release of at most
-one slot at a time. A stale slot keeps counting until its beats land. A read
+A slot enters Release when a stale or fenced read is dropped in the first
+cycle its AR would be presented, or when the hand-off finds a landed read
+stale, fenced or in error. Release is left in slot order, one slot a cycle,
+when the output registers it needs are free or being taken. A slot can
+therefore wait in Release from one cycle upwards, while the ``rsv_rel`` or
+event register is full or a slot of lower index is in Release, and it keeps
+counting meanwhile. It is freed when its give-back is loaded, not when the
+tracker takes it. A stale slot keeps counting until its beats land. A read
 the host holds for an SQ that is then deleted and created again therefore
 counts against the new SQ of that slot until the host answers it. Function
 clears and creations change no count.
@@ -220,7 +220,9 @@ counts it.
 The SQ limit is applied in the arbiter's list stage two, which needs the SQ
 of every slot held. The unit shows it on the level ``slot_sq_o``, a valid
 bit and the SQ slot of each fetch slot, from the slot records. The valid bit
-is set while the slot is not Free.
+is set while the slot is not Free. A slot stays Free for at least the cycle
+after it is freed, so the arbiter sees every release as a valid bit that
+falls, and puts back an SQ held aside for the limit from it.
 
 The timing of the limits is listed below for a grant loaded into the
 arbiter's grant register at the end of cycle G, accepted in cycle A and
@@ -239,7 +241,8 @@ freed in cycle F.
    * - The grant is made stale in the register or in its slot
      - No change. It counts until its slot is freed.
    * - The slot is freed
-     - In ``slot_sq_o`` from F + 1 and in ``fetch_room_o`` from F + 2
+     - In ``slot_sq_o`` from F + 1 and in ``fetch_room_o`` from F + 2. An
+       SQ held aside for the limit is on its list again from F + 5.
    * - ``FW_SLOT_LIMIT`` is written
      - FETCH_SQ from the cycle after the write, FETCH_FUNC in
        ``fetch_room_o`` one cycle later
