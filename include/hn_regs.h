@@ -197,6 +197,7 @@
 #define HN_FW_ONLINE_HI     0x0294u
 #define HN_FW_RDY_LO        0x0298u
 #define HN_FW_RDY_HI        0x029Cu
+#define HN_FW_SLOT_LIMIT    0x02A0u
 
 /* Event FIFO */
 #define HN_FW_EVT_STATUS    0x02C0u
@@ -378,6 +379,14 @@
 /* Global settings */
 #define HN_PWR_IDLE_MASK    0x0000FFFFu
 #define HN_PWR_APST_EN      0x80000000u
+
+/* Slot limits, a field of 0 sets no bound */
+#define HN_SLOT_FETCH_FUNC_MASK  0x0000001Fu
+#define HN_SLOT_FETCH_SQ_SHIFT   8
+#define HN_SLOT_FETCH_SQ_MASK    0x00001F00u
+#define HN_SLOT_READ_FUNC_SHIFT  16
+#define HN_SLOT_READ_FUNC_MASK   0x003F0000u
+#define HN_SLOT_LIMIT_RESET      0x00100408u
 
 /* Events */
 #define HN_EVT_COUNT_MASK   0x0000007Fu

@@ -81,26 +81,29 @@ module hn_fw_regs
     input  logic    qcmd_done_i,
 
     // Settings
-    output arb_cfg_t             arb_cfg_o,
-    output logic                 arb_cfg_valid_o,
-    input  logic                 arb_cfg_ready_i,
-    output tag_cfg_t             tag_cfg_o,
-    output logic                 tag_cfg_valid_o,
-    input  logic                 tag_cfg_ready_i,
-    output logic          [31:0] timeout_o,
-    output coal_cfg_t            coal_cfg_o,
-    output logic                 coal_cfg_valid_o,
-    input  logic                 coal_cfg_ready_i,
-    output coal_vec_cfg_t        coal_vec_cfg_o,
-    output logic                 coal_vec_cfg_valid_o,
-    input  logic                 coal_vec_cfg_ready_i,
-    output park_cap_cfg_t        park_cap_cfg_o,
-    output logic                 park_cap_cfg_valid_o,
-    input  logic                 park_cap_cfg_ready_i,
-    output pwr_cfg_t             pwr_cfg_o,
-    output ps_cfg_t              ps_cfg_o,
-    output logic                 ps_cfg_valid_o,
-    input  logic                 ps_cfg_ready_i,
+    output arb_cfg_t                          arb_cfg_o,
+    output logic                              arb_cfg_valid_o,
+    input  logic                              arb_cfg_ready_i,
+    output tag_cfg_t                          tag_cfg_o,
+    output logic                              tag_cfg_valid_o,
+    input  logic                              tag_cfg_ready_i,
+    output logic          [             31:0] timeout_o,
+    output logic          [FETCH_LIMIT_W-1:0] cfg_fetch_func_limit_o,
+    output logic          [FETCH_LIMIT_W-1:0] cfg_fetch_sq_limit_o,
+    output logic          [ READ_LIMIT_W-1:0] cfg_read_func_limit_o,
+    output coal_cfg_t                         coal_cfg_o,
+    output logic                              coal_cfg_valid_o,
+    input  logic                              coal_cfg_ready_i,
+    output coal_vec_cfg_t                     coal_vec_cfg_o,
+    output logic                              coal_vec_cfg_valid_o,
+    input  logic                              coal_vec_cfg_ready_i,
+    output park_cap_cfg_t                     park_cap_cfg_o,
+    output logic                              park_cap_cfg_valid_o,
+    input  logic                              park_cap_cfg_ready_i,
+    output pwr_cfg_t                          pwr_cfg_o,
+    output ps_cfg_t                           ps_cfg_o,
+    output logic                              ps_cfg_valid_o,
+    input  logic                              ps_cfg_ready_i,
 
     // Shutdown acknowledge
     output logic  shn_ack_valid_o,
@@ -338,7 +341,7 @@ module hn_fw_regs
       rdata_d = cmd_rdata;
       R_FUNC_SEL, R_ARB_CFG, R_ARB_PRIO, R_TAG_LIMIT, R_PARK_CAP, R_COAL_CFG, R_PS_SET,
       R_FUNC_STATE, R_TIMEOUT, R_PWR_IDLE, R_PWR_APST, R_ONLINE_LO, R_ONLINE_HI, R_RDY_LO,
-      R_RDY_HI:
+      R_RDY_HI, R_SLOT_LIMIT:
       rdata_d = cfg_rdata;
       R_EVT_STATUS: rdata_d = 32'(evt_count);
       default: rdata_d = '0;
@@ -541,6 +544,9 @@ module hn_fw_regs
       .tag_cfg_valid_o     (tag_cfg_valid_o),
       .tag_cfg_ready_i     (tag_cfg_ready_i),
       .timeout_o           (timeout_o),
+      .fetch_func_limit_o  (cfg_fetch_func_limit_o),
+      .fetch_sq_limit_o    (cfg_fetch_sq_limit_o),
+      .read_func_limit_o   (cfg_read_func_limit_o),
       .coal_cfg_o          (coal_cfg_o),
       .coal_cfg_valid_o    (coal_cfg_valid_o),
       .coal_cfg_ready_i    (coal_cfg_ready_i),

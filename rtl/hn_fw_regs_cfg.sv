@@ -27,23 +27,26 @@ module hn_fw_regs_cfg
     output logic                  apply_valid_o,
 
     // Settings
-    output arb_cfg_t             arb_cfg_o,
-    output logic                 arb_cfg_valid_o,
-    input  logic                 arb_cfg_ready_i,
-    output tag_cfg_t             tag_cfg_o,
-    output logic                 tag_cfg_valid_o,
-    input  logic                 tag_cfg_ready_i,
-    output logic          [31:0] timeout_o,
-    output coal_cfg_t            coal_cfg_o,
-    output logic                 coal_cfg_valid_o,
-    input  logic                 coal_cfg_ready_i,
-    output park_cap_cfg_t        park_cap_cfg_o,
-    output logic                 park_cap_cfg_valid_o,
-    input  logic                 park_cap_cfg_ready_i,
-    output pwr_cfg_t             pwr_cfg_o,
-    output ps_cfg_t              ps_cfg_o,
-    output logic                 ps_cfg_valid_o,
-    input  logic                 ps_cfg_ready_i,
+    output arb_cfg_t                          arb_cfg_o,
+    output logic                              arb_cfg_valid_o,
+    input  logic                              arb_cfg_ready_i,
+    output tag_cfg_t                          tag_cfg_o,
+    output logic                              tag_cfg_valid_o,
+    input  logic                              tag_cfg_ready_i,
+    output logic          [             31:0] timeout_o,
+    output logic          [FETCH_LIMIT_W-1:0] fetch_func_limit_o,
+    output logic          [FETCH_LIMIT_W-1:0] fetch_sq_limit_o,
+    output logic          [ READ_LIMIT_W-1:0] read_func_limit_o,
+    output coal_cfg_t                         coal_cfg_o,
+    output logic                              coal_cfg_valid_o,
+    input  logic                              coal_cfg_ready_i,
+    output park_cap_cfg_t                     park_cap_cfg_o,
+    output logic                              park_cap_cfg_valid_o,
+    input  logic                              park_cap_cfg_ready_i,
+    output pwr_cfg_t                          pwr_cfg_o,
+    output ps_cfg_t                           ps_cfg_o,
+    output logic                              ps_cfg_valid_o,
+    input  logic                              ps_cfg_ready_i,
 
     // Status for read-back
     input logic [NUM_FUNC-1:0]      func_online_i,
@@ -58,29 +61,32 @@ module hn_fw_regs_cfg
   // Signals
   // ==========================================================================
 
-  func_t                     func_sel_q;
-  logic      [          7:0] arb_weight_q;
-  logic      [          2:0] arb_burst_q;
-  logic      [          7:0] arb_lpw_q;
-  logic      [          7:0] arb_mpw_q;
-  logic      [          7:0] arb_hpw_q;
-  logic      [         10:0] tag_limit_q;
-  park_cnt_t                 park_cap_q;
-  logic      [          7:0] coal_thr_q;
-  logic      [          7:0] coal_time_q;
-  logic      [          4:0] ps_q;
-  logic      [         31:0] timeout_q;
-  logic      [         15:0] pwr_idle_q;
-  logic                      apst_en_q;
-  logic      [         31:0] apst_idle_q;
-  logic      [NUM_APPLY-1:0] apply_sent_q;
-  logic      [NUM_APPLY-1:0] apply_want;
-  logic      [NUM_APPLY-1:0] apply_want_q;
-  logic      [NUM_APPLY-1:0] apply_ready;
-  logic      [NUM_APPLY-1:0] apply_valid;
-  logic      [         63:0] online_all;
-  logic      [         63:0] rdy_all;
-  logic      [   FIDX_W-1:0] sel_idx;
+  func_t                         func_sel_q;
+  logic      [              7:0] arb_weight_q;
+  logic      [              2:0] arb_burst_q;
+  logic      [              7:0] arb_lpw_q;
+  logic      [              7:0] arb_mpw_q;
+  logic      [              7:0] arb_hpw_q;
+  logic      [             10:0] tag_limit_q;
+  park_cnt_t                     park_cap_q;
+  logic      [              7:0] coal_thr_q;
+  logic      [              7:0] coal_time_q;
+  logic      [              4:0] ps_q;
+  logic      [             31:0] timeout_q;
+  logic      [             15:0] pwr_idle_q;
+  logic                          apst_en_q;
+  logic      [             31:0] apst_idle_q;
+  logic      [FETCH_LIMIT_W-1:0] fetch_func_limit_q;
+  logic      [FETCH_LIMIT_W-1:0] fetch_sq_limit_q;
+  logic      [ READ_LIMIT_W-1:0] read_func_limit_q;
+  logic      [    NUM_APPLY-1:0] apply_sent_q;
+  logic      [    NUM_APPLY-1:0] apply_want;
+  logic      [    NUM_APPLY-1:0] apply_want_q;
+  logic      [    NUM_APPLY-1:0] apply_ready;
+  logic      [    NUM_APPLY-1:0] apply_valid;
+  logic      [             63:0] online_all;
+  logic      [             63:0] rdy_all;
+  logic      [       FIDX_W-1:0] sel_idx;
 
   // ==========================================================================
   // Read data
@@ -127,6 +133,11 @@ module hn_fw_regs_cfg
       R_ONLINE_HI: rdata_o = online_all[63:32];
       R_RDY_LO:    rdata_o = rdy_all[31:0];
       R_RDY_HI:    rdata_o = rdy_all[63:32];
+      R_SLOT_LIMIT: begin
+        rdata_o[hn_regs_pkg::SLOT_FETCH_FUNC_LSB+:FETCH_LIMIT_W] = fetch_func_limit_q;
+        rdata_o[hn_regs_pkg::SLOT_FETCH_SQ_LSB+:FETCH_LIMIT_W]   = fetch_sq_limit_q;
+        rdata_o[hn_regs_pkg::SLOT_READ_FUNC_LSB+:READ_LIMIT_W]   = read_func_limit_q;
+      end
       default:     rdata_o = '0;
     endcase
   end
@@ -137,21 +148,24 @@ module hn_fw_regs_cfg
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      func_sel_q   <= '0;
-      arb_weight_q <= hn_regs_pkg::ARB_WEIGHT_RESET;
-      arb_burst_q  <= hn_regs_pkg::ARB_BURST_RESET;
-      arb_lpw_q    <= hn_regs_pkg::ARB_PRIO_RESET;
-      arb_mpw_q    <= hn_regs_pkg::ARB_PRIO_RESET;
-      arb_hpw_q    <= hn_regs_pkg::ARB_PRIO_RESET;
-      tag_limit_q  <= 11'(NUM_TAGS);
-      park_cap_q   <= park_cnt_t'(NUM_TAGS / 4);
-      coal_thr_q   <= hn_regs_pkg::COAL_THR_RESET;
-      coal_time_q  <= hn_regs_pkg::COAL_TIME_RESET;
-      ps_q         <= '0;
-      timeout_q    <= hn_regs_pkg::TIMEOUT_RESET;
-      pwr_idle_q   <= hn_regs_pkg::PWR_IDLE_RESET;
-      apst_en_q    <= 1'b0;
-      apst_idle_q  <= hn_regs_pkg::PWR_APST_RESET;
+      func_sel_q         <= '0;
+      arb_weight_q       <= hn_regs_pkg::ARB_WEIGHT_RESET;
+      arb_burst_q        <= hn_regs_pkg::ARB_BURST_RESET;
+      arb_lpw_q          <= hn_regs_pkg::ARB_PRIO_RESET;
+      arb_mpw_q          <= hn_regs_pkg::ARB_PRIO_RESET;
+      arb_hpw_q          <= hn_regs_pkg::ARB_PRIO_RESET;
+      tag_limit_q        <= 11'(NUM_TAGS);
+      park_cap_q         <= park_cnt_t'(NUM_TAGS / 4);
+      coal_thr_q         <= hn_regs_pkg::COAL_THR_RESET;
+      coal_time_q        <= hn_regs_pkg::COAL_TIME_RESET;
+      ps_q               <= '0;
+      timeout_q          <= hn_regs_pkg::TIMEOUT_RESET;
+      pwr_idle_q         <= hn_regs_pkg::PWR_IDLE_RESET;
+      apst_en_q          <= 1'b0;
+      apst_idle_q        <= hn_regs_pkg::PWR_APST_RESET;
+      fetch_func_limit_q <= hn_regs_pkg::SLOT_FETCH_FUNC_RESET;
+      fetch_sq_limit_q   <= hn_regs_pkg::SLOT_FETCH_SQ_RESET;
+      read_func_limit_q  <= hn_regs_pkg::SLOT_READ_FUNC_RESET;
     end else if (wr_i) begin
       unique case (wreg_i)
         R_FUNC_SEL:  func_sel_q <= wdata_i[FUNC_W-1:0];
@@ -177,6 +191,11 @@ module hn_fw_regs_cfg
           apst_en_q  <= wdata_i[hn_regs_pkg::PWR_APST_EN_BIT];
         end
         R_PWR_APST:  apst_idle_q <= wdata_i;
+        R_SLOT_LIMIT: begin
+          fetch_func_limit_q <= wdata_i[hn_regs_pkg::SLOT_FETCH_FUNC_LSB+:FETCH_LIMIT_W];
+          fetch_sq_limit_q   <= wdata_i[hn_regs_pkg::SLOT_FETCH_SQ_LSB+:FETCH_LIMIT_W];
+          read_func_limit_q  <= wdata_i[hn_regs_pkg::SLOT_READ_FUNC_LSB+:READ_LIMIT_W];
+        end
         default: ;
       endcase
     end
@@ -250,6 +269,9 @@ module hn_fw_regs_cfg
   assign park_cap_cfg_o.cap    = park_cap_q;
 
   assign timeout_o             = timeout_q;
+  assign fetch_func_limit_o    = fetch_func_limit_q;
+  assign fetch_sq_limit_o      = fetch_sq_limit_q;
+  assign read_func_limit_o     = read_func_limit_q;
   assign pwr_cfg_o.idle_cycles = pwr_idle_q;
   assign pwr_cfg_o.apst_idle   = apst_idle_q;
   assign pwr_cfg_o.apst_en     = apst_en_q;

@@ -80,6 +80,7 @@ module hn_fw_regs_dec
         hn_regs_pkg::FW_ONLINE_HI:    reg_o = R_ONLINE_HI;
         hn_regs_pkg::FW_RDY_LO:       reg_o = R_RDY_LO;
         hn_regs_pkg::FW_RDY_HI:       reg_o = R_RDY_HI;
+        hn_regs_pkg::FW_SLOT_LIMIT:   reg_o = R_SLOT_LIMIT;
         hn_regs_pkg::FW_EVT_STATUS:   reg_o = R_EVT_STATUS;
         hn_regs_pkg::FW_EVT_HEAD:     reg_o = R_EVT_HEAD;
         hn_regs_pkg::FW_EVT_POP:      reg_o = R_EVT_POP;
@@ -103,7 +104,7 @@ module hn_fw_regs_dec
       R_XFER_OFFSET, R_XFER_LEN, R_XFER_TOTAL, R_RSC_CMD, R_QCMD_TAG, R_QCMD_OP,
       R_QCMD_BASE_LO, R_QCMD_BASE_HI, R_QCMD_SIZE, R_QCMD_ATTR, R_FUNC_SEL, R_ARB_CFG,
       R_ARB_PRIO, R_TAG_LIMIT, R_COAL_CFG, R_PS_SET, R_TIMEOUT, R_PWR_IDLE,
-      R_PWR_APST, R_PARK_CAP:
+      R_PWR_APST, R_PARK_CAP, R_SLOT_LIMIT:
       access_o = ACC_RW;
       R_MBOX_POP, R_CPL_STATUS, R_XFER_GO, R_ABORT, R_RSC_GO, R_QCMD_GO, R_CFG_APPLY,
       R_COAL_VEC, R_SHN_ACK, R_EVT_POP, R_EVT_ACK:

@@ -66,6 +66,7 @@ package hn_fw_regs_pkg;
     R_ONLINE_HI,
     R_RDY_LO,
     R_RDY_HI,
+    R_SLOT_LIMIT,
     R_EVT_STATUS,
     R_EVT_HEAD,
     R_EVT_POP,

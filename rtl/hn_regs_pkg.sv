@@ -231,6 +231,7 @@ package hn_regs_pkg;
   localparam fw_addr_t FW_ONLINE_HI = 16'h0294;
   localparam fw_addr_t FW_RDY_LO = 16'h0298;
   localparam fw_addr_t FW_RDY_HI = 16'h029C;
+  localparam fw_addr_t FW_SLOT_LIMIT = 16'h02A0;
 
   // Event FIFO
   localparam fw_addr_t FW_EVT_STATUS = 16'h02C0;
@@ -386,6 +387,17 @@ package hn_regs_pkg;
   localparam logic [15:0] PWR_IDLE_RESET = 16'd64;
   localparam logic [31:0] PWR_APST_RESET = 32'd0;
   localparam logic [31:0] TIMEOUT_RESET = 32'd0;
+
+  // Slot limits, a field of 0 sets no bound
+  localparam int unsigned SLOT_FETCH_FUNC_LSB = 0;
+  localparam int unsigned SLOT_FETCH_FUNC_W = 5;
+  localparam int unsigned SLOT_FETCH_SQ_LSB = 8;
+  localparam int unsigned SLOT_FETCH_SQ_W = 5;
+  localparam int unsigned SLOT_READ_FUNC_LSB = 16;
+  localparam int unsigned SLOT_READ_FUNC_W = 6;
+  localparam logic [4:0] SLOT_FETCH_FUNC_RESET = 5'd8;
+  localparam logic [4:0] SLOT_FETCH_SQ_RESET = 5'd4;
+  localparam logic [5:0] SLOT_READ_FUNC_RESET = 6'd16;
 
   // Events
   localparam int unsigned EVT_COUNT_LSB = 0;
