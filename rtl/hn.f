@@ -35,6 +35,7 @@ ${HN_ROOT}/rtl/hn_axi_master_mux.sv
 ${HN_ROOT}/rtl/hn_sq_arbiter_pkg.sv
 ${HN_ROOT}/rtl/hn_sq_arbiter_select.sv
 ${HN_ROOT}/rtl/hn_sq_arbiter_hold.sv
+${HN_ROOT}/rtl/hn_sq_arbiter_limit.sv
 ${HN_ROOT}/rtl/hn_sq_arbiter_unlink.sv
 ${HN_ROOT}/rtl/hn_sq_arbiter_out.sv
 ${HN_ROOT}/rtl/hn_sq_arbiter_lists.sv

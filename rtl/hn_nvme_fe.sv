@@ -301,6 +301,14 @@ module hn_nvme_fe
   logic                               tag_cfg_valid;
   logic                               tag_cfg_ready;
   logic          [31:0]               timeout;
+  logic          [FETCH_LIMIT_W-1:0]  cfg_fetch_func_limit;
+  logic          [FETCH_LIMIT_W-1:0]  cfg_fetch_sq_limit;
+  // Read-slot limit of the data mover, not yet taken by it
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic          [ READ_LIMIT_W-1:0]  cfg_read_func_limit;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic          [NUM_FUNC-1:0]       fetch_room;
+  fetch_slot_t   [FETCH_SLOTS-1:0]    fetch_slot_sq;
   prp_ctx_t                           prp_ctx;
   logic                               prp_ctx_valid;
   logic                               prp_ctx_ready;
@@ -940,6 +948,9 @@ module hn_nvme_fe
     .tag_cfg_valid_o     (tag_cfg_valid),
     .tag_cfg_ready_i     (tag_cfg_ready),
     .timeout_o           (timeout),
+    .cfg_fetch_func_limit_o(cfg_fetch_func_limit),
+    .cfg_fetch_sq_limit_o(cfg_fetch_sq_limit),
+    .cfg_read_func_limit_o(cfg_read_func_limit),
     .coal_cfg_o          (coal_cfg),
     .coal_cfg_valid_o    (coal_cfg_valid),
     .coal_cfg_ready_i    (coal_cfg_ready),
@@ -1087,6 +1098,9 @@ module hn_nvme_fe
     .func_wrr_i     (func_wrr),
     .func_room_i    (func_room),
     .func_admin_room_i(func_admin_room),
+    .fetch_room_i   (fetch_room),
+    .slot_sq_i      (fetch_slot_sq),
+    .cfg_fetch_sq_limit_i(cfg_fetch_sq_limit),
     .arb_cfg_i      (arb_cfg),
     .arb_cfg_valid_i(arb_cfg_valid),
     .arb_cfg_ready_o(arb_cfg_ready_u),
@@ -1145,6 +1159,9 @@ module hn_nvme_fe
     .evt_o          (evt[EVT_FETCH]),
     .evt_valid_o    (evt_fetch_valid_u),
     .evt_ready_i    (evt_fetch_ready_u),
+    .cfg_fetch_func_limit_i(cfg_fetch_func_limit),
+    .fetch_room_o   (fetch_room),
+    .slot_sq_o      (fetch_slot_sq),
     .idle_o         (fetch_idle)
   );
 

@@ -31,6 +31,8 @@ package hn_pkg;
   localparam int unsigned MAX_BURST_SQE = 8;
   localparam int unsigned FETCH_SLOTS = 16;
   localparam int unsigned READ_SLOTS = 32;
+  localparam int unsigned FETCH_LIMIT_W = 5;  // FW_SLOT_LIMIT FETCH_FUNC and FETCH_SQ
+  localparam int unsigned READ_LIMIT_W = 6;  // FW_SLOT_LIMIT READ_FUNC
   localparam int unsigned WRITE_SLOTS = 32;
 
   // ==========================================================================
@@ -366,6 +368,12 @@ package hn_pkg;
     logic        charged;  // cleared by a creation of its CQ slot
     logic        stale;    // set by a change of its SQ slot or function
   } grant_t;
+
+  // SQ of a fetch slot, valid while the slot is not free
+  typedef struct packed {
+    logic  valid;
+    slot_t sq;
+  } fetch_slot_t;
 
   // Commands granted into one CQ, for its charge
   typedef struct packed {
@@ -714,6 +722,15 @@ package hn_pkg;
   function automatic logic qevt_uncharges(input qevt_op_e op, input slot_t evt_slot,
                                           input slot_t cq);
     return (op == QEVT_CREATE_CQ) && (cq == evt_slot);
+  endfunction
+
+  // ==========================================================================
+  // Slot limits
+  // ==========================================================================
+
+  // A limit of 0, or one above the pool, sets no bound
+  function automatic logic limit_reached(input logic [5:0] held, input logic [5:0] limit);
+    return (limit != '0) && (held >= limit);
   endfunction
 
   // ==========================================================================

@@ -30,6 +30,11 @@ module hn_sq_arbiter
     input logic [NUM_FUNC-1:0] func_room_i,
     input logic [NUM_FUNC-1:0] func_admin_room_i,
 
+    // Fetch slot limits
+    input logic        [     NUM_FUNC-1:0] fetch_room_i,
+    input fetch_slot_t [  FETCH_SLOTS-1:0] slot_sq_i,
+    input logic        [FETCH_LIMIT_W-1:0] cfg_fetch_sq_limit_i,
+
     // Firmware settings
     input  arb_cfg_t arb_cfg_i,
     input  logic     arb_cfg_valid_i,
@@ -138,6 +143,15 @@ module hn_sq_arbiter
   logic                                          pop_hold;
   logic                                          s2_unhold;
 
+  // SQs held aside at their fetch limit
+  logic                                          limit_full;
+  logic                                          hold_limit;
+  logic         [     NUM_VQ-1:0]                limit_held;
+  logic                                          lim_valid;
+  slot_t                                         lim_slot;
+  logic                                          lim_take;
+  logic                                          lim_busy;
+
   // Grant of stage two
   logic                                          grant_load;
   qid_t                                          grant_qid;
@@ -205,6 +219,7 @@ module hn_sq_arbiter
       .func_fetch_en_i  (func_fetch_en_i),
       .func_room_i      (func_room_i),
       .func_admin_room_i(func_admin_room_i),
+      .fetch_room_i     (fetch_room_i),
       .list_valid_i     (lvalid),
       .dead_listed_i    (dead_listed),
       .arb_cfg_i        (arb_cfg_i),
@@ -228,9 +243,10 @@ module hn_sq_arbiter
   // ==========================================================================
   // List stage one: operation select
   // ==========================================================================
-  // One operation a cycle, context events first, then pops, then put-backs,
-  // then tail events. Context events are never held. The slot state of the
-  // operation is read by hn_sq_arbiter_stage2 in this cycle.
+  // One operation a cycle, context events first, then pops, then put-backs
+  // of wakes and of the fetch limit, then tail events. Context events are
+  // never held. The slot state of the operation is read by
+  // hn_sq_arbiter_stage2 in this cycle.
 
   logic  op_valid;
   op_t   op;
@@ -254,8 +270,10 @@ module hn_sq_arbiter
   assign pop_go = ready_q && pop_valid && !qevt_valid_i && out_free && !pop_stall;
   assign ret_take = ready_q && ret_valid && !qevt_valid_i && !pop_go
                  && !(pop_valid && out_free && pop_stall);
+  assign lim_take = ready_q && lim_valid && !qevt_valid_i && !pop_go && !ret_take
+                 && !(pop_valid && out_free && pop_stall);
   assign tfifo_pop = ready_q && (tfifo_cnt_q != '0) && !qevt_valid_i && !pop_go && !ret_take
-                  && !(pop_valid && out_free && pop_stall);
+                  && !lim_take && !(pop_valid && out_free && pop_stall);
 
 
   // Class of a new SQ: admin, its priority under weighted round robin, or
@@ -290,6 +308,9 @@ module hn_sq_arbiter
     end else if (ret_take) begin
       op.kind = OP_RETURN;
       op.slot = ret_slot;
+    end else if (lim_take) begin
+      op.kind = OP_RETURN;
+      op.slot = lim_slot;
     end else if (tfifo_pop) begin
       op.kind = OP_TAIL;
       op.slot = tfifo_q[0].slot;
@@ -336,6 +357,8 @@ module hn_sq_arbiter
       .hold_o           (pop_hold),
       .unhold_o         (s2_unhold),
       .s2_held_i        (s2_held),
+      .limit_full_i     (limit_full),
+      .hold_limit_o     (hold_limit),
       .grant_o          (grant_load),
       .grant_qid_o      (grant_qid),
       .grant_cq_o       (grant_cq),
@@ -366,6 +389,7 @@ module hn_sq_arbiter
       .create_i       (s2_create),
       .delete_i       (s2_delete),
       .clear_i        (clear_match),
+      .limit_held_i   (limit_held),
       .sq_cq_i        (sq_cq_i),
       .cq_room_i      (cq_room_i),
       .cq_wake_i      (cq_wake_i),
@@ -375,6 +399,25 @@ module hn_sq_arbiter
       .ret_slot_o     (ret_slot),
       .ret_take_i     (ret_take),
       .busy_o         (hold_busy)
+  );
+
+  hn_sq_arbiter_limit #(
+      .NUM_VQ(NUM_VQ)
+  ) u_limit (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .slot_sq_i   (slot_sq_i),
+      .limit_i     (cfg_fetch_sq_limit_i),
+      .s2_slot_i   (s2_slot),
+      .full_o      (limit_full),
+      .hold_i      (hold_limit),
+      .unhold_i    (s2_unhold),
+      .clear_i     (clear_match),
+      .limit_held_o(limit_held),
+      .put_valid_o (lim_valid),
+      .put_slot_o  (lim_slot),
+      .put_take_i  (lim_take),
+      .busy_o      (lim_busy)
   );
 
   hn_sq_arbiter_unlink #(
@@ -437,7 +480,7 @@ module hn_sq_arbiter
 
   assign idle_o = !(|lvalid) && (tfifo_cnt_q == '0) && !s2_valid && sel_idle
                && !grant_valid_q && !rsv_valid_q && !unl_busy
-               && !debit_valid_q && !hold_busy && !charge_valid_q;
+               && !debit_valid_q && !hold_busy && !charge_valid_q && !lim_busy;
 
   // ==========================================================================
   // Assertions
@@ -457,6 +500,9 @@ module hn_sq_arbiter
   `HN_ASSERT(a_one_pop, pop_go |-> !s2_pop)
   `HN_ASSERT(a_grant_free, grant_load |-> !grant_valid_q && !rsv_valid_q && !charge_valid_q)
   `HN_ASSERT(a_pop_stall_once, pop_valid && out_free && pop_stall |=> !pop_stall)
+
+  // The fetch slots hold every earlier grant when a pop reaches stage two
+  `HN_ASSERT(a_pop_after_grant, s2_pop |-> !grant_valid_q)
   /* verilator lint_on SYNCASYNCNET */
 
   `HN_COVER(c_pop_stall, pop_valid && out_free && pop_stall)

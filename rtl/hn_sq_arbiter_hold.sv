@@ -24,6 +24,7 @@ module hn_sq_arbiter_hold
     input  logic                create_i,
     input  logic                delete_i,
     input  logic [  NUM_VQ-1:0] clear_i,
+    input  logic [  NUM_VQ-1:0] limit_held_i,
 
     // Woken CQs
     input  cq_ref_t  [NUM_VQ-1:0] sq_cq_i,
@@ -74,10 +75,11 @@ module hn_sq_arbiter_hold
   assign s2_held_o = held_q[s2_slot_i];
 
   // Held SQs of the woken CQ, registered the cycle after the wake is taken so
-  // that every hold decided before it is seen
+  // that every hold decided before it is seen. SQs held for the fetch limit
+  // wait for a fetch slot instead.
   always_comb begin
     for (int unsigned s = 0; s < NUM_VQ; s++) begin
-      match[s] = held_q[s] && (sq_cq_i[s].slot == wake_cq_q);
+      match[s] = held_q[s] && !limit_held_i[s] && (sq_cq_i[s].slot == wake_cq_q);
     end
   end
 
@@ -240,6 +242,7 @@ module hn_sq_arbiter_hold
   `HN_ASSERT(a_hold_alone, !(hold_i && unhold_i))
   `HN_ASSERT(a_hold_new, hold_i |-> !held_q[s2_slot_i])
   `HN_ASSERT(a_put_held, put |-> held_q[put_slot] && match_q[put_slot])
+  `HN_ASSERT(a_limit_held, (limit_held_i & ~held_q) == '0)
   `HN_ASSERT(a_put_room, put |-> cq_room_i[VQ_IDX_W'(wake_cq_q)] != '0)
   `HN_ASSERT(a_put_cq, put |-> sq_cq_i[put_slot].slot == wake_cq_q)
   `HN_ASSERT(a_ret_fill, ret_cnt_q <= 2'(RET_DEPTH))

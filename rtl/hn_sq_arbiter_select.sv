@@ -18,6 +18,7 @@ module hn_sq_arbiter_select
     input logic [NUM_FUNC-1:0]                func_fetch_en_i,
     input logic [NUM_FUNC-1:0]                func_room_i,
     input logic [NUM_FUNC-1:0]                func_admin_room_i,
+    input logic [NUM_FUNC-1:0]                fetch_room_i,
     input logic [NUM_FUNC-1:0][NUM_CLASS-1:0] list_valid_i,
     input logic [NUM_FUNC-1:0]                dead_listed_i,
 
@@ -77,7 +78,7 @@ module hn_sq_arbiter_select
   always_comb begin
     for (int unsigned f = 0; f < NUM_FUNC; f++) begin
       has_work[f] = |list_valid_i[f];
-      ready_func[f] = func_fetch_en_i[f]
+      ready_func[f] = func_fetch_en_i[f] && fetch_room_i[f]
                    && ((func_room_i[f] && (|list_valid_i[f][NUM_CLASS-1:1]))
                        || (func_admin_room_i[f] && list_valid_i[f][CLS_ADMIN]));
       elig[f] = ready_func[f] && !hold_q[f];
@@ -286,7 +287,7 @@ module hn_sq_arbiter_select
     if (pick_drain_q) begin
       next_valid = drain_found;
       next_cls   = drain_cls;
-    end else if (hold_q[pick_func_q]) begin
+    end else if (hold_q[pick_func_q] || !fetch_room_i[pick_func_q]) begin
       next_valid = 1'b0;
     end else if (pick_lists[CLS_ADMIN] && func_admin_room_i[pick_func_q]) begin
       next_valid = 1'b1;
@@ -395,11 +396,13 @@ module hn_sq_arbiter_select
       a_io_room,
       pop_load && next_valid && !pick_drain_q && next_cls != CLS_ADMIN |-> func_room_i[pick_func_q])
   `HN_ASSERT(a_credit_floor, debit_valid_i |-> $signed(credit_q[debit_func_i]) >= 0)
+  `HN_ASSERT(a_fetch_room, pop_load && next_valid && !pick_drain_q |-> fetch_room_i[pick_func_q])
   `HN_ASSERT_KNOWN(a_pop_valid_known, pop_valid_o)
   /* verilator lint_on SYNCASYNCNET */
 
   `HN_COVER(c_refill, refill)
   `HN_COVER(c_drain_pick, sel_pick && sel_drain)
   `HN_COVER(c_wrr_switch, pop_load && next_wrr && !wrr_stay)
+  `HN_COVER(c_fetch_room_late, pick_valid_q && !pick_drain_q && !fetch_room_i[pick_func_q])
 
 endmodule

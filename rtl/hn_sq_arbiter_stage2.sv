@@ -57,6 +57,10 @@ module hn_sq_arbiter_stage2
     output logic unhold_o,
     input  logic s2_held_i,
 
+    // The SQ of stage two holds FETCH_SQ fetch slots or more
+    input  logic limit_full_i,
+    output logic hold_limit_o,
+
     // Grant, and pops that end without one
     output logic          grant_o,
     output qid_t          grant_qid_o,
@@ -270,6 +274,9 @@ module hn_sq_arbiter_stage2
   logic             room;
   logic             pop_discard;
   logic             pop_hold;
+  logic             pop_hold_cap;
+  logic             pop_hold_limit;
+  logic             pop_ready;
   logic             pop_rotate;
   logic             pop_remove;
   logic             pop_grant;
@@ -329,9 +336,14 @@ module hn_sq_arbiter_stage2
   always_comb begin
     pop_discard = s2_pop && list_valid
                && (s_state.dead || !s_state.valid || s_state.func != op2_q.func);
-    pop_hold = s2_pop && list_valid && !pop_discard && (room2 == '0);
-    pop_grant   = s2_pop && list_valid && !pop_discard && !op2_q.drain
-               && func_fetch_en_i[op2_q.func] && room && (count != '0) && !pop_hold;
+    pop_hold_cap = s2_pop && list_valid && !pop_discard && (room2 == '0);
+    pop_ready = s2_pop && list_valid && !pop_discard && !op2_q.drain
+             && func_fetch_en_i[op2_q.func] && room && (count != '0) && !pop_hold_cap;
+
+    // An SQ at its fetch limit is held aside like one whose CQ is capped
+    pop_hold_limit = pop_ready && limit_full_i;
+    pop_hold = pop_hold_cap || pop_hold_limit;
+    pop_grant = pop_ready && !limit_full_i;
     pop_rotate  = s2_pop && list_valid && !pop_discard && !pop_hold
                && (pop_grant ? (new_head != s_state.tail)
                              : (op2_q.drain || !func_fetch_en_i[op2_q.func] || !room));
@@ -480,6 +492,7 @@ module hn_sq_arbiter_stage2
   assign s2_slot_o     = op2_q.slot;
   assign s2_func_o     = op2_q.func;
   assign hold_o        = pop_hold;
+  assign hold_limit_o  = pop_hold_limit;
   assign unhold_o      = s2_unhold;
   assign grant_o       = pop_grant;
   assign grant_qid_o   = s2_row.qid;
@@ -532,6 +545,8 @@ module hn_sq_arbiter_stage2
   `HN_COVER(c_state_fwd, flag_fwd_q && op2_valid_q)
   `HN_COVER(c_pop_hold, pop_hold)
   `HN_COVER(c_pop_hold_admin, pop_hold && !io_cls)
+  `HN_COVER(c_pop_hold_limit, pop_hold_limit)
+  `HN_COVER(c_pop_hold_limit_admin, pop_hold_limit && !io_cls)
   `HN_COVER(c_return_push, push_return)
   `HN_COVER(c_grant_room, pop_grant && io_cls && (count == room2) && (room2 < 4'(MAX_BURST_SQE)))
 

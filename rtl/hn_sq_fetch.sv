@@ -53,6 +53,11 @@ module hn_sq_fetch
     output logic    evt_valid_o,
     input  logic    evt_ready_i,
 
+    // Slot limits shown to the arbiter
+    input  logic        [FETCH_LIMIT_W-1:0] cfg_fetch_func_limit_i,
+    output logic        [     NUM_FUNC-1:0] fetch_room_o,
+    output fetch_slot_t [  FETCH_SLOTS-1:0] slot_sq_o,
+
     output logic idle_o
 );
 
@@ -122,6 +127,10 @@ module hn_sq_fetch
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic logic fenced(logic [NUM_FUNC-1:0] fence, func_t func);
     return fence[func[FIDX_W-1:0]];
+  endfunction
+
+  function automatic logic [FIDX_W-1:0] fidx(func_t func);
+    return func[FIDX_W-1:0];
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
@@ -461,6 +470,7 @@ module hn_sq_fetch
   logic                       rel_any;
   logic                       rel_load;
   logic                       evt_load;
+  logic                       rel_free;
   logic                       rel_valid_q;
   tag_rsv_t                   rel_q;
   cq_ref_t                    rel_cq_q;
@@ -488,6 +498,10 @@ module hn_sq_fetch
   assign rel_any  = |rel_elig;
   assign rel_load = rel_any && (rel_count_q[rel_idx] != '0) && (!rel_valid_q || rsv_rel_ready_i);
   assign evt_load = rel_any && need_evt_q[rel_idx] && (!evt_valid_q || evt_ready_i);
+
+  // A released slot is free once its release and its report are loaded
+  assign rel_free = rel_any && (rel_count_q[rel_idx] == '0 || rel_load)
+                 && (!need_evt_q[rel_idx] || evt_load);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -582,9 +596,7 @@ module hn_sq_fetch
       free_now[hand_idx_q] = 1'b1;
     end
 
-    // A released slot is free once its release and its report are loaded
-    if (rel_any && (rel_count_q[rel_idx] == '0 || rel_load)
-        && (!need_evt_q[rel_idx] || evt_load)) begin
+    if (rel_free) begin
       state_d[rel_idx]  = FS_FREE;
       free_now[rel_idx] = 1'b1;
     end
@@ -718,6 +730,50 @@ module hn_sq_fetch
   assign chead_rd_o = chead_rd_q;
 
   // ==========================================================================
+  // Slot limits
+  // ==========================================================================
+  // Slots held per function, from the grant accepted to the slot freed. The
+  // hand-off and the release can each free a slot in one cycle. A grant
+  // still offered counts in the room, so one waiting in the arbiter's grant
+  // register is never missed.
+
+  logic [NUM_FUNC-1:0][4:0] func_slots_q;
+  logic [NUM_FUNC-1:0]      fetch_room_q;
+  func_t                    rel_func;
+
+  assign rel_func = info_q[rel_idx].func;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      func_slots_q <= '0;
+      fetch_room_q <= '1;
+    end else begin
+      for (int unsigned f = 0; f < NUM_FUNC; f++) begin
+        logic take;
+        logic offered;
+        logic hand_free;
+        logic rel_done;
+        take      = grant_take && (fidx(grant_i.func) == FIDX_W'(f));
+        offered   = grant_valid_i && (fidx(grant_i.func) == FIDX_W'(f));
+        hand_free = retire && (fidx(hand_info.func) == FIDX_W'(f));
+        rel_done  = rel_free && (fidx(rel_func) == FIDX_W'(f));
+        func_slots_q[f] <= func_slots_q[f] + 5'(take) - 5'(hand_free) - 5'(rel_done);
+        fetch_room_q[f] <= !limit_reached(6'(func_slots_q[f]) + 6'(offered),
+                                          6'(cfg_fetch_func_limit_i));
+      end
+    end
+  end
+
+  assign fetch_room_o = fetch_room_q;
+
+  always_comb begin
+    for (int unsigned i = 0; i < FETCH_SLOTS; i++) begin
+      slot_sq_o[i].valid = !slot_free[i];
+      slot_sq_o[i].sq    = info_q[i].sq;
+    end
+  end
+
+  // ==========================================================================
   // Idle
   // ==========================================================================
   // Idle means every fetch slot is free and no output or internal stage holds
@@ -769,6 +825,30 @@ module hn_sq_fetch
              |=> !rsv_rel_charged_o)
   `HN_COVER(c_rel_uncharged, rsv_rel_valid_o && !rsv_rel_charged_o)
   `HN_COVER(c_grant_stale, grant_take && grant_stale)
+
+  // Slot counts of each function follow the slot records
+`ifndef SYNTHESIS
+  logic counts_match;
+
+  always_comb begin
+    counts_match = 1'b1;
+    for (int unsigned f = 0; f < NUM_FUNC; f++) begin
+      int unsigned held;
+      held = 0;
+      for (int unsigned i = 0; i < FETCH_SLOTS; i++) begin
+        if (!slot_free[i] && fidx(info_q[i].func) == FIDX_W'(f)) held++;
+      end
+      if (32'(func_slots_q[f]) != held) counts_match = 1'b0;
+    end
+  end
+
+  `HN_ASSERT(a_func_slots, counts_match)
+`endif
+  `HN_ASSERT(a_rel_free_one, !(retire && rel_free && hand_idx_q == rel_idx))
+  `HN_ASSERT(a_slot_sq_known, !$isunknown(slot_sq_o) && !$isunknown(fetch_room_o))
+  `HN_COVER(c_room_full, !(&fetch_room_o))
+  `HN_COVER(c_two_free, retire && rel_free && (fidx(hand_info.func) == fidx(rel_func)))
+  `HN_COVER(c_room_offered, grant_valid_i && !grant_ready_o && !fetch_room_o[fidx(grant_i.func)])
 
   `HN_COVER(c_bank_conflict, hand_active_q && bank_wr[0] && !got_q[0])
   `HN_COVER(c_cand_drop, cand_drop)

@@ -49,6 +49,9 @@ module tb_sq_fetch;
   logic evt_valid;
   logic evt_ready;
   logic idle;
+  logic [FETCH_LIMIT_W-1:0] func_limit;
+  logic [NUM_FUNC-1:0] fetch_room;
+  fetch_slot_t [FETCH_SLOTS-1:0] slot_sq;
 
   hn_sq_fetch #(
       .NUM_FUNC(NUM_FUNC),
@@ -84,6 +87,9 @@ module tb_sq_fetch;
       .evt_o          (evt),
       .evt_valid_o    (evt_valid),
       .evt_ready_i    (evt_ready),
+      .cfg_fetch_func_limit_i(func_limit),
+      .fetch_room_o   (fetch_room),
+      .slot_sq_o      (slot_sq),
       .idle_o         (idle)
   );
 
@@ -244,6 +250,7 @@ module tb_sq_fetch;
     head_seen[s] = 0;
     read_done[s].delete();
     dropping[s] = 1'b0;
+    if (first_open(s) >= 0) fail($sformatf("SQ %0d created with a read still open", s));
   endtask
 
   task automatic create_sqs();
@@ -336,6 +343,7 @@ module tb_sq_fetch;
         entry_pass[s][entry.index] = entry.pass;
         expected[s].push_back(entry);
       end
+      lim_grants[s].push_back('{head: fetch_head[s], count: count, done: 1'b0});
       undelivered[s] += count;
       fetch_head[s] = (fetch_head[s] + count) % sqs[s].entries;
       head_after[s].push_back(fetch_head[s]);
@@ -414,6 +422,7 @@ module tb_sq_fetch;
           rd.ready_at = cycle + $urandom_range(lat_max, lat_min);
           rd.error_beat = -1;
           if (due.sq == error_read_sq) begin
+            if (!fence[sqs[due.sq].func]) loud_due[due.sq]++;
             rd.error_beat = $urandom_range(rd.beats - 1);
             error_read_sq = -1;
             for (int i = 0; i < expected[due.sq].size(); i++) expected[due.sq][i].lost = 1'b1;
@@ -635,6 +644,204 @@ module tb_sq_fetch;
       if (busy && idle) idle_ready_cycles++;
       else idle_ready_cycles = 0;
       if (idle_ready_cycles > 2) fail("idle_o high while granted SQEs are not handed off");
+    end
+  end
+
+
+  // ==========================================================================
+  // Slot limit model
+  // ==========================================================================
+  // A slot counts against its function and SQ from the cycle its grant is
+  // accepted until the cycle it is freed. It is freed when the last SQE of
+  // its read, or its give-back and its error event when it has one, are
+  // loaded into the output registers, which shows as a new value on those
+  // outputs in the next cycle. fetch_room is registered from the count of
+  // the cycle before plus a grant offered then, against the limit of that
+  // cycle. slot_sq shows every slot not free.
+
+  typedef struct {
+    int unsigned head;
+    int unsigned count;
+    bit done;
+  } lim_grant_t;
+
+  lim_grant_t lim_grants[NUM_SQ][$];
+  int loud_due[NUM_SQ];
+  int rel_waiting[NUM_SQ];
+  int evt_waiting[NUM_SQ];
+  int lim_held_sq[NUM_SQ];
+  int lim_held_func[NUM_FUNC];
+  int lim_acc_prev;
+  bit exp_room[NUM_FUNC];
+  bit lim_armed;
+  bit sqe_valid_prev;
+  bit sqe_ready_prev;
+  bit rel_valid_prev;
+  bit rel_ready_prev;
+  bit evt_valid_prev;
+  bit evt_ready_prev;
+  int room_low_cycles;
+  int frees_hand;
+  int frees_rel;
+  int frees_evt_last;
+  int room_checks;
+
+  function automatic int first_open(int sq);
+    foreach (lim_grants[sq][i]) if (!lim_grants[sq][i].done) return i;
+    return -1;
+  endfunction
+
+  function automatic int sq_of_cq(cq_ref_t cq);
+    foreach (sqs[q]) if (cq_ref_of(q) == cq) return q;
+    return -1;
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      lim_armed = 1'b0;
+      lim_acc_prev = -1;
+      foreach (lim_held_sq[q]) lim_held_sq[q] = 0;
+      foreach (lim_held_func[f]) lim_held_func[f] = 0;
+      foreach (exp_room[f]) exp_room[f] = 1'b1;
+      sqe_valid_prev = 1'b0;
+      rel_valid_prev = 1'b0;
+      evt_valid_prev = 1'b0;
+    end else begin
+      int freed[$];
+      int q;
+
+      // Slots freed in the cycle before, seen on the outputs now
+      freed.delete();
+      if (sqe_valid && (!sqe_valid_prev || sqe_ready_prev)) begin
+        int i;
+        q = sq_of_slot(sqe.slot);
+        i = (q < 0) ? -1 : first_open(q);
+        if (i < 0) begin
+          fail($sformatf("limit model: SQE of slot %0d with no read open", sqe.slot));
+        end else begin
+          // A read dropped part way has given back its rest, so the SQE
+          // belongs to the first open read that holds its index
+          while (i < lim_grants[q].size() && (lim_grants[q][i].done
+                 || int'(sqe.index) < lim_grants[q][i].head
+                 || int'(sqe.index) >= lim_grants[q][i].head + lim_grants[q][i].count)) i++;
+          if (i >= lim_grants[q].size()) begin
+            fail($sformatf("limit model: SQE of slot %0d index %0d in no open read", sqe.slot,
+                           sqe.index));
+          end else if (int'(sqe.index) == lim_grants[q][i].head + lim_grants[q][i].count - 1) begin
+            lim_grants[q][i].done = 1'b1;
+            freed.push_back(q);
+            frees_hand++;
+          end
+        end
+      end
+      if (rsv_rel_valid && (!rel_valid_prev || rel_ready_prev)) begin
+        int i;
+        q = sq_of_cq(rsv_rel_cq);
+        i = (q < 0) ? -1 : first_open(q);
+        if (i < 0) begin
+          fail("limit model: give-back with no read open");
+        end else begin
+          lim_grants[q][i].done = 1'b1;
+          if (loud_due[q] > 0 && evt_waiting[q] > 0) begin
+            loud_due[q]--;
+            evt_waiting[q]--;
+            freed.push_back(q);
+            frees_rel++;
+          end else if (loud_due[q] > 0) begin
+            rel_waiting[q]++;
+          end else begin
+            freed.push_back(q);
+            frees_rel++;
+          end
+        end
+      end
+      if (evt_valid && (!evt_valid_prev || evt_ready_prev)) begin
+        q = first_sq_of(evt.func);
+        if (rel_waiting[q] > 0) begin
+          rel_waiting[q]--;
+          loud_due[q]--;
+          freed.push_back(q);
+          frees_evt_last++;
+        end else begin
+          evt_waiting[q]++;
+        end
+      end
+
+      // Counts at the start of this cycle
+      if (lim_acc_prev >= 0) begin
+        lim_held_sq[lim_acc_prev]++;
+        lim_held_func[sqs[lim_acc_prev].func]++;
+      end
+      foreach (freed[k]) begin
+        lim_held_sq[freed[k]]--;
+        lim_held_func[sqs[freed[k]].func]--;
+      end
+      foreach (lim_grants[k]) begin
+        while (lim_grants[k].size() != 0 && lim_grants[k][0].done) void'(lim_grants[k].pop_front());
+      end
+
+      // The slots shown, and the room registered in the cycle before
+      if (lim_armed) begin
+        int shown[NUM_SQ];
+        int total;
+        int shown_total;
+        total = 0;
+        shown_total = 0;
+        foreach (shown[k]) shown[k] = 0;
+        for (int i = 0; i < FETCH_SLOTS; i++) begin
+          if (slot_sq[i].valid) begin
+            q = sq_of_slot(slot_sq[i].sq);
+            shown_total++;
+            if (q < 0) fail($sformatf("slot_sq %0d names slot %0d of no SQ", i, slot_sq[i].sq));
+            else shown[q]++;
+          end
+        end
+        foreach (shown[k]) begin
+          total += lim_held_sq[k];
+          if (shown[k] != lim_held_sq[k]) begin
+            fail($sformatf("slot_sq shows %0d slots of SQ slot %0d, the model holds %0d", shown[k],
+                           sqs[k].slot, lim_held_sq[k]));
+          end
+        end
+        if (shown_total != total) fail("slot_sq shows slots of no SQ");
+        for (int f = 0; f < NUM_FUNC; f++) begin
+          if (fetch_room[f] !== exp_room[f]) begin
+            fail($sformatf("fetch_room of function %0d is %0b, the model gives %0b", f,
+                           fetch_room[f], exp_room[f]));
+          end
+        end
+        room_checks++;
+        if (!(&fetch_room)) room_low_cycles++;
+      end
+
+      // Room for the next cycle from this cycle's count, offer and limit
+      for (int f = 0; f < NUM_FUNC; f++) begin
+        int held;
+        held = lim_held_func[f] + ((grant_valid && int'(grant.func) == f) ? 1 : 0);
+        exp_room[f] = !(func_limit != 0 && held >= int'(func_limit));
+      end
+      lim_acc_prev = (grant_valid && grant_ready) ? sq_of_slot(grant.slot) : -1;
+      lim_armed = 1'b1;
+
+      sqe_valid_prev = sqe_valid;
+      sqe_ready_prev = sqe_ready;
+      rel_valid_prev = rsv_rel_valid;
+      rel_ready_prev = rsv_rel_ready;
+      evt_valid_prev = evt_valid;
+      evt_ready_prev = evt_ready;
+    end
+  end
+
+  // Firmware changes the function limit now and then, to a value of 0 to 31
+  bit limit_walk;
+
+  localparam int LimitValues[9] = '{0, 1, 2, 3, 4, 8, 16, 17, 31};
+
+  initial begin
+    wait (rst_n);
+    forever begin
+      repeat ($urandom_range(300, 20)) @(negedge clk);
+      if (limit_walk) func_limit = 5'(LimitValues[$urandom_range(8)]);
     end
   end
 
@@ -1094,6 +1301,8 @@ module tb_sq_fetch;
     foreach (undelivered[s]) undelivered[s] = 0;
     error_read_sq = -1;
     rel_ready_direct = 1'b0;
+    func_limit = 5'(8);
+    limit_walk = 1'b0;
     chead_pause = 1'b1;
     chead_fixed_slot = '0;
     rst_n = 1'b0;
@@ -1121,6 +1330,19 @@ module tb_sq_fetch;
       run_phase("before", 300, 50, 70, 60);
       phase_charged();
       run_phase("after", 300, 50, 70, 60);
+    end else if (test == "limits") begin
+      // The function limit moves under traffic, fences, stale grants and a
+      // fetch error whose event waits for its register
+      limit_walk = 1'b1;
+      run_phase("limits, ready rare", 600, 10, 60, 90);
+      run_phase("limits, random ready", 800, 50, 70, 70);
+      phase_fence();
+      phase_charged();
+      limit_walk = 1'b0;
+      func_limit = 5'(2);
+      phase_fetch_error();
+      if (room_low_cycles == 0) fail("fetch_room never fell");
+      if (frees_hand == 0 || frees_rel == 0) fail("a release path was never taken");
     end else begin
       fail($sformatf("unknown test %s", test));
     end
@@ -1139,6 +1361,8 @@ module tb_sq_fetch;
            grants_total
            ));
     end
+    $display("tb_sq_fetch: limit model checked %0d cycles, room low in %0d, %0d slots freed by hand-off, %0d by give-back, %0d by an event after its give-back",
+             room_checks, room_low_cycles, frees_hand, frees_rel, frees_evt_last);
     if (ready_alone == 0) fail("AR ready was never high without a request");
     if (chead_moved == 0) fail("the consumed head was never seen to move");
     if (errors == 0) $display("TEST PASSED");

@@ -1,0 +1,2 @@
+-f ${HN_ROOT}/rtl/hn.f
+${HN_ROOT}/dv/unit/sq_arbiter/tb_sq_fetch_limit.sv

@@ -1,0 +1,607 @@
+// ============================================================================
+// tb_sq_fetch_limit.sv : fetch slot limits of the arbiter and fetch unit
+// ============================================================================
+
+`include "hn_assert.svh"
+
+module tb_sq_fetch_limit;
+  import hn_pkg::*;
+
+  localparam int unsigned NUM_FUNC = 4;
+  localparam int unsigned NUM_VQ = 20;
+  localparam int unsigned NUM_SQ = 7;
+  localparam int unsigned ENTRIES = 64;
+  localparam int unsigned DEPTH = 40;
+
+  // SQ 0 is the admin SQ of function 1, SQs 1 and 2 are its I/O SQs. SQ 3
+  // belongs to function 2. Function 3 uses weighted round robin with the
+  // urgent SQ 4 and the medium SQ 5. SQ 6 belongs to function 0. SQ s sits
+  // in slot s and completes into CQ slot 10 + s.
+  localparam int SqFunc[NUM_SQ] = '{1, 1, 1, 2, 3, 3, 0};
+  localparam int SqQid[NUM_SQ] = '{0, 1, 2, 1, 1, 2, 1};
+  localparam qprio_e SqPrio[NUM_SQ] = '{
+      PRIO_MEDIUM, PRIO_MEDIUM, PRIO_MEDIUM, PRIO_MEDIUM, PRIO_URGENT, PRIO_MEDIUM, PRIO_MEDIUM
+  };
+
+  // ==========================================================================
+  // Clock, reset and DUTs
+  // ==========================================================================
+
+  logic clk;
+  logic rst_n;
+
+  sq_tail_evt_t tail;
+  logic tail_valid;
+  logic tail_ready;
+  qevt_t qevt;
+  logic qevt_valid;
+  logic qevt_ready_arb;
+  logic qevt_ready_fetch;
+  logic [NUM_FUNC-1:0] fetch_en;
+  logic [NUM_FUNC-1:0] fence;
+  grant_t grant;
+  logic grant_valid;
+  logic grant_ready;
+  tag_rsv_t rsv;
+  logic rsv_valid;
+  logic rsv_ready;
+  cq_charge_t charge;
+  logic charge_valid;
+  logic charge_ready;
+  slot_t unlinked_slot;
+  logic unlinked_valid;
+  cq_ref_t [NUM_VQ-1:0] sq_cq;
+  cq_room_t [NUM_VQ-1:0] cq_room;
+  logic [NUM_FUNC-1:0] fetch_room;
+  fetch_slot_t [FETCH_SLOTS-1:0] slot_sq;
+  logic [FETCH_LIMIT_W-1:0] func_limit;
+  logic [FETCH_LIMIT_W-1:0] sq_limit;
+  axi_a_t ar;
+  logic ar_valid;
+  logic ar_ready;
+  axi_r_t r;
+  logic r_valid;
+  logic r_ready;
+  sqe_land_t sqe;
+  logic sqe_valid;
+  logic sqe_ready;
+  tag_rsv_t rsv_rel;
+  logic rsv_rel_valid;
+  logic rsv_rel_ready;
+  fw_evt_t evt;
+  logic evt_valid;
+  logic arb_idle;
+  logic fetch_idle;
+
+  hn_sq_arbiter #(
+      .NUM_FUNC(NUM_FUNC),
+      .NUM_VQ  (NUM_VQ)
+  ) u_arb (
+      .clk_i               (clk),
+      .rst_ni              (rst_n),
+      .tail_i              (tail),
+      .tail_valid_i        (tail_valid),
+      .tail_ready_o        (tail_ready),
+      .qevt_i              (qevt),
+      .qevt_valid_i        (qevt_valid),
+      .qevt_ready_o        (qevt_ready_arb),
+      .func_fetch_en_i     (fetch_en),
+      .func_wrr_i          (4'b1000),
+      .func_room_i         ('1),
+      .func_admin_room_i   ('1),
+      .fetch_room_i        (fetch_room),
+      .slot_sq_i           (slot_sq),
+      .cfg_fetch_sq_limit_i(sq_limit),
+      .arb_cfg_i           ('0),
+      .arb_cfg_valid_i     (1'b0),
+      .arb_cfg_ready_o     (),
+      .grant_o             (grant),
+      .grant_valid_o       (grant_valid),
+      .grant_ready_i       (grant_ready),
+      .rsv_o               (rsv),
+      .rsv_valid_o         (rsv_valid),
+      .rsv_ready_i         (rsv_ready),
+      .charge_o            (charge),
+      .charge_valid_o      (charge_valid),
+      .charge_ready_i      (charge_ready),
+      .unlinked_slot_o     (unlinked_slot),
+      .unlinked_valid_o    (unlinked_valid),
+      .sq_cq_i             (sq_cq),
+      .cq_room_i           (cq_room),
+      .cq_wake_i           ('0),
+      .cq_wake_valid_i     (1'b0),
+      .cq_wake_ready_o     (),
+      .idle_o              (arb_idle)
+  );
+
+  hn_sq_fetch #(
+      .NUM_FUNC(NUM_FUNC),
+      .NUM_VQ  (NUM_VQ)
+  ) u_fetch (
+      .clk_i                 (clk),
+      .rst_ni                (rst_n),
+      .grant_i               (grant),
+      .grant_valid_i         (grant_valid),
+      .grant_ready_o         (grant_ready),
+      .qevt_i                (qevt),
+      .qevt_valid_i          (qevt_valid),
+      .qevt_ready_o          (qevt_ready_fetch),
+      .func_fence_i          (fence),
+      .ar_o                  (ar),
+      .ar_valid_o            (ar_valid),
+      .ar_ready_i            (ar_ready),
+      .r_i                   (r),
+      .r_valid_i             (r_valid),
+      .r_ready_o             (r_ready),
+      .sqe_o                 (sqe),
+      .sqe_valid_o           (sqe_valid),
+      .sqe_ready_i           (sqe_ready),
+      .rsv_rel_o             (rsv_rel),
+      .rsv_rel_cq_o          (),
+      .rsv_rel_charged_o     (),
+      .rsv_rel_valid_o       (rsv_rel_valid),
+      .rsv_rel_ready_i       (rsv_rel_ready),
+      .chead_rd_slot_i       ('0),
+      .chead_rd_o            (),
+      .fatal_valid_o         (),
+      .fatal_func_o          (),
+      .evt_o                 (evt),
+      .evt_valid_o           (evt_valid),
+      .evt_ready_i           (1'b1),
+      .cfg_fetch_func_limit_i(func_limit),
+      .fetch_room_o          (fetch_room),
+      .slot_sq_o             (slot_sq),
+      .idle_o                (fetch_idle)
+  );
+
+  initial begin
+    clk = 1'b0;
+    forever #1 clk = ~clk;
+  end
+
+  // Every SQ completes into a CQ of its own, with the parking cap off
+  always_comb begin
+    for (int v = 0; v < NUM_VQ; v++) begin
+      sq_cq[v]      = '0;
+      sq_cq[v].slot = slot_t'(10 + v);
+      sq_cq[v].gen  = cq_gen_t'(1);
+      cq_room[v]    = cq_room_t'(MAX_BURST_SQE);
+    end
+  end
+
+  // ==========================================================================
+  // Checks and counters
+  // ==========================================================================
+
+  int cycle;
+  int errors;
+  int last_progress;
+
+  task automatic fail(string what);
+    errors++;
+    $error("cycle %0d: %s", cycle, what);
+    if (errors >= 20) begin
+      $display("TEST FAILED: stopped after %0d errors", errors);
+      $finish;
+    end
+  endtask
+
+  function automatic bit chance(int pct);
+    return $urandom_range(99) < pct;
+  endfunction
+
+  int tail_of[NUM_SQ];
+  int next_index[NUM_SQ];
+  int handed[NUM_SQ];
+  int granted[NUM_SQ];
+  int max_sq_slots[NUM_SQ];
+  int incarnation_from[NUM_SQ];
+  bit live[NUM_SQ];
+  bit posting;
+
+  // Grants of each function and SQ after a limit write that were decided
+  // before it, and may pass the new limit once
+  bit allow_func[NUM_FUNC];
+  bit allow_sq[NUM_SQ];
+  int over_allowed;
+
+  function automatic int held_by_sq(int s);
+    int n;
+    n = 0;
+    for (int i = 0; i < FETCH_SLOTS; i++) if (slot_sq[i].valid && int'(slot_sq[i].sq) == s) n++;
+    return n;
+  endfunction
+
+  function automatic int held_by_func(int f);
+    int n;
+    n = 0;
+    for (int s = 0; s < NUM_SQ; s++) if (SqFunc[s] == f) n += held_by_sq(s);
+    return n;
+  endfunction
+
+  // Section 9.13 of the interface specification: a grant is accepted only
+  // while its function holds fewer than FETCH_FUNC slots and its SQ fewer
+  // than FETCH_SQ, except one grant of each decided before a lower limit
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (rst_n) begin
+      for (int s = 0; s < NUM_SQ; s++) begin
+        if (held_by_sq(s) > max_sq_slots[s]) max_sq_slots[s] = held_by_sq(s);
+      end
+      if (grant_valid && grant_ready) begin
+        int s;
+        int f;
+        bit over;
+        s = int'(grant.slot);
+        f = int'(grant.func);
+        granted[s] += int'(grant.count);
+        last_progress = cycle;
+        over = (func_limit != 0) && (held_by_func(f) >= int'(func_limit));
+        if (over && !allow_func[f]) begin
+          fail($sformatf("grant of function %0d accepted while it holds %0d slots, limit %0d", f,
+                         held_by_func(f), func_limit));
+        end
+        over_allowed += over ? 1 : 0;
+        allow_func[f] = 1'b0;
+        over = (sq_limit != 0) && (held_by_sq(s) >= int'(sq_limit));
+        if (over && !allow_sq[s]) begin
+          fail($sformatf("grant of SQ %0d accepted while it holds %0d slots, limit %0d", s,
+                         held_by_sq(s), sq_limit));
+        end
+        over_allowed += over ? 1 : 0;
+        allow_sq[s] = 1'b0;
+      end
+      if (sqe_valid && sqe_ready) begin
+        int s;
+        s = int'(sqe.slot);
+        last_progress = cycle;
+        if (live[s] && cycle >= incarnation_from[s]) begin
+          if (int'(sqe.index) != next_index[s]) begin
+            fail($sformatf("SQ %0d handed off index %0d, expected %0d", s, sqe.index,
+                           next_index[s]));
+          end
+          next_index[s] = (next_index[s] + 1) % ENTRIES;
+          handed[s]++;
+        end
+      end
+      if (rsv_rel_valid && rsv_rel_ready) last_progress = cycle;
+      if (evt_valid) fail($sformatf("fetch error event %s with no error", evt.code.name()));
+    end
+  end
+
+  task automatic set_limits(int func_value, int sq_value);
+    @(negedge clk);
+    if (func_value < int'(func_limit) || func_limit == 0) begin
+      foreach (allow_func[f]) allow_func[f] = 1'b1;
+    end
+    if (sq_value < int'(sq_limit) || sq_limit == 0) begin
+      foreach (allow_sq[s]) allow_sq[s] = 1'b1;
+    end
+    func_limit = 5'(func_value);
+    sq_limit   = 5'(sq_value);
+  endtask
+
+  // ==========================================================================
+  // Host: doorbells and reads
+  // ==========================================================================
+  // Each SQ keeps up to DEPTH entries posted beyond those handed off, one
+  // entry a doorbell, so a held read lets its SQ be granted one SQE at a
+  // time. The host posts slowly enough that the single hand-off, which takes
+  // landed slots in fixed priority, is never the bottleneck.
+
+  sq_tail_evt_t tail_queue[$];
+  int post_pct;
+  int hold_sq;
+  int hold_cycles;
+  bit hold_seen;
+  int hold_started;
+  int lat_max;
+
+  function automatic longint unsigned base_of(int s);
+    return (longint'(64'h8_0000) + 64 * s) << 12;
+  endfunction
+
+  always @(negedge clk) begin
+    if (rst_n && posting) begin
+      for (int s = 0; s < NUM_SQ; s++) begin
+        int posted;
+        posted = (tail_of[s] - next_index[s] + ENTRIES) % ENTRIES;
+        if (live[s] && posted < DEPTH && chance(post_pct)) begin
+          tail_of[s] = (tail_of[s] + 1) % ENTRIES;
+          tail_queue.push_back('{slot: slot_t'(s), tail: qptr_t'(tail_of[s])});
+        end
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      tail_valid <= 1'b0;
+    end else begin
+      if (tail_valid && tail_ready) void'(tail_queue.pop_front());
+      tail_valid <= (tail_queue.size() != 0);
+      if (tail_queue.size() != 0) tail <= tail_queue[0];
+    end
+  end
+
+  function automatic bit tail_queued(int s);
+    foreach (tail_queue[i]) if (int'(tail_queue[i].slot) == s) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  // The fetch unit takes every beat as it comes, so a beat is counted as
+  // it is presented
+  typedef struct {
+    int beats;
+    int beat;
+    int ready_at;
+  } read_t;
+
+  read_t reads[int];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      ar_ready <= 1'b0;
+      r_valid  <= 1'b0;
+    end else begin
+      if (r_valid && !r_ready) fail("R beat not taken");
+      if (ar_valid && ar_ready) begin
+        read_t rd;
+        int s;
+        s = int'((ar.addr - base_of(0)) >> 18);
+        rd.beats = int'(ar.len) + 1;
+        rd.beat = 0;
+        rd.ready_at = cycle + $urandom_range(lat_max, 10);
+        if (s == hold_sq && !hold_seen) begin
+          rd.ready_at = cycle + hold_cycles;
+          hold_seen = 1'b1;
+          hold_started = cycle;
+        end
+        if (reads.exists(int'(ar.id))) fail($sformatf("AR ID %h reused while open", ar.id));
+        reads[int'(ar.id)] = rd;
+      end
+      ar_ready <= chance(80);
+      r_valid  <= 1'b0;
+      begin
+        int ids[$];
+        ids.delete();
+        foreach (reads[id]) if (reads[id].ready_at <= cycle) ids.push_back(id);
+        if (ids.size() != 0 && chance(80)) begin
+          int id;
+          id = ids[$urandom_range(ids.size() - 1)];
+          r.id    <= M_ID_W'(id);
+          r.data  <= {8{32'(id)}};
+          r.resp  <= AXI_RESP_OKAY;
+          r.last  <= (reads[id].beat + 1 == reads[id].beats);
+          r_valid <= 1'b1;
+          reads[id].beat++;
+          if (reads[id].beat == reads[id].beats) reads.delete(id);
+        end
+      end
+    end
+  end
+
+  // Tracker and completion engine takers
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      rsv_ready <= 1'b0;
+      charge_ready <= 1'b0;
+      sqe_ready <= 1'b0;
+      rsv_rel_ready <= 1'b0;
+    end else begin
+      rsv_ready <= chance(70);
+      charge_ready <= chance(80);
+      sqe_ready <= chance(80);
+      rsv_rel_ready <= chance(80);
+    end
+  end
+
+  // ==========================================================================
+  // Queue events
+  // ==========================================================================
+
+  task automatic send_qevt(qevt_t value);
+    @(negedge clk);
+    qevt = value;
+    qevt_valid = 1'b1;
+    @(negedge clk);
+    qevt_valid = 1'b0;
+  endtask
+
+  task automatic create_sq(int s);
+    qevt_t value;
+    value = '0;
+    value.op = QEVT_CREATE_SQ;
+    value.slot = slot_t'(s);
+    value.func = func_t'(SqFunc[s]);
+    value.qid = qid_t'(SqQid[s]);
+    value.base_page = hpage_t'(base_of(s) >> 12);
+    value.qsize = qptr_t'(ENTRIES - 1);
+    value.cq_slot = slot_t'(10 + s);
+    value.is_admin = (SqQid[s] == 0);
+    value.prio = SqPrio[s];
+    send_qevt(value);
+    tail_of[s] = 0;
+    next_index[s] = 0;
+    incarnation_from[s] = cycle;
+    live[s] = 1'b1;
+  endtask
+
+  // ==========================================================================
+  // Phases
+  // ==========================================================================
+
+  int window;
+
+  task automatic measure(output int counts[NUM_SQ]);
+    int start[NUM_SQ];
+    foreach (start[s]) start[s] = handed[s];
+    repeat (window) @(posedge clk);
+    foreach (counts[s]) counts[s] = handed[s] - start[s];
+  endtask
+
+  // One read of SQ s is held for the length of the window. Every SQ of
+  // another function must keep at least half the rate it had without the
+  // hold. The other SQs of the function of s share what is left of its
+  // limit, so they are only required to keep others_pct percent.
+  task automatic hold_phase(string name, int s, int others_pct);
+    int base[NUM_SQ];
+    int held[NUM_SQ];
+    measure(base);
+    hold_sq = s;
+    hold_cycles = window + 200;
+    hold_seen = 1'b0;
+    wait (hold_seen);
+    repeat (100) @(posedge clk);
+    measure(held);
+    for (int q = 0; q < NUM_SQ; q++) begin
+      $display("tb_sq_fetch_limit: %s: SQ %0d of function %0d, %0d SQEs without the hold, %0d with it",
+               name, q, SqFunc[q], base[q], held[q]);
+      if (q == s) continue;
+      if (SqFunc[q] != SqFunc[s] && 2 * held[q] < base[q]) begin
+        fail($sformatf("%s: SQ %0d of function %0d kept %0d of %0d SQEs", name, q, SqFunc[q],
+                       held[q], base[q]));
+      end
+      if (SqFunc[q] == SqFunc[s] && 100 * held[q] < others_pct * base[q]) begin
+        fail($sformatf("%s: SQ %0d of the same function kept %0d of %0d SQEs", name, q, held[q],
+                       base[q]));
+      end
+    end
+    while (cycle < hold_started + hold_cycles + 50) @(posedge clk);
+    hold_sq = -1;
+  endtask
+
+  task automatic drain();
+    int start;
+    posting = 1'b0;
+    start = cycle;
+    for (int s = 0; s < NUM_SQ; s++) begin
+      while (live[s] && next_index[s] != tail_of[s]) begin
+        @(posedge clk);
+        if (cycle - last_progress > 3000) begin
+          fail($sformatf("SQ %0d stuck at %0d of tail %0d", s, next_index[s], tail_of[s]));
+          return;
+        end
+      end
+    end
+    repeat (50) @(posedge clk);
+    if (!arb_idle || !fetch_idle) fail("units not idle after the drain");
+    $display("tb_sq_fetch_limit: drained in %0d cycles", cycle - start);
+    posting = 1'b1;
+  endtask
+
+  initial begin
+    string test;
+    cycle = 0;
+    errors = 0;
+    last_progress = 0;
+    window = 3000;
+    lat_max = 120;
+    post_pct = 3;
+    hold_sq = -1;
+    posting = 1'b0;
+    fetch_en = '1;
+    fence = '0;
+    func_limit = 5'(8);
+    sq_limit = 5'(4);
+    qevt = '0;
+    qevt_valid = 1'b0;
+    tail = '0;
+    r = '0;
+    foreach (live[s]) live[s] = 1'b0;
+    if (!$value$plusargs("HN_TEST=%s", test)) test = "limits";
+    rst_n = 1'b0;
+    repeat (5) @(posedge clk);
+    rst_n <= 1'b1;
+    repeat (3) @(posedge clk);
+    for (int s = 0; s < NUM_SQ; s++) create_sq(s);
+    posting = 1'b1;
+    repeat (500) @(posedge clk);
+
+    if (test == "limits") begin
+      // Reset values: an I/O SQ, the admin SQ and an only urgent SQ each
+      // with a read held
+      hold_phase("I/O read of function 1 held", 1, 25);
+      hold_phase("admin read of function 1 held", 0, 25);
+      hold_phase("urgent read of function 3 held", 4, 25);
+      drain();
+
+      // Tight limits, then firmware lowers and raises them under traffic
+      set_limits(2, 1);
+      hold_phase("I/O read held at limits 2 and 1", 1, 0);
+      set_limits(1, 1);
+      repeat (1500) @(posedge clk);
+      set_limits(16, 3);
+      repeat (1500) @(posedge clk);
+      set_limits(3, 0);
+      repeat (1500) @(posedge clk);
+      drain();
+
+      // No bound: one held read takes every slot its SQ can get
+      set_limits(0, 0);
+      hold_sq = 6;
+      hold_cycles = 2500;
+      hold_seen = 1'b0;
+      wait (hold_seen);
+      while (cycle < hold_started + hold_cycles + 50) @(posedge clk);
+      hold_sq = -1;
+      if (max_sq_slots[6] <= 4) begin
+        fail($sformatf("with no bound SQ 6 held at most %0d slots", max_sq_slots[6]));
+      end
+      set_limits(8, 4);
+      drain();
+
+      // An SQ held aside at its limit is deleted and created again while
+      // its read is held, so its stale slots count against the new SQ
+      hold_sq = 3;
+      hold_cycles = 2000;
+      hold_seen = 1'b0;
+      wait (hold_seen);
+      repeat (400) @(posedge clk);
+      begin
+        qevt_t value;
+        value = '0;
+        value.op = QEVT_DELETE_SQ;
+        value.slot = slot_t'(3);
+        value.func = func_t'(SqFunc[3]);
+        live[3] = 1'b0;
+        while (tail_queued(3)) @(posedge clk);
+        repeat (4) @(posedge clk);
+        send_qevt(value);
+        while (!(unlinked_valid && int'(unlinked_slot) == 3)) @(posedge clk);
+        repeat (60) @(posedge clk);
+        create_sq(3);
+      end
+      repeat (300) @(posedge clk);
+      if (held_by_sq(3) == 0) fail("the stale slots of SQ 3 left before the host answered");
+      while (cycle < hold_started + hold_cycles + 50) @(posedge clk);
+      hold_sq = -1;
+      drain();
+    end else begin
+      fail($sformatf("unknown test %s", test));
+    end
+
+    $display("tb_sq_fetch_limit: %0d grants accepted over a lowered limit, each allowed once",
+             over_allowed);
+    for (int s = 0; s < NUM_SQ; s++) begin
+      $display("tb_sq_fetch_limit: SQ %0d: %0d SQEs granted, %0d handed off, at most %0d slots",
+               s, granted[s], handed[s], max_sq_slots[s]);
+    end
+    if (errors == 0) $display("TEST PASSED");
+    else $display("TEST FAILED");
+    $finish;
+  end
+
+  // Watchdog
+  always @(posedge clk) begin
+    if (rst_n && cycle - last_progress > 20000) begin
+      fail("watchdog: no grant or hand-off for 20,000 cycles");
+      $finish;
+    end
+    if (cycle > 400000) begin
+      fail("cycle limit");
+      $finish;
+    end
+  end
+
+endmodule
