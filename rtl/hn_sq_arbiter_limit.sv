@@ -214,6 +214,25 @@ module hn_sq_arbiter_limit
   `HN_ASSERT(a_put_take, put_take_i |-> put_valid_o)
   `HN_ASSERT(a_put_held, load |-> limit_held_q[pick_slot] && pend_q[pick_slot])
   `HN_ASSERT_HANDSHAKE(a_put_hs, put_valid_o, put_take_i, put_slot_o)
+
+  // An SQ held for the limit always has a way back: a fetch slot still held
+  // or just freed, a pending bit, the put-back register or its put-back in
+  // stage two
+`ifndef SYNTHESIS
+  logic [NUM_VQ-1:0] way_back;
+
+  always_comb begin
+    way_back = pend_q;
+    for (int unsigned i = 0; i < FETCH_SLOTS; i++) begin
+      if (slot_sq_i[i].valid) way_back[vqidx_t'(slot_sq_i[i].sq)] = 1'b1;
+      if (prev_q[i].valid) way_back[vqidx_t'(prev_q[i].sq)] = 1'b1;
+    end
+    if (put_valid_q) way_back[vqidx_t'(put_slot_q)] = 1'b1;
+    if (unhold_i) way_back[s2_idx] = 1'b1;
+  end
+
+  `HN_ASSERT(a_limit_way_back, (limit_held_q & ~way_back) == '0)
+`endif
   /* verilator lint_on SYNCASYNCNET */
 
   `HN_COVER(

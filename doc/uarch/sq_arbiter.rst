@@ -508,10 +508,12 @@ function's own reservations.
 
 Synthesis of the unit alone at the slow corner (the script of ``make synth``
 with ``TOP=hn_sq_arbiter``) meets 2,600 ps by the layout estimate with 38 ps
-to spare, with 112,824 cells of which 19,666 are registers. The latest path
-runs from the function of the pop request through the list head to the slot
-flags read for stage two. The path from ``cq_room_i`` through the burst size
-to a list head follows with 63 ps. It starts at the input delay that a port
-is given when the unit is alone, while in the whole design ``cq_room_i``
-leaves flops of the completion engine. None of the paths that the estimate
-report lists runs through the wake logic.
+to spare, with 120,818 cells of which 20,883 are registers, the SQ fetch
+limit included. The latest path runs from ``cq_room_i`` through the burst
+size to a list head. It starts at the input delay that a port is given when
+the unit is alone, while in the whole design ``cq_room_i`` leaves flops of
+the completion engine. Without the fetch limit the unit had 112,824 cells
+and its latest path ran from the function of the pop request through the
+list head to the slot flags read for stage two, with the ``cq_room_i`` path
+at 63 ps. None of the paths that the estimate report lists runs through the
+wake logic or the fetch limit.

@@ -101,8 +101,8 @@ on the large build. Tests run under `make test`.
 | Wake latency, active | 24 cycles | 17 cycles | `make test`, top_wake |
 | Wake latency, deepest state | 40 cycles | 17 cycles | `make test`, top_wake_deep |
 | Idle gating after 2,000 cycles | 95% of flop bits | 100% of 92,361 bits | `make test`, top_idle_gating |
-| Fairness, weights 1 to 8 | within 10% | worst 4.45% | `make test`, top_fairness |
-| Parking cap, one SQ beside 15 SQs of a stuck CQ | at least half its rate alone | 50.20 against 50.45 commands per 1,000 cycles | `make test`, top_park_cap_rate |
+| Fairness, weights 1 to 8 | within 10% | worst 1.58% | `make test`, top_fairness |
+| Parking cap, one SQ beside 15 SQs of a stuck CQ | at least half its rate alone | 50.25 against 50.40 commands per 1,000 cycles | `make test`, top_park_cap_rate |
 | Clock, ASAP7 slow corner | 384 MHz (2,600 ps) | met with 79 ps to spare by the estimate, 632,391 cells | `make synth` |
 | Line and branch coverage, test-plan cover points | 90%, all points | lines 97.9%, branches 96.9%, 41 of 41 points | `make coverage` |
 | Mutants killed | every one, at most two waived | 34 killed, 0 survived, 2 waived, 5 rows whose line is gone | `make mutants-ci` |
@@ -151,11 +151,19 @@ on the large build. Tests run under `make test`.
   across CQ creations (`sqa_wake`) and the bound of the cap walk
   (`cpl_walk_bound`). The bound of section 6.3 on taking a set wake bit
   (6 x `NUM_VQ` cycles) has no check.
-- One SQ whose SQE read the host holds can take every fetch slot, because
-  its later reads land and wait behind it in grant order, so no SQ of any
-  function is fetched until that read returns. A test whose host held one
-  read for 8,000 cycles while raising the latency of the reads issued with
-  it showed this.
+- A function holds at most FETCH_FUNC fetch slots and an SQ at most
+  FETCH_SQ (`FW_SLOT_LIMIT`, reset 8 and 4), so an SQE read the host holds
+  leaves at least 8 of the 16 slots to the other functions. The isolation
+  target of that case (`top_iso_fetch`) is written outside this tree and has
+  not been run against it. The unit tests `sqa_limit` and `sqf_limits` check
+  the limits and their release on every path. With FETCH_FUNC and FETCH_SQ
+  both set to 0 the old behaviour returns, where one held read can take
+  every slot.
+- The SQE hand-off takes landed reads in fixed priority of slot index. When
+  the hand-off is the bottleneck, a landed read in a high slot can wait for
+  hundreds of cycles: in a unit run of `tb_sq_fetch_limit` whose host posted
+  entries faster than the hand-off takes them (not a row of the test list),
+  one read waited about 600 cycles.
 - Three test-plan cover points see their collisions where the block resolves
   them (a doorbell held while a queue command runs, a resource go refused
   while one runs), because the two requests can never meet inside the unit
