@@ -1513,9 +1513,9 @@ deficit. Its class and the other SQs of its function go on without it, the
 I/O SQs when it is the admin SQ, and the other classes when it is the only
 urgent SQ. It is put back on its ready list 5 cycles after one of its
 fetch slots is freed, when no other arbiter operation is in the way, and is
-held aside again if it is still at its
-limit when its turn comes, at most once for each fetch slot of it that is
-freed. An SQ held aside for this limit is not put back by a wake of its CQ.
+held aside again if it is still at its limit when its turn comes, at most
+once for each fetch slot of it that is freed. An SQ held aside for this
+limit is not put back by a wake of its CQ.
 
 An SQ whose CQ is capped (section 6.3) is not granted. When it comes to the
 head of its ready list it is taken off the list without a grant and held
