@@ -154,8 +154,8 @@ on the large build. Tests run under `make test`.
 - A function holds at most FETCH_FUNC fetch slots and an SQ at most
   FETCH_SQ (`FW_SLOT_LIMIT`, reset 8 and 4), so an SQE read the host holds
   leaves at least 8 of the 16 slots to the other functions. The isolation
-  target of that case (`top_iso_fetch`) is written outside this tree and has
-  not been run against it. The unit tests `sqa_limit` and `sqf_limits` check
+  target of that case (`top_iso_fetch`) is not yet a row of this tree's test
+  list, so the README records no figure for it. The unit tests `sqa_limit` and `sqf_limits` check
   the limits and their release on every path. With FETCH_FUNC and FETCH_SQ
   both set to 0 the old behaviour returns, where one held read can take
   every slot.
