@@ -831,15 +831,12 @@ module hn_sq_fetch
   logic counts_match;
 
   always_comb begin
-    counts_match = 1'b1;
-    for (int unsigned f = 0; f < NUM_FUNC; f++) begin
-      int unsigned held;
-      held = 0;
-      for (int unsigned i = 0; i < FETCH_SLOTS; i++) begin
-        if (!slot_free[i] && fidx(info_q[i].func) == FIDX_W'(f)) held++;
-      end
-      if (32'(func_slots_q[f]) != held) counts_match = 1'b0;
+    logic [NUM_FUNC-1:0][4:0] held;
+    held = '0;
+    for (int unsigned i = 0; i < FETCH_SLOTS; i++) begin
+      if (!slot_free[i]) held[fidx(info_q[i].func)] = held[fidx(info_q[i].func)] + 5'd1;
     end
+    counts_match = (held == func_slots_q);
   end
 
   `HN_ASSERT(a_func_slots, counts_match)

@@ -227,9 +227,14 @@ module tb_sq_fetch;
     qevt = '0;
   endtask
 
-  // Creation sets the consumed head to 0
+  // Creation sets the consumed head to 0. A read presented in the cycle of
+  // the creation still returns the old head, so the head checks pause
+  // across it.
   task automatic create_sq(int s);
     qevt_t event_value;
+    bit paused;
+    paused = chead_pause;
+    chead_pause = 1'b1;
     event_value = '0;
     event_value.op = QEVT_CREATE_SQ;
     event_value.slot = sqs[s].slot;
@@ -251,6 +256,8 @@ module tb_sq_fetch;
     read_done[s].delete();
     dropping[s] = 1'b0;
     if (first_open(s) >= 0) fail($sformatf("SQ %0d created with a read still open", s));
+    repeat (2) @(negedge clk);
+    chead_pause = paused;
   endtask
 
   task automatic create_sqs();
@@ -686,6 +693,10 @@ module tb_sq_fetch;
   int frees_evt_last;
   int room_checks;
 
+  // Loop bounds in variables keep the simulator from unrolling the checks
+  int loop_slots = FETCH_SLOTS;
+  int loop_funcs = NUM_FUNC;
+
   function automatic int first_open(int sq);
     foreach (lim_grants[sq][i]) if (!lim_grants[sq][i].done) return i;
     return -1;
@@ -788,7 +799,7 @@ module tb_sq_fetch;
         total = 0;
         shown_total = 0;
         foreach (shown[k]) shown[k] = 0;
-        for (int i = 0; i < FETCH_SLOTS; i++) begin
+        for (int i = 0; i < loop_slots; i++) begin
           if (slot_sq[i].valid) begin
             q = sq_of_slot(slot_sq[i].sq);
             shown_total++;
@@ -804,7 +815,7 @@ module tb_sq_fetch;
           end
         end
         if (shown_total != total) fail("slot_sq shows slots of no SQ");
-        for (int f = 0; f < NUM_FUNC; f++) begin
+        for (int f = 0; f < loop_funcs; f++) begin
           if (fetch_room[f] !== exp_room[f]) begin
             fail($sformatf("fetch_room of function %0d is %0b, the model gives %0b", f,
                            fetch_room[f], exp_room[f]));
@@ -815,7 +826,7 @@ module tb_sq_fetch;
       end
 
       // Room for the next cycle from this cycle's count, offer and limit
-      for (int f = 0; f < NUM_FUNC; f++) begin
+      for (int f = 0; f < loop_funcs; f++) begin
         int held;
         held = lim_held_func[f] + ((grant_valid && int'(grant.func) == f) ? 1 : 0);
         exp_room[f] = !(func_limit != 0 && held >= int'(func_limit));
@@ -1314,7 +1325,13 @@ module tb_sq_fetch;
     last_progress = cycle;
     chead_pause   = 1'b0;
 
-    if (test == "traffic") begin
+    // The limits test runs the traffic phases and the charged-bit cases
+    // while the function limit moves, and keeps every phase call in one
+    // place
+    if (!(test inside {"traffic", "charged", "limits"})) fail($sformatf("unknown test %s", test));
+    limit_walk = (test == "limits");
+    if (test == "charged") run_phase("before", 300, 50, 70, 60);
+    if (test != "charged") begin
       // AR ready at random, high in cycles without a request as often as with one
       run_phase("random ready", 1500, 50, 70, 60);
       // AR ready held high, so it is high in every cycle without a request
@@ -1325,26 +1342,20 @@ module tb_sq_fetch;
       run_phase("slow hand-off", 300, 60, 15, 90);
       phase_fence();
       run_phase("after fence", 300, 50, 70, 80);
+    end
+    if (test != "traffic") phase_charged();
+    if (test == "charged") run_phase("after", 300, 50, 70, 60);
+    if (test != "charged") begin
+      // A low limit, held, while the fetch error's event may wait for its register
+      if (limit_walk) begin
+        limit_walk = 1'b0;
+        func_limit = 5'(2);
+      end
       phase_fetch_error();
-    end else if (test == "charged") begin
-      run_phase("before", 300, 50, 70, 60);
-      phase_charged();
-      run_phase("after", 300, 50, 70, 60);
-    end else if (test == "limits") begin
-      // The function limit moves under traffic, fences, stale grants and a
-      // fetch error whose event waits for its register
-      limit_walk = 1'b1;
-      run_phase("limits, ready rare", 600, 10, 60, 90);
-      run_phase("limits, random ready", 800, 50, 70, 70);
-      phase_fence();
-      phase_charged();
-      limit_walk = 1'b0;
-      func_limit = 5'(2);
-      phase_fetch_error();
+    end
+    if (test == "limits") begin
       if (room_low_cycles == 0) fail("fetch_room never fell");
       if (frees_hand == 0 || frees_rel == 0) fail("a release path was never taken");
-    end else begin
-      fail($sformatf("unknown test %s", test));
     end
 
     repeat (20) @(posedge clk);
