@@ -1943,7 +1943,8 @@ The firmware register map is listed below. Offsets and fields are defined in
      - ``FW_SLOT_LIMIT``
      - RW
      - Fetch and data read slots of one function and one SQ (section
-       9.13), reset 0x0010_0408
+       9.13), reset 0x0010_0408. A write stops only later grants and reads,
+       and slots already held keep their reads.
    * - 0x2C0
      - ``FW_EVT_STATUS``
      - RO
