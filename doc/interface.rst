@@ -1146,6 +1146,29 @@ the access, as listed below.
      - CSTS.CFS is set for the function, fetching stops and
        ``EVT_CQE_WRITE_ERROR`` is posted
 
+5.3 Held SQE reads
+------------------
+
+The host may take as long as it likes to answer a read. An SQE read that it
+holds delays the hand-off of its own SQEs and of every later fetch of the
+same SQ, and the consumed head of that SQ, because both follow grant order.
+The SQ is granted further fetches until it holds FETCH_SQ fetch slots, and
+is then held aside until one of them is freed (section 7.2). Its function
+is granted until it holds FETCH_FUNC slots (section 9.13). The tag
+reservations of those fetches stay with the function until their SQEs land.
+
+A held SQE read does not hold back the fetches of any other function. Of the
+16 fetch slots, at least 16 - FETCH_FUNC (8 at the reset values) stay free
+for the other functions, and the reads of other SQs land and are handed off
+whatever the held read does. The other SQs of the function, its admin SQ
+included, go on while it holds fewer than FETCH_FUNC slots. Each SQ with a
+held read holds at most FETCH_SQ slots, so reads held for three SQs of any
+functions still leave four slots to the rest at the reset values. The other
+functions lose only the slots the held reads occupy and one turn of the
+arbiter each time an SQ reaches its limit. With FETCH_FUNC and FETCH_SQ both
+0, one held read can take every fetch slot, and no SQ of any function is
+fetched until the host answers it.
+
 6. Command flow
 ===============
 
@@ -1189,7 +1212,7 @@ from the failing entry on skips DMA and ends with the error flag.
 Data reads from the host are held in one of 32 read slots from the read
 request until the data has been written to the back-end buffer. A function
 may hold at most the number of read slots given by ``FW_SLOT_LIMIT.READ_FUNC``
-(16 after reset, 0 for no bound below the 32). A data read that the host
+(24 after reset, 0 for no bound below the 32). A data read that the host
 holds, for example on a translation miss, delays its own chunk, and with it
 the completion of that chunk's command. The data of other reads, of the same
 function or of any other, is written to the back end and their chunks finish
@@ -1216,7 +1239,8 @@ function may delay, with L the limit in force.
 
 The limit also bounds the data read bandwidth of one function, to L slots
 of 512 bytes per read round trip. At the reset value and a host latency of
-384 cycles, that is about 19 bytes a cycle.
+384 cycles, that is about 28 bytes a cycle, above the 20.6 bytes a cycle of
+the link.
 
 A held PRP list read is not bounded by these rules. It holds a park slot of
 the PRP engine for each chunk that waits for the list line, and once the
@@ -1490,6 +1514,14 @@ next round. A function with no grantable SQ loses its remaining deficit.
 Over any interval in which a set of functions stays backlogged, each is
 granted SQEs in proportion to its weight.
 
+A function that holds FETCH_FUNC fetch slots or more (section 9.13) is
+skipped until one of them is freed, so a function whose reads the host holds
+does not slow the round of the others. It takes no turn meanwhile, keeps its
+deficit and takes part in the refills of the rounds, up to two quanta, like
+every function with an SQ on a ready list. A function whose SQs with
+entries are all held aside (below and section 6.3) has none on a ready list
+and holds one quantum when one of them comes back.
+
 7.2 Inside a function
 ---------------------
 
@@ -1512,6 +1544,20 @@ The count of one grant is the smallest of the values below.
   its CQ (section 6.3)
 
 The arbiter issues a grant every 4 cycles or faster.
+
+A pop that ends without a grant, because the SQ is held aside or its
+function lost its room, adds 2 cycles before the next grant.
+
+An SQ that holds FETCH_SQ fetch slots or more (section 9.13) is not granted.
+When it comes to the head of its ready list it is taken off the list without
+a grant and held aside, at the cost of that one turn of its function and no
+deficit. Its class and the other SQs of its function go on without it, the
+I/O SQs when it is the admin SQ, and the other classes when it is the only
+urgent SQ. It is put back on its ready list 5 cycles after one of its
+fetch slots is freed, when no other arbiter operation is in the way, and is
+held aside again if it is still at its limit when its turn comes, at most
+once for each fetch slot of it that is freed. An SQ held aside for this
+limit is not put back by a wake of its CQ.
 
 An SQ whose CQ is capped (section 6.3) is not granted. When it comes to the
 head of its ready list it is taken off the list without a grant and held
@@ -1951,6 +1997,12 @@ The firmware register map is listed below. Offsets and fields are defined in
      - ``FW_RDY_HI``
      - RO
      - CSTS.RDY of functions 32 to 63
+   * - 0x2A0
+     - ``FW_SLOT_LIMIT``
+     - RW
+     - Fetch and data read slots of one function and one SQ (section
+       9.13), reset 0x0018_0408. A write stops only later grants and reads,
+       and slots already held keep their reads.
    * - 0x2C0
      - ``FW_EVT_STATUS``
      - RO
@@ -2500,6 +2552,55 @@ ends with refused set. After the acknowledgement firmware must make no
 request for the command. The generation check refuses such a request until
 the tag has been reused 16 times and its 4-bit generation comes round again.
 
+9.13 Slot limits
+----------------
+
+``FW_SLOT_LIMIT`` bounds the fetch slots and data read slots that one
+function, or one SQ, may hold, so that reads the host holds for one function
+leave slots to the others (section 5.3). It applies to every function alike
+and is kept across function resets. Its fields are listed below.
+
+.. list-table:: FW_SLOT_LIMIT fields
+   :header-rows: 1
+   :widths: 10 16 10 64
+
+   * - Bits
+     - Field
+     - Reset
+     - Content
+   * - 4:0
+     - FETCH_FUNC
+     - 8
+     - Fetch slots that one function may hold, 1 to 16
+   * - 12:8
+     - FETCH_SQ
+     - 4
+     - Fetch slots that one SQ may hold, 1 to 16
+   * - 21:16
+     - READ_FUNC
+     - 24
+     - Data read slots of the data mover that one function may hold, 1 to 32
+
+A field of 0, or above the pool (16 fetch slots, 32 read slots), sets no
+bound below the pool. A fetch slot counts against its function and SQ from
+its grant until every SQE of the read has been handed on or given back, and
+a read that is dropped (a deleted SQ, a function reset, an error) counts
+until its data has landed.
+
+A write takes effect for fetch grants decided from the second cycle after
+the write and for data reads issued after it. Slots already held above a
+lowered limit keep their reads, and only new grants and reads are stopped. A
+grant decided for a function before the write may still be issued, at most
+one per function. An SQ held aside for FETCH_SQ stays held aside until one
+of its fetch slots is freed, so a raised FETCH_SQ reaches it only then.
+
+FETCH_SQ resets to half of FETCH_FUNC, so that an SQ whose read is held
+leaves its function four slots for its admin SQ and its other SQs. Four
+reads of eight SQEs still let one SQ fetch 32 SQEs per host round trip, one
+every 13 cycles at a latency of 384 cycles. Firmware should keep FETCH_SQ
+below FETCH_FUNC. With FETCH_SQ at or above FETCH_FUNC, one held read can
+stop every SQ of its function, admin SQ included, until the host answers.
+
 10. Power
 =========
 
@@ -2864,6 +2965,12 @@ that runs it. Measured values are recorded in the README from those runs.
        shared CQ is stuck at its cap
      - The uncapped SQ keeps at least half of the command rate it has alone
      - ``make test``, top_park_cap_rate
+   * - Fetch isolation, VFs 1 to 8 each with one I/O SQ of 512-byte reads
+       at depth 16, one SQE read of VF 1 held by the host for 8,000 cycles,
+       reset value of ``FW_SLOT_LIMIT``
+     - Each of VFs 2 to 8 keeps at least half of its command rate without
+       the hold
+     - ``make test``, top_iso_fetch
    * - Data read isolation, VFs 1 to 8 each with one I/O SQ of 4 KiB writes
        at depth 16, one data read of VF 1 held by the host for 8,000 cycles,
        reset value of ``FW_SLOT_LIMIT``

@@ -98,9 +98,9 @@ A slot counts for its function from the cycle after the AR stage takes its
 segment until the cycle after the slot's last event (section 3.3). A changed
 limit applies from the next segment taken. Slots already held above a
 lowered limit keep their reads, and the function takes no new slot until it
-is below the new limit. At the reset value of 16, a function at its limit
-leaves 16 slots to the other functions, and with the four places of the
-wait list the chunk tables always have room for those 16 reads.
+is below the new limit. At the reset value of 24, a function at its limit
+leaves 8 slots to the other functions, and with the four places of the
+wait list the chunk tables always have room for those 8 reads.
 
 A segment in the wait list whose function is fenced leaves without a read.
 It closes its job with ``CHUNK_FENCED`` and takes no slot. The wait list
@@ -245,7 +245,7 @@ The latencies of the unit are listed below.
 A slot is held from its AR to its last buffer beat, about the read latency
 plus twice its row count in cycles. At the read latency of 384 cycles the 32
 slots carry 512-byte reads at up to about 38 bytes a cycle, and one
-function at the reset limit of 16 at up to about 19 bytes a cycle.
+function at the reset limit of 24 at up to about 28 bytes a cycle.
 
 6. Errors, fence and the tag error flag
 =======================================
