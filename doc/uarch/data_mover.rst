@@ -312,14 +312,14 @@ segments waiting, below the limit), sent to the back end with a rule that it
 requests no chunk from the host for a function without room, would give
 that, but it needs a new back-end port and is not built.
 
-The read limit also bounds the bandwidth of one function, to about 19
+The read limit also bounds the bandwidth of one function, to about 28
 bytes a cycle at the reset value (section 5). A stream in which the chunks
 of one function come in long runs therefore loses bandwidth, because the
 segments of other functions are behind the run. ``top_perf_write``, whose
 back end requests the chunks of one command at a time while the arbiter
-grants up to eight commands of one SQ at once, measured 18.45 bytes a cycle
-at the reset value under ``make test``, and 28.16 with the limit input tied
-to 0.
+grants up to eight commands of one SQ at once, measures 23.55 bytes a cycle
+at the reset value of 24 under ``make test``. With the limit at 16 it
+measured 18.45, and with no limit 28.16.
 
 A read segment that is in the wait list when a data error flags its tag
 still does its DMA. Only the input register checks the flag.
