@@ -2,6 +2,12 @@
 // hn_tb_axi_host.svh : host memory AXI slave for the DMA master
 // ============================================================================
 
+// Read sources told apart by the top bits of the master ID
+typedef enum int {
+  READ_SQE,
+  READ_DATA
+} read_kind_e;
+
 class hn_tb_axi_txn;
   int unsigned           id;
   longint unsigned       addr;
@@ -44,6 +50,15 @@ class hn_tb_axi_host;
   longint          slow_cycles;
   hn_tb_axi_txn    slow_txn;
 
+  // One read of a function and kind, the first at or after hold_from, held for hold_cycles
+  int              hold_func = -1;
+  read_kind_e      hold_kind;
+  longint          hold_from;
+  longint          hold_cycles;
+  hn_tb_axi_txn    held_txn;
+  longint          held_issued = -1;
+  longint          held_back = -1;
+
   function new(virtual hn_tb_if vif, hn_tb_cfg cfg, hn_tb_mem mem, hn_tb_model model);
     this.vif   = vif;
     this.cfg   = cfg;
@@ -62,6 +77,8 @@ class hn_tb_axi_host;
     r_busy         = 0;
     b_busy         = 0;
     slow_txn       = null;
+    hold_func      = -1;
+    held_txn       = null;
     vif.m_arready <= 1'b0;
     vif.m_awready <= 1'b0;
     vif.m_wready  <= 1'b0;
@@ -85,6 +102,27 @@ class hn_tb_axi_host;
     end
     slow_txn.due = model.cycle;
     slow_txn = null;
+  endfunction
+
+  // Later reads of the held read's ID keep their own latency but return after it
+  function void hold_read(int unsigned func, read_kind_e kind, longint cycles, longint from = 0);
+    hold_func   = int'(func);
+    hold_kind   = kind;
+    hold_cycles = cycles;
+    hold_from   = from;
+    held_txn    = null;
+    held_issued = -1;
+    held_back   = -1;
+  endfunction
+
+  static function bit is_kind(int unsigned id, read_kind_e kind);
+    bit [hn_pkg::M_ID_W-1:0] value;
+    value = hn_pkg::M_ID_W'(id);
+    case (kind)
+      READ_SQE:  return value[hn_pkg::M_ID_W-1-:3] == 3'b010;
+      READ_DATA: return value[hn_pkg::M_ID_W-1-:2] == 2'b00;
+      default:   return 0;
+    endcase
   endfunction
 
   function bit busy();
@@ -184,6 +222,16 @@ class hn_tb_axi_host;
           slow_func = -1;
           slow_txn  = txn;
         end
+        if (hold_func >= 0 && txn.func == hold_func && model.cycle >= hold_from &&
+            is_kind(txn.id, hold_kind)) begin
+          txn.due     = model.cycle + hold_cycles;
+          hold_func   = -1;
+          held_txn    = txn;
+          held_issued = model.cycle;
+          if (cfg.trace)
+            $display("[%0d] axi ar id %h addr %h held for %0d cycles", model.cycle, txn.id,
+                     txn.addr, hold_cycles);
+        end
         // Same-ID reads return in order, so a later one never overtakes
         if (rd_q[txn.id].size() != 0 && rd_q[txn.id][$].due > txn.due) begin
           txn.due = rd_q[txn.id][$].due;
@@ -212,6 +260,7 @@ class hn_tb_axi_host;
         if (txn.beat == txn.beats) begin
           void'(rd_q[r_id].pop_front());
           rd_outstanding--;
+          if (txn == held_txn) held_back = model.cycle;
           model.read_done(txn.func, txn.addr, txn.beats, txn.resp);
         end
         r_busy = 0;
