@@ -201,6 +201,7 @@ class hn_tb_env;
         if (!found) run_life_test(cfg.test_name, found);
         if (!found) run_trk_test(cfg.test_name, found);
         if (!found) run_wake_test(cfg.test_name, found);
+        if (!found) run_iso_test(cfg.test_name, found);
         if (!found) model.fail($sformatf("unknown test %s", cfg.test_name));
       end
     endcase
@@ -979,5 +980,6 @@ class hn_tb_env;
   `include "hn_tb_tests_life.svh"
   `include "hn_tb_tests_trk.svh"
   `include "hn_tb_tests_wake.svh"
+  `include "hn_tb_tests_iso.svh"
 
 endclass
