@@ -169,14 +169,16 @@
     return 1000.0 * real'(iso_count(cycles, from)) / real'(IsoHold);
   endfunction
 
-  function void iso_judge(int unsigned func, string unit, real held, real free, string what,
-                          inout real worst);
+  function real iso_lower(real worst, real held, real free);
     real share;
     share = (free == 0.0) ? 0.0 : held / free;
-    if (worst < 0.0 || share < worst) worst = share;
+    return (worst < 0.0 || share < worst) ? share : worst;
+  endfunction
+
+  function void iso_judge(int unsigned func, string unit, real held, real free, string what);
     if (free == 0.0) begin
       model.fail($sformatf("VF %0d: no %s in the window without a hold", func, unit));
-    end else if (share < IsoShare) begin
+    end else if (held / free < IsoShare) begin
       model.fail($sformatf(
                  "VF %0d ran at %0.2f %s while the %s read of VF %0d was held, under half its %0.2f without the hold",
                  func, held, unit, what, IsoHeldVf, free));
@@ -237,21 +239,25 @@
     string       verdict;
     longint      base_from;
     longint      armed;
+    longint      held_for;
     longint      hold_from;
     longint      hold_to;
     longint      first_done;
     longint      last_read;
     longint      last_done;
     bit          all_done;
-    real         base_done;
-    real         hold_done;
-    real         base_taken;
-    real         hold_taken;
-    real         base_data;
-    real         hold_data;
+    real         base_done [IsoVfs+1];
+    real         hold_done [IsoVfs+1];
+    real         base_taken[IsoVfs+1];
+    real         hold_taken[IsoVfs+1];
+    real         base_data [IsoVfs+1];
+    real         hold_data [IsoVfs+1];
     real         worst;
     what = "SQE";
     if (kind == READ_DATA) what = "data";
+
+    // A shorter hold on HN_ISO_HOLD keeps the same windows, as a control run
+    held_for = perf_plusarg("HN_ISO_HOLD", IsoHold);
     iso_functions(hosts);
     direction = "reads";
     if (opcode == 8'h01) direction = "writes";
@@ -278,7 +284,7 @@
     end
     model.step = $sformatf("waiting for the %s read of VF %0d", what, IsoHeldVf);
     armed = model.cycle;
-    axi.hold_read(IsoHeldVf, kind, IsoHold, armed);
+    axi.hold_read(IsoHeldVf, kind, held_for, armed);
     if (kind == READ_SQE) begin
       iso_paced[IsoHeldVf]  = 1;
       iso_paused[IsoHeldVf] = 0;
@@ -289,7 +295,7 @@
                             IsoHold));
     end
     hold_from = axi.held_issued;
-    hold_to   = hold_from + IsoHold;
+    hold_to   = hold_from + held_for;
     iso_held_cmds(axi.held_txn, held);
     if (held.size() == 0) begin
       model.fail($sformatf("the held %s read at %h names no open command of VF %0d", what,
@@ -329,44 +335,48 @@
     if (kind == READ_SQE) begin
       last_read = hold_from;
       for (int i = 0; i < iso_sqe_reads[IsoHeldVf].size(); i++) begin
-        if (iso_sqe_reads[IsoHeldVf][i] < hold_to) last_read = iso_sqe_reads[IsoHeldVf][i];
+        if (iso_sqe_reads[IsoHeldVf][i] < hold_from + IsoHold)
+          last_read = iso_sqe_reads[IsoHeldVf][i];
       end
       $display("%s: VF %0d issued %0d SQE reads in the hold, the last %0d cycles into it",
                cfg.test_name, IsoHeldVf, iso_count(iso_sqe_reads[IsoHeldVf], hold_from),
                last_read - hold_from);
     end
+    while (model.cycle < hold_from + IsoHold) @(posedge vif.clk);
     iso_finish();
 
-    // Rates over the two windows
+    // Rates over the two windows, all printed before the first failure
     $display("%s: window without a hold from cycle %0d, hold from cycle %0d, %0d cycles each",
              cfg.test_name, base_from, hold_from, IsoHold);
-    worst = -1.0;
     for (int unsigned f = 1; f <= IsoVfs; f++) begin
-      base_done  = iso_rate(iso_done[f], base_from);
-      hold_done  = iso_rate(iso_done[f], hold_from);
-      base_taken = iso_rate(iso_taken[f], base_from);
-      hold_taken = iso_rate(iso_taken[f], hold_from);
-      base_data  = real'(iso_bytes(f, base_from)) / real'(IsoHold);
-      hold_data  = real'(iso_bytes(f, hold_from)) / real'(IsoHold);
+      base_done[f]  = iso_rate(iso_done[f], base_from);
+      hold_done[f]  = iso_rate(iso_done[f], hold_from);
+      base_taken[f] = iso_rate(iso_taken[f], base_from);
+      hold_taken[f] = iso_rate(iso_taken[f], hold_from);
+      base_data[f]  = real'(iso_bytes(f, base_from)) / real'(IsoHold);
+      hold_data[f]  = real'(iso_bytes(f, hold_from)) / real'(IsoHold);
       role = "";
       if (f == IsoHeldVf) role = ", holder";
       if (kind == READ_SQE) begin
         $display(
             "%s: VF %0d commands per 1,000 cycles completed %0.2f against %0.2f without the hold, taken by the back end %0.2f against %0.2f, SQE reads %0d against %0d%s",
-            cfg.test_name, f, hold_done, base_done, hold_taken, base_taken,
+            cfg.test_name, f, hold_done[f], base_done[f], hold_taken[f], base_taken[f],
             iso_count(iso_sqe_reads[f], hold_from), iso_count(iso_sqe_reads[f], base_from), role);
       end else begin
         $display(
             "%s: VF %0d data read from the host %0.2f against %0.2f bytes per cycle without the hold, commands per 1,000 cycles completed %0.2f against %0.2f%s",
-            cfg.test_name, f, hold_data, base_data, hold_done, base_done, role);
+            cfg.test_name, f, hold_data[f], base_data[f], hold_done[f], base_done[f], role);
       end
+    end
+
+    worst = -1.0;
+    for (int unsigned f = 1; f <= IsoVfs; f++) begin
       if (f == IsoHeldVf) continue;
       if (kind == READ_SQE) begin
-        iso_judge(f, "commands completed per 1,000 cycles", hold_done, base_done, what, worst);
-        iso_judge(f, "commands taken by the back end per 1,000 cycles", hold_taken, base_taken,
-                  what, worst);
+        worst = iso_lower(worst, hold_done[f], base_done[f]);
+        worst = iso_lower(worst, hold_taken[f], base_taken[f]);
       end else begin
-        iso_judge(f, "bytes per cycle read from the host", hold_data, base_data, what, worst);
+        worst = iso_lower(worst, hold_data[f], base_data[f]);
       end
     end
     verdict = "MISSED";
@@ -374,4 +384,15 @@
     $display(
         "FIGURE %s lowest rate of VFs 2 to %0d during the hold: measured %0.1f %% of the rate without it, requirement >= %0.1f %%, %s",
         cfg.test_name, IsoVfs, 100.0 * worst, 100.0 * IsoShare, verdict);
+
+    for (int unsigned f = 1; f <= IsoVfs; f++) begin
+      if (f == IsoHeldVf) continue;
+      if (kind == READ_SQE) begin
+        iso_judge(f, "commands completed per 1,000 cycles", hold_done[f], base_done[f], what);
+        iso_judge(f, "commands taken by the back end per 1,000 cycles", hold_taken[f],
+                  base_taken[f], what);
+      end else begin
+        iso_judge(f, "bytes per cycle read from the host", hold_data[f], base_data[f], what);
+      end
+    end
   endtask
