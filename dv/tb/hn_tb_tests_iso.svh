@@ -268,8 +268,8 @@
     join_none
     iso_start(hosts, opcode, bytes);
 
-    // Window without a hold
-    // A 4 KiB write completes only after about 18,000 cycles in this load
+    // Window without a hold. The ramp of 4 KiB writes is longer, because one completes only
+    // after about 18,000 cycles in this load.
     model.step = "ramp";
     repeat ((kind == READ_DATA) ? IsoWarmupData : IsoWarmup) @(posedge vif.clk);
     model.step = "window without a hold";
