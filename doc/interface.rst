@@ -1186,6 +1186,19 @@ pointer that is not qword aligned completes the command with PRP Offset
 Invalid. Every chunk of that command
 from the failing entry on skips DMA and ends with the error flag.
 
+A PRP list read that the host answers late delays the chunks that need its
+entries, the later chunks of the same command, and chunks of other commands
+of the same function that need a list read while two list reads of that
+function are outstanding. It delays no chunk of another function while at
+most twelve chunks in the block wait for list reads or for earlier chunks of
+their command. The back end's transfer requests are taken in order
+(section 8.2), so a back end that requests more chunks than that of
+commands whose list reads are held can delay the requests of every
+function behind them. Held list reads of two or more functions at once can
+also delay the chunks of other functions that use PRP lists. A firmware
+transfer that waits for a list read keeps ``FW_XFER_STATUS`` busy
+(section 9.5).
+
 6.3 Completion
 --------------
 

@@ -305,6 +305,11 @@ read with ID ``{MID_PRP, index}``. A bad PRP entry offset gives a segment with
 ``skip`` = ``CHUNK_PRP_ERR``, and a fenced function gives ``CHUNK_FENCED``,
 so the chunk still reaches the data mover and completes.
 
+The PRP engine takes the tracker's requests in order. A chunk that waits
+for a PRP list line, or for an earlier chunk of its tag, is parked in the
+engine, so the requests behind it are taken while at most twelve chunks
+are parked.
+
 The data mover moves each segment. Toward the host (``DIR_TO_HOST``) it
 reads the back-end buffer with ``buf_rd`` (data returns on ``buf_rdata`` in
 request order, always accepted), shifts it to the host byte offset and

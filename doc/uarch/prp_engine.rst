@@ -28,7 +28,8 @@ built from the parts below.
    * - ``hn_prp_engine_lines``
      - Cache of eight PRP list lines and the list reads
    * - ``hn_prp_engine_park``
-     - Five park slots for chunks that wait for a list line
+     - Sixteen park slots for chunks that wait for a list line or for an
+       earlier chunk of their tag
    * - ``hn_prp_engine_out``
      - Start queue and segment queue, four entries each
    * - ``hn_prp_engine_pkg``
@@ -96,6 +97,18 @@ takes a free line. When more than about eight commands walk lists at once,
 lines are evicted before use and their entries are read again, which costs
 list read bandwidth and one read latency per miss.
 
+A function has at most two line reads outstanding, read-aheads included,
+counted from allocation until the last R beat or the fence drop. A chunk
+that needs a new line while its function is at that bound allocates nothing.
+It parks until those reads have landed, and the lines of its tag lose their
+demand mark, so they can be evicted while it waits. A read ahead is skipped
+at the bound. The bound keeps the lines of one function whose reads the
+host holds to at most four (two pending, and one landed line for each of
+the two tags whose next line is pending), so four lines stay for the other
+functions, and a chunk needs at most two. A chunk that retries at line
+exhaustion keeps its landed line until it gets the next one, so during
+exhaustion a function can briefly pin one line more per retrying chunk.
+
 The walk state names the current line. A chunk uses entries of the current
 line and at most the first entry of the next line. When the next chunk will
 start in the next line, the context is written back with that line's address
@@ -138,8 +151,8 @@ write-back register, so chunks of one tag enter at most once every four
 cycles, or every five when the walk is written back.
 
 Up to three new requests can be in S1 to S3, and each of them may park in
-S3. With five park slots, one request still enters every cycle while one
-chunk is parked.
+S3. With sixteen park slots, one request still enters every cycle while
+twelve chunks are parked.
 
 A firmware chunk's segments leave the segment queue only after its
 ``chunk_start`` has been taken. ``chunk_start`` leaves in the order of
@@ -163,7 +176,8 @@ The outcomes below hold inside the engine.
        predecessor wrote.
    * - Request of a tag that has a parked chunk
      - It parks behind it. A parked chunk replays only when no older parked
-       chunk of its tag remains, so chunks of one tag leave in order.
+       chunk of its tag remains, so chunks of one tag leave in order. The
+       older chunks of its tag are recorded when it parks.
    * - ``ctx`` for a tag with cached lines
      - Landed lines of the tag are freed, and lines still in flight are
        freed when they land.
@@ -172,6 +186,13 @@ The outcomes below hold inside the engine.
        every new request ahead of it, so S3 never stalls on parking.
    * - Line exhaustion
      - A chunk that cannot get a line parks without a wait set and retries.
+   * - Function at its list read bound
+     - The chunk parks waiting for the function's pending lines and clears
+       the demand marks of its tag (section 3).
+   * - Line landed and allocated again before the chunk waiting for it
+       replays
+     - The chunk does not wait for the new read. A wait bit is cleared in
+       the cycle after its line stops being pending.
 
 A firmware request is answered in S1: ``fw_xfer_ready_o`` is high for one
 cycle, and ``fw_xfer_refused_o`` is high in the same cycle when the
@@ -179,7 +200,53 @@ generation does not match. A refused request produces nothing else. The tracker 
 generation and both PRPs 0, so a late request that names the old generation
 is refused.
 
-6. Errors and fence
+6. Held list reads
+==================
+
+A list read whose R beats the host holds keeps the line pending and the
+chunks that wait for it parked. The parts of the engine are affected as
+listed below, and none of them stops a request of another function while
+at most twelve chunks are parked.
+
+.. list-table:: Effect of a held list read
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Part
+     - Effect
+   * - Park slots
+     - Hold the chunk that waits for the line, every later chunk of its tag
+       that has entered, and chunks of the function that wait at its list
+       read bound. A parked chunk whose lines are pending is never offered
+       for replay, so held chunks take no stage 0 cycles.
+   * - List lines
+     - At most four lines of the function are pinned (section 3).
+   * - List read queue
+     - Not held. A read leaves it when its AR is taken, and R beats of
+       other lines pass it, because each line has its own ID. A host that
+       does not take the AR holds the queue, as it holds every other read
+       of the master port.
+   * - Stages S0 to S3
+     - Not held. S3 parks a chunk rather than waiting, and S0 waits only
+       while the request's own tag is in S1 to S3 or the write-back
+       register.
+   * - Start and segment queues
+     - Not held. They take only accepted firmware chunks and emitted
+       chunks.
+   * - Firmware requests
+     - Held only for firmware's own transfer, which stays busy until its
+       chunk is done.
+
+The tracker's requests arrive in one ordered channel, so a request that the
+engine cannot take holds every request behind it. That happens only when
+more than twelve chunks are parked, which a held read causes only if the
+back end requests that many chunks of the waiting commands.
+
+Held reads of two functions at once can pin all eight lines, and list
+chunks of the other functions then wait for them. Chunks without a list
+still pass.
+
+7. Errors and fence
 ===================
 
 The error rules below give each segment's ``skip``.
@@ -208,14 +275,14 @@ The error rules below give each segment's ``skip``.
    * - Function fenced when a line read would be presented
      - The read is dropped and every entry of the line is ``CHUNK_FENCED``
 
-7. Idle
+8. Idle
 =======
 
 ``idle_o`` is high when no request is in S1, S2, S3 or the write-back
 register, no chunk is parked, no line read is queued or outstanding, and the
 start and segment queues are empty. Landed lines may stay cached while idle.
 
-8. Not built
+9. Not built
 ============
 
 A list pointer or chain pointer in the last slot of a page when more than one
