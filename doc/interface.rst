@@ -1187,17 +1187,18 @@ Invalid. Every chunk of that command
 from the failing entry on skips DMA and ends with the error flag.
 
 A PRP list read that the host answers late delays the chunks that need its
-entries, the later chunks of the same command, and chunks of other commands
-of the same function that need a list read while two list reads of that
-function are outstanding. It delays no chunk of another function while at
-most twelve chunks in the block wait for list reads or for earlier chunks of
-their command. The back end's transfer requests are taken in order
-(section 8.2), so a back end that requests more chunks than that of
-commands whose list reads are held can delay the requests of every
-function behind them. Held list reads of two or more functions at once can
-also delay the chunks of other functions that use PRP lists. A firmware
-transfer that waits for a list read keeps ``FW_XFER_STATUS`` busy
-(section 9.5).
+entries and the later chunks of the same command. A chunk of another
+command of the same function that needs a list read while two list reads
+of that function are outstanding waits until one of the function's reads
+lands, and newer chunks of the function may be served first. While the back
+end has at most twelve transfer requests of the function accepted and
+without Transfer done, no chunk of another function waits for the held
+read. A back end with more such requests outstanding can fill the PRP
+engine's sixteen park slots, and because transfer requests are taken in
+order (section 8.2), the requests of every function then wait for the
+host. Held list reads of two or more functions at once can also delay
+chunks of other functions that use PRP lists. A firmware transfer that
+waits for a list read keeps ``FW_XFER_STATUS`` busy (section 9.5).
 
 6.3 Completion
 --------------

@@ -100,14 +100,24 @@ list read bandwidth and one read latency per miss.
 A function has at most two line reads outstanding, read-aheads included,
 counted from allocation until the last R beat or the fence drop. A chunk
 that needs a new line while its function is at that bound allocates nothing.
-It parks until those reads have landed, and the lines of its tag lose their
+It parks until the next line event, and the lines of its tag lose their
 demand mark, so they can be evicted while it waits. A read ahead is skipped
-at the bound. The bound keeps the lines of one function whose reads the
-host holds to at most four (two pending, and one landed line for each of
-the two tags whose next line is pending), so four lines stay for the other
-functions, and a chunk needs at most two. A chunk that retries at line
-exhaustion keeps its landed line until it gets the next one, so during
-exhaustion a function can briefly pin one line more per retrying chunk.
+at the bound. A line event is the last R beat of a read, a fence drop, the
+free of a landed line by a context write, or the clear of a demand mark.
+
+When no line is free or evictable (line exhaustion), the chunk also parks
+until the next line event. Only the oldest chunk parked at exhaustion keeps
+the demand marks of its tag. Every other chunk that parks there clears them,
+and while a chunk waits at exhaustion, no younger chunk allocates a line
+and no read ahead is made. Among the chunks parked at exhaustion, only the
+oldest is replayed. It therefore takes the next line that becomes
+evictable, and no chunk keeps a line while it waits for a line that another
+waiting chunk keeps.
+
+With these rules the lines of one function whose reads the host holds are
+at most four: two pending, and one landed line for each tag whose next line
+is pending or that is the oldest at exhaustion. Four lines stay for the
+other functions, and a chunk needs at most two.
 
 The walk state names the current line. A chunk uses entries of the current
 line and at most the first entry of the next line. When the next chunk will
@@ -130,8 +140,8 @@ different tag enters every cycle that the context RAM is not written.
      - Work
    * - S0
      - Select one of: walk write-back, ``ctx`` write, replay of a parked
-       chunk, firmware request, back-end request (in that priority). Read or
-       write the context RAM.
+       chunk, firmware request, back-end request (in that priority, except
+       for the turn rule of section 5). Read or write the context RAM.
    * - S1
      - Context available. Check a firmware request's generation and answer
        it, and push its ``chunk_start``. Sample the function's fence and
@@ -185,10 +195,20 @@ The outcomes below hold inside the engine.
      - A new request enters S1 only when a park slot is free for it and for
        every new request ahead of it, so S3 never stalls on parking.
    * - Line exhaustion
-     - A chunk that cannot get a line parks without a wait set and retries.
+     - The chunk parks until a line event. It keeps its tag's demand marks
+       only when it is the oldest chunk parked at exhaustion (section 3).
    * - Function at its list read bound
-     - The chunk parks waiting for the function's pending lines and clears
-       the demand marks of its tag (section 3).
+     - The chunk parks until a line event and clears the demand marks of its
+       tag. A newer chunk of the function may take the read that frees
+       first.
+   * - Replay offer
+     - A parked chunk is offered only when every line it waits for has
+       landed, or, when it parked without a line, after a line event since
+       it parked. It takes no S0 cycle before that.
+   * - Replay and a waiting request
+     - After a replay is taken while a firmware or back-end request is
+       valid, that request goes before the next replay in the first cycle in
+       which it can enter S1.
    * - Line landed and allocated again before the chunk waiting for it
        replays
      - The chunk does not wait for the new read. A wait bit is cleared in
@@ -205,8 +225,9 @@ is refused.
 
 A list read whose R beats the host holds keeps the line pending and the
 chunks that wait for it parked. The parts of the engine are affected as
-listed below, and none of them stops a request of another function while
-at most twelve chunks are parked.
+listed below. While the held function has at most twelve requests that
+the engine has taken and not yet emitted, at most twelve of its chunks are
+parked, and no request of another function waits for the held read.
 
 .. list-table:: Effect of a held list read
    :header-rows: 1
@@ -217,8 +238,8 @@ at most twelve chunks are parked.
    * - Park slots
      - Hold the chunk that waits for the line, every later chunk of its tag
        that has entered, and chunks of the function that wait at its list
-       read bound. A parked chunk whose lines are pending is never offered
-       for replay, so held chunks take no stage 0 cycles.
+       read bound. Held chunks are not offered for replay, so they take no
+       S0 cycles.
    * - List lines
      - At most four lines of the function are pinned (section 3).
    * - List read queue
@@ -234,13 +255,17 @@ at most twelve chunks are parked.
      - Not held. They take only accepted firmware chunks and emitted
        chunks.
    * - Firmware requests
-     - Held only for firmware's own transfer, which stays busy until its
+     - Need a free park slot, as back-end requests do, and are otherwise
+       held only for firmware's own transfer, which stays busy until its
        chunk is done.
 
 The tracker's requests arrive in one ordered channel, so a request that the
-engine cannot take holds every request behind it. That happens only when
-more than twelve chunks are parked, which a held read causes only if the
-back end requests that many chunks of the waiting commands.
+engine cannot take holds every request behind it. A back end that has more
+than twelve requests of the held function outstanding can fill the park
+slots, and no request of any function then enters until the host answers.
+Isolation without that condition would need the back end steered by a
+per-function level, or a per-function refusal on ``be_xfer``, and the ports
+of the block have neither.
 
 Held reads of two functions at once can pin all eight lines, and list
 chunks of the other functions then wait for them. Chunks without a list
