@@ -124,11 +124,18 @@ module hn_prp_engine
   logic                     replay_valid;
   logic     [   PARK_W-1:0] replay_slot;
   req_t                     replay_req;
-  logic     [          2:0] park_free;
+  logic     [  PARK_W:0] park_free;
   logic     [NUM_LINES-1:0] wait_mask;
   logic                     go_park;
   logic                     go_emit;
   logic                     older_parked;
+  logic                     exh_any;
+  logic                     exh_head;
+  logic                     line_event;
+  logic                     line_bound;
+  logic                     line_exhaust;
+  logic                     keep_marks;
+  logic                     clear_marks;
 
   // Output queues
   logic     [          2:0] start_free;
@@ -278,8 +285,9 @@ module hn_prp_engine
   chunk_status_e err1;
 
   hn_prp_engine_lines #(
-      .NUM_FUNC (NUM_FUNC),
-      .NUM_LINES(NUM_LINES)
+      .NUM_FUNC  (NUM_FUNC),
+      .NUM_LINES (NUM_LINES),
+      .FUNC_READS(FUNC_READS)
   ) u_lines (
       .clk_i             (clk_i),
       .rst_ni            (rst_ni),
@@ -311,7 +319,12 @@ module hn_prp_engine
       .next_chain_i      (geom_n[4]),
       .wait_o            (wait_mask),
       .prefetch_o        (prefetch),
-      .clr_demand_valid_i(s3_valid_q && go_emit),
+      .alloc_hold_i      (exh_any && !exh_head),
+      .exh_any_i         (exh_any),
+      .bound_o           (line_bound),
+      .exhaust_o         (line_exhaust),
+      .event_o           (line_event),
+      .clr_demand_valid_i(s3_valid_q && (go_emit || clear_marks)),
       .clr_demand_tag_i  (s3_q.req.xfer.tag),
       .inval_valid_i     (ctx_take),
       .inval_tag_i       (ctx_i.tag),
@@ -342,6 +355,11 @@ module hn_prp_engine
   assign go_park = !go_emit;
 
   assign chunk_valid = s3_valid_q && !direct && !older_parked;
+
+  // A chunk parked without a line to wait for keeps its tag's demand marks
+  // only as the first waiter at exhaustion
+  assign keep_marks  = line_exhaust && (!exh_any || exh_head);
+  assign clear_marks = (line_bound || line_exhaust) && !keep_marks;
 
   always_comb begin
     page0 = cur_page_a;
@@ -483,6 +501,11 @@ module hn_prp_engine
       .park_wait_i   (wait_mask),
       .repark_i      (park_again),
       .release_i     (park_release),
+      .line_event_i  (line_event),
+      .park_kick_i   (line_bound || line_exhaust),
+      .park_exh_i    (line_exhaust),
+      .exh_any_o     (exh_any),
+      .exh_head_o    (exh_head),
       .ctx_take_i    (ctx_take),
       .ctx_tag_i     (ctx_i.tag),
       .empty_o       (park_empty)
@@ -551,6 +574,19 @@ module hn_prp_engine
   // disable iff reads the asynchronous reset, which Verilator takes for a synchronous use
   /* verilator lint_off SYNCASYNCNET */
   `HN_ASSERT(a_tag_once, !tag_twice)
+  `HN_ASSERT(a_wait_parks, (s3_valid_q && (line_bound || line_exhaust)) |-> go_park)
+
+  // Some parked chunk is offered whenever no line read is pending or queued
+  // and the pipeline is empty
+  logic park_stuck;
+
+  assign park_stuck = !park_empty && !lines_busy && !s1_valid && !s2_valid_q && !s3_valid_q
+                    && !wb_valid_q && !replay_valid;
+
+  `HN_ASSERT(a_park_progress, park_stuck |=> !park_stuck)
+  `HN_COVER(c_line_bound, s3_valid_q && line_bound)
+  `HN_COVER(c_line_exhaust, s3_valid_q && line_exhaust)
+  `HN_COVER(c_park_twelve, park_free <= (PARK_W + 1)'(NUM_PARK - 12))
   `HN_ASSERT_HANDSHAKE(a_start_hs, chunk_start_valid_o, chunk_start_ready_i, chunk_start_tag_o)
   `HN_ASSERT_HANDSHAKE(a_seg_hs, seg_valid_o, seg_ready_i, seg_o)
   `HN_ASSERT(

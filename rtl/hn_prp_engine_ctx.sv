@@ -173,14 +173,22 @@ module hn_prp_engine_ctx
 
   // A firmware request also needs a place in the start queue. It never meets
   // another firmware request in stage 1, which holds one at most.
-  assign admit = (park_free_i > new_inflight);
+  assign admit = (park_free_i > FREE_W'(new_inflight));
   assign admit_fw = admit && (start_free_i != '0);
 
   logic fw_in_s1;
+  logic turn_q;
+  logic be_can;
+
+  // After a replay taken while a back-end request waited, that request goes
+  // before the next replay, so the replays of its own tag cannot starve it.
+  // The turn is only set while the request is valid, and valid holds until
+  // it is taken, so be_can needs no valid of its own.
+  assign be_can = s0_go && admit && !tag_busy(be_xfer_i.xfer.tag, busy_valid, busy_tag);
 
   assign fw_in_s1 = s1_valid_q && (s1_src_q == SRC_FW);
   assign ctx_take = !wb_valid_i && ctx_valid_i && !tag_busy(ctx_i.tag, busy_valid, busy_tag);
-  assign replay_take = !wb_valid_i && !ctx_take && s0_go && replay_valid_i;
+  assign replay_take = !wb_valid_i && !ctx_take && s0_go && replay_valid_i && !(turn_q && be_can);
   assign fw_take     = !wb_valid_i && !ctx_take && !replay_take && s0_go && admit_fw
                      && fw_xfer_valid_i && !fw_in_s1 && !tag_busy(
       fw_xfer_i.xfer.tag, busy_valid, busy_tag
@@ -196,6 +204,16 @@ module hn_prp_engine_ctx
   logic be_fire;
 
   assign be_fire = be_take && be_xfer_valid_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      turn_q <= 1'b0;
+    end else if (be_fire) begin
+      turn_q <= 1'b0;
+    end else if (replay_take && be_xfer_valid_i) begin
+      turn_q <= 1'b1;
+    end
+  end
 
   // RAM port
   always_comb begin
@@ -326,6 +344,10 @@ module hn_prp_engine_ctx
   `HN_ASSERT(a_refused_with_ready, fw_xfer_refused_o |-> fw_xfer_ready_o)
   `HN_ASSERT(a_fw_ready_held, fw_xfer_ready_o |-> fw_xfer_valid_i)
   `HN_ASSERT(a_tag_range, be_xfer_valid_i |-> (32'(be_xfer_i.xfer.tag) < NUM_TAGS))
+  `HN_ASSERT(a_turn_valid, turn_q |-> be_xfer_valid_i)
+  `HN_ASSERT(a_turn_kept, (turn_q && be_can && !wb_valid_i && !ctx_take && !fw_take) |-> be_fire)
+  `HN_ASSERT(a_admit_room, (be_fire || fw_take) |-> (park_free_i > FREE_W'(new_inflight)))
+  `HN_COVER(c_turn, turn_q && be_can && replay_valid_i)
   `HN_COVER(c_refused, fw_xfer_refused_o)
   /* verilator lint_on SYNCASYNCNET */
 

@@ -9,6 +9,7 @@ module hn_prp_engine_lines
 #(
     parameter  int unsigned NUM_FUNC  = 64,
     parameter  int unsigned NUM_LINES = 8,
+    parameter  int unsigned FUNC_READS = 2,
     localparam int unsigned LINE_W    = $clog2(NUM_LINES),
     localparam int unsigned IDX_W     = 10,
     localparam int unsigned LSLOT_W   = 61
@@ -47,6 +48,13 @@ module hn_prp_engine_lines
     input  logic                  next_chain_i,
     output logic  [NUM_LINES-1:0] wait_o,
     output logic                  prefetch_o,
+
+    // Waits without a line
+    input  logic                  alloc_hold_i,
+    input  logic                  exh_any_i,
+    output logic                  bound_o,
+    output logic                  exhaust_o,
+    output logic                  event_o,
 
     // Tag maintenance
     input logic clr_demand_valid_i,
@@ -188,10 +196,27 @@ module hn_prp_engine_lines
     end
   end
 
+  // Reads outstanding of the chunk's function
+  logic [NUM_LINES-1:0] func_pend;
+  logic [   LINE_W:0] func_reads;
+  logic               func_full;
+
+  always_comb begin
+    func_reads = '0;
+    for (int l = 0; l < NUM_LINES; l++) begin
+      func_pend[l] = (state_q[l] == LINE_PEND) && (func_q[l] == func_i);
+      func_reads   = func_reads + (LINE_W + 1)'(func_pend[l]);
+    end
+  end
+
+  assign func_full = (func_reads >= (LINE_W + 1)'(FUNC_READS));
+
   // One line fetch at most per chunk: the current line, else the next line
   // on demand, else the next line ahead of use. A read ahead only takes a
   // free line, so it never evicts another tag's line. A zero-entry line
-  // cannot be fetched, and its chunk stays on the error path.
+  // cannot be fetched, and its chunk stays on the error path. Neither is
+  // made at the function's read bound, and while a chunk waits at
+  // exhaustion only that first waiter allocates.
   logic               n_err_only;
   logic               next_demand;
   logic               alloc_valid;
@@ -205,7 +230,7 @@ module hn_prp_engine_lines
   assign n_err_only = cur_full_o && (cur_next_err_o != CHUNK_OK);
   assign next_demand = need_next_i && cur_full_o && !n_err_only && !nxt_hit;
   assign prefetch_o = chunk_valid_i && emit_i && cur_full_o && (cur_next_err_o == CHUNK_OK)
-                    && !nxt_hit && more_i && (free_vec != '0);
+                    && !nxt_hit && more_i && (free_vec != '0) && !func_full && !exh_any_i;
 
   always_comb begin
     alloc_valid  = 1'b0;
@@ -231,7 +256,9 @@ module hn_prp_engine_lines
     end
   end
 
-  assign alloc_fire = alloc_valid && alloc_ok;
+  assign alloc_fire = alloc_valid && alloc_ok && !func_full && !(alloc_demand && alloc_hold_i);
+  assign bound_o    = alloc_valid && alloc_demand && func_full;
+  assign exhaust_o  = alloc_valid && alloc_demand && !func_full && (!alloc_ok || alloc_hold_i);
 
   // Lines a parked chunk waits for
   always_comb begin
@@ -422,6 +449,26 @@ module hn_prp_engine_lines
 
   assign busy_o = (|pend_o) || (fq_cnt_q != '0);
 
+  // Line events: a read lands or is dropped, a landed line is freed, or a
+  // demand mark is cleared
+  logic demand_fall;
+  logic inval_free;
+
+  always_comb begin
+    demand_fall = 1'b0;
+    inval_free  = 1'b0;
+    for (int l = 0; l < NUM_LINES; l++) begin
+      if (clr_demand_valid_i && (tag_q[l] == clr_demand_tag_i) && demand_q[l]) begin
+        demand_fall = 1'b1;
+      end
+      if (inval_valid_i && (tag_q[l] == inval_tag_i) && (state_q[l] == LINE_FULL)) begin
+        inval_free = 1'b1;
+      end
+    end
+  end
+
+  assign event_o = (r_valid_i && r_i.last) || fence_drop || demand_fall || inval_free;
+
   // ==========================================================================
   // Assertions
   // ==========================================================================
@@ -437,6 +484,11 @@ module hn_prp_engine_lines
   `HN_ASSERT(a_ar_not_fenced,
              (ar_valid_o && !shown_q) |-> !func_fence_i[FENCE_W'(ar_o.user[FUNC_W-1:0])])
   `HN_ASSERT_KNOWN(a_ar_valid_known, ar_valid_o)
+  `HN_ASSERT(a_func_reads, alloc_fire |-> (func_reads < (LINE_W + 1)'(FUNC_READS)))
+  `HN_ASSERT(a_bound_no_fetch, (bound_o || exhaust_o) |-> !alloc_fire)
+  `HN_ASSERT(a_func_reads_max, func_reads <= (LINE_W + 1)'(FUNC_READS))
+  `HN_COVER(c_bound, bound_o)
+  `HN_COVER(c_exhaust, exhaust_o)
   /* verilator lint_on SYNCASYNCNET */
 
 endmodule

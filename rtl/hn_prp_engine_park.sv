@@ -38,6 +38,13 @@ module hn_prp_engine_park
     input  logic                 repark_i,
     input  logic                 release_i,
 
+    // Waits without a line: read bound or line exhaustion
+    input  logic                 line_event_i,
+    input  logic                 park_kick_i,
+    input  logic                 park_exh_i,
+    output logic                 exh_any_o,
+    output logic                 exh_head_o,
+
     // Context writes, checked against parked tags
     input logic ctx_take_i,
     input tag_t ctx_tag_i,
@@ -54,27 +61,42 @@ module hn_prp_engine_park
   logic [    REQ_W-1:0] req_q    [NUM_PARK];
   tag_t                 tag_q    [NUM_PARK];
   logic [NUM_LINES-1:0] wait_q   [NUM_PARK];
-  logic [ NUM_PARK-1:0] older_q  [NUM_PARK];
+  logic [ NUM_PARK-1:0] ahead_q  [NUM_PARK];
+  logic [ NUM_PARK-1:0] kick_q;
+  logic [ NUM_PARK-1:0] event_q;
+  logic [ NUM_PARK-1:0] exh_q;
+  logic [ NUM_PARK-1:0] exh_ahead_q[NUM_PARK];
 
   logic [ NUM_PARK-1:0] elig;
   logic [   PARK_W-1:0] new_slot;
+  logic [ NUM_PARK-1:0] same_tag;
+  logic [ NUM_PARK-1:0] exh_wait;
+  logic [ NUM_PARK-1:0] exh_head;
 
   // ==========================================================================
   // Replay choice
   // ==========================================================================
   // A parked chunk replays when it is the oldest parked chunk of its tag, its
   // tag is not in the pipeline and none of the lines it waits for is pending.
+  // A chunk parked without a line to wait for replays only after a line event
+  // since it parked, and of those parked at exhaustion only the first in
+  // their order does, so waiting chunks take no stage 0 cycles.
+
+  assign exh_wait = exh_q & valid_q;
 
   always_comb begin
     for (int p = 0; p < NUM_PARK; p++) begin
-      elig[p] = valid_q[p] && !busy_q[p] && ((wait_q[p] & line_pend_i) == '0);
+      exh_head[p] = exh_wait[p] && ((exh_ahead_q[p] & exh_wait) == '0);
+    end
+  end
+
+  always_comb begin
+    for (int p = 0; p < NUM_PARK; p++) begin
+      elig[p] = valid_q[p] && !busy_q[p] && ((wait_q[p] & line_pend_i) == '0)
+              && ((ahead_q[p] & valid_q) == '0) && (!kick_q[p] || event_q[p])
+              && (!exh_q[p] || exh_head[p]);
       for (int h = 0; h < NUM_HELD; h++) begin
         if (held_valid_i[h] && (held_tag_i[h] == tag_q[p])) begin
-          elig[p] = 1'b0;
-        end
-      end
-      for (int q = 0; q < NUM_PARK; q++) begin
-        if (older_q[p][q] && valid_q[q] && (tag_q[q] == tag_q[p])) begin
           elig[p] = 1'b0;
         end
       end
@@ -105,13 +127,17 @@ module hn_prp_engine_park
   // behind the parked chunks that are older than it.
 
   always_comb begin
-    older_parked_o = 1'b0;
     for (int p = 0; p < NUM_PARK; p++) begin
-      if (valid_q[p] && (tag_q[p] == s3_tag_i) && (!s3_replay_i || older_q[s3_slot_i][p])) begin
-        older_parked_o = 1'b1;
-      end
+      same_tag[p] = valid_q[p] && (tag_q[p] == s3_tag_i);
     end
   end
+
+  assign older_parked_o = s3_replay_i ? ((ahead_q[s3_slot_i] & valid_q) != '0) : (same_tag != '0);
+
+  // The first chunk waiting at exhaustion alone may allocate lines and keep
+  // its demand marks while others wait there
+  assign exh_any_o  = (exh_wait != '0);
+  assign exh_head_o = s3_replay_i && exh_head[s3_slot_i];
 
   always_comb begin
     new_slot = '0;
@@ -126,41 +152,82 @@ module hn_prp_engine_park
   // Slot updates
   // ==========================================================================
 
+  // A wait bit is dropped once its line is no longer pending, so a line
+  // allocated again later never holds a chunk that was waiting for the old
+  // read. The head of the exhaustion wait leaving it counts as a line event
+  // for the others.
+  logic head_leave;
+  logic wake;
+
+  assign head_leave = (release_i || (repark_i && !park_exh_i)) && exh_q[s3_slot_i];
+  assign wake       = line_event_i || head_leave;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       valid_q <= '0;
       busy_q  <= '0;
+      kick_q  <= '0;
+      event_q <= '0;
+      exh_q   <= '0;
       for (int p = 0; p < NUM_PARK; p++) begin
-        req_q[p]   <= '0;
-        tag_q[p]   <= '0;
-        wait_q[p]  <= '0;
-        older_q[p] <= '0;
+        req_q[p]       <= '0;
+        tag_q[p]       <= '0;
+        wait_q[p]      <= '0;
+        ahead_q[p]     <= '0;
+        exh_ahead_q[p] <= '0;
       end
     end else begin
+      for (int p = 0; p < NUM_PARK; p++) begin
+        wait_q[p] <= wait_q[p] & line_pend_i;
+      end
+      if (wake) begin
+        event_q <= '1;
+      end
+
       if (replay_take_i) begin
         busy_q[replay_slot_o] <= 1'b1;
       end
 
+      // A slot that enters or leaves the exhaustion wait is ahead of nobody
+      if ((repark_i && !(park_exh_i && exh_q[s3_slot_i])) || release_i) begin
+        for (int p = 0; p < NUM_PARK; p++) begin
+          exh_ahead_q[p][s3_slot_i] <= 1'b0;
+        end
+      end
+
       if (repark_i) begin
-        busy_q[s3_slot_i] <= 1'b0;
-        wait_q[s3_slot_i] <= park_wait_i;
+        busy_q[s3_slot_i]  <= 1'b0;
+        wait_q[s3_slot_i]  <= park_wait_i;
+        kick_q[s3_slot_i]  <= park_kick_i;
+        event_q[s3_slot_i] <= line_event_i;
+        exh_q[s3_slot_i]   <= park_exh_i;
+        if (park_exh_i && !exh_q[s3_slot_i]) begin
+          exh_ahead_q[s3_slot_i] <= exh_wait;
+        end
       end
 
       if (release_i) begin
         valid_q[s3_slot_i] <= 1'b0;
         busy_q[s3_slot_i]  <= 1'b0;
+        kick_q[s3_slot_i]  <= 1'b0;
+        exh_q[s3_slot_i]   <= 1'b0;
       end
 
       if (park_new_i) begin
         for (int p = 0; p < NUM_PARK; p++) begin
-          older_q[p][new_slot] <= 1'b0;
+          ahead_q[p][new_slot]     <= 1'b0;
+          exh_ahead_q[p][new_slot] <= 1'b0;
         end
-        valid_q[new_slot] <= 1'b1;
-        busy_q[new_slot]  <= 1'b0;
-        req_q[new_slot]   <= park_req_i;
-        tag_q[new_slot]   <= s3_tag_i;
-        wait_q[new_slot]  <= park_wait_i;
-        older_q[new_slot] <= valid_q;
+        valid_q[new_slot]     <= 1'b1;
+        busy_q[new_slot]      <= 1'b0;
+        req_q[new_slot]       <= park_req_i;
+        tag_q[new_slot]       <= s3_tag_i;
+        wait_q[new_slot]      <= park_wait_i;
+        ahead_q[new_slot]     <= same_tag;
+        kick_q[new_slot]      <= park_kick_i;
+        event_q[new_slot]     <= line_event_i;
+        exh_q[new_slot]       <= park_exh_i;
+        exh_ahead_q[new_slot] <= exh_wait;
       end
     end
   end
@@ -172,6 +239,23 @@ module hn_prp_engine_park
   // ==========================================================================
 
   logic ctx_tag_parked;
+  logic ahead_other_tag;
+  logic exh_cycle;
+
+  always_comb begin
+    ahead_other_tag = 1'b0;
+    exh_cycle       = 1'b0;
+    for (int p = 0; p < NUM_PARK; p++) begin
+      for (int q = 0; q < NUM_PARK; q++) begin
+        if (valid_q[p] && valid_q[q] && ahead_q[p][q] && (tag_q[p] != tag_q[q])) begin
+          ahead_other_tag = 1'b1;
+        end
+        if (exh_wait[p] && exh_wait[q] && exh_ahead_q[p][q] && exh_ahead_q[q][p]) begin
+          exh_cycle = 1'b1;
+        end
+      end
+    end
+  end
 
   always_comb begin
     ctx_tag_parked = 1'b0;
@@ -188,6 +272,12 @@ module hn_prp_engine_park
   `HN_ASSERT(a_slot_range, (repark_i || release_i) |-> (32'(s3_slot_i) < NUM_PARK))
   `HN_ASSERT(a_repark_busy, (repark_i || release_i) |-> (valid_q[s3_slot_i] && busy_q[s3_slot_i]))
   `HN_ASSERT(a_no_ctx_for_parked, ctx_take_i |-> !ctx_tag_parked)
+  `HN_ASSERT(a_ahead_same_tag, !ahead_other_tag)
+  `HN_ASSERT(a_exh_order, !exh_cycle)
+  `HN_ASSERT(a_exh_one_head, $onehot0(exh_head) && ((exh_wait != '0) -> (exh_head != '0)))
+  `HN_ASSERT(a_kick_waits, replay_take_i |-> (!kick_q[replay_slot_o] || event_q[replay_slot_o]))
+  `HN_COVER(c_exh_wait, exh_wait != '0)
+  `HN_COVER(c_exh_two, !$onehot0(exh_wait))
   `HN_COVER(c_park_full, valid_q == '1)
   /* verilator lint_on SYNCASYNCNET */
 

@@ -6,11 +6,12 @@ package hn_prp_engine_pkg;
 
   import hn_pkg::*;
 
-  localparam int unsigned NUM_PARK = 5;
+  localparam int unsigned NUM_PARK = 16;
   localparam int unsigned NUM_HELD = 4;
   localparam int unsigned PARK_W = $clog2(NUM_PARK);
   localparam int unsigned SEQ_W = 6;
   localparam int unsigned IDX_W = 10;
+  localparam int unsigned FUNC_READS = 2;
 
   // The prp2 field holds PRP2 until the list walk leaves its first line, and
   // from then on the qword address of the current line's first slot.
