@@ -106,17 +106,18 @@ at the bound. A line event is the last R beat of a read, a fence drop, the
 free of a landed line by a context write, or the clear of a demand mark.
 
 When no line is free or evictable (line exhaustion), the chunk also parks
-until the next line event. Only the oldest chunk parked at exhaustion keeps
-the demand marks of its tag. Every other chunk that parks there clears them,
-and while a chunk waits at exhaustion, no younger chunk allocates a line
-and no read ahead is made. Among the chunks parked at exhaustion, only the
-oldest is replayed. It therefore takes the next line that becomes
-evictable, and no chunk keeps a line while it waits for a line that another
-waiting chunk keeps.
+until the next line event. Chunks wait at exhaustion in the order in which
+they reached it, and only the first of them is replayed. It alone keeps the
+demand marks of its tag. Every other chunk that parks there clears them,
+and while any chunk waits at exhaustion, no other chunk allocates a line
+and no read ahead is made. The first waiter therefore takes the next line
+that becomes evictable, and no chunk keeps a line while it waits for a line
+that another waiting chunk keeps. When the first waiter leaves the wait,
+the others are woken as by a line event.
 
 With these rules the lines of one function whose reads the host holds are
 at most four: two pending, and one landed line for each tag whose next line
-is pending or that is the oldest at exhaustion. Four lines stay for the
+is pending or that is the first waiter at exhaustion. Four lines stay for the
 other functions, and a chunk needs at most two.
 
 The walk state names the current line. A chunk uses entries of the current
@@ -196,7 +197,7 @@ The outcomes below hold inside the engine.
        every new request ahead of it, so S3 never stalls on parking.
    * - Line exhaustion
      - The chunk parks until a line event. It keeps its tag's demand marks
-       only when it is the oldest chunk parked at exhaustion (section 3).
+       only when it is the first chunk waiting at exhaustion (section 3).
    * - Function at its list read bound
      - The chunk parks until a line event and clears the demand marks of its
        tag. A newer chunk of the function may take the read that frees
