@@ -1,0 +1,548 @@
+// ============================================================================
+// tb_prp_engine.sv : PRP engine testbench with held list reads
+// ============================================================================
+
+`include "hn_assert.svh"
+
+module tb_prp_engine;
+  import hn_pkg::*;
+
+  localparam int unsigned NUM_FUNC = 16;
+  localparam int unsigned NUM_TAGS = 256;
+  localparam int FAIL_LIMIT = 20;
+  localparam int unsigned PAGE = 4096;
+  localparam int unsigned CHUNK = 512;
+
+  // Chunks that may wait for list reads while other functions still pass
+  localparam int unsigned WAIT_LIMIT = 12;
+  localparam int unsigned HOLD_CYCLES = 8000;
+
+  logic clk;
+  logic rst_n;
+
+  `include "hn_unit_util.svh"
+
+  // ==========================================================================
+  // DUT
+  // ==========================================================================
+
+  prp_ctx_t            ctx;
+  logic                ctx_valid;
+  logic                ctx_ready;
+  trk_xfer_t           xfer;
+  logic                xfer_valid;
+  logic                xfer_ready;
+  fw_xfer_t            fw_xfer;
+  logic                fw_xfer_valid;
+  logic                fw_xfer_ready;
+  logic                fw_xfer_refused;
+  logic [NUM_FUNC-1:0] fence;
+  axi_a_t              ar;
+  logic                ar_valid;
+  logic                ar_ready;
+  axi_r_t              r;
+  logic                r_valid;
+  logic                r_ready;
+  tag_t                start_tag;
+  logic                start_valid;
+  logic                start_ready;
+  seg_t                seg;
+  logic                seg_valid;
+  logic                seg_ready;
+  logic                idle;
+
+  hn_prp_engine #(
+      .NUM_FUNC(NUM_FUNC),
+      .NUM_TAGS(NUM_TAGS)
+  ) u_dut (
+      .clk_i              (clk),
+      .rst_ni             (rst_n),
+      .ctx_i              (ctx),
+      .ctx_valid_i        (ctx_valid),
+      .ctx_ready_o        (ctx_ready),
+      .be_xfer_i          (xfer),
+      .be_xfer_valid_i    (xfer_valid),
+      .be_xfer_ready_o    (xfer_ready),
+      .fw_xfer_i          (fw_xfer),
+      .fw_xfer_valid_i    (fw_xfer_valid),
+      .fw_xfer_ready_o    (fw_xfer_ready),
+      .fw_xfer_refused_o  (fw_xfer_refused),
+      .func_fence_i       (fence),
+      .ar_o               (ar),
+      .ar_valid_o         (ar_valid),
+      .ar_ready_i         (ar_ready),
+      .r_i                (r),
+      .r_valid_i          (r_valid),
+      .r_ready_o          (r_ready),
+      .chunk_start_tag_o  (start_tag),
+      .chunk_start_valid_o(start_valid),
+      .chunk_start_ready_i(start_ready),
+      .seg_o              (seg),
+      .seg_valid_o        (seg_valid),
+      .seg_ready_i        (seg_ready),
+      .idle_o             (idle)
+  );
+
+  // ==========================================================================
+  // Interface assertions
+  // ==========================================================================
+
+  `HN_ASSERT_HANDSHAKE(a_ar_hold, ar_valid, ar_ready, ar, clk, rst_n)
+  `HN_ASSERT_HANDSHAKE(a_seg_hold, seg_valid, seg_ready, seg, clk, rst_n)
+  `HN_ASSERT(a_r_always_taken, r_valid |-> r_ready, clk, rst_n)
+  `HN_ASSERT(a_no_start, !start_valid, clk, rst_n)
+  `HN_ASSERT_KNOWN(a_outputs_known, {ctx_ready, xfer_ready, ar_valid, r_ready, seg_valid, idle},
+                   clk, rst_n)
+
+  // ==========================================================================
+  // Commands and host memory
+  // ==========================================================================
+  // The expected host address of every byte comes from the page rules of the
+  // specification: page 0 is PRP1's page, and byte x past it lies in data
+  // entry (x - p0) / 4096.
+
+  class prp_cmd;
+    tag_t            tag;
+    func_t           func;
+    xfer_dir_e       dir;
+    longint unsigned prp1;
+    longint unsigned prp2;
+    int unsigned     total;
+    longint unsigned entry[$];
+    int unsigned     next_off;
+  endclass
+
+  prp_cmd          cmds          [int];
+  longint unsigned mem           [longint unsigned];
+  longint unsigned next_page;
+  longint unsigned list_lo;
+  longint unsigned list_hi;
+  int unsigned     next_handle;
+
+  function automatic longint unsigned alloc_page();
+    next_page++;
+    return next_page * PAGE;
+  endfunction
+
+  function automatic prp_cmd make_cmd(int tag, int func, int unsigned total, int unsigned prp1_off,
+                                      int unsigned list_slot, xfer_dir_e dir);
+    prp_cmd          c;
+    int unsigned     p0;
+    int unsigned     count;
+    longint unsigned list;
+    c          = new();
+    c.tag      = tag_t'(tag);
+    c.func     = func_t'(func);
+    c.dir      = dir;
+    c.total    = total;
+    c.next_off = 0;
+    c.prp1     = alloc_page() + prp1_off;
+    p0         = PAGE - prp1_off;
+    count      = (total > p0) ? (total - p0 + PAGE - 1) / PAGE : 0;
+    for (int unsigned e = 0; e < count; e++) c.entry.push_back(alloc_page());
+    c.prp2 = 0;
+    if (total > p0 + PAGE) begin
+      list = alloc_page();
+      if (list_lo == 0) list_lo = list;
+      list_hi = list + PAGE;
+      for (int unsigned e = 0; e < count; e++) mem[(list+8*(list_slot+e))/8] = c.entry[e];
+      c.prp2 = list + 8 * list_slot;
+    end else if (count != 0) begin
+      c.prp2 = c.entry[0];
+    end
+    cmds[tag] = c;
+    return c;
+  endfunction
+
+  function automatic longint unsigned addr_of(prp_cmd c, int unsigned x);
+    int unsigned p0;
+    p0 = PAGE - int'(c.prp1 % PAGE);
+    if (x < p0) return c.prp1 + x;
+    return c.entry[(x-p0)/PAGE] + (x - p0) % PAGE;
+  endfunction
+
+  function automatic int unsigned page_room(prp_cmd c, int unsigned x);
+    int unsigned p0;
+    p0 = PAGE - int'(c.prp1 % PAGE);
+    if (x < p0) return p0 - x;
+    return PAGE - (x - p0) % PAGE;
+  endfunction
+
+  // ==========================================================================
+  // Context writes
+  // ==========================================================================
+
+  task automatic send_ctx(prp_cmd c);
+    @(negedge clk);
+    ctx.tag   = c.tag;
+    ctx.gen   = '0;
+    ctx.func  = c.func;
+    ctx.prp1  = c.prp1;
+    ctx.prp2  = c.prp2;
+    ctx_valid = 1'b1;
+    do @(posedge clk); while (!ctx_ready);
+    @(negedge clk);
+    ctx_valid = 1'b0;
+  endtask
+
+  // ==========================================================================
+  // Requests and expected segments
+  // ==========================================================================
+
+  typedef struct {
+    trk_xfer_t xfer;
+    int        queued;
+  } req_rec_t;
+
+  typedef struct {
+    int func;
+    int queued;
+    int accepted;
+    int done;
+  } chunk_rec_t;
+
+  req_rec_t   req_q    [$];
+  seg_t       expected [int][$];
+  chunk_rec_t chunks   [int];
+  int         chunks_open;
+  int         last_progress;
+
+  // Queue the next chunk of a command, of at most 512 bytes
+  function automatic void request_next(prp_cmd c);
+    req_rec_t    rec;
+    seg_t        s0;
+    seg_t        s1;
+    int unsigned len;
+    int unsigned room;
+    len = c.total - c.next_off;
+    if (len > CHUNK) len = CHUNK;
+    rec.xfer             = '0;
+    rec.xfer.xfer.tag    = c.tag;
+    rec.xfer.xfer.dir    = c.dir;
+    rec.xfer.xfer.handle = handle_t'(next_handle);
+    rec.xfer.xfer.offset = XOFF_W'(c.next_off);
+    rec.xfer.xfer.len_dw = LEN_DW_W'(len / 4);
+    rec.xfer.xfer.total  = XTOT_W'(c.total);
+    rec.queued           = cycle;
+    req_q.push_back(rec);
+
+    room       = page_room(c, c.next_off);
+    s0         = '0;
+    s0.tag     = c.tag;
+    s0.func    = c.func;
+    s0.dir     = c.dir;
+    s0.handle  = handle_t'(next_handle);
+    s0.haddr   = addr_of(c, c.next_off);
+    s0.len     = 10'((len > room) ? room : len);
+    s0.buf_off = '0;
+    s0.first   = 1'b1;
+    s0.last    = (len <= room);
+    s0.skip    = CHUNK_OK;
+    expected[int'(c.tag)].push_back(s0);
+    if (len > room) begin
+      s1         = s0;
+      s1.haddr   = addr_of(c, c.next_off + room);
+      s1.len     = 10'(len - room);
+      s1.buf_off = 9'(room);
+      s1.first   = 1'b0;
+      s1.last    = 1'b1;
+      expected[int'(c.tag)].push_back(s1);
+    end
+
+    chunks[next_handle] = '{func: int'(c.func), queued: cycle, accepted: -1, done: -1};
+    chunks_open++;
+    next_handle++;
+    c.next_off += len;
+  endfunction
+
+  // Request driver, in queue order
+  always @(negedge clk) begin
+    if (req_q.size() != 0) begin
+      xfer       <= req_q[0].xfer;
+      xfer_valid <= 1'b1;
+    end else begin
+      xfer_valid <= 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && xfer_valid && xfer_ready) begin
+      chunks[int'(xfer.xfer.handle)].accepted = cycle;
+      void'(req_q.pop_front());
+      last_progress = cycle;
+    end
+  end
+
+  // Segment check
+  always @(posedge clk) begin
+    if (rst_n && seg_valid && seg_ready) begin
+      if (expected[int'(seg.tag)].size() == 0) begin
+        fail($sformatf("segment of tag %0d with nothing expected", seg.tag));
+      end else begin
+        seg_t want;
+        want = expected[int'(seg.tag)].pop_front();
+        if (seg !== want) begin
+          fail($sformatf("tag %0d: segment %p, expected %p", seg.tag, seg, want));
+        end
+        if (seg.last && chunks.exists(int'(seg.handle))) begin
+          chunks[int'(seg.handle)].done = cycle;
+          chunks_open--;
+        end
+      end
+      last_progress = cycle;
+    end
+  end
+
+  int seg_ready_pct;
+
+  always @(negedge clk) begin
+    seg_ready <= chance(seg_ready_pct);
+  end
+
+  // ==========================================================================
+  // Host read slave for list reads
+  // ==========================================================================
+
+  typedef struct {
+    logic [M_ID_W-1:0] id;
+    longint unsigned   addr;
+    int                beats;
+    int                beat;
+    int                ready_at;
+    int                func;
+    bit                held;
+  } read_t;
+
+  read_t reads[$];
+  bit    held_func[NUM_FUNC];
+  int    lat_min;
+  int    lat_max;
+  int    reads_total;
+  int    held_reads;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      r_valid <= 1'b0;
+    end else begin
+      if (ar_valid && ar_ready) begin
+        read_t rd;
+        if (ar.id[M_ID_W-1-:2] != MID_PRP) fail($sformatf("AR ID %h outside the PRP range", ar.id));
+        if (ar.addr < list_lo || ar.addr >= list_hi || ar.addr[4:0] != 5'b0) begin
+          fail($sformatf("list read at %h", ar.addr));
+        end
+        foreach (reads[i]) begin
+          if (reads[i].id == ar.id) fail($sformatf("second list read on ID %h", ar.id));
+        end
+        rd.id       = ar.id;
+        rd.addr     = ar.addr;
+        rd.beats    = int'(ar.len) + 1;
+        rd.beat     = 0;
+        rd.ready_at = cycle + $urandom_range(lat_max, lat_min);
+        rd.func     = int'(ar.user);
+        rd.held     = held_func[int'(ar.user)];
+        if (rd.held) held_reads++;
+        reads.push_back(rd);
+        reads_total++;
+      end
+
+      if (r_valid && r_ready) begin
+        foreach (reads[i]) begin
+          if (reads[i].id == r.id) begin
+            reads[i].beat++;
+            if (reads[i].beat == reads[i].beats) reads.delete(i);
+            break;
+          end
+        end
+      end
+
+      // Next beat: the oldest read that is due and not held
+      r_valid <= 1'b0;
+      foreach (reads[i]) begin
+        int unsigned beat;
+        longint unsigned base;
+        beat = reads[i].beat;
+        if (!reads[i].held && reads[i].ready_at <= cycle) begin
+          base = reads[i].addr + 32 * beat;
+          r.id   <= reads[i].id;
+          r.resp <= AXI_RESP_OKAY;
+          r.last <= (beat + 1 == reads[i].beats);
+          for (int k = 0; k < 4; k++) begin
+            r.data[64*k+:64] <= mem.exists((base + 8 * k) / 8) ? mem[(base+8*k)/8] : 64'h0;
+          end
+          r_valid <= 1'b1;
+          break;
+        end
+      end
+    end
+  end
+
+  task automatic release_held(int func);
+    held_func[func] = 1'b0;
+    foreach (reads[i]) begin
+      if (reads[i].func == func) begin
+        reads[i].held     = 1'b0;
+        reads[i].ready_at = cycle + 20;
+      end
+    end
+  endtask
+
+  // ==========================================================================
+  // Waits
+  // ==========================================================================
+
+  task automatic wait_accepted(int limit, string what);
+    int start;
+    start = cycle;
+    while (req_q.size() != 0 && cycle - start < limit) @(posedge clk);
+    if (req_q.size() != 0) fail($sformatf("%s: %0d requests not taken", what, req_q.size()));
+  endtask
+
+  function automatic int open_of(int func);
+    int count;
+    count = 0;
+    foreach (chunks[h]) if (chunks[h].func == func && chunks[h].done < 0) count++;
+    return count;
+  endfunction
+
+  function automatic int open_except(int func);
+    int count;
+    count = 0;
+    foreach (chunks[h]) if (chunks[h].func != func && chunks[h].done < 0) count++;
+    return count;
+  endfunction
+
+  // ==========================================================================
+  // Held list read beside other functions
+  // ==========================================================================
+  // Function 1 has three list commands whose list reads the host holds. After
+  // their first eight chunks (PRP1's page), twelve chunks of them wait: eight
+  // of the first command, and two of each other one, one of which meets the
+  // function's read bound. Functions 2 to 8 then move a command within two
+  // pages each, and functions 2 to 5 a list command each, all while the reads
+  // are held.
+
+  task automatic phase_held(int func_held);
+    prp_cmd  held[3];
+    prp_cmd  other[$];
+    int      hold_start;
+    int      other_start;
+    int      worst;
+    int      open_held;
+    int      waits[3] = '{16, 10, 10};
+
+    held_func[func_held] = 1'b1;
+    held[0] = make_cmd(10, func_held, 64 * 1024, 0, 0, DIR_FROM_HOST);
+    held[1] = make_cmd(11, func_held, 32 * 1024, 0, 8, DIR_FROM_HOST);
+    held[2] = make_cmd(12, func_held, 32 * 1024, 0, 3, DIR_TO_HOST);
+    foreach (held[i]) send_ctx(held[i]);
+    hold_start = cycle;
+    foreach (held[i]) begin
+      for (int n = 0; n < waits[i]; n++) request_next(held[i]);
+    end
+    wait_accepted(400, "held function");
+    repeat (200) @(posedge clk);
+    open_held = open_of(func_held);
+    $display("tb_prp_engine: %0d chunks of function %0d wait, %0d list reads held", open_held,
+             func_held, held_reads);
+    if (open_held != int'(WAIT_LIMIT)) begin
+      fail($sformatf("%0d chunks of the held function wait, the set-up needs %0d", open_held,
+                     WAIT_LIMIT));
+    end
+
+    // Other functions
+    for (int f = 2; f <= 8; f++) begin
+      other.push_back(make_cmd(20 + 2 * f, f, 4096, 256, 0, DIR_TO_HOST));
+      if (f <= 5) other.push_back(make_cmd(21 + 2 * f, f, 16 * 1024, 0, f % 4, DIR_FROM_HOST));
+    end
+    foreach (other[i]) send_ctx(other[i]);
+    other_start = cycle;
+    for (int round = 0; round < 32; round++) begin
+      foreach (other[i]) if (other[i].next_off < other[i].total) request_next(other[i]);
+    end
+    while (open_except(func_held) != 0 && cycle - hold_start < int'(HOLD_CYCLES)) begin
+      @(posedge clk);
+    end
+    if (open_except(func_held) != 0) begin
+      fail($sformatf("%0d chunks of other functions not done while function %0d is held",
+                     open_except(func_held), func_held));
+    end
+    worst = 0;
+    foreach (chunks[h]) begin
+      if (chunks[h].func != func_held && chunks[h].done >= 0 &&
+          chunks[h].done - chunks[h].queued > worst) begin
+        worst = chunks[h].done - chunks[h].queued;
+      end
+    end
+    $display("tb_prp_engine: other functions done in %0d cycles, worst chunk %0d cycles",
+             cycle - other_start, worst);
+    if (open_of(func_held) != open_held) begin
+      fail("a chunk of the held function finished while its list reads were held");
+    end
+
+    // Release, then finish the held commands
+    while (cycle - hold_start < int'(HOLD_CYCLES)) @(posedge clk);
+    release_held(func_held);
+    for (int round = 0; round < 128; round++) begin
+      foreach (held[i]) if (held[i].next_off < held[i].total) request_next(held[i]);
+    end
+    wait_accepted(20000, "after release");
+    while (chunks_open != 0 && cycle - last_progress < 5000) @(posedge clk);
+    if (chunks_open != 0) fail($sformatf("%0d chunks not done after release", chunks_open));
+  endtask
+
+  // ==========================================================================
+  // Main
+  // ==========================================================================
+
+  initial begin
+    string test;
+
+    cycle         = 0;
+    errors        = 0;
+    next_page     = 16;
+    next_handle   = 1;
+    chunks_open   = 0;
+    last_progress = 0;
+    reads_total   = 0;
+    held_reads    = 0;
+    list_lo       = 0;
+    list_hi       = 0;
+    if (!$value$plusargs("HN_LAT_MIN=%d", lat_min)) lat_min = 384;
+    if (!$value$plusargs("HN_LAT_MAX=%d", lat_max)) lat_max = 384;
+    if (!$value$plusargs("HN_SEG_READY_PCT=%d", seg_ready_pct)) seg_ready_pct = 100;
+    if (!$value$plusargs("HN_TEST=%s", test)) test = "held";
+    ctx           = '0;
+    ctx_valid     = 1'b0;
+    fw_xfer       = '0;
+    fw_xfer_valid = 1'b0;
+    fence         = '0;
+    ar_ready      = 1'b1;
+    start_ready   = 1'b1;
+    rst_n         = 1'b0;
+    repeat (5) @(posedge clk);
+    rst_n <= 1'b1;
+    repeat (5) @(posedge clk);
+
+    if (test == "held") begin
+      phase_held(1);
+    end else begin
+      fail($sformatf("unknown test %s", test));
+    end
+
+    repeat (50) @(posedge clk);
+    foreach (expected[t]) begin
+      if (expected[t].size() != 0) fail($sformatf("tag %0d: %0d segments missing", t,
+                                                 expected[t].size()));
+    end
+    if (reads.size() != 0) fail($sformatf("%0d list reads open", reads.size()));
+    if (!idle) fail("idle_o low at the end");
+    $display("tb_prp_engine: %0d chunks, %0d list reads, %0d errors", next_handle - 1,
+             reads_total, errors);
+    if (errors == 0) $display("TEST PASSED");
+    else $display("TEST FAILED");
+    $finish;
+  end
+
+  always @(posedge clk) cycle <= cycle + 1;
+
+endmodule
