@@ -208,14 +208,14 @@ module tb_prp_engine;
   int         last_progress;
 
   // Queue the next chunk of a command, of at most 512 bytes
-  function automatic void request_next(prp_cmd c);
+  function automatic void request_next(prp_cmd c, int unsigned want = CHUNK);
     req_rec_t    rec;
     seg_t        s0;
     seg_t        s1;
     int unsigned len;
     int unsigned room;
     len = c.total - c.next_off;
-    if (len > CHUNK) len = CHUNK;
+    if (len > want) len = want;
     rec.xfer             = '0;
     rec.xfer.xfer.tag    = c.tag;
     rec.xfer.xfer.dir    = c.dir;
@@ -491,6 +491,60 @@ module tb_prp_engine;
   endtask
 
   // ==========================================================================
+  // Many list walks with one function held for a while
+  // ==========================================================================
+  // Thirty commands of ten functions walk their lists at once, with PRP1 and
+  // list offsets and chunk lengths drawn at random, so lines run out and
+  // functions meet their read bound. Function 1's reads are held for the
+  // first 3,000 cycles, and at most twelve of its chunks are queued at once.
+
+  int exhaust_cycles;
+  int bound_cycles;
+
+  always @(posedge clk) begin
+    if (rst_n && u_dut.s3_valid_q && u_dut.line_exhaust) exhaust_cycles++;
+    if (rst_n && u_dut.s3_valid_q && u_dut.line_bound) bound_cycles++;
+  end
+
+  task automatic phase_stress(int func_held);
+    prp_cmd cmd[$];
+    int     start;
+    int     pick;
+    int     left;
+
+    held_func[func_held] = 1'b1;
+    for (int i = 0; i < 30; i++) begin
+      int unsigned total;
+      int unsigned off;
+      total = 4 * $urandom_range(16 * 1024, 2 * 1024);
+      off   = 4 * $urandom_range(1023);
+      cmd.push_back(make_cmd(40 + i, 1 + i % 10, total, off, $urandom_range(60), DIR_FROM_HOST));
+    end
+    foreach (cmd[i]) send_ctx(cmd[i]);
+    start = cycle;
+    left  = cmd.size();
+    while (left != 0) begin
+      @(negedge clk);
+      if (held_func[func_held] && cycle - start >= 3000) release_held(func_held);
+      if (req_q.size() > 8) continue;
+      pick = $urandom_range(cmd.size() - 1);
+      if (cmd[pick].next_off >= cmd[pick].total) continue;
+      if (int'(cmd[pick].func) == func_held && open_of(func_held) >= int'(WAIT_LIMIT)) continue;
+      request_next(cmd[pick], 4 * $urandom_range(128, 1));
+      if (cmd[pick].next_off >= cmd[pick].total) left--;
+      if (cycle - last_progress > 20000) begin
+        fail("no progress while requests are queued");
+        break;
+      end
+    end
+    wait_accepted(20000, "stress");
+    while (chunks_open != 0 && cycle - last_progress < 20000) @(posedge clk);
+    if (chunks_open != 0) fail($sformatf("%0d chunks not done", chunks_open));
+    $display("tb_prp_engine: stress in %0d cycles, %0d cycles at line exhaustion, %0d at the read bound",
+             cycle - start, exhaust_cycles, bound_cycles);
+  endtask
+
+  // ==========================================================================
   // Main
   // ==========================================================================
 
@@ -504,6 +558,8 @@ module tb_prp_engine;
     chunks_open   = 0;
     last_progress = 0;
     reads_total   = 0;
+    exhaust_cycles = 0;
+    bound_cycles  = 0;
     held_reads    = 0;
     list_lo       = 0;
     list_hi       = 0;
@@ -525,6 +581,8 @@ module tb_prp_engine;
 
     if (test == "held") begin
       phase_held(1);
+    end else if (test == "stress") begin
+      phase_stress(1);
     end else begin
       fail($sformatf("unknown test %s", test));
     end
