@@ -182,8 +182,8 @@ module hn_prp_engine_ctx
 
   // After a replay taken while a back-end request waited, that request goes
   // before the next replay, so the replays of its own tag cannot starve it.
-  // The turn is only set while the request is valid, and valid holds until
-  // it is taken, so be_can needs no valid of its own.
+  // The turn ends when the request is taken or its valid falls, so be_can
+  // leaves the valid out, which keeps the ready off the valid.
   assign be_can = s0_go && admit && !tag_busy(be_xfer_i.xfer.tag, busy_valid, busy_tag);
 
   assign fw_in_s1 = s1_valid_q && (s1_src_q == SRC_FW);
@@ -208,7 +208,7 @@ module hn_prp_engine_ctx
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       turn_q <= 1'b0;
-    end else if (be_fire) begin
+    end else if (be_fire || !be_xfer_valid_i) begin
       turn_q <= 1'b0;
     end else if (replay_take && be_xfer_valid_i) begin
       turn_q <= 1'b1;
@@ -344,8 +344,8 @@ module hn_prp_engine_ctx
   `HN_ASSERT(a_refused_with_ready, fw_xfer_refused_o |-> fw_xfer_ready_o)
   `HN_ASSERT(a_fw_ready_held, fw_xfer_ready_o |-> fw_xfer_valid_i)
   `HN_ASSERT(a_tag_range, be_xfer_valid_i |-> (32'(be_xfer_i.xfer.tag) < NUM_TAGS))
-  `HN_ASSERT(a_turn_valid, turn_q |-> be_xfer_valid_i)
-  `HN_ASSERT(a_turn_kept, (turn_q && be_can && !wb_valid_i && !ctx_take && !fw_take) |-> be_fire)
+  `HN_ASSERT(a_turn_kept,
+             (turn_q && be_can && be_xfer_valid_i && !wb_valid_i && !ctx_take && !fw_take) |-> be_fire)
   `HN_ASSERT(a_admit_room, (be_fire || fw_take) |-> (park_free_i > FREE_W'(new_inflight)))
   `HN_COVER(c_turn, turn_q && be_can && replay_valid_i)
   `HN_COVER(c_refused, fw_xfer_refused_o)
