@@ -132,6 +132,10 @@ module hn_prp_engine
   logic                     exh_any;
   logic                     exh_head;
   logic                     line_event;
+  logic                     end_a_valid;
+  func_t                    end_a_func;
+  logic                     end_b_valid;
+  func_t                    end_b_func;
   logic                     line_bound;
   logic                     line_exhaust;
   logic                     keep_marks;
@@ -324,6 +328,10 @@ module hn_prp_engine
       .bound_o           (line_bound),
       .exhaust_o         (line_exhaust),
       .event_o           (line_event),
+      .end_a_valid_o     (end_a_valid),
+      .end_a_func_o      (end_a_func),
+      .end_b_valid_o     (end_b_valid),
+      .end_b_func_o      (end_b_func),
       .clr_demand_valid_i(s3_valid_q && (go_emit || clear_marks)),
       .clr_demand_tag_i  (s3_q.req.xfer.tag),
       .inval_valid_i     (ctx_take),
@@ -502,6 +510,11 @@ module hn_prp_engine
       .repark_i      (park_again),
       .release_i     (park_release),
       .line_event_i  (line_event),
+      .s3_func_i     (s3_q.row.func),
+      .end_a_valid_i (end_a_valid),
+      .end_a_func_i  (end_a_func),
+      .end_b_valid_i (end_b_valid),
+      .end_b_func_i  (end_b_func),
       .park_kick_i   (line_bound || line_exhaust),
       .park_exh_i    (line_exhaust),
       .exh_any_o     (exh_any),

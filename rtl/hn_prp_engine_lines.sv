@@ -55,6 +55,10 @@ module hn_prp_engine_lines
     output logic                  bound_o,
     output logic                  exhaust_o,
     output logic                  event_o,
+    output logic                  end_a_valid_o,
+    output func_t                 end_a_func_o,
+    output logic                  end_b_valid_o,
+    output func_t                 end_b_func_o,
 
     // Tag maintenance
     input logic clr_demand_valid_i,
@@ -468,6 +472,12 @@ module hn_prp_engine_lines
   end
 
   assign event_o = (r_valid_i && r_i.last) || fence_drop || demand_fall || inval_free;
+
+  // Reads that end, with their functions, for chunks waiting at the bound
+  assign end_a_valid_o = r_valid_i && r_i.last;
+  assign end_a_func_o  = func_q[r_line];
+  assign end_b_valid_o = fence_drop;
+  assign end_b_func_o  = func_q[fq_head];
 
   // ==========================================================================
   // Assertions

@@ -40,6 +40,11 @@ module hn_prp_engine_park
 
     // Waits without a line: read bound or line exhaustion
     input  logic                 line_event_i,
+    input  func_t                s3_func_i,
+    input  logic                 end_a_valid_i,
+    input  func_t                end_a_func_i,
+    input  logic                 end_b_valid_i,
+    input  func_t                end_b_func_i,
     input  logic                 park_kick_i,
     input  logic                 park_exh_i,
     output logic                 exh_any_o,
@@ -66,6 +71,7 @@ module hn_prp_engine_park
   logic [ NUM_PARK-1:0] event_q;
   logic [ NUM_PARK-1:0] exh_q;
   logic [ NUM_PARK-1:0] exh_ahead_q[NUM_PARK];
+  func_t                func_q   [NUM_PARK];
 
   logic [ NUM_PARK-1:0] elig;
   logic [   PARK_W-1:0] new_slot;
@@ -155,12 +161,27 @@ module hn_prp_engine_park
   // A wait bit is dropped once its line is no longer pending, so a line
   // allocated again later never holds a chunk that was waiting for the old
   // read. The head of the exhaustion wait leaving it counts as a line event
-  // for the others.
-  logic head_leave;
-  logic wake;
+  // for the others. A chunk at its function's read bound wakes only when a
+  // read of that function ends, so held chunks stay out of stage 0.
+  logic                head_leave;
+  logic                wake;
+  logic [NUM_PARK-1:0] func_wake;
+  logic                s3_func_wake;
+  logic                park_event;
 
   assign head_leave = (release_i || (repark_i && !park_exh_i)) && exh_q[s3_slot_i];
   assign wake       = line_event_i || head_leave;
+
+  always_comb begin
+    for (int p = 0; p < NUM_PARK; p++) begin
+      func_wake[p] = (end_a_valid_i && (end_a_func_i == func_q[p]))
+                   || (end_b_valid_i && (end_b_func_i == func_q[p]));
+    end
+  end
+
+  assign s3_func_wake = (end_a_valid_i && (end_a_func_i == s3_func_i))
+                      || (end_b_valid_i && (end_b_func_i == s3_func_i));
+  assign park_event   = park_exh_i ? line_event_i : s3_func_wake;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -175,13 +196,16 @@ module hn_prp_engine_park
         wait_q[p]      <= '0;
         ahead_q[p]     <= '0;
         exh_ahead_q[p] <= '0;
+        func_q[p]      <= '0;
       end
     end else begin
       for (int p = 0; p < NUM_PARK; p++) begin
         wait_q[p] <= wait_q[p] & line_pend_i;
       end
-      if (wake) begin
-        event_q <= '1;
+      for (int p = 0; p < NUM_PARK; p++) begin
+        if (exh_q[p] ? wake : func_wake[p]) begin
+          event_q[p] <= 1'b1;
+        end
       end
 
       if (replay_take_i) begin
@@ -199,7 +223,7 @@ module hn_prp_engine_park
         busy_q[s3_slot_i]  <= 1'b0;
         wait_q[s3_slot_i]  <= park_wait_i;
         kick_q[s3_slot_i]  <= park_kick_i;
-        event_q[s3_slot_i] <= line_event_i;
+        event_q[s3_slot_i] <= park_event;
         exh_q[s3_slot_i]   <= park_exh_i;
         if (park_exh_i && !exh_q[s3_slot_i]) begin
           exh_ahead_q[s3_slot_i] <= exh_wait;
@@ -225,7 +249,8 @@ module hn_prp_engine_park
         wait_q[new_slot]      <= park_wait_i;
         ahead_q[new_slot]     <= same_tag;
         kick_q[new_slot]      <= park_kick_i;
-        event_q[new_slot]     <= line_event_i;
+        event_q[new_slot]     <= park_event;
+        func_q[new_slot]      <= s3_func_i;
         exh_q[new_slot]       <= park_exh_i;
         exh_ahead_q[new_slot] <= exh_wait;
       end
