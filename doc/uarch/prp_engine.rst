@@ -100,8 +100,9 @@ list read bandwidth and one read latency per miss.
 A function has at most two line reads outstanding, read-aheads included,
 counted from allocation until the last R beat or the fence drop. A chunk
 that needs a new line while its function is at that bound allocates nothing.
-It parks until the next line event, and the lines of its tag lose their
-demand mark, so they can be evicted while it waits. A read ahead is skipped
+It parks until a read of its function ends (last R beat or fence drop), and
+the lines of its tag lose their demand mark, so they can be evicted while it
+waits. A read ahead is skipped
 at the bound. A line event is the last R beat of a read, a fence drop, the
 free of a landed line by a context write, or the clear of a demand mark.
 
@@ -199,13 +200,14 @@ The outcomes below hold inside the engine.
      - The chunk parks until a line event. It keeps its tag's demand marks
        only when it is the first chunk waiting at exhaustion (section 3).
    * - Function at its list read bound
-     - The chunk parks until a line event and clears the demand marks of its
-       tag. A newer chunk of the function may take the read that frees
-       first.
+     - The chunk parks until a read of its function ends and clears the
+       demand marks of its tag. A newer chunk of the function may take the
+       read that frees first.
    * - Replay offer
      - A parked chunk is offered only when every line it waits for has
-       landed, or, when it parked without a line, after a line event since
-       it parked. It takes no S0 cycle before that.
+       landed, or, when it parked without a line, after the end of a read of
+       its function (read bound) or a line event (exhaustion) since it
+       parked. It takes no S0 cycle before that.
    * - Replay and a waiting request
      - After a replay is taken while a firmware or back-end request is
        valid, that request goes before the next replay in the first cycle in
@@ -239,8 +241,10 @@ parked, and no request of another function waits for the held read.
    * - Park slots
      - Hold the chunk that waits for the line, every later chunk of its tag
        that has entered, and chunks of the function that wait at its list
-       read bound. Held chunks are not offered for replay, so they take no
-       S0 cycles.
+       read bound. Held chunks are offered for replay only when a read of
+       their function ends, so they take no S0 cycles while the reads are
+       held. Only a chunk that is the first waiter at exhaustion is also
+       woken by line events of other functions.
    * - List lines
      - At most four lines of the function are pinned (section 3).
    * - List read queue
