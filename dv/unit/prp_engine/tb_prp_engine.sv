@@ -421,6 +421,17 @@ module tb_prp_engine;
   // pages each, and functions 2 to 5 a list command each, all while the reads
   // are held.
 
+  // Replays of the held function's chunks while its reads are held
+  int held_watch;
+  int held_replays;
+
+  always @(posedge clk) begin
+    if (rst_n && held_watch >= 0 && u_dut.replay_take
+        && int'(u_dut.u_park.func_q[u_dut.replay_slot]) == held_watch) begin
+      held_replays++;
+    end
+  end
+
   task automatic phase_held(int func_held);
     prp_cmd  held[3];
     prp_cmd  other[$];
@@ -450,6 +461,8 @@ module tb_prp_engine;
     end
 
     // Other functions
+    held_replays = 0;
+    held_watch   = func_held;
     for (int f = 2; f <= 8; f++) begin
       other.push_back(make_cmd(20 + 2 * f, f, 4096, 256, 0, DIR_TO_HOST));
       if (f <= 5) other.push_back(make_cmd(21 + 2 * f, f, 16 * 1024, 0, f % 4, DIR_FROM_HOST));
@@ -481,6 +494,10 @@ module tb_prp_engine;
 
     // Release, then finish the held commands
     while (cycle - hold_start < int'(HOLD_CYCLES)) @(posedge clk);
+    held_watch = -1;
+    $display("tb_prp_engine: %0d replays of function %0d during the hold", held_replays,
+             func_held);
+    if (held_replays != 0) fail("chunks of the held function replayed while its reads were held");
     release_held(func_held);
     for (int round = 0; round < 128; round++) begin
       foreach (held[i]) if (held[i].next_off < held[i].total) request_next(held[i]);
@@ -559,6 +576,8 @@ module tb_prp_engine;
     last_progress = 0;
     reads_total   = 0;
     exhaust_cycles = 0;
+    held_watch    = -1;
+    held_replays  = 0;
     bound_cycles  = 0;
     held_reads    = 0;
     list_lo       = 0;
