@@ -209,9 +209,11 @@ The outcomes below hold inside the engine.
        its function (read bound) or a line event (exhaustion) since it
        parked. It takes no S0 cycle before that.
    * - Replay and a waiting request
-     - After a replay is taken while a firmware or back-end request is
-       valid, that request goes before the next replay in the first cycle in
-       which it can enter S1.
+     - After a replay is taken while a back-end request is valid, that
+       request goes before the next replay in the first cycle in which it
+       can enter S1. A firmware request needs no turn, because firmware
+       starts a chunk only after its last one is done, so its tag has no
+       parked chunk.
    * - Line landed and allocated again before the chunk waiting for it
        replays
      - The chunk does not wait for the new read. A wait bit is cleared in
