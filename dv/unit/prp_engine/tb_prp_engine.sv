@@ -517,10 +517,12 @@ module tb_prp_engine;
 
   int exhaust_cycles;
   int bound_cycles;
+  int turn_cycles;
 
   always @(posedge clk) begin
     if (rst_n && u_dut.s3_valid_q && u_dut.line_exhaust) exhaust_cycles++;
     if (rst_n && u_dut.s3_valid_q && u_dut.line_bound) bound_cycles++;
+    if (rst_n && u_dut.u_ctx.turn_q && u_dut.u_ctx.be_can && u_dut.replay_valid) turn_cycles++;
   end
 
   task automatic phase_stress(int func_held);
@@ -557,8 +559,8 @@ module tb_prp_engine;
     wait_accepted(20000, "stress");
     while (chunks_open != 0 && cycle - last_progress < 20000) @(posedge clk);
     if (chunks_open != 0) fail($sformatf("%0d chunks not done", chunks_open));
-    $display("tb_prp_engine: stress in %0d cycles, %0d cycles at line exhaustion, %0d at the read bound",
-             cycle - start, exhaust_cycles, bound_cycles);
+    $display("tb_prp_engine: stress in %0d cycles, %0d cycles at line exhaustion, %0d at the read bound, %0d request turns over a replay",
+             cycle - start, exhaust_cycles, bound_cycles, turn_cycles);
   endtask
 
   // ==========================================================================
@@ -576,6 +578,7 @@ module tb_prp_engine;
     last_progress = 0;
     reads_total   = 0;
     exhaust_cycles = 0;
+    turn_cycles   = 0;
     held_watch    = -1;
     held_replays  = 0;
     bound_cycles  = 0;
