@@ -16,6 +16,7 @@ module tb_prp_engine;
   // Chunks that may wait for list reads while other functions still pass
   localparam int unsigned WAIT_LIMIT = 12;
   localparam int unsigned HOLD_CYCLES = 8000;
+  localparam int unsigned FUNC_READS = 2;
 
   logic clk;
   logic rst_n;
@@ -458,6 +459,11 @@ module tb_prp_engine;
     if (open_held != int'(WAIT_LIMIT)) begin
       fail($sformatf("%0d chunks of the held function wait, the set-up needs %0d", open_held,
                      WAIT_LIMIT));
+    end
+    // Two commands read their first line, and the third waits at the bound
+    if (held_reads != int'(FUNC_READS)) begin
+      fail($sformatf("%0d list reads of the held function outstanding, the bound is %0d",
+                     held_reads, FUNC_READS));
     end
 
     // Other functions
