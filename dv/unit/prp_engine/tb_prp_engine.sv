@@ -531,7 +531,9 @@ module tb_prp_engine;
     if (rst_n && u_dut.u_ctx.turn_q && u_dut.u_ctx.be_can && u_dut.replay_valid) turn_cycles++;
   end
 
-  task automatic phase_stress(int func_held);
+  // With tight set, every list starts in the last slot of a line and PRP1 has
+  // an offset, so many chunks need two lines at once.
+  task automatic phase_stress(int func_held, bit tight);
     prp_cmd cmd[$];
     int     start;
     int     pick;
@@ -541,9 +543,11 @@ module tb_prp_engine;
     for (int i = 0; i < 30; i++) begin
       int unsigned total;
       int unsigned off;
+      int unsigned slot;
       total = 4 * $urandom_range(16 * 1024, 2 * 1024);
-      off   = 4 * $urandom_range(1023);
-      cmd.push_back(make_cmd(40 + i, 1 + i % 10, total, off, $urandom_range(60), DIR_FROM_HOST));
+      off   = tight ? 256 : 4 * $urandom_range(1023);
+      slot  = tight ? 8 * $urandom_range(7) + 7 : $urandom_range(60);
+      cmd.push_back(make_cmd(40 + i, 1 + i % 10, total, off, slot, DIR_FROM_HOST));
     end
     foreach (cmd[i]) send_ctx(cmd[i]);
     start = cycle;
@@ -610,7 +614,9 @@ module tb_prp_engine;
     if (test == "held") begin
       phase_held(1);
     end else if (test == "stress") begin
-      phase_stress(1);
+      phase_stress(1, 1'b0);
+    end else if (test == "stress_tight") begin
+      phase_stress(1, 1'b1);
     end else begin
       fail($sformatf("unknown test %s", test));
     end
