@@ -100,21 +100,21 @@ list read bandwidth and one read latency per miss.
 A function has at most two line reads outstanding, read-aheads included,
 counted from allocation until the last R beat or the fence drop. A chunk
 that needs a new line while its function is at that bound allocates nothing.
-It parks until a read of its function ends (last R beat or fence drop), and
-the lines of its tag lose their demand mark, so they can be evicted while it
-waits. A read ahead is skipped
-at the bound. A line event is the last R beat of a read, a fence drop, the
-free of a landed line by a context write, or the clear of a demand mark.
+It parks until a read of its function ends, and the lines of its tag lose
+their demand mark, so they can be evicted while it waits. A read ahead is
+skipped at the bound.
 
-When no line is free or evictable (line exhaustion), the chunk also parks
-until the next line event. Chunks wait at exhaustion in the order in which
-they reached it, and only the first of them is replayed. It alone keeps the
-demand marks of its tag. Every other chunk that parks there clears them,
-and while any chunk waits at exhaustion, no other chunk allocates a line
-and no read ahead is made. The first waiter therefore takes the next line
-that becomes evictable, and no chunk keeps a line while it waits for a line
-that another waiting chunk keeps. When the first waiter leaves the wait,
-the others are woken as by a line event.
+When no line is free or evictable (line exhaustion), the chunk parks until
+the next line event, which is the last R beat of a read, a fence drop, the
+free of a landed line by a context write, or the clear of a demand mark.
+Chunks wait at exhaustion in the order in which they reached it, and only
+the first of them is replayed. It alone keeps the demand marks of its tag.
+Every other chunk that parks there clears them, and while any chunk waits at
+exhaustion, no other chunk allocates a line and no read ahead is made. The
+first waiter therefore takes the next line that becomes evictable, and no
+chunk keeps a line while it waits for a line that another waiting chunk
+keeps. When the first waiter leaves the wait, the others are woken as by a
+line event.
 
 With these rules the lines of one function whose reads the host holds are
 at most four: two pending, and one landed line for each tag whose next line
