@@ -275,8 +275,8 @@ per-function level, or a per-function refusal on ``be_xfer``, and the ports
 of the block have neither.
 
 Held reads of two functions at once can pin all eight lines, and list
-chunks of the other functions then wait for them. Chunks without a list
-still pass.
+chunks of the other functions then wait for them at exhaustion. Chunks
+without a list still pass until those waiting chunks fill the park slots.
 
 7. Errors and fence
 ===================
