@@ -206,6 +206,7 @@ module tb_prp_engine;
   seg_t       expected [int][$];
   chunk_rec_t chunks   [int];
   int         chunks_open;
+  int         func_open[NUM_FUNC];
   int         last_progress;
 
   // Queue the next chunk of a command, of at most 512 bytes
@@ -252,6 +253,7 @@ module tb_prp_engine;
 
     chunks[next_handle] = '{func: int'(c.func), queued: cycle, accepted: -1, done: -1};
     chunks_open++;
+    func_open[int'(c.func)]++;
     next_handle++;
     c.next_off += len;
   endfunction
@@ -288,6 +290,7 @@ module tb_prp_engine;
         if (seg.last && chunks.exists(int'(seg.handle))) begin
           chunks[int'(seg.handle)].done = cycle;
           chunks_open--;
+          func_open[chunks[int'(seg.handle)].func]--;
         end
       end
       last_progress = cycle;
@@ -399,17 +402,11 @@ module tb_prp_engine;
   endtask
 
   function automatic int open_of(int func);
-    int count;
-    count = 0;
-    foreach (chunks[h]) if (chunks[h].func == func && chunks[h].done < 0) count++;
-    return count;
+    return func_open[func];
   endfunction
 
   function automatic int open_except(int func);
-    int count;
-    count = 0;
-    foreach (chunks[h]) if (chunks[h].func != func && chunks[h].done < 0) count++;
-    return count;
+    return chunks_open - func_open[func];
   endfunction
 
   // ==========================================================================
@@ -585,6 +582,7 @@ module tb_prp_engine;
     next_page     = 16;
     next_handle   = 1;
     chunks_open   = 0;
+    foreach (func_open[f]) func_open[f] = 0;
     last_progress = 0;
     reads_total   = 0;
     exhaust_cycles = 0;
