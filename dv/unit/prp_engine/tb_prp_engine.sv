@@ -534,7 +534,7 @@ module tb_prp_engine;
     prp_cmd cmd[$];
     int     start;
     int     pick;
-    int     left;
+    bit     left;
 
     held_func[func_held] = 1'b1;
     for (int i = 0; i < 30; i++) begin
@@ -548,20 +548,25 @@ module tb_prp_engine;
     end
     foreach (cmd[i]) send_ctx(cmd[i]);
     start = cycle;
-    left  = cmd.size();
-    while (left != 0) begin
+    left  = 1'b1;
+    while (left) begin
       @(negedge clk);
+      if (cycle - last_progress > 20000) begin
+        fail("no progress while requests are queued");
+        break;
+      end
+      if ((cycle - start) % 20000 == 0) begin
+        $display("tb_prp_engine: cycle %0d, %0d chunks open, %0d requests queued", cycle,
+                 chunks_open, req_q.size());
+      end
       if (held_func[func_held] && cycle - start >= 3000) release_held(func_held);
       if (req_q.size() > 8) continue;
       pick = $urandom_range(cmd.size() - 1);
       if (cmd[pick].next_off >= cmd[pick].total) continue;
       if (int'(cmd[pick].func) == func_held && open_of(func_held) >= int'(WAIT_LIMIT)) continue;
       request_next(cmd[pick], 4 * $urandom_range(128, 1));
-      if (cmd[pick].next_off >= cmd[pick].total) left--;
-      if (cycle - last_progress > 20000) begin
-        fail("no progress while requests are queued");
-        break;
-      end
+      left = 1'b0;
+      foreach (cmd[i]) if (cmd[i].next_off < cmd[i].total) left = 1'b1;
     end
     wait_accepted(20000, "stress");
     while (chunks_open != 0 && cycle - last_progress < 20000) @(posedge clk);
