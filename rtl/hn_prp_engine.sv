@@ -129,7 +129,8 @@ module hn_prp_engine
   logic                     go_park;
   logic                     go_emit;
   logic                     older_parked;
-  logic                     exh_any;
+  logic                     exh_gate;
+  logic                     exh_none;
   logic                     exh_head;
   logic                     line_event;
   logic                     end_a_valid;
@@ -323,8 +324,8 @@ module hn_prp_engine
       .next_chain_i      (geom_n[4]),
       .wait_o            (wait_mask),
       .prefetch_o        (prefetch),
-      .alloc_hold_i      (exh_any && !exh_head),
-      .exh_any_i         (exh_any),
+      .alloc_hold_i      (exh_gate && !exh_head),
+      .exh_gate_i        (exh_gate),
       .bound_o           (line_bound),
       .exhaust_o         (line_exhaust),
       .event_o           (line_event),
@@ -365,8 +366,8 @@ module hn_prp_engine
   assign chunk_valid = s3_valid_q && !direct && !older_parked;
 
   // A chunk parked without a line to wait for keeps its tag's demand marks
-  // only as the first waiter at exhaustion
-  assign keep_marks  = line_exhaust && (!exh_any || exh_head);
+  // only as the first chunk of the exhaustion order
+  assign keep_marks  = line_exhaust && (exh_none || exh_head);
   assign clear_marks = (line_bound || line_exhaust) && !keep_marks;
 
   always_comb begin
@@ -517,7 +518,8 @@ module hn_prp_engine
       .end_b_func_i  (end_b_func),
       .park_kick_i   (line_bound || line_exhaust),
       .park_exh_i    (line_exhaust),
-      .exh_any_o     (exh_any),
+      .exh_gate_o    (exh_gate),
+      .exh_none_o    (exh_none),
       .exh_head_o    (exh_head),
       .ctx_take_i    (ctx_take),
       .ctx_tag_i     (ctx_i.tag),

@@ -51,7 +51,7 @@ module hn_prp_engine_lines
 
     // Waits without a line
     input  logic                  alloc_hold_i,
-    input  logic                  exh_any_i,
+    input  logic                  exh_gate_i,
     output logic                  bound_o,
     output logic                  exhaust_o,
     output logic                  event_o,
@@ -234,7 +234,7 @@ module hn_prp_engine_lines
   assign n_err_only = cur_full_o && (cur_next_err_o != CHUNK_OK);
   assign next_demand = need_next_i && cur_full_o && !n_err_only && !nxt_hit;
   assign prefetch_o = chunk_valid_i && emit_i && cur_full_o && (cur_next_err_o == CHUNK_OK)
-                    && !nxt_hit && more_i && (free_vec != '0) && !func_full && !exh_any_i;
+                    && !nxt_hit && more_i && (free_vec != '0) && !func_full && !exh_gate_i;
 
   always_comb begin
     alloc_valid  = 1'b0;

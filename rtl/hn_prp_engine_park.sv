@@ -47,7 +47,8 @@ module hn_prp_engine_park
     input  func_t                end_b_func_i,
     input  logic                 park_kick_i,
     input  logic                 park_exh_i,
-    output logic                 exh_any_o,
+    output logic                 exh_gate_o,
+    output logic                 exh_none_o,
     output logic                 exh_head_o,
 
     // Context writes, checked against parked tags
@@ -70,6 +71,7 @@ module hn_prp_engine_park
   logic [ NUM_PARK-1:0] kick_q;
   logic [ NUM_PARK-1:0] event_q;
   logic [ NUM_PARK-1:0] exh_q;
+  logic [ NUM_PARK-1:0] kexh_q;
   logic [ NUM_PARK-1:0] exh_ahead_q[NUM_PARK];
   func_t                func_q   [NUM_PARK];
 
@@ -78,15 +80,18 @@ module hn_prp_engine_park
   logic [ NUM_PARK-1:0] same_tag;
   logic [ NUM_PARK-1:0] exh_wait;
   logic [ NUM_PARK-1:0] exh_head;
+  logic                 head_kick;
 
   // ==========================================================================
   // Replay choice
   // ==========================================================================
   // A parked chunk replays when it is the oldest parked chunk of its tag, its
   // tag is not in the pipeline and none of the lines it waits for is pending.
-  // A chunk parked without a line to wait for replays only after a line event
-  // since it parked, and of those parked at exhaustion only the first in
-  // their order does, so waiting chunks take no stage 0 cycles.
+  // A chunk parked without a line to wait for replays only after an event
+  // since it parked. Chunks that met exhaustion keep their order until they
+  // are emitted, and while the first of them waits at exhaustion the others
+  // that wait there are not offered, so waiting chunks take no stage 0
+  // cycles.
 
   assign exh_wait = exh_q & valid_q;
 
@@ -96,11 +101,13 @@ module hn_prp_engine_park
     end
   end
 
+  assign head_kick = ((exh_head & kick_q & kexh_q) != '0);
+
   always_comb begin
     for (int p = 0; p < NUM_PARK; p++) begin
       elig[p] = valid_q[p] && !busy_q[p] && ((wait_q[p] & line_pend_i) == '0)
               && ((ahead_q[p] & valid_q) == '0) && (!kick_q[p] || event_q[p])
-              && (!exh_q[p] || exh_head[p]);
+              && !(exh_q[p] && !exh_head[p] && kick_q[p] && head_kick);
       for (int h = 0; h < NUM_HELD; h++) begin
         if (held_valid_i[h] && (held_tag_i[h] == tag_q[p])) begin
           elig[p] = 1'b0;
@@ -142,7 +149,8 @@ module hn_prp_engine_park
 
   // The first chunk waiting at exhaustion alone may allocate lines and keep
   // its demand marks while others wait there
-  assign exh_any_o  = (exh_wait != '0);
+  assign exh_gate_o = head_kick;
+  assign exh_none_o = (exh_wait == '0);
   assign exh_head_o = s3_replay_i && exh_head[s3_slot_i];
 
   always_comb begin
@@ -169,7 +177,8 @@ module hn_prp_engine_park
   logic                s3_func_wake;
   logic                park_event;
 
-  assign head_leave = (release_i || (repark_i && !park_exh_i)) && exh_q[s3_slot_i];
+  assign head_leave = (release_i || (repark_i && !(park_kick_i && park_exh_i)))
+                    && exh_head[s3_slot_i];
   assign wake       = line_event_i || head_leave;
 
   always_comb begin
@@ -190,6 +199,7 @@ module hn_prp_engine_park
       kick_q  <= '0;
       event_q <= '0;
       exh_q   <= '0;
+      kexh_q  <= '0;
       for (int p = 0; p < NUM_PARK; p++) begin
         req_q[p]       <= '0;
         tag_q[p]       <= '0;
@@ -203,7 +213,7 @@ module hn_prp_engine_park
         wait_q[p] <= wait_q[p] & line_pend_i;
       end
       for (int p = 0; p < NUM_PARK; p++) begin
-        if (exh_q[p] ? wake : func_wake[p]) begin
+        if (kexh_q[p] ? wake : func_wake[p]) begin
           event_q[p] <= 1'b1;
         end
       end
@@ -212,8 +222,8 @@ module hn_prp_engine_park
         busy_q[replay_slot_o] <= 1'b1;
       end
 
-      // A slot that enters or leaves the exhaustion wait is ahead of nobody
-      if ((repark_i && !(park_exh_i && exh_q[s3_slot_i])) || release_i) begin
+      // A slot that enters or leaves the exhaustion order is ahead of nobody
+      if ((repark_i && park_exh_i && !exh_q[s3_slot_i]) || release_i) begin
         for (int p = 0; p < NUM_PARK; p++) begin
           exh_ahead_q[p][s3_slot_i] <= 1'b0;
         end
@@ -224,7 +234,10 @@ module hn_prp_engine_park
         wait_q[s3_slot_i]  <= park_wait_i;
         kick_q[s3_slot_i]  <= park_kick_i;
         event_q[s3_slot_i] <= park_event;
-        exh_q[s3_slot_i]   <= park_exh_i;
+        kexh_q[s3_slot_i]  <= park_exh_i;
+        if (park_exh_i) begin
+          exh_q[s3_slot_i] <= 1'b1;
+        end
         if (park_exh_i && !exh_q[s3_slot_i]) begin
           exh_ahead_q[s3_slot_i] <= exh_wait;
         end
@@ -235,6 +248,7 @@ module hn_prp_engine_park
         busy_q[s3_slot_i]  <= 1'b0;
         kick_q[s3_slot_i]  <= 1'b0;
         exh_q[s3_slot_i]   <= 1'b0;
+        kexh_q[s3_slot_i]  <= 1'b0;
       end
 
       if (park_new_i) begin
@@ -252,6 +266,7 @@ module hn_prp_engine_park
         event_q[new_slot]     <= park_event;
         func_q[new_slot]      <= s3_func_i;
         exh_q[new_slot]       <= park_exh_i;
+        kexh_q[new_slot]      <= park_exh_i;
         exh_ahead_q[new_slot] <= exh_wait;
       end
     end
