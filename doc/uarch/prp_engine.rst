@@ -107,18 +107,20 @@ skipped at the bound.
 When no line is free or evictable (line exhaustion), the chunk parks until
 the next line event, which is the last R beat of a read, a fence drop, the
 free of a landed line by a context write, or the clear of a demand mark.
-Chunks wait at exhaustion in the order in which they reached it, and only
-the first of them is replayed. It alone keeps the demand marks of its tag.
-Every other chunk that parks there clears them, and while any chunk waits at
-exhaustion, no other chunk allocates a line and no read ahead is made. The
-first waiter therefore takes the next line that becomes evictable, and no
-chunk keeps a line while it waits for a line that another waiting chunk
-keeps. When the first waiter leaves the wait, the others are woken as by a
+Chunks that meet exhaustion are kept in the order in which they first met
+it, until each is emitted. The first of them keeps the demand marks of its
+tag, also while it waits for a line it has allocated. Every other chunk that
+parks at exhaustion clears them. While the first chunk waits at exhaustion,
+no other chunk allocates a line, no read ahead is made, and the others that
+wait at exhaustion are not replayed, so the first chunk takes the next line
+that becomes evictable and, holding at most two lines, is emitted. While it
+waits for its own read, the others allocate as usual. When the first chunk
+is emitted, or stops waiting at exhaustion, the others are woken as by a
 line event.
 
 With these rules the lines of one function whose reads the host holds are
 at most four: two pending, and one landed line for each tag whose next line
-is pending or that is the first waiter at exhaustion. Four lines stay for the
+is pending or that is the first of the exhaustion order. Four lines stay for the
 other functions, and a chunk needs at most two.
 
 The walk state names the current line. A chunk uses entries of the current
@@ -198,7 +200,7 @@ The outcomes below hold inside the engine.
        every new request ahead of it, so S3 never stalls on parking.
    * - Line exhaustion
      - The chunk parks until a line event. It keeps its tag's demand marks
-       only when it is the first chunk waiting at exhaustion (section 3).
+       only when it is the first chunk of the exhaustion order (section 3).
    * - Function at its list read bound
      - The chunk parks until a read of its function ends and clears the
        demand marks of its tag. A newer chunk of the function may take the
@@ -245,8 +247,8 @@ parked, and no request of another function waits for the held read.
        that has entered, and chunks of the function that wait at its list
        read bound. Held chunks are offered for replay only when a read of
        their function ends, so they take no S0 cycles while the reads are
-       held. Only a chunk that is the first waiter at exhaustion is also
-       woken by line events of other functions.
+       held. Only a chunk that is first in the exhaustion order and waits
+       there is also woken by line events of other functions.
    * - List lines
      - At most four lines of the function are pinned (section 3).
    * - List read queue
