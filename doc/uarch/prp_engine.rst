@@ -276,6 +276,11 @@ Isolation without that condition would need the back end steered by a
 per-function level, or a per-function refusal on ``be_xfer``, and the ports
 of the block have neither.
 
+When the first chunk of the exhaustion order belongs to the held function
+and waits for its held read, the other chunks at exhaustion are served
+without that order until the read returns. Chunks that need two lines can
+then lose a landed line to eviction and read it again.
+
 Held reads of two functions at once can pin all eight lines, and list
 chunks of the other functions then wait for them at exhaustion. Chunks
 without a list still pass until those waiting chunks fill the park slots.
