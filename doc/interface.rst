@@ -1242,10 +1242,19 @@ of 512 bytes per read round trip. At the reset value and a host latency of
 384 cycles, that is about 28 bytes a cycle, above the 20.6 bytes a cycle of
 the link.
 
-A held PRP list read is not bounded by these rules. It holds a park slot of
-the PRP engine for each chunk that waits for the list line, and once the
-five park slots are full, no chunk request of any function can enter until
-the host answers.
+A PRP list read that the host answers late delays the chunks that need its
+entries and the later chunks of the same command. A chunk of another
+command of the same function that needs a list read while two list reads
+of that function are outstanding waits until one of the function's reads
+lands, and newer chunks of the function may be served first. While the back
+end has at most twelve transfer requests of the function accepted and
+without Transfer done, no chunk of another function waits for the held
+read. A back end with more such requests outstanding can fill the PRP
+engine's sixteen park slots, and because transfer requests are taken in
+order (section 8.2), the requests of every function then wait for the
+host. Held list reads of two or more functions at once can also delay
+chunks of other functions that use PRP lists. A firmware transfer that
+waits for a list read keeps ``FW_XFER_STATUS`` busy (section 9.5).
 
 6.3 Completion
 --------------
