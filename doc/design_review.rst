@@ -2,44 +2,92 @@
 Heuchera-NVMe Design Review
 ===========================
 
-1. Plan review
-==============
+1. Reviews
+==========
 
-The architecture plan was reviewed before design work by working concrete
-cases through it. The findings below were each shown with a failing case, and
-the plan now carries every fix. The last column names the test or run that
-covers the case. Every test named is in ``dv/tests.txt`` and runs in
-``make test``. A test marked known-fail there fails for the reason given on
-its line.
+The design is reviewed by working concrete cases through it: operations
+that meet on the same state, full queues and pools, errors and resets in
+mid-operation, and the budgets recomputed. Only a fault shown with a failing
+case is a finding. The architecture plan was reviewed before any design
+work, and every later change of the architecture, such as a new rule between
+units or a changed lifecycle, was reviewed in its specification before its
+RTL by a reviewer with no part in it. Faults found on the block as built are
+listed with the same fields. The letter of a finding's identifier names the
+review, as listed below.
 
-.. list-table:: Plan review findings
+.. list-table:: Reviews
    :header-rows: 1
-   :widths: 5 8 32 30 25
+   :widths: 10 30 60
+
+   * - Letter
+     - Review
+     - Scope
+   * - R
+     - Plan
+     - The architecture plan, before design work
+   * - S
+     - Specification
+     - Resets and the reuse of tags and slots in the first specification
+   * - L
+     - Block as built
+     - Faults found by reading and testing the block after its first landing
+   * - T, C
+     - Amended lifecycle
+     - Tag quarantine, buffered back-end inputs, per-tag state in RAM and the
+       per-CQ parking cap
+   * - P
+     - Charge
+     - The parking cap as a charge of commands in flight per CQ
+   * - W
+     - Wake and give-back
+     - The wake of a CQ whose room opens, turns among held SQs, and the
+       ``charged`` bit of give-backs
+   * - F
+     - Fetch slot limits
+     - ``FW_SLOT_LIMIT`` and the fetch and SQ limits of the arbiter
+   * - D
+     - Data read isolation
+     - Out-of-order drain and retirement of the data mover and its read limit
+   * - Q
+     - List read isolation
+     - Park slots and list reads of the PRP engine under a held list read
+
+2. Findings
+===========
+
+Every finding is listed below with its failing case, its severity, the fix
+or the reason for none, and the test or run that covers it. Sections named
+in the fix are those of the interface specification unless another document
+is given. Every test named is a row of ``dv/tests.txt`` and runs in
+``make test``.
+
+.. list-table:: Findings
+   :header-rows: 1
+   :widths: 6 8 32 30 24
 
    * - Id
      - Severity
      - Failing case
-     - Fix
+     - Fix or reason for none
      - Test or run
    * - R1
      - High
-     - CQEs reported the fetch head, which moves at the grant. While a read
-       of entries 8 to 15 is outstanding, an earlier command's CQE reports
-       head 16, the host refills those entries and the late read returns new
+     - CQEs reported the fetch head, which moves at the grant. While a read of
+       entries 8 to 15 is outstanding, an earlier command's CQE reports head
+       16, the host refills those entries and the late read returns new
        commands. Old commands are lost and new ones run twice.
-     - CQEs report a consumed head per SQ, advanced by the fetch unit in
-       grant order once every SQE of a read has landed.
-     - top_r1_sq_head (8-entry SQ, 100 to 400 cycles of reordered read
-       latency, host refilling on every CQE)
+     - CQEs report a consumed head per SQ, advanced by the fetch unit in grant
+       order once every SQE of a read has landed.
+     - top_r1_sq_head (8-entry SQ, 100 to 400 cycles of reordered read latency,
+       host refilling on every CQE)
    * - R2
      - High
-     - Two pipelines decided ready-list membership. A tail doorbell meeting
-       the grant of an SQ's last entries left the SQ with entries on no
-       list, and two doorbells to one empty SQ linked it twice and cut the
-       list.
-     - The arbiter alone owns tail, fetch head and a listed bit per slot,
-       takes tail updates as events with same-slot forwarding, and discards
-       a popped slot that was deleted, fenced or reassigned.
+     - Two pipelines decided ready-list membership. A tail doorbell meeting the
+       grant of an SQ's last entries left the SQ with entries on no list, and
+       two doorbells to one empty SQ linked it twice and cut the list.
+     - The arbiter alone owns tail, fetch head and a listed bit per slot, takes
+       tail updates as events with same-slot forwarding, and discards a popped
+       slot that was deleted, fenced or reassigned.
      - top_r2_doorbells, top_r5_db_storm, top_review_lists, and the arbiter
        assertion that a live slot with entries is listed
    * - R3
@@ -47,54 +95,52 @@ its line.
      - A head doorbell released a CQ's wait list while a CQE was between its
        full test and its parking. The CQE was parked after the release and
        never written.
-     - The completion engine alone writes CQ head, tail and phase and does
-       the full test, parking and release in one pipeline with same-CQ
-       forwarding.
+     - The completion engine alone writes CQ head, tail and phase and does the
+       full test, parking and release in one pipeline with same-CQ forwarding.
      - top_r3_shared_cq (4-entry CQ shared by 16 SQs, random reap delays),
        cpl_traffic, and the CQ pipeline model (``make model``)
    * - R4
      - High
      - SQE beats shared RREADY with data reads. A back end that refuses
-       commands until write data arrives, with an SQE burst ahead of that
-       data, stalled R and deadlocked the block.
+       commands until write data arrives, with an SQE burst ahead of that data,
+       stalled R and deadlocked the block.
      - Every host read reserves its landing space before AR, so R beats are
        never held back by a consumer. A full dispatch queue stops grants.
-     - top_r4_refuse (back end refusing commands while it waits for write
-       data, SQE reads returned ahead of data)
+     - top_r4_refuse (back end refusing commands while it waits for write data,
+       SQE reads returned ahead of data)
    * - R5
      - Medium
-     - One-port macros could not carry the pointer arrays or the tag free
-       list at one doorbell a cycle plus grants and CQEs.
+     - One-port macros could not carry the pointer arrays or the tag free list
+       at one doorbell a cycle plus grants and CQEs.
      - Pointer arrays in flops or 1R1W banks below the macro threshold, one
-       writer each. Tags are reserved by count at the grant and popped as
-       SQEs land.
+       writer each. Tags are reserved by count at the grant and popped as SQEs
+       land.
      - top_r5_db_storm (a doorbell every cycle across 13 SQs). The check in
-       synthesis that no one-port macro takes two accesses a cycle has not
-       been run.
+       synthesis that no one-port macro takes two accesses a cycle has not been
+       run.
    * - R6
      - High
      - A function reset waited for tags nothing released: Asynchronous Event
-       Requests held by firmware, CQEs parked on a full CQ whose doorbells
-       were dropped, and reservations of fetches the fence stopped.
-       ``flr_done_o`` never rose.
-     - At the fence the fetch unit frees unissued reservations, the
-       completion engine flushes the function's wait lists, and the tracker
-       takes back firmware-held tags with a reset event. Firmware
-       completions carry a tag generation.
-     - top_flr_aer (known-fail, see ``dv/tests.txt``), top_ctrl_reset,
-       top_shutdown, top_flr_many, top_flr_traffic
+       Requests held by firmware, CQEs parked on a full CQ whose doorbells were
+       dropped, and reservations of fetches the fence stopped. ``flr_done_o``
+       never rose.
+     - At the fence the fetch unit frees unissued reservations, the completion
+       engine flushes the function's wait lists, and the tracker takes back
+       firmware-held tags with a reset event. Firmware completions carry a tag
+       generation.
+     - top_flr_aer, top_ctrl_reset, top_shutdown, top_flr_many, top_flr_traffic
    * - R7
      - High
-     - An abort named only a tag. The back end completed tag 100, the tag
-       was reused by another function, and the stale abort killed the new
-       command. A queued whole-function abort likewise hit the function's
-       commands after its reset.
+     - An abort named only a tag. The back end completed tag 100, the tag was
+       reused by another function, and the stale abort killed the new command.
+       A queued whole-function abort likewise hit the function's commands after
+       its reset.
      - The back end acknowledges each abort after completing every tag it
        names, every dispatched command gets one completion, no tag with an
        outstanding abort is freed, and a reset ends only after its abort is
        acknowledged.
-     - top_timeout_abort, trk_abort, trk_race, and the lifecycle model
-       (``make model``)
+     - top_timeout_abort, trk_abort, trk_race, and the lifecycle model (``make
+       model``)
    * - R8
      - High
      - One one-port reorder buffer needed two port cycles a beat, capping
@@ -104,63 +150,43 @@ its line.
        figure)
    * - R9
      - Medium
-     - A 512-byte chunk at a dword host offset spans 17 beats, but a read
-       slot had 16 rows. Splitting chunks halved the useful slots.
+     - A 512-byte chunk at a dword host offset spans 17 beats, but a read slot
+       had 16 rows. Splitting chunks halved the useful slots.
      - 17 rows per read slot.
      - top_r9_offsets (512-byte chunks at all 1,024 dword offsets of PRP1),
        dm_traffic
    * - R10
      - Medium
      - The command record could not hold PRP1, PRP2, status and dword 0.
-     - PRPs live only in the PRP context. The record keeps function, slot,
-       CID, opcode, status, dword 0 and flags.
+     - PRPs live only in the PRP context. The record keeps function, slot, CID,
+       opcode, status, dword 0 and flags.
      - Top-level data tests, record width checked by ``make synth``
-
-2. Specification review
-=======================
-
-A second review worked the specification's rules through resets and reuse of
-tags and slots. The cases below each led to a rule that the interface
-specification now states, in the section given.
-
-.. list-table:: Specification review findings
-   :header-rows: 1
-   :widths: 5 8 30 32 25
-
-   * - Id
-     - Severity
-     - Failing case
-     - Rule now stated
-     - Test or run
    * - S1
      - High
      - Firmware issues a transfer or a queue creation for an admin command
-       whose tag a reset has taken back. The tag is reused by another
-       function, and the late request moves that tenant's data or creates a
-       queue for it.
+       whose tag a reset has taken back. The tag is reused by another function,
+       and the late request moves that tenant's data or creates a queue for it.
      - Every firmware request made for a command carries the tag and its
-       generation and is refused on a mismatch. A queue command for a
-       function that is fenced or not ready is refused (sections 9.5, 9.7
-       and 11.6).
-     - top_flr_aer (its late transfer and completion checks pass, the test
-       is known-fail for another reason), lifecycle model
+       generation and is refused on a mismatch. A queue command for a function
+       that is fenced or not ready is refused (sections 9.5, 9.7 and 11.6).
+     - top_flr_aer, lifecycle model
    * - S2
      - High
      - A reset clears the listed bits of a function while its slots are still
        linked. After the slots are reassigned, a push links a slot that is
        already on a list and the lists are corrupted.
-     - At a function's clear every ready list of the function is emptied
-       and its listed bits cleared in the same step. An SQ deletion ends only
-       after its slot has left its list (sections 9.7 and 11.3).
+     - At a function's clear every ready list of the function is emptied and
+       its listed bits cleared in the same step. An SQ deletion ends only after
+       its slot has left its list (sections 9.7 and 11.3).
      - top_review_lists
    * - S3
      - High
      - A reset cuts off a host write command in mid-transfer. The chunk ends
        without DMA, but the back end commits the stale buffer contents.
-     - Every chunk finished without its full DMA returns Transfer done with
-       the error flag, and the back end never commits it. Commands of a
-       fenced function still queued for dispatch are dropped, not sent
-       after the function abort (sections 8.2 and 8.3).
+     - Every chunk finished without its full DMA returns Transfer done with the
+       error flag, and the back end never commits it. Commands of a fenced
+       function still queued for dispatch are dropped, not sent after the
+       function abort (sections 8.2 and 8.3).
      - top_review_stale_write
    * - S4
      - High
@@ -168,75 +194,55 @@ specification now states, in the section given.
        shutdown drain never ends. Their timeout sends a single-tag abort the
        back end cannot answer, and a later FLR waits for that abort forever.
      - Asynchronous Event Requests are excluded from the shutdown drain and
-       from the timeout, and single-tag aborts go only to commands
-       dispatched to the back end (sections 11.4 to 11.6).
+       from the timeout, and single-tag aborts go only to commands dispatched
+       to the back end (sections 11.4 to 11.6).
      - top_shutdown, top_timeout_abort
    * - S5
      - Medium
      - CQEs parked on one full CQ hold every tag of their function, so the
-       function's admin queue cannot be fetched and the host cannot delete
-       the stuck queue.
+       function's admin queue cannot be fetched and the host cannot delete the
+       stuck queue.
      - Each function keeps two admin tags, and an SQ deletion discards that
-       SQ's parked CQEs and frees their tags (sections 7.3 and 9.7). One
-       full CQ stalling every I/O queue of its function is finding L2.
-     - top_review_admin_reserve, cpl_delete_sq (known-fail)
+       SQ's parked CQEs and frees their tags (sections 7.3 and 9.7). One full
+       CQ stalling every I/O queue of its function is finding L2.
+     - top_review_admin_reserve, cpl_delete_sq
    * - S6
      - Medium
      - After block reset firmware restores the primary allocation with a
        pending allocation, which waits for a primary FLR and misses the first
        enable.
-     - ``RSC_PRIMARY_RESTORE`` applies at once and is accepted only until
-       the primary first becomes ready after block reset (section 9.8).
+     - ``RSC_PRIMARY_RESTORE`` applies at once and is accepted only until the
+       primary first becomes ready after block reset (section 9.8).
      - top_review_restore
-
-3. Later findings
-=================
-
-The cases below were found on the block as built, after the specification
-review. Each rule is now stated in the interface specification, in the
-section given. A finding is not covered until the tests it names are in
-``dv/tests.txt``.
-
-.. list-table:: Later findings
-   :header-rows: 1
-   :widths: 5 8 30 32 25
-
-   * - Id
-     - Severity
-     - Failing case
-     - Rule now stated
-     - Test or run
    * - L1
      - High
-     - A reset takes back a tag from firmware, and the tag is reused 16
-       times while firmware is slow. The 4-bit generation comes round, a
-       late firmware transfer for the reclaimed command passes the
-       generation check, and it writes one tenant's data into another
-       tenant's memory.
+     - A reset takes back a tag from firmware, and the tag is reused 16 times
+       while firmware is slow. The 4-bit generation comes round, a late
+       firmware transfer for the reclaimed command passes the generation check,
+       and it writes one tenant's data into another tenant's memory.
      - A tag taken back from firmware is quarantined and returns to the free
-       list only after firmware acknowledges its ``EVT_FUNC_RESET`` event
-       with ``FW_EVT_ACK``. The reset does not wait for the acknowledgement
+       list only after firmware acknowledges its ``EVT_FUNC_RESET`` event with
+       ``FW_EVT_ACK``. The reset does not wait for the acknowledgement
        (sections 7.3, 9.12 and 11.3).
      - trk_quarantine, top_quarantine
    * - L2
      - High
      - One full CQ collects parked CQEs until they hold every I/O tag of its
        function, and every other I/O queue of the function stalls.
-     - A per-CQ parking cap, set per function by ``FW_PARK_CAP``, on a
-       charge that counts every command granted into the CQ and not yet
-       handed to the CQE write. SQs that complete into a capped CQ are held
-       aside by the arbiter, grants never pass the room under the cap, and
-       the reset cap follows the tag limit (sections 6.3, 7.2 and 9.9).
-       Several stuck CQs of one function and the shared pool are left to the
-       rule of section 9.11 (section 5, P1).
+     - A per-CQ parking cap, set per function by ``FW_PARK_CAP``, on a charge
+       that counts every command granted into the CQ and not yet handed to the
+       CQE write. SQs that complete into a capped CQ are held aside by the
+       arbiter, grants never pass the room under the cap, and the reset cap
+       follows the tag limit (sections 6.3, 7.2 and 9.9). Several stuck CQs of
+       one function and the shared pool are left to the rule of section 9.11
+       (section 5, P1).
      - top_park_cap_rate, top_park_cap_reap, top_park_cap_delete,
        top_park_cap_limit
    * - L3
      - Medium
-     - An admin command is in the mailbox output register when its function
-       is fenced. Withdrawing it would break the handshake, and sending it
-       without a reclaim would leave firmware a live command of a function
-       being reset.
+     - An admin command is in the mailbox output register when its function is
+       fenced. Withdrawing it would break the handshake, and sending it without
+       a reclaim would leave firmware a live command of a function being reset.
      - The command is delivered, then taken back by the reset's sweep with
        ``EVT_FUNC_RESET``, and every firmware request for it is refused from
        the reclaim on (section 13).
@@ -246,226 +252,183 @@ section given. A finding is not covered until the tests it names are in
      - The back-end readies depended on the valid of another channel in the
        same cycle through the tracker's event arbiter, which set the latest
        path of the whole design.
-     - Each back-end input enters through a buffer, and the firmware
-       completion through a register, each with a registered ready. A completion is still counted after
-       every request of its tag that was accepted or offered with it
-       (section 8.2).
+     - Each back-end input enters through a buffer, and the firmware completion
+       through a register, each with a registered ready. A completion is still
+       counted after every request of its tag that was accepted or offered with
+       it (section 8.2).
      - trk_race, trk_traffic, top_smoke
    * - L5
      - Low
      - ``top_reset_traffic_rand`` stopped under Verilator on seed 52 because
        the host slave never took a CQ head doorbell write (0x100c) after the
-       block reset in traffic. The testbench started the reset in the cycle
-       in which its CQ reaper began that write, so the reset withdrew
-       AWVALID and WVALID before the block sampled them. The write then
-       waited without end for its handshake while it held the slave, and
-       every later access waited behind it. A load stopped while it held
-       the slave hung in the same way. Both simulators fail once the reset
-       is started in that cycle, and the tracker RAM change only moved the
-       seed's timing onto it.
-     - Testbench only. The block and the specification are unchanged. A
-       block reset takes the host slave first, so an access in progress
-       ends before the reset, and an access still waiting for the slave is
-       dropped. The load is stopped while the test holds the slave, and a
-       block reset with a slave access in flight fails the test.
+       block reset in traffic. The testbench started the reset in the cycle in
+       which its CQ reaper began that write, so the reset withdrew AWVALID and
+       WVALID before the block sampled them. The write then waited without end
+       for its handshake while it held the slave, and every later access waited
+       behind it. A load stopped while it held the slave hung in the same way.
+       Both simulators fail once the reset is started in that cycle, and the
+       tracker RAM change only moved the seed's timing onto it.
+     - Testbench only. The block and the specification are unchanged. A block
+       reset takes the host slave first, so an access in progress ends before
+       the reset, and an access still waiting for the slave is dropped. The
+       load is stopped while the test holds the slave, and a block reset with a
+       slave access in flight fails the test.
      - top_reset_traffic_rand, top_reset_meets_cq_db, top_reset_meets_sq_db
-
-4. Review of the amended lifecycle
-==================================
-
-The tag quarantine, the buffered back-end inputs, the per-tag state in RAM
-and the per-CQ parking cap changed the lifecycle of tags and CQs. Their
-specification was reviewed before the RTL, independently of the change, by
-working the cases below through it. The table gives each case
-and what was done with it.
-
-.. list-table:: Findings on the amended lifecycle
-   :header-rows: 1
-   :widths: 6 8 32 30 24
-
-   * - Id
-     - Severity
-     - Failing case
-     - Fix or reason for none
-     - Test or run
    * - T1
      - High
-     - Firmware acknowledges a quarantined tag before the dropped CQE frees
-       it. The free pushes the tag but leaves it marked quarantined, so a
-       repeated acknowledgement pushes it a second time and the quarantine
-       count wraps. Two commands then share a tag and every grant stops.
+     - Firmware acknowledges a quarantined tag before the dropped CQE frees it.
+       The free pushes the tag but leaves it marked quarantined, so a repeated
+       acknowledgement pushes it a second time and the quarantine count wraps.
+       Two commands then share a tag and every grant stops.
      - An acknowledgement only marks the tag. The free clears the mark and
-       pushes once, and an acknowledgement of a tag already marked is
-       dropped (section 9.12). Assertions check that a pushed tag is never
-       quarantined and that the count stays in range.
+       pushes once, and an acknowledgement of a tag already marked is dropped
+       (section 9.12). Assertions check that a pushed tag is never quarantined
+       and that the count stays in range.
      - trk_quarantine, top_quarantine
    * - T2
      - High
      - With dispatch as one more event of the read-modify-write pipeline, a
-       back-end completion answered in the next cycle is decided before the
-       tag is marked dispatched and is dropped as stray. The command never
+       back-end completion answered in the next cycle is decided before the tag
+       is marked dispatched and is dropped as stray. The command never
        completes and its function's reset hangs.
-     - Dispatch events go first in the event pipeline and hold completions
-       of their tag. The RTL as built sets the dispatch flags at the
-       handshake itself, so the case cannot arise in it.
+     - Dispatch events go first in the event pipeline and hold completions of
+       their tag. The RTL as built sets the dispatch flags at the handshake
+       itself, so the case cannot arise in it.
      - trk_race, trk_traffic
    * - T3
      - High
-     - The reset sweep passes a mailbox command whose dispatch has not yet
-       been applied. The command is never taken back, no
-       ``EVT_FUNC_RESET`` is posted, and the reset waits for firmware
-       without end for an Asynchronous Event Request.
-     - The sweep waits for a pending mailbox dispatch of the function. In
-       the RTL as built the dispatch flag is set at the handshake.
+     - The reset sweep passes a mailbox command whose dispatch has not yet been
+       applied. The command is never taken back, no ``EVT_FUNC_RESET`` is
+       posted, and the reset waits for firmware without end for an Asynchronous
+       Event Request.
+     - The sweep waits for a pending mailbox dispatch of the function. In the
+       RTL as built the dispatch flag is set at the handshake.
      - trk_fence_admin, trk_fence_admin_s10, top_flr_aer
    * - T4
      - Low
      - A full event FIFO or mailbox still makes a reset wait for firmware,
        against the amended text.
-     - Section 11.3 states that a reset waits for room in the event FIFO
-       and the mailbox.
+     - Section 11.3 states that a reset waits for room in the event FIFO and
+       the mailbox.
      - Specification only
    * - T5
      - Low
      - ``FW_EVT_ACK`` put the generation in bits 13:10, unlike the rule of
        section 9.1. Firmware following the general rule would never end a
        quarantine.
-     - Section 9.1 names ``FW_EVT_ACK`` as the exception, because it takes
-       the event's info field as it is.
+     - Section 9.1 names ``FW_EVT_ACK`` as the exception, because it takes the
+       event's info field as it is.
      - top_quarantine
    * - T6
      - Low
-     - The assertion named for tag exclusivity reads per-tag state that
-       moves to RAM, and no assertion covers the quarantine.
-     - Assertions added on allocation, push and release of quarantined
-       tags.
+     - The assertion named for tag exclusivity reads per-tag state that moves
+       to RAM, and no assertion covers the quarantine.
+     - Assertions added on allocation, push and release of quarantined tags.
      - trk_quarantine
    * - C1
      - Medium
-     - A tail doorbell to an SQ held aside by the cap puts it back on its
-       ready list, so every doorbell costs its function a turn with no
-       grant.
-     - The RTL already pushed only slots that are not held. The arbiter
-       page now states the invariant that a live SQ with entries is listed
-       or held, never both.
+     - A tail doorbell to an SQ held aside by the cap puts it back on its ready
+       list, so every doorbell costs its function a turn with no grant.
+     - The RTL already pushed only slots that are not held. The arbiter page
+       now states the invariant that a live SQ with entries is listed or held,
+       never both.
      - top_park_cap_rate
    * - C2
      - Medium
-     - The cap counts parked CQEs only. With a tag limit of 16 the cap of
-       256 is never reached, and with four stuck CQs of one function the
-       pool falls to its reserve, so other queues and functions still
-       stall.
-     - The cap now bounds the charge, and the reset cap follows the tag
-       limit, so a tag limit of 16 gives a cap in force of 3. Four stuck CQs
-       of one function at the reset settings still take the pool to its
-       reserve, which section 9.11 states (section 5, P1).
-     - top_park_cap_limit (reset cap, limit 48), top_park_cap_rate (cap set
-       to 16 with a limit of 64)
+     - The cap counts parked CQEs only. With a tag limit of 16 the cap of 256
+       is never reached, and with four stuck CQs of one function the pool falls
+       to its reserve, so other queues and functions still stall.
+     - The cap now bounds the charge, and the reset cap follows the tag limit,
+       so a tag limit of 16 gives a cap in force of 3. Four stuck CQs of one
+       function at the reset settings still take the pool to its reserve, which
+       section 9.11 states (section 5, P1).
+     - top_park_cap_limit (reset cap, limit 48), top_park_cap_rate (cap set to
+       16 with a limit of 64)
    * - C3
      - Low
-     - A new cap, including 0, never reached a capped CQ whose parked count
-       did not move.
+     - A new cap, including 0, never reached a capped CQ whose parked count did
+       not move.
      - A walk applies a new cap to every CQ of the function.
      - cpl_park_cap, cpl_park_cap_large
    * - C4
      - Low
-     - ``FW_PARK_CAP`` and its apply bit were missing from the register
-       header and package.
+     - ``FW_PARK_CAP`` and its apply bit were missing from the register header
+       and package.
      - Added with the register.
      - top_park_cap_rate
    * - C5
      - Low
      - A held SQ kept the arbiter and the fetch unit clocked while its CQ
-       stayed capped, so a stuck CQ stopped the fetch side from being
-       gated.
-     - Held SQs no longer keep the arbiter awake. The release of a cap
-       wakes it for one return scan.
-     - None in the test list. One top-level run with 15 SQs held saw the
-       fetch clock stopped in 5,933 of 6,000 cycles.
-
-5. Review of the charge
-=======================
-
-The parking cap was changed to bound a charge of commands in flight per CQ.
-The amended specification was reviewed before the RTL, independently of the
-change, by working the cases below through it. The table gives each case and
-what was done with it.
-
-.. list-table:: Findings on the charge
-   :header-rows: 1
-   :widths: 6 8 32 30 24
-
-   * - Id
-     - Severity
-     - Failing case
-     - Fix or reason for none
-     - Test or run
+       stayed capped, so a stuck CQ stopped the fetch side from being gated.
+     - Held SQs no longer keep the arbiter awake. The release of a cap wakes it
+       for one return scan.
+     - None in the test list. One top-level run with 15 SQs held saw the fetch
+       clock stopped in 5,933 of 6,000 cycles.
    * - P1
      - High
      - At the reset settings, four CQs of one function that the host stops
-       reaping take 768 tags and then the rest of the function's room, up
-       to 896 tags. The pool falls to 128 free tags and the I/O of every
-       other function stops.
+       reaping take 768 tags and then the rest of the function's room, up to
+       896 tags. The pool falls to 128 free tags and the I/O of every other
+       function stops.
      - Not fixed in the design. Section 9.11 states that the reset settings
        protect the function's other SQs against at most three stuck CQs, and
-       other functions only while the tag limits sum to at most
-       ``NUM_TAGS`` - 2 x ``NUM_FUNC`` - 8, and gives the outcome of a
-       fourth.
-     - top_park_cap_three (three stuck CQs at the reset settings each hold
-       256, and the free SQ keeps its rate). No test runs four.
+       other functions only while the tag limits sum to at most ``NUM_TAGS`` -
+       2 x ``NUM_FUNC`` - 8, and gives the outcome of a fourth.
+     - top_park_cap_three (three stuck CQs at the reset settings each hold 256,
+       and the free SQ keeps its rate). No test runs four.
    * - P2
      - High
      - A host fills its admin SQ and never reaps its admin CQ. Every answered
-       command parks with its tag, up to the function's tag limit, and
-       other functions find no free tag for admin or I/O grants.
+       command parks with its tag, up to the function's tag limit, and other
+       functions find no free tag for admin or I/O grants.
      - The admin CQ is charged like an I/O CQ with a fixed cap in force,
        ``ADMIN_CQ_CAP`` (16), and the arbiter holds the admin SQ aside while
-       the admin CQ is at it (sections 6.3 and 7.2). A parking cap of 0
-       turns it off with the I/O caps, so tests that fill every tag with
-       admin commands held by firmware keep running. Section 9.11 sizes the
+       the admin CQ is at it (sections 6.3 and 7.2). A parking cap of 0 turns
+       it off with the I/O caps, so tests that fill every tag with admin
+       commands held by firmware keep running. Section 9.11 sizes the
        Asynchronous Event Requests that firmware may hold against the cap.
-     - cpl_park_cap (admin CQ room at the fixed cap under any parking cap
-       but 0, and open at 0), sqa_park_cap (admin SQ held at a charge of 16 while the I/O SQs
-       go on), top_park_cap_admin (a VF's stuck admin CQ holds at most 16
-       answered commands while its I/O queue and another VF keep their
+     - cpl_park_cap (admin CQ room at the fixed cap under any parking cap but
+       0, and open at 0), sqa_park_cap (admin SQ held at a charge of 16 while
+       the I/O SQs go on), top_park_cap_admin (a VF's stuck admin CQ holds at
+       most 16 answered commands while its I/O queue and another VF keep their
        rates, and every parked CQE is written once, in order and with its
        phase, after the host reaps)
    * - P3
      - Medium
-     - Reads of a deleted SQ give back up to 128 reservations after its CQ
-       was deleted and created again, and lower the new CQ's charge by as
-       much, so it can hold 128 tags over its cap.
+     - Reads of a deleted SQ give back up to 128 reservations after its CQ was
+       deleted and created again, and lower the new CQ's charge by as much, so
+       it can hold 128 tags over its cap.
      - Each CQ slot has a 2-bit generation advanced at every creation. The
-       grant and its give-back carry it, and a give-back for another
-       generation is dropped. Section 6.3 states the case that remains, a
-       read outstanding over four creations of its CQ slot.
+       grant and its give-back carry it, and a give-back for another generation
+       is dropped. Section 6.3 states the case that remains, a read outstanding
+       over four creations of its CQ slot.
      - cpl_park_cap (give-back for an earlier CQ in the slot), sqf_traffic
        (give-backs name the CQ of their grant)
    * - P4
      - Medium
-     - Half the grant room of the tag limit was imposed on every cap, so a
-       VF with one queue pair at a tag limit of 16 keeps 3 commands in
-       flight, and firmware could not lift it.
-     - Only the reset value of ``FW_PARK_CAP`` follows the tag limit, and
-       any other cap is in force as written. Section 6.3 gives the bound of
-       a busy CQ at small tag limits.
+     - Half the grant room of the tag limit was imposed on every cap, so a VF
+       with one queue pair at a tag limit of 16 keeps 3 commands in flight, and
+       firmware could not lift it.
+     - Only the reset value of ``FW_PARK_CAP`` follows the tag limit, and any
+       other cap is in force as written. Section 6.3 gives the bound of a busy
+       CQ at small tag limits.
      - cpl_park_cap, top_park_cap_limit
    * - P5
      - Medium
-     - A CQ that its host reaps but that reaches its cap waits for the
-       return scan each time, and the claim that the targets of section 14
-       still hold was not backed by a run.
+     - A CQ that its host reaps but that reaches its cap waits for the return
+       scan each time, and the claim that the targets of section 14 still hold
+       was not backed by a run.
      - Section 6.3 states the cost and that the cap should be set above the
-       commands a CQ needs in flight, and says the targets are measured at
-       the reset settings. The README records the runs.
+       commands a CQ needs in flight, and says the targets are measured at the
+       reset settings. The README records the runs.
      - top_perf_bw, top_perf_rate, top_perf_write, top_fairness
    * - P6
      - Low
-     - The cap in force was given as at least 1, against the statement that
-       it is at most (L - 10) / 2, and L - 10 is negative below 10.
-     - Section 6.3 gives 1 below a tag limit of 12, limits the claim for
-       one or two stuck CQs to 12 or more, and states that no I/O grant is
-       made below 10.
+     - The cap in force was given as at least 1, against the statement that it
+       is at most (L - 10) / 2, and L - 10 is negative below 10.
+     - Section 6.3 gives 1 below a tag limit of 12, limits the claim for one or
+       two stuck CQs to 12 or more, and states that no I/O grant is made below
+       10.
      - cpl_park_cap (tag limit of 11)
    * - P7
      - Low
@@ -476,128 +439,103 @@ what was done with it.
      - Low
      - The clamp of the charge at 0 would hide a give-back taken before the
        charge of its grant, and the range of the charge was not stated.
-     - The internal channels state the order and the range 0 to
-       ``NUM_TAGS``. An assertion fails on any change that would take a
-       charge below 0.
+     - The internal channels state the order and the range 0 to ``NUM_TAGS``.
+       An assertion fails on any change that would take a charge below 0.
      - cpl_traffic, cpl_park_cap
    * - P9
      - Low
      - The charge and room that a CQ deletion leaves were not stated.
-     - A deletion leaves the charge as it stands, and the next creation
-       sets it to 0.
+     - A deletion leaves the charge as it stands, and the next creation sets it
+       to 0.
      - cpl_park_cap (CQ deleted and created again)
    * - P10
      - Low
-     - Every charge port read, summed and wrote the charge and the room in
-       one cycle, in a unit with 29 ps to spare.
-     - The give-back and the pipeline's decrements are registered once.
-       Only the charge of a grant is written in the cycle it is taken.
-     - ``make synth`` with ``TOP=hn_cpl_engine``: met by 6 ps by the
-       estimate, the charge path by 22 ps
+     - Every charge port read, summed and wrote the charge and the room in one
+       cycle, in a unit with 29 ps to spare.
+     - The give-back and the pipeline's decrements are registered once. Only
+       the charge of a grant is written in the cycle it is taken.
+     - ``make synth`` with ``TOP=hn_cpl_engine``: met by 6 ps by the estimate,
+       the charge path by 22 ps
    * - P11
      - Low
      - The walk that applies a new cap yields to every other operation, so
-       under steady traffic a raised cap has no bound on when it reaches a
-       CQ.
-     - Not fixed, and the case predates the charge. The completion engine
-       page states it.
+       under steady traffic a raised cap has no bound on when it reaches a CQ.
+     - Not fixed, and the case predates the charge. The completion engine page
+       states it.
      - None
    * - P12
      - Low
-     - The rule for the cap in force was repeated in four places, and
-       findings L2 and C2 still described the parked count.
+     - The rule for the cap in force was repeated in four places, and findings
+       L2 and C2 still described the parked count.
      - The rule is given once, in section 6.3, and L2 and C2 are updated.
      - Specification only
-
-6. Review of the wake and give-back rules
-=========================================
-
-The return scan of held SQs was replaced by a wake of each CQ whose room
-opens, with turn bits among the SQs that share it, and the generation check
-of give-backs by a ``charged`` bit. The amended specification was reviewed
-before the RTL, independently of the change, by working the cases below
-through sections 6.3, 7.2, 9.7, 9.11, 11.3 and 13 of the interface
-specification and sections 1, 2, 3 and 6 of the internal channels. The table
-gives each finding and the text that fixes it.
-
-.. list-table:: Findings on the wake and give-back rules
-   :header-rows: 1
-   :widths: 6 8 32 30 24
-
-   * - ID
-     - Severity
-     - Finding
-     - Fix
-     - Test
    * - W1
      - High
-     - The compare of a woken CQ with the held SQs was timed from the take
-       of the wake, not from the write of the held bit. A hold decided on a
-       room of 0 and written a cycle later than the room read is missed, and
-       the SQ stays held with room above 0 and no wake to come. A wake bit
-       set and taken in one cycle had no rule.
-     - A hold is recorded at the end of the cycle that reads the room of 0,
-       the compare is made in the cycle after the take, and a bit set in the
-       cycle of its load stays set (internal channels, section 3).
+     - The compare of a woken CQ with the held SQs was timed from the take of
+       the wake, not from the write of the held bit. A hold decided on a room
+       of 0 and written a cycle later than the room read is missed, and the SQ
+       stays held with room above 0 and no wake to come. A wake bit set and
+       taken in one cycle had no rule.
+     - A hold is recorded at the end of the cycle that reads the room of 0, the
+       compare is made in the cycle after the take, and a bit set in the cycle
+       of its load stays set (internal channels, section 3).
      - sqa_wake (a hold in the cycle of the wake), top_wake_latency
    * - W2
      - High
-     - The held SQs were matched once and put back later, one at a time. A
-       slot deleted, created again on another CQ or cleared with its function
-       in between is still matched, so a dead slot whose deletion has ended
-       is linked, or an SQ held on another CQ is put back.
+     - The held SQs were matched once and put back later, one at a time. A slot
+       deleted, created again on another CQ or cleared with its function in
+       between is still matched, so a dead slot whose deletion has ended is
+       linked, or an SQ held on another CQ is put back.
      - A slot is put back only if it is valid, live and held aside with the
        woken CQ in the cycle it is put back (sections 6.3 and 13).
      - sqa_wake (a held SQ deleted before and while it is put back, a function
        clear during a wake), top_wake_sq_delete, top_wake_flr
    * - W3
      - Medium
-     - A CQ creation or deletion cleared a wake bit while its slot was
-       offered, against the stable payload of section 1 of the internal
-       channels. The creation's own room write and the falling charge of a
-       deleted CQ also set wake bits.
-     - The offered slot waits in an output register until taken and is
-       served even if stale. Only a valid CQ is woken, and not by its
-       creation. Creation, deletion and a function clear take back bits not
-       yet offered (section 6.3, section 11.3 step 5).
+     - A CQ creation or deletion cleared a wake bit while its slot was offered,
+       against the stable payload of section 1 of the internal channels. The
+       creation's own room write and the falling charge of a deleted CQ also
+       set wake bits.
+     - The offered slot waits in an output register until taken and is served
+       even if stale. Only a valid CQ is woken, and not by its creation.
+       Creation, deletion and a function clear take back bits not yet offered
+       (section 6.3, section 11.3 step 5).
      - sqa_wake, top_wake_cq_recreate
    * - W4
      - Medium
-     - One put-back a cycle cannot be met, because list stage one takes
-       context events and pops first and a pop of an empty list waits behind
-       a return.
+     - One put-back a cycle cannot be met, because list stage one takes context
+       events and pops first and a pop of an empty list waits behind a return.
      - A put-back enters stage one like a return and takes at most 3 cycles,
        plus one for each context event (section 6.3).
      - sqa_park_cap (put-backs of each wake timed), top_wake_latency_busy
    * - W5
      - Medium
      - The 16-cycle figure had no defined start or end, "no other wake in
-       progress" did not cover bits waiting their turn, and no bound was
-       left for a wake under load, so a check for a starved SQ could not
-       fail.
+       progress" did not cover bits waiting their turn, and no bound was left
+       for a wake under load, so a check for a starved SQ could not fail.
      - The figure runs from the first cycle with room above 0 to the first
        cycle with the SQ listed, under stated conditions and including the
-       start of a stopped clock. Bits are offered in slot order from the
-       last one taken, and a set bit is taken within 6 x ``NUM_VQ`` cycles
-       plus one for each context event. Both are internal and are to be
-       checked by assertions at the top.
+       start of a stopped clock. Bits are offered in slot order from the last
+       one taken, and a set bit is taken within 6 x ``NUM_VQ`` cycles plus one
+       for each context event. Both are internal and are to be checked by
+       assertions at the top.
      - sqa_park_cap (8 to 9 cycles from the room event to the SQ listed again),
        top_wake_latency (30 cycles from the head doorbell to the SQE read,
        bound 63)
    * - W6
      - Medium
-     - A wake puts back every held SQ while the room is above 0, and the
-       room falls only at a grant. With a room of 1 and n SQs held, n - 1 of
-       them are held again, each a turn of their function without a grant.
+     - A wake puts back every held SQ while the room is above 0, and the room
+       falls only at a grant. With a room of 1 and n SQs held, n - 1 of them
+       are held again, each a turn of their function without a grant.
      - Not fixed in the design. Putting back no more SQs than the room would
-       leave the rest held with room above 0 and no wake to come. Section
-       7.2 states the cost.
+       leave the rest held with room above 0 and no wake to come. Section 7.2
+       states the cost.
      - None. The cost is stated in section 7.2 and not changed.
    * - W7
      - Medium
-     - The turn bit was set by the first SQ that a wake put back, not by the
-       SQ that took the room. Across classes, or when the first one is
-       passed by, another SQ takes the room every time.
+     - The turn bit was set by the first SQ that a wake put back, not by the SQ
+       that took the room. Across classes, or when the first one is passed by,
+       another SQ takes the room every time.
      - The turn bit is set at every grant of the SQ, and the claim of taking
        the room in turn is made for SQs of one class (section 7.2).
      - sqa_park_cap (turns window, grants of any two SQs within 2),
@@ -611,98 +549,261 @@ gives each finding and the text that fixes it.
      - top_idle_gating, top_wake_latency
    * - W9
      - Medium
-     - A grant still held by the arbiter at a CQ creation kept ``charged``.
-       If the fetch unit takes it only after four creations of its CQ slot,
-       its generation matches again and its give-back lowers the new CQ's
-       charge by up to 8. Grants and give-backs that change hands in the
-       cycle of the creation had no rule.
-     - The creation clears ``charged`` of a grant the arbiter holds and of
-       one the fetch unit takes in that cycle. A give-back taken in or
-       before that cycle is applied, if at all, before the charge is set to
-       0 (section 6.3).
+     - A grant still held by the arbiter at a CQ creation kept ``charged``. If
+       the fetch unit takes it only after four creations of its CQ slot, its
+       generation matches again and its give-back lowers the new CQ's charge by
+       up to 8. Grants and give-backs that change hands in the cycle of the
+       creation had no rule.
+     - The creation clears ``charged`` of a grant the arbiter holds and of one
+       the fetch unit takes in that cycle. A give-back taken in or before that
+       cycle is applied, if at all, before the charge is set to 0 (section
+       6.3).
      - sqa_wake (a held grant across a CQ creation), sqf_charged,
        top_wake_stale_giveback, top_wake_stale_giveback_twelve
    * - W10
      - Low
-     - ``charged`` falls while ``rsv_rel`` is offered, against section 1 of
-       the internal channels.
-     - Stated as the one field that may change, only downward, and ignored
-       by the tracker.
+     - ``charged`` falls while ``rsv_rel`` is offered, against section 1 of the
+       internal channels.
+     - Stated as the one field that may change, only downward, and ignored by
+       the tracker.
      - sqf_charged
    * - W11
      - Low
-     - Section 6.3 still allowed more parked CQEs than the charge after a
-       late give-back, a case the ``charged`` bit removes.
+     - Section 6.3 still allowed more parked CQEs than the charge after a late
+       give-back, a case the ``charged`` bit removes.
      - The clause is removed, and the generation is kept as a second check.
      - top_wake_stale_giveback_twelve
    * - W12
      - Low
      - The room falling to 0 during a wake had no rule in the interface
-       specification. A wake that waited for room would hold up every other
-       CQ.
+       specification. A wake that waited for room would hold up every other CQ.
      - The wake ends, and the SQs it did not reach stay held with their turn
        bits for the next wake (section 6.3).
      - sqa_wake (a wake whose room is 0 when it is served)
    * - W13
      - Medium
-     - Section 13 still said that no SQ stays held once its CQ is not
-       capped, and section 6.3 that the admin SQ is granted again once a
-       parked CQE is written.
+     - Section 13 still said that no SQ stays held once its CQ is not capped,
+       and section 6.3 that the admin SQ is granted again once a parked CQE is
+       written.
      - Both speak of the wake and its latency.
      - None. Text only.
    * - W14
      - Medium
-     - The cap walk gave an operation only to CQs with parked CQEs, against
-       the completion engine page, and its bound had no start or end when
-       another walk or a fence walk runs.
-     - Every valid CQ of the function takes one operation, walks run one at
-       a time, and the room of the last CQ is written within 9 x
-       ``NUM_VQ`` + 2 counted cycles of the start (section 6.3).
+     - The cap walk gave an operation only to CQs with parked CQEs, against the
+       completion engine page, and its bound had no start or end when another
+       walk or a fence walk runs.
+     - Every valid CQ of the function takes one operation, walks run one at a
+       time, and the room of the last CQ is written within 9 x ``NUM_VQ`` + 2
+       counted cycles of the start (section 6.3).
      - cpl_walk_bound, cpl_walk_bound_large (assertion a_walk_bound),
        top_wake_walk
    * - W15
      - Low
-     - Section 11.3 did not list the wake bits among the state that a
-       function clear takes back.
+     - Section 11.3 did not list the wake bits among the state that a function
+       clear takes back.
      - Added to step 5.
      - top_wake_flr
    * - W16
      - High
      - Outside the amended text. A grant still held by the arbiter at a
        deletion of its SQ is taken later by the fetch unit without the stale
-       mark, because the mark reaches only reads the fetch unit already
-       holds. The deletion does not wait for it, so a read of the deleted SQ
-       is issued after the deletion ends, possibly into the memory of an SQ
-       created again in the slot.
+       mark, because the mark reaches only reads the fetch unit already holds.
+       The deletion does not wait for it, so a read of the deleted SQ is issued
+       after the deletion ends, possibly into the memory of an SQ created again
+       in the slot.
      - A context event that names the grant's SQ slot or function sets
-       ``stale`` of a grant the arbiter holds or the fetch unit takes in
-       that cycle (internal channels, section 3). The case was found by
-       reading the RTL and has not been run.
+       ``stale`` of a grant the arbiter holds or the fetch unit takes in that
+       cycle (internal channels, section 3). The case was found by reading the
+       RTL and has not been run.
      - sqa_wake (stale bit in the load cycle and while held), sqf_charged (a
        grant taken in the cycle of its SQ deletion), top_wake_grant_delete
    * - W17
      - Low
-     - The compare of a woken CQ matches the CQ slot of all 514 SQ slots
-       and reduces the matches with the held and turn bits in one cycle.
-       The CQ slots come from ``sq_cq``, flops of the completion engine, so
-       the compare starts after the wire between the units, in an arbiter
-       that meets 2,600 ps with 12 ps to spare.
+     - The compare of a woken CQ matches the CQ slot of all 514 SQ slots and
+       reduces the matches with the held and turn bits in one cycle. The CQ
+       slots come from ``sq_cq``, flops of the completion engine, so the
+       compare starts after the wire between the units, in an arbiter that
+       meets 2,600 ps with 12 ps to spare.
      - None in the text. The arbiter may keep its own copy of the CQ slot of
-       each SQ slot from ``QEVT_CREATE_SQ``, which carries it. To be
-       decided with the synthesis of the arbiter.
+       each SQ slot from ``QEVT_CREATE_SQ``, which carries it. To be decided
+       with the synthesis of the arbiter.
      - make synth on the whole design: met with 56 ps to spare by the estimate
        (doc/timing.rst, section 6.2)
+   * - L6
+     - Medium
+     - The host holds one SQE read of VF 1 (a translation miss, a slow root
+       port). VF 1's SQ keeps being granted, each later read lands and waits
+       behind the held one in grant order, and within a few grants VF 1 holds
+       all 16 fetch slots, so no function is fetched until the read returns.
+       The data mover's drain took read slots in AR order, so one held data
+       read of VF 1 likewise stopped host-to-device data of every function once
+       the 32 read slots filled.
+     - ``FW_SLOT_LIMIT`` bounds the fetch slots of one function (FETCH_FUNC,
+       reset 8) and of one SQ (FETCH_SQ, reset 4), applied by the arbiter
+       before a grant, and the data read slots of one function (READ_FUNC,
+       reset 24). The data mover drains any read slot whose rows have landed
+       and retires chunks in any order (sections 5.3, 6.2 and 9.13). Findings
+       F1 to F5, D1 to D5 and Q1 to Q4 review the change.
+     - top_iso_fetch, top_iso_data and their _small and _busy rows, sqf_limits,
+       sqa_limit, dm_hold, dm_limit
+   * - L7
+     - Medium
+     - The completion engine's 4-bit SQ epoch guarded parked CQEs against a
+       deleted and re-created SQ slot, but that no CQE stays parked while its
+       slot is deleted and created 16 times was argued, not shown.
+     - The rotation of an SQ deletion frees every parked CQE of the SQ. A
+       bounded proof at small sizes shows that once the rotation ends no CQE
+       parked before the deletion stays on the list of a valid CQ of an
+       unfenced function, and that no such CQE is written (``doc/formal.rst``).
+       The same properties run as SVA in every simulation.
+     - ``make formal`` (cpl:epoch_bmc to depth 17, cpl:epoch_cover),
+       a_no_stale_parked and a_no_stale_post in every test, cpl_delete_cycle
+       (20 deletions of one slot)
+   * - F1
+     - Medium
+     - An admin or urgent SQ at its FETCH_SQ limit was rotated to the tail of
+       its own list, where it was the only entry. The class stage took that
+       list first at every turn of its function, so the function's I/O SQs got
+       no grant while the read was held.
+     - An SQ at its limit is held aside, off its list, and put back when one of
+       its fetch slots is freed, so the class stage goes on to the other lists
+       (section 7.2).
+     - sqa_limit, sqa_limit_s2
+   * - F2
+     - Low
+     - Pops stopped by the SQ limit could come back to back at every round, so
+       the stated grant every 4 cycles did not hold.
+     - With the hold of F1 a limit costs one pop per hold. Section 7.2 states
+       that a pop ending without a grant adds 2 cycles.
+     - sqa_limit
+   * - F3
+     - Low
+     - A stopped pop took 8 SQEs of credit while the grant it replaced took its
+       own count, so a function's other SQ was slowed 8 to 16 times.
+     - A limit hold takes no credit, as a parking-cap hold does (section 7.2).
+     - sqa_limit (a burst-0 function with one SQ held and one free)
+   * - F4
+     - Low
+     - The pages gave different cycles for the release of an errored read's
+       slot, and claimed a release in one or two cycles that an occupied output
+       register can delay.
+     - The release rule is given once, in the fetch unit page, and the two
+       claims are removed.
+     - sqf_limits, sqf_limits_s2 (fetch room and slot SQ checked every cycle
+       against a model of the release)
+   * - F5
+     - Low
+     - Section 7.1 and the arbiter page gave different credit to a function at
+       its fetch limit across a refill.
+     - Both say that such a function keeps its deficit and takes part in
+       refills up to two quanta.
+     - None checks the credit value. sqa_limit checks that other functions are
+       granted.
+   * - D1
+     - High
+     - The data mover takes one segment stream for every function. With the
+       read limit at L, L held reads of one function and four more of its
+       segments fill the wait list, and the next segment of any function waits
+       in the input register, so the data of every function stops.
+     - Partly fixed. The bound is stated (section 6.2): one held read, or up to
+       L held reads with fewer than four more waiting, stops no other function.
+       A per-function read room to the back end would remove the bound and is
+       not built (README, known issues).
+     - dm_limit (limits 24, 16, 5 and 1, with L + 3 and L + 4 segments of the
+       held function)
+   * - D2
+     - Low
+     - The status of a command whose chunks end with different errors was said
+       to come from the chunk that finished first, but retirement is round
+       robin by table entry.
+     - Section 6.3 gives the status of the chunk whose Transfer done is given
+       first, which is loaded in the same cycle as its ``chunk_done``.
+     - Every data mover unit row checks that the k-th ``chunk_done`` names the
+       tag of the k-th Transfer done
+   * - D3
+     - Low
+     - Two statements of section 6.2 failed in cases of the data mover page:
+       segments of the same function in the wait list, and a lowered limit.
+     - Both are reworded for chunks of other functions and for slots taken
+       under the limit in force.
+     - dm_limit (limit lowered in traffic)
+   * - D4
+     - Medium
+     - A held PRP list read let chunks of its tag fill the PRP engine's five
+       park slots, after which no chunk request of any function entered the
+       engine.
+     - Taken up by the PRP engine change, findings Q1 to Q4.
+     - See Q1 to Q4
+   * - D5
+     - Low
+     - Section 14 had no target for data read isolation.
+     - The row is added, measured by top_iso_data.
+     - top_iso_data
+   * - Q1
+     - High
+     - The park slots of the PRP engine are shared by every function. A back
+       end that sends many chunks of one tag, or many commands of one function,
+       behind a held list read fills them, and since transfer requests are
+       taken in order, the requests of every function stop.
+     - Partly fixed. The engine has sixteen park slots, and section 6.2 states
+       the bound at the ports: while the back end has at most twelve transfer
+       requests of the held function accepted and without Transfer done, no
+       chunk of another function waits for the held read. A per-function level
+       to the back end, or a per-function refusal on the request channel, would
+       remove the bound and is not built (README, known issues).
+     - prp_held, prp_held_busy (twelve waiting chunks of one function, the
+       other functions finish during an 8,000-cycle hold)
+   * - Q2
+     - High
+     - A chunk that found no list line retried in S0 every few cycles ahead of
+       the back end, so with every line pinned by held reads the next request
+       at the head of the ordered channel never entered, and every function
+       stopped.
+     - A parked chunk is offered again only after an event that can help it (a
+       line landed, dropped or freed, a demand mark cleared, a read of its own
+       function ended), and a back-end request gets a turn in S0 after a replay
+       taken while it waited (PRP engine page, section 5).
+     - prp_held, prp_stress, prp_stress_tight, and the assertion that no
+       waiting chunk is replayed before its event
+   * - Q3
+     - High
+     - Chunks that waited for a second list line kept their landed first line,
+       so chunks of several tags could each hold one line and wait for another.
+       With eight such tags the engine deadlocked with no held read at all.
+     - Chunks that meet line exhaustion keep the order in which they met it,
+       and only the first keeps its lines, while no other chunk allocates a
+       line. The first chunk, holding at most two lines, is always emitted (PRP
+       engine page, sections 3 and 6).
+     - prp_stress, prp_stress_tight (seeds 3 to 10), and the assertion that a
+       parked chunk is offered whenever no line is pending and the pipeline is
+       empty
+   * - Q4
+     - Medium
+     - A chunk parked at its function's bound of two outstanding list reads
+       waited for every pending read of the function, so it waited the whole
+       hold while later commands of the function passed it, against section
+       6.2.
+     - Such a chunk is offered again when any read of its function ends, and
+       section 6.2 says that newer chunks of the function may be served first.
+     - prp_held
 
-The wake replaces the return scan of findings C5 and P5, and the bound of
-the cap walk (W14) answers finding P11.
+3. Cases without a finding
+==========================
 
-Several cases gave no finding. The admin SQ is the only SQ of the admin CQ
-and is woken like an I/O SQ. A give-back taken just before a creation lowers
-the earlier charge before the creation sets it to 0, and one taken just
-after is uncharged. A read that returns after five creations of its CQ slot
-was made uncharged by the first. Several CQs woken in one cycle each keep
-their bit. An SQ deleted while it is being put back is either pushed and
-then discarded at its pop, or passed by, in the order in which the two enter
-list stage one. A CQ deletion needs every SQ of the CQ deleted first (section
-9.7), so no SQ is held on a deleted CQ. Section 9.11 does not depend on the
-wake.
+Several cases of the wake review gave no finding. The admin SQ is the only SQ
+of the admin CQ and is woken like an I/O SQ. A give-back taken just before a
+creation lowers the earlier charge before the creation sets it to 0, and one
+taken just after is uncharged. A read that returns after five creations of
+its CQ slot was made uncharged by the first. Several CQs woken in one cycle
+each keep their bit. An SQ deleted while it is being put back is either
+pushed and then discarded at its pop, or passed by, in the order in which the
+two enter list stage one. A CQ deletion needs every SQ of the CQ deleted
+first (section 9.7), so no SQ is held on a deleted CQ.
+
+The review of the fetch slot limits found no fault in the counts of held
+slots, which are released exactly once on every path (hand-off, stale grant,
+fenced read, deleted SQ, error response) and never go negative, in a limit
+lowered or raised in traffic, in limits of 0, 1, 16 and 31, or in the wake
+latency and command rate. The review of the data read path found no fault in
+the sizing of the chunk tables, in the data of a command reaching the host
+before its CQE, or in the tracker counting ``chunk_done`` in any order.
