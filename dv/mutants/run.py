@@ -136,7 +136,12 @@ def main():
     header, rows = read_table(table)
     tests = {t["name"]: t for t in run_tests.parse_list(tests_path)}
 
-    selected = [r for r in rows if not r["status"].startswith("waived")]
+    # A row whose line is gone keeps its reason in the table and is not run
+    for row in rows:
+        if row["status"].startswith("line-gone:"):
+            print(f"LINE-GONE   {row['id']} {row['file']}:{row['line']}  ({row['status'][10:].strip()})")
+    selected = [r for r in rows
+                if not r["status"].startswith(("waived", "line-gone:"))]
     if args.ci_units:
         units_path = root / args.ci_units
         units = {u for line in units_path.read_text().splitlines()
