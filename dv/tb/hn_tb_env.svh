@@ -201,6 +201,10 @@ class hn_tb_env;
         if (!found) run_life_test(cfg.test_name, found);
         if (!found) run_trk_test(cfg.test_name, found);
         if (!found) run_wake_test(cfg.test_name, found);
+        if (!found) run_cov2_test(cfg.test_name, found);
+`ifdef HN_TB_REGS
+        if (!found) run_regs_test(cfg.test_name, found);
+`endif
         if (!found) model.fail($sformatf("unknown test %s", cfg.test_name));
       end
     endcase
@@ -979,5 +983,9 @@ class hn_tb_env;
   `include "hn_tb_tests_life.svh"
   `include "hn_tb_tests_trk.svh"
   `include "hn_tb_tests_wake.svh"
+  `include "hn_tb_tests_cov2.svh"
+`ifdef HN_TB_REGS
+  `include "hn_tb_tests_regs.svh"
+`endif
 
 endclass

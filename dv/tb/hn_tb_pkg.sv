@@ -8,6 +8,10 @@ package hn_tb_pkg;
   typedef class hn_tb_model;
   typedef class hn_tb_cmd;
 
+`ifdef HN_TB_REGS
+  `include "hn_tb_regs_dpi.svh"
+`endif
+
   `include "hn_tb_cfg.svh"
   `include "hn_tb_mem.svh"
   `include "hn_tb_model.svh"

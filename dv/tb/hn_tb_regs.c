@@ -1,0 +1,166 @@
+/* ==========================================================================
+ * hn_tb_regs.c : register header values for the testbench
+ * ========================================================================== */
+
+#include <string.h>
+
+#include "hn_regs.h"
+
+struct hn_regs_entry {
+  const char         *name;
+  unsigned long long  value;
+};
+
+#define HN_ENTRY(name) { #name, (unsigned long long)(name) }
+
+static const struct hn_regs_entry hn_regs_table[] = {
+  /* Host register BAR */
+  HN_ENTRY(HN_REG_CAP),
+  HN_ENTRY(HN_REG_VS),
+  HN_ENTRY(HN_REG_INTMS),
+  HN_ENTRY(HN_REG_INTMC),
+  HN_ENTRY(HN_REG_CC),
+  HN_ENTRY(HN_REG_CSTS),
+  HN_ENTRY(HN_REG_AQA),
+  HN_ENTRY(HN_REG_ASQ),
+  HN_ENTRY(HN_REG_ACQ),
+  HN_ENTRY(HN_REG_DB_BASE),
+  HN_ENTRY(HN_DB_STRIDE),
+  HN_ENTRY(HN_SQ_TAIL_DB(0)),
+  HN_ENTRY(HN_CQ_HEAD_DB(0)),
+  HN_ENTRY(HN_SQ_TAIL_DB(1)),
+  HN_ENTRY(HN_CQ_HEAD_DB(1)),
+  HN_ENTRY(HN_CAP_VALUE),
+  HN_ENTRY(HN_CAP_DSTRD_SHIFT),
+  HN_ENTRY(HN_CAP_DSTRD_MASK),
+  HN_ENTRY(HN_VS_VALUE),
+
+  /* MSI-X BAR */
+  HN_ENTRY(HN_MSIX_TABLE_BASE),
+  HN_ENTRY(HN_MSIX_PBA_BASE),
+  HN_ENTRY(HN_MSIX_ENTRY_SIZE),
+  HN_ENTRY(HN_MSIX_ADDR_LO),
+  HN_ENTRY(HN_MSIX_ADDR_HI),
+  HN_ENTRY(HN_MSIX_DATA),
+  HN_ENTRY(HN_MSIX_VCTRL),
+  HN_ENTRY(HN_MSIX_VCTRL_MASK),
+  HN_ENTRY(HN_MSIX_ENTRY(0)),
+  HN_ENTRY(HN_MSIX_ENTRY(1)),
+  HN_ENTRY(HN_MSIX_ENTRY(2)),
+  HN_ENTRY(HN_MSIX_PBA_QW(0)),
+
+  /* Firmware APB map */
+  HN_ENTRY(HN_FW_ID),
+  HN_ENTRY(HN_FW_VERSION),
+  HN_ENTRY(HN_FW_NUM_FUNC),
+  HN_ENTRY(HN_FW_NUM_VQ),
+  HN_ENTRY(HN_FW_NUM_VI),
+  HN_ENTRY(HN_FW_NUM_TAGS),
+  HN_ENTRY(HN_FW_DEPTHS),
+  HN_ENTRY(HN_FW_IRQ_STATUS),
+  HN_ENTRY(HN_FW_IRQ_ENABLE),
+  HN_ENTRY(HN_FW_MBOX_STATUS),
+  HN_ENTRY(HN_FW_MBOX_HEAD),
+  HN_ENTRY(HN_FW_MBOX_POP),
+  HN_ENTRY(HN_FW_MBOX_SQE(0)),
+  HN_ENTRY(HN_FW_MBOX_SQE(1)),
+  HN_ENTRY(HN_FW_MBOX_SQE(2)),
+  HN_ENTRY(HN_FW_MBOX_SQE(3)),
+  HN_ENTRY(HN_FW_MBOX_SQE(4)),
+  HN_ENTRY(HN_FW_MBOX_SQE(5)),
+  HN_ENTRY(HN_FW_MBOX_SQE(6)),
+  HN_ENTRY(HN_FW_MBOX_SQE(7)),
+  HN_ENTRY(HN_FW_MBOX_SQE(8)),
+  HN_ENTRY(HN_FW_MBOX_SQE(9)),
+  HN_ENTRY(HN_FW_MBOX_SQE(10)),
+  HN_ENTRY(HN_FW_MBOX_SQE(11)),
+  HN_ENTRY(HN_FW_MBOX_SQE(12)),
+  HN_ENTRY(HN_FW_MBOX_SQE(13)),
+  HN_ENTRY(HN_FW_MBOX_SQE(14)),
+  HN_ENTRY(HN_FW_MBOX_SQE(15)),
+  HN_ENTRY(HN_FW_CPL_TAG),
+  HN_ENTRY(HN_FW_CPL_DW0),
+  HN_ENTRY(HN_FW_CPL_STATUS),
+  HN_ENTRY(HN_FW_XFER_TAG),
+  HN_ENTRY(HN_FW_XFER_HANDLE),
+  HN_ENTRY(HN_FW_XFER_OFFSET),
+  HN_ENTRY(HN_FW_XFER_LEN),
+  HN_ENTRY(HN_FW_XFER_TOTAL),
+  HN_ENTRY(HN_FW_XFER_GO),
+  HN_ENTRY(HN_FW_XFER_STATUS),
+  HN_ENTRY(HN_FW_ABORT),
+  HN_ENTRY(HN_FW_RSC_CMD),
+  HN_ENTRY(HN_FW_RSC_GO),
+  HN_ENTRY(HN_FW_RSC_STATUS),
+  HN_ENTRY(HN_FW_RSC_DATA),
+  HN_ENTRY(HN_FW_QCMD_TAG),
+  HN_ENTRY(HN_FW_QCMD_OP),
+  HN_ENTRY(HN_FW_QCMD_BASE_LO),
+  HN_ENTRY(HN_FW_QCMD_BASE_HI),
+  HN_ENTRY(HN_FW_QCMD_SIZE),
+  HN_ENTRY(HN_FW_QCMD_ATTR),
+  HN_ENTRY(HN_FW_QCMD_GO),
+  HN_ENTRY(HN_FW_QCMD_STATUS),
+  HN_ENTRY(HN_FW_FUNC_SEL),
+  HN_ENTRY(HN_FW_ARB_CFG),
+  HN_ENTRY(HN_FW_ARB_PRIO),
+  HN_ENTRY(HN_FW_TAG_LIMIT),
+  HN_ENTRY(HN_FW_COAL_CFG),
+  HN_ENTRY(HN_FW_PS_SET),
+  HN_ENTRY(HN_FW_CFG_APPLY),
+  HN_ENTRY(HN_FW_FUNC_STATE),
+  HN_ENTRY(HN_FW_COAL_VEC),
+  HN_ENTRY(HN_FW_PARK_CAP),
+  HN_ENTRY(HN_FW_TIMEOUT),
+  HN_ENTRY(HN_FW_PWR_IDLE),
+  HN_ENTRY(HN_FW_PWR_APST),
+  HN_ENTRY(HN_FW_SHN_ACK),
+  HN_ENTRY(HN_FW_ONLINE_LO),
+  HN_ENTRY(HN_FW_ONLINE_HI),
+  HN_ENTRY(HN_FW_RDY_LO),
+  HN_ENTRY(HN_FW_RDY_HI),
+  HN_ENTRY(HN_FW_EVT_STATUS),
+  HN_ENTRY(HN_FW_EVT_HEAD),
+  HN_ENTRY(HN_FW_EVT_POP),
+  HN_ENTRY(HN_FW_EVT_ACK),
+
+  /* Firmware register fields */
+  HN_ENTRY(HN_FW_ID_VALUE),
+  HN_ENTRY(HN_FW_VERSION_VALUE),
+  HN_ENTRY(HN_DEPTHS_MBOX_MASK),
+  HN_ENTRY(HN_DEPTHS_EVT_SHIFT),
+  HN_ENTRY(HN_DEPTHS_EVT_MASK),
+  HN_ENTRY(HN_DEPTHS_RSV_SHIFT),
+  HN_ENTRY(HN_DEPTHS_RSV_MASK),
+  HN_ENTRY(HN_MBOX_VALID),
+  HN_ENTRY(HN_EVT_VALID),
+  HN_ENTRY(HN_ARB_WEIGHT_MASK),
+  HN_ENTRY(HN_ARB_BURST_SHIFT),
+  HN_ENTRY(HN_ARB_BURST_MASK),
+  HN_ENTRY(HN_TAG_LIMIT_MASK),
+  HN_ENTRY(HN_PARK_CAP_MASK),
+  HN_ENTRY(HN_STATE_ONLINE),
+  HN_ENTRY(HN_STATE_RDY),
+  HN_ENTRY(HN_STATE_PS_MASK),
+  HN_ENTRY(HN_PWR_IDLE_MASK),
+  HN_ENTRY(HN_PWR_APST_EN),
+};
+
+/* Compiled as C++ by one of the simulators */
+#ifdef __cplusplus
+extern "C" long long hn_regs_value(const char *name, int *found);
+#endif
+
+/* Value of a header name; an unknown name sets *found to 0 */
+long long hn_regs_value(const char *name, int *found)
+{
+  size_t i;
+  for (i = 0; i < sizeof hn_regs_table / sizeof hn_regs_table[0]; i++) {
+    if (strcmp(hn_regs_table[i].name, name) == 0) {
+      *found = 1;
+      return (long long)hn_regs_table[i].value;
+    }
+  }
+  *found = 0;
+  return 0;
+}

@@ -1,0 +1,264 @@
+// ============================================================================
+// hn_tb_tests_cov2.svh : host slave bursts, stray completions, event drops
+// ============================================================================
+
+  task run_cov2_test(string name, output bit found);
+    found = 1'b1;
+    case (name)
+      "top_cov2_bar":      test_cov2_bar();
+      "top_cov2_stray":    test_cov2_stray();
+      "top_cov2_evt_drop": test_cov2_evt_drop();
+      default:             found = 1'b0;
+    endcase
+  endtask
+
+  // ==========================================================================
+  // Host slave
+  // ==========================================================================
+
+  // One read burst of len + 1 beats of 8 bytes, returned beat by beat
+  task burst_read(int func, bit bar, int unsigned addr, int unsigned len,
+                  output bit [63:0] beats[$]);
+    int unsigned waited;
+    int unsigned beat;
+    mmio.wait_writes();
+    mmio.lock.get();
+    beats.delete();
+    @(posedge vif.clk);
+    vif.s_arvalid <= 1'b1;
+    vif.s_arid    <= 8'h5A;
+    vif.s_araddr  <= hn_pkg::S_ADDR_W'(addr);
+    vif.s_arlen   <= 8'(len);
+    vif.s_arsize  <= 3'd3;
+    vif.s_arburst <= 2'b01;
+    vif.s_aruser  <= {bar, hn_pkg::FUNC_W'(func)};
+    waited = 0;
+    do begin
+      @(posedge vif.clk);
+      if (++waited > 20000) model.fatal("host slave never takes the burst read");
+    end while (!vif.s_arready);
+    vif.s_arvalid <= 1'b0;
+    beat = 0;
+    while (beat <= len) begin
+      if (vif.s_rvalid && vif.s_rready) begin
+        if (vif.s_rid != 8'h5A) model.fail($sformatf("burst beat %0d has ID %h", beat, vif.s_rid));
+        if (vif.s_rresp != 2'b00)
+          model.fail($sformatf("burst beat %0d answered %0d", beat, vif.s_rresp));
+        if (vif.s_rlast != (beat == len))
+          model.fail($sformatf("burst beat %0d of %0d has RLAST %b", beat, len + 1, vif.s_rlast));
+        beats.push_back(vif.s_rdata[8*((addr+8*beat)%32)+:64]);
+        beat++;
+      end
+      if (beat <= len) begin
+        @(posedge vif.clk);
+        if (++waited > 40000) model.fatal("host slave never ends the burst read");
+      end
+    end
+    mmio.lock.put();
+  endtask
+
+  // A burst over the controller registers, and doorbell pairs in one 8-byte write
+  task test_cov2_bar();
+    hn_tb_host       pf;
+    hn_tb_hq         cq;
+    hn_tb_cmd        cmds[$];
+    bit       [63:0] beats[$];
+    bit       [63:0] single;
+    int unsigned     tail;
+    int unsigned     head;
+    int              reg_events;
+    int              value_events;
+    pf = host_of(0);
+    pf.enable();
+
+    // Eight beats from CAP on, each its own access at its own qword
+    model.step = "read burst over the register BAR";
+    burst_read(0, 0, 0, 7, beats);
+    if (beats.size() != 8) model.fail($sformatf("burst of 8 beats returned %0d", beats.size()));
+    if (beats[0] != (64'h0000_0020_1403_0FFF | (64'(cfg.dstrd) << 32)))
+      model.fail($sformatf("burst beat 0 reads CAP %h", beats[0]));
+    if (beats[1] != 64'h0000_0000_0001_0300)
+      model.fail($sformatf("burst beat 1 reads VS and INTMS %h", beats[1]));
+    for (int b = 2; b < 8; b++) begin
+      pf.reg_rd(8 * b, single, 8);
+      if (beats[b] != single)
+        model.fail($sformatf("burst beat %0d at %h reads %h, single read %h", b, 8 * b, beats[b],
+                             single));
+    end
+    if (beats[2][63:32] == '0 || beats[3][63:32] != 64'(1))
+      model.fail($sformatf("burst reads CC %h and CSTS %h of an enabled function",
+                           beats[2][63:32], beats[3][63:32]));
+
+    // The same burst on the MSI-X BAR covers entries 0 and 1, then the next two
+    model.step = "read burst over the MSI-X table";
+    burst_read(0, 1, 0, 3, beats);
+    for (int b = 0; b < 4; b++) begin
+      mmio.read(0, 1, 8 * b, single, 8);
+      if (beats[b] != single)
+        model.fail($sformatf("MSI-X burst beat %0d reads %h, single read %h", b, beats[b], single));
+    end
+
+    pf.create_cq(1, 4, 1, 1);
+    pf.create_sq(1, 8, 1);
+    cq = pf.cqs[1];
+    if (pf.cq_db(1) != pf.sq_db(1) + 4 || pf.sq_db(1) % 8 != 0)
+      model.fatal("the doorbell pair test needs DSTRD = 0");
+    reg_events   = fw.count_events(hn_pkg::EVT_INVALID_DB_REG, 0);
+    value_events = fw.count_events(hn_pkg::EVT_INVALID_DB_VALUE, 0);
+
+    // SQ tail and an unchanged CQ head in one write
+    model.step = "SQ tail in a doorbell pair";
+    pf.hold_cq[1] = 1'b1;
+    head = cq.head;
+    for (int c = 0; c < 3; c++) begin
+      cmds.push_back(pf.io_cmd(1, 8'h02, 512, PRP_SINGLE, 0));
+      pf.prepare(cmds[c], tail);
+    end
+    mmio.write(0, 0, pf.sq_db(1), {32'(head), 32'(tail)}, 8);
+    foreach (cmds[c]) pf.wait_done(cmds[c]);
+
+    // The CQ of three entries is now full until its head doorbell, sent in a pair
+    model.step = "CQ head in a doorbell pair";
+    while (cq.head != (head + 3) % cq.size) @(posedge vif.clk);
+    mmio.write(0, 0, pf.sq_db(1), {32'(cq.head), 32'(tail)}, 8);
+    cmds.delete();
+    for (int c = 0; c < 3; c++) begin
+      cmds.push_back(pf.io_cmd(1, 8'h01, 1024, PRP_SINGLE, 0));
+      pf.submit(cmds[c]);
+    end
+    foreach (cmds[c]) pf.wait_done(cmds[c], 20000);
+    pf.hold_cq.delete(1);
+    while (cq.head != (head + 6) % cq.size) @(posedge vif.clk);
+    pf.reg_wr(pf.cq_db(1), cq.head);
+
+    repeat (200) @(posedge vif.clk);
+    if (fw.count_events(hn_pkg::EVT_INVALID_DB_REG, 0) != reg_events ||
+        fw.count_events(hn_pkg::EVT_INVALID_DB_VALUE, 0) != value_events)
+      model.fail("a doorbell pair posted an invalid doorbell event");
+    traffic(pf, 1, 20, 3, 4);
+  endtask
+
+  // ==========================================================================
+  // Stray back-end completions
+  // ==========================================================================
+
+  task stray_cpl(int unsigned tag);
+    hn_pkg::be_cpl_t cpl;
+    int              seen;
+    int unsigned     waited;
+    hn_tb_fw_event   evt;
+    cpl.tag    = hn_pkg::tag_t'(tag);
+    cpl.status = '0;
+    cpl.dw0    = 32'hDEAD_0000 | tag;
+    seen = fw.count_events(hn_pkg::EVT_STRAY_CPL);
+    backend.cpl_q.push_back(cpl);
+    waited = 0;
+    while (fw.count_events(hn_pkg::EVT_STRAY_CPL) == seen && waited < 5000) begin
+      @(posedge vif.clk);
+      waited++;
+    end
+    if (fw.count_events(hn_pkg::EVT_STRAY_CPL) != seen + 1) begin
+      model.fail($sformatf("stray completion of tag %0d posted %0d events", tag,
+                           fw.count_events(hn_pkg::EVT_STRAY_CPL) - seen));
+      return;
+    end
+    foreach (fw.events[i]) if (fw.events[i].code == hn_pkg::EVT_STRAY_CPL) evt = fw.events[i];
+    if (evt.func != 0 || evt.info != tag)
+      model.fail($sformatf("stray completion of tag %0d: event function %0d info %h", tag,
+                           evt.func, evt.info));
+  endtask
+
+  task test_cov2_stray();
+    hn_tb_host   pf;
+    hn_tb_cmd    aer;
+    hn_tb_fw_cmd held;
+    int unsigned waited;
+    pf = host_of(0);
+    pf.enable();
+    pf.create_cq(1, 16, 1, 1);
+    pf.create_sq(1, 16, 1);
+    traffic(pf, 1, 10, 4, 4);
+    drain();
+
+    // A tag nobody holds
+    model.step = "stray completion of a free tag";
+    stray_cpl(cfg.num_tags - 1);
+
+    // The tag of a request that firmware holds, which must stay held
+    model.step = "stray completion of a tag firmware holds";
+    aer = pf.admin_cmd(8'h0c);
+    aer.check_status = 0;
+    pf.submit(aer);
+    waited = 0;
+    while (fw.held_aer.size() == 0 && waited < 20000) begin
+      @(posedge vif.clk);
+      waited++;
+    end
+    if (fw.held_aer.size() == 0) model.fatal("firmware never holds the event request");
+    held = fw.held_aer[0];
+    stray_cpl(held.tag);
+    repeat (500) @(posedge vif.clk);
+    if (aer.completed) model.fail("a stray back-end completion completed a firmware command");
+
+    // The held request is answered by the next doorbell error, and I/O goes on
+    model.step = "held request after the stray completion";
+    pf.reg_wr(pf.sq_db(5), 1);
+    pf.wait_done(aer);
+    if (aer.cqe_dw0[23:16] != 8'h01)
+      model.fail($sformatf("event request completed with %h", aer.cqe_dw0));
+    traffic(pf, 1, 20, 6, 4);
+  endtask
+
+  // ==========================================================================
+  // Invalid doorbell events against a full event FIFO
+  // ==========================================================================
+
+  task test_cov2_evt_drop();
+    hn_tb_host   pf;
+    hn_tb_cmd    cmd;
+    bit   [31:0] count;
+    int          seen;
+    int          taken;
+    int unsigned writes;
+    pf = host_of(0);
+    pf.enable();
+    pf.create_cq(1, 16, 1, 1);
+    pf.create_sq(1, 16, 1);
+
+    // Firmware stops reading events, and bad doorbells fill the FIFO and go on
+    model.step = "bad doorbells against a full event FIFO";
+    fw.stop = 1'b1;
+    repeat (100) @(posedge vif.clk);
+    seen   = fw.count_events(hn_pkg::EVT_INVALID_DB_REG, 0);
+    writes = 80;
+    for (int w = 0; w < writes; w++) pf.reg_wr(pf.sq_db(5), 1);
+    repeat (200) @(posedge vif.clk);
+    fw.rd(hn_regs_pkg::FW_EVT_STATUS, count);
+    if (count[6:0] != 7'd64)
+      model.fail($sformatf("FW_EVT_STATUS counts %0d events after %0d bad doorbells", count[6:0],
+                           writes));
+
+    // The doorbell path is not held by the full FIFO
+    model.step = "I/O with the event FIFO full";
+    cmd = pf.io_cmd(1, 8'h02, 2048, PRP_SINGLE, 0);
+    pf.submit(cmd);
+    pf.wait_done(cmd, 20000);
+
+    // Firmware drains what was posted; the rest was dropped
+    model.step = "firmware drains the events";
+    fw.stop = 1'b0;
+    repeat (3000) @(posedge vif.clk);
+    taken = fw.count_events(hn_pkg::EVT_INVALID_DB_REG, 0) - seen;
+    $display("[%0d] %s: %0d bad doorbells, %0d events posted", model.cycle, cfg.test_name, writes,
+             taken);
+    if (taken < 64 || taken >= writes)
+      model.fail($sformatf("%0d bad doorbells against a full FIFO gave %0d events", writes, taken));
+    fw.rd(hn_regs_pkg::FW_EVT_STATUS, count);
+    if (count[6:0] != 0) model.fail($sformatf("FW_EVT_STATUS counts %0d after the drain", count[6:0]));
+
+    // Events are posted again once there is room
+    seen = fw.count_events(hn_pkg::EVT_INVALID_DB_VALUE, 0);
+    pf.reg_wr(pf.sq_db(1), 16);
+    wait_event(hn_pkg::EVT_INVALID_DB_VALUE, 0, seen);
+    traffic(pf, 1, 20, 6, 4);
+  endtask
