@@ -8,6 +8,9 @@
       "top_cov2_bar":      test_cov2_bar();
       "top_cov2_stray":    test_cov2_stray();
       "top_cov2_evt_drop": test_cov2_evt_drop();
+      "top_cov2_del_flr":  test_cov2_del_flr();
+      "top_cov2_full_hold": test_cov2_full_hold();
+      "top_cov2_quiet":    test_cov2_quiet();
       default:             found = 1'b0;
     endcase
   endtask
@@ -260,5 +263,313 @@
     seen = fw.count_events(hn_pkg::EVT_INVALID_DB_VALUE, 0);
     pf.reg_wr(pf.sq_db(1), 16);
     wait_event(hn_pkg::EVT_INVALID_DB_VALUE, 0, seen);
+    traffic(pf, 1, 20, 6, 4);
+  endtask
+
+  // ==========================================================================
+  // SQ deletion overtaken by an FLR
+  // ==========================================================================
+
+  // Returns at the first read of FW_QCMD_STATUS that shows done or refused
+  task watch_qcmd_end(output bit [31:0] status, input int unsigned limit);
+    int unsigned waited;
+    waited = 0;
+    do begin
+      @(posedge vif.clk);
+      waited++;
+    end while (!(vif.psel && vif.penable && vif.pready && !vif.pwrite &&
+                 vif.paddr == hn_regs_pkg::FW_QCMD_STATUS &&
+                 (vif.prdata[hn_regs_pkg::QCMD_DONE_BIT] ||
+                  vif.prdata[hn_regs_pkg::QCMD_REFUSED_BIT])) && waited < limit);
+    status = (waited < limit) ? vif.prdata : 32'h0;
+  endtask
+
+  task test_cov2_del_flr();
+    hn_tb_host              pf;
+    hn_tb_host              vf;
+    hn_tb_cmd               cmd;
+    process                 deleter;
+    bit              [31:0] qstatus;
+    int unsigned            waited;
+    int                     seen;
+    longint unsigned        stale   [$];
+    fw.assign_vf(1, 4, 4);
+    pf = host_of(0);
+    vf = host_of(1);
+    pf.enable();
+    pf.create_cq(1, 16, 1, 1);
+    pf.create_sq(1, 16, 1);
+    vf.enable();
+    vf.create_cq(1, 16, 1, 1);
+    vf.create_sq(1, 16, 1);
+    traffic(vf, 1, 10, 4, 4);
+
+    // The back end holds the commands of SQ 1, so the deletion waits for them
+    model.step = "SQ deletion waits for its commands";
+    backend.hold_queue[hn_tb_model::q_key(1, 1)] = 1'b1;
+    for (int c = 0; c < 4; c++) begin
+      cmd = vf.io_cmd(1, 8'h02, 1024, PRP_SINGLE, 0);
+      vf.submit(cmd);
+    end
+    repeat (500) @(posedge vif.clk);
+    fork
+      begin
+        deleter = process::self();
+        vf.delete_sq(1);
+      end
+    join_none
+    wait_qcmd_go(hn_pkg::QCMD_DELETE_SQ, 1, 1);
+    repeat (100) @(posedge vif.clk);
+
+    // The FLR clears the function while the deletion is still pending
+    model.step = "FLR of function 1 during the SQ deletion";
+    seen = fw.count_events(hn_pkg::EVT_RESET_DONE, 1);
+    vf.alive = 0;
+    mmio.lock.get();
+    if (deleter != null) deleter.kill();
+    mmio.lock.put();
+    model.fence(1);
+    vif.flr[1] <= 1'b1;
+    @(posedge vif.clk);
+    vif.flr[1] <= 1'b0;
+    backend.hold_queue.delete(hn_tb_model::q_key(1, 1));
+    fork
+      watch_qcmd_end(qstatus, 100000);
+      begin
+        waited = 0;
+        do begin
+          @(posedge vif.clk);
+          waited++;
+        end while (!vif.flr_done[1] && waited < 100000);
+      end
+    join
+    if (!vif.flr_done[1]) model.fatal("flr_done_o of function 1 never pulses");
+    if (!qstatus[hn_regs_pkg::QCMD_DONE_BIT] || qstatus[hn_regs_pkg::QCMD_REFUSED_BIT] ||
+        qstatus[hn_regs_pkg::QCMD_STATUS_LSB+:15] != 0)
+      model.fail($sformatf("SQ deletion overtaken by the FLR ends with status word %h", qstatus));
+    $display("[%0d] %s: FLR took %0d cycles, deletion status word %h", model.cycle,
+             cfg.test_name, waited, qstatus);
+    wait_event(hn_pkg::EVT_RESET_DONE, 1, seen);
+
+    model.clear_function(1);
+    model.unfence(1);
+    foreach (model.cqe_count[k]) if ((k >> 16) == 1) stale.push_back(k);
+    foreach (stale[i]) begin
+      model.cqe_count.delete(stale[i]);
+      if (model.msg_count.exists(stale[i])) model.msg_count.delete(stale[i]);
+    end
+    host.delete(1);
+
+    // The cleared slots are free again, and both functions run
+    model.step = "function 1 after the FLR";
+    vf = host_of(1);
+    vf.enable();
+    vf.create_cq(1, 16, 1, 1);
+    vf.create_sq(1, 16, 1);
+    fork
+      traffic(vf, 1, 20, 6, 4);
+      traffic(pf, 1, 20, 6, 4);
+    join
+  endtask
+
+  // ==========================================================================
+  // Every event source waiting on a full event FIFO
+  // ==========================================================================
+
+  task test_cov2_full_hold();
+    hn_tb_host          pf;
+    hn_tb_host          vf[4];
+    hn_tb_cmd           fetch_cmd;
+    hn_tb_cmd           write_cmd;
+    hn_pkg::be_cpl_t    cpl;
+    bit          [31:0] count;
+    bit          [31:0] csts;
+    int unsigned        cycles;
+    int                 fetch_seen;
+    int                 write_seen;
+    int                 stray_seen;
+    int                 disable_seen;
+    int                 done_seen;
+    bit                 reset_ended;
+    pf = host_of(0);
+    pf.enable();
+    pf.create_cq(1, 16, 1, 1);
+    pf.create_sq(1, 16, 1);
+    for (int f = 1; f <= 3; f++) begin
+      fw.assign_vf(f, 3, 2);
+      vf[f] = host_of(f);
+      vf[f].enable();
+      vf[f].create_cq(1, 32, 1, 1);
+      vf[f].create_sq(1, 16, 1);
+      io_one(vf[f], 1, 8'h02, 2048, 0);
+    end
+    fetch_seen   = fw.count_events(hn_pkg::EVT_SQE_FETCH_ERROR, 1);
+    write_seen   = fw.count_events(hn_pkg::EVT_CQE_WRITE_ERROR, 2);
+    stray_seen   = fw.count_events(hn_pkg::EVT_STRAY_CPL);
+    disable_seen = fw.count_events(hn_pkg::EVT_CC_DISABLE, 3);
+    done_seen    = fw.count_events(hn_pkg::EVT_RESET_DONE, 3);
+
+    // Firmware stops reading events, and bad doorbells fill the FIFO
+    model.step = "event FIFO filled by bad doorbells";
+    fw.stop = 1'b1;
+    repeat (100) @(posedge vif.clk);
+    for (int w = 0; w < 70; w++) pf.reg_wr(pf.sq_db(5), 1);
+    repeat (200) @(posedge vif.clk);
+    fw.rd(hn_regs_pkg::FW_EVT_STATUS, count);
+    if (count[6:0] != 7'd64)
+      model.fail($sformatf("FW_EVT_STATUS counts %0d events after 70 bad doorbells", count[6:0]));
+
+    // Fetch error, CQE write error, controller reset and stray completion behind it
+    model.step = "one event of each source behind the full FIFO";
+    mem.inject_error(vf[1].sqs[1].region.base, hn_pkg::AXI_RESP_SLVERR);
+    fetch_cmd = vf[1].io_cmd(1, 8'h00, 0, PRP_SINGLE, 0);
+    vf[1].submit(fetch_cmd);
+    mem.inject_error(vf[2].cqs[1].region.base, hn_pkg::AXI_RESP_DECERR);
+    write_cmd = vf[2].io_cmd(1, 8'h02, 1024, PRP_SINGLE, 0);
+    vf[2].submit(write_cmd);
+    vf[3].alive = 0;
+    reset_ended = 1'b0;
+    fork
+      begin
+        ctrl_reset(vf[3], cycles);
+        reset_ended = 1'b1;
+      end
+    join_none
+    cpl.tag    = hn_pkg::tag_t'(cfg.num_tags - 1);
+    cpl.status = '0;
+    cpl.dw0    = '0;
+    backend.cpl_q.push_back(cpl);
+    repeat (1500) @(posedge vif.clk);
+    cpl.tag = hn_pkg::tag_t'(cfg.num_tags - 2);
+    backend.cpl_q.push_back(cpl);
+    repeat (500) @(posedge vif.clk);
+    fw.rd(hn_regs_pkg::FW_EVT_STATUS, count);
+    if (count[6:0] != 7'd64)
+      model.fail($sformatf("FW_EVT_STATUS counts %0d events with the FIFO held full", count[6:0]));
+    if (fw.count_events(hn_pkg::EVT_SQE_FETCH_ERROR, 1) != fetch_seen)
+      model.fail("an event was taken while firmware was stopped");
+
+    // Firmware drains the FIFO, and every held event follows
+    model.step = "held events after the drain";
+    fw.stop = 1'b0;
+    wait_event(hn_pkg::EVT_SQE_FETCH_ERROR, 1, fetch_seen);
+    wait_event(hn_pkg::EVT_CQE_WRITE_ERROR, 2, write_seen);
+    wait_event(hn_pkg::EVT_CC_DISABLE, 3, disable_seen);
+    wait_event(hn_pkg::EVT_RESET_DONE, 3, done_seen);
+    wait_event(hn_pkg::EVT_STRAY_CPL, 0, stray_seen + 1);
+    mem.clear_errors();
+    if (last_info(hn_pkg::EVT_SQE_FETCH_ERROR, 1) != 1)
+      model.fail($sformatf("SQE fetch error event has info %h, expected SQ 1",
+                           last_info(hn_pkg::EVT_SQE_FETCH_ERROR, 1)));
+    if (last_info(hn_pkg::EVT_CQE_WRITE_ERROR, 2) != 1)
+      model.fail($sformatf("CQE write error event has info %h, expected SQ 1",
+                           last_info(hn_pkg::EVT_CQE_WRITE_ERROR, 2)));
+    if (last_info(hn_pkg::EVT_RESET_DONE, 3) != 0)
+      model.fail($sformatf("EVT_RESET_DONE of function 3 has info %h, expected a controller reset",
+                           last_info(hn_pkg::EVT_RESET_DONE, 3)));
+    read_csts(1, csts);
+    if (!csts[hn_regs_pkg::CSTS_CFS_BIT]) model.fail("CSTS.CFS of VF 1 is 0 after its fetch error");
+    read_csts(2, csts);
+    if (!csts[hn_regs_pkg::CSTS_CFS_BIT]) model.fail("CSTS.CFS of VF 2 is 0 after its write error");
+    wait (reset_ended);
+
+    // Controller resets clear the fatal states, and every function runs again
+    model.step = "functions after the held events";
+    for (int f = 1; f <= 2; f++) begin
+      vf[f].alive = 0;
+      ctrl_reset(vf[f], cycles);
+      check_after_ctrl_reset(vf[f]);
+    end
+    for (int f = 1; f <= 3; f++) begin
+      forget_function(f);
+      vf[f] = host_of(f);
+      vf[f].enable();
+      vf[f].create_cq(1, 32, 1, 1);
+      vf[f].create_sq(1, 16, 1);
+      traffic(vf[f], 1, 10, 4, 4);
+    end
+    traffic(pf, 1, 20, 6, 4);
+  endtask
+
+  // ==========================================================================
+  // Host memory errors answered after an FLR has fenced the function
+  // ==========================================================================
+
+  // Returns at the AR or AW handshake of the function on the page of base
+  task wait_host_access(bit write, int unsigned func, longint unsigned base);
+    int unsigned waited;
+    bit          hit;
+    waited = 0;
+    do begin
+      @(posedge vif.clk);
+      waited++;
+      if (write)
+        hit = vif.m_awvalid && vif.m_awready && vif.m_awuser == func &&
+            (vif.m_awaddr >> 12) == (base >> 12);
+      else
+        hit = vif.m_arvalid && vif.m_arready && vif.m_aruser == func &&
+            (vif.m_araddr >> 12) == (base >> 12);
+    end while (!hit && waited < 20000);
+    if (!hit) model.fatal($sformatf("no host %s of function %0d at %h", write ? "write" : "read",
+                                    func, base));
+  endtask
+
+  task test_cov2_quiet();
+    hn_tb_host          pf;
+    hn_tb_host          vf[3];
+    hn_tb_cmd           cmd;
+    int unsigned        cycles;
+    int                 seen;
+    int                 done_seen;
+    pf = host_of(0);
+    pf.enable();
+    pf.create_cq(1, 16, 1, 1);
+    pf.create_sq(1, 16, 1);
+    for (int f = 1; f <= 2; f++) begin
+      fw.assign_vf(f, 3, 2);
+      vf[f] = host_of(f);
+      vf[f].enable();
+      vf[f].create_cq(1, 32, 1, 1);
+      vf[f].create_sq(1, 16, 1);
+      io_one(vf[f], 1, 8'h02, 2048, 0);
+    end
+
+    for (int f = 1; f <= 2; f++) begin
+      longint unsigned page;
+      int unsigned     code;
+
+      // The read of the SQE, or the write of the CQE, fails after the FLR has started
+      model.step = $sformatf("host memory error of function %0d answered after its fence", f);
+      code = (f == 1) ? hn_pkg::EVT_SQE_FETCH_ERROR : hn_pkg::EVT_CQE_WRITE_ERROR;
+      page = (f == 1) ? vf[f].sqs[1].region.base : vf[f].cqs[1].region.base;
+      seen = fw.count_events(code, f);
+      done_seen = fw.count_events(hn_pkg::EVT_RESET_DONE, f);
+      mem.inject_error(page, hn_pkg::AXI_RESP_SLVERR);
+      cmd = vf[f].io_cmd(1, (f == 1) ? 8'h00 : 8'h02, (f == 1) ? 0 : 512, PRP_SINGLE, 0);
+      vf[f].submit(cmd);
+      wait_host_access(f == 2, f, page);
+      vf[f].alive = 0;
+      model.fence(f);
+      flr(f, cycles);
+      wait_event(hn_pkg::EVT_RESET_DONE, f, done_seen);
+      repeat (1000) @(posedge vif.clk);
+      mem.clear_errors();
+
+      // No fatal status and no error event for a function being reset
+      if (fw.count_events(code, f) != seen)
+        model.fail($sformatf("function %0d: error event %0d for an access answered after its fence",
+                             f, code));
+      if (last_info(hn_pkg::EVT_RESET_DONE, f) != 1)
+        model.fail($sformatf("EVT_RESET_DONE of function %0d has info %h, expected an FLR", f,
+                             last_info(hn_pkg::EVT_RESET_DONE, f)));
+      $display("[%0d] %s: FLR of function %0d took %0d cycles", model.cycle, cfg.test_name, f,
+               cycles);
+      forget_function(f);
+      vf[f] = host_of(f);
+      vf[f].enable();
+      vf[f].create_cq(1, 32, 1, 1);
+      vf[f].create_sq(1, 16, 1);
+      traffic(vf[f], 1, 10, 4, 4);
+    end
     traffic(pf, 1, 20, 6, 4);
   endtask

@@ -304,6 +304,8 @@ module tb_cmd_tracker;
   evt_ack_t evt_ack_q[$];
   int evt_ack_at[$];
   int evt_stray_exp[NUM_TAGS];
+  int start_stray_exp[NUM_TAGS];
+  int xfer_stray_exp[NUM_TAGS];
   int fw_held_aer[$];
 
   int pct_valid;
@@ -643,8 +645,10 @@ module tb_cmd_tracker;
   endtask
 
   task automatic on_chunk_start(tag_t t);
-    if (cmd_by_tag[t] == null) fail($sformatf("TB started a chunk on free tag %0d", t));
-    else cmd_by_tag[t].chunks++;
+    if (cmd_by_tag[t] == null) begin
+      if (start_stray_exp[t] == 0) fail($sformatf("TB started a chunk on free tag %0d", t));
+      else start_stray_exp[t]--;
+    end else cmd_by_tag[t].chunks++;
   endtask
 
   task automatic on_chunk_done(chunk_done_t d);
@@ -760,13 +764,16 @@ module tb_cmd_tracker;
         cmd_c c;
         void'(xfer_q.pop_front());
         c = cmd_by_tag[be_xfer.tag];
-        if (c == null) fail($sformatf("TB sent a transfer request for free tag %0d", be_xfer.tag));
-        else begin
+        if (c == null) begin
+          if (xfer_stray_exp[be_xfer.tag] == 0)
+            fail($sformatf("TB sent a transfer request for free tag %0d", be_xfer.tag));
+          else xfer_stray_exp[be_xfer.tag]--;
+        end else begin
           c.chunks++;
           c.xfer_owed = 1'b0;
         end
         xfer_fwd_q.push_back(be_xfer);
-        xfer_fwd_failed.push_back(c != null && c.chunk_err != CHUNK_OK);
+        xfer_fwd_failed.push_back(c == null || c.chunk_err != CHUNK_OK);
         xfer_taken++;
         last_progress = cycle;
       end
@@ -2228,6 +2235,55 @@ module tb_cmd_tracker;
     if (evt_stray_exp[t] != 0) fail($sformatf("no EVT_STRAY_CPL for tag %0d", t));
   endtask
 
+  // Chunk start and transfer request on a free tag, each retired by its done
+  task automatic phase_stray_chunk();
+    int t;
+    int ticket;
+    chunk_done_t d;
+    be_xfer_t x;
+    t = -1;
+    for (int i = NUM_TAGS - 1; i >= 0; i--) begin
+      if (cmd_by_tag[i] == null) begin
+        t = i;
+        break;
+      end
+    end
+
+    // Firmware chunk start on a tag no command holds, as after a reclaim
+    start_stray_exp[t]++;
+    ticket = start_taken + 1;
+    start_q.push_back(tag_t'(t));
+    while (start_taken < ticket) @(posedge clk);
+    wait_cycles(20);
+    d.tag = tag_t'(t);
+    d.status = CHUNK_OK;
+    done_q.push_back(d);
+    done_put++;
+    ticket = done_put;
+    while (done_taken < ticket) @(posedge clk);
+    wait_cycles(20);
+
+    // Back-end transfer request on the same tag, forwarded failed
+    xfer_stray_exp[t]++;
+    x.tag = tag_t'(t);
+    x.dir = DIR_TO_HOST;
+    x.handle = handle_t'($urandom);
+    x.offset = '0;
+    x.len_dw = 8'd16;
+    x.total = XTOT_W'(64);
+    xfer_q.push_back(x);
+    xfer_put++;
+    wait_xfer(xfer_put);
+    d.status = CHUNK_DATA_ERR;
+    done_q.push_back(d);
+    done_put++;
+    ticket = done_put;
+    while (done_taken < ticket) @(posedge clk);
+    wait_cycles(100);
+    if (start_stray_exp[t] != 0 || xfer_stray_exp[t] != 0)
+      fail($sformatf("stray chunk start or request of tag %0d not taken", t));
+  endtask
+
   // Completion and chunk request meeting at the tracker
   // The back end offers a completion only once every transfer request of
   // its tag has been taken, or together with the one still held on offer
@@ -2598,6 +2654,8 @@ module tb_cmd_tracker;
       quar_acked_early[t] = 1'b0;
       quar_reuse_watch[t] = 1'b0;
       evt_stray_exp[t] = 0;
+      start_stray_exp[t] = 0;
+      xfer_stray_exp[t] = 0;
       fw_abort_sent[t] = 1'b0;
     end
     for (int f = 0; f < NUM_FUNC; f++) begin
@@ -2714,6 +2772,10 @@ module tb_cmd_tracker;
     if (test == "stray") begin
       phase_stray();
       phase_random(200, "after a stray completion");
+    end
+    if (test == "stray_chunk") begin
+      phase_stray_chunk();
+      phase_random(200, "after stray chunks");
     end
     if (test == "race") begin
       phase_race();
