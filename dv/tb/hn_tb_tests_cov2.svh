@@ -11,6 +11,7 @@
       "top_cov2_del_flr":  test_cov2_del_flr();
       "top_cov2_full_hold": test_cov2_full_hold();
       "top_cov2_quiet":    test_cov2_quiet();
+      "top_cov2_local_read": test_cov2_local_read();
       default:             found = 1'b0;
     endcase
   endtask
@@ -293,25 +294,42 @@
     int unsigned            waited;
     int                     seen;
     longint unsigned        stale   [$];
+    int unsigned            del_delay;
+    bit                     load_ended;
+    if (!$value$plusargs("HN_DEL_DELAY=%d", del_delay)) del_delay = 16;
     fw.assign_vf(1, 4, 4);
     pf = host_of(0);
     vf = host_of(1);
     pf.enable();
-    pf.create_cq(1, 16, 1, 1);
-    pf.create_sq(1, 16, 1);
+    pf.create_cq(1, 64, 1, 1);
+    pf.create_sq(1, 64, 1);
     vf.enable();
     vf.create_cq(1, 16, 1, 1);
     vf.create_sq(1, 16, 1);
+    vf.create_sq(2, 16, 1);
     traffic(vf, 1, 10, 4, 4);
 
-    // The back end holds the commands of SQ 1, so the deletion waits for them
-    model.step = "SQ deletion waits for its commands";
-    backend.hold_queue[hn_tb_model::q_key(1, 1)] = 1'b1;
-    for (int c = 0; c < 4; c++) begin
+    // Two held commands take every tag of the secondary, so SQ 1 stays listed
+    model.step = "SQ 1 listed with no tag to fetch into";
+    set_tag_limit(1, 2);
+    backend.hold_queue[hn_tb_model::q_key(1, 2)] = 1'b1;
+    for (int c = 0; c < 2; c++) begin
+      cmd = vf.io_cmd(2, 8'h02, 1024, PRP_SINGLE, 0);
+      vf.submit(cmd);
+    end
+    repeat (300) @(posedge vif.clk);
+    for (int c = 0; c < 3; c++) begin
       cmd = vf.io_cmd(1, 8'h02, 1024, PRP_SINGLE, 0);
       vf.submit(cmd);
     end
-    repeat (500) @(posedge vif.clk);
+    load_ended = 1'b0;
+    fork
+      begin
+        traffic(pf, 1, 300, 60, 1);
+        load_ended = 1'b1;
+      end
+    join_none
+    repeat (300) @(posedge vif.clk);
     fork
       begin
         deleter = process::self();
@@ -319,7 +337,7 @@
       end
     join_none
     wait_qcmd_go(hn_pkg::QCMD_DELETE_SQ, 1, 1);
-    repeat (100) @(posedge vif.clk);
+    repeat (del_delay) @(posedge vif.clk);
 
     // The FLR clears the function while the deletion is still pending
     model.step = "FLR of function 1 during the SQ deletion";
@@ -332,7 +350,7 @@
     vif.flr[1] <= 1'b1;
     @(posedge vif.clk);
     vif.flr[1] <= 1'b0;
-    backend.hold_queue.delete(hn_tb_model::q_key(1, 1));
+    backend.hold_queue.delete(hn_tb_model::q_key(1, 2));
     fork
       watch_qcmd_end(qstatus, 100000);
       begin
@@ -344,12 +362,16 @@
       end
     join
     if (!vif.flr_done[1]) model.fatal("flr_done_o of function 1 never pulses");
+    // A deletion checked after the fence ends with Invalid Queue Identifier, and one checked
+    // before it with Success
     if (!qstatus[hn_regs_pkg::QCMD_DONE_BIT] || qstatus[hn_regs_pkg::QCMD_REFUSED_BIT] ||
-        qstatus[hn_regs_pkg::QCMD_STATUS_LSB+:15] != 0)
+        !(qstatus[hn_regs_pkg::QCMD_STATUS_LSB+:11] inside {11'h0,
+          {hn_pkg::SCT_CMD_SPECIFIC, hn_pkg::SC_INVALID_QID}}))
       model.fail($sformatf("SQ deletion overtaken by the FLR ends with status word %h", qstatus));
     $display("[%0d] %s: FLR took %0d cycles, deletion status word %h", model.cycle,
              cfg.test_name, waited, qstatus);
     wait_event(hn_pkg::EVT_RESET_DONE, 1, seen);
+    wait (load_ended);
 
     model.clear_function(1);
     model.unfence(1);
@@ -362,6 +384,7 @@
 
     // The cleared slots are free again, and both functions run
     model.step = "function 1 after the FLR";
+    set_tag_limit(1, cfg.num_tags);
     vf = host_of(1);
     vf.enable();
     vf.create_cq(1, 16, 1, 1);
@@ -572,4 +595,94 @@
       traffic(vf[f], 1, 10, 4, 4);
     end
     traffic(pf, 1, 20, 6, 4);
+  endtask
+
+  // ==========================================================================
+  // Read of a fenced function answered by the host master behind a burst
+  // ==========================================================================
+
+  task test_cov2_local_read();
+    hn_tb_host          pf;
+    hn_tb_host          vf;
+    hn_tb_cmd           cmd;
+    int unsigned        cycles;
+    int unsigned        saved_ready;
+    int unsigned        saved_valid;
+    int                 done_seen;
+    int                 fetch_seen;
+    int unsigned        reads;
+    int unsigned        late_reads;
+    bit                 flr_ended;
+    pf = host_of(0);
+    vf = host_of(1);
+    fw.assign_vf(1, 3, 2);
+    pf.enable();
+    pf.create_cq(1, 16, 1, 1);
+    pf.create_sq(1, 16, 1);
+    vf.enable();
+    vf.create_cq(1, 32, 1, 1);
+    vf.create_sq(1, 16, 1);
+    io_one(vf, 1, 8'h01, 4096, 0);
+
+    // Data reads of the secondary return slowly, and then no AR is taken
+    model.step = "data reads of function 1 held at the host master";
+    saved_ready = cfg.ready_pct;
+    saved_valid = cfg.valid_pct;
+    cfg.valid_pct = 10;
+    for (int c = 0; c < 8; c++) begin
+      cmd = vf.io_cmd(1, 8'h01, 4096, PRP_SINGLE, 0);
+      vf.submit(cmd);
+    end
+    reads = 0;
+    while (reads < 6) begin
+      @(posedge vif.clk);
+      if (vif.m_arvalid && vif.m_arready && vif.m_aruser == 1 && vif.m_arlen != 0) reads++;
+    end
+    cfg.ready_pct = 0;
+    repeat (100) @(posedge vif.clk);
+
+    // The FLR fences the reads still waiting in the units
+    model.step = "FLR of function 1 with reads waiting";
+    done_seen  = fw.count_events(hn_pkg::EVT_RESET_DONE, 1);
+    fetch_seen = fw.count_events(hn_pkg::EVT_SQE_FETCH_ERROR, 1);
+    vf.alive = 0;
+    model.fence(1);
+    late_reads = 0;
+    flr_ended  = 1'b0;
+    fork
+      begin
+        flr(1, cycles);
+        flr_ended = 1'b1;
+      end
+      begin
+        repeat (20) @(posedge vif.clk);
+        cfg.ready_pct = saved_ready;
+      end
+      while (!flr_ended) begin
+        @(posedge vif.clk);
+        if (vif.m_arvalid && vif.m_arready && vif.m_aruser == 1) late_reads++;
+      end
+    join
+
+    // Only the read already presented at the port before the fence may be taken
+    if (late_reads > 1)
+      model.fail($sformatf("%0d host reads of function 1 taken during its FLR", late_reads));
+    cfg.valid_pct = saved_valid;
+    wait_event(hn_pkg::EVT_RESET_DONE, 1, done_seen);
+    if (last_info(hn_pkg::EVT_RESET_DONE, 1) != 1)
+      model.fail($sformatf("EVT_RESET_DONE of function 1 has info %h, expected an FLR",
+                           last_info(hn_pkg::EVT_RESET_DONE, 1)));
+    if (fw.count_events(hn_pkg::EVT_SQE_FETCH_ERROR, 1) != fetch_seen)
+      model.fail("a read answered for a fenced function posted an SQE fetch error");
+    $display("[%0d] %s: FLR took %0d cycles", model.cycle, cfg.test_name, cycles);
+
+    forget_function(1);
+    vf = host_of(1);
+    vf.enable();
+    vf.create_cq(1, 32, 1, 1);
+    vf.create_sq(1, 16, 1);
+    fork
+      traffic(vf, 1, 20, 6, 4);
+      traffic(pf, 1, 20, 6, 4);
+    join
   endtask
