@@ -12,6 +12,7 @@
       "top_cov2_full_hold": test_cov2_full_hold();
       "top_cov2_quiet":    test_cov2_quiet();
       "top_cov2_local_read": test_cov2_local_read();
+      "top_cov2_late_give_back": test_cov2_late_give_back();
       default:             found = 1'b0;
     endcase
   endtask
@@ -685,4 +686,52 @@
       traffic(vf, 1, 20, 6, 4);
       traffic(pf, 1, 20, 6, 4);
     join
+  endtask
+
+  // ==========================================================================
+  // Give-back of a slow SQE read after its SQ and CQ are deleted
+  // ==========================================================================
+
+  task test_cov2_late_give_back();
+    hn_tb_host          pf;
+    hn_tb_cmd           cmd;
+    int unsigned        commands;
+    longint             start;
+    pf = host_of(0);
+    pf.enable();
+    fw.park_cap(0, 1);
+    pf.create_cq(1, 16, 1, 1);
+    pf.create_sq(1, 16, 1);
+    io_one(pf, 1, 8'h02, 512, 0);
+
+    // The grant fills the cap of CQ 1, and its SQE read is held by the host
+    model.step = "SQE read of SQ 1 held by the host";
+    axi.slow_func   = 0;
+    axi.slow_qid    = 1;
+    axi.slow_cycles = 6000;
+    commands = backend.commands;
+    start = model.cycle;
+    cmd = pf.io_cmd(1, 8'h02, 512, PRP_SINGLE, 0);
+    pf.submit(cmd);
+    repeat (200) @(posedge vif.clk);
+
+    // Both queues are deleted while the read is out
+    model.step = "SQ 1 and CQ 1 deleted with an SQE read out";
+    pf.delete_sq(1);
+    pf.delete_cq(1);
+    $display("[%0d] %s: SQ 1 and CQ 1 deleted %0d cycles after the submission", model.cycle,
+             cfg.test_name, model.cycle - start);
+    while (model.cycle - start < 7000) @(posedge vif.clk);
+    repeat (500) @(posedge vif.clk);
+    if (backend.commands != commands || cmd.dispatched || cmd.completed)
+      model.fail("an SQE read after its SQ was deleted became a command");
+    forget_sq(0, 1);
+
+    // The slot is created again with an empty charge, so the cap of 1 still passes I/O
+    model.step = "queues created again after the late give-back";
+    pf.create_cq(1, 16, 1, 1);
+    pf.create_sq(1, 16, 1);
+    traffic(pf, 1, 20, 4, 4);
+    fw.park_cap(0, cfg.num_tags / 4);
+    traffic(pf, 1, 20, 6, 4);
   endtask
