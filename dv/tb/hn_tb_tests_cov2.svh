@@ -1,19 +1,19 @@
 // ============================================================================
-// hn_tb_tests_cov2.svh : host slave bursts, stray completions, event drops
+// hn_tb_tests_cov2.svh : directed tests for the design's cover points
 // ============================================================================
 
   task run_cov2_test(string name, output bit found);
     found = 1'b1;
     case (name)
-      "top_cov2_bar":      test_cov2_bar();
-      "top_cov2_stray":    test_cov2_stray();
-      "top_cov2_evt_drop": test_cov2_evt_drop();
-      "top_cov2_del_flr":  test_cov2_del_flr();
-      "top_cov2_full_hold": test_cov2_full_hold();
-      "top_cov2_quiet":    test_cov2_quiet();
-      "top_cov2_local_read": test_cov2_local_read();
+      "top_cov2_bar":            test_cov2_bar();
+      "top_cov2_stray":          test_cov2_stray();
+      "top_cov2_evt_drop":       test_cov2_evt_drop();
+      "top_cov2_del_flr":        test_cov2_del_flr();
+      "top_cov2_full_hold":      test_cov2_full_hold();
+      "top_cov2_quiet":          test_cov2_quiet();
+      "top_cov2_local_read":     test_cov2_local_read();
       "top_cov2_late_give_back": test_cov2_late_give_back();
-      default:             found = 1'b0;
+      default:                   found = 1'b0;
     endcase
   endtask
 
