@@ -24,6 +24,7 @@ HN_SIM_RUN_RANDOM := poppy sim -f {filelist} --top {top} --seed {seed} --timesca
 HN_ELAB  := bash $(TOOLS_DIR)elab.sh
 HN_SYNTH := bash $(TOOLS_DIR)synth.sh
 HN_PNR   := bash $(TOOLS_DIR)pnr.sh
+HN_PNR_REPORT := python3 $(TOOLS_DIR)pnr_report.py
 
 # Tools that must be on PATH for the steps above
 HN_TEAM_TOOLS := poppy gatesyn laypnr eqcheck
