@@ -13,6 +13,7 @@ BUILD     ?= $(HN_ROOT)/build
 NPROC     := $(shell nproc)
 SMALL     := -GNUM_VF=15 -GVQ_FLEX=128 -GVI_FLEX=128 -GNUM_TAGS=256
 TESTS     ?=
+comma     := ,
 TEST_JOBS ?= $(NPROC)
 
 include dv/coverage/coverage.mk
@@ -29,7 +30,7 @@ VERILATOR_RUN_RANDOM := verilator --binary --timing --assert -Wno-fatal --timesc
                  && ./obj/sim +verilator+seed+{seed} +verilator+rand+reset+2 {plusargs}
 
 .PHONY: all ci tools-check lint lint-large lint-small elab test test-verilator model \
-        mutants mutants-ci synth pnr clean
+        mutants mutants-ci synth pnr pnr-report clean
 
 all: lint elab test
 
@@ -125,14 +126,36 @@ mutants-ci:
 synth:
 	$(HN_SYNTH) $(TOP) $(BUILD)/synth/large
 
-# The layout runs on one unit at reduced size, and its unit test runs on
-# the routed netlist
-PNR_UNIT   ?= hn_power_mgr
-PNR_PARAMS ?= -GNUM_FUNC=16
-PNR_TEST   ?= dv/unit/power/power.f tb_power_mgr 1
+# Each unit of syn/units.txt is laid out in its own folder, PNR_JOBS at a
+# time with PNR_CORES threads each, and the table of all results follows.
+# PNR_UNITS takes a subset.
+PNR_UNITS_FILE := $(HN_ROOT)/syn/units.txt
+PNR_UNITS      ?= $(shell awk '!/^\#/ && NF == 3 {print $$1}' $(PNR_UNITS_FILE))
+PNR_JOBS       ?= 3
+PNR_CORES      ?= 3
+PNR_REPORT     := $(HN_PNR_REPORT) --units-file $(PNR_UNITS_FILE) --build $(BUILD)/pnr
+
+pnr_field = $(shell awk '$$1 == "$(1)" {print $$$(2)}' $(PNR_UNITS_FILE))
 
 pnr:
-	HN_NETLIST_TEST='$(PNR_TEST)' $(HN_PNR) $(BUILD)/pnr/$(PNR_UNIT) $(PNR_UNIT) $(PNR_PARAMS)
+	@started=$$(date +%s); status=0; \
+	$(MAKE) --no-print-directory -k -j $(PNR_JOBS) $(addprefix pnr-unit-,$(PNR_UNITS)) || status=1; \
+	echo "pnr: $(words $(PNR_UNITS)) units in $$(( $$(date +%s) - started )) s"; \
+	$(PNR_REPORT) $(PNR_UNITS) || status=1; \
+	exit $$status
+
+pnr-unit-%:
+	@mkdir -p $(BUILD)/pnr
+	@echo "pnr: $* started"
+	@NUM_CORES=$(PNR_CORES) \
+	  HN_NETLIST_TEST='$(subst :, ,$(filter-out -,$(call pnr_field,$*,3)))' \
+	  $(HN_PNR) $(BUILD)/pnr/$* $* \
+	  $(addprefix -G,$(subst $(comma), ,$(filter-out -,$(call pnr_field,$*,2)))) \
+	  > $(BUILD)/pnr/$*.log 2>&1 \
+	  && echo "pnr: $* done" || { echo "pnr: $* failed, see $(BUILD)/pnr/$*.log"; exit 1; }
+
+pnr-report:
+	@$(PNR_REPORT) $(PNR_UNITS)
 
 clean:
 	rm -rf $(BUILD)/elab $(BUILD)/test $(BUILD)/test-verilator $(BUILD)/model \

@@ -2,6 +2,7 @@
 # config.mk : OpenROAD flow settings on ASAP7
 # ============================================================================
 
+HN_NPROC                := $(shell nproc)
 export HN_ROOT          ?= $(abspath $(dir $(lastword $(MAKEFILE_LIST)))..)
 export PLATFORM          = asap7
 export DESIGN_NAME      ?= hn_nvme_fe
@@ -13,10 +14,13 @@ export DESIGN_NICKNAME  ?= $(DESIGN_NAME)
 # The macro models are for simulation only; the Liberty and LEF views of the
 # macros stand in for them here.
 
-export VERILOG_FILES        = $(shell sed -e '/rtl\/sim\//d' -e '/^+incdir/d' \
+export VERILOG_FILES       := $(shell sed -e '/rtl\/sim\//d' -e '/^+incdir/d' \
                                   -e 's|$${HN_ROOT}|$(HN_ROOT)|' $(HN_ROOT)/rtl/hn.f | sort -u)
 export VERILOG_INCLUDE_DIRS = $(HN_ROOT)/rtl/include
 export SDC_FILE             = $(HN_ROOT)/syn/constraints.sdc
+
+# Setup at the slow corner and hold at the fast corner, read on their own
+export POST_FINAL_REPORT_TCL = $(HN_ROOT)/syn/signoff.tcl
 
 # ============================================================================
 # Macros
@@ -52,4 +56,5 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export CORE_UTILIZATION  ?= 40
 export PLACE_DENSITY     ?= 0.60
 export HOLD_SLACK_MARGIN ?= 20
-export NUM_CORES         ?= $(shell nproc)
+NUM_CORES                ?= $(HN_NPROC)
+export NUM_CORES
