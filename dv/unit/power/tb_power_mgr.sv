@@ -7,7 +7,11 @@
 module tb_power_mgr;
   import hn_pkg::*;
 
+`ifdef HN_NETLIST
+  localparam int unsigned NUM_FUNC = 64;
+`else
   localparam int unsigned NUM_FUNC = 16;
+`endif
   localparam int unsigned NUM_READY = NUM_FUNC - 2;
   localparam int unsigned APST_IDLE = 120;
   localparam int unsigned SCAN_SLACK = NUM_FUNC + 4;
@@ -33,7 +37,7 @@ module tb_power_mgr;
   logic                              ps_cfg_ready;
   logic     [     NUM_FUNC-1:0][4:0] func_ps;
 
-  // A netlist has its parameters built in, at NUM_FUNC = 16
+  // A netlist has its parameters built in, those of the large build
 `ifdef HN_NETLIST
   hn_power_mgr u_dut (
     .clk_i         (clk),
