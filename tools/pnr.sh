@@ -66,7 +66,10 @@ flow_args=(
 )
 [[ -n ${NUM_CORES:-} ]] && flow_args+=(NUM_CORES="$NUM_CORES")
 
-if ! (cd "$out" && make "${flow_args[@]}" > "$out/flow.log" 2>&1); then
+# The flow runs its steps in order, so the options of a calling make, such
+# as -j and -k, are kept from it.
+if ! (cd "$out" && env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL make "${flow_args[@]}" \
+        > "$out/flow.log" 2>&1); then
   note layout failed
   tail -n 20 "$out/flow.log"
   echo "pnr: $unit layout flow failed, see $out/flow.log"
