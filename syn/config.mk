@@ -56,5 +56,6 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export CORE_UTILIZATION  ?= 40
 export PLACE_DENSITY     ?= 0.60
 export HOLD_SLACK_MARGIN ?= 20
+export POST_CTS_TCL       = $(HN_ROOT)/syn/hold.tcl
 NUM_CORES                ?= $(HN_NPROC)
 export NUM_CORES
