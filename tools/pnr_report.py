@@ -85,6 +85,13 @@ def number(pairs, key, source, kind=float):
         raise Missing(f"{source}: cannot parse '{key} {pairs[key]}'") from None
 
 
+def short_verdict(text):
+    match = re.search(r"Verdict: ([A-Z][A-Z ]*[A-Z]) \(exit (\d+)\)", text)
+    if match:
+        return f"{match.group(1).lower()} (exit {match.group(2)})"
+    return text
+
+
 def unit_row(build_dir, unit, build):
     folder = build_dir / unit
     status_path = folder / "status.txt"
@@ -109,7 +116,7 @@ def unit_row(build_dir, unit, build):
               and values["setup_slack_WC"] >= 0 and values["setup_violations_WC"] == 0
               and values["hold_slack_BC"] >= 0 and values["hold_violations_BC"] == 0
               and (test is None or test.endswith("passed")))
-    equivalence = "proved" if proved else status["equivalence"]
+    equivalence = "proved" if proved else short_verdict(status["equivalence"])
     if test is not None:
         equivalence += f"; {test}"
     row = (unit, build, f"{synth_cells(folder / 'synth' / 'cells.rpt'):,}",
