@@ -365,7 +365,8 @@ ends routing with 598 violations in columns on M4 at x = 12.9 um and
 29.2 um, 61 of them shorts. Extraction refuses the shorted layout, so its
 final report and its proof were not run. The other units hold no
 ``fakeregfile_128x64`` and route clean. The pins of that macro on M4 and
-their access from the router are the first thing to check.
+their access from the router are the first thing to check. A macro halo of
+6 um instead of 2 um raised the resource manager's count to 1,012.
 
 The completion engine meets setup with 58 ps and hold with 8.7 ps, but the
 proof of its routed netlist ran out of its wall budget of 1,800 s
