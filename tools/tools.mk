@@ -32,6 +32,7 @@ HN_NETLIST_SIM := bash $(abspath $(TOOLS_DIR))/netlist.sh
 HN_ELAB  := bash $(TOOLS_DIR)elab.sh
 HN_SYNTH := bash $(TOOLS_DIR)synth.sh
 HN_PNR   := bash $(TOOLS_DIR)pnr.sh
+HN_PNR_REPORT := python3 $(TOOLS_DIR)pnr_report.py
 
 # Tools that must be on PATH for the steps above
 HN_TEAM_TOOLS := poppy gatesyn laypnr eqcheck
