@@ -10,12 +10,16 @@ TOOLS_DIR := $(dir $(lastword $(MAKEFILE_LIST)))
 # Templates filled in by the test runner: {filelist} {top} {seed} {plusargs}.
 # The build-only form tells a compile error from a failing run. The random
 # form starts every variable of the module {state_module} and its instances
-# from two-state values drawn from the row's seed.
+# from two-state values drawn from the row's seed. The cached form keeps the
+# compiled testbench in the folder {cache} and reuses it when the sources
+# and options other than the seed and plusargs are unchanged.
 
 HN_SIM_RUN        := poppy sim -f {filelist} --top {top} --seed {seed} --timescale 1ns/1ps {plusargs}
 HN_SIM_BUILD      := poppy sim --lint-only -f {filelist} --top {top} --timescale 1ns/1ps
 HN_SIM_RUN_RANDOM := poppy sim -f {filelist} --top {top} --seed {seed} --timescale 1ns/1ps \
                      --two-state=random:{seed} --two-state-module {state_module} {plusargs}
+HN_SIM_RUN_CACHED := poppy sim --cache {cache} -f {filelist} --top {top} --seed {seed} \
+                     --timescale 1ns/1ps {plusargs}
 
 # ----------------------------------------------------------------------------
 # Synthesis structural check, synthesis and layout
