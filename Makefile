@@ -72,7 +72,7 @@ elab:
 
 test:
 	python3 dv/run_tests.py --sim '$(HN_SIM_RUN)' --sim-random '$(HN_SIM_RUN_RANDOM)' \
-	  --build-dir $(BUILD)/test \
+	  --sim-cached '$(HN_SIM_RUN_CACHED)' --build-dir $(BUILD)/test \
 	  --jobs $(TEST_JOBS) --tests '$(TESTS)'
 
 test-verilator:

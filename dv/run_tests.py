@@ -2,12 +2,17 @@
 # ============================================================================
 # run_tests.py : runs the tests of tests.txt
 # ============================================================================
-"""Runs every test of a test list, each in its own build folder."""
+"""Runs every test of a test list, each in its own build folder.
+
+Rows with the same file list and top share one compiled testbench when a
+template with {cache} is given: the first row of each group compiles into
+the group's cache, and every other row runs from its own copy of it."""
 
 import argparse
 import concurrent.futures
 import os
 import shlex
+import shutil
 import subprocess
 import sys
 import time
@@ -59,7 +64,7 @@ def parse_list(path):
     return tests
 
 
-def fill(template, test, root):
+def fill(template, test, root, cache=""):
     filelist = test["filelist"]
     if not os.path.isabs(filelist):
         filelist = str(root / filelist)
@@ -69,10 +74,37 @@ def fill(template, test, root):
         seed=test["seed"],
         state_module=test.get("state_module", ""),
         plusargs=" ".join(shlex.quote(p) for p in test["plusargs"]),
+        cache=shlex.quote(str(cache)),
     )
 
 
-def run_one(test, args, root):
+# ============================================================================
+# Shared builds
+# ============================================================================
+
+def group_name(test):
+    """Rows that can share one compiled testbench, or None."""
+    if test["state_module"]:
+        return None
+    return f"{test['top']}_{Path(test['filelist']).stem}"
+
+
+def groups_of(tests, args):
+    groups = {}
+    if not args.sim_cached:
+        return groups
+    for test in tests:
+        group = group_name(test)
+        if group is not None:
+            groups.setdefault(group, []).append(test)
+    return {g: members for g, members in groups.items() if len(members) > 1}
+
+
+# ============================================================================
+# Runs
+# ============================================================================
+
+def run_one(test, args, root, group=None, leader=False):
     folder = Path(args.build_dir) / test["name"]
     folder.mkdir(parents=True, exist_ok=True)
     log = folder / "sim.log"
@@ -83,26 +115,79 @@ def run_one(test, args, root):
         log.write_text(f"missing file list {filelist}\n")
         return test, "FAIL", "missing file list", 0.0
     template = args.sim
+    cache = ""
     if test["state_module"]:
         template = args.sim_random
         if not template:
             log.write_text("no command template for a random initial state (--sim-random)\n")
             return test, "FAIL", "no random-state template", 0.0
-    command = fill(template, test, root)
-    with log.open("w") as out:
-        out.write(f"$ {command}\n")
-        out.flush()
-        try:
-            result = subprocess.run(
-                ["bash", "-c", command], cwd=folder, env=env, stdout=out,
-                stderr=subprocess.STDOUT, stdin=subprocess.DEVNULL,
-                timeout=args.timeout, start_new_session=True)
-        except subprocess.TimeoutExpired:
-            return test, "FAIL", f"time-out after {args.timeout} s", time.monotonic() - start
+    elif group is not None:
+        # The simulator updates its cache while it runs, so a cache is never
+        # shared by two runs. The group's cache is left as its first row
+        # finished, and every later row runs from a copy of that.
+        template = args.sim_cached
+        shared = Path(args.build_dir) / ".cache" / group
+        if leader:
+            shutil.rmtree(shared, ignore_errors=True)
+            shared.mkdir(parents=True)
+            cache = shared
+        else:
+            cache = folder / "cache"
+            shutil.rmtree(cache, ignore_errors=True)
+            if shared.is_dir():
+                shutil.copytree(shared, cache)
+    command = fill(template, test, root, cache)
+    try:
+        with log.open("w") as out:
+            out.write(f"$ {command}\n")
+            out.flush()
+            try:
+                result = subprocess.run(
+                    ["bash", "-c", command], cwd=folder, env=env, stdout=out,
+                    stderr=subprocess.STDOUT, stdin=subprocess.DEVNULL,
+                    timeout=args.timeout, start_new_session=True)
+            except subprocess.TimeoutExpired:
+                return test, "FAIL", f"time-out after {args.timeout} s", time.monotonic() - start
+    finally:
+        if cache and not leader:
+            shutil.rmtree(cache, ignore_errors=True)
     seconds = time.monotonic() - start
     if result.returncode != 0:
         return test, "FAIL", f"exit {result.returncode}", seconds
     return test, "PASS", "", seconds
+
+
+def run_all(tests, args, root):
+    """Yields the result of every test as it ends. The first row of each
+    group runs ahead of the others of its group."""
+    groups = groups_of(tests, args)
+    group_of = {t["name"]: g for g, members in groups.items() for t in members}
+    leaders = {members[0]["name"] for members in groups.values()}
+    waiting = {g: members[1:] for g, members in groups.items()}
+    ready = [t for t in tests if t["name"] in leaders]
+    ready += [t for t in tests if t["name"] not in group_of]
+
+    jobs = max(1, min(args.jobs, len(tests)))
+    with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
+        running = set()
+
+        def start(test):
+            group = group_of.get(test["name"])
+            running.add(pool.submit(run_one, test, args, root, group,
+                                    test["name"] in leaders))
+
+        for test in ready:
+            start(test)
+        while running:
+            done, _ = concurrent.futures.wait(
+                running, return_when=concurrent.futures.FIRST_COMPLETED)
+            for future in done:
+                running.discard(future)
+                test = future.result()[0]
+                if test["name"] in leaders:
+                    for follower in waiting.pop(group_of[test["name"]]):
+                        start(follower)
+                yield future.result()
 
 
 def main():
@@ -114,6 +199,9 @@ def main():
     parser.add_argument("--sim-random", default="",
                         help="template for rows with a random initial state, which may also "
                              "use {state_module}")
+    parser.add_argument("--sim-cached", default="",
+                        help="template for rows that share a compiled testbench, with the "
+                             "cache folder as {cache}")
     parser.add_argument("--root", default=os.environ.get("HN_ROOT", "."))
     parser.add_argument("--build-dir", default="build/test")
     parser.add_argument("--tests", default="", help="names to run, blank-separated")
@@ -138,25 +226,21 @@ def main():
     passed = failed = known = 0
     fixed = []
     width = max(len(t["name"]) for t in tests)
-    jobs = max(1, min(args.jobs, len(tests)))
-    with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
-        futures = [pool.submit(run_one, t, args, root) for t in tests]
-        for future in concurrent.futures.as_completed(futures):
-            test, verdict, why, seconds = future.result()
-            log = Path(args.build_dir) / test["name"] / "sim.log"
-            note = f"  ({why})" if why else ""
-            if test["known_fail"]:
-                known += 1
-                if verdict == "PASS":
-                    fixed.append(test["name"])
-                print(f"KNOWN-FAIL {verdict:4} {test['name']:{width}}  {seconds:6.1f} s{note}"
-                      f"  # {test['reason']}", flush=True)
-                continue
-            print(f"{verdict} {test['name']:{width}}  {seconds:6.1f} s{note}  {log}", flush=True)
+    for test, verdict, why, seconds in run_all(tests, args, root):
+        log = Path(args.build_dir) / test["name"] / "sim.log"
+        note = f"  ({why})" if why else ""
+        if test["known_fail"]:
+            known += 1
             if verdict == "PASS":
-                passed += 1
-            else:
-                failed += 1
+                fixed.append(test["name"])
+            print(f"KNOWN-FAIL {verdict:4} {test['name']:{width}}  {seconds:6.1f} s{note}"
+                  f"  # {test['reason']}", flush=True)
+            continue
+        print(f"{verdict} {test['name']:{width}}  {seconds:6.1f} s{note}  {log}", flush=True)
+        if verdict == "PASS":
+            passed += 1
+        else:
+            failed += 1
 
     if known:
         print(f"{known} known-fail tests run, not counted")
