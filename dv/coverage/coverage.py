@@ -13,8 +13,10 @@ import concurrent.futures
 import fnmatch
 import os
 import re
+import shutil
 import subprocess
 import sys
+import threading
 import time
 from collections import defaultdict
 from pathlib import Path
@@ -35,8 +37,9 @@ PLAN_COVERS = HERE / "hn_cov_points.sv"
 BIND_FILES = [HERE / "hn_cov_points.sv", HERE / "hn_cov_bind.sv"]
 MAIN_CPP = HERE / "coverage_main.cpp"
 
-# Rows with a random initial state get a build of their own
-RANDOM_BUILD = ["--x-initial", "unique"]
+# Verilator's default initial-value mode is --x-initial unique, in which
+# the run option picks the values, so rows with a random initial state share
+# the build of their file list and top.
 RANDOM_RUN = ["+verilator+rand+reset+2"]
 
 VERILATOR_BUILD = [
@@ -70,8 +73,32 @@ def expand_filelist(path, root, seen=None):
 
 
 def group_name(test):
-    random = "_random" if test.get("state_module") else ""
-    return f"{test['top']}_{Path(test['filelist']).stem}{random}"
+    return f"{test['top']}_{Path(test['filelist']).stem}"
+
+
+class Slots:
+    """Processor slots shared by the builds and the runs. A waiting build
+    goes ahead of every run."""
+
+    def __init__(self, count):
+        self.free = count
+        self.builds_waiting = 0
+        self.condition = threading.Condition()
+
+    def take(self, count, build=False):
+        with self.condition:
+            if build:
+                self.builds_waiting += 1
+                self.condition.wait_for(lambda: self.free >= count)
+                self.builds_waiting -= 1
+            else:
+                self.condition.wait_for(lambda: self.free >= count and not self.builds_waiting)
+            self.free -= count
+
+    def give(self, count):
+        with self.condition:
+            self.free += count
+            self.condition.notify_all()
 
 
 # ============================================================================
@@ -91,25 +118,40 @@ def run_logged(command, cwd, log, env, timeout=None):
     return result.returncode
 
 
-def build(group, tests, args, root, env):
+def build(group, tests, args, root, env, slots):
     folder = args.build_dir / "build" / group
     folder.mkdir(parents=True, exist_ok=True)
     filelist = root / tests[0]["filelist"]
     sources = expand_filelist(filelist, root)
     extra = [str(p) for p in BIND_FILES] if f"{TOP_MODULE}.sv" in sources else []
-    random = RANDOM_BUILD if tests[0].get("state_module") else []
-    command = VERILATOR_BUILD + random + [
+    command = VERILATOR_BUILD + [
         "--build-jobs", str(args.build_jobs), "-f", str(filelist), *extra, str(MAIN_CPP),
         "--top-module", tests[0]["top"],
     ]
-    start = time.monotonic()
-    status = run_logged(command, folder, folder / "build.log", env)
+    # Every build compiles the same Verilator runtime and main loop, which a
+    # compiler cache then compiles once
+    if shutil.which("ccache"):
+        env = dict(env, OBJCACHE="ccache", CCACHE_DIR=str(args.build_dir / "ccache"))
+    slots.take(args.build_jobs, build=True)
+    try:
+        start = time.monotonic()
+        status = run_logged(command, folder, folder / "build.log", env)
+    finally:
+        slots.give(args.build_jobs)
     binary = folder / "obj" / "sim"
     ok = status == 0 and binary.is_file()
     return group, ok, folder, time.monotonic() - start
 
 
-def run_test(test, binary, args, env):
+def run_test(test, binary, args, env, slots):
+    slots.take(1)
+    try:
+        return run_one(test, binary, args, env)
+    finally:
+        slots.give(1)
+
+
+def run_one(test, binary, args, env):
     folder = args.build_dir / "run" / test["name"]
     folder.mkdir(parents=True, exist_ok=True)
     data = folder / "coverage.dat"
@@ -361,39 +403,44 @@ def measure(args):
         print(f"coverage: ERROR exclusion file: {error}")
         return EXIT_ERROR
 
-    # Builds, one for each testbench and file list
+    # Builds, one for each testbench and file list, largest first. The tests
+    # of a testbench start as soon as it is built.
     groups = defaultdict(list)
     for test in tests:
         groups[group_name(test)].append(test)
-    # The two top-level builds take nearly all of the build time
-    args.build_jobs = max(2, args.jobs // 2)
-    say(f"coverage: building {len(groups)} testbenches")
-    binaries = {}
+    order = sorted(groups, key=lambda g: f"{TOP_MODULE}.sv" not in
+                   expand_filelist(root / groups[g][0]["filelist"], root))
+    args.jobs = max(1, args.jobs)
+    args.build_jobs = min(args.jobs, max(2, args.jobs // 2))
+    slots = Slots(args.jobs)
+    say(f"coverage: building {len(groups)} testbenches and running {len(tests)} tests")
     broken = []
-    group_width = max(len(g) for g in groups)
-    with concurrent.futures.ThreadPoolExecutor(max_workers=len(groups)) as pool:
-        futures = [pool.submit(build, g, ts, args, root, env) for g, ts in groups.items()]
-        for future in concurrent.futures.as_completed(futures):
-            group, ok, folder, seconds = future.result()
-            say(f"  build {'ok    ' if ok else 'FAILED'} {group:{group_width}} {seconds:6.1f} s"
-                f"  {folder / 'build.log'}")
-            if ok:
-                binaries[group] = folder / "obj" / "sim"
-            else:
-                broken.append(group)
-
-    # Runs
-    say(f"coverage: running {len(tests)} tests")
     results = []
-    runnable = [t for t in tests if group_name(t) in binaries]
-    for test in tests:
-        if group_name(test) not in binaries:
-            results.append((test, "FAIL", "testbench did not build", 0.0, None))
-    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
-        futures = [pool.submit(run_test, t, binaries[group_name(t)], args, env)
-                   for t in runnable]
-        for future in concurrent.futures.as_completed(futures):
-            results.append(future.result())
+    group_width = max(len(g) for g in groups)
+    with concurrent.futures.ThreadPoolExecutor(max_workers=len(groups)) as builds, \
+            concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as runs:
+        building = {builds.submit(build, g, groups[g], args, root, env, slots) for g in order}
+        running = set()
+        while building or running:
+            done, _ = concurrent.futures.wait(
+                building | running, return_when=concurrent.futures.FIRST_COMPLETED)
+            for future in done:
+                if future in running:
+                    running.discard(future)
+                    results.append(future.result())
+                    continue
+                building.discard(future)
+                group, ok, folder, seconds = future.result()
+                say(f"  build {'ok    ' if ok else 'FAILED'} {group:{group_width}} "
+                    f"{seconds:6.1f} s  {folder / 'build.log'}")
+                if not ok:
+                    broken.append(group)
+                    results += [(t, "FAIL", "testbench did not build", 0.0, None)
+                                for t in groups[group]]
+                    continue
+                binary = folder / "obj" / "sim"
+                running |= {runs.submit(run_test, t, binary, args, env, slots)
+                            for t in groups[group]}
     results.sort(key=lambda r: [t["name"] for t in tests].index(r[0]["name"]))
 
     failed = []
