@@ -112,11 +112,11 @@ model:
 
 mutants:
 	python3 dv/mutants/run.py --sim '$(HN_SIM_RUN)' --build '$(HN_SIM_BUILD)' \
-	  --out $(BUILD)/mutants
+	  --sim-cached '$(HN_SIM_RUN_CACHED)' --out $(BUILD)/mutants
 
 mutants-ci:
 	python3 dv/mutants/run.py --sim '$(HN_SIM_RUN)' --build '$(HN_SIM_BUILD)' \
-	  --out $(BUILD)/mutants --ci-units dv/mutants/ci_units.txt
+	  --sim-cached '$(HN_SIM_RUN_CACHED)' --out $(BUILD)/mutants --ci-units dv/mutants/ci_units.txt
 
 # ============================================================================
 # Synthesis and layout

@@ -91,14 +91,31 @@ def run(template, test, folder, log, timeout):
     return "pass" if result.returncode == 0 else "fail"
 
 
-def baseline(name, test, args, root):
-    folder = Path(args.out) / "baseline" / name
-    make_copy(root, folder)
-    log = folder / "sim.log"
-    log.write_text("")
-    if run(args.build, test, folder, log, args.timeout) != "pass":
-        return name, "build-error"
-    return name, run(args.sim, test, folder, log, args.timeout)
+def baselines(names, tests, args, root):
+    """Runs every named test on one unchanged copy. Tests of one file list
+    and top share the compiled testbench, as in make test."""
+    folder = Path(args.out) / "baseline"
+    tree = folder / "tree"
+    make_copy(root, tree)
+    verdicts = {}
+    built = []
+    for name in names:
+        log = folder / name / "build.log"
+        log.parent.mkdir(parents=True, exist_ok=True)
+        log.write_text("")
+        if run(args.build, tests[name], tree, log, args.timeout) == "pass":
+            built.append(tests[name])
+        else:
+            verdicts[name] = "build-error"
+    settings = argparse.Namespace(build_dir=str(folder), sim=args.sim, sim_random=args.sim,
+                                  sim_cached=args.sim_cached, jobs=args.jobs,
+                                  timeout=args.timeout)
+    for test, verdict, why, _ in run_tests.run_all(built, settings, tree):
+        if verdict == "PASS":
+            verdicts[test["name"]] = "pass"
+        else:
+            verdicts[test["name"]] = "timeout" if why.startswith("time-out") else "fail"
+    return verdicts
 
 
 def mutant(row, test, args, root):
@@ -122,6 +139,9 @@ def main():
     parser.add_argument("--root", default=os.environ.get("HN_ROOT", "."))
     parser.add_argument("--sim", required=True, help="run template, as for run_tests.py")
     parser.add_argument("--build", required=True, help="build-only template")
+    parser.add_argument("--sim-cached", default="",
+                        help="run template with a {cache} folder, for the runs on the "
+                             "unchanged copy")
     parser.add_argument("--out", default="build/mutants")
     parser.add_argument("--ci-units", help="file naming the units whose rows run")
     parser.add_argument("--ids", default="", help="row ids to run, blank-separated")
@@ -164,9 +184,9 @@ def main():
     out = Path(args.out)
     out.mkdir(parents=True, exist_ok=True)
     jobs = max(1, args.jobs)
+    names = sorted({r["test"] for r in runnable})
+    base = baselines(names, tests, args, root) if names else {}
     with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
-        names = sorted({r["test"] for r in runnable})
-        base = dict(pool.map(lambda n: baseline(n, tests[n], args, root), names))
         for name, verdict in sorted(base.items()):
             if verdict != "pass":
                 print(f"BASELINE-{verdict.upper()} {name}: the test does not pass on the design")
