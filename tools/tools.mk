@@ -13,13 +13,18 @@ TOOLS_DIR := $(dir $(lastword $(MAKEFILE_LIST)))
 # from two-state values drawn from the row's seed. The cached form keeps the
 # compiled testbench in the folder {cache} and reuses it when the sources
 # and options other than the seed and plusargs are unchanged.
+#
+# A run ends at its first $error or failed assertion. Without the stop, a
+# failing run goes on to the cycle limit of the testbench, printing every
+# later failure, which made a killed mutant run up to 30 times longer.
 
-HN_SIM_RUN        := poppy sim -f {filelist} --top {top} --seed {seed} --timescale 1ns/1ps {plusargs}
+HN_SIM_OPTIONS    := --timescale 1ns/1ps --stop-after-errors 1
+HN_SIM_RUN        := poppy sim -f {filelist} --top {top} --seed {seed} $(HN_SIM_OPTIONS) {plusargs}
 HN_SIM_BUILD      := poppy sim --lint-only -f {filelist} --top {top} --timescale 1ns/1ps
-HN_SIM_RUN_RANDOM := poppy sim -f {filelist} --top {top} --seed {seed} --timescale 1ns/1ps \
+HN_SIM_RUN_RANDOM := poppy sim -f {filelist} --top {top} --seed {seed} $(HN_SIM_OPTIONS) \
                      --two-state=random:{seed} --two-state-module {state_module} {plusargs}
 HN_SIM_RUN_CACHED := poppy sim --cache {cache} -f {filelist} --top {top} --seed {seed} \
-                     --timescale 1ns/1ps {plusargs}
+                     $(HN_SIM_OPTIONS) {plusargs}
 
 # ----------------------------------------------------------------------------
 # Synthesis structural check, synthesis and layout
