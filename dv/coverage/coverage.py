@@ -413,7 +413,8 @@ def measure(args):
     args.jobs = max(1, args.jobs)
     args.build_jobs = min(args.jobs, max(2, args.jobs // 2))
     slots = Slots(args.jobs)
-    say(f"coverage: building {len(groups)} testbenches and running {len(tests)} tests")
+    say(f"coverage: building {len(groups)} testbenches")
+    say(f"coverage: running {len(tests)} tests")
     broken = []
     results = []
     group_width = max(len(g) for g in groups)
