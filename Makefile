@@ -73,7 +73,7 @@ elab:
 
 test:
 	python3 dv/run_tests.py --sim '$(HN_SIM_RUN)' --sim-random '$(HN_SIM_RUN_RANDOM)' \
-	  --build-dir $(BUILD)/test \
+	  --sim-cached '$(HN_SIM_RUN_CACHED)' --build-dir $(BUILD)/test \
 	  --jobs $(TEST_JOBS) --tests '$(TESTS)'
 
 test-verilator:
@@ -113,11 +113,11 @@ model:
 
 mutants:
 	python3 dv/mutants/run.py --sim '$(HN_SIM_RUN)' --build '$(HN_SIM_BUILD)' \
-	  --out $(BUILD)/mutants
+	  --sim-cached '$(HN_SIM_RUN_CACHED)' --out $(BUILD)/mutants
 
 mutants-ci:
 	python3 dv/mutants/run.py --sim '$(HN_SIM_RUN)' --build '$(HN_SIM_BUILD)' \
-	  --out $(BUILD)/mutants --ci-units dv/mutants/ci_units.txt
+	  --sim-cached '$(HN_SIM_RUN_CACHED)' --out $(BUILD)/mutants --ci-units dv/mutants/ci_units.txt
 
 # ============================================================================
 # Synthesis and layout
