@@ -398,18 +398,18 @@ run are listed below.
    * - Figure
      - Value
    * - Cells, macros included
-     - 633,232
+     - 649,877
    * - Registers
-     - 128,583
+     - 132,754
    * - Macros
      - 274 (61 ``fakeram7_128x64``, 65 ``fakeram7_256x32``, 142
        ``fakeregfile_128x64``, 6 ``fakeregfile_32x46``)
    * - Area
-     - 181,028 um\ :sup:`2`
+     - 183,966 um\ :sup:`2`
    * - Estimate slack
-     - 29 ps (met)
+     - 7 ps (met)
    * - Netlist slack
-     - -684 ps
+     - -610 ps
 
 5.2 Latest paths
 ----------------
@@ -424,34 +424,37 @@ The latest paths by the estimate are listed below.
      - To
      - Slack (ps)
      - Units
+   * - PRP engine stage-two row (``u_prp_engine.u_ctx.s2_row_q``)
+     - PRP engine stage-three register (``u_prp_engine.s3_q``)
+     - 7
+     - PRP engine
+   * - Data mover aligner output (``u_data_mover.u_rd.u_align.out_user_q``)
+     - ``be_buf_wr_o``
+     - 8
+     - Data mover
+   * - Data mover read wait list (``u_data_mover.u_rd.wait_q``)
+     - Data mover AR register (``u_data_mover.u_rd.ar_next_q``)
+     - 17
+     - Data mover
    * - Controller state fence register (``u_ctrl_state.fence_q``)
      - ``m_axi_wvalid_o``
-     - 29
+     - 20
      - Controller state and host master mux
-   * - Mailbox RAM read flag (``u_fw_regs.u_mbox.u_ram``)
-     - ``apb_prdata_o``
-     - 37
-     - Firmware registers
-   * - Power manager time counter (``u_power_mgr.now_q``)
-     - Expiry register (``u_power_mgr.expired_valid_q``)
-     - 47
-     - Power manager
-   * - Cap walk pointer (``u_cpl_engine.u_walk.walk_ptr_q``)
-     - Per-SQ count of the tracker (``u_cmd_tracker.u_count.sq_count_q``)
-     - 49
-     - Completion engine and tracker
+   * - Arbiter pop function (``u_sq_arbiter.u_select.pop_func_q``)
+     - Arbiter stage-two CQ register (``u_sq_arbiter.u_stage2.cq2_q``)
+     - 27
+     - Arbiter
    * - ``apb_pwrite_i``
      - ``apb_prdata_o``
-     - 53
+     - 50
      - Firmware registers
-   * - ``be_buf_wr_ready_i``
-     - Data mover channel register (``u_data_mover.ch_q``)
-     - 75
-     - Data mover
 
-The worst netlist path runs from the count of the tracker's context
-invalidation FIFO (``u_cmd_tracker.u_prp.u_inval_fifo.count_q``) through
-the PRP engine's context select to the address pins of its context RAM
-macros, through cells that drive 10 to 15 loads with slews of up to about
-200 ps. The estimate, which sizes and buffers those nets as layout does,
-meets it.
+The worst netlist path runs from the tracker's join output register
+(``u_cmd_tracker.u_join.out_q``) to the completion engine's first pipeline
+register (``u_cpl_engine.p1_q``), through a net of 288 loads. The paths
+behind it run from the count of the tracker's context invalidation FIFO to
+the address pins of the PRP engine's context RAM macros. The estimate, which
+sizes and buffers those nets as layout does, meets them. The margin of 7 ps
+is within the spread of synthesis between runs of one tree, so a later
+change of the PRP engine's stage two or the data mover's read path can take
+it away.

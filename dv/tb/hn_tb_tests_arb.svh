@@ -431,6 +431,10 @@
     arb_set_features(h, feature);
     arb_queues(h, '{0, 1, 2, 2, 3, 0});
 
+    // The shares are those of the classes alone. With the slot limits on, an
+    // SQ at FETCH_SQ is held aside and its share moves to the other classes.
+    fw.wr(hn_regs_pkg::FW_SLOT_LIMIT, 32'h0);
+
     // Weighted classes alone
     for (int unsigned q = 2; q <= 5; q++) begin
       arb_start(h, q);

@@ -916,6 +916,10 @@
     cap_setup(1, 2, CapTagLimit, 0);
     cap_vf.hold_cq.delete(1);
 
+    // The case needs every fetch slot taken by one SQ, so the slot limits
+    // are turned off
+    fw.wr(hn_regs_pkg::FW_SLOT_LIMIT, 32'h0);
+
     // An arbitration burst of 0 makes every grant one SQE and one read
     fw.arbitration_set(WakeFunc, 32'h0);
     fork

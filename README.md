@@ -62,6 +62,14 @@ and gates the clocks of its units when the drive is idle.
 - Tags that a function reset takes back from firmware stay in quarantine
   until firmware acknowledges the reset event, so a late firmware request
   can never reach a reused tag.
+- Isolation of functions from host reads that the host holds (a
+  translation miss, a busy root port). `FW_SLOT_LIMIT` bounds the fetch
+  slots of one function (8 of 16 after reset) and of one SQ (4), applied by
+  the arbiter before a grant, and the data read slots of one function (24
+  of 32). The data mover drains every read slot whose data has landed and
+  retires chunks in any order, and the PRP engine parks the chunks that wait
+  for a held list read in 16 park slots with at most two list reads per
+  function outstanding.
 - Two builds from one RTL: large (63 VFs, 512 VQ and VI, 1,024 tags) and
   small (15 VFs, 128 VQ and VI, 256 tags), and a doorbell stride parameter
   (CAP.DSTRD, 0 to 3).
@@ -82,9 +90,11 @@ table of `dv/mutants/`) and `make coverage` (Verilator line, branch and
 cover-point coverage), and ends with a `N passed, N failed` line. One test
 runs with `make test TESTS=name`. A row of the test list with the option
 `random-state=MODULE` starts every flop of that module and every RAM model
-from random values. `make model` (two Murphi models, with rumur; both passed
-in 81 s on eight cores), `make synth` and `make pnr` run outside continuous
-integration. The tools
+from random values. `make model` (two Murphi models, with rumur), `make
+synth`, `make pnr` (every unit laid out, `make pnr-report` prints the table
+again), `make netlist-test` (a top-level test on the netlist of `make synth`)
+and `make netlist-reset` (that netlist started from X) run outside
+continuous integration. The tools
 behind each target, and their versions, are described in `tools/README.rst`;
 the documents are indexed in `doc/index.rst`.
 
