@@ -1566,7 +1566,12 @@ urgent SQ. It is put back on its ready list 5 cycles after one of its
 fetch slots is freed, when no other arbiter operation is in the way, and is
 held aside again if it is still at its limit when its turn comes, at most
 once for each fetch slot of it that is freed. An SQ held aside for this
-limit is not put back by a wake of its CQ.
+limit is not put back by a wake of its CQ. The weighted shares of the
+classes hold among the SQs that are not held aside, so an SQ that reaches
+its limit before its share is used gives the rest of its share to the other
+classes. With the reset limits and weights 6, 3 and 1 on a host with a
+read latency of a few hundred cycles, the high class got 51% of the SQEs
+instead of 60%.
 
 An SQ whose CQ is capped (section 6.3) is not granted. When it comes to the
 head of its ready list it is taken off the list without a grant and held
