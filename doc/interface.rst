@@ -1569,9 +1569,7 @@ once for each fetch slot of it that is freed. An SQ held aside for this
 limit is not put back by a wake of its CQ. The weighted shares of the
 classes hold among the SQs that are not held aside, so an SQ that reaches
 its limit before its share is used gives the rest of its share to the other
-classes. With the reset limits and weights 6, 3 and 1 on a host with a
-read latency of a few hundred cycles, the high class got 51% of the SQEs
-instead of 60%.
+classes. A test of the class shares therefore turns the limits off.
 
 An SQ whose CQ is capped (section 6.3) is not granted. When it comes to the
 head of its ready list it is taken off the list without a grant and held
