@@ -132,19 +132,19 @@ manager has no figures because its layout stopped before the final report
      - Routed
      - Equivalence
      - Sign-off
-   * - ``hn_sq_arbiter``
+   * - hn_sq_arbiter
      - NUM_FUNC=16 NUM_VQ=130
-     - 33,572
-     - 48,814
-     - 6,708
+     - 35,418
+     - 52,237
+     - 7,160
      - 5
-     - 124
+     - 118
      - 17
      - 0
      - yes
      - proved
      - pass
-   * - ``hn_cmd_tracker``
+   * - hn_cmd_tracker
      - NUM_FUNC=16 NUM_VQ=130 NUM_TAGS=256
      - 71,730
      - 116,018
@@ -156,7 +156,7 @@ manager has no figures because its layout stopped before the final report
      - yes
      - proved
      - FAIL
-   * - ``hn_cpl_engine``
+   * - hn_cpl_engine
      - NUM_FUNC=16 NUM_VQ=130 NUM_VI=130 NUM_TAGS=256
      - 87,918
      - 133,033
@@ -168,43 +168,43 @@ manager has no figures because its layout stopped before the final report
      - yes
      - inconclusive (exit 2)
      - FAIL
-   * - ``hn_data_mover``
+   * - hn_data_mover
      - NUM_FUNC=16
-     - 40,553
-     - 68,125
-     - 17,751
+     - 47,004
+     - 79,914
+     - 18,945
      - 30
-     - 16
-     - -4
-     - 0
-     - yes
-     - proved
-     - FAIL
-   * - ``hn_sq_fetch``
-     - large
-     - 34,154
-     - 60,703
-     - 12,937
-     - 13
-     - 125
-     - 14
-     - 0
-     - yes
-     - proved
-     - pass
-   * - ``hn_prp_engine``
-     - large
-     - 29,963
-     - 51,046
-     - 13,388
-     - 20
      - 65
-     - 16
+     - 17
      - 0
      - yes
      - proved
      - pass
-   * - ``hn_queue_ctx``
+   * - hn_sq_fetch
+     - large
+     - 36,459
+     - 64,118
+     - 13,424
+     - 13
+     - 110
+     - 13
+     - 0
+     - yes
+     - proved
+     - pass
+   * - hn_prp_engine
+     - large
+     - 37,553
+     - 64,354
+     - 15,063
+     - 20
+     - 72
+     - 12
+     - 0
+     - yes
+     - proved
+     - pass
+   * - hn_queue_ctx
      - large
      - 29,366
      - 40,234
@@ -216,19 +216,19 @@ manager has no figures because its layout stopped before the final report
      - yes
      - proved
      - pass
-   * - ``hn_fw_regs``
+   * - hn_fw_regs
      - large
-     - 14,262
-     - 29,821
-     - 6,754
+     - 14,355
+     - 30,063
+     - 6,737
      - 9
-     - 108
+     - 120
      - 17
      - 0
      - yes
      - proved
      - pass
-   * - ``hn_msix``
+   * - hn_msix
      - large
      - 13,001
      - 17,916
@@ -240,7 +240,7 @@ manager has no figures because its layout stopped before the final report
      - yes
      - proved
      - pass
-   * - ``hn_axi_master_mux``
+   * - hn_axi_master_mux
      - large
      - 12,660
      - 21,395
@@ -252,7 +252,7 @@ manager has no figures because its layout stopped before the final report
      - yes
      - proved
      - pass
-   * - ``hn_ctrl_state``
+   * - hn_ctrl_state
      - large
      - 10,278
      - 14,446
@@ -264,7 +264,7 @@ manager has no figures because its layout stopped before the final report
      - yes
      - proved
      - pass
-   * - ``hn_power_mgr``
+   * - hn_power_mgr
      - large
      - 9,975
      - 16,040
@@ -276,7 +276,7 @@ manager has no figures because its layout stopped before the final report
      - yes
      - proved; tb_power_mgr passed
      - pass
-   * - ``hn_resource_mgr``
+   * - hn_resource_mgr
      - large
      - -
      - -
@@ -288,7 +288,7 @@ manager has no figures because its layout stopped before the final report
      - -
      - -
      - MISSING
-   * - ``hn_reg_decode``
+   * - hn_reg_decode
      - large
      - 5,394
      - 9,740
@@ -301,15 +301,20 @@ manager has no figures because its layout stopped before the final report
      - proved
      - pass
 
-Ten units pass. One full ``make pnr`` of the 14 units took 8,504 s of wall
-time with three layouts at a time, on a machine whose processors were
-shared with other work for most of that time.
+Eleven units pass. One full ``make pnr`` of the 14 units took 8,504 s of
+wall time with three layouts at a time, on a machine whose processors were
+shared with other work for most of that time. The fetch unit, the arbiter,
+the data mover, the PRP engine and the firmware registers were laid out
+again after the slot limits and the isolation of held reads changed them,
+and the table gives those runs. The other units did not change since their
+layouts. In the completion engine only assertions, which synthesis leaves
+out, changed.
 
 4.3 Units that miss
 -------------------
 
-Four units miss: the tracker, the completion engine, the data mover and the
-resource manager.
+Three units miss: the tracker, the completion engine and the resource
+manager.
 
 The tracker (``hn_cmd_tracker``) misses on three counts in its layout. Its
 worst setup paths run from inputs through the event arbiter's round robin
@@ -372,11 +377,9 @@ The completion engine meets setup with 58 ps and hold with 8.7 ps, but the
 proof of its routed netlist ran out of its wall budget of 1,800 s
 (inconclusive), so it counts as failed.
 
-The data mover (``hn_data_mover``) meets setup with 16 ps, but ends with a
-hold slack of -4.1 ps at 1,037 endpoints, the chunk registers of its read
-and write slots (``u_wr.slot_chunk_q``, ``u_rd.slot_chunk_q``) and its
-channel registers (``ch_q``). Its clock tree step, too, ran before the
-second hold repair and stopped at the buffer cap.
+The data mover missed hold by 4.1 ps in its first layout, whose clock tree
+step ran before the second hold repair was added. Its layout after the read
+path change, with the second repair, passes.
 
 5. Whole design
 ===============
