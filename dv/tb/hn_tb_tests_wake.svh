@@ -931,6 +931,11 @@
     for (int unsigned round = 0; round < Rounds; round++) begin
       model.step = $sformatf("SQ 2 deleted with every fetch slot taken, round %0d", round);
       repeat ($urandom_range(0, 400)) @(posedge vif.clk);
+
+      // The deletion is meant to meet every fetch slot taken
+      for (int unsigned spin = 0; spin < 2000 && wake_fetch_open.size() < FetchSlots; spin++) begin
+        @(posedge vif.clk);
+      end
       base     = cap_vf.sqs[2].region.base;
       open_now = wake_fetch_open.size();
       if (open_now > open_most) open_most = open_now;
