@@ -335,13 +335,10 @@ the unit testbench scoreboards replace.
 6. Results
 ==========
 
-All 25 runs passed in the last full run of ``make formal``, with the wall
-times below. The runs went two at a time (``FORMAL_JOBS=2``) on a machine
-that was also busy with simulations and synthesis, so the wall times are
-longer than those of a proof run alone. The two ``cpl`` runs were run again
-after the last change of their harness, with ``FORMAL_RUNS`` set to them
-alone, at a load average of about 50 on eight cores. They used 34 s and
-41 s of processor time.
+All 25 runs passed in the run of ``make formal`` in the continuous
+integration run of this tree, on eight cores shared by the eight runs at a
+time that ``FORMAL_JOBS`` allows, with the wall times below. The whole step
+took 63 s of wall time and 294 s of processor time.
 
 .. list-table:: Results
    :header-rows: 1
@@ -352,79 +349,79 @@ alone, at a load average of about 50 on eight cores. They used 34 s and
      - Wall time
    * - fifo prove
      - PASS
-     - 46 s
+     - 32 s
    * - fifo prove_d2
      - PASS
-     - 6 s
+     - 3 s
    * - fifo prove_d3
      - PASS
-     - 18 s
+     - 10 s
    * - fifo prove_bypass
      - PASS
-     - 33 s
+     - 34 s
    * - fifo prove_bypass_d2
      - PASS
-     - 4 s
+     - 3 s
    * - fifo cover
      - PASS
      - 1 s
    * - fifo cover_bypass
      - PASS
-     - 2 s
+     - 1 s
    * - tagq order_prove
      - PASS
-     - 22 s
+     - 18 s
    * - tagq order_cover
      - PASS
      - 1 s
    * - tagq fill_prove
      - PASS
-     - 14 s
+     - 23 s
    * - tagq fill_cover
      - PASS
-     - 2 s
+     - 1 s
    * - pool vq_prove
      - PASS
-     - 36 s
+     - 21 s
    * - pool vq_cover
      - PASS
      - 7 s
    * - pool vi_prove
      - PASS
-     - 32 s
+     - 21 s
    * - pool vi_cover
      - PASS
-     - 8 s
+     - 6 s
    * - mux write_prove
      - PASS
-     - 26 s
+     - 17 s
    * - mux write_cover
      - PASS
-     - 6 s
+     - 4 s
    * - mux fence_prove
      - PASS
-     - 27 s
+     - 14 s
    * - mux fence_cover
      - PASS
-     - 7 s
+     - 3 s
    * - mux route_prove
      - PASS
-     - 11 s
+     - 7 s
    * - mux route_cover
      - PASS
-     - 4 s
+     - 2 s
    * - power prove
      - PASS
-     - 2 s
+     - 1 s
    * - power cover
      - PASS
-     - 1 s
+     - 2 s
    * - cpl epoch_bmc
      - PASS
-     - 133 s
+     - 25 s
    * - cpl epoch_cover
      - PASS
-     - 141 s
+     - 37 s
 
 Each proof was also run once against a copy of its unit with a one-line
 fault, to show that it can fail. Every such run failed, as listed below.
