@@ -51,14 +51,16 @@ status is also written to ``build/cov/exit_status``.
 2. Results
 ==========
 
-The figures below are those of the last full run of ``make coverage``, on
-the 153 tests of the list. Lines (97.9%) and branches (96.9%) meet the
-target, every one of the 41 cover points is hit, and the script exits with
-status 0. Every test passed under Verilator, no test is marked known-fail in
-``dv/tests.txt``, and ``dv/coverage/verilator_known_fail.txt`` lists no test.
-The two tests that failed only under Verilator before were traced to a race
-in the testbench (design review, finding L5) and to SQ creations in the
-arbiter's unit testbench that raced its clock.
+The figures below are those of the run of ``make coverage`` in the
+continuous integration run of this tree, on the 181 tests of the list.
+Lines (98.5%) and branches (97.6%) meet the target, every one of the
+41 cover points is hit, and the script exits with status 0. Every test
+passed under Verilator, no test is marked known-fail in ``dv/tests.txt``,
+and ``dv/coverage/verilator_known_fail.txt`` lists no test. Of the design's
+own cover points (``HN_COVER`` in the RTL), which are not part of the
+target, 130 of 134 are hit. ``c_del_clear`` of the queue context and
+``c_hold_release_meet``, ``c_two_falls`` and ``c_two_free`` of the fetch
+slot limits are not.
 
 The table below gives the figures per module.
 
@@ -76,8 +78,8 @@ The table below gives the figures per module.
      - 45/45 (100.0%)
      - 52/52 (100.0%)
    * - hn_axi_master_mux_rd
-     - 73/75 (97.3%)
-     - 85/88 (96.6%)
+     - 74/75 (98.7%)
+     - 86/88 (97.7%)
    * - hn_axi_master_mux_wr
      - 60/60 (100.0%)
      - 76/76 (100.0%)
@@ -88,8 +90,8 @@ The table below gives the figures per module.
      - 73/74 (98.6%)
      - 83/85 (97.6%)
    * - hn_cmd_tracker_decide
-     - 242/253 (95.7%)
-     - 276/293 (94.2%)
+     - 251/253 (99.2%)
+     - 289/293 (98.6%)
    * - hn_cmd_tracker_disp
      - 40/40 (100.0%)
      - 45/45 (100.0%)
@@ -118,11 +120,11 @@ The table below gives the figures per module.
      - 31/31 (100.0%)
      - 41/41 (100.0%)
    * - hn_cmd_tracker_xfer
-     - 22/27 (81.5%)
-     - 28/35 (80.0%)
+     - 27/27 (100.0%)
+     - 35/35 (100.0%)
    * - hn_cpl_engine
-     - 95/95 (100.0%)
-     - 111/111 (100.0%)
+     - 111/113 (98.2%)
+     - 131/134 (97.8%)
    * - hn_cpl_engine_charge
      - 104/108 (96.3%)
      - 131/139 (94.2%)
@@ -130,32 +132,32 @@ The table below gives the figures per module.
      - 115/115 (100.0%)
      - 143/143 (100.0%)
    * - hn_cpl_engine_cq
-     - 252/262 (96.2%)
-     - 307/319 (96.2%)
+     - 273/285 (95.8%)
+     - 334/349 (95.7%)
    * - hn_cpl_engine_gen
      - 76/76 (100.0%)
      - 95/95 (100.0%)
    * - hn_cpl_engine_wake
-     - 71/72 (98.6%)
-     - 85/86 (98.8%)
+     - 72/72 (100.0%)
+     - 86/86 (100.0%)
    * - hn_cpl_engine_walk
      - 39/39 (100.0%)
      - 44/45 (97.8%)
    * - hn_cpl_engine_write
-     - 64/65 (98.5%)
-     - 77/78 (98.7%)
+     - 65/65 (100.0%)
+     - 78/78 (100.0%)
    * - hn_ctrl_state
      - 285/288 (99.0%)
-     - 335/343 (97.7%)
+     - 336/343 (98.0%)
    * - hn_data_mover
-     - 93/93 (100.0%)
-     - 115/116 (99.1%)
+     - 103/103 (100.0%)
+     - 132/133 (99.2%)
    * - hn_data_mover_align
      - 70/70 (100.0%)
      - 85/85 (100.0%)
    * - hn_data_mover_rd
-     - 140/140 (100.0%)
-     - 178/179 (99.4%)
+     - 198/199 (99.5%)
+     - 248/250 (99.2%)
    * - hn_data_mover_wr
      - 141/141 (100.0%)
      - 180/180 (100.0%)
@@ -163,20 +165,20 @@ The table below gives the figures per module.
      - 22/23 (95.7%)
      - 28/30 (93.3%)
    * - hn_fw_regs
-     - 108/114 (94.7%)
-     - 120/129 (93.0%)
+     - 114/114 (100.0%)
+     - 129/129 (100.0%)
    * - hn_fw_regs_cfg
-     - 78/83 (94.0%)
-     - 81/87 (93.1%)
+     - 93/94 (98.9%)
+     - 96/98 (98.0%)
    * - hn_fw_regs_cmd
      - 217/219 (99.1%)
      - 33/36 (91.7%)
    * - hn_fw_regs_dec
-     - 64/71 (90.1%)
+     - 72/72 (100.0%)
      - 4/4 (100.0%)
    * - hn_fw_regs_evt
-     - 46/47 (97.9%)
-     - 24/25 (96.0%)
+     - 47/47 (100.0%)
+     - 25/25 (100.0%)
    * - hn_fw_regs_mbox
      - 21/21 (100.0%)
      - 14/14 (100.0%)
@@ -190,23 +192,23 @@ The table below gives the figures per module.
      - 77/77 (100.0%)
      - 92/92 (100.0%)
    * - hn_prp_engine
-     - 90/91 (98.9%)
-     - 112/114 (98.2%)
+     - 93/94 (98.9%)
+     - 115/117 (98.3%)
    * - hn_prp_engine_ctx
-     - 86/86 (100.0%)
-     - 96/96 (100.0%)
+     - 94/94 (100.0%)
+     - 105/105 (100.0%)
    * - hn_prp_engine_geom
      - 59/61 (96.7%)
-     - 9/9 (100.0%)
+     - 64/66 (97.0%)
    * - hn_prp_engine_lines
-     - 156/163 (95.7%)
-     - 184/199 (92.5%)
+     - 171/178 (96.1%)
+     - 201/216 (93.1%)
    * - hn_prp_engine_out
      - 49/49 (100.0%)
-     - 23/23 (100.0%)
-   * - hn_prp_engine_park
      - 60/60 (100.0%)
-     - 73/73 (100.0%)
+   * - hn_prp_engine_park
+     - 106/107 (99.1%)
+     - 127/129 (98.4%)
    * - hn_queue_ctx
      - 51/53 (96.2%)
      - 67/70 (95.7%)
@@ -214,8 +216,8 @@ The table below gives the figures per module.
      - 19/19 (100.0%)
      - 21/21 (100.0%)
    * - hn_queue_ctx_db
-     - 82/83 (98.8%)
-     - 97/99 (98.0%)
+     - 83/83 (100.0%)
+     - 99/99 (100.0%)
    * - hn_queue_ctx_eng
      - 281/293 (95.9%)
      - 315/333 (94.6%)
@@ -235,11 +237,11 @@ The table below gives the figures per module.
      - 62/64 (96.9%)
      - 35/37 (94.6%)
    * - hn_reg_decode_read
-     - 64/67 (95.5%)
-     - 72/84 (85.7%)
+     - 65/67 (97.0%)
+     - 74/84 (88.1%)
    * - hn_reg_decode_write
-     - 146/153 (95.4%)
-     - 166/182 (91.2%)
+     - 147/153 (96.1%)
+     - 167/182 (91.8%)
    * - hn_resource_mgr
      - 162/181 (89.5%)
      - 178/203 (87.7%)
@@ -247,11 +249,14 @@ The table below gives the figures per module.
      - 175/177 (98.9%)
      - 207/209 (99.0%)
    * - hn_sq_arbiter
-     - 52/52 (100.0%)
-     - 58/58 (100.0%)
+     - 55/55 (100.0%)
+     - 61/61 (100.0%)
    * - hn_sq_arbiter_hold
      - 79/79 (100.0%)
      - 100/100 (100.0%)
+   * - hn_sq_arbiter_limit
+     - 71/73 (97.3%)
+     - 88/90 (97.8%)
    * - hn_sq_arbiter_lists
      - 30/30 (100.0%)
      - 39/39 (100.0%)
@@ -262,26 +267,23 @@ The table below gives the figures per module.
      - 15/15 (100.0%)
      - 18/18 (100.0%)
    * - hn_sq_arbiter_select
-     - 163/164 (99.4%)
-     - 194/197 (98.5%)
+     - 165/165 (100.0%)
+     - 197/198 (99.5%)
    * - hn_sq_arbiter_stage2
-     - 149/149 (100.0%)
-     - 182/182 (100.0%)
+     - 154/154 (100.0%)
+     - 187/187 (100.0%)
    * - hn_sq_arbiter_unlink
      - 21/24 (87.5%)
      - 26/33 (78.8%)
    * - hn_sq_fetch
-     - 258/258 (100.0%)
-     - 313/314 (99.7%)
+     - 287/288 (99.7%)
+     - 344/346 (99.4%)
 
-The transfer block of the command tracker and the unlink block of the
-arbiter have the lowest figures. The mux's own cover points ``c_aw_answer``
-(write block) and ``c_lr_behind_burst`` (read block) are not hit. The
-resource manager follows, because no test yet sends a
-resource command naming a controller that it does not apply to, or a primary
-allocation above its limit, and no pending VI allocation of the primary is
-applied. The uncovered lines of every file are listed in
-``build/cov/annotated`` after a run.
+The lowest figures are those of the arbiter's unlink block and the resource
+manager, because no test sends a resource command naming a controller that
+it does not apply to, or a primary allocation above its limit, and no
+pending VI allocation of the primary is applied. The uncovered lines of
+every file are listed in ``build/cov/annotated`` after a run.
 
 3. Exclusions
 =============
