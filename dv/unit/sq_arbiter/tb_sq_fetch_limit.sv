@@ -154,10 +154,9 @@ module tb_sq_fetch_limit;
       .idle_o                (fetch_idle)
   );
 
-  initial begin
-    clk = 1'b0;
-    forever #1 clk = ~clk;
-  end
+  localparam int unsigned FAIL_LIMIT = 20;
+
+  `include "hn_unit_util.svh"
 
   // Every SQ completes into a CQ of its own, with the parking cap off
   always_comb begin
@@ -173,22 +172,7 @@ module tb_sq_fetch_limit;
   // Checks and counters
   // ==========================================================================
 
-  int cycle;
-  int errors;
   int last_progress;
-
-  task automatic fail(string what);
-    errors++;
-    $error("cycle %0d: %s", cycle, what);
-    if (errors >= 20) begin
-      $display("TEST FAILED: stopped after %0d errors", errors);
-      $finish;
-    end
-  endtask
-
-  function automatic bit chance(int pct);
-    return $urandom_range(99) < pct;
-  endfunction
 
   int tail_of[NUM_SQ];
   int next_index[NUM_SQ];
