@@ -24,18 +24,19 @@ module hn_ram_1r1w #(
   // ==========================================================================
   // Areas are the macro outlines in units of 0.01 um^2. The wrapper takes the
   // kind whose tiling of DEPTH x WIDTH covers the least area.
+  //
+  // fakeregfile_128x64 is left out because its M4 power stripes end too close
+  // to its edge pins for the router to reach them without spacing faults.
 
   localparam int unsigned MACRO_MIN_BITS = 4097;
-  localparam int unsigned NUM_KINDS = 3;
+  localparam int unsigned NUM_KINDS = 2;
   localparam int unsigned KIND_32X46 = 0;
   localparam int unsigned KIND_64X64 = 1;
-  localparam int unsigned KIND_128X64 = 2;
 
   function automatic int unsigned kind_depth(int unsigned kind);
     case (kind)
       KIND_32X46: return 32;
-      KIND_64X64: return 64;
-      default:    return 128;
+      default:    return 64;
     endcase
   endfunction
 
@@ -49,8 +50,7 @@ module hn_ram_1r1w #(
   function automatic int unsigned kind_area(int unsigned kind);
     case (kind)
       KIND_32X46: return 10214;
-      KIND_64X64: return 23408;
-      default:    return 28090;
+      default:    return 23408;
     endcase
   endfunction
 
@@ -150,18 +150,6 @@ module hn_ram_1r1w #(
           );
         end else if (KIND == KIND_64X64) begin : g_64x64
           fakeregfile_64x64 u_macro (
-            .rclk     (clk_i),
-            .wclk     (clk_i),
-            .ren_in   (tile_ren[r]),
-            .raddr_in (macro_raddr),
-            .rdata_out(tile_rdata[r][c*MACRO_WIDTH+:MACRO_WIDTH]),
-            .wen_in   (tile_wen[r]),
-            .waddr_in (macro_waddr),
-            .wdata_in (wdata_pad[c*MACRO_WIDTH+:MACRO_WIDTH]),
-            .wmask_in ({MACRO_WIDTH{1'b1}})
-          );
-        end else if (KIND == KIND_128X64) begin : g_128x64
-          fakeregfile_128x64 u_macro (
             .rclk     (clk_i),
             .wclk     (clk_i),
             .ren_in   (tile_ren[r]),
