@@ -9,6 +9,8 @@
 # HN_NETLIST_TEST ("FILE_LIST TOP SEED", as in dv/tests.txt) on the routed
 # netlist in Poppy from unknown register values. Each step writes its result
 # to OUT_DIR/status.txt, which pnr_report.py reads with the flow's reports.
+# The first is the source stamp of source_stamp.py, with the digest of each
+# file in OUT_DIR/sources.txt.
 # NUM_CORES, when set, is the thread count of each layout step.
 
 set -uo pipefail
@@ -40,6 +42,19 @@ finish() {
   echo "unit $unit"
   echo "params ${params[*]:-default}"
 } > "$status_file"
+
+# ----------------------------------------------------------------------------
+# Source stamp
+# ----------------------------------------------------------------------------
+
+if ! sources=$(python3 "$here/source_stamp.py" --root "$HN_ROOT" --files "$out/sources.txt" \
+                 "$unit" "${params[@]}" 2> "$out/stamp.log"); then
+  note sources failed
+  cat "$out/stamp.log"
+  echo "pnr: $unit source stamp failed"
+  finish 1
+fi
+note sources "$sources"
 
 # ----------------------------------------------------------------------------
 # Synthesis

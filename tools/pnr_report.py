@@ -6,13 +6,18 @@
 
 Reads status.txt of pnr.sh, cells.rpt of gatesyn, and the flow's
 signoff.txt and 5_route_drc.rpt. Exits 2 when a file, a field or a line
-cannot be read, naming it, and 1 when a unit misses its sign-off.
+cannot be read, naming it, and 1 when a unit misses its sign-off. A unit
+whose source stamp differs from the stamp of the tree at --root is stale,
+which fails its sign-off.
 """
 
 import argparse
+import os
 import re
 import sys
 from pathlib import Path
+
+from source_stamp import StampError, stamp
 
 SIGNOFF_FIELDS = ("cells", "macros", "area", "signal_nets", "unrouted_nets",
                   "setup_slack_WC", "setup_violations_WC",
@@ -38,8 +43,36 @@ def read_units(path):
         fields = line.split()
         if len(fields) != 3:
             raise Missing(f"{path}:{number}: expected UNIT PARAMS TEST")
-        units[fields[0]] = "large" if fields[1] == "-" else fields[1].replace(",", " ")
+        units[fields[0]] = [] if fields[1] == "-" else fields[1].split(",")
     return units
+
+
+def stale_files(folder, digests):
+    """Files whose digest differs from sources.txt, or None without it."""
+    path = folder / "sources.txt"
+    if not path.is_file():
+        return None
+    recorded = dict(reversed(line.split(None, 1)) for line in path.read_text().splitlines()
+                    if line.strip())
+    names = sorted(set(recorded) | set(digests))
+    return [name for name in names if recorded.get(name) != digests.get(name)]
+
+
+def source_state(root, folder, unit, params, status, status_path):
+    if "sources" not in status:
+        raise Missing(f"{status_path}: no sources line")
+    try:
+        current, digests = stamp(root, unit, [f"-G{value}" for value in params])
+    except (StampError, OSError) as error:
+        raise Missing(f"source stamp of {unit}: {error}") from None
+    if status["sources"] == current:
+        return None
+    changed = stale_files(folder, digests)
+    if changed is None:
+        return "stamp differs"
+    if not changed:
+        return "parameters differ"
+    return "changed " + " ".join(changed)
 
 
 def read_pairs(path):
@@ -92,10 +125,11 @@ def short_verdict(text):
     return text
 
 
-def unit_row(build_dir, unit, build):
+def unit_row(build_dir, root, unit, params):
     folder = build_dir / unit
     status_path = folder / "status.txt"
     status = read_pairs(status_path)
+    stale = source_state(root, folder, unit, params, status, status_path)
     for step in ("synthesis", "layout"):
         if status.get(step) != "done":
             raise Missing(f"{status_path}: {step} {status.get(step, 'not run')}")
@@ -112,19 +146,26 @@ def unit_row(build_dir, unit, build):
     proved = status["equivalence"].startswith("proved")
     test = status.get("netlist_test")
     routed = values["unrouted_nets"] == 0
-    passed = (routed and drc == 0 and proved
+    passed = (stale is None and routed and drc == 0 and proved
               and values["setup_slack_WC"] >= 0 and values["setup_violations_WC"] == 0
               and values["hold_slack_BC"] >= 0 and values["hold_violations_BC"] == 0
               and (test is None or test.endswith("passed")))
     equivalence = "proved" if proved else short_verdict(status["equivalence"])
     if test is not None:
         equivalence += f"; {test}"
-    row = (unit, build, f"{synth_cells(folder / 'synth' / 'cells.rpt'):,}",
+    verdict = "pass" if passed else "FAIL"
+    if stale is not None:
+        verdict = "STALE"
+    row = (unit, build_name(params), f"{synth_cells(folder / 'synth' / 'cells.rpt'):,}",
            f"{values['cells']:,}", f"{values['area']:,.0f}", str(values["macros"]),
            f"{values['setup_slack_WC']:.0f}", f"{values['hold_slack_BC']:.0f}",
            str(drc), "yes" if routed else f"no ({values['unrouted_nets']} nets)",
-           equivalence, "pass" if passed else "FAIL")
-    return row, passed
+           equivalence, verdict)
+    return row, passed, stale
+
+
+def build_name(params):
+    return " ".join(params) if params else "large"
 
 
 def print_text(rows):
@@ -143,6 +184,8 @@ def main():
     parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
     parser.add_argument("--units-file", required=True)
     parser.add_argument("--build", required=True, help="folder holding one folder per unit")
+    parser.add_argument("--root", default=os.environ.get("HN_ROOT", Path(__file__).resolve().parents[1]),
+                        help="tree whose sources the stamps are checked against")
     parser.add_argument("--rst", action="store_true", help="print a list-table")
     parser.add_argument("units", nargs="*", help="units to report (all of UNITS_FILE by default)")
     args = parser.parse_args()
@@ -156,22 +199,25 @@ def main():
     rows = [COLUMNS]
     missing = []
     failed = []
+    stale = []
     for unit in units:
         if unit not in builds:
             missing.append(f"{unit} is not in {args.units_file}")
             continue
         try:
-            row, passed = unit_row(Path(args.build), unit, builds[unit])
+            row, passed, changes = unit_row(Path(args.build), Path(args.root), unit, builds[unit])
         except Missing as error:
             missing.append(str(error))
-            rows.append((unit, builds[unit]) + ("-",) * (len(COLUMNS) - 3) + ("MISSING",))
+            rows.append((unit, build_name(builds[unit])) + ("-",) * (len(COLUMNS) - 3) + ("MISSING",))
             continue
         rows.append(row)
+        if changes is not None:
+            stale.append(f"{unit} is stale against {args.root}: {changes}")
         if not passed:
             failed.append(unit)
 
     (print_rst if args.rst else print_text)(rows)
-    for text in missing:
+    for text in missing + stale:
         print(f"pnr report: {text}", file=sys.stderr)
     if failed:
         print(f"pnr report: sign-off missed by {' '.join(failed)}", file=sys.stderr)
