@@ -5,47 +5,52 @@ Heuchera-NVMe Formal Proofs
 1. Design
 =========
 
-The proofs cover the structures where a fault is hardest to reach in
-simulation: ownership of flexible slots, queues that must lose, duplicate and
-reorder nothing, and the host master's ordering and fence rules. Each proof
-instantiates one unit at a small size in a harness under ``formal/``. The
-harness drives the unit's ports with free inputs, restricts them with
-assumptions that state what the neighbouring units guarantee, and checks
-properties that are written as immediate assumptions and clocked
-``assert property`` statements of one expression, because the Yosys front end
-takes no other form. The product RTL is read with ``SYNTHESIS`` defined, so
-its concurrent assertions are left out of the proofs and run in simulation
-instead (section 5).
-
-SymbiYosys runs every proof. ``make formal`` runs each one with a limit of
-600 seconds and prints one line per run. A run passes only when SymbiYosys
-reports PASS. A counterexample, an undecided induction, an error or the time
-limit counts as a failure, and the target exits non-zero.
+The proofs cover the structures in which a fault is hardest to reach in
+simulation: the ownership of flexible slots, queues that must lose,
+duplicate and reorder nothing, the host master's ordering and fence rules,
+the clock enables of the power manager, and the wait lists of the
+completion engine across SQ deletions. Each proof instantiates one unit at a
+small size in a harness under ``formal/``. The harness drives the unit's
+ports with free inputs, restricts them with assumptions that state what the
+neighbouring units guarantee, and checks properties written as immediate
+assumptions and clocked ``assert property`` statements of one expression,
+because the Yosys front end takes no other form. The product RTL is read
+with ``SYNTHESIS`` defined, so its concurrent assertions are left out of the
+proofs and run in simulation instead (section 6).
 
 Several properties are checked against shadow state kept in the harness.
 Two arbitrary values (tokens) are followed through a queue, so a proof for
-every pair of tokens covers every entry. Where k-induction needs help, the
+every pair of tokens covers every entry. Where induction needs help, the
 harness also asserts lemmas over the unit's internal state through
 hierarchical names. A lemma is proved together with the properties, and its
-failure fails the run like any other assertion.
+failure fails the run like any other assertion. Every harness starts in
+reset and may reset again in any cycle.
+
+SymbiYosys runs every proof, and ``make formal`` runs them all
+(``formal/formal.mk``). Each run is cut off after ``FORMAL_LIMIT`` seconds
+(600 by default), and ``FORMAL_JOBS`` runs go at a time. A run passes only
+when SymbiYosys reports PASS. A counterexample, an undecided induction, an
+error or the time limit counts as a failure, and the target then exits
+non-zero.
 
 2. Runs
 =======
 
-Every run below is an unbounded proof except ``cpl epoch_bmc``, which is
-bounded, and the cover runs, which search for a trace up to the depth given.
-A cover run shows that the harness reaches the case its properties are
-about, so that no proof passes only because its assumptions exclude every
-interesting trace.
+The runs of ``make formal`` are listed below. An unbounded proof holds for
+every trace from reset. A bounded proof holds for every trace of its depth
+from reset. A cover run searches for a trace, up to its depth, that reaches
+each cover statement of the harness, and fails if one is not reached. It
+shows that the harness reaches the case its properties are about, so that no
+proof passes only because its assumptions exclude every interesting trace.
 
 .. list-table:: Proof runs
    :header-rows: 1
-   :widths: 16 22 24 20 18
+   :widths: 18 20 26 20 16
 
    * - Run
      - Unit
      - Sizes
-     - Method
+     - Kind
      - Engine
    * - fifo prove
      - hn_fifo
@@ -72,6 +77,11 @@ interesting trace.
      - DEPTH 2, WIDTH 3, BYPASS
      - Unbounded (PDR)
      - abc pdr
+   * - fifo cover, cover_bypass
+     - hn_fifo
+     - DEPTH 4, WIDTH 3, without and with BYPASS
+     - Cover, depth 24
+     - smtbmc yices
    * - tagq order_prove
      - hn_cmd_tracker_tagq
      - DEPTH 4, FILL 0
@@ -82,6 +92,11 @@ interesting trace.
      - DEPTH 4, FILL 1
      - Unbounded (PDR)
      - abc pdr
+   * - tagq order_cover, fill_cover
+     - hn_cmd_tracker_tagq
+     - As the proofs
+     - Cover, depth 30
+     - smtbmc yices
    * - pool vq_prove
      - hn_resource_mgr_pool
      - NUM_FUNC 4, PRIV 2, FLEX 4, VF_ROWS 4, one lookup port
@@ -89,9 +104,14 @@ interesting trace.
      - smtbmc bitwuzla
    * - pool vi_prove
      - hn_resource_mgr_pool
-     - As vq_prove, two lookup ports and new-slot handshake
+     - As vq_prove, two lookup ports and the new-slot handshake
      - Unbounded (k-induction, k = 4)
      - smtbmc bitwuzla
+   * - pool vq_cover, vi_cover
+     - hn_resource_mgr_pool
+     - As the proofs
+     - Cover, depth 40
+     - smtbmc yices
    * - mux write_prove
      - hn_axi_master_mux
      - NUM_FUNC 4
@@ -107,20 +127,30 @@ interesting trace.
      - NUM_FUNC 4
      - Unbounded (PDR)
      - abc pdr
+   * - mux write_cover, fence_cover, route_cover
+     - hn_axi_master_mux
+     - NUM_FUNC 4
+     - Cover, depth 24
+     - smtbmc yices
    * - power prove
      - hn_power_mgr
      - NUM_FUNC 4
      - Unbounded (PDR)
      - abc pdr
+   * - power cover
+     - hn_power_mgr
+     - NUM_FUNC 4
+     - Cover, depth 60
+     - smtbmc yices
    * - cpl epoch_bmc
      - hn_cpl_engine
      - NUM_FUNC 2, NUM_VQ 4, NUM_VI 2, NUM_TAGS 4, CQs of 2 or 3 entries
      - Bounded, depth 17
      - abc bmc3
-   * - each cover
-     - as its proof
-     - as its proof
-     - Bounded cover, depth 17 to 60
+   * - cpl epoch_cover
+     - hn_cpl_engine
+     - As epoch_bmc
+     - Cover, depth 17
      - smtbmc yices
 
 Data widths are cut where the unit treats every data bit alike. The FIFO
@@ -128,18 +158,27 @@ proof at three bits holds for any width, because no bit of an entry steers
 the FIFO. The tag queue stores full 10-bit tags, and the environment pushes
 only tags below DEPTH, as the tracker does.
 
-The completion engine proof checks every trace of 17 cycles from reset. The
-RAM clear after reset takes the first 5 of them, which leaves room for a CQ
-and an SQ creation, a parked CQE, the deletion of its SQ and the rotation
-that frees it. The covers ``c_rotate_free`` and ``c_release`` (a parked CQE
-written by a release) are reached at step 15. A rotation that links a CQE
-of another SQ at the tail again is first reached at step 17, one beyond the
-depth. Deeper runs grow fast. The same run with depth 30 took 34 s of solver
-time to finish step 16 and had not finished step 17 after four minutes. An
-unbounded proof would need lemmas on the wait lists that were not written.
-abc pdr on the same harness had not closed after 22 minutes, nor at NUM_VQ
-2, NUM_TAGS 2 and CQs of 2 entries after 20 minutes, with or without write
-responses.
+2.1 The bounded proof
+---------------------
+
+``cpl epoch_bmc`` is the only bounded proof. It checks every trace of 17
+cycles from reset at the sizes above. The clear of the completion engine's
+RAMs after reset takes the first 5 cycles, which leaves room for a CQ
+creation, an SQ creation, a completion that parks on the full CQ, the
+deletion of its SQ and the rotation that frees the parked CQE. The covers
+``c_rotate_free`` (a stale CQE taken off its list by the rotation) and
+``c_release`` (a parked CQE written by a release) are both reached at step
+15, inside the depth.
+
+The depth leaves out every case that needs a longer trace, such as an SQ
+slot deleted a second time or several CQs that fill and drain. The harness
+has no cover statement for a rotation that links a CQE of another SQ at the
+tail again, so the run does not show that such a trace fits in the depth.
+These cases are checked by ``a_no_stale_parked`` and ``a_no_stale_post`` in
+every simulation (section 6) and by ``cpl_delete_cycle``, which deletes and
+creates one SQ slot 20 times with CQEs of another SQ parked on the same CQ.
+An unbounded proof would need lemmas on the wait lists, which the harness
+does not have.
 
 3. Properties
 =============
@@ -191,10 +230,10 @@ The properties proved for each unit are listed below.
      - While no move runs, the counts of all functions and the free count
        add up to every slot of the pool.
    * - Host master mux
-     - p_w_source, p_w_payload, p_w_idle, p_w_one
+     - p_w_source, p_w_payload, p_w_idle, p_w_one, p_w_bound
      - W beats pass only from the source of the oldest AW whose burst has
-       not ended, unchanged and whole bursts at a time, and none pass without
-       an open burst.
+       not ended, unchanged and whole bursts at a time, and none pass
+       without an open burst. At most five AWs are open at once.
    * - Host master mux
      - p_w_dropped, p_w_pass
      - The beats of a burst whose function was fenced when its AW was taken
@@ -215,15 +254,6 @@ The properties proved for each unit are listed below.
      - Each R and B beat reaches exactly once, unchanged, the unit that its
        ID names, and the mux never holds R or B back while every unit is
        ready.
-   * - Completion engine
-     - p_no_stale_parked
-     - Once the rotation of an SQ deletion has ended, no CQE parked before
-       the deletion of its SQ slot is left on the wait list of a valid CQ of
-       an unfenced function. A token tag is followed, so a proof for every
-       token covers every tag.
-   * - Completion engine
-     - p_no_stale_post
-     - No CQE parked before a deletion of its SQ slot is written to its CQ.
    * - Power manager
      - p_wake, p_bank_wake
      - A unit enable, and every bank enable, is high the cycle after a wake
@@ -238,6 +268,35 @@ The properties proved for each unit are listed below.
        was non-operational, and a doorbell returns its function to power
        state 0 unless firmware writes that function's state in the same
        cycle.
+   * - Completion engine
+     - p_no_stale_parked
+     - Once the rotation of an SQ deletion has ended, no CQE parked before
+       the deletion of its SQ slot is left on the wait list of a valid CQ of
+       an unfenced function. A token tag is followed, so a proof for every
+       token covers every tag.
+   * - Completion engine
+     - p_no_stale_post
+     - No CQE parked before a deletion of its SQ slot is written to its CQ.
+
+The lemmas that make the unbounded proofs inductive are listed below.
+
+.. list-table:: Lemmas
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Harness
+     - Lemmas
+   * - Resource pool
+     - l_init, l_places, l_window, l_counts, l_vf_rows, l_move,
+       l_move_engine, l_rsp, l_shadow, l_mapped. After the initial sweep
+       every flexible slot is held exactly once by the free list window, a
+       mapped row or the stage-one register, and the move engine stays
+       between the count and the target.
+   * - Host master mux, fence proof
+     - l_ar_allow, l_aw_allow, l_rd_owed, l_wr_owed, l_read_turn,
+       l_r_local, l_r_load, l_r_loaded, l_b_local, l_b_pend. The allowance
+       is the watched address in the port stage, and an owed request is the
+       one whose local answer the mux holds.
 
 The mux fence proof assumes nothing about the fence. Units may present a
 request of a fenced function at any time, and the fence may rise and fall in
@@ -247,8 +306,7 @@ responses only, and the local answers are checked by the fence proof.
 4. Assumptions
 ==============
 
-The assumptions of each harness are listed below. Every harness also starts
-in reset and may reset again at any cycle.
+The assumptions of each harness are listed below.
 
 .. list-table:: Assumptions
    :header-rows: 1
@@ -257,13 +315,13 @@ in reset and may reset again at any cycle.
    * - Harness
      - Assumption
    * - FIFO
-     - No pop when empty, no push when full unless a pop is in the same
+     - No pop when empty, and no push when full unless a pop is in the same
        cycle. Tokens A and B differ, each is pushed at most once, and A
        before B.
    * - Tag queue
      - No pop without valid_o, no push while ready_o is low or the queue is
-       full, pushed tags below DEPTH. With FILL 1, a tag is given back only
-       while the tracker holds it.
+       full, and pushed tags below DEPTH. With FILL 1, a tag is given back
+       only while the tracker holds it.
    * - Resource pool
      - A move or a query starts only while the pool is idle. A move names a
        function below NUM_FUNC, keeps a secondary at or below VF_ROWS and the
@@ -271,9 +329,9 @@ in reset and may reset again at any cycle.
        These are the rule checks of the resource manager.
    * - Host master mux
      - Address valids hold, with their function, until ready. Each unit
-       uses its own ID partition. Response IDs name a reader or a writer.
-       W data, the fence and the host's ready signals are free, except in
-       the route proof, where no function is fenced.
+       uses its own ID partition, and response IDs name a reader or a
+       writer. W data, the fence and the host's ready signals are free,
+       except in the route proof, where no function is fenced.
    * - Power manager
      - A power state write names a function below NUM_FUNC.
    * - Completion engine
@@ -287,17 +345,191 @@ in reset and may reset again at any cycle.
        or P2, and its fence falls only when none of its CQs has parked CQEs.
        A completion names a live SQ, or a deleted SQ whose slot was not
        created again, with that SQ's function and a tag below NUM_TAGS that
-       is not parked and not in P1 or P2. Write responses name outstanding
-       writes. Charges, give-backs and coalescing settings are held off,
-       because they change only rooms and vectors.
+       is not parked and not in P1 or P2. Head doorbells stay inside the
+       largest CQ, and write responses name outstanding writes. Charges,
+       give-backs and coalescing settings are held off, because they change
+       only rooms and vectors. Tag limit and parking cap settings are free
+       after the RAM clear.
 
-5. Simulation counterparts
+5. Results
+==========
+
+The results below are those of one run of ``make formal`` with
+``FORMAL_JOBS=3``, on an eight-core machine shared with other jobs. All 25
+runs passed. The step took 170 s of wall time and 300 s of processor time.
+Times are the wall times that ``make formal`` prints, and they grow with the
+load of the machine. For a cover run, the depth column gives the deepest
+step at which one of its cover statements was reached, against the depth of
+the run.
+
+.. list-table:: Results of make formal
+   :header-rows: 1
+   :widths: 24 18 14 16 12 16
+
+   * - Run
+     - Kind
+     - Depth
+     - Engine
+     - Result
+     - Wall time
+   * - fifo prove
+     - Unbounded
+     - -
+     - abc pdr
+     - PASS
+     - 29 s
+   * - fifo prove_d2
+     - Unbounded
+     - -
+     - abc pdr
+     - PASS
+     - 2 s
+   * - fifo prove_d3
+     - Unbounded
+     - -
+     - abc pdr
+     - PASS
+     - 15 s
+   * - fifo prove_bypass
+     - Unbounded
+     - -
+     - abc pdr
+     - PASS
+     - 44 s
+   * - fifo prove_bypass_d2
+     - Unbounded
+     - -
+     - abc pdr
+     - PASS
+     - 3 s
+   * - fifo cover
+     - Cover
+     - 8 of 24
+     - smtbmc yices
+     - PASS
+     - 0 s
+   * - fifo cover_bypass
+     - Cover
+     - 8 of 24
+     - smtbmc yices
+     - PASS
+     - 2 s
+   * - tagq order_prove
+     - Unbounded
+     - -
+     - abc pdr
+     - PASS
+     - 15 s
+   * - tagq order_cover
+     - Cover
+     - 8 of 30
+     - smtbmc yices
+     - PASS
+     - 1 s
+   * - tagq fill_prove
+     - Unbounded
+     - -
+     - abc pdr
+     - PASS
+     - 23 s
+   * - tagq fill_cover
+     - Cover
+     - 7 of 30
+     - smtbmc yices
+     - PASS
+     - 1 s
+   * - pool vq_prove
+     - Unbounded
+     - k = 4
+     - smtbmc bitwuzla
+     - PASS
+     - 30 s
+   * - pool vq_cover
+     - Cover
+     - 18 of 40
+     - smtbmc yices
+     - PASS
+     - 6 s
+   * - pool vi_prove
+     - Unbounded
+     - k = 4
+     - smtbmc bitwuzla
+     - PASS
+     - 52 s
+   * - pool vi_cover
+     - Cover
+     - 17 of 40
+     - smtbmc yices
+     - PASS
+     - 7 s
+   * - mux write_prove
+     - Unbounded
+     - -
+     - abc pdr
+     - PASS
+     - 35 s
+   * - mux write_cover
+     - Cover
+     - 7 of 24
+     - smtbmc yices
+     - PASS
+     - 4 s
+   * - mux fence_prove
+     - Unbounded
+     - -
+     - abc pdr
+     - PASS
+     - 38 s
+   * - mux fence_cover
+     - Cover
+     - 4 of 24
+     - smtbmc yices
+     - PASS
+     - 7 s
+   * - mux route_prove
+     - Unbounded
+     - -
+     - abc pdr
+     - PASS
+     - 13 s
+   * - mux route_cover
+     - Cover
+     - 5 of 24
+     - smtbmc yices
+     - PASS
+     - 5 s
+   * - power prove
+     - Unbounded
+     - -
+     - abc pdr
+     - PASS
+     - 5 s
+   * - power cover
+     - Cover
+     - 5 of 60
+     - smtbmc yices
+     - PASS
+     - 2 s
+   * - cpl epoch_bmc
+     - Bounded
+     - 17
+     - abc bmc3
+     - PASS
+     - 49 s
+   * - cpl epoch_cover
+     - Cover
+     - 15 of 17
+     - smtbmc yices
+     - PASS
+     - 57 s
+
+6. Simulation counterparts
 ==========================
 
-Each property also needs a concurrent assertion that runs in the simulator.
-The table lists the unit assertions that check the same rule in simulation.
-A property marked as proof only needs shadow state of the whole stream, which
-the unit testbench scoreboards replace.
+Each property also has a concurrent assertion in the RTL that runs in every
+simulation. The table lists the unit assertions that check the same rule. A
+property marked as proof only needs shadow state of the whole stream, which
+the scoreboards of the unit testbenches stand in for.
 
 .. list-table:: Concurrent assertions in the units
    :header-rows: 1
@@ -312,7 +544,8 @@ the unit testbench scoreboards replace.
    * - Tag queue p_bound, p_no_pop_empty
      - a_no_overflow, a_no_underflow (hn_cmd_tracker_tagq)
    * - Tag queue p_exclusive
-     - a_alloc_free_tag (hn_cmd_tracker_decide), a tag is taken only while free
+     - a_alloc_free_tag (hn_cmd_tracker_decide), a tag is taken only while
+       free
    * - Pool p_exclusive, p_conserve
      - a_own_single, a_own_release, a_own_range, a_conserve, a_held on the
        owner table (hn_resource_mgr_pool)
@@ -332,142 +565,88 @@ the unit testbench scoreboards replace.
    * - Completion engine p_no_stale_parked, p_no_stale_post
      - a_no_stale_parked, a_no_stale_post (hn_cpl_engine_cq), over every tag
 
-6. Results
-==========
+7. Protocol models
+==================
 
-All 25 runs passed in the run of ``make formal`` in the continuous
-integration run of this tree, on eight cores shared by the eight runs at a
-time that ``FORMAL_JOBS`` allows, with the wall times below. The whole step
-took 63 s of wall time and 294 s of processor time.
+Two Murphi models under ``model/`` check protocols across units at a level
+above the RTL. ``make model`` compiles each with rumur and runs it with a
+limit of 300 seconds. A model passes when the checker explores its whole
+state space and reports no error. An assertion, invariant or liveness
+failure, a deadlock or the time limit fails the target.
 
-.. list-table:: Results
+7.1 Command lifecycle
+---------------------
+
+``model/cmd_lifecycle.m`` has two functions with one SQ and one command
+identifier each, and two tags shared by both functions with a generation of
+three values. Function 0 issues admin commands held by firmware, moves data
+and is the function that is reset. Function 1 keeps running and competes for
+the same tags, and its back-end commands can time out. The back end, the
+tracker, firmware and the PRP engine exchange messages over channels of
+depth one, so every order of the channels is explored.
+
+The model checks one tag per outstanding command, a fetched command holding
+a tag, no free tag held by the back end, no DMA of a freed tag, no CQE before
+its data, no chunk or firmware transfer reaching another command, no abort
+reaching a reused tag, and no message its receiver does not expect. Its
+liveness property requires that from every reachable state a state with no
+function in reset can be reached.
+
+The model leaves out data contents, more than one chunk per command, data
+moved by function 1, timeouts of function 0, CQ space (left to the pipeline
+model), PRP lists, shutdown, queue deletion, coalescing, and the quarantine
+of reclaimed tags with ``FW_EVT_ACK``. It assumes that firmware is less than
+two generations behind any tag it still names, in place of the quarantine.
+The last B response of a chunk and its Transfer done are one step.
+
+7.2 CQ pipeline
+---------------
+
+``model/cq_pipeline.m`` has one CQ of three entries, its wait list and the
+two-stage pipeline, with one rule per clock cycle. Stage A reads head, tail,
+phase and the wait list with forwarding from stage B, and stage B commits.
+Operations are new CQEs, head updates and releases of parked CQEs, one
+entering each cycle, and the host consumes entries and rings the head
+doorbell at any time.
+
+The model checks that no CQE is written into a full CQ, that CQEs are
+written in the order the tracker hands them over, that the CQ never holds
+more than its two usable entries, and that no CQE stays parked with space in
+its CQ once the pipeline has drained. Its liveness property requires that a
+state with every parked CQE written can be reached from every state.
+
+The model leaves out the CQE write and its B response, the vector event,
+other CQs, the parking cap and its charge, SQ deletion and the rotation, and
+function resets.
+
+7.3 Model results
+-----------------
+
+The figures below are those of one run of ``make model`` with rumur
+v2025.02.02, on the same shared machine as section 5. Both models passed,
+and the step took 101 s of wall time, compilation included.
+
+.. list-table:: Results of make model
    :header-rows: 1
-   :widths: 40 20 40
+   :widths: 24 18 20 16 22
 
-   * - Run
+   * - Model
+     - States
+     - Rules fired
+     - Check time
      - Result
-     - Wall time
-   * - fifo prove
-     - PASS
-     - 32 s
-   * - fifo prove_d2
-     - PASS
-     - 3 s
-   * - fifo prove_d3
-     - PASS
-     - 10 s
-   * - fifo prove_bypass
-     - PASS
-     - 34 s
-   * - fifo prove_bypass_d2
-     - PASS
-     - 3 s
-   * - fifo cover
-     - PASS
-     - 1 s
-   * - fifo cover_bypass
-     - PASS
-     - 1 s
-   * - tagq order_prove
-     - PASS
-     - 18 s
-   * - tagq order_cover
-     - PASS
-     - 1 s
-   * - tagq fill_prove
-     - PASS
-     - 23 s
-   * - tagq fill_cover
-     - PASS
-     - 1 s
-   * - pool vq_prove
-     - PASS
-     - 21 s
-   * - pool vq_cover
-     - PASS
-     - 7 s
-   * - pool vi_prove
-     - PASS
-     - 21 s
-   * - pool vi_cover
-     - PASS
-     - 6 s
-   * - mux write_prove
-     - PASS
-     - 17 s
-   * - mux write_cover
-     - PASS
-     - 4 s
-   * - mux fence_prove
-     - PASS
-     - 14 s
-   * - mux fence_cover
-     - PASS
-     - 3 s
-   * - mux route_prove
-     - PASS
-     - 7 s
-   * - mux route_cover
-     - PASS
-     - 2 s
-   * - power prove
-     - PASS
-     - 1 s
-   * - power cover
-     - PASS
-     - 2 s
-   * - cpl epoch_bmc
-     - PASS
-     - 25 s
-   * - cpl epoch_cover
-     - PASS
-     - 37 s
+   * - cmd_lifecycle
+     - 3,185,907
+     - 17,626,044
+     - 86 s
+     - No error found
+   * - cq_pipeline
+     - 30,600
+     - 94,368
+     - under 1 s
+     - No error found
 
-Each proof was also run once against a copy of its unit with a one-line
-fault, to show that it can fail. Every such run failed, as listed below.
-These runs are not part of ``make formal``.
-
-.. list-table:: Proofs against a planted fault
-   :header-rows: 1
-   :widths: 22 48 30
-
-   * - Run
-     - Fault
-     - Failed property
-   * - fifo prove
-     - Storage written only when no pop is in the same cycle
-     - p_once
-   * - fifo prove_bypass
-     - The head read from storage alone, without the bypass
-     - p_pass_a
-   * - tagq order_prove
-     - Read data lands in the read-ahead slot without the pop correction
-     - p_order, p_token_a
-   * - pool vq_prove
-     - Free list head not advanced on a grow
-     - Induction undecided on l_window, which fails the run. A bounded run
-       to depth 16 fails l_places and l_window at step 8.
-   * - mux write_prove
-     - Write order entry popped on every beat instead of the last
-     - p_w_payload
-   * - mux fence_prove
-     - Fence not checked where a read enters the port stage
-     - p_ar_fence, l_ar_allow
-   * - mux fence_prove
-     - Local read answer left out of ``dma_busy``
-     - p_rd_busy
-   * - mux route_prove
-     - R slice takes the fetch ready for PRP beats
-     - p_r_count
-   * - power prove
-     - Doorbell wake left out of the bank wake
-     - p_bank_wake
-   * - cpl epoch_bmc
-     - A rotation links every CQE at the tail again, those of the deleted
-       SQ included
-     - p_no_stale_parked, at step 16
-
-7. Not covered
+8. Not covered
 ==============
 
 The SQ arbiter's progress bound, the tracker as a whole, the per-function
@@ -475,7 +654,6 @@ DMA busy flags of the mux and the full-size builds have no proof. The mux
 busy flags keep a function table per ID, and a proof of them needs a shadow
 per ID in flight. These rules are checked in simulation only.
 
-The completion engine's deletion rule is proved only for traces of 17
-cycles from reset. Longer traces, such as a rotation that links a CQE of
-another SQ at the tail again or an SQ slot deleted a second time, are
-checked only by ``a_no_stale_parked`` and ``a_no_stale_post`` in simulation.
+The completion engine's deletion rule is proved only for traces of 17 cycles
+from reset (section 2.1). The protocol models check the message protocols
+and the CQ pipeline, not the RTL.
