@@ -1795,7 +1795,7 @@ The firmware register map is listed below. Offsets and fields are defined in
    * - 0x004
      - ``FW_VERSION``
      - RO
-     - Major in bits 31:16, minor in bits 15:0, now 0x0001_0000
+     - 0x0001_0000, major in bits 31:16 and minor in bits 15:0
    * - 0x008
      - ``FW_NUM_FUNC``
      - RO
@@ -2289,9 +2289,6 @@ the type field selects VQ or VI resources.
      - Data bit 31 is 1 when identifier count of ``func`` is mapped, and bits
        9:0 are its slot
      - INVALID_CTRL if ``func`` is not below ``NUM_FUNC``
-
-Op 7 needs a code that ``rsc_op_e`` does not yet hold. Until it is added,
-``FW_COAL_VEC`` cannot be given a slot by query.
 
 Resources of a secondary change only while it is offline, and a flexible
 slot has one owner at a time. The primary always keeps its two private
@@ -2992,85 +2989,3 @@ that runs it. Measured values are recorded in the README from those runs.
    * - Clock
      - 384 MHz (2.6 ns) at the ASAP7 slow corner
      - ``make synth``
-
-15. Protocol models
-===================
-
-The command lifecycle and the completion engine's CQ pipeline are checked
-with two Murphi models (``model/``, run by ``make model``). They were written
-from sections 5 to 13 while the tracker and completion engine RTL was being
-written, and each of their counterexamples is listed as a directed test in
-``doc/design_review.rst``.
-
-15.1 Command lifecycle
-----------------------
-
-The message model has two functions with one SQ each, and two tags shared
-by both functions. Function 0 issues admin commands held by firmware, moves
-data and is the function that is reset. Function 1 keeps running and
-competes for the same tags, and its back-end commands can time out. The back
-end, the tracker, firmware and the PRP engine exchange messages over
-channels of depth one, so every order of the channels is explored. Checked
-are one tag per outstanding command, no CQE before its data, no firmware
-transfer reaching another command, no abort reaching a reused tag, no
-message its receiver does not expect, and that every reset can end.
-
-The model settled the rules below, which sections 8 and 11 state.
-
-.. list-table:: Rules settled by the lifecycle model
-   :header-rows: 1
-   :widths: 45 55
-
-   * - Counterexample or question
-     - Rule
-   * - The back end forgot a tag at its completion while a Transfer done of
-       that tag was still on its way, and the tag was reused first.
-     - Transfer done is matched by handle (section 8.2).
-   * - A reclaimed admin tag kept its generation until it was freed, so a
-       firmware transfer posted between the reclaim and the free was taken.
-     - The generation moves on exactly once per command, at the reclaim or
-       at the free, whichever comes first.
-   * - A firmware request that lags the tag by a whole turn of the
-       generation counter matches again.
-     - The generation is 4 bits. Firmware must act on ``EVT_FUNC_RESET``
-       before the tag has been reused 15 times. The model assumes firmware is
-       at most one generation behind.
-   * - A tag whose CQE was written while a single-tag abort was still
-       unacknowledged was freed and reused, and the late abort killed the new
-       command.
-     - The tag is held after its CQE until the acknowledgement. The host may
-       reuse the CID at once, because the command is complete.
-   * - Firmware took a reset event late and forgot the newer admin command
-       that had been given the same tag since.
-     - ``EVT_FUNC_RESET`` carries the reclaimed command's generation, and
-       firmware forgets a command only when both tag and generation match.
-   * - A completion arrived before the chunk that the back end had already
-       requested was counted.
-     - A chunk counts from the cycle its request is accepted (section 8.2).
-
-The model leaves out data contents, more than one chunk per command, data
-moved by function 1, timeouts of function 0, CQ space (left to the pipeline
-model), PRP lists, shutdown, queue deletion and coalescing. The last B
-response of a chunk and its Transfer done are one step. With two tags and
-three generations ``make model`` explores about 3.2 million states.
-
-15.2 CQ pipeline
-----------------
-
-The pipeline model has one CQ of three entries, its wait list and a two-stage
-pipeline. Stage A reads head, tail, phase and the wait list with forwarding
-from stage B, and stage B commits. Operations are new CQEs, head updates and
-releases of parked CQEs, one entering each cycle. The host consumes entries
-and rings the head doorbell at any time. Checked are that no CQE is written
-into a full CQ, CQEs are posted in the order the tracker handed them over,
-no CQE stays parked with space in its CQ once the pipeline has drained, and
-every parked CQE is eventually posted.
-
-A new CQE parks whenever the wait list is not empty, even if the CQ has
-space, so that CQEs of one CQ keep their order. A head update that finds
-parked CQEs arms the release, and each release that posts a CQE arms the
-next one. Without the forwarding from stage B, or without parking behind
-parked CQEs, or without the release armed by a head update, the model fails.
-``make model`` explores about 31,000 states in under a second. It leaves out
-the CQE write and its B response, the vector event and other CQs.
-
