@@ -422,8 +422,8 @@ its dispatch time read in the cycle after. Its age is subtracted in two
 was read. A command older than ``timeout_i`` cycles is
 sent to the event pipeline with its generation. The pipeline decides again
 from its own row, posts ``EVT_CMD_TIMEOUT`` (info = tag) and, for a back-end
-command without an abort outstanding, a single-tag abort. A finding that
-meets a full candidate register rewinds the scan to its tag. A command is
+command without an abort outstanding, a single-tag abort. A hit of the scan
+that meets a full candidate register rewinds the scan to its tag. A command is
 reported between ``timeout_i`` and ``timeout_i`` + ``NUM_TAGS`` + 16 cycles
 after its dispatch while the event FIFO has room, inside the bound of
 ``timeout_i`` + 2 x ``NUM_TAGS`` of the interface specification.
@@ -646,11 +646,7 @@ The items below are not built.
 - An acknowledgement repeated after its tag has been reused 16 times, and
   quarantined again by a later reset with the same 4-bit generation, ends
   that later quarantine.
-- Synthesis of the unit alone at the slow corner (``make synth
-  TOP=hn_cmd_tracker``) misses the 2.6 ns clock by 128 ps in the layout
-  estimate. Its worst netlist paths run from inputs of the unit to its
-  outputs, within the share of the period that the constraints give the
-  ports: from ``be_xfer_i`` through the buffer hold and the event grant to
-  ``tag_free_ready_o`` (48 ps short) and from ``cpl_ready_i`` to the per-SQ
-  counts (47 ps short). The timeout age subtract, formerly the worst path,
-  is split over two cycles.
+
+The timing of the unit is given in ``doc/timing.rst``. The age subtract of
+the timeout scan is split over two cycles to keep it off the unit's latest
+paths.

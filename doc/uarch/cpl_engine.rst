@@ -463,11 +463,11 @@ The arrays that stay in flops are listed below with the reason for each.
    * - List valid
      - 514 x 1
      - Read in one cycle for the CQ of the ops-queue head at P0, for the
-       walk and at P2. Not moved to a RAM.
+       walk and at P2.
    * - List heads
      - 514 x 10
      - Read in one cycle for the CQ of the ops-queue head at P0 and at P2,
-       and written at P2 and at P3 in one cycle. Not moved to a RAM.
+       and written at P2 and at P3 in one cycle.
    * - Wake bits
      - 514 x 1
      - Set by the three charge ports and cleared by the offer and the
@@ -489,13 +489,11 @@ A row of the CQ state RAM read for a CQ that was never created is never
 written back, because P2 writes the row only for an operation that changes
 it on a valid CQ or for the creation.
 
-The unit held 46,978 flop bits before the SQ epochs, CQ generations and
-admin marks moved into RAMs, and holds 47,054 after. The epoch and
-generation RAMs (2,570 and 1,028 bits) stay below the macro size, so the
-wrapper keeps them in flops, and the epoch row gained the bit of a deleted
-SQ. Both figures count the sequential cells in the netlist of ``make synth
-TOP=hn_cpl_engine`` at the large build, as ``dv/tb/gen_flop_counts.py``
-counts them.
+The SQ epochs and CQ generations are kept in RAMs of one row per slot. The
+epoch and generation RAMs (2,570 and 1,028 bits) stay below the macro size,
+so the wrapper keeps them in flops, and each epoch row holds the bit of a
+deleted SQ. The flop bits of the unit at the large build are counted by
+``dv/tb/gen_flop_counts.py`` into ``dv/tb/hn_tb_flops.svh``.
 
 4. Context events and resets
 ============================
@@ -627,15 +625,10 @@ or a context event can move them, and each of those wakes it.
 7. Timing
 =========
 
-Synthesis of the unit alone at the slow corner (``make synth
-TOP=hn_cpl_engine``) meets 2,600 ps by the layout estimate with 24 ps to
-spare, with 237,666 cells of which 47,054 are registers. The latest path
-runs from the walk pointer through the walk lookup and the ops-queue
-admission to ``cpl_ready_o``, because a flush on its turn lets the ops queue
-go while it waits for queue places. The margin is less than the 3% by which
-a layout can differ from the estimate. The same run before the RAM changes
-met the estimate with 16 ps to spare. The unsized netlist misses the clock
-by 871 ps from ``qevt_i`` to P1, and missed it by 1,052 ps before.
+The timing of the unit is given in ``doc/timing.rst``. A flush on its turn
+lets the ops queue go while it waits for queue places, which puts the walk
+pointer, the walk lookup and the ops-queue admission on the path to
+``cpl_ready_o``.
 
 8. Not built
 ============

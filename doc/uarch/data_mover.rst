@@ -290,9 +290,9 @@ A chunk that the tracker forwarded before the error was recorded, and that
 reaches the data mover after every chunk of the tag held there has retired,
 is not flagged and does its DMA. The window is the few cycles between the
 retirement of the failing chunk and the tracker taking its ``chunk_done``,
-plus the PRP engine's pipeline. Because chunks of one tag now retire in any
-order, the failing chunk can retire before earlier chunks of its tag, and
-those still held keep the flag up for later chunks.
+plus the PRP engine's pipeline. Chunks of one tag retire in any order, so
+the failing chunk can retire before earlier chunks of its tag, and those
+still held keep the flag up for later chunks.
 
 The segments come in one stream, and the data mover cannot hold back the
 segments of one function before they reach it. When the four places of the
@@ -301,8 +301,8 @@ waits in the input register and stops every segment behind it, of both
 directions, until one of those functions frees a slot. With the limit at L,
 L held reads of one function and four more of its segments behind them
 therefore stop the segments of every function for as long as the host holds
-the reads, where without a limit it took 32 held reads and four more
-segments. The four need not be held themselves. A function that streams
+the reads. With no limit it takes 32 held reads and four more segments. The
+four need not be held themselves. A function that streams
 reads at a small limit paces the other functions the same way: once four of
 its segments wait, a segment of another function behind them enters only
 when one of its slots frees. The limit therefore protects the other
@@ -315,11 +315,10 @@ that, but it needs a new back-end port and is not built.
 The read limit also bounds the bandwidth of one function, to about 28
 bytes a cycle at the reset value (section 5). A stream in which the chunks
 of one function come in long runs therefore loses bandwidth, because the
-segments of other functions are behind the run. ``top_perf_write``, whose
-back end requests the chunks of one command at a time while the arbiter
-grants up to eight commands of one SQ at once, measures 23.55 bytes a cycle
-at the reset value of 24 under ``make test``. With the limit at 16 it
-measured 18.45, and with no limit 28.16.
+segments of other functions are behind the run. ``top_perf_write`` has such
+a stream, because its back end requests the chunks of one command at a time
+while the arbiter grants up to eight commands of one SQ at once. Its figure
+at the reset value of 24 is recorded in the README.
 
 A read segment that is in the wait list when a data error flags its tag
 still does its DMA. Only the input register checks the flag.

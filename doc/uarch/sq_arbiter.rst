@@ -347,11 +347,11 @@ the first cycle R in which the room of the CQ is above 0.
 
 A pop in list stage one delays the put-back by a cycle. In the whole design a
 stopped fetch clock starts the cycle after the wake is offered, which adds
-one more. The arbiter unit test ``sqa_park_cap`` (``make test``) measures the
+one more. The arbiter unit test ``sqa_park_cap`` (``make test``) times the
 wakes that meet no other wake, with the completion engine's wake bits in
 the testbench and its room events registered with the rooms as the charge
-unit does. It printed 8 to 9 cycles over 467 wakes, against the 16 cycles of
-section 6.3 of the interface specification.
+unit does, and fails any wake above the 16 cycles of section 6.3 of the
+interface specification.
 
 6. Put-backs after the fetch limit
 ==================================
@@ -501,19 +501,12 @@ its function has no room, because a change of room does not wake the unit.
 The class weights count grants, not SQEs. The turns of SQs that share a CQ
 at its cap are kept only among the SQs held when a wake matches. An SQ that
 is still on its list when the room opens again, because it was granted and
-not yet popped since, can take that room before the SQs put back behind it. The cross-function part of
-``func_room`` (the free tags of the pool) can lag by the tracker's latency
+not yet popped since, can take that room before the SQs put back behind it.
+The cross-function part of ``func_room`` (the free tags of the pool) can lag by the tracker's latency
 when two functions are granted within it, because the hold covers only each
 function's own reservations.
 
-Synthesis of the unit alone at the slow corner (the script of ``make synth``
-with ``TOP=hn_sq_arbiter``) meets 2,600 ps by the layout estimate with 38 ps
-to spare, with 120,818 cells of which 20,883 are registers, the SQ fetch
-limit included. The latest path runs from ``cq_room_i`` through the burst
-size to a list head. It starts at the input delay that a port is given when
-the unit is alone, while in the whole design ``cq_room_i`` leaves flops of
-the completion engine. Without the fetch limit the unit had 112,824 cells
-and its latest path ran from the function of the pop request through the
-list head to the slot flags read for stage two, with the ``cq_room_i`` path
-at 63 ps. None of the paths that the estimate report lists runs through the
-wake logic or the fetch limit.
+The timing of the unit is given in ``doc/timing.rst``. A path runs from
+``cq_room_i`` through the burst size to a list head. When the unit is
+synthesized alone, ``cq_room_i`` starts at the input delay of a port, while
+in the whole design it leaves flops of the completion engine.

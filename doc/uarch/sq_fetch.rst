@@ -157,14 +157,7 @@ of the cycle in which the slot was presented. An update of the same slot in
 that cycle is seen one read later. The consumed head only advances, so a
 CQE never reports a head beyond the entries that have landed.
 
-With the read registered and the slot limits of section 5 in place,
-synthesis of the unit alone at the slow corner (the script of ``make synth``
-with ``TOP=hn_sq_fetch``) meets 2,600 ps by the layout estimate with 20 ps to
-spare, with 36,459 cells of which 9,494 are registers. The latest path runs
-from the candidate index register to the candidate address. Before the slot
-limits the netlist slack of the read register was -5 ps, set by a select net
-of the 514-to-1 selection that drives 231 pins unbuffered in the netlist.
-That figure has not been taken again.
+The timing of the unit is given in ``doc/timing.rst``.
 
 A beat and a hand-off read never meet on one bank. The beat takes the bank,
 and the hand-off reads the other half in that cycle. The delay is bounded
