@@ -1,6 +1,6 @@
-========================================
-Controller State Microarchitecture
-========================================
+==================================
+Heuchera-NVMe Controller State
+==================================
 
 1. Structure
 ============

@@ -1,6 +1,6 @@
-========================================
-MSI-X Unit Microarchitecture
-========================================
+==================================
+Heuchera-NVMe MSI-X Unit
+==================================
 
 1. Structure
 ============

@@ -1,6 +1,6 @@
-========================================
-Register Decode Microarchitecture
-========================================
+==================================
+Heuchera-NVMe Register Decode
+==================================
 
 1. Structure
 ============
