@@ -8,12 +8,10 @@ Heuchera-NVMe Design Review
 The design is reviewed by working concrete cases through it: operations
 that meet on the same state, full queues and pools, errors and resets in
 mid-operation, and the budgets recomputed. Only a fault shown with a failing
-case is a finding. The architecture plan was reviewed before any design
-work, and every later change of the architecture, such as a new rule between
-units or a changed lifecycle, was reviewed in its specification before its
-RTL by a reviewer with no part in it. Faults found on the block as built are
-listed with the same fields. The letter of a finding's identifier names the
-review, as listed below.
+case is a finding. The plan, the specification and every change of a rule
+between units are reviewed before their RTL, and faults of the block as
+built are listed with the same fields. The letter of a finding's identifier
+names the review, as listed below.
 
 .. list-table:: Reviews
    :header-rows: 1
@@ -27,10 +25,10 @@ review, as listed below.
      - The architecture plan, before design work
    * - S
      - Specification
-     - Resets and the reuse of tags and slots in the first specification
+     - Resets and the reuse of tags and slots
    * - L
      - Block as built
-     - Faults found by reading and testing the block after its first landing
+     - Faults of the block as built, found by reading and by tests
    * - T, C
      - Amended lifecycle
      - Tag quarantine, buffered back-end inputs, per-tag state in RAM and the
@@ -59,7 +57,8 @@ Every finding is listed below with its failing case, its severity, the fix
 or the reason for none, and the test or run that covers it. Sections named
 in the fix are those of the interface specification unless another document
 is given. Every test named is a row of ``dv/tests.txt`` and runs in
-``make test``.
+``make test``, and every assertion named runs in every simulation that
+includes its unit. A row whose last column names no test or run has none.
 
 .. list-table:: Findings
    :header-rows: 1
@@ -88,8 +87,8 @@ is given. Every test named is a row of ``dv/tests.txt`` and runs in
      - The arbiter alone owns tail, fetch head and a listed bit per slot, takes
        tail updates as events with same-slot forwarding, and discards a popped
        slot that was deleted, fenced or reassigned.
-     - top_r2_doorbells, top_r5_db_storm, top_review_lists, and the arbiter
-       assertion that a live slot with entries is listed
+     - top_r2_doorbells, top_r5_db_storm, top_review_lists, and
+       ``a_r2_listed`` (a live slot with entries is listed)
    * - R3
      - High
      - A head doorbell released a CQ's wait list while a CQE was between its
@@ -160,7 +159,7 @@ is given. Every test named is a row of ``dv/tests.txt`` and runs in
      - The command record could not hold PRP1, PRP2, status and dword 0.
      - PRPs live only in the PRP context. The record keeps function, slot, CID,
        opcode, status, dword 0 and flags.
-     - Top-level data tests, record width checked by ``make synth``
+     - top_pf_vf1, top_r9_offsets
    * - S1
      - High
      - Firmware issues a transfer or a queue creation for an admin command
@@ -259,15 +258,12 @@ is given. Every test named is a row of ``dv/tests.txt`` and runs in
      - trk_race, trk_traffic, top_smoke
    * - L5
      - Low
-     - ``top_reset_traffic_rand`` stopped under Verilator on seed 52 because
-       the host slave never took a CQ head doorbell write (0x100c) after the
-       block reset in traffic. The testbench started the reset in the cycle in
-       which its CQ reaper began that write, so the reset withdrew AWVALID and
-       WVALID before the block sampled them. The write then waited without end
-       for its handshake while it held the slave, and every later access waited
-       behind it. A load stopped while it held the slave hung in the same way.
-       Both simulators fail once the reset is started in that cycle, and the
-       tracker RAM change only moved the seed's timing onto it.
+     - The testbench starts a block reset in the cycle in which its CQ reaper
+       begins a CQ head doorbell write. The reset withdraws AWVALID and WVALID
+       before the block samples them, the write waits without end for its
+       handshake while it holds the slave, and every later access waits
+       behind it. A load stopped while it holds the slave hangs in the same
+       way. Both simulators fail in this case.
      - Testbench only. The block and the specification are unchanged. A block
        reset takes the host slave first, so an access in progress ends before
        the reset, and an access still waiting for the slave is dropped. The
@@ -323,14 +319,17 @@ is given. Every test named is a row of ``dv/tests.txt`` and runs in
      - Low
      - The assertion named for tag exclusivity reads per-tag state that moves
        to RAM, and no assertion covers the quarantine.
-     - Assertions added on allocation, push and release of quarantined tags.
-     - trk_quarantine
+     - Assertions check the quarantine on allocation, push and release
+       (``a_push_not_quarantined``, ``a_acked_quarantined``, ``a_quar_range``,
+       ``a_quar_no_underflow``).
+     - trk_quarantine, and those assertions in every tracker and top-level
+       test
    * - C1
      - Medium
      - A tail doorbell to an SQ held aside by the cap puts it back on its ready
        list, so every doorbell costs its function a turn with no grant.
-     - The RTL already pushed only slots that are not held. The arbiter page
-       now states the invariant that a live SQ with entries is listed or held,
+     - The arbiter pushes only slots that are not held. The arbiter page
+       states the invariant that a live SQ with entries is listed or held,
        never both.
      - top_park_cap_rate
    * - C2
@@ -338,7 +337,7 @@ is given. Every test named is a row of ``dv/tests.txt`` and runs in
      - The cap counts parked CQEs only. With a tag limit of 16 the cap of 256
        is never reached, and with four stuck CQs of one function the pool falls
        to its reserve, so other queues and functions still stall.
-     - The cap now bounds the charge, and the reset cap follows the tag limit,
+     - The cap bounds the charge, and the reset cap follows the tag limit,
        so a tag limit of 16 gives a cap in force of 3. Four stuck CQs of one
        function at the reset settings still take the pool to its reserve, which
        section 9.11 states (section 5, P1).
@@ -354,16 +353,15 @@ is given. Every test named is a row of ``dv/tests.txt`` and runs in
      - Low
      - ``FW_PARK_CAP`` and its apply bit were missing from the register header
        and package.
-     - Added with the register.
-     - top_park_cap_rate
+     - Both are in ``hn_regs.h`` and ``hn_regs_pkg``.
+     - top_regs (header offset and reset value), top_park_cap_rate
    * - C5
      - Low
      - A held SQ kept the arbiter and the fetch unit clocked while its CQ
        stayed capped, so a stuck CQ stopped the fetch side from being gated.
-     - Held SQs no longer keep the arbiter awake. The release of a cap wakes it
+     - Held SQs do not keep the arbiter awake. The release of a cap wakes it
        for one return scan.
-     - None in the test list. One top-level run with 15 SQs held saw the fetch
-       clock stopped in 5,933 of 6,000 cycles.
+     - None. No test measures the fetch clock while SQs are held.
    * - P1
      - High
      - At the reset settings, four CQs of one function that the host stops
@@ -454,8 +452,7 @@ is given. Every test named is a row of ``dv/tests.txt`` and runs in
        cycle, in a unit with 29 ps to spare.
      - The give-back and the pipeline's decrements are registered once. Only
        the charge of a grant is written in the cycle it is taken.
-     - ``make synth`` with ``TOP=hn_cpl_engine``: met by 6 ps by the estimate,
-       the charge path by 22 ps
+     - ``make pnr``, hn_cpl_engine row (README and ``doc/timing.rst``)
    * - P11
      - Low
      - The walk that applies a new cap yields to every other operation, so
@@ -467,8 +464,9 @@ is given. Every test named is a row of ``dv/tests.txt`` and runs in
      - Low
      - The rule for the cap in force was repeated in four places, and findings
        L2 and C2 still described the parked count.
-     - The rule is given once, in section 6.3, and L2 and C2 are updated.
-     - Specification only
+     - The rule is given once, in section 6.3, and L2 and C2 describe the
+       charge.
+     - None. Text only.
    * - W1
      - High
      - The compare of a woken CQ with the held SQs was timed from the take of
@@ -517,11 +515,10 @@ is given. Every test named is a row of ``dv/tests.txt`` and runs in
        cycle with the SQ listed, under stated conditions and including the
        start of a stopped clock. Bits are offered in slot order from the last
        one taken, and a set bit is taken within 6 x ``NUM_VQ`` cycles plus one
-       for each context event. Both are internal and are to be checked by
-       assertions at the top.
-     - sqa_park_cap (8 to 9 cycles from the room event to the SQ listed again),
-       top_wake_latency (30 cycles from the head doorbell to the SQE read,
-       bound 63)
+       for each context event. No assertion checks the two bounds, and the
+       tests time them.
+     - sqa_park_cap (each wake that meets no other wake within 16 cycles),
+       top_wake_latency (head doorbell to SQE read within 63 cycles)
    * - W6
      - Medium
      - A wake puts back every held SQ while the room is above 0, and the room
@@ -571,7 +568,8 @@ is given. Every test named is a row of ``dv/tests.txt`` and runs in
      - Low
      - Section 6.3 still allowed more parked CQEs than the charge after a late
        give-back, a case the ``charged`` bit removes.
-     - The clause is removed, and the generation is kept as a second check.
+     - Section 6.3 allows no parked CQE beyond the charge, and the generation
+       is kept as a second check.
      - top_wake_stale_giveback_twelve
    * - W12
      - Low
@@ -601,7 +599,7 @@ is given. Every test named is a row of ``dv/tests.txt`` and runs in
      - Low
      - Section 11.3 did not list the wake bits among the state that a function
        clear takes back.
-     - Added to step 5.
+     - Step 5 of section 11.3 lists them.
      - top_wake_flr
    * - W16
      - High
@@ -613,8 +611,7 @@ is given. Every test named is a row of ``dv/tests.txt`` and runs in
        in the slot.
      - A context event that names the grant's SQ slot or function sets
        ``stale`` of a grant the arbiter holds or the fetch unit takes in that
-       cycle (internal channels, section 3). The case was found by reading the
-       RTL and has not been run.
+       cycle (internal channels, section 3).
      - sqa_wake (stale bit in the load cycle and while held), sqf_charged (a
        grant taken in the cycle of its SQ deletion), top_wake_grant_delete
    * - W17
@@ -627,8 +624,7 @@ is given. Every test named is a row of ``dv/tests.txt`` and runs in
      - None in the text. The arbiter may keep its own copy of the CQ slot of
        each SQ slot from ``QEVT_CREATE_SQ``, which carries it. To be decided
        with the synthesis of the arbiter.
-     - make synth on the whole design: met with 56 ps to spare by the estimate
-       (doc/timing.rst, section 6.2)
+     - ``make synth`` on the whole design (README and ``doc/timing.rst``)
    * - L6
      - Medium
      - The host holds one SQE read of VF 1 (a translation miss, a slow root
@@ -643,7 +639,7 @@ is given. Every test named is a row of ``dv/tests.txt`` and runs in
        before a grant, and the data read slots of one function (READ_FUNC,
        reset 24). The data mover drains any read slot whose rows have landed
        and retires chunks in any order (sections 5.3, 6.2 and 9.13). Findings
-       F1 to F5, D1 to D5 and Q1 to Q4 review the change.
+       F1 to F5, D1 to D5 and Q1 to Q4 review the limits and the drain.
      - top_iso_fetch, top_iso_data and their _small and _busy rows, sqf_limits,
        sqa_limit, dm_hold, dm_limit
    * - L7
@@ -687,8 +683,8 @@ is given. Every test named is a row of ``dv/tests.txt`` and runs in
      - The pages gave different cycles for the release of an errored read's
        slot, and claimed a release in one or two cycles that an occupied output
        register can delay.
-     - The release rule is given once, in the fetch unit page, and the two
-       claims are removed.
+     - The release rule is given once, in the fetch unit page, and no page
+       claims a release in one or two cycles.
      - sqf_limits, sqf_limits_s2 (fetch room and slot SQ checked every cycle
        against a model of the release)
    * - F5
@@ -718,8 +714,9 @@ is given. Every test named is a row of ``dv/tests.txt`` and runs in
        robin by table entry.
      - Section 6.3 gives the status of the chunk whose Transfer done is given
        first, which is loaded in the same cycle as its ``chunk_done``.
-     - Every data mover unit row checks that the k-th ``chunk_done`` names the
-       tag of the k-th Transfer done
+     - dm_traffic, dm_traffic_large, dm_perf, dm_errors, dm_hold,
+       dm_hold_large and dm_limit, each of which checks that the k-th
+       ``chunk_done`` names the tag of the k-th Transfer done
    * - D3
      - Low
      - Two statements of section 6.2 failed in cases of the data mover page:
@@ -732,12 +729,12 @@ is given. Every test named is a row of ``dv/tests.txt`` and runs in
      - A held PRP list read let chunks of its tag fill the PRP engine's five
        park slots, after which no chunk request of any function entered the
        engine.
-     - Taken up by the PRP engine change, findings Q1 to Q4.
-     - See Q1 to Q4
+     - The park slots and list reads of the PRP engine, findings Q1 to Q4.
+     - prp_held, prp_held_busy, prp_stress, prp_stress_tight (Q1 to Q4)
    * - D5
      - Low
      - Section 14 had no target for data read isolation.
-     - The row is added, measured by top_iso_data.
+     - Section 14 has a data read isolation target.
      - top_iso_data
    * - Q1
      - High
@@ -763,8 +760,8 @@ is given. Every test named is a row of ``dv/tests.txt`` and runs in
        line landed, dropped or freed, a demand mark cleared, a read of its own
        function ended), and a back-end request gets a turn in S0 after a replay
        taken while it waited (PRP engine page, section 5).
-     - prp_held, prp_stress, prp_stress_tight, and the assertion that no
-       waiting chunk is replayed before its event
+     - prp_held, prp_stress, prp_stress_tight, and ``a_kick_waits`` (no
+       waiting chunk is replayed before its event)
    * - Q3
      - High
      - Chunks that waited for a second list line kept their landed first line,
@@ -774,9 +771,8 @@ is given. Every test named is a row of ``dv/tests.txt`` and runs in
        and only the first keeps its lines, while no other chunk allocates a
        line. The first chunk, holding at most two lines, is always emitted (PRP
        engine page, sections 3 and 6).
-     - prp_stress, prp_stress_tight (seeds 3 to 10), and the assertion that a
-       parked chunk is offered whenever no line is pending and the pipeline is
-       empty
+     - prp_stress, prp_stress_tight, and ``a_park_progress`` (a parked chunk
+       is offered whenever no line is pending and the pipeline is empty)
    * - Q4
      - Medium
      - A chunk parked at its function's bound of two outstanding list reads
@@ -790,20 +786,24 @@ is given. Every test named is a row of ``dv/tests.txt`` and runs in
 3. Cases without a finding
 ==========================
 
-Several cases of the wake review gave no finding. The admin SQ is the only SQ
-of the admin CQ and is woken like an I/O SQ. A give-back taken just before a
-creation lowers the earlier charge before the creation sets it to 0, and one
-taken just after is uncharged. A read that returns after five creations of
-its CQ slot was made uncharged by the first. Several CQs woken in one cycle
-each keep their bit. An SQ deleted while it is being put back is either
-pushed and then discarded at its pop, or passed by, in the order in which the
-two enter list stage one. A CQ deletion needs every SQ of the CQ deleted
-first (section 9.7), so no SQ is held on a deleted CQ.
+The cases below are part of the reviews and have no finding.
 
-The review of the fetch slot limits found no fault in the counts of held
-slots, which are released exactly once on every path (hand-off, stale grant,
-fenced read, deleted SQ, error response) and never go negative, in a limit
-lowered or raised in traffic, in limits of 0, 1, 16 and 31, or in the wake
-latency and command rate. The review of the data read path found no fault in
-the sizing of the chunk tables, in the data of a command reaching the host
-before its CQE, or in the tracker counting ``chunk_done`` in any order.
+- The admin SQ is the only SQ of the admin CQ and is woken like an I/O SQ.
+- A give-back taken just before a creation lowers the earlier charge before
+  the creation sets it to 0, and one taken just after is uncharged. A read
+  that returns after five creations of its CQ slot is made uncharged by the
+  first.
+- Several CQs woken in one cycle each keep their bit.
+- An SQ deleted while it is being put back is either pushed and then
+  discarded at its pop, or passed by, in the order in which the two enter
+  list stage one.
+- A CQ deletion needs every SQ of the CQ deleted first (section 9.7), so no
+  SQ is held on a deleted CQ.
+- The counts of held fetch slots are released exactly once on every path
+  (hand-off, stale grant, fenced read, deleted SQ, error response) and never
+  go negative, also with a limit lowered or raised in traffic and with
+  limits of 0, 1, 16 and 31. The limits leave the wake latency and the
+  command rate as stated.
+- The chunk tables of the data mover are sized for the read and write
+  slots, the data of a command reaches the host before its CQE, and the
+  tracker counts ``chunk_done`` in any order.
