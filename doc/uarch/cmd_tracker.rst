@@ -401,8 +401,8 @@ forwarding.
 
 - An allocation event finds busy and quar clear.
 - A dispatch event finds busy set.
-- Every push to the free list is one of these: the free of a busy, complete
-  tag with quar clear; the free of a tag with quar and acked set; a matched
+- Every push to the free list is the free of a busy, complete tag with quar
+  clear, the free of a tag with quar and acked set, or a matched
   acknowledgement of a freed tag with quar set and acked clear.
 - The quarantine count never falls below 0 nor rises above ``NUM_TAGS``.
 
