@@ -1942,7 +1942,8 @@ The firmware register map is listed below. Offsets and fields are defined in
    * - 0x244
      - ``FW_ARB_CFG``
      - RW
-     - Weight in bits 7:0, arbitration burst (log2) in bits 10:8
+     - Weight in bits 7:0 (reset 1), arbitration burst (log2) in bits 10:8
+       (reset 3)
    * - 0x248
      - ``FW_ARB_PRIO``
      - RW
@@ -1950,7 +1951,7 @@ The firmware register map is listed below. Offsets and fields are defined in
    * - 0x24C
      - ``FW_TAG_LIMIT``
      - RW
-     - Tag limit, bits 10:0
+     - Tag limit, bits 10:0, reset ``NUM_TAGS``
    * - 0x250
      - ``FW_COAL_CFG``
      - RW
