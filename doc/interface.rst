@@ -1500,9 +1500,10 @@ its first held event waits inside the block. Otherwise no CQE waits longer
 than TIME units for its interrupt.
 
 Every event fires at once when THR is 0, and also when TIME is 0 whatever
-THR is, because TIME is the longest that an event may be held. Vector 0 of
-every function, which serves the admin CQ, and every vector whose coalescing
-is disabled (section 9.9) fire at once on each event as well. A new TIME
+THR is, because TIME is the longest that an event may be held. An event
+raised by a CQE of the admin CQ, and every event of a vector whose
+coalescing is disabled (section 9.9), fire at once as well. An I/O CQ that
+shares the admin CQ's vector is coalesced like any other. A new TIME
 applies to the events a vector already holds, and a new THR is compared with
 the held count at the vector's next event. A function clear (section 11.3)
 drops the held events of the function's vectors without a message. The reset

@@ -227,10 +227,9 @@ marked CQ is taken against ``ADMIN_CQ_CAP`` (16, ``hn_pkg``) instead of the
 function's cap in force, unless that cap is off. A
 creation and a grant for the same slot in one cycle read the flag of the
 creation. The CQ state row holds a copy of the mark for the CQE write, which
-sends the events of the admin CQ's vector at once. The arbiter holds the
-admin SQ on a room of 0 like an I/O SQ, so its one-SQE grants keep the admin
-charge at or below 16. The charge
-falls when a CQE is handed to the write queue rather than at its B
+marks the vector events of admin CQEs so that they fire at once. The arbiter
+holds the admin SQ on a room of 0 like an I/O SQ, so its one-SQE grants keep
+the admin charge at or below 16. The charge falls when a CQE is handed to the write queue rather than at its B
 response, because P2 is the last place that knows the CQ, and the write
 never waits for the host to reap.
 
@@ -308,8 +307,8 @@ the tag. Tags from the pipeline and from B responses are merged into the
 Each vector keeps its held count, its tick count and its function in flops,
 and the prescaler value at its first held event in the phase RAM. The
 prescaler runs free with a period of 38,400 cycles and ticks when it wraps.
-An event fires at once for the admin CQ's vector, for a vector with
-coalescing disabled, when THR or TIME of the function is 0, or when THR
+An event fires at once when a CQE of the admin CQ raised it, for a vector
+with coalescing disabled, when THR or TIME of the function is 0, or when THR
 events are already held. Otherwise it is held. A first held event writes the
 prescaler value to the phase RAM and sets the tick count to 0, or to 1 when
 the prescaler wraps in that cycle.
