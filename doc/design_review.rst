@@ -743,7 +743,7 @@ includes its unit. A row whose last column names no test or run has none.
        behind a held list read fills them, and since transfer requests are
        taken in order, the requests of every function stop.
      - Partly fixed. The engine has sixteen park slots, and section 6.2 states
-       the bound at the ports: while the back end has at most twelve transfer
+       the bound at the ports. While the back end has at most twelve transfer
        requests of the held function accepted and without Transfer done, no
        chunk of another function waits for the held read. A per-function level
        to the back end, or a per-function refusal on the request channel, would

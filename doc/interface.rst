@@ -1537,8 +1537,8 @@ and holds one quantum when one of them comes back.
 
 The admin SQ always goes first. Among the I/O SQs the function uses round
 robin when CC.AMS is 000b. When CC.AMS is 001b it uses weighted round robin
-with urgent class: urgent SQs go before all others in round robin, and the
-high, medium and low classes share the rest in the ratio HPW + 1, MPW + 1
+with urgent class. Urgent SQs then go before all others in round robin, and
+the high, medium and low classes share the rest in the ratio HPW + 1, MPW + 1
 and LPW + 1 (0-based weights from firmware), each class in round robin. The
 class of an SQ is the QPRIO given at its creation.
 

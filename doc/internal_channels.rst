@@ -384,8 +384,8 @@ cycle. It takes off the count of each charged ``rsv_rel`` whose CQ generation is
 of the CQ now in the slot, and one for each CQE it hands to the write or
 drops. These decrements are registered once and applied a cycle later, which
 can only leave a room lower for that cycle. A give-back is never taken
-before the charge of its grant: the arbiter presents the charge in the cycle
-after the grant, the fetch unit gives back at the earliest in the cycle after
+before the charge of its grant, because the arbiter presents the charge in
+the cycle after the grant, the fetch unit gives back at the earliest in the cycle after
 it takes the grant, and the completion engine takes ``cq_charge`` in the
 first cycle its clock runs. The charge stays from 0 to ``NUM_TAGS``. The
 parking cap of each function arrives from the firmware registers on
@@ -427,7 +427,7 @@ user), ``axi_w_t``, ``axi_b_t`` and ``axi_r_t``. The mux fixes size to 32
 bytes and burst to INCR, routes R and B by the top two ID bits, and grants
 write bursts whole so W follows AW order. A unit checks the fence of the
 function before it presents AR or AW. The mux checks it again when a request
-moves into its port stage: a request of a fenced function is taken from its
+moves into its port stage. A request of a fenced function is taken from its
 unit but never issued, and the mux answers it itself with SLVERR (the read's
 beats, or the write's single B after its W beats are taken), so no unit has
 to withdraw a request and no request of a fenced function reaches the host.

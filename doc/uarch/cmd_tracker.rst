@@ -454,7 +454,7 @@ The arbiter must therefore not grant one function twice within 2 cycles.
 ===========
 
 The arrays are listed below for the large build. No per-tag array is kept in
-flops, because no rule needs every tag in the same cycle: the join, abort
+flops, because no rule needs every tag in the same cycle. The join, abort
 and sweep rules read one tag at a time.
 
 .. list-table:: Arrays

@@ -303,7 +303,7 @@ L held reads of one function and four more of its segments behind them
 therefore stop the segments of every function for as long as the host holds
 the reads. With no limit it takes 32 held reads and four more segments. The
 four need not be held themselves. A function that streams
-reads at a small limit paces the other functions the same way: once four of
+reads at a small limit paces the other functions the same way. Once four of
 its segments wait, a segment of another function behind them enters only
 when one of its slots frees. The limit therefore protects the other
 functions only together with a producer that stops requesting reads of a

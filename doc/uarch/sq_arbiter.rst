@@ -471,7 +471,7 @@ live slot whose tail differs from its fetch head is listed. This invariant
 is asserted on every write of stage two, which is the only place a tail, a
 fetch head or a listed bit changes, because the pointers sit in RAM. A
 function clear only drops valid bits, which keeps it. A slot held aside by
-the parking cap is the one exception: it is valid and live with entries but
+the parking cap is the one exception. It is valid and live with entries but
 not listed, and its held bit is set instead. Every valid, live slot with
 entries is therefore listed or held, and never both.
 
