@@ -1500,9 +1500,10 @@ its first held event waits inside the block. Otherwise no CQE waits longer
 than TIME units for its interrupt.
 
 Every event fires at once when THR is 0, and also when TIME is 0 whatever
-THR is, because TIME is the longest that an event may be held. Vector 0 of
-every function, which serves the admin CQ, and every vector whose coalescing
-is disabled (section 9.9) fire at once on each event as well. A new TIME
+THR is, because TIME is the longest that an event may be held. An event
+raised by a CQE of the admin CQ, and every event of a vector whose
+coalescing is disabled (section 9.9), fire at once as well. An I/O CQ that
+shares the admin CQ's vector is coalesced like any other. A new TIME
 applies to the events a vector already holds, and a new THR is compared with
 the held count at the vector's next event. A function clear (section 11.3)
 drops the held events of the function's vectors without a message. The reset
@@ -1536,8 +1537,8 @@ and holds one quantum when one of them comes back.
 
 The admin SQ always goes first. Among the I/O SQs the function uses round
 robin when CC.AMS is 000b. When CC.AMS is 001b it uses weighted round robin
-with urgent class: urgent SQs go before all others in round robin, and the
-high, medium and low classes share the rest in the ratio HPW + 1, MPW + 1
+with urgent class. Urgent SQs then go before all others in round robin, and
+the high, medium and low classes share the rest in the ratio HPW + 1, MPW + 1
 and LPW + 1 (0-based weights from firmware), each class in round robin. The
 class of an SQ is the QPRIO given at its creation.
 
@@ -1795,7 +1796,7 @@ The firmware register map is listed below. Offsets and fields are defined in
    * - 0x004
      - ``FW_VERSION``
      - RO
-     - Major in bits 31:16, minor in bits 15:0, now 0x0001_0000
+     - 0x0001_0000, major in bits 31:16 and minor in bits 15:0
    * - 0x008
      - ``FW_NUM_FUNC``
      - RO
@@ -1942,7 +1943,8 @@ The firmware register map is listed below. Offsets and fields are defined in
    * - 0x244
      - ``FW_ARB_CFG``
      - RW
-     - Weight in bits 7:0, arbitration burst (log2) in bits 10:8
+     - Weight in bits 7:0 (reset 1), arbitration burst (log2) in bits 10:8
+       (reset 3)
    * - 0x248
      - ``FW_ARB_PRIO``
      - RW
@@ -1950,7 +1952,7 @@ The firmware register map is listed below. Offsets and fields are defined in
    * - 0x24C
      - ``FW_TAG_LIMIT``
      - RW
-     - Tag limit, bits 10:0
+     - Tag limit, bits 10:0, reset ``NUM_TAGS``
    * - 0x250
      - ``FW_COAL_CFG``
      - RW
@@ -2289,9 +2291,6 @@ the type field selects VQ or VI resources.
      - Data bit 31 is 1 when identifier count of ``func`` is mapped, and bits
        9:0 are its slot
      - INVALID_CTRL if ``func`` is not below ``NUM_FUNC``
-
-Op 7 needs a code that ``rsc_op_e`` does not yet hold. Until it is added,
-``FW_COAL_VEC`` cannot be given a slot by query.
 
 Resources of a secondary change only while it is offline, and a flexible
 slot has one owner at a time. The primary always keeps its two private
@@ -2992,85 +2991,3 @@ that runs it. Measured values are recorded in the README from those runs.
    * - Clock
      - 384 MHz (2.6 ns) at the ASAP7 slow corner
      - ``make synth``
-
-15. Protocol models
-===================
-
-The command lifecycle and the completion engine's CQ pipeline are checked
-with two Murphi models (``model/``, run by ``make model``). They were written
-from sections 5 to 13 while the tracker and completion engine RTL was being
-written, and each of their counterexamples is listed as a directed test in
-``doc/design_review.rst``.
-
-15.1 Command lifecycle
-----------------------
-
-The message model has two functions with one SQ each, and two tags shared
-by both functions. Function 0 issues admin commands held by firmware, moves
-data and is the function that is reset. Function 1 keeps running and
-competes for the same tags, and its back-end commands can time out. The back
-end, the tracker, firmware and the PRP engine exchange messages over
-channels of depth one, so every order of the channels is explored. Checked
-are one tag per outstanding command, no CQE before its data, no firmware
-transfer reaching another command, no abort reaching a reused tag, no
-message its receiver does not expect, and that every reset can end.
-
-The model settled the rules below, which sections 8 and 11 state.
-
-.. list-table:: Rules settled by the lifecycle model
-   :header-rows: 1
-   :widths: 45 55
-
-   * - Counterexample or question
-     - Rule
-   * - The back end forgot a tag at its completion while a Transfer done of
-       that tag was still on its way, and the tag was reused first.
-     - Transfer done is matched by handle (section 8.2).
-   * - A reclaimed admin tag kept its generation until it was freed, so a
-       firmware transfer posted between the reclaim and the free was taken.
-     - The generation moves on exactly once per command, at the reclaim or
-       at the free, whichever comes first.
-   * - A firmware request that lags the tag by a whole turn of the
-       generation counter matches again.
-     - The generation is 4 bits. Firmware must act on ``EVT_FUNC_RESET``
-       before the tag has been reused 15 times. The model assumes firmware is
-       at most one generation behind.
-   * - A tag whose CQE was written while a single-tag abort was still
-       unacknowledged was freed and reused, and the late abort killed the new
-       command.
-     - The tag is held after its CQE until the acknowledgement. The host may
-       reuse the CID at once, because the command is complete.
-   * - Firmware took a reset event late and forgot the newer admin command
-       that had been given the same tag since.
-     - ``EVT_FUNC_RESET`` carries the reclaimed command's generation, and
-       firmware forgets a command only when both tag and generation match.
-   * - A completion arrived before the chunk that the back end had already
-       requested was counted.
-     - A chunk counts from the cycle its request is accepted (section 8.2).
-
-The model leaves out data contents, more than one chunk per command, data
-moved by function 1, timeouts of function 0, CQ space (left to the pipeline
-model), PRP lists, shutdown, queue deletion and coalescing. The last B
-response of a chunk and its Transfer done are one step. With two tags and
-three generations ``make model`` explores about 3.2 million states.
-
-15.2 CQ pipeline
-----------------
-
-The pipeline model has one CQ of three entries, its wait list and a two-stage
-pipeline. Stage A reads head, tail, phase and the wait list with forwarding
-from stage B, and stage B commits. Operations are new CQEs, head updates and
-releases of parked CQEs, one entering each cycle. The host consumes entries
-and rings the head doorbell at any time. Checked are that no CQE is written
-into a full CQ, CQEs are posted in the order the tracker handed them over,
-no CQE stays parked with space in its CQ once the pipeline has drained, and
-every parked CQE is eventually posted.
-
-A new CQE parks whenever the wait list is not empty, even if the CQ has
-space, so that CQEs of one CQ keep their order. A head update that finds
-parked CQEs arms the release, and each release that posts a CQE arms the
-next one. Without the forwarding from stage B, or without parking behind
-parked CQEs, or without the release armed by a head update, the model fails.
-``make model`` explores about 31,000 states in under a second. It leaves out
-the CQE write and its B response, the vector event and other CQs.
-
