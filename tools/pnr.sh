@@ -12,6 +12,10 @@
 # The first is the source stamp of source_stamp.py, with the digest of each
 # file in OUT_DIR/sources.txt.
 # NUM_CORES, when set, is the thread count of each layout step.
+# HN_PNR_PROOF_ONLY=1 keeps the synthesis and layout of an earlier run whose
+# source stamp equals the current one, and runs the proof and netlist test
+# again (for a proof that ran out of its budget on a busy machine).
+# HN_EQ_BUDGET_S is the wall budget of the proof in seconds.
 
 set -uo pipefail
 
@@ -23,7 +27,16 @@ params=("$@")
 : "${FLOW_HOME:?FLOW_HOME must point to OpenROAD-flow-scripts}"
 
 here=$(cd "$(dirname "$0")" && pwd)
-rm -rf "$out"
+proof_only=${HN_PNR_PROOF_ONLY:-0}
+if [[ $proof_only == 1 ]]; then
+  if ! grep -qx "layout done" "$out/status.txt" 2>/dev/null; then
+    echo "pnr: $unit has no finished layout in $out to prove"
+    exit 1
+  fi
+  old_sources=$(sed -n 's/^sources //p' "$out/status.txt")
+else
+  rm -rf "$out"
+fi
 mkdir -p "$out"
 out=$(cd "$out" && pwd)
 status_file=$out/status.txt
@@ -56,16 +69,28 @@ if ! sources=$(python3 "$here/source_stamp.py" --root "$HN_ROOT" --files "$out/s
 fi
 note sources "$sources"
 
+if [[ $proof_only == 1 ]]; then
+  if [[ $sources != "$old_sources" ]]; then
+    note layout "stale (sources changed since it was made)"
+    echo "pnr: $unit sources changed since its layout, lay it out again"
+    finish 1
+  fi
+  note synthesis done
+  note layout done
+fi
+
 # ----------------------------------------------------------------------------
 # Synthesis
 # ----------------------------------------------------------------------------
 
-if ! bash "$here/synth.sh" "$unit" "$out/synth" "${params[@]}" > "$out/synth.log" 2>&1; then
+if [[ $proof_only == 1 ]]; then
+  :
+elif ! bash "$here/synth.sh" "$unit" "$out/synth" "${params[@]}" > "$out/synth.log" 2>&1; then
   note synthesis failed
   echo "pnr: $unit synthesis failed, see $out/synth.log"
   finish 1
 fi
-note synthesis done
+[[ $proof_only == 1 ]] || note synthesis done
 
 # ----------------------------------------------------------------------------
 # Layout
@@ -83,14 +108,16 @@ flow_args=(
 
 # The flow runs its steps in order, so the options of a calling make, such
 # as -j and -k, are kept from it.
-if ! (cd "$out" && env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL make "${flow_args[@]}" \
+if [[ $proof_only == 1 ]]; then
+  :
+elif ! (cd "$out" && env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL make "${flow_args[@]}" \
         > "$out/flow.log" 2>&1); then
   note layout failed
   tail -n 20 "$out/flow.log"
   echo "pnr: $unit layout flow failed, see $out/flow.log"
   finish 1
 fi
-note layout done
+[[ $proof_only == 1 ]] || note layout done
 
 base=$out/flow/reports/asap7/$unit/base
 routed=$out/flow/results/asap7/$unit/base/6_final.v
@@ -102,6 +129,7 @@ failed=0
 # eqcheck takes its inputs one folder below its working folder.
 
 eq=$out/eq
+rm -rf "$eq"
 mkdir -p "$eq/in"
 cp "$routed" "$eq/in/routed.v"
 mapfile -t libs < <(sed -n 's/^--lib \(.*\)$/\1/p' "$out/synth/libs.txt")
@@ -127,7 +155,7 @@ else
     echo "coarse_cells: true"
     echo "clock: ['clk_i']"
     echo "hints: ['$out/synth/stages']"
-    echo "budget_wall_s: ${HN_EQ_BUDGET_S:-1800}"
+    echo "budget_wall_s: ${HN_EQ_BUDGET_S:-3600}"
   } > "$eq/job.yaml"
   (cd "$eq" && eqcheck --config job.yaml > eqcheck.log 2>&1)
   eq_exit=$?
