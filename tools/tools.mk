@@ -17,8 +17,13 @@ TOOLS_DIR := $(dir $(lastword $(MAKEFILE_LIST)))
 # A run ends at its first $error or failed assertion. Without the stop, a
 # failing run goes on to the cycle limit of the testbench, printing every
 # later failure, which made a killed mutant run up to 30 times longer.
+#
+# Each run has one simulation thread and one build thread. The extra threads
+# of the default cost more processor time than they saved: a compile with a
+# short run took half as much without them, and a run from a warm cache 13
+# to 20% less, with the same results.
 
-HN_SIM_OPTIONS    := --timescale 1ns/1ps --stop-after-errors 1
+HN_SIM_OPTIONS    := --timescale 1ns/1ps --stop-after-errors 1 --threads 1 --build-threads 1
 HN_SIM_RUN        := poppy sim -f {filelist} --top {top} --seed {seed} $(HN_SIM_OPTIONS) {plusargs}
 HN_SIM_BUILD      := poppy sim --lint-only -f {filelist} --top {top} --timescale 1ns/1ps
 HN_SIM_RUN_RANDOM := poppy sim -f {filelist} --top {top} --seed {seed} $(HN_SIM_OPTIONS) \
