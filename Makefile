@@ -111,13 +111,17 @@ model:
 # Mutants
 # ============================================================================
 
+# The verdicts of make test stand for the unchanged design when the sources
+# have not changed since
 mutants:
 	python3 dv/mutants/run.py --sim '$(HN_SIM_RUN)' --build '$(HN_SIM_BUILD)' \
-	  --sim-cached '$(HN_SIM_RUN_CACHED)' --out $(BUILD)/mutants
+	  --sim-cached '$(HN_SIM_RUN_CACHED)' --out $(BUILD)/mutants \
+	  --verdicts $(BUILD)/test/results.tsv
 
 mutants-ci:
 	python3 dv/mutants/run.py --sim '$(HN_SIM_RUN)' --build '$(HN_SIM_BUILD)' \
-	  --sim-cached '$(HN_SIM_RUN_CACHED)' --out $(BUILD)/mutants --ci-units dv/mutants/ci_units.txt
+	  --sim-cached '$(HN_SIM_RUN_CACHED)' --out $(BUILD)/mutants --ci-units dv/mutants/ci_units.txt \
+	  --verdicts $(BUILD)/test/results.tsv
 
 # ============================================================================
 # Synthesis and layout

@@ -10,6 +10,7 @@ the group's cache, and every other row runs from its own copy of it."""
 
 import argparse
 import concurrent.futures
+import hashlib
 import os
 import shlex
 import shutil
@@ -25,6 +26,10 @@ RANDOM_STATE = "random-state"
 
 # Plusarg that fills the RAM macro models with random content at time zero
 RAM_RANDOM_PLUSARG = "+HN_RAM_RANDOM"
+
+# Verdicts of the last run, read back by the mutant runner
+RESULTS_FILE = "results.tsv"
+SOURCE_FOLDERS = ("rtl", "dv", "include")
 
 
 def parse_list(path):
@@ -101,11 +106,56 @@ def groups_of(tests, args):
 
 
 # ============================================================================
+# Verdicts
+# ============================================================================
+
+def tree_fingerprint(root, template):
+    """Hash of the run template and of every source a run can read."""
+    digest = hashlib.sha256(template.encode())
+    for folder in SOURCE_FOLDERS:
+        for path in sorted((Path(root) / folder).rglob("*")):
+            if path.is_file() and "__pycache__" not in path.parts:
+                digest.update(str(path.relative_to(root)).encode() + b"\0")
+                digest.update(path.read_bytes() + b"\0")
+    return digest.hexdigest()
+
+
+def write_results(path, fingerprint, rows):
+    with Path(path).open("w") as out:
+        out.write(f"tree\t{fingerprint}\n")
+        for test, verdict, why in rows:
+            mode = "random" if test["state_module"] else "plain"
+            out.write(f"{test['name']}\t{mode}\t{verdict}\t{why}\n")
+
+
+def read_results(path, fingerprint):
+    """Verdicts of plain rows from a results file of the same tree and
+    template, or an empty dictionary."""
+    path = Path(path)
+    if not path.is_file():
+        return {}
+    lines = path.read_text().splitlines()
+    if not lines or lines[0] != f"tree\t{fingerprint}":
+        return {}
+    verdicts = {}
+    for line in lines[1:]:
+        fields = line.split("\t")
+        if len(fields) != 4:
+            return {}
+        name, mode, verdict, why = fields
+        if mode == "plain":
+            verdicts[name] = (verdict, why)
+    return verdicts
+
+
+# ============================================================================
 # Runs
 # ============================================================================
 
 def run_one(test, args, root, group=None, leader=False):
-    folder = Path(args.build_dir) / test["name"]
+    # Every run starts in its own folder, so a relative cache path would miss
+    build_dir = Path(args.build_dir).resolve()
+    folder = build_dir / test["name"]
     folder.mkdir(parents=True, exist_ok=True)
     log = folder / "sim.log"
     env = dict(os.environ, HN_ROOT=str(root))
@@ -126,7 +176,7 @@ def run_one(test, args, root, group=None, leader=False):
         # shared by two runs. The group's cache is left as its first row
         # finished, and every later row runs from a copy of that.
         template = args.sim_cached
-        shared = Path(args.build_dir) / ".cache" / group
+        shared = build_dir / ".cache" / group
         if leader:
             shutil.rmtree(shared, ignore_errors=True)
             shared.mkdir(parents=True)
@@ -223,10 +273,16 @@ def main():
     if not tests:
         sys.exit("no tests to run")
 
+    results = Path(args.build_dir) / RESULTS_FILE
+    results.unlink(missing_ok=True)
+    results.parent.mkdir(parents=True, exist_ok=True)
+    verdicts = []
+
     passed = failed = known = 0
     fixed = []
     width = max(len(t["name"]) for t in tests)
     for test, verdict, why, seconds in run_all(tests, args, root):
+        verdicts.append((test, verdict, why))
         log = Path(args.build_dir) / test["name"] / "sim.log"
         note = f"  ({why})" if why else ""
         if test["known_fail"]:
@@ -241,6 +297,8 @@ def main():
             passed += 1
         else:
             failed += 1
+
+    write_results(results, tree_fingerprint(root, args.sim), verdicts)
 
     if known:
         print(f"{known} known-fail tests run, not counted")

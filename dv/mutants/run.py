@@ -7,7 +7,9 @@
 Each mutant is applied to its own copy of rtl/ under the output folder and
 the named test runs with HN_ROOT pointing at that copy. A failing test kills
 the mutant. A build error or a wall-clock time-out is not a kill. Every test
-named is first run on an unchanged copy, and must pass there.
+named must pass on the unchanged design: its verdict is taken from the test
+runner's results file (--verdicts) when that run had the same sources and
+template, and otherwise it is run on an unchanged copy.
 
     make mutants                       every row
     make mutants-ci                    rows of the units in ci_units.txt
@@ -91,13 +93,38 @@ def run(template, test, folder, log, timeout):
     return "pass" if result.returncode == 0 else "fail"
 
 
+def earlier_verdicts(names, tests, args, root):
+    """Verdicts of the named tests from a run of the test list on the same
+    sources and template. Rows with a random initial state run there with
+    another template, so they are left to the baseline."""
+    if not args.verdicts:
+        return {}
+    fingerprint = run_tests.tree_fingerprint(root, args.sim)
+    earlier = run_tests.read_results(args.verdicts, fingerprint)
+    verdicts = {}
+    for name in names:
+        if name in earlier and not tests[name]["state_module"]:
+            verdict, why = earlier[name]
+            if verdict == "PASS":
+                verdicts[name] = "pass"
+            else:
+                verdicts[name] = "timeout" if why.startswith("time-out") else "fail"
+    return verdicts
+
+
 def baselines(names, tests, args, root):
-    """Runs every named test on one unchanged copy. Tests of one file list
-    and top share the compiled testbench, as in make test."""
+    """Runs every named test on one unchanged copy, unless the test list
+    already ran it on the same sources. Tests of one file list and top share
+    the compiled testbench, as in make test."""
+    verdicts = earlier_verdicts(names, tests, args, root)
+    print(f"mutants: {len(verdicts)} of {len(names)} tests of the unchanged design taken "
+          f"from {args.verdicts or 'no earlier run'}")
+    names = [n for n in names if n not in verdicts]
+    if not names:
+        return verdicts
     folder = Path(args.out) / "baseline"
     tree = folder / "tree"
     make_copy(root, tree)
-    verdicts = {}
     built = []
     for name in names:
         log = folder / name / "build.log"
@@ -143,6 +170,9 @@ def main():
                         help="run template with a {cache} folder, for the runs on the "
                              "unchanged copy")
     parser.add_argument("--out", default="build/mutants")
+    parser.add_argument("--verdicts", default="",
+                        help="results file of the test runner whose verdicts on the same "
+                             "sources stand for the unchanged copy")
     parser.add_argument("--ci-units", help="file naming the units whose rows run")
     parser.add_argument("--ids", default="", help="row ids to run, blank-separated")
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 1)
