@@ -474,6 +474,94 @@ module tb_sq_fetch_limit;
     posting = 1'b1;
   endtask
 
+  // ==========================================================================
+  // Credit of a function at its fetch limit
+  // ==========================================================================
+  // A function skipped at its FETCH_FUNC limit keeps its deficit and takes
+  // part in refills up to two quanta, while a function whose SQs with
+  // entries are all held aside holds one quantum. Function 2 has SQ 3 alone
+  // at weight 1, so its quantum is 8. The credit is read from the arbiter,
+  // and a refill seen at one falling edge is applied at the next rising
+  // edge.
+
+  localparam int Quantum = 8;
+  localparam int CreditSettle = 20;
+  localparam int CreditMinRefills = 3;
+
+  function automatic int credit_of(int f);
+    return int'($signed(u_arb.u_select.credit_q[f]));
+  endfunction
+
+  task automatic credit_phase(string name, bit at_func_limit, int length);
+    int refills;
+    int prev;
+    int expected;
+    int now;
+    bit refill;
+    bit setup_bad;
+    hold_sq = 3;
+    hold_cycles = length;
+    hold_seen = 1'b0;
+    wait (hold_seen);
+    repeat (CreditSettle) @(posedge clk);
+
+    // SQ 3 is listed again once an entry is posted behind the held read, and
+    // no grant empties it while the read is held
+    if (at_func_limit) begin
+      while (!u_arb.u_select.work_q[2] && cycle < hold_started + 1000) @(posedge clk);
+      if (!u_arb.u_select.work_q[2]) fail($sformatf("%s: SQ 3 never listed", name));
+      repeat (2) @(posedge clk);
+    end
+
+    // SQ 3 leaves its list when its next turn finds it at the limit
+    if (!at_func_limit) begin
+      while (!u_arb.u_limit.limit_held_q[3] && cycle < hold_started + 1000) @(posedge clk);
+      if (!u_arb.u_limit.limit_held_q[3]) fail($sformatf("%s: SQ 3 never held aside", name));
+      repeat (3) @(posedge clk);
+    end
+
+    refills = 0;
+    setup_bad = 1'b0;
+    @(negedge clk);
+    while (cycle < hold_started + hold_cycles - CreditSettle) begin
+      prev = credit_of(2);
+      refill = u_arb.u_select.refill_q;
+      if (at_func_limit && (fetch_room[2] || !u_arb.u_select.work_q[2])) setup_bad = 1'b1;
+      if (!at_func_limit && !u_arb.u_limit.limit_held_q[3]) setup_bad = 1'b1;
+      @(negedge clk);
+      now = credit_of(2);
+      if (refill) refills++;
+      if (at_func_limit) begin
+        expected = refill ? prev + Quantum : prev;
+        if (expected > 2 * Quantum) expected = 2 * Quantum;
+      end else begin
+        expected = Quantum;
+      end
+      if (now != expected) begin
+        fail($sformatf("%s: credit of function 2 went from %0d to %0d%s, expected %0d", name,
+                       prev, now, refill ? " at a refill" : "", expected));
+      end
+    end
+    now = credit_of(2);
+    $display("tb_sq_fetch_limit: %s: %0d refills during the hold, credit of function 2 ends at %0d",
+             name, refills, now);
+    if (setup_bad) begin
+      fail($sformatf("%s: %0s during the hold", name,
+                     at_func_limit ? "SQ 3 unlisted or function 2 below its limit" :
+                         "SQ 3 put back"));
+    end
+    if (refills < CreditMinRefills) begin
+      fail($sformatf("%s: only %0d refills during the hold, at least %0d needed", name, refills,
+                     CreditMinRefills));
+    end
+    if (at_func_limit && now != 2 * Quantum) begin
+      fail($sformatf("%s: credit of function 2 is %0d after %0d refills, expected two quanta",
+                     name, now, refills));
+    end
+    while (cycle < hold_started + hold_cycles + 50) @(posedge clk);
+    hold_sq = -1;
+  endtask
+
   initial begin
     string test;
     cycle = 0;
@@ -560,6 +648,20 @@ module tb_sq_fetch_limit;
       if (held_by_sq(3) == 0) fail("the stale slots of SQ 3 left before the host answered");
       while (cycle < hold_started + hold_cycles + 50) @(posedge clk);
       hold_sq = -1;
+      drain();
+    end else if (test == "credit") begin
+      // One held read puts function 2 at a function limit of 1, then SQ 3
+      // is held aside at an SQ limit of 1 with no function limit. Under an
+      // SQ limit of 1 the other functions seldom use up their credit, so
+      // the second hold is longer to see as many refills.
+      set_limits(1, 0);
+      repeat (500) @(posedge clk);
+      credit_phase("function 2 at its fetch limit", 1'b1, 3000);
+      drain();
+      set_limits(0, 1);
+      repeat (500) @(posedge clk);
+      credit_phase("SQ 3 held aside at its SQ limit", 1'b0, 12000);
+      set_limits(8, 4);
       drain();
     end else begin
       fail($sformatf("unknown test %s", test));
