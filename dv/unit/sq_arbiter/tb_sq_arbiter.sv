@@ -1140,6 +1140,84 @@ module tb_sq_arbiter;
     cpl_en_random = 1'b1;
   endtask
 
+  // ==========================================================================
+  // Cost of a wake with a room of one
+  // ==========================================================================
+  // A wake puts back every SQ held aside for its CQ, and the room falls only
+  // at a grant. With a room of one and n SQs held, one SQ is granted and the
+  // other n - 1 are held again, each a turn of function 1 without a grant.
+  // The granted SQ is held once more when its next turn finds the CQ capped
+  // again, so a wake costs exactly n turns.
+
+  localparam int CostRounds = 24;
+
+  int cap_holds[NUM_SQ];
+
+  always @(posedge clk) begin
+    if (rst_n && u_dut.u_stage2.pop_hold_cap) begin
+      int s;
+      s = sq_of_slot(u_dut.u_stage2.op2_q.slot);
+      if (s < NUM_SQ) cap_holds[s] <= cap_holds[s] + 1;
+    end
+  end
+
+  task automatic test_wake_cost();
+    int held_n;
+    int puts_before[NUM_SQ];
+    int grants_before[NUM_SQ];
+    int holds_before[NUM_SQ];
+    int granted;
+    int again;
+    int turns;
+    int worst;
+
+    cpl_en_random = 1'b0;
+    repeat (2000) @(posedge clk);
+    stick_shared();
+    held_n = 4;
+    worst  = 0;
+    for (int round = 0; round < CostRounds; round++) begin
+      for (int s = 1; s <= held_n; s++) begin
+        puts_before[s]   = put_count[s];
+        grants_before[s] = sq_grants[s];
+        holds_before[s]  = cap_holds[s];
+      end
+      open_one(SharedCq);
+      wait_wakes_done(200);
+      wait_held(1, held_n, 2000);
+      repeat (50) @(posedge clk);
+      granted = 0;
+      again   = 0;
+      turns   = 0;
+      for (int s = 1; s <= held_n; s++) begin
+        int puts_of;
+        int grants_of_sq;
+        int holds_of;
+        puts_of      = put_count[s] - puts_before[s];
+        grants_of_sq = sq_grants[s] - grants_before[s];
+        holds_of     = cap_holds[s] - holds_before[s];
+        if (puts_of != 1) fail($sformatf("round %0d: SQ %0d put back %0d times", round, s, puts_of));
+        if (holds_of != 1) begin
+          fail($sformatf("round %0d: SQ %0d held %0d times after one wake", round, s, holds_of));
+        end
+        granted += grants_of_sq;
+        if (grants_of_sq == 0 && holds_of > 0) again++;
+        turns += holds_of;
+      end
+      if (granted != 1) fail($sformatf("round %0d: %0d grants from a room of one", round, granted));
+      if (again != held_n - 1) begin
+        fail($sformatf("round %0d: %0d SQs held again without a grant, expected %0d", round, again,
+                       held_n - 1));
+      end
+      if (turns > worst) worst = turns;
+    end
+    $display("tb_sq_arbiter: %0d wakes with a room of one and %0d SQs held, %0d held again without a grant in each, at most %0d turns without a grant a wake",
+             CostRounds, held_n, held_n - 1, worst);
+    reap[SharedCq] = REAP_RANDOM;
+    repeat (1000) @(posedge clk);
+    cpl_en_random = 1'b1;
+  endtask
+
   initial begin
     string name;
     if (!$value$plusargs("HN_TEST=%s", name)) name = "park_cap";
@@ -1148,6 +1226,8 @@ module tb_sq_arbiter;
       test_park_cap();
     end else if (name == "wake") begin
       test_wake_cases();
+    end else if (name == "wake_cost") begin
+      test_wake_cost();
     end else begin
       fail($sformatf("unknown test %s", name));
     end
