@@ -114,9 +114,14 @@ includes its unit. A row whose last column names no test or run has none.
      - Pointer arrays in flops or 1R1W banks below the macro threshold, one
        writer each. Tags are reserved by count at the grant and popped as SQEs
        land.
-     - top_r5_db_storm (a doorbell every cycle across 13 SQs). The check in
-       synthesis that no one-port macro takes two accesses a cycle has not been
-       run.
+     - top_r5_db_storm (a doorbell every cycle across 13 SQs), and
+       ``a_one_port`` in ``hn_ram_sp`` (no one-port macro tile is read and
+       written in one cycle) in every simulation of a unit with a one-port
+       macro. The wrapper takes one request a cycle, so the assertion cannot
+       fail as built and guards its tiling. A wrapper with two users, such as
+       the fetch unit's base RAM, whose grants wait for the write of an SQ
+       creation, relies on its unit to hold one off, and only the data checks
+       of the tests would show a lost access. No check in synthesis is run.
    * - R6
      - High
      - A function reset waited for tags nothing released: Asynchronous Event
@@ -361,7 +366,11 @@ includes its unit. A row whose last column names no test or run has none.
        stayed capped, so a stuck CQ stopped the fetch side from being gated.
      - Held SQs do not keep the arbiter awake. The release of a cap wakes it
        for one return scan.
-     - None. No test measures the fetch clock while SQs are held.
+     - top_cap_held_gated (a CQ stuck at a parking cap of 4 with three SQs
+       held aside and the block otherwise idle: the fetch side clock enable is
+       low for 3,000 cycles, a head doorbell that frees one entry brings the
+       SQE read of a held SQ within 63 cycles, and every held SQ is fetched
+       once the CQ is reaped)
    * - P1
      - High
      - At the reset settings, four CQs of one function that the host stops
@@ -373,7 +382,12 @@ includes its unit. A row whose last column names no test or run has none.
        other functions only while the tag limits sum to at most ``NUM_TAGS`` -
        2 x ``NUM_FUNC`` - 8, and gives the outcome of a fourth.
      - top_park_cap_three (three stuck CQs at the reset settings each hold 256,
-       and the free SQ keeps its rate). No test runs four.
+       and the free SQ keeps its rate), top_park_cap_four_small (small build:
+       three stuck CQs each hold 64 while another SQ of the function and an
+       SQ of a second VF run, a fourth takes the rest until the pool has 32 to
+       39 free tags, the I/O of both stops while their admin commands are
+       answered, and all runs again once the host reaps). No test runs four
+       on the large build.
    * - P2
      - High
      - A host fills its admin SQ and never reaps its admin CQ. Every answered
@@ -457,9 +471,13 @@ includes its unit. A row whose last column names no test or run has none.
      - Low
      - The walk that applies a new cap yields to every other operation, so
        under steady traffic a raised cap has no bound on when it reaches a CQ.
-     - Not fixed, and the case predates the charge. The completion engine page
-       states it.
-     - None
+     - Fixed with W14. The walk's operation yields for at most 8 cycles and
+       then takes the pipeline, so the room of the last CQ is written within
+       9 x ``NUM_VQ`` + 2 counted cycles of the start of the walk (section
+       6.3).
+     - cpl_walk_bound, cpl_walk_bound_large (caps lowered and raised under a
+       completion offered in every cycle, each walk within 9 x ``NUM_VQ``
+       cycles and the rooms then following the new cap), and ``a_walk_bound``
    * - P12
      - Low
      - The rule for the cap in force was repeated in four places, and findings
@@ -515,10 +533,13 @@ includes its unit. A row whose last column names no test or run has none.
        cycle with the SQ listed, under stated conditions and including the
        start of a stopped clock. Bits are offered in slot order from the last
        one taken, and a set bit is taken within 6 x ``NUM_VQ`` cycles plus one
-       for each context event. No assertion checks the two bounds, and the
-       tests time them.
-     - sqa_park_cap (each wake that meets no other wake within 16 cycles),
-       top_wake_latency (head doorbell to SQE read within 63 cycles)
+       for each context event.
+     - ``a_wake_bound`` in ``hn_cpl_engine`` (each set wake bit is loaded into
+       the offer, or dropped with its CQ, within 6 x ``NUM_VQ`` cycles not
+       counting context events) in every simulation that includes the
+       completion engine. The 16-cycle figure has no assertion and is timed by
+       sqa_park_cap (each wake that meets no other wake within 16 cycles) and
+       top_wake_latency (head doorbell to SQE read within 63 cycles).
    * - W6
      - Medium
      - A wake puts back every held SQ while the room is above 0, and the room
@@ -527,7 +548,10 @@ includes its unit. A row whose last column names no test or run has none.
      - Not fixed in the design. Putting back no more SQs than the room would
        leave the rest held with room above 0 and no wake to come. Section 7.2
        states the cost.
-     - None. The cost is stated in section 7.2 and not changed.
+     - sqa_wake_cost (24 wakes, each with a room of one and four SQs held,
+       put back all four, grant one and hold the other three again without a
+       grant. The granted SQ is held once at its next turn, so each wake costs
+       exactly four turns of the function.)
    * - W7
      - Medium
      - The turn bit was set by the first SQ that a wake put back, not by the SQ
@@ -693,8 +717,10 @@ includes its unit. A row whose last column names no test or run has none.
        its fetch limit across a refill.
      - Both say that such a function keeps its deficit and takes part in
        refills up to two quanta.
-     - None checks the credit value. sqa_limit checks that other functions are
-       granted.
+     - sqa_limit_credit (at every refill during a held read, the credit of a
+       function at its fetch limit rises by one quantum up to two and ends at
+       two, and the credit of a function whose only SQ is held aside at its SQ
+       limit stays at one quantum), sqa_limit (other functions are granted)
    * - D1
      - High
      - The data mover takes one segment stream for every function. With the
