@@ -1290,6 +1290,129 @@ module tb_sq_fetch;
     $display("tb_sq_fetch: phase charged done at cycle %0d (%0d cycles)", cycle, cycle - start);
   endtask
 
+  // ==========================================================================
+  // Two slots of one function freed in one cycle
+  // ==========================================================================
+  // Function 5 is held at a limit of two slots: a stale grant of SQ 2 waits
+  // for the give-back register, which an earlier give-back holds, and a read
+  // of two SQEs of SQ 3 waits with its second SQE for the hand-off register.
+  // The hand-off register is taken, and the give-back register offset cycles
+  // later, so that with the right offset the last SQE and the give-back are
+  // loaded in one cycle. Both slots must then show free together, and the
+  // room of the function must come back in the cycle after.
+
+  function automatic int shown_of_func(int f);
+    int n;
+    n = 0;
+    for (int i = 0; i < loop_slots; i++) begin
+      if (slot_sq[i].valid && sq_of_slot(slot_sq[i].sq) >= 0
+          && int'(sqs[sq_of_slot(slot_sq[i].sq)].func) == f) n++;
+    end
+    return n;
+  endfunction
+
+  task automatic two_free_case(int offset, output bit met);
+    int unsigned last_index;
+    bit sqe_new;
+    bit rel_new;
+    met = 1'b0;
+    if (grant_room(3) < 2) begin
+      grant_one(3, grant_room(3));
+      drain("two frees, SQ 3 aligned");
+    end
+    rel_seen.delete();
+    rel_ready_direct = 1'b1;
+    sqe_ready_pct = 0;
+    ar_ready_pct = 100;
+    @(negedge clk);
+    rsv_rel_ready = 1'b0;
+
+    // Give-back register filled, then a second stale grant held behind it
+    grant_one(2, 1, 1'b1, 1'b1);
+    while (!rsv_rel_valid) @(negedge clk);
+    grant_one(2, 1, 1'b1, 1'b1);
+    repeat (4) @(negedge clk);
+    if (shown_of_func(5) != 1) begin
+      fail($sformatf("two frees: %0d slots of function 5 shown with one give-back waiting",
+                     shown_of_func(5)));
+    end
+
+    // First SQE handed off and held, the second waits for the register
+    last_index = (fetch_head[3] + 1) % sqs[3].entries;
+    grant_one(3, 2);
+    while (!(sqe_valid && sqe.slot == sqs[3].slot)) @(negedge clk);
+    repeat (6) @(negedge clk);
+    if (shown_of_func(5) != 2 || fetch_room[5]) begin
+      fail($sformatf("two frees: function 5 shows %0d slots and room %0b at a limit of 2",
+                     shown_of_func(5), fetch_room[5]));
+    end
+
+    // Hand-off register taken for one cycle, the give-back register offset cycles later
+    sqe_ready_pct = 100;
+    @(negedge clk);
+    sqe_ready_pct = 0;
+    repeat (offset) @(negedge clk);
+    rsv_rel_ready = 1'b1;
+    @(negedge clk);
+    rsv_rel_ready = 1'b0;
+
+    // New values on both outputs in one cycle: the last SQE of SQ 3 and the give-back of SQ 2
+    for (int c = 0; c < 8 && !met; c++) begin
+      sqe_new = sqe_valid && (!sqe_valid_prev || sqe_ready_prev) && sqe.slot == sqs[3].slot
+                && int'(sqe.index) == last_index;
+      rel_new = rsv_rel_valid && (!rel_valid_prev || rel_ready_prev) && rsv_rel.func == 5;
+      if (sqe_new && rel_new) begin
+        met = 1'b1;
+        if (shown_of_func(5) != 0) begin
+          fail($sformatf("two frees: %0d slots of function 5 still shown after both were freed",
+                         shown_of_func(5)));
+        end
+        if (fetch_room[5]) fail("two frees: room of function 5 back before the count fell");
+        if (rsv_rel.count != 4'd1 || rsv_rel_cq != cq_ref_of(2)) begin
+          fail($sformatf("two frees: give-back of %0d for CQ %0d, expected 1 for CQ %0d",
+                         rsv_rel.count, rsv_rel_cq.slot, cq_ref_of(2).slot));
+        end
+        @(negedge clk);
+        if (!fetch_room[5]) fail("two frees: room of function 5 not back the cycle after");
+      end else begin
+        @(negedge clk);
+      end
+    end
+
+    // Both registers emptied, and the stale grants given back in full
+    rel_ready_direct = 1'b0;
+    sqe_ready_pct = 70;
+    ar_ready_pct = 50;
+    drain("two frees");
+    if (rel_seen.size() != 2) begin
+      fail($sformatf("two frees: %0d give-backs taken, expected both stale grants",
+                     rel_seen.size()));
+    end
+    settle("two frees");
+  endtask
+
+  task automatic phase_two_free();
+    int start;
+    bit met;
+    int offset;
+    start = cycle;
+    func_limit = 5'(2);
+    may_release[5] = 1'b1;
+    dropping[2] = 1'b1;
+    met = 1'b0;
+    for (offset = 1; offset <= 4 && !met; offset++) two_free_case(offset, met);
+    if (!met) begin
+      fail("two frees: the last SQE and the give-back never loaded in one cycle");
+    end else begin
+      $display("tb_sq_fetch: two slots of function 5 freed in one cycle, give-back taken %0d %s",
+               offset - 1, "cycles after the SQE");
+    end
+    may_release[5] = 1'b0;
+    func_limit = 5'(8);
+    create_sq(2);
+    $display("tb_sq_fetch: phase two frees done at cycle %0d (%0d cycles)", cycle, cycle - start);
+  endtask
+
   initial begin
     string test;
     cycle = 0;
@@ -1328,10 +1451,13 @@ module tb_sq_fetch;
     // The limits test runs the traffic phases and the charged-bit cases
     // while the function limit moves, and keeps every phase call in one
     // place
-    if (!(test inside {"traffic", "charged", "limits"})) fail($sformatf("unknown test %s", test));
+    if (!(test inside {"traffic", "charged", "limits", "two_free"})) begin
+      fail($sformatf("unknown test %s", test));
+    end
     limit_walk = (test == "limits");
-    if (test == "charged") run_phase("before", 300, 50, 70, 60);
-    if (test != "charged") begin
+    if (test inside {"charged", "two_free"}) run_phase("before", 300, 50, 70, 60);
+    if (test == "two_free") phase_two_free();
+    if (test inside {"traffic", "limits"}) begin
       // AR ready at random, high in cycles without a request as often as with one
       run_phase("random ready", 1500, 50, 70, 60);
       // AR ready held high, so it is high in every cycle without a request
@@ -1343,9 +1469,9 @@ module tb_sq_fetch;
       phase_fence();
       run_phase("after fence", 300, 50, 70, 80);
     end
-    if (test != "traffic") phase_charged();
-    if (test == "charged") run_phase("after", 300, 50, 70, 60);
-    if (test != "charged") begin
+    if (test inside {"charged", "limits"}) phase_charged();
+    if (test inside {"charged", "two_free"}) run_phase("after", 300, 50, 70, 60);
+    if (test inside {"traffic", "limits"}) begin
       // A low limit, held, while the fetch error's event may wait for its register
       if (limit_walk) begin
         limit_walk = 1'b0;
