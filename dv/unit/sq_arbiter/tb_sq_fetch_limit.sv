@@ -365,7 +365,12 @@ module tb_sq_fetch_limit;
     end
   end
 
-  // Tracker and completion engine takers
+  // Tracker and completion engine takers. A test may take the SQE and
+  // give-back registers itself, one cycle at a time.
+  bit takers_direct;
+  bit sqe_take_now;
+  bit rel_take_now;
+
   always @(posedge clk) begin
     if (!rst_n) begin
       rsv_ready <= 1'b0;
@@ -375,8 +380,8 @@ module tb_sq_fetch_limit;
     end else begin
       rsv_ready <= chance(70);
       charge_ready <= chance(80);
-      sqe_ready <= chance(80);
-      rsv_rel_ready <= chance(80);
+      sqe_ready <= takers_direct ? sqe_take_now : chance(80);
+      rsv_rel_ready <= takers_direct ? rel_take_now : chance(80);
     end
   end
 
@@ -474,6 +479,203 @@ module tb_sq_fetch_limit;
     posting = 1'b1;
   endtask
 
+  // ==========================================================================
+  // Meetings of slot releases
+  // ==========================================================================
+  // The SQE and give-back registers are taken by the test, so that the
+  // hand-off and the release of fetch slots happen in cycles it chooses.
+
+  bit sqe_valid_prev;
+  bit sqe_ready_prev;
+  bit rel_valid_prev;
+  bit rel_ready_prev;
+  int meet_count;
+  int meet_cycle;
+
+  always @(posedge clk) begin
+    sqe_valid_prev <= sqe_valid;
+    sqe_ready_prev <= sqe_ready;
+    rel_valid_prev <= rsv_rel_valid;
+    rel_ready_prev <= rsv_rel_ready;
+  end
+
+  // A hold at the SQ limit in the cycle a fetch slot of the same SQ is seen
+  // freed. The hold wins, so in the next cycle the SQ is still held aside
+  // with no put-back pending, and only a later release puts it back.
+  bit meet_armed;
+  int meet_slot;
+
+  always @(posedge clk) begin
+    if (rst_n && meet_armed) begin
+      meet_armed = 1'b0;
+      if (!u_arb.u_limit.limit_held_q[meet_slot] || u_arb.u_limit.pend_q[meet_slot]) begin
+        fail($sformatf("hold meets release: SQ %0d held %0b, put-back pending %0b after the meet",
+                       meet_slot, u_arb.u_limit.limit_held_q[meet_slot],
+                       u_arb.u_limit.pend_q[meet_slot]));
+      end
+    end
+    if (rst_n && u_arb.u_limit.hold_i && (|u_arb.u_limit.fall)
+        && ((u_arb.u_limit.prev_q[u_arb.u_limit.fall_lo].sq == u_arb.u_limit.s2_slot_i)
+            || (u_arb.u_limit.prev_q[u_arb.u_limit.fall_hi].sq == u_arb.u_limit.s2_slot_i))) begin
+      meet_count++;
+      meet_cycle = cycle;
+      meet_slot  = int'(u_arb.u_limit.s2_slot_i);
+      meet_armed = 1'b1;
+    end
+  end
+
+  // Entries posted one doorbell at a time, each waiting for its grant when
+  // one_grant is set, so that every entry is fetched into a slot of its own
+  task automatic post(int s, int entries, bit one_grant);
+    repeat (entries) begin
+      int taken;
+      taken = granted[s];
+      tail_of[s] = (tail_of[s] + 1) % ENTRIES;
+      tail_queue.push_back('{slot: slot_t'(s), tail: qptr_t'(tail_of[s])});
+      while (one_grant && granted[s] == taken) @(negedge clk);
+    end
+  endtask
+
+  task automatic wait_landed(int s, int slots);
+    int start;
+    start = cycle;
+    while (!(held_by_sq(s) == slots && reads.size() == 0 && tail_queue.size() == 0)) begin
+      @(negedge clk);
+      if (cycle - start > 2000) begin
+        fail($sformatf("SQ %0d holds %0d slots with %0d reads open, expected %0d landed", s,
+                       held_by_sq(s), reads.size(), slots));
+        return;
+      end
+    end
+    repeat (20) @(negedge clk);
+  endtask
+
+  // The SQE register is taken in one cycle, and the give-back register
+  // offset cycles later
+  task automatic take_both(int offset);
+    sqe_take_now = 1'b1;
+    @(negedge clk);
+    sqe_take_now = 1'b0;
+    repeat (offset - 1) @(negedge clk);
+    rel_take_now = 1'b1;
+    @(negedge clk);
+    rel_take_now = 1'b0;
+  endtask
+
+  task automatic delete_sq(int s);
+    qevt_t value;
+    value = '0;
+    value.op = QEVT_DELETE_SQ;
+    value.slot = slot_t'(s);
+    value.func = func_t'(SqFunc[s]);
+    live[s] = 1'b0;
+    send_qevt(value);
+    while (!(unlinked_valid && int'(unlinked_slot) == s)) @(negedge clk);
+  endtask
+
+  // SQ 2 of function 1 takes three slots: the first is handed off and held
+  // in the SQE register, and the deletion of the SQ drops the other two.
+  // One give-back fills the give-back register and the other waits behind
+  // it. A read of SQ 1 of the same function then waits for the SQE register.
+  // With the right offset its hand-off and the waiting give-back free both
+  // slots of the function in one cycle, and the arbiter sees two fetch slots
+  // fall at once.
+  task automatic two_falls_try(int offset, output bit met);
+    met = 1'b0;
+    drain();
+    posting = 1'b0;
+    set_limits(2, 4);
+    @(negedge clk);
+    takers_direct = 1'b1;
+    sqe_take_now = 1'b0;
+    rel_take_now = 1'b0;
+
+    post(2, 3, 1'b1);
+    wait_landed(2, 2);
+    delete_sq(2);
+    repeat (20) @(negedge clk);
+    if (held_by_func(1) != 1 || !rsv_rel_valid) begin
+      fail($sformatf("two falls: function 1 holds %0d slots, give-back offered %0b", held_by_func(1),
+                     rsv_rel_valid));
+    end
+
+    post(1, 1, 1'b1);
+    wait_landed(1, 1);
+    if (held_by_func(1) != 2 || fetch_room[1]) begin
+      fail($sformatf("two falls: function 1 shows %0d slots and room %0b at a limit of 2",
+                     held_by_func(1), fetch_room[1]));
+    end
+
+    take_both(offset);
+    for (int c = 0; c < 8 && !met; c++) begin
+      if (sqe_valid && (!sqe_valid_prev || sqe_ready_prev) && int'(sqe.slot) == 1
+          && rsv_rel_valid && (!rel_valid_prev || rel_ready_prev) && int'(rsv_rel.func) == 1) begin
+        met = 1'b1;
+        if (held_by_func(1) != 0) begin
+          fail($sformatf("two falls: %0d slots of function 1 shown after both were freed",
+                         held_by_func(1)));
+        end
+        @(negedge clk);
+        if (!fetch_room[1]) fail("two falls: room of function 1 not back the cycle after");
+      end else begin
+        @(negedge clk);
+      end
+    end
+
+    takers_direct = 1'b0;
+    repeat (20) @(negedge clk);
+    create_sq(2);
+    set_limits(8, 4);
+    posting = 1'b1;
+    drain();
+  endtask
+
+  // SQ 6 holds four slots at a limit of four and is held aside, its first
+  // SQE in the SQE register. The limit falls to one, and the register is
+  // taken twice, gap cycles apart. Each take frees a slot, whose release
+  // puts the SQ back, and the pop that follows holds it again. With the
+  // right gap the second release is seen in the cycle of that hold. The
+  // hold must win: the pending put-back of the SQ is cleared, so it waits
+  // for the next release, and every entry of the SQ is still handed off.
+  task automatic hold_meet_try(int gap, output bit met);
+    int meets;
+    met = 1'b0;
+    drain();
+    posting = 1'b0;
+    @(negedge clk);
+    takers_direct = 1'b1;
+    sqe_take_now = 1'b0;
+    rel_take_now = 1'b1;
+
+    post(6, 5, 1'b1);
+    post(6, 3, 1'b0);
+    wait_landed(6, 4);
+    set_limits(8, 1);
+    repeat (10) @(negedge clk);
+    meets = meet_count;
+    sqe_take_now = 1'b1;
+    @(negedge clk);
+    sqe_take_now = 1'b0;
+    repeat (gap - 1) @(negedge clk);
+    sqe_take_now = 1'b1;
+    @(negedge clk);
+    sqe_take_now = 1'b0;
+    repeat (40) @(negedge clk);
+    if (meet_count != meets) begin
+      met = 1'b1;
+      if (meet_slot != 6) fail($sformatf("hold meets release: met on SQ %0d", meet_slot));
+      if (held_by_sq(6) != 2 || !u_arb.u_limit.limit_held_q[6] || u_arb.u_limit.put_valid_o) begin
+        fail($sformatf("hold meets release: SQ 6 holds %0d slots, held %0b, put-back %0b",
+                       held_by_sq(6), u_arb.u_limit.limit_held_q[6], u_arb.u_limit.put_valid_o));
+      end
+    end
+
+    takers_direct = 1'b0;
+    set_limits(8, 4);
+    posting = 1'b1;
+    drain();
+  endtask
+
   initial begin
     string test;
     cycle = 0;
@@ -493,6 +695,11 @@ module tb_sq_fetch_limit;
     tail = '0;
     r = '0;
     foreach (live[s]) live[s] = 1'b0;
+    takers_direct = 1'b0;
+    sqe_take_now = 1'b0;
+    rel_take_now = 1'b0;
+    meet_count = 0;
+    meet_armed = 1'b0;
     if (!$value$plusargs("HN_TEST=%s", test)) test = "limits";
     rst_n = 1'b0;
     repeat (5) @(posedge clk);
@@ -561,6 +768,17 @@ module tb_sq_fetch_limit;
       while (cycle < hold_started + hold_cycles + 50) @(posedge clk);
       hold_sq = -1;
       drain();
+    end else if (test == "meet") begin
+      bit met;
+      int tries;
+      met = 1'b0;
+      for (tries = 1; tries <= 4 && !met; tries++) two_falls_try(tries, met);
+      if (!met) fail("two fetch slots of one function were never freed in one cycle");
+      else $display("tb_sq_fetch_limit: two slots of function 1 freed in one cycle, offset %0d", tries - 1);
+      met = 1'b0;
+      for (tries = 2; tries <= 20 && !met; tries++) hold_meet_try(tries, met);
+      if (!met) fail("a hold at the SQ limit never met a release of the same SQ");
+      else $display("tb_sq_fetch_limit: hold met a release with the SQE register taken %0d cycles apart", tries - 1);
     end else begin
       fail($sformatf("unknown test %s", test));
     end
