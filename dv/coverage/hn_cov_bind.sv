@@ -6,7 +6,8 @@
 `ifndef HN_NETLIST
 
 bind hn_nvme_fe hn_cov_points #(
-    .NUM_FUNC(NUM_FUNC)
+    .NUM_FUNC(NUM_FUNC),
+    .NUM_VQ  (NUM_VQ)
 ) u_cov_points (
     .clk_i                (clk_i),
     .rst_ni               (rst_ni),
@@ -90,7 +91,21 @@ bind hn_nvme_fe hn_cov_points #(
     .chunk_done_fire_i    (u_data_mover.chunk_done_valid_o && u_data_mover.chunk_done_ready_i),
     .chunk_done_i         (u_data_mover.chunk_done_o),
     .apb_write_i          (u_fw_regs.psel_i && u_fw_regs.penable_i && u_fw_regs.pwrite_i),
-    .host_write_i         (u_reg_decode.s_wvalid_i && u_reg_decode.s_wready_o)
+    .host_write_i         (u_reg_decode.s_wvalid_i && u_reg_decode.s_wready_o),
+    .fetch_room_i         (u_sq_fetch.fetch_room_o),
+    .arb_grant_func_i     (u_sq_arbiter.grant_o.func),
+    .arb_grant_cq_i       (u_sq_arbiter.grant_o.cq.slot),
+    .lim_put_fire_i       (u_sq_arbiter.lim_valid && u_sq_arbiter.lim_take),
+    .cap_held_i           (u_sq_arbiter.u_hold.held_q & ~u_sq_arbiter.limit_held),
+    .cap_put_fire_i       (u_sq_arbiter.ret_valid && u_sq_arbiter.ret_take),
+    .cap_hold_admin_i     (u_sq_arbiter.u_stage2.pop_hold_cap && !u_sq_arbiter.u_stage2.io_cls),
+    .cap_held_delete_i    (u_sq_arbiter.s2_delete && u_sq_arbiter.s2_held
+                           && !u_sq_arbiter.limit_held[u_sq_arbiter.s2_slot]),
+    .dm_take_past_limit_i (u_data_mover.u_rd.job_take && u_data_mover.u_rd.wait_valid_q[0]
+                           && !u_data_mover.u_rd.wait_may[0]
+                           && !u_data_mover.u_rd.wait_fenced[0]),
+    .dm_wait_func_i       (u_data_mover.u_rd.wait_q[0].func),
+    .dm_take_func_i       (u_data_mover.u_rd.take_job.func)
 );
 
 `endif
