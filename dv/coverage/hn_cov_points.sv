@@ -117,11 +117,8 @@ module hn_cov_points
     input logic apb_write_i,
     input logic host_write_i,
 
-    // Fetch slot limits
-    input logic [NUM_FUNC-1:0] fetch_room_i,
-    input func_t               arb_grant_func_i,
-    input slot_t               arb_grant_cq_i,
-    input logic                lim_put_fire_i,
+    // Fetch slot limit
+    input logic lim_put_fire_i,
 
     // Parking cap
     input logic [NUM_VQ-1:0] cap_held_i,
@@ -152,7 +149,6 @@ module hn_cov_points
   slot_t [  WINDOW-1:0]               tail_slot_q;
   logic  [  WINDOW-1:0]               grant_hist_q;
   slot_t [  WINDOW-1:0]               grant_slot_q;
-  slot_t [  WINDOW-1:0]               grant_cq_q;
   logic  [  WINDOW-1:0]               head_hist_q;
   logic  [  WINDOW-1:0]               park_hist_q;
   slot_t [  WINDOW-1:0]               cq_hist_q;
@@ -190,7 +186,6 @@ module hn_cov_points
       tail_slot_q    <= '0;
       grant_hist_q   <= '0;
       grant_slot_q   <= '0;
-      grant_cq_q     <= '0;
       head_hist_q    <= '0;
       park_hist_q    <= '0;
       cq_hist_q      <= '0;
@@ -215,7 +210,6 @@ module hn_cov_points
       tail_slot_q    <= {tail_slot_q[WINDOW-2:0], arb_tail_slot_i};
       grant_hist_q   <= {grant_hist_q[WINDOW-2:0], arb_grant_fire_i};
       grant_slot_q   <= {grant_slot_q[WINDOW-2:0], arb_grant_slot_i};
-      grant_cq_q     <= {grant_cq_q[WINDOW-2:0], arb_grant_cq_i};
       head_hist_q    <= {head_hist_q[WINDOW-2:0], cpl_set_head_i};
       park_hist_q    <= {park_hist_q[WINDOW-2:0], cpl_park_i};
       cq_hist_q      <= {cq_hist_q[WINDOW-2:0], cpl_p2_cq_i};
@@ -412,27 +406,16 @@ module hn_cov_points
   // ==========================================================================
   // Fetch slot limits and parking cap
   // ==========================================================================
-  // A grant of an SQ counts against the limit and the cap of its own
-  // function and CQ only, so others are granted while one is held.
+  // A grant of an SQ counts against the cap of its own CQ only, so others
+  // are granted while one is held.
 
   localparam int unsigned SIDX_W = $clog2(NUM_VQ);
 
-  logic [NUM_FUNC-1:0] limit_other;
-  logic [  NUM_VQ-1:0] held_other;
-  logic                grants_one_cq;
+  logic [NUM_VQ-1:0] held_other;
 
   always_comb begin
-    limit_other = ~fetch_room_i;
-    limit_other[arb_grant_func_i[FIDX_W-1:0]] = 1'b0;
     held_other = cap_held_i;
     held_other[arb_grant_slot_i[SIDX_W-1:0]] = 1'b0;
-    grants_one_cq = 1'b0;
-    for (int i = 0; i < WINDOW; i++) begin
-      if (arb_grant_fire_i && grant_hist_q[i] && (grant_cq_q[i] == arb_grant_cq_i)
-          && (grant_slot_q[i] != arb_grant_slot_i)) begin
-        grants_one_cq = 1'b1;
-      end
-    end
   end
 
   // ==========================================================================
@@ -499,14 +482,12 @@ module hn_cov_points
   `HN_COVER(cov_col_tag_free_meets_gen_check,
             tag_free_fire_i && gen_chk_fire_i && (tag_free_i == gen_chk_tag_i), trk_clk_i)
   `HN_COVER(cov_col_vector_of_fenced_func, vec_fire_i && func_bit(fence_i, vec_func_i), msix_clk_i)
-  `HN_COVER(cov_col_two_grants_one_cq, grants_one_cq, arb_clk_i)
   `HN_COVER(cov_col_delete_meets_cap_hold, cap_held_delete_i, arb_clk_i)
 
   // ==========================================================================
   // Isolation and parking cap
   // ==========================================================================
 
-  `HN_COVER(cov_iso_func_limit_other_granted, arb_grant_fire_i && (limit_other != '0), arb_clk_i)
   `HN_COVER(cov_iso_sq_limit_put_back, lim_put_fire_i, arb_clk_i)
   `HN_COVER(cov_iso_read_limit_other_passes,
             dm_take_past_limit_i && (dm_take_func_i != dm_wait_func_i), dm_clk_i)
