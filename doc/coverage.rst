@@ -5,30 +5,40 @@ Heuchera-NVMe Coverage
 1. Measurement
 ==============
 
-Line and branch coverage are measured with Verilator on the tests of
-``dv/tests.txt``. Each testbench and file list is built once with
-``--coverage-line --coverage-user --assert --timing``, and toggle coverage is
-off. Every test of the list is run from that build on its own seed, known-fail
-tests included, and the data of all runs is merged with
+Coverage is measured with Verilator on the rows of ``dv/tests.txt``. Each
+testbench and file list is built once with ``--coverage-line
+--coverage-user --assert --timing``, every row is run from that build on its
+own seed, known-fail rows included, and the data of all runs is merged with
 ``verilator_coverage``. The command is ``make coverage``, and its work folder
-is ``build/cov``.
+is ``build/cov``. ``make coverage TESTS="..."`` runs the named rows only.
 
-A line is a source line that Verilator counts in a statement block, and a
-branch is one arm of an ``if``, ``case`` or conditional operator. A line or
-branch is covered when at least one test executes it. The figures count every
-file under ``rtl/`` except the macro models of ``rtl/sim/``, summed over all
-instances of a module and over the large and small builds. Testbench code and
-the cover-point module are outside the figures.
+Three kinds of coverage are taken from the merged data.
+
+- Lines and branches. A line is a source line that Verilator counts in a
+  statement block, and a branch is one arm of an ``if``, ``case`` or
+  conditional operator. Either is covered when at least one test executes
+  it. The figures count every file under ``rtl/``, less the exclusions of
+  section 3, summed over all instances of a module and over the large and
+  small builds. Testbench code and the cover-point module are outside the
+  figures, and toggle coverage is off.
+- Test-plan cover points. These are the cover properties of
+  ``dv/coverage/hn_cov_points.sv``, bound into ``hn_nvme_fe`` by
+  ``dv/coverage/hn_cov_bind.sv`` (section 4). They read unit ports and a few
+  internal signals of the units, and the product RTL is not changed.
+- Design cover points. These are the ``HN_COVER`` properties in the RTL of
+  the units (section 5). They are counted in the unit testbenches as well as
+  at the top level.
 
 A run ends at the first ``$error`` or failed assertion, as in the simulator.
 The simulation loop of ``dv/coverage/coverage_main.cpp`` still runs the final
 blocks and writes the coverage data of such a run, so a failing test adds the
 coverage it reached before its first error and is reported as failed.
 
-The target is 90% of lines, 90% of branches, and every test-plan cover point
-of section 4 hit at least once. The script sets its exit status as listed
-below. Make reports every failing recipe as its own status 2, so the script's
-status is also written to ``build/cov/exit_status``.
+The script prints the figures per module, each test-plan cover point with
+its hit count and the tests that hit it, and every design cover point that
+no test hit. It sets its exit status as listed below. Make reports every
+failing recipe as its own status 2, so the script's status is also written to
+``build/cov/exit_status``.
 
 .. list-table:: Exit status of the coverage script
    :header-rows: 1
@@ -48,21 +58,40 @@ status is also written to ``build/cov/exit_status``.
      - Every test ran and every test outside known-fail passed, but a figure
        or a cover point missed the target
 
-2. Results
-==========
+A run on a subset of the list leaves parts of the design unexercised, so it
+does not check for absent cover points or stale exclusions, and its line
+and branch figures are not those of the block.
 
-The figures below are those of the run of ``make coverage`` in the
-continuous integration run of this tree, on the 181 tests of the list.
-Lines (98.5%) and branches (97.6%) meet the target, every one of the
-41 cover points is hit, and the script exits with status 0. Every test
-passed under Verilator, no test is marked known-fail in ``dv/tests.txt``,
-and ``dv/coverage/verilator_known_fail.txt`` lists no test. Of the design's
-own cover points (``HN_COVER`` in the RTL), which are not part of the
-target, 130 of 134 are hit. ``c_del_clear`` of the queue context and
-``c_hold_release_meet``, ``c_two_falls`` and ``c_two_free`` of the fetch
-slot limits are not.
+2. Targets and results
+======================
 
-The table below gives the figures per module.
+The targets are given below with the figures that ``make coverage`` printed
+over the whole test list. Design cover points are not part of the target,
+but each one must be hit by a test or shown to be unreachable.
+
+.. list-table:: Targets
+   :header-rows: 1
+   :widths: 30 30 40
+
+   * - Measure
+     - Target
+     - Measured by ``make coverage``
+   * - Lines
+     - 90%
+     - 98.5%
+   * - Branches
+     - 90%
+     - 97.6%
+   * - Test-plan cover points
+     - every point hit
+     - 41 of 41 over the whole list, and the six isolation and parking-cap
+       points in the runs of section 4.3
+   * - Design cover points
+     - each hit, or argued unreachable
+     - 130 of 134 over the whole list, and the other four in the runs of
+       section 4.3
+
+The table below gives the line and branch figures per module.
 
 .. list-table:: Coverage per module
    :header-rows: 1
@@ -291,8 +320,8 @@ every file are listed in ``build/cov/annotated`` after a run.
 Exclusions are listed in ``dv/coverage/exclusions.txt``, one a line with its
 reason. An exclusion names a file pattern and, optionally, a line range, a
 source text, or a block from one text to the next line holding a second text.
-An exclusion that matches nothing stops the run with status 1, so a stale
-exclusion cannot hide new code. The exclusions in force are listed below.
+An exclusion that matches nothing stops a run of the whole list with status
+1, so a stale exclusion cannot hide new code. The exclusions in force are listed below.
 
 .. list-table:: Exclusions
    :header-rows: 1
@@ -311,193 +340,196 @@ exclusion cannot hide new code. The exclusions in force are listed below.
 4. Test-plan cover points
 =========================
 
-The cover points below stand for the cases of the design review and the
-collision table of the interface specification (section 13). They are cover
-properties in ``dv/coverage/hn_cov_points.sv``, bound into ``hn_nvme_fe`` by
-``dv/coverage/hn_cov_bind.sv``, and read unit ports and a few internal signals
-of the units. The product RTL is not changed. A collision of two requests is
+The test-plan cover points stand for the cases of the design review, the
+collision table of the interface specification (section 13), and the
+isolation and parking-cap cases that the ``top_iso_*``, ``top_park_cap_*``
+and ``top_cap_*`` tests are written for. A collision of two requests is
 covered when both are seen within four cycles of each other, which includes
-the same cycle. The hit column is taken from the merged coverage data of the
-run of section 2.
+the same cycle.
 
-.. list-table:: Cover points
+The table below gives each point with the tests that hit it in the runs of
+section 4.3. Other rows of the list can hit a point too.
+
+.. list-table:: Test-plan cover points
    :header-rows: 1
-   :widths: 32 16 42 10
+   :widths: 30 40 30
 
    * - Cover point
      - Case
-     - Condition
-     - Hit
+     - Tests that hit it
    * - ``cov_r1_read_lands_before_older``
-     - R1
-     - An SQE read lands while an older read of the same SQ is still held
-     - yes
+     - R1. An SQE read lands while an older read of the same SQ is still held
+     - top_cap_return, top_cap_multi_two, top_cap_delete, top_park_cap_rate,
+       top_park_cap_delete, top_park_cap_admin, top_iso_fetch, top_iso_data,
+       top_cov2_del_flr, top_cov3_del_clear
    * - ``cov_r2_tail_meets_grant``
-     - R2, collision
-     - A tail update and a grant of the same SQ
-     - yes
+     - R2, collision. A tail update and a grant of the same SQ
+     - top_cap_return, top_cap_multi_two, top_cap_delete, top_park_cap_rate,
+       top_park_cap_delete, top_park_cap_admin, top_iso_fetch, top_iso_data,
+       top_cov2_del_flr, top_cov3_del_clear
    * - ``cov_r2_tail_back_to_back``
-     - R2, collision
-     - Tail updates of one SQ on consecutive cycles
-     - yes
+     - R2, collision. Tail updates of one SQ on consecutive cycles
+     - none in these runs
    * - ``cov_r3_head_meets_park``
-     - R3, collision
-     - A CQ head update and a CQE parked on that CQ
-     - yes
+     - R3, collision. A CQ head update and a CQE parked on that CQ
+     - none in these runs
    * - ``cov_r3_parked_cqe_released``
-     - R3
-     - A parked CQE is posted by a release
-     - yes
+     - R3. A parked CQE is posted by a release
+     - top_cap_return, top_cap_multi_two, top_cap_delete, top_park_cap_rate,
+       top_park_cap_admin
    * - ``cov_r4_sqe_beats_while_backend_refuses``
-     - R4
-     - SQE beats are accepted while the back end refuses a command
-     - yes
+     - R4. SQE beats are accepted while the back end refuses a command
+     - none in these runs
    * - ``cov_r5_doorbell_four_cycles``
-     - R5
-     - Doorbells are accepted on four consecutive cycles
-     - yes
+     - R5. Doorbells are accepted on four consecutive cycles
+     - none in these runs
    * - ``cov_r6_flr_with_tags``
-     - R6
-     - FLR of a function that holds tags
-     - yes
+     - R6. FLR of a function that holds tags
+     - top_cov2_del_flr
    * - ``cov_r6_cc_disable_with_tags``
-     - R6
-     - CC.EN cleared for a function that holds tags
-     - yes
+     - R6. CC.EN cleared for a function that holds tags
+     - none in these runs
    * - ``cov_r6_fence_flushes_parked``
-     - R6
-     - The fence walk finds parked CQEs of a fenced function
-     - yes
+     - R6. The fence walk finds parked CQEs of a fenced function
+     - none in these runs
    * - ``cov_r7_abort_meets_cpl``
-     - R7, collision
-     - A single-tag abort and a back-end completion of that tag
-     - yes
+     - R7, collision. A single-tag abort and a back-end completion of that tag
+     - none in these runs
    * - ``cov_r7_whole_func_abort``
-     - R7
-     - A whole-function abort is sent to the back end
-     - yes
+     - R7. A whole-function abort is sent to the back end
+     - top_cov2_del_flr, top_cov3_del_clear
    * - ``cov_r8_read_beats_eight_cycles``
-     - R8
-     - The data mover accepts read beats on eight consecutive cycles
-     - yes
+     - R8. The data mover accepts read beats on eight consecutive cycles
+     - top_park_cap_delete, top_iso_data, top_cov2_del_flr, top_cov3_del_clear
    * - ``cov_r9_full_chunk_unaligned``
-     - R9
-     - A 512-byte segment at a host address that is not 32-byte aligned
-     - yes
+     - R9. A 512-byte segment at a host address that is not 32-byte aligned
+     - top_cap_return, top_cap_multi_two, top_cap_delete, top_park_cap_rate,
+       top_park_cap_delete, top_park_cap_admin, top_iso_data, top_cov2_del_flr,
+       top_cov3_del_clear
    * - ``cov_s1_gen_check_fails``
-     - S1
-     - A generation check fails
-     - yes
+     - S1. A generation check fails
+     - none in these runs
    * - ``cov_s1_fw_xfer_refused``
-     - S1
-     - A firmware transfer is refused
-     - yes
+     - S1. A firmware transfer is refused
+     - none in these runs
    * - ``cov_s2_clear_with_busy_arbiter``
-     - S2
-     - A function clear reaches the arbiter while it is busy
-     - yes
+     - S2. A function clear reaches the arbiter while it is busy
+     - top_cov2_del_flr
    * - ``cov_s3_chunk_fenced``
-     - S3
-     - A chunk ends with the fenced status
-     - yes
+     - S3. A chunk ends with the fenced status
+     - none in these runs
    * - ``cov_s4_shutdown_with_held_admin``
-     - S4
-     - Shutdown of a function whose only tags are outside the drain
-     - yes
+     - S4. Shutdown of a function whose only tags are outside the drain
+     - none in these runs
    * - ``cov_s5_parked_cqe_of_deleted_sq``
-     - S5
-     - A release drops a parked CQE whose SQ was deleted
-     - yes
+     - S5. A release drops a parked CQE whose SQ was deleted
+     - top_cap_delete, top_park_cap_delete
    * - ``cov_s6_primary_restore_ok``
-     - S6, collision
-     - ``RSC_PRIMARY_RESTORE`` is accepted
-     - yes
+     - S6, collision. ``RSC_PRIMARY_RESTORE`` is accepted
+     - none in these runs
    * - ``cov_s6_primary_restore_refused``
-     - S6, collision
-     - ``RSC_PRIMARY_RESTORE`` is refused with ``RSC_ERR_SEQUENCE``
-     - yes
+     - S6, collision. ``RSC_PRIMARY_RESTORE`` is refused with
+       ``RSC_ERR_SEQUENCE``
+     - none in these runs
    * - ``cov_col_doorbell_fenced_func``
-     - Doorbell and FLR or CC.EN 1 to 0
-     - A doorbell reaches the queue contexts for a fenced function
-     - yes
+     - Collision of a doorbell and an FLR or CC.EN 1 to 0. A doorbell reaches
+       the queue contexts for a fenced function
+     - none in these runs
    * - ``cov_col_two_cqes_one_cq``
-     - Two CQEs to one CQ
-     - Two CQEs of one CQ in consecutive stages, the second posted
-     - yes
+     - Collision of two CQEs to one CQ. Two CQEs of one CQ in consecutive
+       stages, the second posted
+     - top_cap_return, top_cap_multi_two, top_cap_delete, top_park_cap_rate,
+       top_park_cap_delete, top_park_cap_admin, top_iso_fetch,
+       top_cov2_del_flr, top_cov3_del_clear
    * - ``cov_col_online_waits_set_count``
-     - ``RSC_SET_COUNT`` and ``RSC_ONLINE``
-     - ``RSC_ONLINE`` waits, or a ``FW_RSC_GO`` is refused, while
-       ``RSC_SET_COUNT`` runs (section 4.2)
-     - yes
+     - Collision of ``RSC_SET_COUNT`` and ``RSC_ONLINE``. ``RSC_ONLINE`` waits,
+       or a ``FW_RSC_GO`` is refused, while ``RSC_SET_COUNT`` runs (section
+       4.2)
+     - none in these runs
    * - ``cov_col_rsc_meets_msix_bar``
-     - Resource change and MSI-X BAR access
-     - An MSI-X BAR access of a function and a resource command for it
-     - yes
+     - Collision of a resource change and an MSI-X BAR access of the function
+     - none in these runs
    * - ``cov_col_unmask_meets_vector``
-     - Entry unmask and vector event
-     - An entry unmask write and a vector event of the function
-     - yes
+     - Collision of an entry unmask write and a vector event of the function
+     - top_cap_delete
    * - ``cov_col_fmask_meets_vector``
-     - Function Mask or MSI-X Enable change
-     - A vector event and a mask or enable change of its function
-     - yes
+     - Collision of a vector event and a Function Mask or MSI-X Enable change
+       of its function
+     - none in these runs
    * - ``cov_col_fw_cpl_during_fence``
-     - Firmware completion and reclaim
-     - A firmware completion while a function is fenced
-     - yes
+     - Collision of a firmware completion and a reclaim. A firmware completion
+       while a function is fenced
+     - top_cov2_del_flr
    * - ``cov_col_qcmd_fenced_func``
-     - Firmware queue command and reclaim
-     - A queue command for a fenced function
-     - yes
+     - Collision of a firmware queue command and a reclaim. A queue command for
+       a fenced function
+     - none in these runs
    * - ``cov_col_apb_meets_host_write``
-     - APB setting and host writes
-     - An APB write and a host register write in one cycle
-     - yes
+     - Collision of an APB write and a host register write in one cycle
+     - top_cap_delete, top_park_cap_delete, top_park_cap_admin,
+       top_cov2_del_flr, top_cov3_del_clear
    * - ``cov_col_sq_delete_meets_doorbell``
-     - Queue deletion and doorbell
-     - A tail doorbell to an SQ taken or held after its deletion command
-       (section 4.2)
-     - yes
+     - Collision of a queue deletion and a doorbell. A tail doorbell to an SQ
+       taken or held after its deletion command (section 4.2)
+     - none in these runs
    * - ``cov_col_doorbell_during_create``
-     - Queue creation and doorbell
-     - A doorbell to a queue taken or held while its creation runs
-       (section 4.2)
-     - yes
+     - Collision of a queue creation and a doorbell. A doorbell to a queue
+       taken or held while its creation runs (section 4.2)
+     - none in these runs
    * - ``cov_col_flr_during_create``
-     - Queue creation and FLR
-     - FLR of a function while one of its queue creations runs
-     - yes
+     - Collision of a queue creation and an FLR of its function
+     - none in these runs
    * - ``cov_col_timeout_meets_cpl``
-     - Timeout and completion
-     - A timeout event and a back-end completion
-     - yes
+     - Collision of a timeout event and a back-end completion
+     - none in these runs
    * - ``cov_col_timeout_during_reset``
-     - Timeout and function reset
-     - A timeout event of a fenced function
-     - yes
+     - Collision of a timeout and a function reset. A timeout event of a fenced
+       function
+     - none in these runs
    * - ``cov_col_flr_joins_reset``
-     - FLR during a controller reset or shutdown
-     - FLR of a function that is already fenced
-     - yes
+     - FLR of a function that is already fenced by a controller reset or
+       shutdown
+     - none in these runs
    * - ``cov_col_cc_disable_during_shutdown``
-     - CC.EN 1 to 0 during a shutdown
      - CC.EN cleared while CSTS.SHST is 01b
-     - yes
+     - none in these runs
    * - ``cov_col_primary_set_applied``
-     - ``RSC_PRIMARY_SET`` and primary FLR
-     - The primary allocation is applied after an ``RSC_PRIMARY_SET``
-     - yes
+     - Collision of ``RSC_PRIMARY_SET`` and a primary FLR. The primary
+       allocation is applied after an ``RSC_PRIMARY_SET``
+     - none in these runs
    * - ``cov_col_tag_free_meets_gen_check``
-     - Tag freed and generation check
      - A tag is freed and checked in the same cycle
-     - yes
+     - none in these runs
    * - ``cov_col_vector_of_fenced_func``
-     - Vector event and function reset
-     - A vector event of a fenced function
-     - yes
-
-The cover points of the design itself (``HN_COVER`` in the units) are listed
-by the script with their hit state, but they are not part of the target.
+     - Collision of a vector event and a function reset. A vector event of a
+       fenced function
+     - none in these runs
+   * - ``cov_col_delete_meets_cap_hold``
+     - Collision of an SQ deletion and the SQ held aside by the parking cap.
+       The deletion reaches a slot held at its CQ's cap
+     - top_cap_delete, top_park_cap_delete
+   * - ``cov_iso_sq_limit_put_back``
+     - Isolation. An SQ held aside at FETCH_SQ is put back onto its ready list
+       after one of its fetch slots is freed
+     - top_cap_return, top_cap_multi_two, top_cap_delete, top_park_cap_rate,
+       top_park_cap_delete, top_park_cap_admin, top_iso_fetch, top_cov2_del_flr
+   * - ``cov_iso_read_limit_other_passes``
+     - Isolation. The oldest data read waits at its function's READ_FUNC limit
+       while a read of another function takes a read slot past it
+     - top_iso_data
+   * - ``cov_cap_held_other_granted``
+     - Parking cap. An SQ is held aside at its CQ's cap while another SQ is
+       granted
+     - top_cap_return, top_cap_multi_two, top_cap_delete, top_park_cap_rate,
+       top_park_cap_delete, top_park_cap_admin
+   * - ``cov_cap_held_put_back``
+     - Parking cap. An SQ held aside at its CQ's cap is put back by the wake of
+       the CQ
+     - top_cap_return, top_cap_multi_two, top_cap_delete, top_park_cap_rate,
+       top_park_cap_delete, top_park_cap_admin
+   * - ``cov_cap_admin_held``
+     - Parking cap. An admin SQ is held aside at the fixed cap of its CQ
+     - top_park_cap_admin
 
 4.1 Directed collision tests
 ----------------------------
@@ -600,7 +632,84 @@ doorbell channel's ready is low from the acceptance of each queue command to
 its done. The test sweeps a doorbell across each creation and deletion and
 checks, at each offset, the outcomes that section 13 allows.
 
-5. Limits and known issues
+4.3 Runs behind the tables
+--------------------------
+
+The tests named in the tables of sections 4 and 5 are those that hit each
+point in ``make coverage`` on the rows below. A point whose cell reads "none
+in these runs" is hit by other rows of the list in the run of the whole
+list.
+
+.. list-table:: Rows of the runs behind the tables
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Testbench
+     - Rows
+   * - tb_top, large build
+     - top_cov3_del_clear, top_cov2_del_flr, top_iso_fetch, top_iso_data,
+       top_park_cap_rate, top_park_cap_delete, top_park_cap_admin,
+       top_cap_delete, top_cap_multi_two, top_cap_return
+   * - tb_sq_fetch
+     - sqf_two_free, sqf_limits
+   * - tb_sq_fetch_limit
+     - sqa_limit_meet, sqa_limit
+
+5. Design cover points
+======================
+
+The RTL holds 134 design cover points (``HN_COVER``), and none is argued
+unreachable. Each is hit by at least one row of the list. The four below are reached only by tests
+written for them, each of which checks the outcome in the cycle of the case.
+
+.. list-table:: Design cover points with tests of their own
+   :header-rows: 1
+   :widths: 24 36 40
+
+   * - Cover point
+     - Case
+     - Test and checks
+   * - ``c_two_free`` (``hn_sq_fetch``)
+     - The last SQE of a read is handed off and a give-back of the same
+       function is loaded in one cycle, so the function's slot count falls
+       by two
+     - sqf_two_free: function 5 at a limit of two slots. Both slots must show
+       free in the cycle that both outputs take their new values, and the
+       room of the function must return in the cycle after. The model of the
+       slot limit checks the counts and rooms in every cycle.
+   * - ``c_two_falls`` (``hn_sq_arbiter_limit``)
+     - The arbiter sees two fetch slots freed in one cycle
+     - sqa_limit_meet: a hand-off of SQ 1 and the give-back of the deleted
+       SQ 2, both of function 1, at a limit of two slots. Both slots must
+       show free together and the room must return in the cycle after. The
+       same case also hits ``c_two_free``.
+   * - ``c_hold_release_meet`` (``hn_sq_arbiter_limit``)
+     - A pop holds an SQ aside at FETCH_SQ in the cycle a fetch slot of the
+       same SQ is seen freed
+     - sqa_limit_meet: SQ 6 holds four slots when FETCH_SQ falls to one, and
+       the SQE register is taken twice, the gap swept until the meet. In the
+       cycle after the meet the SQ must still be held aside with no put-back
+       pending, so that it waits for its next release, and every entry of
+       the SQ must still be handed off in order.
+   * - ``c_del_clear`` (``hn_queue_ctx``)
+     - A function clear while an SQ deletion waits for its drain
+     - top_cov3_del_clear: the back end holds two commands of VF 1 SQ 1 while
+       that SQ is deleted, and VF 2 is reset by FLR. ``flr_done_o`` of VF 2
+       must pulse while the deletion still waits. The deletion must end with
+       success only after the back end completes the held commands, whose
+       CQEs must not reach the host, and VF 1 SQ 2 and VF 2 must run again.
+
+A clear of the deleted SQ's own function also stands for the unlink of the
+SQ (``hn_queue_ctx.sv``, line 337). That case needs the deletion to be still
+waiting for the arbiter's unlink when the function's reset reaches its
+clear. The arbiter pops a deleted SQ that is still listed as soon as a pop
+can start, and a pop waits only while the grant, reservation or charge of
+the last grant is not taken. The case can therefore arise when every fetch
+slot is held by host reads of other functions and a grant of a third
+function waits for a slot. top_cov3_del_clear clears another function, and
+no row of the list is written for this case.
+
+6. Limits and known issues
 ==========================
 
 Verilator draws other random numbers than the simulator for the same seed, so
@@ -614,9 +723,19 @@ The known issues are listed below.
 - The three points of section 4.2 see their collisions where the block
   resolves them, ahead of the unit they were first bound to. No stimulus at
   the ports can make the two requests meet inside that unit.
-- Several points read internal signals of the command tracker and the
-  completion engine (``hn_cov_bind.sv``). A change of those units can leave
-  such a binding on a signal that no longer exists, which stops the build,
-  or on one whose meaning has changed, which a review of the binding must
-  catch.
-
+- Several points read internal signals of the arbiter, the command tracker,
+  the completion engine and the data mover (``hn_cov_bind.sv``). A change of
+  those units can leave such a binding on a signal that no longer exists,
+  which stops the build, or on one whose meaning has changed, which a review
+  of the binding must catch.
+- No test-plan point covers a PRP list read held at its function's bound of
+  two while another function's list read issues. No top-level row holds a
+  list read, because such a hold stops every function once the back end has
+  more than twelve of the holder's transfer requests accepted (README, known
+  issues). The case is checked by the unit rows prp_held and prp_held_busy.
+- No test-plan point covers a function at its FETCH_FUNC limit while
+  another function is granted, or two grants of SQs of one CQ within four
+  cycles. No top-level row reaches either case: each isolation row has one
+  SQ per function, which stops at FETCH_SQ first, and the parking-cap rows
+  grant the SQs of a capped CQ further apart. The fetch limit case is
+  checked by the unit rows sqa_limit and sqf_limits.
