@@ -19,12 +19,19 @@ module hn_sim_fakeram #(
 
   logic [WIDTH-1:0] mem_q[DEPTH];
 
-  // Power-up content, left out of synthesis and of the structural check
+  // Power-up content, left out of synthesis and of the structural check.
+  // Filled a word at a time, because a loop per bit unrolls into far more
+  // code in Verilator.
 `ifndef SYNTHESIS
+  localparam int unsigned FILL_WORDS = (WIDTH + 31) / 32;
+
+  logic [FILL_WORDS*32-1:0] fill;
+
   initial begin
     if ($test$plusargs("HN_RAM_RANDOM")) begin
       for (int unsigned row = 0; row < DEPTH; row++) begin
-        for (int unsigned column = 0; column < WIDTH; column++) mem_q[row][column] = 1'($urandom);
+        for (int unsigned word = 0; word < FILL_WORDS; word++) fill[word*32+:32] = $urandom;
+        mem_q[row] = fill[WIDTH-1:0];
       end
     end
   end
