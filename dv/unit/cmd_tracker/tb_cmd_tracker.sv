@@ -740,6 +740,7 @@ module tb_cmd_tracker;
         on_sqe(sqe_q.pop_front());
         sqe_taken++;
         last_progress = cycle;
+        state_change = cycle;
       end
       if (arb_rsv_valid && arb_rsv_ready) begin
         tag_rsv_t r;
@@ -2251,8 +2252,9 @@ module tb_cmd_tracker;
 
     // Firmware chunk start on a tag no command holds, as after a reclaim
     start_stray_exp[t]++;
-    ticket = start_taken + 1;
     start_q.push_back(tag_t'(t));
+    start_put++;
+    ticket = start_put;
     while (start_taken < ticket) @(posedge clk);
     wait_cycles(20);
     d.tag = tag_t'(t);
