@@ -51,7 +51,6 @@ ${HN_ROOT}/rtl/hn_cmd_tracker_disp.sv
 ${HN_ROOT}/rtl/hn_cmd_tracker_inbuf.sv
 ${HN_ROOT}/rtl/hn_cmd_tracker_state.sv
 ${HN_ROOT}/rtl/hn_cmd_tracker_event.sv
-${HN_ROOT}/rtl/hn_cmd_tracker_src.sv
 ${HN_ROOT}/rtl/hn_cmd_tracker_decide.sv
 ${HN_ROOT}/rtl/hn_cmd_tracker_sweep.sv
 ${HN_ROOT}/rtl/hn_cmd_tracker_gen.sv

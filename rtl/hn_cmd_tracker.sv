@@ -109,7 +109,7 @@ module hn_cmd_tracker
 );
 
   localparam int unsigned XFER_DEPTH = 4;
-  localparam int unsigned STRAY_DEPTH = 2;
+  localparam int unsigned STRAY_DEPTH = 3;
   localparam int unsigned EVT_DEPTH = 4;
   localparam int unsigned ABT_DEPTH = 4;
   localparam int unsigned INVAL_DEPTH = 4;
@@ -302,13 +302,13 @@ module hn_cmd_tracker
   logic                      abt_empty;
   logic                      abt_pop;
 
-  hn_cmd_tracker_src #(
+  hn_cmd_tracker_event #(
       .EVT_DEPTH  (EVT_DEPTH),
       .ABT_DEPTH  (ABT_DEPTH),
       .INVAL_DEPTH(INVAL_DEPTH),
       .XFER_DEPTH (XFER_DEPTH),
       .STRAY_DEPTH(STRAY_DEPTH)
-  ) u_src (
+  ) u_event (
       .clk_i               (clk_i),
       .rst_ni              (rst_ni),
       .enable_i            (enable),

@@ -1,5 +1,5 @@
 // ============================================================================
-// hn_cmd_tracker_event.sv : tracker event sources and select stage
+// hn_cmd_tracker_event.sv : tracker input buffers, event sources and select
 // ============================================================================
 
 `include "hn_assert.svh"
@@ -77,7 +77,6 @@ module hn_cmd_tracker_event
     input  gen_t        tout_gen_i,
     output logic        tout_take_o,
 
-
     // Fill of the queues behind the write stage
     input logic [2:0] evt_count_i,
     input logic [2:0] abt_count_i,
@@ -89,10 +88,14 @@ module hn_cmd_tracker_event
     output logic       rd_en_o,
     output tag_t       rd_tag_o,
     output logic       dec_valid_o,
-    output trk_event_t dec_o
+    output trk_event_t dec_o,
+
+    // Input buffers
+    input  logic fw_cpl_finish_i,
+    output logic inbuf_empty_o
 );
 
-  localparam int unsigned NUM_SRC = 14;
+  localparam int unsigned NUM_SRC = 13;
   localparam int unsigned SRC_W = 4;
 
   localparam int unsigned S_BE_CPL = 0;
@@ -105,15 +108,20 @@ module hn_cmd_tracker_event
   localparam int unsigned S_IMM = 7;
   localparam int unsigned S_BE_DROP = 8;
   localparam int unsigned S_MB_DROP = 9;
-  localparam int unsigned S_SWEEP = 10;
-  localparam int unsigned S_TIMEOUT = 11;
-  localparam int unsigned S_BE_XFER = 12;
-  localparam int unsigned S_EVT_ACK = 13;
+  localparam int unsigned S_TIMEOUT = 10;
+  localparam int unsigned S_BE_XFER = 11;
+  localparam int unsigned S_EVT_ACK = 12;
 
-  trk_event_t dec_q;
-  logic       dec_valid_q;
-  trk_event_e wr_ev_q;
-  logic       wr_valid_q;
+  trk_event_t       dec_q;
+  logic             dec_valid_q;
+  trk_event_e       wr_ev_q;
+  logic             wr_valid_q;
+  logic       [1:0] buf_start_count;
+  logic       [1:0] buf_free_count;
+  logic       [1:0] buf_abort_count;
+  logic             start_room_q;
+  logic             free_room_q;
+  logic             abort_room_q;
 
   // ==========================================================================
   // Room behind the write stage
@@ -166,11 +174,109 @@ module hn_cmd_tracker_event
                     + 4'(dec_valid_q && (dec_q.ev inside {TRK_EV_BE_XFER, TRK_EV_CHUNK_START}))
                     + 4'(wr_valid_q && (wr_ev_q inside {TRK_EV_BE_XFER, TRK_EV_CHUNK_START}));
 
+  // Buffered chunk starts, tag frees and firmware aborts, and one more of each
+  // that its ready lets in, hold places in the stray table, the invalidation
+  // FIFO and the abort FIFO, which the other sources leave free
   assign evt_room = 32'(evt_used) < EVT_DEPTH;
-  assign abt_room = 32'(abt_used) < ABT_DEPTH;
-  assign inval_room = 32'(inval_used) < INVAL_DEPTH;
-  assign stray_room = 32'(stray_used) < STRAY_DEPTH;
+  assign abt_room = 32'(abt_used) + 32'(buf_abort_count) + 32'(abort_room_q) < ABT_DEPTH;
+  assign inval_room = 32'(inval_used) + 32'(buf_free_count) + 32'(free_room_q) < INVAL_DEPTH;
+  assign stray_room = 32'(stray_used) + 32'(buf_start_count) + 32'(start_room_q) < STRAY_DEPTH;
   assign xfer_room = (32'(xfer_used) < XFER_DEPTH) && stray_room;
+
+  logic        [NUM_SRC-1:0] src_grant;
+
+  // ==========================================================================
+  // Input buffers
+  // ==========================================================================
+  // Every source from a port enters through a buffer, so the select stage
+  // works on registered heads and no ready of the unit depends on a valid.
+
+  be_xfer_t                  buf_xfer;
+  logic                      buf_xfer_valid;
+  be_cpl_t                   buf_cpl;
+  logic                      buf_cpl_valid;
+  be_abort_t                 buf_ack;
+  logic                      buf_ack_valid;
+  fw_cpl_t                   buf_fw_cpl;
+  logic                      buf_fw_cpl_valid;
+  evt_ack_t                  buf_evt_ack;
+  logic                      buf_evt_ack_valid;
+  tag_t                      buf_start_tag;
+  logic                      buf_start_valid;
+  chunk_done_t               buf_done;
+  logic                      buf_done_valid;
+  tag_t                      buf_free_tag;
+  logic                      buf_free_valid;
+  fw_abort_t                 buf_fw_abort;
+  logic                      buf_fw_abort_valid;
+
+  hn_cmd_tracker_inbuf u_inbuf (
+      .clk_i               (clk_i),
+      .rst_ni              (rst_ni),
+      .enable_i            (enable_i),
+      .be_xfer_i           (be_xfer_i),
+      .be_xfer_valid_i     (be_xfer_valid_i),
+      .be_xfer_ready_o     (be_xfer_ready_o),
+      .be_cpl_i            (be_cpl_i),
+      .be_cpl_valid_i      (be_cpl_valid_i),
+      .be_cpl_ready_o      (be_cpl_ready_o),
+      .be_abort_ack_i      (be_abort_ack_i),
+      .be_abort_ack_valid_i(be_abort_ack_valid_i),
+      .be_abort_ack_ready_o(be_abort_ack_ready_o),
+      .fw_cpl_i            (fw_cpl_i),
+      .fw_cpl_valid_i      (fw_cpl_valid_i),
+      .fw_cpl_ready_o      (fw_cpl_ready_o),
+      .evt_ack_i           (evt_ack_i),
+      .evt_ack_valid_i     (evt_ack_valid_i),
+      .evt_ack_ready_o     (evt_ack_ready_o),
+      .chunk_start_tag_i   (chunk_start_tag_i),
+      .chunk_start_valid_i (chunk_start_valid_i),
+      .chunk_start_ready_o (chunk_start_ready_o),
+      .chunk_done_i        (chunk_done_i),
+      .chunk_done_valid_i  (chunk_done_valid_i),
+      .chunk_done_ready_o  (chunk_done_ready_o),
+      .tag_free_i          (tag_free_i),
+      .tag_free_valid_i    (tag_free_valid_i),
+      .tag_free_ready_o    (tag_free_ready_o),
+      .fw_abort_i          (fw_abort_i),
+      .fw_abort_valid_i    (fw_abort_valid_i),
+      .fw_abort_ready_o    (fw_abort_ready_o),
+      .xfer_o              (buf_xfer),
+      .xfer_valid_o        (buf_xfer_valid),
+      .xfer_take_i         (src_grant[S_BE_XFER]),
+      .cpl_o               (buf_cpl),
+      .cpl_valid_o         (buf_cpl_valid),
+      .cpl_take_i          (src_grant[S_BE_CPL]),
+      .ack_o               (buf_ack),
+      .ack_valid_o         (buf_ack_valid),
+      .ack_take_i          (src_grant[S_ACK]),
+      .fw_cpl_o            (buf_fw_cpl),
+      .fw_cpl_valid_o      (buf_fw_cpl_valid),
+      .fw_cpl_take_i       (src_grant[S_FW_CPL]),
+      .fw_cpl_finish_i     (fw_cpl_finish_i),
+      .evt_ack_o           (buf_evt_ack),
+      .evt_ack_valid_o     (buf_evt_ack_valid),
+      .evt_ack_take_i      (src_grant[S_EVT_ACK]),
+      .start_tag_o         (buf_start_tag),
+      .start_valid_o       (buf_start_valid),
+      .start_take_i        (src_grant[S_CSTART]),
+      .start_count_o       (buf_start_count),
+      .start_room_i        (start_room_q),
+      .done_o              (buf_done),
+      .done_valid_o        (buf_done_valid),
+      .done_take_i         (src_grant[S_CDONE]),
+      .free_tag_o          (buf_free_tag),
+      .free_valid_o        (buf_free_valid),
+      .free_take_i         (src_grant[S_FREE]),
+      .free_count_o        (buf_free_count),
+      .free_room_i         (free_room_q),
+      .fw_abort_o          (buf_fw_abort),
+      .fw_abort_valid_o    (buf_fw_abort_valid),
+      .fw_abort_take_i     (src_grant[S_FW_ABORT]),
+      .fw_abort_count_o    (buf_abort_count),
+      .fw_abort_room_i     (abort_room_q),
+      .empty_o             (inbuf_empty_o)
+  );
 
   // ==========================================================================
   // Sources
@@ -189,35 +295,35 @@ module hn_cmd_tracker_event
     end
 
     src_event[S_BE_CPL].ev      = TRK_EV_BE_CPL;
-    src_event[S_BE_CPL].tag     = be_cpl_i.tag;
-    src_event[S_BE_CPL].status  = be_cpl_i.status;
-    src_event[S_BE_CPL].dw0     = be_cpl_i.dw0;
+    src_event[S_BE_CPL].tag     = buf_cpl.tag;
+    src_event[S_BE_CPL].status  = buf_cpl.status;
+    src_event[S_BE_CPL].dw0     = buf_cpl.dw0;
 
     src_event[S_FW_CPL].ev      = TRK_EV_FW_CPL;
-    src_event[S_FW_CPL].tag     = fw_cpl_i.tag;
-    src_event[S_FW_CPL].gen     = fw_cpl_i.gen;
-    src_event[S_FW_CPL].status  = fw_cpl_i.status;
-    src_event[S_FW_CPL].dw0     = fw_cpl_i.dw0;
+    src_event[S_FW_CPL].tag     = buf_fw_cpl.tag;
+    src_event[S_FW_CPL].gen     = buf_fw_cpl.gen;
+    src_event[S_FW_CPL].status  = buf_fw_cpl.status;
+    src_event[S_FW_CPL].dw0     = buf_fw_cpl.dw0;
 
     src_event[S_CSTART].ev      = TRK_EV_CHUNK_START;
-    src_event[S_CSTART].tag     = chunk_start_tag_i;
+    src_event[S_CSTART].tag     = buf_start_tag;
 
     src_event[S_CDONE].ev       = TRK_EV_CHUNK_DONE;
-    src_event[S_CDONE].tag      = chunk_done_i.tag;
-    src_event[S_CDONE].cstat    = chunk_done_i.status;
+    src_event[S_CDONE].tag      = buf_done.tag;
+    src_event[S_CDONE].cstat    = buf_done.status;
 
     src_event[S_FREE].ev        = TRK_EV_TAG_FREE;
-    src_event[S_FREE].tag       = tag_free_i;
+    src_event[S_FREE].tag       = buf_free_tag;
 
     src_event[S_ACK].ev         = TRK_EV_ABORT_ACK;
-    src_event[S_ACK].tag        = be_abort_ack_i.tag;
-    src_event[S_ACK].func       = be_abort_ack_i.func;
-    src_event[S_ACK].whole      = be_abort_ack_i.whole_func;
+    src_event[S_ACK].tag        = buf_ack.tag;
+    src_event[S_ACK].func       = buf_ack.func;
+    src_event[S_ACK].whole      = buf_ack.whole_func;
 
     src_event[S_FW_ABORT].ev    = TRK_EV_FW_ABORT;
-    src_event[S_FW_ABORT].tag   = fw_abort_i.tag;
-    src_event[S_FW_ABORT].func  = fw_abort_i.func;
-    src_event[S_FW_ABORT].whole = fw_abort_i.by_func;
+    src_event[S_FW_ABORT].tag   = buf_fw_abort.tag;
+    src_event[S_FW_ABORT].func  = buf_fw_abort.func;
+    src_event[S_FW_ABORT].whole = buf_fw_abort.by_func;
 
     src_event[S_IMM].ev         = TRK_EV_IMMEDIATE;
     src_event[S_IMM].tag        = imm_tag_i;
@@ -228,20 +334,17 @@ module hn_cmd_tracker_event
     src_event[S_MB_DROP].ev     = TRK_EV_MBOX_DROP;
     src_event[S_MB_DROP].tag    = mb_drop_tag_i;
 
-    src_event[S_SWEEP].ev       = TRK_EV_SWEEP;
-    src_event[S_SWEEP].tag      = sweep_tag_i;
-
     src_event[S_TIMEOUT].ev     = TRK_EV_TIMEOUT;
     src_event[S_TIMEOUT].tag    = tout_tag_i;
     src_event[S_TIMEOUT].gen    = tout_gen_i;
 
     src_event[S_BE_XFER].ev     = TRK_EV_BE_XFER;
-    src_event[S_BE_XFER].tag    = be_xfer_i.tag;
-    src_event[S_BE_XFER].xfer   = be_xfer_i;
+    src_event[S_BE_XFER].tag    = buf_xfer.tag;
+    src_event[S_BE_XFER].xfer   = buf_xfer;
 
     src_event[S_EVT_ACK].ev     = TRK_EV_EVT_ACK;
-    src_event[S_EVT_ACK].tag    = evt_ack_i.tag;
-    src_event[S_EVT_ACK].gen    = evt_ack_i.gen;
+    src_event[S_EVT_ACK].tag    = buf_evt_ack.tag;
+    src_event[S_EVT_ACK].gen    = buf_evt_ack.gen;
   end
 
   // A completion or transfer of a tag whose dispatch event still waits is
@@ -252,38 +355,35 @@ module hn_cmd_tracker_event
   endfunction
 
   assign be_cpl_wait = disp_waits(
-      be_disp_valid_i, be_disp_tag_i, mb_disp_valid_i, mb_disp_tag_i, be_cpl_i.tag
+      be_disp_valid_i, be_disp_tag_i, mb_disp_valid_i, mb_disp_tag_i, buf_cpl.tag
   );
   assign be_xfer_wait = disp_waits(
-      be_disp_valid_i, be_disp_tag_i, mb_disp_valid_i, mb_disp_tag_i, be_xfer_i.tag
+      be_disp_valid_i, be_disp_tag_i, mb_disp_valid_i, mb_disp_tag_i, buf_xfer.tag
   );
   assign fw_cpl_wait = disp_waits(
-      be_disp_valid_i, be_disp_tag_i, mb_disp_valid_i, mb_disp_tag_i, fw_cpl_i.tag
+      be_disp_valid_i, be_disp_tag_i, mb_disp_valid_i, mb_disp_tag_i, buf_fw_cpl.tag
   );
-  // A chunk start comes straight from its port, so it waits for any waiting
-  // mailbox dispatch event rather than compare its tag, which keeps the port
-  // compare off the grants
+  // A chunk start waits for any waiting mailbox dispatch event, whatever its tag
   assign start_wait = mb_disp_valid_i;
 
   always_comb begin
     src_valid             = '0;
     // The input buffers hold a back-end completion behind the requests of its
-    // tag. A firmware chunk start goes ahead of a firmware completion, so a
-    // completion never joins before a chunk requested earlier.
-    src_valid[S_BE_CPL]   = be_cpl_valid_i && !be_cpl_wait && evt_room;
-    src_valid[S_FW_CPL]   = fw_cpl_valid_i && !fw_cpl_wait && !chunk_start_valid_i && inval_room;
-    src_valid[S_CSTART]   = chunk_start_valid_i && !start_wait && stray_room;
-    src_valid[S_CDONE]    = chunk_done_valid_i;
-    src_valid[S_FREE]     = tag_free_valid_i && inval_room;
-    src_valid[S_ACK]      = be_abort_ack_valid_i && evt_room && inval_room;
-    src_valid[S_FW_ABORT] = fw_abort_valid_i && abt_room;
+    // tag and a firmware completion behind every chunk start, so a completion
+    // never joins before a chunk requested earlier
+    src_valid[S_BE_CPL]   = buf_cpl_valid && !be_cpl_wait && evt_room;
+    src_valid[S_FW_CPL]   = buf_fw_cpl_valid && !fw_cpl_wait && inval_room;
+    src_valid[S_CSTART]   = buf_start_valid && !start_wait;
+    src_valid[S_CDONE]    = buf_done_valid;
+    src_valid[S_FREE]     = buf_free_valid;
+    src_valid[S_ACK]      = buf_ack_valid && evt_room && inval_room;
+    src_valid[S_FW_ABORT] = buf_fw_abort_valid;
     src_valid[S_IMM]      = imm_valid_i;
     src_valid[S_BE_DROP]  = be_drop_valid_i;
     src_valid[S_MB_DROP]  = mb_drop_valid_i;
-    src_valid[S_SWEEP]    = sweep_valid_i && evt_room && inval_room;
     src_valid[S_TIMEOUT]  = tout_valid_i && evt_room && abt_room;
-    src_valid[S_BE_XFER]  = be_xfer_valid_i && !be_xfer_wait && xfer_room;
-    src_valid[S_EVT_ACK]  = evt_ack_valid_i;
+    src_valid[S_BE_XFER]  = buf_xfer_valid && !be_xfer_wait && xfer_room;
+    src_valid[S_EVT_ACK]  = buf_evt_ack_valid;
     if (!enable_i) begin
       src_valid = '0;
     end
@@ -294,17 +394,18 @@ module hn_cmd_tracker_event
   // ==========================================================================
   // Allocation is taken in every cycle it is offered, because the landing
   // has already popped its tag. The dispatch events come next, then the
-  // other sources by round robin from the one after the last grant.
+  // sweep, which a function reset waits for, then the other sources by round
+  // robin from the one after the last grant.
 
-  logic       [NUM_SRC-1:0] src_grant;
-  logic       [  SRC_W-1:0] rr_ptr_q;
-  logic       [  SRC_W-1:0] rr_idx;
-  logic                     rr_any;
-  logic                     fixed_any;
-  logic                     be_take;
-  logic                     mb_take;
-  logic                     grant_any;
-  trk_event_t               grant_event;
+  logic       [SRC_W-1:0] rr_ptr_q;
+  logic       [SRC_W-1:0] rr_idx;
+  logic                   rr_any;
+  logic                   fixed_any;
+  logic                   be_take;
+  logic                   mb_take;
+  logic                   sweep_take;
+  logic                   grant_any;
+  trk_event_t             grant_event;
 
   always_comb begin
     logic [SRC_W-1:0] idx;
@@ -320,9 +421,11 @@ module hn_cmd_tracker_event
     end
   end
 
-  assign be_take   = enable_i && be_disp_valid_i && !alloc_i;
-  assign mb_take   = enable_i && mb_disp_valid_i && !alloc_i && !be_disp_valid_i;
-  assign fixed_any = alloc_i || be_take || mb_take;
+  assign be_take = enable_i && be_disp_valid_i && !alloc_i;
+  assign mb_take = enable_i && mb_disp_valid_i && !alloc_i && !be_disp_valid_i;
+  assign sweep_take = enable_i && sweep_valid_i && evt_room && inval_room && !alloc_i
+                    && !be_disp_valid_i && !mb_disp_valid_i;
+  assign fixed_any = alloc_i || be_take || mb_take || sweep_take;
   assign grant_any = fixed_any || rr_any;
 
   always_comb begin
@@ -351,6 +454,10 @@ module hn_cmd_tracker_event
       grant_event     = '0;
       grant_event.ev  = TRK_EV_MB_DISP;
       grant_event.tag = mb_disp_tag_i;
+    end else if (sweep_take) begin
+      grant_event     = '0;
+      grant_event.ev  = TRK_EV_SWEEP;
+      grant_event.tag = sweep_tag_i;
     end
   end
 
@@ -374,41 +481,96 @@ module hn_cmd_tracker_event
     end
   end
 
-  assign rd_en_o              = grant_any;
-  assign rd_tag_o             = grant_event.tag;
-  assign dec_valid_o          = dec_valid_q;
-  assign dec_o                = dec_q;
+  // ==========================================================================
+  // Places reserved for buffered sources
+  // ==========================================================================
+  // The readies of chunk_start, tag_free and fw_abort rise only while the
+  // queue that each may fill has a place for every entry buffered after a
+  // push, counting the event granted in this cycle. A buffered entry then
+  // waits only for its turn, so a chunk done held behind a start always moves
+  // on, and a free or an abort is decided within a few cycles of its handshake.
 
-  assign be_disp_take_o       = be_take;
-  assign mb_disp_take_o       = mb_take;
-  assign be_cpl_ready_o       = src_grant[S_BE_CPL];
-  assign fw_cpl_ready_o       = src_grant[S_FW_CPL];
-  assign chunk_start_ready_o  = src_grant[S_CSTART];
-  assign chunk_done_ready_o   = src_grant[S_CDONE];
-  assign tag_free_ready_o     = src_grant[S_FREE];
-  assign be_abort_ack_ready_o = src_grant[S_ACK];
-  assign fw_abort_ready_o     = src_grant[S_FW_ABORT];
-  assign imm_take_o           = src_grant[S_IMM];
-  assign be_drop_take_o       = src_grant[S_BE_DROP];
-  assign mb_drop_take_o       = src_grant[S_MB_DROP];
-  assign sweep_take_o         = src_grant[S_SWEEP];
-  assign tout_take_o          = src_grant[S_TIMEOUT];
-  assign be_xfer_ready_o      = src_grant[S_BE_XFER];
-  assign evt_ack_ready_o      = src_grant[S_EVT_ACK];
+  logic       start_push;
+  logic       free_push;
+  logic       abort_push;
+  logic [1:0] start_count_next;
+  logic [1:0] free_count_next;
+  logic [1:0] abort_count_next;
+  logic [3:0] stray_next;
+  logic [3:0] inval_next;
+  logic [3:0] abt_next;
+
+  assign start_push = chunk_start_valid_i && chunk_start_ready_o;
+  assign free_push = tag_free_valid_i && tag_free_ready_o;
+  assign abort_push = fw_abort_valid_i && fw_abort_ready_o;
+  assign start_count_next = buf_start_count + 2'(start_push) - 2'(src_grant[S_CSTART]);
+  assign free_count_next = buf_free_count + 2'(free_push) - 2'(src_grant[S_FREE]);
+  assign abort_count_next = buf_abort_count + 2'(abort_push) - 2'(src_grant[S_FW_ABORT]);
+  assign stray_next = stray_used + 4'(start_count_next)
+                    + 4'(src_grant[S_BE_XFER] || src_grant[S_CSTART]);
+  assign inval_next = inval_used + 4'(free_count_next)
+                    + 4'(src_grant[S_FREE] || src_grant[S_ACK] || src_grant[S_FW_CPL]
+                         || sweep_take);
+  assign abt_next = abt_used + 4'(abort_count_next)
+                  + 4'(src_grant[S_FW_ABORT] || src_grant[S_TIMEOUT]);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      start_room_q <= 1'b0;
+      free_room_q  <= 1'b0;
+      abort_room_q <= 1'b0;
+    end else begin
+      start_room_q <= 32'(stray_next) < STRAY_DEPTH;
+      free_room_q  <= 32'(inval_next) < INVAL_DEPTH;
+      abort_room_q <= 32'(abt_next) < ABT_DEPTH;
+    end
+  end
+
+  assign rd_en_o        = grant_any;
+  assign rd_tag_o       = grant_event.tag;
+  assign dec_valid_o    = dec_valid_q;
+  assign dec_o          = dec_q;
+
+  assign be_disp_take_o = be_take;
+  assign mb_disp_take_o = mb_take;
+  assign imm_take_o     = src_grant[S_IMM];
+  assign be_drop_take_o = src_grant[S_BE_DROP];
+  assign mb_drop_take_o = src_grant[S_MB_DROP];
+  assign sweep_take_o   = sweep_take;
+  assign tout_take_o    = src_grant[S_TIMEOUT];
 
   // ==========================================================================
   // Assertions
   // ==========================================================================
 
+  logic [8:0] buf_heads_valid;
+
+  assign buf_heads_valid = {
+    buf_xfer_valid,
+    buf_cpl_valid,
+    buf_ack_valid,
+    buf_fw_cpl_valid,
+    buf_evt_ack_valid,
+    buf_start_valid,
+    buf_done_valid,
+    buf_free_valid,
+    buf_fw_abort_valid
+  };
+
   // disable iff reads the asynchronous reset, which Verilator takes for a synchronous use
   /* verilator lint_off SYNCASYNCNET */
   `HN_ASSERT(a_alloc_enabled, alloc_i |-> enable_i)
   `HN_ASSERT(a_alloc_spaced, alloc_i |=> !alloc_i)
-  `HN_ASSERT(a_one_grant, $onehot0({alloc_i, be_take, mb_take, src_grant}))
+  `HN_ASSERT(a_one_grant, $onehot0({alloc_i, be_take, mb_take, sweep_take, src_grant}))
   `HN_COVER(c_alloc_and_disp, alloc_i && (be_disp_valid_i || mb_disp_valid_i))
   `HN_COVER(c_both_disp, be_disp_valid_i && mb_disp_valid_i && !alloc_i)
-  `HN_COVER(c_cpl_behind_disp, be_cpl_valid_i && be_cpl_wait)
-  `HN_COVER(c_start_behind_disp, chunk_start_valid_i && start_wait)
+  `HN_COVER(c_cpl_behind_disp, buf_cpl_valid && be_cpl_wait)
+  `HN_COVER(c_start_behind_disp, buf_start_valid && start_wait)
+  `HN_ASSERT(a_idle_buffers_quiet, inbuf_empty_o |-> (buf_heads_valid == '0))
+  `HN_ASSERT(a_start_has_room, buf_start_valid |-> (32'(stray_used) < STRAY_DEPTH))
+  `HN_ASSERT(a_free_has_room, buf_free_valid |-> (32'(inval_used) < INVAL_DEPTH))
+  `HN_ASSERT(a_abort_has_room, buf_fw_abort_valid |-> (32'(abt_used) < ABT_DEPTH))
+  `HN_COVER(c_start_no_room, chunk_start_valid_i && !start_room_q)
   /* verilator lint_on SYNCASYNCNET */
 
 endmodule

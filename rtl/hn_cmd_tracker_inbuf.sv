@@ -12,39 +12,69 @@ module hn_cmd_tracker_inbuf
     input logic enable_i,
 
     // Ports
-    input  be_xfer_t  be_xfer_i,
-    input  logic      be_xfer_valid_i,
-    output logic      be_xfer_ready_o,
-    input  be_cpl_t   be_cpl_i,
-    input  logic      be_cpl_valid_i,
-    output logic      be_cpl_ready_o,
-    input  be_abort_t be_abort_ack_i,
-    input  logic      be_abort_ack_valid_i,
-    output logic      be_abort_ack_ready_o,
-    input  fw_cpl_t   fw_cpl_i,
-    input  logic      fw_cpl_valid_i,
-    output logic      fw_cpl_ready_o,
-    input  evt_ack_t  evt_ack_i,
-    input  logic      evt_ack_valid_i,
-    output logic      evt_ack_ready_o,
+    input  be_xfer_t    be_xfer_i,
+    input  logic        be_xfer_valid_i,
+    output logic        be_xfer_ready_o,
+    input  be_cpl_t     be_cpl_i,
+    input  logic        be_cpl_valid_i,
+    output logic        be_cpl_ready_o,
+    input  be_abort_t   be_abort_ack_i,
+    input  logic        be_abort_ack_valid_i,
+    output logic        be_abort_ack_ready_o,
+    input  fw_cpl_t     fw_cpl_i,
+    input  logic        fw_cpl_valid_i,
+    output logic        fw_cpl_ready_o,
+    input  evt_ack_t    evt_ack_i,
+    input  logic        evt_ack_valid_i,
+    output logic        evt_ack_ready_o,
+    input  tag_t        chunk_start_tag_i,
+    input  logic        chunk_start_valid_i,
+    output logic        chunk_start_ready_o,
+    input  chunk_done_t chunk_done_i,
+    input  logic        chunk_done_valid_i,
+    output logic        chunk_done_ready_o,
+    input  tag_t        tag_free_i,
+    input  logic        tag_free_valid_i,
+    output logic        tag_free_ready_o,
+    input  fw_abort_t   fw_abort_i,
+    input  logic        fw_abort_valid_i,
+    output logic        fw_abort_ready_o,
 
     // Heads toward the event arbiter
-    output be_xfer_t  xfer_o,
-    output logic      xfer_valid_o,
-    input  logic      xfer_take_i,
-    output be_cpl_t   cpl_o,
-    output logic      cpl_valid_o,
-    input  logic      cpl_take_i,
-    output be_abort_t ack_o,
-    output logic      ack_valid_o,
-    input  logic      ack_take_i,
-    output fw_cpl_t   fw_cpl_o,
-    output logic      fw_cpl_valid_o,
-    input  logic      fw_cpl_take_i,
-    input  logic      fw_cpl_finish_i,
-    output evt_ack_t  evt_ack_o,
-    output logic      evt_ack_valid_o,
-    input  logic      evt_ack_take_i,
+    output be_xfer_t          xfer_o,
+    output logic              xfer_valid_o,
+    input  logic              xfer_take_i,
+    output be_cpl_t           cpl_o,
+    output logic              cpl_valid_o,
+    input  logic              cpl_take_i,
+    output be_abort_t         ack_o,
+    output logic              ack_valid_o,
+    input  logic              ack_take_i,
+    output fw_cpl_t           fw_cpl_o,
+    output logic              fw_cpl_valid_o,
+    input  logic              fw_cpl_take_i,
+    input  logic              fw_cpl_finish_i,
+    output evt_ack_t          evt_ack_o,
+    output logic              evt_ack_valid_o,
+    input  logic              evt_ack_take_i,
+    output tag_t              start_tag_o,
+    output logic              start_valid_o,
+    input  logic              start_take_i,
+    output logic        [1:0] start_count_o,
+    input  logic              start_room_i,
+    output chunk_done_t       done_o,
+    output logic              done_valid_o,
+    input  logic              done_take_i,
+    output tag_t              free_tag_o,
+    output logic              free_valid_o,
+    input  logic              free_take_i,
+    output logic        [1:0] free_count_o,
+    input  logic              free_room_i,
+    output fw_abort_t         fw_abort_o,
+    output logic              fw_abort_valid_o,
+    input  logic              fw_abort_take_i,
+    output logic        [1:0] fw_abort_count_o,
+    input  logic              fw_abort_room_i,
 
     output logic empty_o
 );
@@ -63,12 +93,13 @@ module hn_cmd_tracker_inbuf
   logic           xfer_wptr_q;
   logic           xfer_push;
   logic           xfer_full;
+  logic           xfer_hold;
 
   assign xfer_full       = xfer_vld_q[0] && xfer_vld_q[1];
   assign be_xfer_ready_o = enable_i && !xfer_full;
   assign xfer_push       = be_xfer_valid_i && be_xfer_ready_o;
   assign xfer_o          = xfer_q[xfer_rptr_q];
-  assign xfer_valid_o    = xfer_vld_q[xfer_rptr_q];
+  assign xfer_valid_o    = xfer_vld_q[xfer_rptr_q] && !xfer_hold;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -93,10 +124,12 @@ module hn_cmd_tracker_inbuf
   // ==========================================================================
   // Completions
   // ==========================================================================
-  // The head completion waits while a request of its tag is buffered or
-  // offered, so every request the back end made before or with it is counted
-  // first. The port compare ends at the arbiter's registers and reaches no
-  // ready.
+  // The head completion waits while a request of its tag is buffered or was
+  // refused in the cycle before, so every request the back end made before
+  // or with it is counted first. A request still offered was offered in the
+  // cycle before or is first offered with a completion that is not yet the
+  // head, so the registered copy of the port is enough, and no port reaches
+  // the select stage.
 
   logic cpl_empty;
   logic cpl_full;
@@ -121,9 +154,22 @@ module hn_cmd_tracker_inbuf
 
   /* verilator lint_on PINCONNECTEMPTY */
 
+  logic xfer_wait_q;
+  tag_t xfer_wait_tag_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      xfer_wait_q     <= 1'b0;
+      xfer_wait_tag_q <= '0;
+    end else begin
+      xfer_wait_q     <= be_xfer_valid_i && !be_xfer_ready_o;
+      xfer_wait_tag_q <= be_xfer_i.tag;
+    end
+  end
+
   assign cpl_hold = (xfer_vld_q[0] && (xfer_q[0].tag == cpl_o.tag))
                   || (xfer_vld_q[1] && (xfer_q[1].tag == cpl_o.tag))
-                  || (be_xfer_valid_i && (be_xfer_i.tag == cpl_o.tag));
+                  || (xfer_wait_q && (xfer_wait_tag_q == cpl_o.tag));
   assign be_cpl_ready_o = enable_i && !cpl_full;
   assign cpl_valid_o = !cpl_empty && !cpl_hold;
 
@@ -139,6 +185,7 @@ module hn_cmd_tracker_inbuf
   fw_cpl_t fw_q;
   logic evt_ack_empty;
   logic evt_ack_full;
+  logic start_empty;
 
   // The counts are not needed beside the flags
   /* verilator lint_off PINCONNECTEMPTY */
@@ -191,9 +238,22 @@ module hn_cmd_tracker_inbuf
     end
   end
 
+  // The copy waits while a chunk start is buffered or was refused in the
+  // cycle before. A start offered no later than the completion is then
+  // counted first, because the copy is taken one cycle after the offer.
+  logic start_wait_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      start_wait_q <= 1'b0;
+    end else begin
+      start_wait_q <= chunk_start_valid_i && !chunk_start_ready_o;
+    end
+  end
+
   assign fw_cpl_ready_o = fw_ready_q;
   assign fw_cpl_o       = fw_q;
-  assign fw_cpl_valid_o = fw_pend_q;
+  assign fw_cpl_valid_o = fw_pend_q && start_empty && !start_wait_q;
 
   // The counts are not needed beside the flags
   /* verilator lint_off PINCONNECTEMPTY */
@@ -216,11 +276,158 @@ module hn_cmd_tracker_inbuf
   assign evt_ack_ready_o = enable_i && !evt_ack_full;
   assign evt_ack_valid_o = !evt_ack_empty;
 
-  assign empty_o = (xfer_vld_q == '0) && cpl_empty && ack_empty && !fw_busy_q && evt_ack_empty;
+  // ==========================================================================
+  // Chunk starts and dones
+  // ==========================================================================
+  // A buffered chunk start always has a place in the stray table, reserved
+  // through start_room_i before its ready rose, so it waits only for a mailbox
+  // dispatch event. Every chunk done waits while a start is buffered, because
+  // the start of that chunk may still be there.
+
+  logic       start_full;
+  logic [1:0] start_count;
+
+  hn_fifo #(
+      .DEPTH(DEPTH),
+      .WIDTH($bits(tag_t))
+  ) u_start_fifo (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .push_i (chunk_start_valid_i && chunk_start_ready_o),
+      .data_i (chunk_start_tag_i),
+      .pop_i  (start_take_i),
+      .data_o (start_tag_o),
+      .empty_o(start_empty),
+      .full_o (start_full),
+      .count_o(start_count)
+  );
+
+  assign chunk_start_ready_o = enable_i && !start_full && start_room_i;
+  assign start_valid_o       = !start_empty;
+  assign start_count_o       = start_count;
+
+  // Two entries kept apart, because the transfer request head compares its
+  // tag with both
+  chunk_done_t       done_q      [DEPTH];
+  logic        [1:0] done_vld_q;
+  logic              done_rptr_q;
+  logic              done_wptr_q;
+  logic              done_push;
+  logic              done_full;
+
+  assign done_full          = done_vld_q[0] && done_vld_q[1];
+  assign chunk_done_ready_o = enable_i && !done_full;
+  assign done_push          = chunk_done_valid_i && chunk_done_ready_o;
+  assign done_o             = done_q[done_rptr_q];
+  assign done_valid_o       = done_vld_q[done_rptr_q] && start_empty;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      done_q[0]   <= '0;
+      done_q[1]   <= '0;
+      done_vld_q  <= '0;
+      done_rptr_q <= 1'b0;
+      done_wptr_q <= 1'b0;
+    end else begin
+      if (done_take_i) begin
+        done_vld_q[done_rptr_q] <= 1'b0;
+        done_rptr_q             <= !done_rptr_q;
+      end
+      if (done_push) begin
+        done_q[done_wptr_q]     <= chunk_done_i;
+        done_vld_q[done_wptr_q] <= 1'b1;
+        done_wptr_q             <= !done_wptr_q;
+      end
+    end
+  end
+
+  // A transfer request waits for a buffered chunk done of its tag, so a data
+  // error that ended before the request was taken fails it. The tag matches
+  // are kept in flops, set as either entry is written, which keeps the
+  // compare ahead of the select stage.
+  logic [DEPTH-1:0][DEPTH-1:0] same_tag_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      same_tag_q <= '0;
+    end else begin
+      for (int x = 0; x < DEPTH; x++) begin
+        for (int d = 0; d < DEPTH; d++) begin
+          if (xfer_push && (xfer_wptr_q == 1'(x)) && done_push && (done_wptr_q == 1'(d))) begin
+            same_tag_q[x][d] <= (be_xfer_i.tag == chunk_done_i.tag);
+          end else if (xfer_push && (xfer_wptr_q == 1'(x))) begin
+            same_tag_q[x][d] <= (be_xfer_i.tag == done_q[d].tag);
+          end else if (done_push && (done_wptr_q == 1'(d))) begin
+            same_tag_q[x][d] <= (xfer_q[x].tag == chunk_done_i.tag);
+          end
+        end
+      end
+    end
+  end
+
+  assign xfer_hold = (done_vld_q & same_tag_q[xfer_rptr_q]) != '0;
+
+  // ==========================================================================
+  // Tag frees and firmware aborts
+  // ==========================================================================
+  // As for chunk starts, the queue behind the pipeline that each may fill
+  // has a place reserved for every buffered entry before its ready rises.
+
+  logic       free_empty;
+  logic       free_full;
+  logic [1:0] free_count;
+  logic       abort_empty;
+  logic       abort_full;
+  logic [1:0] abort_count;
+
+  hn_fifo #(
+      .DEPTH(DEPTH),
+      .WIDTH($bits(tag_t))
+  ) u_free_fifo (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .push_i (tag_free_valid_i && tag_free_ready_o),
+      .data_i (tag_free_i),
+      .pop_i  (free_take_i),
+      .data_o (free_tag_o),
+      .empty_o(free_empty),
+      .full_o (free_full),
+      .count_o(free_count)
+  );
+
+  hn_fifo #(
+      .DEPTH(DEPTH),
+      .WIDTH($bits(fw_abort_t))
+  ) u_abort_fifo (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .push_i (fw_abort_valid_i && fw_abort_ready_o),
+      .data_i (fw_abort_i),
+      .pop_i  (fw_abort_take_i),
+      .data_o (fw_abort_o),
+      .empty_o(abort_empty),
+      .full_o (abort_full),
+      .count_o(abort_count)
+  );
+
+  assign tag_free_ready_o = enable_i && !free_full && free_room_i;
+  assign fw_abort_ready_o = enable_i && !abort_full && fw_abort_room_i;
+  assign free_valid_o = !free_empty;
+  assign fw_abort_valid_o = !abort_empty;
+  assign free_count_o = free_count;
+  assign fw_abort_count_o = abort_count;
+
+  assign empty_o = (xfer_vld_q == '0) && cpl_empty && ack_empty && !fw_busy_q && evt_ack_empty
+                 && start_empty && (done_vld_q == '0) && free_empty && abort_empty;
 
   // ==========================================================================
   // Assertions
   // ==========================================================================
+
+  logic xfer_hold_direct;
+
+  assign xfer_hold_direct = (done_vld_q[0] && (done_q[0].tag == xfer_o.tag))
+                          || (done_vld_q[1] && (done_q[1].tag == xfer_o.tag));
 
   // disable iff reads the asynchronous reset, which Verilator takes for a synchronous use
   /* verilator lint_off SYNCASYNCNET */
@@ -235,9 +442,18 @@ module hn_cmd_tracker_inbuf
   `HN_ASSERT(a_fw_cpl_finish_taken, fw_cpl_finish_i |-> (fw_busy_q && !fw_pend_q && !fw_ready_q))
   `HN_ASSERT(a_fw_cpl_held, fw_busy_q |-> fw_cpl_valid_i)
   `HN_ASSERT(a_evt_ack_take_valid, evt_ack_take_i |-> evt_ack_valid_o)
+  `HN_ASSERT(a_start_take_valid, start_take_i |-> start_valid_o)
+  `HN_ASSERT(a_done_take_valid, done_take_i |-> done_valid_o)
+  `HN_ASSERT(a_free_take_valid, free_take_i |-> free_valid_o)
+  `HN_ASSERT(a_fw_abort_take_valid, fw_abort_take_i |-> fw_abort_valid_o)
   `HN_ASSERT(a_xfer_in_order, (xfer_vld_q == 2'b11) |-> (xfer_rptr_q == xfer_wptr_q))
+  `HN_ASSERT(a_done_in_order, (done_vld_q == 2'b11) |-> (done_rptr_q == done_wptr_q))
+  `HN_ASSERT(a_same_tag_kept, xfer_hold == xfer_hold_direct)
   `HN_COVER(c_cpl_held, !cpl_empty && cpl_hold)
-  `HN_COVER(c_cpl_held_port, !cpl_empty && be_xfer_valid_i && (be_xfer_i.tag == cpl_o.tag))
+  `HN_COVER(c_cpl_held_port, !cpl_empty && xfer_wait_q && (xfer_wait_tag_q == cpl_o.tag))
+  `HN_COVER(c_fw_cpl_held, fw_pend_q && !(start_empty && !start_wait_q))
+  `HN_COVER(c_done_held, done_vld_q[done_rptr_q] && !start_empty)
+  `HN_COVER(c_xfer_held, xfer_vld_q[xfer_rptr_q] && xfer_hold)
   /* verilator lint_on SYNCASYNCNET */
 
 endmodule

@@ -18,13 +18,12 @@ The unit is built from the parts below.
      - Content
    * - ``hn_cmd_tracker``
      - Top of the unit, tag limit ready and idle
-   * - ``hn_cmd_tracker_src``
-     - Input buffer and event parts, joined by the buffer heads
    * - ``hn_cmd_tracker_inbuf``
-     - Input buffers with registered readies, and the hold of a completion
-       behind the requests of its tag
+     - Input buffers of every port source with registered readies, and the
+       holds that keep the order of one tag's events between buffers
    * - ``hn_cmd_tracker_event``
-     - Event sources, their holds and room, and the select stage of the event
+     - Input buffers, event sources, their holds and room, the places
+       reserved for buffered sources, and the select stage of the event
        pipeline
    * - ``hn_cmd_tracker_decide``
      - Decide and write stages, same-tag forwarding, firmware event and abort
@@ -142,12 +141,24 @@ command held by firmware.
 2.2 Input buffers
 -----------------
 
-``be_xfer``, ``be_cpl``, ``be_abort_ack`` and ``evt_ack`` each enter through
-a FIFO of two entries. The ready of each is high while its FIFO is not full
-and the free list fill is done, and it comes from registers, so no ready of
-the unit depends on a valid of the same cycle. The FIFO heads are the event
-sources. A buffered completion takes one more cycle than before to reach the
-event pipeline.
+``be_xfer``, ``be_cpl``, ``be_abort_ack``, ``evt_ack``, ``chunk_start``,
+``chunk_done``, ``tag_free`` and ``fw_abort`` each enter through a FIFO of
+two entries, and the FIFO heads are the event sources. The ready of each is
+high while its FIFO is not full and the free list fill is done. It comes
+from registers, so no ready of the unit depends on a valid or a payload of
+the same cycle, and no path runs from an input port through the event
+select to an output port. An event from a port reaches the select stage one
+cycle after its handshake.
+
+``chunk_start``, ``tag_free`` and ``fw_abort`` may each put an entry into a
+queue behind the pipeline: the stray table, the context invalidation FIFO
+and the abort FIFO. Their readies also need a place in that queue for every
+entry of the buffer after the push, counted one cycle ahead from the queue,
+the events in the decide and write stages and the event granted in that
+cycle. Those places are kept free of the other sources that use the queue,
+so a buffered entry of these three waits only for its turn and is decided
+within a few cycles of its handshake. The stray table has three entries and
+the other two queues four, so the other sources keep two and three places.
 
 ``fw_cpl`` is copied into a register while its posting write holds it, and
 the copy is the event source. Its ready rises, from a register, once the
@@ -158,20 +169,39 @@ The write to ``FW_CPL_STATUS`` therefore ends after the context is written,
 and a transfer started after it is refused. The completion's CQE may leave
 before the write ends.
 
-The head of the ``be_cpl`` buffer is held while a transfer request of the
-same tag is in the ``be_xfer`` buffer or offered on ``be_xfer_valid_i``.
-Because the back end offers a completion only after its last request has
-been accepted or while that request is still offered, every earlier request
-of the tag is selected first. The ``fw_cpl`` register is held while
-``chunk_start`` is offered, for the same reason. The comparison with
-the port reaches only the event arbiter's registers.
+The buffers keep the order of the handshakes where one event of a tag must
+be decided before another. The holds below apply to the buffer heads, and
+a comparison with a port reaches only the registers of the select stage.
+
+.. list-table:: Holds between buffers
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Head
+     - Held while
+   * - ``be_cpl``
+     - A transfer request of its tag is in the ``be_xfer`` buffer or offered
+       on ``be_xfer_valid_i``. The back end offers a completion only after
+       its last request has been accepted or while that request is still
+       offered, so every earlier request of the tag is selected first.
+   * - ``fw_cpl`` register
+     - A ``chunk_start`` is buffered or offered, whatever its tag
+   * - ``be_xfer``
+     - A ``chunk_done`` of its tag is buffered, so a data error whose done
+       was taken before the request fails the request
+   * - ``chunk_done``
+     - A ``chunk_start`` is buffered, whatever its tag, so a firmware chunk
+       is counted before its done. The buffered start waits only for a
+       mailbox dispatch event and its turn, so the hold is short.
 
 2.3 Event pipeline
 ------------------
 
 Every per-tag update passes through one event pipeline, which takes one
 event per cycle. The sources below are chosen by round robin, except
-allocation and the two dispatch events, which go first in that order.
+allocation, the two dispatch events and the sweep, which go first in that
+order. The sweep goes ahead of the round robin because a function reset
+waits for it, and it offers at most one event every two cycles.
 
 Allocation is taken in every cycle it is offered, because the landing path
 has already popped the tag. Each dispatch path holds its dispatch event in a
@@ -181,16 +211,13 @@ Its output register is not reloaded while that register is full, and it
 still holds the command, so it names the waiting tag. At most one dispatch
 event per path waits, and it is taken within three cycles. While a dispatch
 event waits, the heads of the ``be_cpl``, ``be_xfer`` and ``fw_cpl`` buffers
-are not selected if they name its tag. ``chunk_start``, which comes straight
-from its port, is not selected while any mailbox dispatch event waits,
-without a compare of its tag, which keeps the port off the grants. A
+are not selected if they name its tag. The ``chunk_start`` head is not
+selected while any mailbox dispatch event waits, whatever its tag. A
 completion or transfer request that follows the handshake by one cycle is
 therefore decided after bedisp or fwheld is set.
 Landing and dispatch share the pipeline, so a steady stream of SQEs is taken
 at one per two cycles, which the 64-byte SQE on the 256-bit fetch path does
-not exceed. The readies of ``chunk_start``, ``chunk_done``, ``tag_free`` and
-``fw_abort`` are grants of the select stage, so they are low in a cycle in
-which an SQE is accepted.
+not exceed.
 
 .. list-table:: Event sources
    :header-rows: 1
@@ -291,17 +318,19 @@ in whichever event makes the second condition true. The tag then goes on the
 join queue, whose RAM holds every tag, so the pipeline never stalls on it.
 Sources that may post a firmware event or an abort are taken only while the
 event FIFO and the abort FIFO (four entries each) have a free place for them
-and for the events already in the decide and write stages. ``tag_free`` is
-accepted within one round-robin turn unless the context invalidation FIFO
-(section 2.4) is full.
+and for the events already in the decide and write stages. A buffered
+``fw_abort`` already holds its place (section 2.2). ``tag_free`` is
+accepted while the context invalidation FIFO (section 2.4) has a place for
+it, and is then decided within one round-robin turn.
 
 2.4 Transfer requests
 ---------------------
 
 A back-end transfer request is taken from its buffer by the event pipeline
 and counted in its write stage. It is taken only while the forward FIFO
-(four entries) and the stray table (two entries) have room for it and for
-the requests already in the pipeline. The write stage pushes it into the
+(four entries) and the stray table (three entries) have room for it, for
+the requests and chunk starts already in the pipeline and for the places
+held by buffered chunk starts. The write stage pushes it into the
 FIFO as ``trk_xfer_t``, with ``failed`` set when lstat already holds Data
 Transfer Error or PRP Offset Invalid, and the FIFO head is presented on
 ``xfer``. The PRP engine turns a failed request into skipped segments, so
@@ -330,7 +359,8 @@ is absorbed as stray.
 This invalidation goes ahead of a landing's context unless that context is
 already being presented. Sources that may free or reclaim a tag
 (``tag_free``, ``be_abort_ack``, ``fw_cpl`` and the sweep) are taken only
-while the FIFO has room for them and for the events in the pipeline.
+while the FIFO has room for them and for the events in the pipeline. A
+buffered ``tag_free`` already holds its place.
 
 2.5 Completion build
 --------------------
@@ -444,7 +474,7 @@ The latencies below are measured from the cycle the input is taken.
    * - ``arb_rsv`` to ``func_room_o`` and ``func_admin_room_o``
      - 2
    * - ``tag_free`` to the tag being ready for allocation
-     - 6
+     - 7
    * - Count of an SQ reaching 0 to ``sq_drain_done_o``
      - 0 (the first cycle the count is 0)
 
@@ -495,13 +525,14 @@ and sweep rules read one tag at a time.
      - 1R1W: busy, gen, done, for ``gen_chk``
    * - Input buffers
      - 2 entries each
-     - Flops, ``be_cpl``, ``be_xfer``, ``be_abort_ack``, ``fw_cpl`` and
-       ``evt_ack``
+     - Flops, ``be_cpl``, ``be_xfer``, ``be_abort_ack``, ``evt_ack``,
+       ``chunk_start``, ``chunk_done``, ``tag_free`` and ``fw_abort``, and
+       one register for ``fw_cpl``
    * - Transfer request FIFO
      - 4 x 79
      - Flops
    * - Stray table
-     - 2 x 10
+     - 3 x 10
      - Flops
    * - Context invalidation FIFO
      - 4 x 20
@@ -576,6 +607,11 @@ The outcomes below hold inside the unit.
    * - ``be_cpl`` and ``chunk_done`` of one tag together
      - Taken in round-robin order. The command joins once, in the later
        event.
+   * - ``chunk_done`` with an error, then ``be_xfer`` of one tag
+     - The request waits for the buffered done and is forwarded failed
+   * - ``chunk_start`` and its ``chunk_done``
+     - The done waits while the start is buffered, so the chunk count never
+       falls below 0
    * - Two events of one tag in consecutive cycles
      - The later one takes the earlier one's row by forwarding
    * - ``tag_free`` while an abort names the tag
