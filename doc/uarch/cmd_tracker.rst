@@ -170,8 +170,10 @@ and a transfer started after it is refused. The completion's CQE may leave
 before the write ends.
 
 The buffers keep the order of the handshakes where one event of a tag must
-be decided before another. The holds below apply to the buffer heads, and
-a comparison with a port reaches only the registers of the select stage.
+be decided before another. The holds below apply to the buffer heads. Where
+a hold looks at a port, it reads a register that holds the port's valid and
+tag of the cycle before, taken when the port was refused, so no port
+reaches the select stage.
 
 .. list-table:: Holds between buffers
    :header-rows: 1
@@ -180,12 +182,16 @@ a comparison with a port reaches only the registers of the select stage.
    * - Head
      - Held while
    * - ``be_cpl``
-     - A transfer request of its tag is in the ``be_xfer`` buffer or offered
-       on ``be_xfer_valid_i``. The back end offers a completion only after
-       its last request has been accepted or while that request is still
-       offered, so every earlier request of the tag is selected first.
+     - A transfer request of its tag is in the ``be_xfer`` buffer or was
+       refused on ``be_xfer`` in the cycle before. The back end offers a
+       completion only after its last request has been accepted or while
+       that request is still offered, so every earlier request of the tag is
+       selected first.
    * - ``fw_cpl`` register
-     - A ``chunk_start`` is buffered or offered, whatever its tag
+     - A ``chunk_start`` is buffered or was refused in the cycle before,
+       whatever its tag. The register is selected one cycle after the offer
+       at the earliest, so a start offered no later than the completion is
+       counted first.
    * - ``be_xfer``
      - A ``chunk_done`` of its tag is buffered, so a data error whose done
        was taken before the request fails the request
@@ -201,7 +207,7 @@ Every per-tag update passes through one event pipeline, which takes one
 event per cycle. The sources below are chosen by round robin, except
 allocation, the two dispatch events and the sweep, which go first in that
 order. The sweep goes ahead of the round robin because a function reset
-waits for it, and it offers at most one event every two cycles.
+waits for it.
 
 Allocation is taken in every cycle it is offered, because the landing path
 has already popped the tag. Each dispatch path holds its dispatch event in a
