@@ -6,6 +6,7 @@
 
 module hn_sq_arbiter_hold
   import hn_pkg::*;
+  import hn_sq_arbiter_pkg::*;
 #(
     parameter  int unsigned NUM_VQ   = 514,
     localparam int unsigned VQ_IDX_W = $clog2(NUM_VQ)
@@ -40,14 +41,9 @@ module hn_sq_arbiter_hold
     output logic  busy_o
 );
 
-  localparam int unsigned GROUP = 32;
-  localparam int unsigned GROUP_W = $clog2(GROUP);
-  localparam int unsigned NUM_GROUP = (NUM_VQ + GROUP - 1) / GROUP;
+  localparam int unsigned NUM_GROUP = (NUM_VQ + PICK_GROUP - 1) / PICK_GROUP;
   localparam int unsigned NUM_ORDER = 2 * NUM_GROUP;
-  localparam int unsigned ORDER_W = $clog2(NUM_ORDER);
   localparam int unsigned RET_DEPTH = 2;
-
-  typedef logic [GROUP-1:0] word_t;
 
   typedef enum logic [1:0] {
     WAKE_IDLE,
@@ -117,44 +113,33 @@ module hn_sq_arbiter_hold
   // ==========================================================================
   // Put-back order
   // ==========================================================================
-  // SQs with a clear turn bit come first, then those with it set, each group
-  // in slot order. The order is split into groups of 32 slots, so the pick
-  // is a search over the group flags and then one group.
+  // SQs with a clear turn bit come first, then those with it set, each half
+  // in slot order. Each half starts on a group of 32 slots.
 
-  word_t [NUM_ORDER-1:0] order;
-  logic  [NUM_ORDER-1:0] order_any;
-  logic  [  ORDER_W-1:0] order_grp;
-  word_t                 order_bits;
-  logic  [  GROUP_W-1:0] order_pos;
-  logic                  room_open;
+  pick_word_t [ NUM_ORDER-1:0] order;
+  logic                        order_any;
+  logic       [PICK_GRP_W-1:0] order_grp;
+  logic       [PICK_POS_W-1:0] order_pos;
+  logic                        room_open;
+
+  if (NUM_ORDER > PICK_GROUPS) begin : g_num_vq_check
+    $error("hn_sq_arbiter_hold needs NUM_VQ of %0d or fewer", PICK_BITS / 2);
+  end
 
   always_comb begin
     order = '0;
     for (int unsigned s = 0; s < NUM_VQ; s++) begin
-      order[s/GROUP][s%GROUP]           = match_q[s] && held_q[s] && !turn_q[s];
-      order[NUM_GROUP+s/GROUP][s%GROUP] = match_q[s] && held_q[s] && turn_q[s];
-    end
-    for (int unsigned g = 0; g < NUM_ORDER; g++) begin
-      order_any[g] = |order[g];
-    end
-    order_grp = '0;
-    for (int g = NUM_ORDER - 1; g >= 0; g--) begin
-      if (order_any[g]) begin
-        order_grp = ORDER_W'(g);
-      end
-    end
-    order_bits = order[order_grp];
-    order_pos  = '0;
-    for (int i = GROUP - 1; i >= 0; i--) begin
-      if (order_bits[i]) begin
-        order_pos = GROUP_W'(i);
-      end
+      order[s/PICK_GROUP][s%PICK_GROUP]           = match_q[s] && held_q[s] && !turn_q[s];
+      order[NUM_GROUP+s/PICK_GROUP][s%PICK_GROUP] = match_q[s] && held_q[s] && turn_q[s];
     end
   end
 
+  assign order_any              = |order;
+  assign {order_grp, order_pos} = pick_first(PICK_BITS'(order));
+
   always_comb begin
-    logic [ORDER_W-1:0] grp;
-    grp = (order_grp >= ORDER_W'(NUM_GROUP)) ? order_grp - ORDER_W'(NUM_GROUP) : order_grp;
+    logic [PICK_GRP_W-1:0] grp;
+    grp = (order_grp >= PICK_GRP_W'(NUM_GROUP)) ? order_grp - PICK_GRP_W'(NUM_GROUP) : order_grp;
     put_slot = VQ_IDX_W'({grp, order_pos});
   end
 
@@ -174,7 +159,7 @@ module hn_sq_arbiter_hold
   assign room_open = (cq_room_i[VQ_IDX_W'(wake_cq_q)] != '0);
   assign cq_wake_ready_o = (state_q == WAKE_IDLE) && (ret_cnt_q == '0) && !ret_in_s2_q;
   assign take_wake = cq_wake_valid_i && cq_wake_ready_o;
-  assign put = (state_q == WAKE_PUT) && room_open && (|order_any) && (ret_cnt_q != 2'(RET_DEPTH));
+  assign put = (state_q == WAKE_PUT) && room_open && order_any && (ret_cnt_q != 2'(RET_DEPTH));
   assign ret_push = put;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -198,7 +183,7 @@ module hn_sq_arbiter_hold
           match_q <= match;
         end
         default: begin
-          if (!room_open || !(|order_any)) begin
+          if (!room_open || !order_any) begin
             state_q <= WAKE_IDLE;
           end
           if (put) begin
@@ -251,7 +236,7 @@ module hn_sq_arbiter_hold
 
   `HN_COVER(c_wake_none, (state_q == WAKE_MATCH) && !(|match))
   `HN_COVER(c_wake_turned, (state_q == WAKE_MATCH) && all_turned && (|match))
-  `HN_COVER(c_wake_shut, (state_q == WAKE_PUT) && !room_open && (|order_any))
+  `HN_COVER(c_wake_shut, (state_q == WAKE_PUT) && !room_open && order_any)
   `HN_COVER(c_put_turned, put && turn_q[put_slot])
   `HN_COVER(c_ret_full, ret_cnt_q == 2'(RET_DEPTH))
 

@@ -6,6 +6,7 @@
 
 module hn_sq_arbiter_limit
   import hn_pkg::*;
+  import hn_sq_arbiter_pkg::*;
 #(
     parameter  int unsigned NUM_VQ   = 514,
     localparam int unsigned VQ_IDX_W = $clog2(NUM_VQ)
@@ -32,13 +33,8 @@ module hn_sq_arbiter_limit
     output logic  busy_o
 );
 
-  localparam int unsigned GROUP = 32;
-  localparam int unsigned GROUP_W = $clog2(GROUP);
-  localparam int unsigned NUM_GROUP = (NUM_VQ + GROUP - 1) / GROUP;
-  localparam int unsigned GRP_W = (NUM_GROUP > 1) ? $clog2(NUM_GROUP) : 1;
   localparam int unsigned IDX_W = $clog2(FETCH_SLOTS);
 
-  typedef logic [GROUP-1:0] word_t;
   typedef logic [VQ_IDX_W-1:0] vqidx_t;
   typedef logic [IDX_W-1:0] idx_t;
 
@@ -132,43 +128,20 @@ module hn_sq_arbiter_limit
   // stage two clears it and wins over a release seen in the same cycle,
   // because that slot was freed before the count the hold was decided on.
 
-  logic   [   NUM_VQ-1:0] pend_q;
-  logic   [   NUM_VQ-1:0] elig;
-  word_t  [NUM_GROUP-1:0] groups;
-  logic   [NUM_GROUP-1:0] group_any;
-  logic   [    GRP_W-1:0] pick_grp;
-  logic   [  GROUP_W-1:0] pick_pos;
-  vqidx_t                 pick_slot;
-  logic                   put_valid_q;
-  slot_t                  put_slot_q;
-  logic                   load;
+  logic   [NUM_VQ-1:0] pend_q;
+  logic   [NUM_VQ-1:0] elig;
+  vqidx_t              pick_slot;
+  logic                put_valid_q;
+  slot_t               put_slot_q;
+  logic                load;
 
-  assign elig = pend_q & limit_held_q;
-
-  always_comb begin
-    groups = '0;
-    for (int unsigned s = 0; s < NUM_VQ; s++) begin
-      groups[s/GROUP][s%GROUP] = elig[s];
-    end
-    for (int unsigned g = 0; g < NUM_GROUP; g++) begin
-      group_any[g] = |groups[g];
-    end
-    pick_grp = '0;
-    for (int g = NUM_GROUP - 1; g >= 0; g--) begin
-      if (group_any[g]) begin
-        pick_grp = GRP_W'(g);
-      end
-    end
-    pick_pos = '0;
-    for (int i = GROUP - 1; i >= 0; i--) begin
-      if (groups[pick_grp][i]) begin
-        pick_pos = GROUP_W'(i);
-      end
-    end
-    pick_slot = vqidx_t'({pick_grp, pick_pos});
+  if (NUM_VQ > PICK_BITS) begin : g_num_vq_check
+    $error("hn_sq_arbiter_limit needs NUM_VQ of %0d or fewer", PICK_BITS);
   end
 
-  assign load = (|group_any) && (!put_valid_q || put_take_i);
+  assign elig      = pend_q & limit_held_q;
+  assign pick_slot = vqidx_t'(pick_first(PICK_BITS'(elig)));
+  assign load      = (|elig) && (!put_valid_q || put_take_i);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -198,7 +171,7 @@ module hn_sq_arbiter_limit
 
   assign put_valid_o = put_valid_q;
   assign put_slot_o  = put_slot_q;
-  assign busy_o      = put_valid_q || (|group_any);
+  assign busy_o      = put_valid_q || (|elig);
 
   // ==========================================================================
   // Assertions
