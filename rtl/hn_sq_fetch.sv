@@ -123,33 +123,33 @@ module hn_sq_fetch
   logic        [FETCH_SLOTS-1:0]              pred_match;
   idx_t                                       pred_idx;
 
-  // The small build leaves the top function bits unused
   /* verilator lint_off UNUSEDSIGNAL */
-  function automatic logic fenced(logic [NUM_FUNC-1:0] fence, func_t func);
-    return fence[func[FIDX_W-1:0]];
-  endfunction
-
   function automatic logic [FIDX_W-1:0] fidx(func_t func);
     return func[FIDX_W-1:0];
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
-  always_comb begin
-    for (int unsigned i = 0; i < FETCH_SLOTS; i++) begin
-      slot_free[i] = (state_q[i] == FS_FREE);
-    end
-  end
+  function automatic logic fenced(logic [NUM_FUNC-1:0] fence, func_t func);
+    return fence[fidx(func)];
+  endfunction
 
-  always_comb begin
-    alloc_idx = '0;
+  function automatic logic [FETCH_SLOTS-1:0] slots_in(slot_state_e [FETCH_SLOTS-1:0] states,
+                                                      slot_state_e state);
+    for (int unsigned i = 0; i < FETCH_SLOTS; i++) slots_in[i] = (states[i] == state);
+  endfunction
+
+  function automatic idx_t lowest(logic [FETCH_SLOTS-1:0] slots);
+    lowest = '0;
     for (int i = FETCH_SLOTS - 1; i >= 0; i--) begin
-      if (slot_free[i]) begin
-        alloc_idx = idx_t'(i);
+      if (slots[i]) begin
+        lowest = idx_t'(i);
       end
     end
-  end
+  endfunction
 
-  assign any_free = |slot_free;
+  assign slot_free = slots_in(state_q, FS_FREE);
+  assign alloc_idx = lowest(slot_free);
+  assign any_free  = |slot_free;
 
   // ==========================================================================
   // Queue base and size
@@ -480,21 +480,8 @@ module hn_sq_fetch
   logic                       fatal_q;
   func_t                      fatal_func_q;
 
-  always_comb begin
-    for (int unsigned i = 0; i < FETCH_SLOTS; i++) begin
-      rel_elig[i] = (state_q[i] == FS_REL);
-    end
-  end
-
-  always_comb begin
-    rel_idx = '0;
-    for (int i = FETCH_SLOTS - 1; i >= 0; i--) begin
-      if (rel_elig[i]) begin
-        rel_idx = idx_t'(i);
-      end
-    end
-  end
-
+  assign rel_elig = slots_in(state_q, FS_REL);
+  assign rel_idx  = lowest(rel_elig);
   assign rel_any  = |rel_elig;
   assign rel_load = rel_any && (rel_count_q[rel_idx] != '0) && (!rel_valid_q || rsv_rel_ready_i);
   assign evt_load = rel_any && need_evt_q[rel_idx] && (!evt_valid_q || evt_ready_i);
