@@ -98,102 +98,90 @@ module hn_axi_master_mux
 
   localparam int unsigned FIDX_W = (NUM_FUNC > 1) ? $clog2(NUM_FUNC) : 1;
 
-  logic  r_done;
-  logic  b_done;
-  logic  lr_busy;
-  func_t lr_func;
-  logic  lw_busy;
-  func_t lw_func;
+  logic   r_done;
+  logic   b_done;
+  logic   lr_busy;
+  func_t  lr_func;
+  logic   lw_busy;
+  func_t  lw_func;
+
+  axi_a_t m_ar;
+  axi_r_t m_r;
+  axi_r_t r_beat;
+  axi_a_t m_aw;
+  axi_w_t m_w;
+  axi_b_t m_b;
+  axi_b_t b_resp;
 
   // ==========================================================================
   // Reads
   // ==========================================================================
+  // Readers are packed in the order fetch, PRP, data
+
+  assign m_r = '{id: m_rid_i, data: m_rdata_i, resp: m_rresp_i, last: m_rlast_i};
 
   hn_axi_master_mux_rd #(
       .NUM_FUNC(NUM_FUNC)
   ) u_rd (
-      .clk_i           (clk_i),
-      .rst_ni          (rst_ni),
-      .fetch_ar_i      (fetch_ar_i),
-      .fetch_ar_valid_i(fetch_ar_valid_i),
-      .fetch_ar_ready_o(fetch_ar_ready_o),
-      .fetch_r_o       (fetch_r_o),
-      .fetch_r_valid_o (fetch_r_valid_o),
-      .fetch_r_ready_i (fetch_r_ready_i),
-      .prp_ar_i        (prp_ar_i),
-      .prp_ar_valid_i  (prp_ar_valid_i),
-      .prp_ar_ready_o  (prp_ar_ready_o),
-      .prp_r_o         (prp_r_o),
-      .prp_r_valid_o   (prp_r_valid_o),
-      .prp_r_ready_i   (prp_r_ready_i),
-      .dm_ar_i         (dm_ar_i),
-      .dm_ar_valid_i   (dm_ar_valid_i),
-      .dm_ar_ready_o   (dm_ar_ready_o),
-      .dm_r_o          (dm_r_o),
-      .dm_r_valid_o    (dm_r_valid_o),
-      .dm_r_ready_i    (dm_r_ready_i),
-      .m_arid_o        (m_arid_o),
-      .m_araddr_o      (m_araddr_o),
-      .m_arlen_o       (m_arlen_o),
-      .m_arsize_o      (m_arsize_o),
-      .m_arburst_o     (m_arburst_o),
-      .m_aruser_o      (m_aruser_o),
-      .m_arvalid_o     (m_arvalid_o),
-      .m_arready_i     (m_arready_i),
-      .m_rid_i         (m_rid_i),
-      .m_rdata_i       (m_rdata_i),
-      .m_rresp_i       (m_rresp_i),
-      .m_rlast_i       (m_rlast_i),
-      .m_rvalid_i      (m_rvalid_i),
-      .m_rready_o      (m_rready_o),
-      .func_fence_i    (func_fence_i),
-      .r_done_o        (r_done),
-      .lr_busy_o       (lr_busy),
-      .lr_func_o       (lr_func)
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .src_ar_i      ({dm_ar_i, prp_ar_i, fetch_ar_i}),
+      .src_ar_valid_i({dm_ar_valid_i, prp_ar_valid_i, fetch_ar_valid_i}),
+      .src_ar_ready_o({dm_ar_ready_o, prp_ar_ready_o, fetch_ar_ready_o}),
+      .src_r_o       (r_beat),
+      .src_r_valid_o ({dm_r_valid_o, prp_r_valid_o, fetch_r_valid_o}),
+      .src_r_ready_i ({dm_r_ready_i, prp_r_ready_i, fetch_r_ready_i}),
+      .m_ar_o        (m_ar),
+      .m_arvalid_o   (m_arvalid_o),
+      .m_arready_i   (m_arready_i),
+      .m_r_i         (m_r),
+      .m_rvalid_i    (m_rvalid_i),
+      .m_rready_o    (m_rready_o),
+      .func_fence_i  (func_fence_i),
+      .r_done_o      (r_done),
+      .lr_busy_o     (lr_busy),
+      .lr_func_o     (lr_func)
   );
+
+  assign fetch_r_o   = r_beat;
+  assign prp_r_o     = r_beat;
+  assign dm_r_o      = r_beat;
+
+  assign m_arid_o    = m_ar.id;
+  assign m_araddr_o  = m_ar.addr;
+  assign m_arlen_o   = m_ar.len;
+  assign m_arsize_o  = AXI_SIZE_32B;
+  assign m_arburst_o = AXI_BURST_INCR;
+  assign m_aruser_o  = m_ar.user;
 
   // ==========================================================================
   // Writes
   // ==========================================================================
+  // Writers are packed in the order data, CQE
+
+  assign m_b = '{id: m_bid_i, resp: m_bresp_i};
 
   hn_axi_master_mux_wr #(
       .NUM_FUNC(NUM_FUNC)
   ) u_wr (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
-      .dm_aw_i       (dm_aw_i),
-      .dm_aw_valid_i (dm_aw_valid_i),
-      .dm_aw_ready_o (dm_aw_ready_o),
-      .dm_w_i        (dm_w_i),
-      .dm_w_valid_i  (dm_w_valid_i),
-      .dm_w_ready_o  (dm_w_ready_o),
-      .dm_b_o        (dm_b_o),
-      .dm_b_valid_o  (dm_b_valid_o),
-      .dm_b_ready_i  (dm_b_ready_i),
-      .cpl_aw_i      (cpl_aw_i),
-      .cpl_aw_valid_i(cpl_aw_valid_i),
-      .cpl_aw_ready_o(cpl_aw_ready_o),
-      .cpl_w_i       (cpl_w_i),
-      .cpl_w_valid_i (cpl_w_valid_i),
-      .cpl_w_ready_o (cpl_w_ready_o),
-      .cpl_b_o       (cpl_b_o),
-      .cpl_b_valid_o (cpl_b_valid_o),
-      .cpl_b_ready_i (cpl_b_ready_i),
-      .m_awid_o      (m_awid_o),
-      .m_awaddr_o    (m_awaddr_o),
-      .m_awlen_o     (m_awlen_o),
-      .m_awsize_o    (m_awsize_o),
-      .m_awburst_o   (m_awburst_o),
-      .m_awuser_o    (m_awuser_o),
+      .src_aw_i      ({cpl_aw_i, dm_aw_i}),
+      .src_aw_valid_i({cpl_aw_valid_i, dm_aw_valid_i}),
+      .src_aw_ready_o({cpl_aw_ready_o, dm_aw_ready_o}),
+      .src_w_i       ({cpl_w_i, dm_w_i}),
+      .src_w_valid_i ({cpl_w_valid_i, dm_w_valid_i}),
+      .src_w_ready_o ({cpl_w_ready_o, dm_w_ready_o}),
+      .src_b_o       (b_resp),
+      .src_b_valid_o ({cpl_b_valid_o, dm_b_valid_o}),
+      .src_b_ready_i ({cpl_b_ready_i, dm_b_ready_i}),
+      .m_aw_o        (m_aw),
       .m_awvalid_o   (m_awvalid_o),
       .m_awready_i   (m_awready_i),
-      .m_wdata_o     (m_wdata_o),
-      .m_wstrb_o     (m_wstrb_o),
-      .m_wlast_o     (m_wlast_o),
+      .m_w_o         (m_w),
       .m_wvalid_o    (m_wvalid_o),
       .m_wready_i    (m_wready_i),
-      .m_bid_i       (m_bid_i),
-      .m_bresp_i     (m_bresp_i),
+      .m_b_i         (m_b),
       .m_bvalid_i    (m_bvalid_i),
       .m_bready_o    (m_bready_o),
       .func_fence_i  (func_fence_i),
@@ -201,6 +189,19 @@ module hn_axi_master_mux
       .lw_busy_o     (lw_busy),
       .lw_func_o     (lw_func)
   );
+
+  assign dm_b_o      = b_resp;
+  assign cpl_b_o     = b_resp;
+
+  assign m_awid_o    = m_aw.id;
+  assign m_awaddr_o  = m_aw.addr;
+  assign m_awlen_o   = m_aw.len;
+  assign m_awsize_o  = AXI_SIZE_32B;
+  assign m_awburst_o = AXI_BURST_INCR;
+  assign m_awuser_o  = m_aw.user;
+  assign m_wdata_o   = m_w.data;
+  assign m_wstrb_o   = m_w.strb;
+  assign m_wlast_o   = m_w.last;
 
   // ==========================================================================
   // Outstanding transactions per function

@@ -7,50 +7,27 @@
 module hn_axi_master_mux_rd
   import hn_pkg::*;
 #(
-    parameter int unsigned NUM_FUNC = 64
+    parameter  int unsigned NUM_FUNC   = 64,
+    localparam int unsigned NUM_RD_SRC = 3
 ) (
     input logic clk_i,
     input logic rst_ni,
 
-    // SQE fetch reads
-    input  axi_a_t fetch_ar_i,
-    input  logic   fetch_ar_valid_i,
-    output logic   fetch_ar_ready_o,
-    output axi_r_t fetch_r_o,
-    output logic   fetch_r_valid_o,
-    input  logic   fetch_r_ready_i,
-
-    // PRP list reads
-    input  axi_a_t prp_ar_i,
-    input  logic   prp_ar_valid_i,
-    output logic   prp_ar_ready_o,
-    output axi_r_t prp_r_o,
-    output logic   prp_r_valid_o,
-    input  logic   prp_r_ready_i,
-
-    // Data reads
-    input  axi_a_t dm_ar_i,
-    input  logic   dm_ar_valid_i,
-    output logic   dm_ar_ready_o,
-    output axi_r_t dm_r_o,
-    output logic   dm_r_valid_o,
-    input  logic   dm_r_ready_i,
+    // Readers: SQE fetch, PRP lists, data
+    input  axi_a_t [NUM_RD_SRC-1:0] src_ar_i,
+    input  logic   [NUM_RD_SRC-1:0] src_ar_valid_i,
+    output logic   [NUM_RD_SRC-1:0] src_ar_ready_o,
+    output axi_r_t                  src_r_o,
+    output logic   [NUM_RD_SRC-1:0] src_r_valid_o,
+    input  logic   [NUM_RD_SRC-1:0] src_r_ready_i,
 
     // Host master read channels
-    output logic [  M_ID_W-1:0] m_arid_o,
-    output logic [ HADDR_W-1:0] m_araddr_o,
-    output logic [         7:0] m_arlen_o,
-    output logic [         2:0] m_arsize_o,
-    output logic [         1:0] m_arburst_o,
-    output logic [M_USER_W-1:0] m_aruser_o,
-    output logic                m_arvalid_o,
-    input  logic                m_arready_i,
-    input  logic [  M_ID_W-1:0] m_rid_i,
-    input  logic [  DATA_W-1:0] m_rdata_i,
-    input  logic [         1:0] m_rresp_i,
-    input  logic                m_rlast_i,
-    input  logic                m_rvalid_i,
-    output logic                m_rready_o,
+    output axi_a_t m_ar_o,
+    output logic   m_arvalid_o,
+    input  logic   m_arready_i,
+    input  axi_r_t m_r_i,
+    input  logic   m_rvalid_i,
+    output logic   m_rready_o,
 
     input logic [NUM_FUNC-1:0] func_fence_i,
 
@@ -64,7 +41,6 @@ module hn_axi_master_mux_rd
   // Constants
   // ==========================================================================
 
-  localparam int unsigned NUM_RD_SRC = 3;
   localparam int unsigned RD_FETCH = 0;
   localparam int unsigned RD_PRP = 1;
   localparam int unsigned RD_DM = 2;
@@ -73,7 +49,6 @@ module hn_axi_master_mux_rd
   // Read address arbitration
   // ==========================================================================
 
-  axi_a_t [NUM_RD_SRC-1:0] rd_src;
   logic   [NUM_RD_SRC-1:0] rd_req;
   logic   [NUM_RD_SRC-1:0] rd_gnt;
   logic   [NUM_RD_SRC-1:0] rd_last_q;
@@ -94,10 +69,7 @@ module hn_axi_master_mux_rd
   logic                    lr_inject;
   logic                    lr_done;
 
-  assign rd_src[RD_FETCH] = fetch_ar_i;
-  assign rd_src[RD_PRP]   = prp_ar_i;
-  assign rd_src[RD_DM]    = dm_ar_i;
-  assign rd_req = {dm_ar_valid_i, prp_ar_valid_i, fetch_ar_valid_i};
+  assign rd_req = src_ar_valid_i;
 
   // Round robin, starting after the last source granted
   always_comb begin
@@ -120,7 +92,7 @@ module hn_axi_master_mux_rd
     ar_sel = '0;
     for (int unsigned src = 0; src < NUM_RD_SRC; src++) begin
       if (rd_gnt[src]) begin
-        ar_sel = rd_src[src];
+        ar_sel = src_ar_i[src];
       end
     end
   end
@@ -132,9 +104,7 @@ module hn_axi_master_mux_rd
   assign ar_issue      = ar_take && !ar_sel_fenced;
   assign ar_answer     = ar_take && ar_sel_fenced;
 
-  assign fetch_ar_ready_o = ar_take && rd_gnt[RD_FETCH];
-  assign prp_ar_ready_o   = ar_take && rd_gnt[RD_PRP];
-  assign dm_ar_ready_o    = ar_take && rd_gnt[RD_DM];
+  assign src_ar_ready_o = ar_take ? rd_gnt : '0;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -155,12 +125,7 @@ module hn_axi_master_mux_rd
   end
 
   assign m_arvalid_o = ar_valid_q;
-  assign m_arid_o    = ar_q.id;
-  assign m_araddr_o  = ar_q.addr;
-  assign m_arlen_o   = ar_q.len;
-  assign m_arsize_o  = AXI_SIZE_32B;
-  assign m_arburst_o = AXI_BURST_INCR;
-  assign m_aruser_o  = ar_q.user;
+  assign m_ar_o      = ar_q;
 
   // ==========================================================================
   // Read data routing
@@ -183,9 +148,9 @@ module hn_axi_master_mux_rd
 
   always_comb begin
     unique case (r_mid)
-      MID_FETCH: r_dest_ready = fetch_r_ready_i;
-      MID_PRP:   r_dest_ready = prp_r_ready_i;
-      MID_DATA:  r_dest_ready = dm_r_ready_i;
+      MID_FETCH: r_dest_ready = src_r_ready_i[RD_FETCH];
+      MID_PRP:   r_dest_ready = src_r_ready_i[RD_PRP];
+      MID_DATA:  r_dest_ready = src_r_ready_i[RD_DM];
       default:   r_dest_ready = 1'b1;
     endcase
   end
@@ -208,11 +173,8 @@ module hn_axi_master_mux_rd
         r_local_q <= lr_inject;
       end
       if (r_take) begin
-        r_open_q <= !m_rlast_i;
-        r_q.id   <= m_rid_i;
-        r_q.data <= m_rdata_i;
-        r_q.resp <= m_rresp_i;
-        r_q.last <= m_rlast_i;
+        r_open_q <= !m_r_i.last;
+        r_q      <= m_r_i;
       end else if (lr_inject) begin
         r_q.id   <= lr_id_q;
         r_q.data <= '0;
@@ -250,14 +212,12 @@ module hn_axi_master_mux_rd
     end
   end
 
-  assign fetch_r_o       = r_q;
-  assign prp_r_o         = r_q;
-  assign dm_r_o          = r_q;
-  assign fetch_r_valid_o = r_valid_q && (r_mid == MID_FETCH);
-  assign prp_r_valid_o   = r_valid_q && (r_mid == MID_PRP);
-  assign dm_r_valid_o    = r_valid_q && (r_mid == MID_DATA);
+  assign src_r_o                 = r_q;
+  assign src_r_valid_o[RD_FETCH] = r_valid_q && (r_mid == MID_FETCH);
+  assign src_r_valid_o[RD_PRP]   = r_valid_q && (r_mid == MID_PRP);
+  assign src_r_valid_o[RD_DM]    = r_valid_q && (r_mid == MID_DATA);
 
-  assign r_done_o  = r_take && m_rlast_i;
+  assign r_done_o  = r_take && m_r_i.last;
   assign lr_busy_o = lr_busy_q;
   assign lr_func_o = lr_func_q;
 
@@ -275,11 +235,11 @@ module hn_axi_master_mux_rd
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
       .src_valid_i (rd_req),
-      .src_ready_i ({dm_ar_ready_o, prp_ar_ready_o, fetch_ar_ready_o}),
-      .src_func_i  ({dm_ar_i.user, prp_ar_i.user, fetch_ar_i.user}),
+      .src_ready_i (src_ar_ready_o),
+      .src_func_i  ({src_ar_i[RD_DM].user, src_ar_i[RD_PRP].user, src_ar_i[RD_FETCH].user}),
       .port_valid_i(m_arvalid_o),
       .port_ready_i(m_arready_i),
-      .port_func_i (m_aruser_o),
+      .port_func_i (m_ar_o.user),
       .func_fence_i(func_fence_i)
   );
 `endif
@@ -289,17 +249,16 @@ module hn_axi_master_mux_rd
   `HN_ASSERT(a_lr_one, ar_answer |-> !lr_busy_q)
 
   // Burst rules
-  `HN_ASSERT(a_ar_len, m_arvalid_o |-> m_arlen_o <= AXI_MAX_LEN)
-  `HN_ASSERT(a_ar_4k, m_arvalid_o |-> ({1'b0, m_araddr_o[11:5]} + {1'b0, m_arlen_o}) < 9'd128)
-  `HN_ASSERT(a_ar_func, m_arvalid_o |-> {1'b0, m_aruser_o} < (M_USER_W + 1)'(NUM_FUNC))
-  `HN_ASSERT(a_r_mid, m_rvalid_i |-> m_rid_i[M_ID_W-1-:2] != 2'b11)
+  `HN_ASSERT(a_ar_len, m_arvalid_o |-> m_ar_o.len <= AXI_MAX_LEN)
+  `HN_ASSERT(a_ar_4k, m_arvalid_o |-> ({1'b0, m_ar_o.addr[11:5]} + {1'b0, m_ar_o.len}) < 9'd128)
+  `HN_ASSERT(a_ar_func, m_arvalid_o |-> {1'b0, m_ar_o.user} < (M_USER_W + 1)'(NUM_FUNC))
+  `HN_ASSERT(a_r_mid, m_rvalid_i |-> m_r_i.id[M_ID_W-1-:2] != 2'b11)
 
   // Handshakes
-  `HN_ASSERT_HANDSHAKE(a_m_ar_hs, m_arvalid_o, m_arready_i, {m_arid_o, m_araddr_o, m_arlen_o,
-                                                             m_aruser_o})
-  `HN_ASSERT_HANDSHAKE(a_fetch_r_hs, fetch_r_valid_o, fetch_r_ready_i, fetch_r_o)
-  `HN_ASSERT_HANDSHAKE(a_prp_r_hs, prp_r_valid_o, prp_r_ready_i, prp_r_o)
-  `HN_ASSERT_HANDSHAKE(a_dm_r_hs, dm_r_valid_o, dm_r_ready_i, dm_r_o)
+  `HN_ASSERT_HANDSHAKE(a_m_ar_hs, m_arvalid_o, m_arready_i, m_ar_o)
+  `HN_ASSERT_HANDSHAKE(a_fetch_r_hs, src_r_valid_o[RD_FETCH], src_r_ready_i[RD_FETCH], src_r_o)
+  `HN_ASSERT_HANDSHAKE(a_prp_r_hs, src_r_valid_o[RD_PRP], src_r_ready_i[RD_PRP], src_r_o)
+  `HN_ASSERT_HANDSHAKE(a_dm_r_hs, src_r_valid_o[RD_DM], src_r_ready_i[RD_DM], src_r_o)
   `HN_ASSERT_KNOWN(a_arvalid_known, m_arvalid_o)
 
   `HN_COVER(c_ar_contend, &rd_req)

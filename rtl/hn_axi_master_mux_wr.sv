@@ -7,51 +7,33 @@
 module hn_axi_master_mux_wr
   import hn_pkg::*;
 #(
-    parameter int unsigned NUM_FUNC = 64
+    parameter  int unsigned NUM_FUNC   = 64,
+    localparam int unsigned NUM_WR_SRC = 2
 ) (
     input logic clk_i,
     input logic rst_ni,
 
-    // Data writes
-    input  axi_a_t dm_aw_i,
-    input  logic   dm_aw_valid_i,
-    output logic   dm_aw_ready_o,
-    input  axi_w_t dm_w_i,
-    input  logic   dm_w_valid_i,
-    output logic   dm_w_ready_o,
-    output axi_b_t dm_b_o,
-    output logic   dm_b_valid_o,
-    input  logic   dm_b_ready_i,
-
-    // CQE writes
-    input  axi_a_t cpl_aw_i,
-    input  logic   cpl_aw_valid_i,
-    output logic   cpl_aw_ready_o,
-    input  axi_w_t cpl_w_i,
-    input  logic   cpl_w_valid_i,
-    output logic   cpl_w_ready_o,
-    output axi_b_t cpl_b_o,
-    output logic   cpl_b_valid_o,
-    input  logic   cpl_b_ready_i,
+    // Writers: data, CQEs
+    input  axi_a_t [NUM_WR_SRC-1:0] src_aw_i,
+    input  logic   [NUM_WR_SRC-1:0] src_aw_valid_i,
+    output logic   [NUM_WR_SRC-1:0] src_aw_ready_o,
+    input  axi_w_t [NUM_WR_SRC-1:0] src_w_i,
+    input  logic   [NUM_WR_SRC-1:0] src_w_valid_i,
+    output logic   [NUM_WR_SRC-1:0] src_w_ready_o,
+    output axi_b_t                  src_b_o,
+    output logic   [NUM_WR_SRC-1:0] src_b_valid_o,
+    input  logic   [NUM_WR_SRC-1:0] src_b_ready_i,
 
     // Host master write channels
-    output logic [  M_ID_W-1:0] m_awid_o,
-    output logic [ HADDR_W-1:0] m_awaddr_o,
-    output logic [         7:0] m_awlen_o,
-    output logic [         2:0] m_awsize_o,
-    output logic [         1:0] m_awburst_o,
-    output logic [M_USER_W-1:0] m_awuser_o,
-    output logic                m_awvalid_o,
-    input  logic                m_awready_i,
-    output logic [  DATA_W-1:0] m_wdata_o,
-    output logic [  STRB_W-1:0] m_wstrb_o,
-    output logic                m_wlast_o,
-    output logic                m_wvalid_o,
-    input  logic                m_wready_i,
-    input  logic [  M_ID_W-1:0] m_bid_i,
-    input  logic [         1:0] m_bresp_i,
-    input  logic                m_bvalid_i,
-    output logic                m_bready_o,
+    output axi_a_t m_aw_o,
+    output logic   m_awvalid_o,
+    input  logic   m_awready_i,
+    output axi_w_t m_w_o,
+    output logic   m_wvalid_o,
+    input  logic   m_wready_i,
+    input  axi_b_t m_b_i,
+    input  logic   m_bvalid_i,
+    output logic   m_bready_o,
 
     input logic [NUM_FUNC-1:0] func_fence_i,
 
@@ -65,7 +47,6 @@ module hn_axi_master_mux_wr
   // Constants
   // ==========================================================================
 
-  localparam int unsigned NUM_WR_SRC = 2;
   localparam int unsigned WR_DM = 0;
   localparam int unsigned WR_CPL = 1;
 
@@ -116,7 +97,7 @@ module hn_axi_master_mux_wr
   logic                      w_last;
   logic                      w_take;
 
-  assign wr_req = {cpl_aw_valid_i, dm_aw_valid_i};
+  assign wr_req = src_aw_valid_i;
 
   always_comb begin
     wr_gnt = '0;
@@ -130,7 +111,7 @@ module hn_axi_master_mux_wr
 
   // Taken only into an empty stage, as on the read side
   assign aw_take        = (|wr_req) && !aw_valid_q && !wfifo_full && !lw_busy_q;
-  assign aw_sel         = wr_gnt[WR_CPL] ? cpl_aw_i : dm_aw_i;
+  assign aw_sel         = wr_gnt[WR_CPL] ? src_aw_i[WR_CPL] : src_aw_i[WR_DM];
 
   // A write of a fenced function is taken, its data is consumed and
   // dropped, and the mux answers it with one SLVERR response.
@@ -138,8 +119,7 @@ module hn_axi_master_mux_wr
   assign aw_issue       = aw_take && !aw_sel_fenced;
   assign aw_answer      = aw_take && aw_sel_fenced;
 
-  assign dm_aw_ready_o  = aw_take && wr_gnt[WR_DM];
-  assign cpl_aw_ready_o = aw_take && wr_gnt[WR_CPL];
+  assign src_aw_ready_o = aw_take ? wr_gnt : '0;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -160,12 +140,7 @@ module hn_axi_master_mux_wr
   end
 
   assign m_awvalid_o = aw_valid_q;
-  assign m_awid_o    = aw_q.id;
-  assign m_awaddr_o  = aw_q.addr;
-  assign m_awlen_o   = aw_q.len;
-  assign m_awsize_o  = AXI_SIZE_32B;
-  assign m_awburst_o = AXI_BURST_INCR;
-  assign m_awuser_o  = aw_q.user;
+  assign m_aw_o      = aw_q;
 
   // ==========================================================================
   // Write data, whole bursts in AW order
@@ -191,17 +166,15 @@ module hn_axi_master_mux_wr
 
   assign w_src   = wfifo_head.src;
   assign w_drop  = wfifo_head.drop;
-  assign w_valid = !wfifo_empty && (w_src ? cpl_w_valid_i : dm_w_valid_i);
-  assign w_last  = w_src ? cpl_w_i.last : dm_w_i.last;
+  assign w_valid = !wfifo_empty && src_w_valid_i[w_src];
+  assign w_last  = src_w_i[w_src].last;
   assign w_take  = !wfifo_empty && (w_drop || m_wready_i);
 
   assign m_wvalid_o = w_valid && !w_drop;
-  assign m_wdata_o  = w_src ? cpl_w_i.data : dm_w_i.data;
-  assign m_wstrb_o  = w_src ? cpl_w_i.strb : dm_w_i.strb;
-  assign m_wlast_o  = w_last;
+  assign m_w_o      = src_w_i[w_src];
 
-  assign dm_w_ready_o  = w_take && !w_src;
-  assign cpl_w_ready_o = w_take && w_src;
+  assign src_w_ready_o[WR_DM]  = w_take && !w_src;
+  assign src_w_ready_o[WR_CPL] = w_take && w_src;
 
   assign wfifo_pop = w_valid && w_take && w_last;
 
@@ -221,8 +194,8 @@ module hn_axi_master_mux_wr
   logic   [1:0] b_mid;
 
   assign b_mid = b_q.id[M_ID_W-1-:2];
-  assign b_dest_ready = (b_mid == MID_CPL) ? cpl_b_ready_i
-                      : (b_mid == MID_DATA) ? dm_b_ready_i : 1'b1;
+  assign b_dest_ready = (b_mid == MID_CPL) ? src_b_ready_i[WR_CPL]
+                      : (b_mid == MID_DATA) ? src_b_ready_i[WR_DM] : 1'b1;
   assign b_free = !b_valid_q || b_dest_ready;
   assign lw_inject = lw_b_q && b_free;
   assign m_bready_o = b_free && !lw_b_q;
@@ -240,8 +213,7 @@ module hn_axi_master_mux_wr
         b_local_q <= lw_inject;
       end
       if (b_take) begin
-        b_q.id   <= m_bid_i;
-        b_q.resp <= m_bresp_i;
+        b_q <= m_b_i;
       end else if (lw_inject) begin
         b_q.id   <= lw_id_q;
         b_q.resp <= AXI_RESP_SLVERR;
@@ -271,10 +243,9 @@ module hn_axi_master_mux_wr
     end
   end
 
-  assign dm_b_o        = b_q;
-  assign cpl_b_o       = b_q;
-  assign dm_b_valid_o  = b_valid_q && (b_mid == MID_DATA);
-  assign cpl_b_valid_o = b_valid_q && (b_mid == MID_CPL);
+  assign src_b_o               = b_q;
+  assign src_b_valid_o[WR_DM]  = b_valid_q && (b_mid == MID_DATA);
+  assign src_b_valid_o[WR_CPL] = b_valid_q && (b_mid == MID_CPL);
 
   assign b_done_o  = b_take;
   assign lw_busy_o = lw_busy_q;
@@ -294,11 +265,11 @@ module hn_axi_master_mux_wr
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
       .src_valid_i (wr_req),
-      .src_ready_i ({cpl_aw_ready_o, dm_aw_ready_o}),
-      .src_func_i  ({cpl_aw_i.user, dm_aw_i.user}),
+      .src_ready_i (src_aw_ready_o),
+      .src_func_i  ({src_aw_i[WR_CPL].user, src_aw_i[WR_DM].user}),
       .port_valid_i(m_awvalid_o),
       .port_ready_i(m_awready_i),
-      .port_func_i (m_awuser_o),
+      .port_func_i (m_aw_o.user),
       .func_fence_i(func_fence_i)
   );
 `endif
@@ -309,20 +280,19 @@ module hn_axi_master_mux_wr
   `HN_ASSERT(a_no_drop_to_port, m_wvalid_o |-> !w_drop)
 
   // Burst rules
-  `HN_ASSERT(a_aw_len, m_awvalid_o |-> m_awlen_o <= AXI_MAX_LEN)
-  `HN_ASSERT(a_aw_4k, m_awvalid_o |-> ({1'b0, m_awaddr_o[11:5]} + {1'b0, m_awlen_o}) < 9'd128)
-  `HN_ASSERT(a_aw_func, m_awvalid_o |-> {1'b0, m_awuser_o} < (M_USER_W + 1)'(NUM_FUNC))
-  `HN_ASSERT(a_b_mid, m_bvalid_i |-> m_bid_i[M_ID_W-1-:2] inside {MID_DATA, MID_CPL})
+  `HN_ASSERT(a_aw_len, m_awvalid_o |-> m_aw_o.len <= AXI_MAX_LEN)
+  `HN_ASSERT(a_aw_4k, m_awvalid_o |-> ({1'b0, m_aw_o.addr[11:5]} + {1'b0, m_aw_o.len}) < 9'd128)
+  `HN_ASSERT(a_aw_func, m_awvalid_o |-> {1'b0, m_aw_o.user} < (M_USER_W + 1)'(NUM_FUNC))
+  `HN_ASSERT(a_b_mid, m_bvalid_i |-> m_b_i.id[M_ID_W-1-:2] inside {MID_DATA, MID_CPL})
 
   // Write order FIFO
   `HN_ASSERT(a_wfifo_overflow, wfifo_push |-> !wfifo_full)
   `HN_ASSERT(a_wfifo_underflow, wfifo_pop |-> !wfifo_empty)
 
   // Handshakes
-  `HN_ASSERT_HANDSHAKE(a_m_aw_hs, m_awvalid_o, m_awready_i, {m_awid_o, m_awaddr_o, m_awlen_o,
-                                                             m_awuser_o})
-  `HN_ASSERT_HANDSHAKE(a_dm_b_hs, dm_b_valid_o, dm_b_ready_i, dm_b_o)
-  `HN_ASSERT_HANDSHAKE(a_cpl_b_hs, cpl_b_valid_o, cpl_b_ready_i, cpl_b_o)
+  `HN_ASSERT_HANDSHAKE(a_m_aw_hs, m_awvalid_o, m_awready_i, m_aw_o)
+  `HN_ASSERT_HANDSHAKE(a_dm_b_hs, src_b_valid_o[WR_DM], src_b_ready_i[WR_DM], src_b_o)
+  `HN_ASSERT_HANDSHAKE(a_cpl_b_hs, src_b_valid_o[WR_CPL], src_b_ready_i[WR_CPL], src_b_o)
   `HN_ASSERT_KNOWN(a_awvalid_known, m_awvalid_o)
   `HN_ASSERT_KNOWN(a_wvalid_known, m_wvalid_o)
 
