@@ -1772,19 +1772,7 @@ module tb_cmd_tracker;
     end
   end
 
-  always @(posedge clk) begin
-    cycle <= cycle + 1;
-    if (cycle > max_cycles) begin
-      fail($sformatf("cycle limit %0d reached", max_cycles));
-      $finish;
-    end
-    if (rst_n && cycle - last_progress > watchdog_limit) begin
-      fail($sformatf(
-           "watchdog: no progress for %0d cycles, %0d commands live", watchdog_limit, live_cmds));
-      report_live();
-      $finish;
-    end
-  end
+  `HN_UNIT_WATCHDOG($sformatf("%0d commands live", live_cmds), report_live())
 
   function automatic void report_live();
     int n;
@@ -2828,9 +2816,7 @@ module tb_cmd_tracker;
     $display(
         "tb_cmd_tracker: %0d commands, %0d cpl (%0d dropped), %0d gen checks, %0d level checks, %0d errors",
         sent_cmds, cpl_count, drop_count, gen_chk_count, room_checks, errors);
-    if (errors == 0) $display("TEST PASSED");
-    else $display("TEST FAILED");
-    $finish;
+    finish_test();
   end
 
 

@@ -158,10 +158,9 @@ module tb_cpl_engine;
       .idle_o              (idle)
   );
 
-  initial begin
-    clk = 1'b0;
-    forever #1 clk = ~clk;
-  end
+  localparam int unsigned FAIL_LIMIT = 20;
+
+  `include "hn_unit_util.svh"
 
   always_comb begin
     for (int q = 0; q < NUM_VQ; q++) cq_capped[q] = (cq_room[q] == '0);
@@ -226,8 +225,6 @@ module tb_cpl_engine;
   localparam int T_ACKED = 3;  // B seen, tag_free due
   localparam int T_DROP = 4;  // dropped, tag_free due
 
-  int cycle;
-  int errors;
   int max_cycles;
   int watchdog_limit;
   int last_progress;
@@ -278,19 +275,6 @@ module tb_cpl_engine;
   int pct_tag_free_ready;
   int pct_vec_ready;
   int b_lat_max;
-
-  task automatic fail(string what);
-    errors++;
-    $error("cycle %0d: %s", cycle, what);
-    if (errors >= 20) begin
-      $display("TEST FAILED: stopped after %0d errors", errors);
-      $finish;
-    end
-  endtask
-
-  function automatic bit chance(int pct);
-    return $urandom_range(99) < pct;
-  endfunction
 
   // ==========================================================================
   // Drivers
@@ -782,25 +766,16 @@ module tb_cpl_engine;
   // Cycle count and watchdog
   // ==========================================================================
 
-  always @(posedge clk) begin
-    cycle <= cycle + 1;
-    if (cycle > max_cycles) begin
-      fail($sformatf("cycle limit %0d reached", max_cycles));
-      $finish;
-    end
-    if (rst_n && cycle - last_progress > watchdog_limit) begin
-      fail($sformatf(
-           "watchdog: no progress for %0d cycles, %0d tags outstanding", watchdog_limit, outstanding
-           ));
-      for (int q = 0; q < NUM_VQ; q++) begin
-        if (cq_exp[q].size() > 0) begin
-          $display("  CQ %0d: %0d CQEs due, tail %0d head %0d written %0d reaped %0d", q,
-                   cq_exp[q].size(), cqs[q].tail, cqs[q].head, cqs[q].written, cqs[q].reaped);
-        end
+  `HN_UNIT_WATCHDOG($sformatf("%0d tags outstanding", outstanding), report_due())
+
+  function automatic void report_due();
+    for (int q = 0; q < NUM_VQ; q++) begin
+      if (cq_exp[q].size() > 0) begin
+        $display("  CQ %0d: %0d CQEs due, tail %0d head %0d written %0d reaped %0d", q,
+                 cq_exp[q].size(), cqs[q].tail, cqs[q].head, cqs[q].written, cqs[q].reaped);
       end
-      $finish;
     end
-  end
+  endfunction
 
   // ==========================================================================
   // Stimulus helpers
@@ -809,12 +784,16 @@ module tb_cpl_engine;
   int next_tag;
   int next_cid;
 
+  function automatic qevt_t context_event(qevt_op_e op, int slot, int func);
+    context_event      = '0;
+    context_event.op   = op;
+    context_event.slot = slot_t'(slot);
+    context_event.func = func_t'(func);
+  endfunction
+
   task automatic create_cq(int slot, int func, int qid, int entries, int vi, bit ien);
     qevt_t e;
-    e = '0;
-    e.op = QEVT_CREATE_CQ;
-    e.slot = slot_t'(slot);
-    e.func = func_t'(func);
+    e = context_event(QEVT_CREATE_CQ, slot, func);
     e.qid = qid_t'(qid);
     e.base_page = hpage_t'(16 * (slot + 1));
     e.qsize = qptr_t'(entries - 1);
@@ -825,10 +804,7 @@ module tb_cpl_engine;
 
   task automatic create_sq(int slot, int func, int qid, int cq_slot);
     qevt_t e;
-    e = '0;
-    e.op = QEVT_CREATE_SQ;
-    e.slot = slot_t'(slot);
-    e.func = func_t'(func);
+    e = context_event(QEVT_CREATE_SQ, slot, func);
     e.qid = qid_t'(qid);
     e.base_page = hpage_t'(4096 + slot);
     e.qsize = 12'd63;
@@ -838,12 +814,7 @@ module tb_cpl_engine;
   endtask
 
   task automatic delete_sq(int slot, int func);
-    qevt_t e;
-    e = '0;
-    e.op = QEVT_DELETE_SQ;
-    e.slot = slot_t'(slot);
-    e.func = func_t'(func);
-    qevt_queue.push_back(e);
+    qevt_queue.push_back(context_event(QEVT_DELETE_SQ, slot, func));
   endtask
 
   // Grant of count SQEs of an SQ into its CQ
@@ -1149,12 +1120,7 @@ module tb_cpl_engine;
   endtask
 
   task automatic delete_cq(int slot, int func);
-    qevt_t e;
-    e = '0;
-    e.op = QEVT_DELETE_CQ;
-    e.slot = slot_t'(slot);
-    e.func = func_t'(func);
-    qevt_queue.push_back(e);
+    qevt_queue.push_back(context_event(QEVT_DELETE_CQ, slot, func));
   endtask
 
   // A room of 0 that opens on a valid CQ, other than by its creation, is
@@ -1670,7 +1636,6 @@ module tb_cpl_engine;
     int f;
     int v;
     int count0;
-    qevt_t e;
     f = 13;
     v = coal_vec_of(f);
     coal_set(f, COAL_NEVER, 1);
@@ -1678,10 +1643,7 @@ module tb_cpl_engine;
     coal_send(f);
     wait_quiet("coalescing, event before a clear");
 
-    e = '0;
-    e.op = QEVT_CLEAR_FUNC;
-    e.func = func_t'(f);
-    qevt_queue.push_back(e);
+    qevt_queue.push_back(context_event(QEVT_CLEAR_FUNC, 0, f));
     while (qevt_queue.size() > 0 || qevt_want) @(posedge clk);
     cqs[40+2*f].valid = 1'b0;
     cqs[41+2*f].valid = 1'b0;
@@ -2538,9 +2500,7 @@ module tb_cpl_engine;
     if (!idle) fail("idle_o low at the end");
     $display("tb_cpl_engine: %0d CQEs written, %0d dropped, %0d errors", cqe_count, drop_count,
              errors);
-    if (errors == 0) $display("TEST PASSED");
-    else $display("TEST FAILED");
-    $finish;
+    finish_test();
   end
 
 endmodule

@@ -940,22 +940,7 @@ module tb_data_mover;
 
   int max_cycles;
 
-  always @(posedge clk) begin
-    cycle <= cycle + 1;
-    if (cycle > max_cycles) begin
-      fail($sformatf("cycle limit %0d reached", max_cycles));
-      $finish;
-    end
-    if (rst_n && cycle - last_progress > watchdog_limit) begin
-      fail($sformatf(
-           "watchdog: no progress for %0d cycles, %0d chunks outstanding",
-           watchdog_limit,
-           outstanding
-           ));
-      report_outstanding();
-      $finish;
-    end
-  end
+  `HN_UNIT_WATCHDOG($sformatf("%0d chunks outstanding", outstanding), report_outstanding())
 
   function automatic void report_outstanding();
     foreach (chunks[i]) begin
@@ -1431,9 +1416,7 @@ module tb_data_mover;
     foreach (b_by_id[i]) if (b_by_id[i].size() != 0) fail($sformatf("B open on ID %0d", i));
     if (!idle) fail("idle_o low at the end");
     $display("tb_data_mover: %0d chunks checked, %0d errors", done_count, errors);
-    if (errors == 0) $display("TEST PASSED");
-    else $display("TEST FAILED");
-    $finish;
+    finish_test();
   end
 
 endmodule

@@ -3,6 +3,7 @@
 // ============================================================================
 
 `include "hn_assert.svh"
+`include "hn_unit_duts.svh"
 
 module tb_sq_arbiter;
   import hn_pkg::*;
@@ -58,6 +59,10 @@ module tb_sq_arbiter;
   logic qevt_valid;
   logic qevt_ready;
   logic [NUM_FUNC-1:0] fetch_en;
+  logic [NUM_FUNC-1:0] func_wrr;
+  logic [NUM_FUNC-1:0] fetch_room;
+  fetch_slot_t [FETCH_SLOTS-1:0] slot_sq;
+  logic [FETCH_LIMIT_W-1:0] sq_limit;
   arb_cfg_t arb_cfg;
   grant_t grant;
   logic grant_valid;
@@ -78,46 +83,13 @@ module tb_sq_arbiter;
   logic cq_wake_ready;
   logic idle;
 
-  hn_sq_arbiter #(
-      .NUM_FUNC(NUM_FUNC),
-      .NUM_VQ  (NUM_VQ)
-  ) u_dut (
-      .clk_i            (clk),
-      .rst_ni           (rst_n),
-      .tail_i           (tail),
-      .tail_valid_i     (tail_valid),
-      .tail_ready_o     (tail_ready),
-      .qevt_i           (qevt),
-      .qevt_valid_i     (qevt_valid),
-      .qevt_ready_o     (qevt_ready),
-      .func_fetch_en_i  (fetch_en),
-      .func_wrr_i       ('0),
-      .func_room_i      ('1),
-      .func_admin_room_i('1),
-      .fetch_room_i     ('1),
-      .slot_sq_i        ('0),
-      .cfg_fetch_sq_limit_i('0),
-      .arb_cfg_i        (arb_cfg),
-      .arb_cfg_valid_i  (1'b0),
-      .arb_cfg_ready_o  (),
-      .grant_o          (grant),
-      .grant_valid_o    (grant_valid),
-      .grant_ready_i    (grant_ready),
-      .rsv_o            (rsv),
-      .rsv_valid_o      (rsv_valid),
-      .rsv_ready_i      (rsv_ready),
-      .charge_o         (charge),
-      .charge_valid_o   (charge_valid),
-      .charge_ready_i   (charge_ready),
-      .unlinked_slot_o  (unlinked_slot),
-      .unlinked_valid_o (unlinked_valid),
-      .sq_cq_i          (sq_cq),
-      .cq_room_i        (cq_room),
-      .cq_wake_i        (cq_wake),
-      .cq_wake_valid_i  (cq_wake_valid),
-      .cq_wake_ready_o  (cq_wake_ready),
-      .idle_o           (idle)
-  );
+  // Round robin only, fetch limits off
+  assign func_wrr   = '0;
+  assign fetch_room = '1;
+  assign slot_sq    = '0;
+  assign sq_limit   = '0;
+
+  `HN_UNIT_SQ_ARBITER(u_dut, qevt_ready, idle)
 
   // The completion engine's wake bits, fed by the room model below. The
   // model registers its room events with the rooms, as the charge ports do.
@@ -155,10 +127,9 @@ module tb_sq_arbiter;
   assign cq_wake_valid  = (force_valid || eng_wake_valid) && cpl_en;
   assign eng_wake_ready = cq_wake_ready && cpl_en && !force_valid;
 
-  initial begin
-    clk = 1'b0;
-    forever #1 clk = ~clk;
-  end
+  localparam int unsigned FAIL_LIMIT = 20;
+
+  `include "hn_unit_util.svh"
 
   // A grant of SQ grant_hold_sq stays offered while grant_hold is set
   int grant_hold_sq;
@@ -190,9 +161,6 @@ module tb_sq_arbiter;
     REAP_RANDOM,
     REAP_STEP
   } reap_e;
-
-  int cycle;
-  int errors;
 
   bit sq_live[NUM_SQ];
   int sq_func[NUM_SQ];
@@ -238,19 +206,6 @@ module tb_sq_arbiter;
   bit cpl_en_random;
   bit grant_hold;
 
-  task automatic fail(string what);
-    errors++;
-    $error("cycle %0d: %s", cycle, what);
-    if (errors >= 20) begin
-      $display("TEST FAILED: stopped after %0d errors", errors);
-      $finish;
-    end
-  endtask
-
-  function automatic bit chance(int pct);
-    return $urandom_range(99) < pct;
-  endfunction
-
   function automatic int sq_slot(int s);
     return s * SqStride;
   endfunction
@@ -259,18 +214,20 @@ module tb_sq_arbiter;
     return c * CqStride;
   endfunction
 
-  function automatic int sq_of_slot(slot_t slot);
-    for (int s = 0; s < NUM_SQ; s++) begin
-      if (sq_slot(s) == int'(slot)) return s;
+  // Queue in a slot, or count when none sits there
+  function automatic int queue_of_slot(slot_t slot, int stride, int count);
+    for (int i = 0; i < count; i++) begin
+      if (i * stride == int'(slot)) return i;
     end
-    return NUM_SQ;
+    return count;
+  endfunction
+
+  function automatic int sq_of_slot(slot_t slot);
+    return queue_of_slot(slot, SqStride, NUM_SQ);
   endfunction
 
   function automatic int cq_of_slot(slot_t slot);
-    for (int c = 0; c < NUM_CQ; c++) begin
-      if (cq_slot(c) == int'(slot)) return c;
-    end
-    return NUM_CQ;
+    return queue_of_slot(slot, CqStride, NUM_CQ);
   endfunction
 
   // Room of section 6.3 of the specification: 8 while the cap is off,
@@ -751,9 +708,7 @@ module tb_sq_arbiter;
     end
     $display("tb_sq_arbiter: %0d wakes taken, %0d put-backs, %0d stale grants, %0d errors",
              wake_takes, puts, stale_grants, errors);
-    if (errors == 0) $display("TEST PASSED");
-    else $display("TEST FAILED");
-    $finish;
+    finish_test();
   endtask
 
   // ==========================================================================

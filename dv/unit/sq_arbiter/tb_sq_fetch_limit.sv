@@ -3,6 +3,7 @@
 // ============================================================================
 
 `include "hn_assert.svh"
+`include "hn_unit_duts.svh"
 
 module tb_sq_fetch_limit;
   import hn_pkg::*;
@@ -38,6 +39,8 @@ module tb_sq_fetch_limit;
   logic qevt_ready_arb;
   logic qevt_ready_fetch;
   logic [NUM_FUNC-1:0] fetch_en;
+  logic [NUM_FUNC-1:0] func_wrr;
+  arb_cfg_t arb_cfg;
   logic [NUM_FUNC-1:0] fence;
   grant_t grant;
   logic grant_valid;
@@ -52,6 +55,9 @@ module tb_sq_fetch_limit;
   logic unlinked_valid;
   cq_ref_t [NUM_VQ-1:0] sq_cq;
   cq_room_t [NUM_VQ-1:0] cq_room;
+  slot_t cq_wake;
+  logic cq_wake_valid;
+  logic cq_wake_ready;
   logic [NUM_FUNC-1:0] fetch_room;
   fetch_slot_t [FETCH_SLOTS-1:0] slot_sq;
   logic [FETCH_LIMIT_W-1:0] func_limit;
@@ -66,93 +72,33 @@ module tb_sq_fetch_limit;
   logic sqe_valid;
   logic sqe_ready;
   tag_rsv_t rsv_rel;
+  cq_ref_t rsv_rel_cq;
+  logic rsv_rel_charged;
   logic rsv_rel_valid;
   logic rsv_rel_ready;
+  slot_t chead_slot;
+  qptr_t chead;
+  logic fatal_valid;
+  func_t fatal_func;
   fw_evt_t evt;
   logic evt_valid;
+  logic evt_ready;
   logic arb_idle;
   logic fetch_idle;
 
-  hn_sq_arbiter #(
-      .NUM_FUNC(NUM_FUNC),
-      .NUM_VQ  (NUM_VQ)
-  ) u_arb (
-      .clk_i               (clk),
-      .rst_ni              (rst_n),
-      .tail_i              (tail),
-      .tail_valid_i        (tail_valid),
-      .tail_ready_o        (tail_ready),
-      .qevt_i              (qevt),
-      .qevt_valid_i        (qevt_valid),
-      .qevt_ready_o        (qevt_ready_arb),
-      .func_fetch_en_i     (fetch_en),
-      .func_wrr_i          (4'b1000),
-      .func_room_i         ('1),
-      .func_admin_room_i   ('1),
-      .fetch_room_i        (fetch_room),
-      .slot_sq_i           (slot_sq),
-      .cfg_fetch_sq_limit_i(sq_limit),
-      .arb_cfg_i           ('0),
-      .arb_cfg_valid_i     (1'b0),
-      .arb_cfg_ready_o     (),
-      .grant_o             (grant),
-      .grant_valid_o       (grant_valid),
-      .grant_ready_i       (grant_ready),
-      .rsv_o               (rsv),
-      .rsv_valid_o         (rsv_valid),
-      .rsv_ready_i         (rsv_ready),
-      .charge_o            (charge),
-      .charge_valid_o      (charge_valid),
-      .charge_ready_i      (charge_ready),
-      .unlinked_slot_o     (unlinked_slot),
-      .unlinked_valid_o    (unlinked_valid),
-      .sq_cq_i             (sq_cq),
-      .cq_room_i           (cq_room),
-      .cq_wake_i           ('0),
-      .cq_wake_valid_i     (1'b0),
-      .cq_wake_ready_o     (),
-      .idle_o              (arb_idle)
-  );
+  // Function 3 weighted, no wakes
+  assign func_wrr      = 4'b1000;
+  assign arb_cfg       = '0;
+  assign cq_wake       = '0;
+  assign cq_wake_valid = 1'b0;
 
-  hn_sq_fetch #(
-      .NUM_FUNC(NUM_FUNC),
-      .NUM_VQ  (NUM_VQ)
-  ) u_fetch (
-      .clk_i                 (clk),
-      .rst_ni                (rst_n),
-      .grant_i               (grant),
-      .grant_valid_i         (grant_valid),
-      .grant_ready_o         (grant_ready),
-      .qevt_i                (qevt),
-      .qevt_valid_i          (qevt_valid),
-      .qevt_ready_o          (qevt_ready_fetch),
-      .func_fence_i          (fence),
-      .ar_o                  (ar),
-      .ar_valid_o            (ar_valid),
-      .ar_ready_i            (ar_ready),
-      .r_i                   (r),
-      .r_valid_i             (r_valid),
-      .r_ready_o             (r_ready),
-      .sqe_o                 (sqe),
-      .sqe_valid_o           (sqe_valid),
-      .sqe_ready_i           (sqe_ready),
-      .rsv_rel_o             (rsv_rel),
-      .rsv_rel_cq_o          (),
-      .rsv_rel_charged_o     (),
-      .rsv_rel_valid_o       (rsv_rel_valid),
-      .rsv_rel_ready_i       (rsv_rel_ready),
-      .chead_rd_slot_i       ('0),
-      .chead_rd_o            (),
-      .fatal_valid_o         (),
-      .fatal_func_o          (),
-      .evt_o                 (evt),
-      .evt_valid_o           (evt_valid),
-      .evt_ready_i           (1'b1),
-      .cfg_fetch_func_limit_i(func_limit),
-      .fetch_room_o          (fetch_room),
-      .slot_sq_o             (slot_sq),
-      .idle_o                (fetch_idle)
-  );
+  `HN_UNIT_SQ_ARBITER(u_arb, qevt_ready_arb, arb_idle)
+
+  // Consumed heads unread, events always taken
+  assign chead_slot = '0;
+  assign evt_ready  = 1'b1;
+
+  `HN_UNIT_SQ_FETCH(u_fetch, qevt_ready_fetch, fetch_idle)
 
   localparam int unsigned FAIL_LIMIT = 20;
 
@@ -571,9 +517,7 @@ module tb_sq_fetch_limit;
       $display("tb_sq_fetch_limit: SQ %0d: %0d SQEs granted, %0d handed off, at most %0d slots",
                s, granted[s], handed[s], max_sq_slots[s]);
     end
-    if (errors == 0) $display("TEST PASSED");
-    else $display("TEST FAILED");
-    $finish;
+    finish_test();
   end
 
   // Watchdog

@@ -3,6 +3,7 @@
 // ============================================================================
 
 `include "hn_assert.svh"
+`include "hn_unit_duts.svh"
 
 module tb_sq_fetch;
   import hn_pkg::*;
@@ -53,50 +54,11 @@ module tb_sq_fetch;
   logic [NUM_FUNC-1:0] fetch_room;
   fetch_slot_t [FETCH_SLOTS-1:0] slot_sq;
 
-  hn_sq_fetch #(
-      .NUM_FUNC(NUM_FUNC),
-      .NUM_VQ  (NUM_VQ)
-  ) u_dut (
-      .clk_i          (clk),
-      .rst_ni         (rst_n),
-      .grant_i        (grant),
-      .grant_valid_i  (grant_valid),
-      .grant_ready_o  (grant_ready),
-      .qevt_i         (qevt),
-      .qevt_valid_i   (qevt_valid),
-      .qevt_ready_o   (qevt_ready),
-      .func_fence_i   (fence),
-      .ar_o           (ar),
-      .ar_valid_o     (ar_valid),
-      .ar_ready_i     (ar_ready),
-      .r_i            (r),
-      .r_valid_i      (r_valid),
-      .r_ready_o      (r_ready),
-      .sqe_o          (sqe),
-      .sqe_valid_o    (sqe_valid),
-      .sqe_ready_i    (sqe_ready),
-      .rsv_rel_o      (rsv_rel),
-      .rsv_rel_cq_o   (rsv_rel_cq),
-      .rsv_rel_charged_o(rsv_rel_charged),
-      .rsv_rel_valid_o(rsv_rel_valid),
-      .rsv_rel_ready_i(rsv_rel_ready),
-      .chead_rd_slot_i(chead_slot),
-      .chead_rd_o     (chead),
-      .fatal_valid_o  (fatal_valid),
-      .fatal_func_o   (fatal_func),
-      .evt_o          (evt),
-      .evt_valid_o    (evt_valid),
-      .evt_ready_i    (evt_ready),
-      .cfg_fetch_func_limit_i(func_limit),
-      .fetch_room_o   (fetch_room),
-      .slot_sq_o      (slot_sq),
-      .idle_o         (idle)
-  );
+  `HN_UNIT_SQ_FETCH(u_dut, qevt_ready, idle)
 
-  initial begin
-    clk = 1'b0;
-    forever #1 clk = ~clk;
-  end
+  localparam int unsigned FAIL_LIMIT = 20;
+
+  `include "hn_unit_util.svh"
 
   // ==========================================================================
   // Interface assertions
@@ -166,26 +128,11 @@ module tb_sq_fetch;
   int unsigned fatals[NUM_FUNC];
   int error_read_sq;
 
-  int cycle;
-  int errors;
   int last_progress;
   int grants_total;
   int ars_total;
   int sqes_total;
   int idle_ready_cycles;
-
-  task automatic fail(string what);
-    errors++;
-    $error("cycle %0d: %s", cycle, what);
-    if (errors >= 20) begin
-      $display("TEST FAILED: stopped after %0d errors", errors);
-      $finish;
-    end
-  endtask
-
-  function automatic bit chance(int pct);
-    return $urandom_range(99) < pct;
-  endfunction
 
   function automatic logic [31:0] sqe_dword(int sq, int unsigned index, int unsigned pass,
                                             int unsigned dword);
@@ -943,22 +890,8 @@ module tb_sq_fetch;
   int max_cycles;
   int watchdog_limit;
 
-  always @(posedge clk) begin
-    cycle <= cycle + 1;
-    if (cycle > max_cycles) begin
-      fail($sformatf("cycle limit %0d reached", max_cycles));
-      $finish;
-    end
-    if (rst_n && cycle - last_progress > watchdog_limit) begin
-      fail($sformatf(
-           "watchdog: no progress for %0d cycles, %0d grants waiting for AR, %0d SQEs open",
-           watchdog_limit,
-           ar_due.size(),
-           open_entries()
-           ));
-      $finish;
-    end
-  end
+  `HN_UNIT_WATCHDOG($sformatf("%0d grants waiting for AR, %0d SQEs open", ar_due.size(),
+                               open_entries()), )
 
   function automatic int open_entries();
     int total;
@@ -1376,9 +1309,7 @@ module tb_sq_fetch;
              room_checks, room_low_cycles, frees_hand, frees_rel, frees_evt_last);
     if (ready_alone == 0) fail("AR ready was never high without a request");
     if (chead_moved == 0) fail("the consumed head was never seen to move");
-    if (errors == 0) $display("TEST PASSED");
-    else $display("TEST FAILED");
-    $finish;
+    finish_test();
   end
 
 endmodule
