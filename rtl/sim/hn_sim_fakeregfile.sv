@@ -28,7 +28,10 @@ module hn_sim_fakeregfile #(
 `ifndef SYNTHESIS
   localparam int unsigned FILL_WORDS = (WIDTH + 31) / 32;
 
+  // Bits above WIDTH of the last word are drawn and dropped
+  /* verilator lint_off UNUSEDSIGNAL */
   logic [FILL_WORDS*32-1:0] fill;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   initial begin
     if ($test$plusargs("HN_RAM_RANDOM")) begin
