@@ -90,6 +90,9 @@ large top. A larger one is laid out at the sizes of the small build
 (``NUM_FUNC`` = 16, ``NUM_VQ`` = ``NUM_VI`` = 130, ``NUM_TAGS`` = 256).
 The RAM wrappers map every array above their size threshold to an ASAP7
 fakeram or fakeregfile macro, and the flow places the macros of each unit.
+The one-read one-write wrapper (``hn_ram_1r1w``) tiles an array with
+``fakeregfile_32x46`` or ``fakeregfile_64x64``, whichever covers the least
+area. It never uses ``fakeregfile_128x64`` (section 4.3).
 
 A unit passes when every signal net is routed, the router reports no DRC
 violation, the worst setup slack at the slow corner and the worst hold slack
@@ -102,6 +105,13 @@ the extracted parasitics and the propagated clock tree. The table is printed
 at the end of ``make pnr`` and again by ``make pnr-report``, and one unit
 runs again with ``make pnr PNR_UNITS=UNIT``.
 
+Each layout records a source stamp in its ``status.txt``. The stamp is a
+SHA-256 over the unit's parameters, the files of ``syn/`` and the design
+files that make up the unit. The report computes the stamp again from the
+tree it runs in and marks a unit whose stamp differs as stale, which fails
+the unit, so a table gathered from layouts made in several trees holds only
+layouts of that tree. A layout without a stamp is reported as missing.
+
 The hold check carries the 50 ps uncertainty at the fast corner, so most
 register-to-register paths with little logic need padding. The larger units
 take tens of thousands of hold buffers. The repair of the clock tree step
@@ -113,9 +123,12 @@ a cap of 80% before global routing.
 
 The table below is printed by ``make pnr-report`` from the results of
 ``make pnr``. Cells and area are those of the routed unit without fill and
-tap cells, macros included in the area. Slacks are in ps. The resource
-manager has no figures because its layout stopped before the final report
-(section 4.3), and the report names it as missing.
+tap cells, macros included in the area. Slacks are in ps. The rows of the
+tracker and the completion engine are of layouts made while the one-read
+one-write wrapper still used ``fakeregfile_128x64``, so their macros differ
+from those of the current RTL (section 4.3). Only the resource manager's
+layout carries a source stamp, and the report names a layout without one as
+missing.
 
 .. list-table:: Unit layouts of make pnr
    :header-rows: 1
@@ -278,16 +291,16 @@ manager has no figures because its layout stopped before the final report
      - pass
    * - hn_resource_mgr
      - large
-     - -
-     - -
-     - -
-     - -
-     - -
-     - -
-     - -
-     - -
-     - -
-     - MISSING
+     - 10,478
+     - 17,931
+     - 17,931
+     - 68
+     - 316
+     - 16
+     - 0
+     - yes
+     - proved
+     - pass
    * - hn_reg_decode
      - large
      - 5,394
@@ -301,7 +314,8 @@ manager has no figures because its layout stopped before the final report
      - proved
      - pass
 
-Eleven units pass. One full ``make pnr`` of the 14 units took 8,504 s of
+Twelve units pass. The resource manager's layout took 1,053 s of wall
+time. One full ``make pnr`` of the 14 units took 8,504 s of
 wall time with three layouts at a time, on a machine whose processors were
 shared with other work for most of that time. The fetch unit, the arbiter,
 the data mover, the PRP engine and the firmware registers were laid out
@@ -313,8 +327,7 @@ out, changed.
 4.3 Units that miss
 -------------------
 
-Three units miss: the tracker, the completion engine and the resource
-manager.
+Two units miss: the tracker and the completion engine.
 
 The tracker (``hn_cmd_tracker``) misses on three counts in its layout. Its
 worst setup paths run from inputs through the event arbiter's round robin
@@ -360,22 +373,28 @@ because it was laid out before the second hold repair was added. On the
 tracker's database after the clock tree, the second hold repair inserted
 15,579 buffers and left no hold violation within the margin.
 
-The tracker and the completion engine (``hn_cpl_engine``) end with 284 and
-311 router DRC violations. Each lies in one column on M4 along the right
-edge of a ``fakeregfile_128x64`` macro, at x = 9.5 um and 20.3 um. They
-are metal, end-of-line and corner spacing rules, all but four of them
-between a signal net and VDD or VSS. The resource manager
-(``hn_resource_mgr``), the third unit with ``fakeregfile_128x64`` macros,
-ends routing with 598 violations in columns on M4 at x = 12.9 um and
-29.2 um, 61 of them shorts. Extraction refuses the shorted layout, so its
-final report and its proof were not run. The other units hold no
-``fakeregfile_128x64`` and route clean. The pins of that macro on M4 and
-their access from the router are the first thing to check. A macro halo of
-6 um instead of 2 um raised the resource manager's count to 1,012.
+The one-read one-write wrapper leaves out ``fakeregfile_128x64`` because the
+router cannot reach the signal pins at its edge without spacing faults.
+Those pins lie on M4, and the macro's own VDD and VSS stripes on M4 start
+0.048 um from that edge. The stripes of ``fakeregfile_32x46`` start 0.096 um
+from it, and the units that hold it route clean. ``fakeregfile_64x64`` has
+the same stripe offset and pin pitch, but no laid out unit holds it yet. A
+layout of the resource manager with eight ``fakeregfile_128x64`` in its free
+lists (``make pnr PNR_UNITS=hn_resource_mgr``) ends routing with 598
+violations (metal, cut, end-of-line and corner spacing, and 61 shorts, 58 of
+them with VDD or VSS), all but one within 0.3 um of the pin edge of four of
+those macros, and 528 on M4. Extraction then refuses the shorted layout.
+Each free list of the resource manager now takes 16 ``fakeregfile_32x46``
+instead of four ``fakeregfile_128x64``, and the completion engine's park RAM
+takes eight ``fakeregfile_64x64`` instead of four ``fakeregfile_128x64``.
 
-The completion engine meets setup with 58 ps and hold with 8.7 ps, but the
-proof of its routed netlist ran out of its wall budget of 1,800 s
-(inconclusive), so it counts as failed.
+The tracker and the completion engine (``hn_cpl_engine``) rows are of
+layouts with ten and four ``fakeregfile_128x64``. Their 284 and 311 router
+violations are of the same kind, each set in one M4 column at the pin edge
+of one such macro (x = 9.5 um and 20.3 um). In the completion engine's
+layout, setup is met with 58 ps and hold with 8.7 ps, but the proof of its
+routed netlist ran out of its wall budget of 1,800 s (inconclusive), so it
+counts as failed. Neither unit has been laid out with the current wrapper.
 
 The data mover missed hold by 4.1 ps in its first layout, whose clock tree
 step ran before the second hold repair was added. Its layout after the read
@@ -392,7 +411,9 @@ estimate counts the wires, the clock tree and the port buffers that layout
 adds. The netlist slack is the worst path of ``timing.rpt``, timed on the
 netlist as written with ideal clocks and no buffering of wide nets, and is
 given to show those nets, not as a sign-off figure. The figures of the last
-run are listed below.
+run are listed below. That run was made while the one-read one-write
+wrapper still used ``fakeregfile_128x64``, so the macro count and area of
+the current RTL differ from it.
 
 .. list-table:: Whole design, large build
    :header-rows: 1
