@@ -123,11 +123,11 @@ a cap of 80% before global routing.
 
 The table below is printed by ``make pnr-report`` from the results of
 ``make pnr``. Cells and area are those of the routed unit without fill and
-tap cells, macros included in the area. Slacks are in ps. The rows of the
-tracker and the completion engine are of layouts made while the one-read
-one-write wrapper still used ``fakeregfile_128x64``, so their macros differ
-from those of the current RTL (section 4.3). Only the resource manager's
-layout carries a source stamp, and the report names a layout without one as
+tap cells, macros included in the area. Slacks are in ps. The tracker's
+row is of a layout made while the one-read one-write wrapper still used
+``fakeregfile_128x64``, so its macros differ from those of the current RTL
+(section 4.3). Only the layouts of the resource manager and the completion
+engine carry a source stamp, and the report names a layout without one as
 missing.
 
 .. list-table:: Unit layouts of make pnr
@@ -171,16 +171,16 @@ missing.
      - FAIL
    * - hn_cpl_engine
      - NUM_FUNC=16 NUM_VQ=130 NUM_VI=130 NUM_TAGS=256
-     - 87,918
-     - 133,033
-     - 19,840
-     - 19
-     - 58
-     - 9
-     - 311
+     - 87,929
+     - 139,821
+     - 21,197
+     - 23
+     - 10
+     - 5
+     - 0
      - yes
-     - inconclusive (exit 2)
-     - FAIL
+     - not finished
+     - MISSING
    * - hn_data_mover
      - NUM_FUNC=16
      - 47,004
@@ -388,13 +388,17 @@ Each free list of the resource manager now takes 16 ``fakeregfile_32x46``
 instead of four ``fakeregfile_128x64``, and the completion engine's park RAM
 takes eight ``fakeregfile_64x64`` instead of four ``fakeregfile_128x64``.
 
-The tracker and the completion engine (``hn_cpl_engine``) rows are of
-layouts with ten and four ``fakeregfile_128x64``. Their 284 and 311 router
-violations are of the same kind, each set in one M4 column at the pin edge
-of one such macro (x = 9.5 um and 20.3 um). In the completion engine's
-layout, setup is met with 58 ps and hold with 8.7 ps, but the proof of its
-routed netlist ran out of its wall budget of 1,800 s (inconclusive), so it
-counts as failed. Neither unit has been laid out with the current wrapper.
+The tracker's row is of a layout with ten ``fakeregfile_128x64``, and its
+284 router violations are of the same kind, in one M4 column at the pin edge
+of one such macro (x = 9.5 um). The tracker has not been laid out with the
+current wrapper.
+
+The completion engine (``hn_cpl_engine``), laid out with the current wrapper
+at ``NUM_CORES`` = 4, routes without a violation and meets setup with 9.7 ps
+and hold with 4.6 ps. The proof of its routed netlist runs with a wall
+budget of 5,400 s (``HN_EQ_BUDGET_S``) and had not ended when the table was
+written, so the unit has no sign-off and the report names it as missing
+until the proof ends.
 
 The data mover missed hold by 4.1 ps in its first layout, whose clock tree
 step ran before the second hold repair was added. Its layout after the read
