@@ -5,7 +5,8 @@
 // Read sources told apart by the top bits of the master ID
 typedef enum int {
   READ_SQE,
-  READ_DATA
+  READ_DATA,
+  READ_LIST
 } read_kind_e;
 
 class hn_tb_axi_txn;
@@ -121,6 +122,7 @@ class hn_tb_axi_host;
     case (kind)
       READ_SQE:  return value[hn_pkg::M_ID_W-1-:3] == 3'b010;
       READ_DATA: return value[hn_pkg::M_ID_W-1-:2] == 2'b00;
+      READ_LIST: return value[hn_pkg::M_ID_W-1-:2] == 2'b10;
       default:   return 0;
     endcase
   endfunction

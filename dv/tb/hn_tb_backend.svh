@@ -62,6 +62,13 @@ class hn_tb_backend;
   bit                        hold_queue[longint unsigned];
   bit                        race_abort;
 
+  // The next command of this function is withheld as well, -1 for none
+  int                        hold_func_next         = -1;
+
+  // A completion sent for an abort sets the command's expected status to Command Abort
+  // Requested, for tests in which a timeout may abort any command
+  bit                        abort_sets_status;
+
   // Chunks one tag may have open at once, 0 for no limit
   int unsigned               chunk_window;
 
@@ -225,6 +232,9 @@ class hn_tb_backend;
           state.held = 1;
         end else if (hold_queue.exists(hn_tb_model::q_key(state.func, state.qid))) begin
           state.held = 1;
+        end else if (hold_func_next >= 0 && state.func == hold_func_next) begin
+          hold_func_next = -1;
+          state.held = 1;
         end
         tags[state.tag] = state;
         if (cfg.trace)
@@ -259,6 +269,10 @@ class hn_tb_backend;
     cpl.dw0    = 32'h0;
     if (state.aborted) begin
       cpl.status.sc = hn_pkg::SC_ABORT_REQUESTED;
+      if (abort_sets_status && state.cmd != null) begin
+        state.cmd.exp_sct = 3'h0;
+        state.cmd.exp_sc  = hn_pkg::SC_ABORT_REQUESTED;
+      end
     end else if (state.error && !cpl_success) begin
       cpl.status.sc = hn_pkg::SC_DATA_XFER_ERROR;
     end

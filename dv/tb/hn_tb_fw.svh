@@ -33,6 +33,13 @@ class hn_tb_fw;
   bit              stop;
   int unsigned     admin_handled;
 
+  // Drains the event FIFO again after each mailbox command, so that a busy mailbox does not
+  // keep events waiting
+  bit              events_between;
+
+  // Status polls of a queue command before it is reported as never done
+  int unsigned     qcmd_polls                     = 4000;
+
   // Feature values kept per function, because the staging registers are shared
   int unsigned     arb_feature[int unsigned];
   int unsigned     arb_weight[int unsigned];
@@ -191,7 +198,7 @@ class hn_tb_fw;
       rd(hn_regs_pkg::FW_QCMD_STATUS, value);
       polls++;
     end while (!(value[hn_regs_pkg::QCMD_DONE_BIT] || value[hn_regs_pkg::QCMD_REFUSED_BIT]) &&
-               polls < 4000);
+               polls < qcmd_polls);
     if (!(value[hn_regs_pkg::QCMD_DONE_BIT] || value[hn_regs_pkg::QCMD_REFUSED_BIT]))
       model.fail($sformatf("queue command %s never done", op.name()));
     wr(hn_regs_pkg::FW_IRQ_STATUS, 32'h1 << hn_regs_pkg::IRQ_QCMD_BIT);
@@ -331,6 +338,13 @@ class hn_tb_fw;
       rd(hn_regs_pkg::FW_MBOX_STATUS, count);
       while (count[hn_regs_pkg::MBOX_COUNT_LSB+:hn_regs_pkg::MBOX_COUNT_W] != 0) begin
         take_command();
+        if (events_between) begin
+          rd(hn_regs_pkg::FW_EVT_STATUS, count);
+          while (count[hn_regs_pkg::EVT_COUNT_LSB+:hn_regs_pkg::EVT_COUNT_W] != 0) begin
+            take_event();
+            rd(hn_regs_pkg::FW_EVT_STATUS, count);
+          end
+        end
         rd(hn_regs_pkg::FW_MBOX_STATUS, count);
       end
     end

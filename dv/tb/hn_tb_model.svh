@@ -239,6 +239,15 @@ class hn_tb_coal;
 
 endclass
 
+// A mask of one vector between two pairs of cycles. Events of CQEs written inside the narrow
+// pair were surely seen masked, and only those inside the wide pair can have been.
+class hn_tb_irq_window;
+  longint wide_from;
+  longint narrow_from;
+  longint narrow_to;
+  longint wide_to;
+endclass
+
 class hn_tb_model;
 
   // Cycles a reset or offline request may take to fence new DMA
@@ -269,6 +278,22 @@ class hn_tb_model;
 
   // Cycle of the latest SQE read per function and SQ
   longint          last_sq_read[longint unsigned];
+
+  // Cycle of the latest CQE of an I/O command per function
+  longint          last_io_cpl[int unsigned];
+
+  // Pages of a read that ends with an error status are checked outside the transfer too
+  bit              guard_always;
+
+  // Commands a function reset took back, which may still reach firmware
+  hn_tb_cmd        gone_cmds[longint unsigned];
+  longint unsigned late_mailbox;
+
+  // Cycles of CQEs with interrupts per function and vector, and the mask windows a test
+  // declares on them
+  bit              irq_track;
+  longint          irq_cqe_cycles[longint unsigned][$];
+  hn_tb_irq_window irq_windows[longint unsigned][$];
 
   // Figures
   longint unsigned completions;
@@ -356,6 +381,19 @@ class hn_tb_model;
       by_serial.delete(open_cmds[stale[i]].serial);
       open_cmds.delete(stale[i]);
     end
+  endfunction
+
+  // As clear_function, keeping the open commands as taken back. An admin command that the
+  // mailbox had taken before the fence still reaches firmware (section 13 of the
+  // specification), and its CQE never reaches the host.
+  function void retire_function(int unsigned func, ref hn_tb_cmd taken[$]);
+    foreach (open_cmds[k]) begin
+      if (open_cmds[k].func == func) begin
+        gone_cmds[k] = open_cmds[k];
+        taken.push_back(open_cmds[k]);
+      end
+    end
+    clear_function(func);
   endfunction
 
   function hn_tb_cmd new_cmd(int unsigned func, int unsigned sqid);
@@ -500,6 +538,8 @@ class hn_tb_model;
       cq.phase = !cq.phase;
     end
     if (cq.ien) cqe_count[q_key(region.func, cq.vector)]++;
+    if (cq.ien && irq_track) irq_cqe_cycles[q_key(region.func, cq.vector)].push_back(cycle);
+    if (sqid != 0) last_io_cpl[region.func] = cycle;
     key = cmd_key(region.func, sqid, cid);
     if (!open_cmds.exists(key)) begin
       fail($sformatf(
@@ -546,6 +586,7 @@ class hn_tb_model;
     check_sq_head(cmd, sq, sqhd);
     check_status(cmd, status);
     check_data(cmd, status);
+    if (guard_always && cmd.dir == DIR_TO && status[10:0] != 0) check_guard(cmd);
   endfunction
 
   // The reported head may only pass entries whose fetch has landed
@@ -691,6 +732,10 @@ class hn_tb_model;
     longint unsigned key;
     hn_tb_cmd        cmd;
     key = cmd_key(func, qid, sqe[31:16]);
+    if (!open_cmds.exists(key) && qid == 0 && gone_cmds.exists(key)) begin
+      late_mailbox++;
+      return null;
+    end
     if (!open_cmds.exists(key)) begin
       fail($sformatf(
            "%s got function %0d SQ %0d CID %0d opcode %h, which the host has not open",
@@ -808,6 +853,75 @@ class hn_tb_model;
   endfunction
 
   // ==========================================================================
+  // Masked vectors
+  // ==========================================================================
+
+  function void irq_window(int unsigned func, int unsigned vector, longint wide_from,
+                           longint narrow_from, longint narrow_to, longint wide_to);
+    hn_tb_irq_window window;
+    window             = new();
+    window.wide_from   = wide_from;
+    window.narrow_from = narrow_from;
+    window.narrow_to   = narrow_to;
+    window.wide_to     = wide_to;
+    irq_windows[q_key(func, vector)].push_back(window);
+  endfunction
+
+  function int unsigned irq_events_in(longint unsigned key, longint from, longint to);
+    irq_events_in = 0;
+    if (!irq_cqe_cycles.exists(key)) return 0;
+    foreach (irq_cqe_cycles[key][i]) begin
+      if (irq_cqe_cycles[key][i] >= from && irq_cqe_cycles[key][i] <= to) irq_events_in++;
+    end
+  endfunction
+
+  function void clear_irq(int unsigned func);
+    longint unsigned stale[$];
+    foreach (irq_cqe_cycles[k]) if ((k >> 16) == func) stale.push_back(k);
+    foreach (stale[i]) irq_cqe_cycles.delete(stale[i]);
+    stale.delete();
+    foreach (irq_windows[k]) if ((k >> 16) == func) stale.push_back(k);
+    foreach (stale[i]) irq_windows.delete(stale[i]);
+  endfunction
+
+  // Events of one masked interval merge into one message (section 4.1 of the
+  // specification), so each window with n events sends n - 1 fewer messages than CQEs
+  function bit irq_window_check(longint unsigned k);
+    longint unsigned fewest;
+    longint unsigned most;
+    longint unsigned merged_most;
+    longint unsigned merged_least;
+    longint unsigned sent;
+    int unsigned     wide;
+    int unsigned     narrow;
+    if (!irq_windows.exists(k)) return 0;
+    merged_most  = 0;
+    merged_least = 0;
+    foreach (irq_windows[k][w]) begin
+      wide   = irq_events_in(k, irq_windows[k][w].wide_from, irq_windows[k][w].wide_to);
+      narrow = irq_events_in(k, irq_windows[k][w].narrow_from, irq_windows[k][w].narrow_to);
+      if (wide > 1) merged_most += wide - 1;
+      if (narrow > 1) merged_least += narrow - 1;
+    end
+    sent   = msg_count.exists(k) ? msg_count[k] : 0;
+    fewest = (cqe_count[k] > merged_most) ? cqe_count[k] - merged_most : 0;
+    most   = (cqe_count[k] > merged_least) ? cqe_count[k] - merged_least : 0;
+    if (sent < fewest || sent > most) begin
+      fail($sformatf(
+           "function %0d vector %0d: %0d CQEs and %0d MSI-X messages, expected %0d to %0d over %0d mask windows",
+           k >> 16,
+           k & 16'hffff,
+           cqe_count[k],
+           sent,
+           fewest,
+           most,
+           irq_windows[k].size()
+           ));
+    end
+    return 1;
+  endfunction
+
+  // ==========================================================================
   // End of test
   // ==========================================================================
 
@@ -824,6 +938,7 @@ class hn_tb_model;
     end
     if (irq_exact) begin
       foreach (cqe_count[k]) begin
+        if (irq_window_check(k)) continue;
         if (!msg_count.exists(k) || msg_count[k] != cqe_count[k]) begin
           fail($sformatf(
                "function %0d vector %0d: %0d CQEs but %0d MSI-X messages",
