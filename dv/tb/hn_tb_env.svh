@@ -203,6 +203,7 @@ class hn_tb_env;
         if (!found) run_wake_test(cfg.test_name, found);
         if (!found) run_iso_test(cfg.test_name, found);
         if (!found) run_cov2_test(cfg.test_name, found);
+        if (!found) run_mix_test(cfg.test_name, found);
 `ifdef HN_TB_REGS
         if (!found) run_regs_test(cfg.test_name, found);
 `endif
@@ -986,6 +987,7 @@ class hn_tb_env;
   `include "hn_tb_tests_wake.svh"
   `include "hn_tb_tests_iso.svh"
   `include "hn_tb_tests_cov2.svh"
+  `include "hn_tb_tests_mix.svh"
 `ifdef HN_TB_REGS
   `include "hn_tb_tests_regs.svh"
 `endif
