@@ -818,6 +818,10 @@
       if (value[21:16] inside {[1:4]}) mix_pause(500, 1500);
       else mix_pause(1000, 4000);
     end
+
+    // The drain runs at the reset limits, so a command is not paced by one slot there
+    fw.wr(hn_regs_pkg::FW_SLOT_LIMIT, 32'h0018_0408);
+    mix_slot_limit = 32'h0018_0408;
     mix_actors--;
   endtask
 
@@ -939,9 +943,7 @@
     end
     mix_wait_idle("after the mixed phase");
 
-    // Back from idle on every function, at the reset slot limits
-    fw.wr(hn_regs_pkg::FW_SLOT_LIMIT, 32'h0018_0408);
-    mix_slot_limit = 32'h0018_0408;
+    // Back from idle on every function
     repeat (3000) @(posedge vif.clk);
     model.step = "traffic after idle";
     running = mix_funcs.size();
