@@ -12,9 +12,11 @@
 # The first is the source stamp of source_stamp.py, with the digest of each
 # file in OUT_DIR/sources.txt.
 # NUM_CORES, when set, is the thread count of each layout step.
-# HN_PNR_PROOF_ONLY=1 keeps the synthesis and layout of an earlier run whose
-# source stamp equals the current one, and runs the proof and netlist test
-# again (for a proof that ran out of its budget on a busy machine).
+# HN_PNR_RESUME=1 keeps the synthesis and the finished layout steps of an
+# earlier run whose source stamp equals the current one, lets the flow go on
+# from its last finished step, and runs the proof and netlist test again (for
+# a run stopped part way, or a proof that ran out of its budget on a busy
+# machine).
 # HN_EQ_BUDGET_S is the wall budget of the proof in seconds.
 
 set -uo pipefail
@@ -27,10 +29,10 @@ params=("$@")
 : "${FLOW_HOME:?FLOW_HOME must point to OpenROAD-flow-scripts}"
 
 here=$(cd "$(dirname "$0")" && pwd)
-proof_only=${HN_PNR_PROOF_ONLY:-0}
-if [[ $proof_only == 1 ]]; then
-  if ! grep -qx "layout done" "$out/status.txt" 2>/dev/null; then
-    echo "pnr: $unit has no finished layout in $out to prove"
+resume=${HN_PNR_RESUME:-0}
+if [[ $resume == 1 ]]; then
+  if ! grep -qx "synthesis done" "$out/status.txt" 2>/dev/null; then
+    echo "pnr: $unit has no finished synthesis in $out to resume from"
     exit 1
   fi
   old_sources=$(sed -n 's/^sources //p' "$out/status.txt")
@@ -69,28 +71,24 @@ if ! sources=$(python3 "$here/source_stamp.py" --root "$HN_ROOT" --files "$out/s
 fi
 note sources "$sources"
 
-if [[ $proof_only == 1 ]]; then
-  if [[ $sources != "$old_sources" ]]; then
-    note layout "stale (sources changed since it was made)"
-    echo "pnr: $unit sources changed since its layout, lay it out again"
-    finish 1
-  fi
-  note synthesis done
-  note layout done
+if [[ $resume == 1 && $sources != "$old_sources" ]]; then
+  note synthesis "stale (sources changed since it was made)"
+  echo "pnr: $unit sources changed since its synthesis, lay it out again"
+  finish 1
 fi
 
 # ----------------------------------------------------------------------------
 # Synthesis
 # ----------------------------------------------------------------------------
 
-if [[ $proof_only == 1 ]]; then
+if [[ $resume == 1 ]]; then
   :
 elif ! bash "$here/synth.sh" "$unit" "$out/synth" "${params[@]}" > "$out/synth.log" 2>&1; then
   note synthesis failed
   echo "pnr: $unit synthesis failed, see $out/synth.log"
   finish 1
 fi
-[[ $proof_only == 1 ]] || note synthesis done
+note synthesis done
 
 # ----------------------------------------------------------------------------
 # Layout
@@ -108,16 +106,20 @@ flow_args=(
 
 # The flow runs its steps in order, so the options of a calling make, such
 # as -j and -k, are kept from it.
-if [[ $proof_only == 1 ]]; then
-  :
-elif ! (cd "$out" && env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL make "${flow_args[@]}" \
+# On a resume the flow's synthesis results are marked old, so that the flow
+# goes on from its last finished step instead of starting again.
+if [[ $resume == 1 ]]; then
+  flow_args+=(-o "$out/flow/results/asap7/$unit/base/1_2_yosys.v"
+              -o "$out/flow/results/asap7/$unit/base/1_2_yosys.sdc")
+fi
+if ! (cd "$out" && env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL make "${flow_args[@]}" \
         > "$out/flow.log" 2>&1); then
   note layout failed
   tail -n 20 "$out/flow.log"
   echo "pnr: $unit layout flow failed, see $out/flow.log"
   finish 1
 fi
-[[ $proof_only == 1 ]] || note layout done
+note layout done
 
 base=$out/flow/reports/asap7/$unit/base
 routed=$out/flow/results/asap7/$unit/base/6_final.v
