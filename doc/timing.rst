@@ -122,13 +122,9 @@ a cap of 80% before global routing.
 -----------
 
 The table below is printed by ``make pnr-report`` from the results of
-``make pnr``. Cells and area are those of the routed unit without fill and
-tap cells, macros included in the area. Slacks are in ps. The tracker's
-row is of a layout made while the one-read one-write wrapper still used
-``fakeregfile_128x64``, so its macros differ from those of the current RTL
-(section 4.3). Only the layouts of the resource manager and the completion
-engine carry a source stamp, and the report names a layout without one as
-missing.
+``make pnr`` on this tree, whose source stamp it checks for every unit.
+Cells and area are those of the routed unit without fill and tap cells,
+macros included in the area. Slacks are in ps.
 
 .. list-table:: Unit layouts of make pnr
    :header-rows: 1
@@ -147,11 +143,11 @@ missing.
      - Sign-off
    * - hn_sq_arbiter
      - NUM_FUNC=16 NUM_VQ=130
-     - 35,418
-     - 52,237
-     - 7,160
+     - 35,324
+     - 52,713
+     - 7,259
      - 5
-     - 118
+     - 163
      - 17
      - 0
      - yes
@@ -159,16 +155,16 @@ missing.
      - pass
    * - hn_cmd_tracker
      - NUM_FUNC=16 NUM_VQ=130 NUM_TAGS=256
-     - 71,730
-     - 116,018
-     - 17,959
-     - 10
-     - -46
-     - -7
-     - 284
+     - 71,917
+     - 140,852
+     - 21,378
+     - 36
+     - 53
+     - 16
+     - 0
      - yes
      - proved
-     - FAIL
+     - pass
    * - hn_cpl_engine
      - NUM_FUNC=16 NUM_VQ=130 NUM_VI=130 NUM_TAGS=256
      - 87,929
@@ -179,8 +175,8 @@ missing.
      - 5
      - 0
      - yes
-     - not finished
-     - MISSING
+     - proved
+     - pass
    * - hn_data_mover
      - NUM_FUNC=16
      - 47,004
@@ -255,11 +251,11 @@ missing.
      - pass
    * - hn_axi_master_mux
      - large
-     - 12,660
-     - 21,395
-     - 2,802
+     - 12,591
+     - 21,403
+     - 2,807
      - 0
-     - 221
+     - 137
      - 19
      - 0
      - yes
@@ -314,95 +310,25 @@ missing.
      - proved
      - pass
 
-Twelve units pass. The resource manager's layout took 1,053 s of wall
-time. One full ``make pnr`` of the 14 units took 8,504 s of
-wall time with three layouts at a time, on a machine whose processors were
-shared with other work for most of that time. The fetch unit, the arbiter,
-the data mover, the PRP engine and the firmware registers were laid out
-again after the slot limits and the isolation of held reads changed them,
-and the table gives those runs. The other units did not change since their
-layouts. In the completion engine only assertions, which synthesis leaves
-out, changed.
+Every unit passes. The completion engine, the tracker and the arbiter ran
+on a machine shared with other work, and their layouts or proofs were
+stopped part way. Each was taken on from its last finished step of the same
+sources (``HN_PNR_RESUME``), and its proof ran with a wall budget of 5,400 s.
 
-4.3 Units that miss
--------------------
-
-Two units miss: the tracker and the completion engine.
-
-The tracker (``hn_cmd_tracker``) misses on three counts in its layout. Its
-worst setup paths run from inputs through the event arbiter's round robin
-to the readies of other inputs, which have 470 ps between the input and
-output budgets. They are listed below, each as the worst path of its input,
-at the slow corner.
-
-.. list-table:: Worst setup paths of the tracker
-   :header-rows: 1
-   :widths: 35 35 30
-
-   * - From
-     - To
-     - Slack (ps)
-   * - ``be_xfer_i`` (tag compare with the head completion)
-     - ``fw_abort_ready_o``
-     - -45.9
-   * - ``tag_free_valid_i``
-     - ``fw_abort_ready_o``
-     - -42.2
-   * - ``chunk_done_valid_i``
-     - ``fw_abort_ready_o``
-     - -40.7
-   * - ``fw_abort_valid_i``
-     - ``fw_abort_ready_o``
-     - -35.2
-   * - ``chunk_start_valid_i``
-     - ``fw_abort_ready_o``
-     - -23.7
-   * - ``be_xfer_valid_i``
-     - ``fw_abort_ready_o``
-     - -9.9
-
-The readies of ``chunk_done_ready_o``, ``chunk_start_ready_o`` and
-``tag_free_ready_o`` miss by 39 ps to 44 ps on the same paths. Taking the
-tag compare out of the round robin alone leaves the other inputs within
-4 ps of the worst, so the chunk start, chunk done, tag free and firmware
-abort inputs need buffers with registered readies, as the back-end inputs
-have. A chunk start must then still go ahead of a firmware completion.
-
-The tracker also ends with a hold slack of -7.3 ps at 5,819 endpoints,
-because it was laid out before the second hold repair was added. On the
-tracker's database after the clock tree, the second hold repair inserted
-15,579 buffers and left no hold violation within the margin.
+4.3 Macros
+----------
 
 The one-read one-write wrapper leaves out ``fakeregfile_128x64`` because the
 router cannot reach the signal pins at its edge without spacing faults.
 Those pins lie on M4, and the macro's own VDD and VSS stripes on M4 start
-0.048 um from that edge. The stripes of ``fakeregfile_32x46`` start 0.096 um
-from it, and the units that hold it route clean. ``fakeregfile_64x64`` has
-the same stripe offset and pin pitch, but no laid out unit holds it yet. A
-layout of the resource manager with eight ``fakeregfile_128x64`` in its free
-lists (``make pnr PNR_UNITS=hn_resource_mgr``) ends routing with 598
-violations (metal, cut, end-of-line and corner spacing, and 61 shorts, 58 of
-them with VDD or VSS), all but one within 0.3 um of the pin edge of four of
-those macros, and 528 on M4. Extraction then refuses the shorted layout.
-Each free list of the resource manager now takes 16 ``fakeregfile_32x46``
-instead of four ``fakeregfile_128x64``, and the completion engine's park RAM
-takes eight ``fakeregfile_64x64`` instead of four ``fakeregfile_128x64``.
-
-The tracker's row is of a layout with ten ``fakeregfile_128x64``, and its
-284 router violations are of the same kind, in one M4 column at the pin edge
-of one such macro (x = 9.5 um). The tracker has not been laid out with the
-current wrapper.
-
-The completion engine (``hn_cpl_engine``), laid out with the current wrapper
-at ``NUM_CORES`` = 4, routes without a violation and meets setup with 9.7 ps
-and hold with 4.6 ps. The proof of its routed netlist runs with a wall
-budget of 5,400 s (``HN_EQ_BUDGET_S``) and had not ended when the table was
-written, so the unit has no sign-off and the report names it as missing
-until the proof ends.
-
-The data mover missed hold by 4.1 ps in its first layout, whose clock tree
-step ran before the second hold repair was added. Its layout after the read
-path change, with the second repair, passes.
+0.048 um from that edge. The stripes of ``fakeregfile_32x46`` and
+``fakeregfile_64x64`` start 0.096 um from it, and the units that hold them
+route without a violation. A layout of the resource manager with
+``fakeregfile_128x64`` in its free lists ends routing with 598 violations,
+all but one within 0.3 um of the pin edge of those macros, and extraction
+refuses the shorted layout. Each free list of the resource manager takes 16
+``fakeregfile_32x46``, and the completion engine's park RAM takes eight
+``fakeregfile_64x64``.
 
 5. Whole design
 ===============
@@ -414,10 +340,8 @@ path change, with the second repair, passes.
 estimate counts the wires, the clock tree and the port buffers that layout
 adds. The netlist slack is the worst path of ``timing.rpt``, timed on the
 netlist as written with ideal clocks and no buffering of wide nets, and is
-given to show those nets, not as a sign-off figure. The figures of the last
-run are listed below. That run was made while the one-read one-write
-wrapper still used ``fakeregfile_128x64``, so the macro count and area of
-the current RTL differ from it.
+given to show those nets, not as a sign-off figure. The figures of
+``make synth`` on this tree are listed below.
 
 .. list-table:: Whole design, large build
    :header-rows: 1
@@ -426,18 +350,22 @@ the current RTL differ from it.
    * - Figure
      - Value
    * - Cells, macros included
-     - 649,877
+     - 660,163
    * - Registers
-     - 132,754
+     - 132,916
    * - Macros
-     - 274 (61 ``fakeram7_128x64``, 65 ``fakeram7_256x32``, 142
-       ``fakeregfile_128x64``, 6 ``fakeregfile_32x46``)
+     - 634 (61 ``fakeram7_128x64``, 65 ``fakeram7_256x32``, 460
+       ``fakeregfile_32x46``, 48 ``fakeregfile_64x64``)
    * - Area
-     - 183,966 um\ :sup:`2`
+     - 194,423 um\ :sup:`2`
    * - Estimate slack
-     - 7 ps (met)
+     - 3 ps (met)
    * - Netlist slack
-     - -610 ps
+     - -4,530 ps
+
+The netlist of ``make synth`` runs ``top_pf_vf1`` under the simulator
+(``make netlist-test``) and leaves reset from X with every control output
+known for 400 cycles (``make netlist-reset``).
 
 5.2 Latest paths
 ----------------
@@ -452,37 +380,37 @@ The latest paths by the estimate are listed below.
      - To
      - Slack (ps)
      - Units
-   * - PRP engine stage-two row (``u_prp_engine.u_ctx.s2_row_q``)
-     - PRP engine stage-three register (``u_prp_engine.s3_q``)
-     - 7
-     - PRP engine
-   * - Data mover aligner output (``u_data_mover.u_rd.u_align.out_user_q``)
-     - ``be_buf_wr_o``
-     - 8
-     - Data mover
-   * - Data mover read wait list (``u_data_mover.u_rd.wait_q``)
-     - Data mover AR register (``u_data_mover.u_rd.ar_next_q``)
-     - 17
+   * - Power manager time (``u_power_mgr.now_q``)
+     - Power manager expiry (``u_power_mgr.expired_valid_q``)
+     - 3
+     - Power manager
+   * - Data mover write read pointer (``u_data_mover.u_wr.rdq_rd_q``)
+     - ``be_buf_rd_o``
+     - 10
      - Data mover
    * - Controller state fence register (``u_ctrl_state.fence_q``)
      - ``m_axi_wvalid_o``
-     - 20
+     - 13
      - Controller state and host master mux
+   * - Completion engine walk pointer (``u_cpl_engine.u_walk.walk_ptr_q``)
+     - Tracker SQ count (``u_cmd_tracker.u_count.sq_count_q``)
+     - 20
+     - Completion engine and tracker
    * - Arbiter pop function (``u_sq_arbiter.u_select.pop_func_q``)
-     - Arbiter stage-two CQ register (``u_sq_arbiter.u_stage2.cq2_q``)
-     - 27
+     - Arbiter stage-two flags (``u_sq_arbiter.u_stage2.flag2_q``)
+     - 22
      - Arbiter
    * - ``apb_pwrite_i``
      - ``apb_prdata_o``
-     - 50
+     - 37
      - Firmware registers
 
-The worst netlist path runs from the tracker's join output register
-(``u_cmd_tracker.u_join.out_q``) to the completion engine's first pipeline
-register (``u_cpl_engine.p1_q``), through a net of 288 loads. The paths
-behind it run from the count of the tracker's context invalidation FIFO to
-the address pins of the PRP engine's context RAM macros. The estimate, which
-sizes and buffers those nets as layout does, meets them. The margin of 7 ps
-is within the spread of synthesis between runs of one tree, so a later
-change of the PRP engine's stage two or the data mover's read path can take
-it away.
+The latest path is the power manager's expiry compare, a carry chain of
+full adders on the time counter. The worst netlist paths run from the
+tracker's decide register (``u_cmd_tracker.u_decide.wr_q``) to the hit
+registers of its state pipeline and to the write address pins of the
+``fakeregfile_32x46`` tiles of its main state RAM, through nets of 76 and
+132 loads that the netlist leaves unbuffered. The estimate, which sizes and
+buffers those nets as layout does, meets them, and the tracker's own layout
+meets setup with 53 ps (section 4.2). The margin of 3 ps is within the
+spread of synthesis between runs of one tree.
