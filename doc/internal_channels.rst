@@ -291,8 +291,11 @@ event) names it with the generation its ``EVT_FUNC_RESET`` gave. Any other
 a reclaimed tag at the reclaim, so a firmware transfer checked after it is
 refused.
 
-``be_xfer``, ``be_cpl`` and ``be_abort_ack`` enter the tracker through
-buffers of two entries, whose readies come from their counts. ``fw_cpl`` is
+``be_xfer``, ``be_cpl``, ``be_abort_ack``, ``chunk_start``, ``chunk_done``,
+``tag_free`` and ``fw_abort`` enter the tracker through buffers of two
+entries, whose readies come from registers. The readies of ``chunk_start``,
+``tag_free`` and ``fw_abort`` also wait for a place kept free in the queue
+each of them fills, so a buffered entry waits only for its turn. ``fw_cpl`` is
 copied into a register while it is offered, and its ready rises from a
 register once the tracker has taken it and the PRP engine has taken the
 context that ends the command's transfers. No ready of the tracker depends
@@ -312,9 +315,9 @@ with a generation) names a tag, direction, buffer handle, byte offset in the
 command's data, length in dwords and total length. A back-end request enters
 the tracker first. The tracker counts the chunk against its tag in the same
 event order as ``be_cpl``. A buffered completion is held back while a
-request of its tag is buffered or offered on ``be_xfer``, so a completion can
-never join before a chunk the back end requested earlier or offered with
-it. It then forwards the request to the PRP engine as
+request of its tag is buffered, or was offered on ``be_xfer`` and refused in
+the cycle before, so a completion can never join before a chunk the back end
+requested earlier or offered with it. It then forwards the request to the PRP engine as
 ``trk_xfer_t``, with ``failed`` set when the command already has an error
 status. The PRP engine checks a firmware request's generation against the
 context and refuses a mismatch with ``fw_xfer_refused``. For an accepted
