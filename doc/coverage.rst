@@ -84,12 +84,10 @@ but each one must be hit by a test or shown to be unreachable.
      - 97.6%
    * - Test-plan cover points
      - every point hit
-     - 41 of 41 over the whole list, and the six isolation and parking-cap
-       points in the runs of section 4.3
+     - 47 of 47 over the whole list
    * - Design cover points
      - each hit, or argued unreachable
-     - 130 of 134 over the whole list, and the other four in the runs of
-       section 4.3
+     - 138 of 138 over the whole list
 
 The table below gives the line and branch figures per module.
 
@@ -107,11 +105,11 @@ The table below gives the line and branch figures per module.
      - 45/45 (100.0%)
      - 52/52 (100.0%)
    * - hn_axi_master_mux_rd
-     - 74/75 (98.7%)
-     - 86/88 (97.7%)
+     - 72/73 (98.6%)
+     - 85/87 (97.7%)
    * - hn_axi_master_mux_wr
-     - 60/60 (100.0%)
-     - 76/76 (100.0%)
+     - 57/57 (100.0%)
+     - 71/71 (100.0%)
    * - hn_clock_gate
      - 3/3 (100.0%)
      - 2/2 (100.0%)
@@ -119,20 +117,20 @@ The table below gives the line and branch figures per module.
      - 73/74 (98.6%)
      - 83/85 (97.6%)
    * - hn_cmd_tracker_decide
-     - 251/253 (99.2%)
+     - 250/253 (98.8%)
      - 289/293 (98.6%)
    * - hn_cmd_tracker_disp
      - 40/40 (100.0%)
      - 45/45 (100.0%)
    * - hn_cmd_tracker_event
-     - 122/122 (100.0%)
      - 133/133 (100.0%)
+     - 145/145 (100.0%)
    * - hn_cmd_tracker_gen
      - 9/9 (100.0%)
      - 11/11 (100.0%)
    * - hn_cmd_tracker_inbuf
-     - 35/35 (100.0%)
-     - 43/43 (100.0%)
+     - 77/77 (100.0%)
+     - 93/93 (100.0%)
    * - hn_cmd_tracker_join
      - 121/121 (100.0%)
      - 136/136 (100.0%)
@@ -153,7 +151,7 @@ The table below gives the line and branch figures per module.
      - 35/35 (100.0%)
    * - hn_cpl_engine
      - 111/113 (98.2%)
-     - 131/134 (97.8%)
+     - 130/134 (97.0%)
    * - hn_cpl_engine_charge
      - 104/108 (96.3%)
      - 131/139 (94.2%)
@@ -177,7 +175,7 @@ The table below gives the line and branch figures per module.
      - 78/78 (100.0%)
    * - hn_ctrl_state
      - 285/288 (99.0%)
-     - 336/343 (98.0%)
+     - 337/343 (98.3%)
    * - hn_data_mover
      - 103/103 (100.0%)
      - 132/133 (99.2%)
@@ -213,7 +211,7 @@ The table below gives the line and branch figures per module.
      - 14/14 (100.0%)
    * - hn_msix
      - 230/234 (98.3%)
-     - 267/281 (95.0%)
+     - 268/281 (95.4%)
    * - hn_nvme_fe
      - 15/15 (100.0%)
      - 17/17 (100.0%)
@@ -233,14 +231,14 @@ The table below gives the line and branch figures per module.
      - 171/178 (96.1%)
      - 201/216 (93.1%)
    * - hn_prp_engine_out
-     - 49/49 (100.0%)
-     - 60/60 (100.0%)
+     - 48/49 (98.0%)
+     - 58/60 (96.7%)
    * - hn_prp_engine_park
      - 106/107 (99.1%)
      - 127/129 (98.4%)
    * - hn_queue_ctx
-     - 51/53 (96.2%)
-     - 67/70 (95.7%)
+     - 52/53 (98.1%)
+     - 68/70 (97.1%)
    * - hn_queue_ctx_bank
      - 19/19 (100.0%)
      - 21/21 (100.0%)
@@ -267,10 +265,10 @@ The table below gives the line and branch figures per module.
      - 35/37 (94.6%)
    * - hn_reg_decode_read
      - 65/67 (97.0%)
-     - 74/84 (88.1%)
+     - 75/84 (89.3%)
    * - hn_reg_decode_write
      - 147/153 (96.1%)
-     - 167/182 (91.8%)
+     - 168/182 (92.3%)
    * - hn_resource_mgr
      - 162/181 (89.5%)
      - 178/203 (87.7%)
@@ -281,11 +279,11 @@ The table below gives the line and branch figures per module.
      - 55/55 (100.0%)
      - 61/61 (100.0%)
    * - hn_sq_arbiter_hold
-     - 79/79 (100.0%)
-     - 100/100 (100.0%)
+     - 68/68 (100.0%)
+     - 87/87 (100.0%)
    * - hn_sq_arbiter_limit
-     - 71/73 (97.3%)
-     - 88/90 (97.8%)
+     - 58/58 (100.0%)
+     - 73/73 (100.0%)
    * - hn_sq_arbiter_lists
      - 30/30 (100.0%)
      - 39/39 (100.0%)
@@ -305,14 +303,8 @@ The table below gives the line and branch figures per module.
      - 21/24 (87.5%)
      - 26/33 (78.8%)
    * - hn_sq_fetch
-     - 287/288 (99.7%)
-     - 344/346 (99.4%)
-
-The lowest figures are those of the arbiter's unlink block and the resource
-manager, because no test sends a resource command naming a controller that
-it does not apply to, or a primary allocation above its limit, and no
-pending VI allocation of the primary is applied. The uncovered lines of
-every file are listed in ``build/cov/annotated`` after a run.
+     - 279/279 (100.0%)
+     - 335/336 (99.7%)
 
 3. Exclusions
 =============
@@ -347,8 +339,9 @@ and ``top_cap_*`` tests are written for. A collision of two requests is
 covered when both are seen within four cycles of each other, which includes
 the same cycle.
 
-The table below gives each point with the tests that hit it in the runs of
-section 4.3. Other rows of the list can hit a point too.
+The table below gives each point with the tests that hit it in
+``make coverage`` over the whole list, at most six of them in the order of
+the list.
 
 .. list-table:: Test-plan cover points
    :header-rows: 1
@@ -359,177 +352,196 @@ section 4.3. Other rows of the list can hit a point too.
      - Tests that hit it
    * - ``cov_r1_read_lands_before_older``
      - R1. An SQE read lands while an older read of the same SQ is still held
-     - top_cap_return, top_cap_multi_two, top_cap_delete, top_park_cap_rate,
-       top_park_cap_delete, top_park_cap_admin, top_iso_fetch, top_iso_data,
-       top_cov2_del_flr, top_cov3_del_clear
+     - top_pf_vf1, top_pf_vf1_small, top_invalid_db, top_reset_traffic,
+       top_dma_error, top_r1_sq_head and 108 more
    * - ``cov_r2_tail_meets_grant``
      - R2, collision. A tail update and a grant of the same SQ
-     - top_cap_return, top_cap_multi_two, top_cap_delete, top_park_cap_rate,
-       top_park_cap_delete, top_park_cap_admin, top_iso_fetch, top_iso_data,
-       top_cov2_del_flr, top_cov3_del_clear
+     - top_pf_vf1, top_pf_vf1_small, top_invalid_db, top_reset_traffic,
+       top_dma_error, top_r1_sq_head and 113 more
    * - ``cov_r2_tail_back_to_back``
      - R2, collision. Tail updates of one SQ on consecutive cycles
-     - none in these runs
+     - top_r2_doorbells, top_timeout_abort, top_flr_aer, top_trk_timeout,
+       top_trk_gen_edge, top_trk_timeout_small and 6 more
    * - ``cov_r3_head_meets_park``
      - R3, collision. A CQ head update and a CQE parked on that CQ
-     - none in these runs
+     - top_r3_shared_cq, top_wake_sq_delete, top_wake_sq_delete_s11,
+       top_wake_cq_recreate, top_wake_cq_recreate_s21
    * - ``cov_r3_parked_cqe_released``
      - R3. A parked CQE is posted by a release
-     - top_cap_return, top_cap_multi_two, top_cap_delete, top_park_cap_rate,
-       top_park_cap_admin
+     - top_r3_shared_cq, top_queue_delete, top_cap_return,
+       top_cap_return_small, top_cap_charge, top_cap_charge_reap and 34
+       more
    * - ``cov_r4_sqe_beats_while_backend_refuses``
      - R4. SQE beats are accepted while the back end refuses a command
-     - none in these runs
+     - top_pf_vf1, top_r4_refuse, top_pf_vf1_rand, top_cap_charge_busy,
+       top_cap_multi_busy, top_mix_busy and 2 more
    * - ``cov_r5_doorbell_four_cycles``
      - R5. Doorbells are accepted on four consecutive cycles
-     - none in these runs
+     - top_r2_doorbells, top_r5_db_storm, top_ctrl_reset,
+       top_timeout_abort, top_flr_aer, top_cap_delete and 18 more
    * - ``cov_r6_flr_with_tags``
      - R6. FLR of a function that holds tags
-     - top_cov2_del_flr
+     - top_flr_traffic, top_flr_aer, top_review_stale_write,
+       top_review_restore, top_flr_many, top_cap_flr and 20 more
    * - ``cov_r6_cc_disable_with_tags``
      - R6. CC.EN cleared for a function that holds tags
-     - none in these runs
+     - top_ctrl_reset, top_shutdown, top_flr_aer, top_cov_fence,
+       top_cov_shutdown, top_mix_a and 5 more
    * - ``cov_r6_fence_flushes_parked``
      - R6. The fence walk finds parked CQEs of a fenced function
-     - none in these runs
+     - top_flr_aer, top_cap_flr, top_wake_flr
    * - ``cov_r7_abort_meets_cpl``
      - R7, collision. A single-tag abort and a back-end completion of that tag
-     - none in these runs
+     - top_timeout_abort, top_cov_fence, top_trk_timeout,
+       top_trk_timeout_small, top_mix_a, top_mix_busy and 4 more
    * - ``cov_r7_whole_func_abort``
      - R7. A whole-function abort is sent to the back end
-     - top_cov2_del_flr, top_cov3_del_clear
+     - top_flr_traffic, top_ctrl_reset, top_shutdown, top_offline,
+       top_flr_aer, top_errors and 32 more
    * - ``cov_r8_read_beats_eight_cycles``
      - R8. The data mover accepts read beats on eight consecutive cycles
-     - top_park_cap_delete, top_iso_data, top_cov2_del_flr, top_cov3_del_clear
+     - top_smoke, top_pf_vf1, top_pf_vf1_small, top_admin, top_admin_poll,
+       top_invalid_db and 75 more
    * - ``cov_r9_full_chunk_unaligned``
      - R9. A 512-byte segment at a host address that is not 32-byte aligned
-     - top_cap_return, top_cap_multi_two, top_cap_delete, top_park_cap_rate,
-       top_park_cap_delete, top_park_cap_admin, top_iso_data, top_cov2_del_flr,
-       top_cov3_del_clear
+     - top_smoke, top_pf_vf1, top_pf_vf1_small, top_admin, top_admin_poll,
+       top_invalid_db and 95 more
    * - ``cov_s1_gen_check_fails``
      - S1. A generation check fails
-     - none in these runs
+     - top_quarantine, top_cov_gen, top_trk_gen_edge
    * - ``cov_s1_fw_xfer_refused``
      - S1. A firmware transfer is refused
-     - none in these runs
+     - top_flr_aer, top_quarantine, top_cov_gen, top_trk_gen_edge,
+       top_mix_a, top_mix_small and 1 more
    * - ``cov_s2_clear_with_busy_arbiter``
      - S2. A function clear reaches the arbiter while it is busy
-     - top_cov2_del_flr
+     - top_flr_aer, top_errors, top_review_lists, top_review_stale_write,
+       top_flr_many, top_cap_flr and 12 more
    * - ``cov_s3_chunk_fenced``
      - S3. A chunk ends with the fenced status
-     - none in these runs
+     - top_flr_traffic, top_ctrl_reset, top_offline,
+       top_review_stale_write, top_flr_many, top_trk_flr and 12 more
    * - ``cov_s4_shutdown_with_held_admin``
      - S4. Shutdown of a function whose only tags are outside the drain
-     - none in these runs
+     - top_shutdown
    * - ``cov_s5_parked_cqe_of_deleted_sq``
      - S5. A release drops a parked CQE whose SQ was deleted
-     - top_cap_delete, top_park_cap_delete
+     - top_queue_delete, top_review_admin_reserve, top_cap_delete,
+       top_park_cap_delete, top_wake_sq_delete, top_wake_sq_delete_s11 and
+       2 more
    * - ``cov_s6_primary_restore_ok``
      - S6, collision. ``RSC_PRIMARY_RESTORE`` is accepted
-     - none in these runs
+     - top_review_restore, top_pf_flex, top_pf_flex_wide
    * - ``cov_s6_primary_restore_refused``
      - S6, collision. ``RSC_PRIMARY_RESTORE`` is refused with
        ``RSC_ERR_SEQUENCE``
-     - none in these runs
+     - top_review_restore
    * - ``cov_col_doorbell_fenced_func``
      - Collision of a doorbell and an FLR or CC.EN 1 to 0. A doorbell reaches
        the queue contexts for a fenced function
-     - none in these runs
+     - top_wake_flr, top_pf_many_queues, top_cov_fence, top_trk_flr,
+       top_trk_flr_busy_small
    * - ``cov_col_two_cqes_one_cq``
      - Collision of two CQEs to one CQ. Two CQEs of one CQ in consecutive
        stages, the second posted
-     - top_cap_return, top_cap_multi_two, top_cap_delete, top_park_cap_rate,
-       top_park_cap_delete, top_park_cap_admin, top_iso_fetch,
-       top_cov2_del_flr, top_cov3_del_clear
+     - top_pf_vf1, top_pf_vf1_small, top_invalid_db, top_reset_traffic,
+       top_dma_error, top_r2_doorbells and 105 more
    * - ``cov_col_online_waits_set_count``
      - Collision of ``RSC_SET_COUNT`` and ``RSC_ONLINE``. ``RSC_ONLINE`` waits,
        or a ``FW_RSC_GO`` is refused, while ``RSC_SET_COUNT`` runs (section
        4.2)
-     - none in these runs
+     - top_cov_msix
    * - ``cov_col_rsc_meets_msix_bar``
      - Collision of a resource change and an MSI-X BAR access of the function
-     - none in these runs
+     - top_cov_msix, top_cov_rsc_msix
    * - ``cov_col_unmask_meets_vector``
      - Collision of an entry unmask write and a vector event of the function
-     - top_cap_delete
+     - top_cap_late_return, top_wake_stale_giveback,
+       top_wake_stale_giveback_twelve, top_cov_msix, top_mix_small
    * - ``cov_col_fmask_meets_vector``
      - Collision of a vector event and a Function Mask or MSI-X Enable change
        of its function
-     - none in these runs
+     - top_cov_msix
    * - ``cov_col_fw_cpl_during_fence``
      - Collision of a firmware completion and a reclaim. A firmware completion
        while a function is fenced
-     - top_cov2_del_flr
+     - top_cov_fence, top_cov_queue, top_trk_flr, top_trk_flr_s2,
+       top_trk_flr_rand, top_trk_flr_small and 7 more
    * - ``cov_col_qcmd_fenced_func``
      - Collision of a firmware queue command and a reclaim. A queue command for
        a fenced function
-     - none in these runs
+     - top_cov_fence, top_cov_queue
    * - ``cov_col_apb_meets_host_write``
      - Collision of an APB write and a host register write in one cycle
-     - top_cap_delete, top_park_cap_delete, top_park_cap_admin,
-       top_cov2_del_flr, top_cov3_del_clear
+     - top_pf_vf1, top_pf_vf1_small, top_admin_poll, top_invalid_db,
+       top_reset_traffic, top_r4_refuse and 72 more
    * - ``cov_col_sq_delete_meets_doorbell``
      - Collision of a queue deletion and a doorbell. A tail doorbell to an SQ
        taken or held after its deletion command (section 4.2)
-     - none in these runs
+     - top_cov_queue
    * - ``cov_col_doorbell_during_create``
      - Collision of a queue creation and a doorbell. A doorbell to a queue
        taken or held while its creation runs (section 4.2)
-     - none in these runs
+     - top_cov_queue
    * - ``cov_col_flr_during_create``
      - Collision of a queue creation and an FLR of its function
-     - none in these runs
+     - top_cov_queue
    * - ``cov_col_timeout_meets_cpl``
      - Collision of a timeout event and a back-end completion
-     - none in these runs
+     - top_timeout_abort, top_trk_timeout, top_trk_timeout_small,
+       top_mix_a, top_mix_busy, top_mix_slow and 3 more
    * - ``cov_col_timeout_during_reset``
      - Collision of a timeout and a function reset. A timeout event of a fenced
        function
-     - none in these runs
+     - top_cov_fence, top_mix_a
    * - ``cov_col_flr_joins_reset``
      - FLR of a function that is already fenced by a controller reset or
        shutdown
-     - none in these runs
+     - top_cov_fence
    * - ``cov_col_cc_disable_during_shutdown``
      - CC.EN cleared while CSTS.SHST is 01b
-     - none in these runs
+     - top_cov_shutdown
    * - ``cov_col_primary_set_applied``
      - Collision of ``RSC_PRIMARY_SET`` and a primary FLR. The primary
        allocation is applied after an ``RSC_PRIMARY_SET``
-     - none in these runs
+     - top_review_restore, top_pf_many_queues
    * - ``cov_col_tag_free_meets_gen_check``
      - A tag is freed and checked in the same cycle
-     - none in these runs
+     - top_cov_gen
    * - ``cov_col_vector_of_fenced_func``
      - Collision of a vector event and a function reset. A vector event of a
        fenced function
-     - none in these runs
+     - top_ctrl_reset, top_review_restore, top_wake_flr,
+       top_pf_many_queues, top_trk_flr, top_trk_flr_busy and 3 more
    * - ``cov_col_delete_meets_cap_hold``
      - Collision of an SQ deletion and the SQ held aside by the parking cap.
        The deletion reaches a slot held at its CQ's cap
-     - top_cap_delete, top_park_cap_delete
+     - top_review_admin_reserve, top_cap_delete, top_park_cap_delete,
+       top_wake_sq_delete, top_wake_sq_delete_s11, top_wake_cq_recreate and
+       1 more
    * - ``cov_iso_sq_limit_put_back``
      - Isolation. An SQ held aside at FETCH_SQ is put back onto its ready list
        after one of its fetch slots is freed
-     - top_cap_return, top_cap_multi_two, top_cap_delete, top_park_cap_rate,
-       top_park_cap_delete, top_park_cap_admin, top_iso_fetch, top_cov2_del_flr
+     - top_pf_vf1, top_pf_vf1_small, top_reset_traffic, top_dma_error,
+       top_r1_sq_head, top_r2_doorbells and 67 more
    * - ``cov_iso_read_limit_other_passes``
      - Isolation. The oldest data read waits at its function's READ_FUNC limit
        while a read of another function takes a read slot past it
-     - top_iso_data
+     - top_flr_traffic, top_perf_write, top_ctrl_reset,
+       top_review_stale_write, top_flr_msix, top_trk_collide and 14 more
    * - ``cov_cap_held_other_granted``
      - Parking cap. An SQ is held aside at its CQ's cap while another SQ is
        granted
-     - top_cap_return, top_cap_multi_two, top_cap_delete, top_park_cap_rate,
-       top_park_cap_delete, top_park_cap_admin
+     - top_fairness, top_review_admin_reserve, top_flr_many,
+       top_cap_return, top_cap_return_small, top_cap_charge and 34 more
    * - ``cov_cap_held_put_back``
      - Parking cap. An SQ held aside at its CQ's cap is put back by the wake of
        the CQ
-     - top_cap_return, top_cap_multi_two, top_cap_delete, top_park_cap_rate,
-       top_park_cap_delete, top_park_cap_admin
+     - top_fairness, top_review_admin_reserve, top_flr_many,
+       top_cap_return, top_cap_return_small, top_cap_charge and 39 more
    * - ``cov_cap_admin_held``
      - Parking cap. An admin SQ is held aside at the fixed cap of its CQ
-     - top_park_cap_admin
+     - top_cap_admin, top_park_cap_admin, top_trk_gen_edge
 
 4.1 Directed collision tests
 ----------------------------
@@ -632,34 +644,11 @@ doorbell channel's ready is low from the acceptance of each queue command to
 its done. The test sweeps a doorbell across each creation and deletion and
 checks, at each offset, the outcomes that section 13 allows.
 
-4.3 Runs behind the tables
---------------------------
-
-The tests named in the tables of sections 4 and 5 are those that hit each
-point in ``make coverage`` on the rows below. A point whose cell reads "none
-in these runs" is hit by other rows of the list in the run of the whole
-list.
-
-.. list-table:: Rows of the runs behind the tables
-   :header-rows: 1
-   :widths: 30 70
-
-   * - Testbench
-     - Rows
-   * - tb_top, large build
-     - top_cov3_del_clear, top_cov2_del_flr, top_iso_fetch, top_iso_data,
-       top_park_cap_rate, top_park_cap_delete, top_park_cap_admin,
-       top_cap_delete, top_cap_multi_two, top_cap_return
-   * - tb_sq_fetch
-     - sqf_two_free, sqf_limits
-   * - tb_sq_fetch_limit
-     - sqa_limit_meet, sqa_limit
-
 5. Design cover points
 ======================
 
-The RTL holds 134 design cover points (``HN_COVER``), and none is argued
-unreachable. Each is hit by at least one row of the list. The four below are reached only by tests
+The RTL holds 138 design cover points (``HN_COVER``), and none is argued
+unreachable. Each is hit by at least one row of the list. The four below are hit by tests
 written for them, each of which checks the outcome in the cycle of the case.
 
 .. list-table:: Design cover points with tests of their own

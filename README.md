@@ -1,5 +1,7 @@
 # Heuchera-NVMe
 
+Release 1.0.
+
 Heuchera-NVMe is the NVMe controller front end of a PCIe Gen5 x4 SSD with
 SR-IOV. It serves one physical function and up to 63 virtual functions in
 hardware, from the doorbell write to the interrupt, with 512 flexible queue
@@ -74,6 +76,16 @@ and gates the clocks of its units when the drive is idle.
   small (15 VFs, 128 VQ and VI, 256 tags), and a doorbell stride parameter
   (CAP.DSTRD, 0 to 3).
 
+## Builds
+
+One RTL gives two builds, chosen by the parameters of `hn_nvme_fe` below.
+The doorbell stride `DSTRD` (CAP.DSTRD, 0 to 3) is a parameter of both.
+
+| Build | NUM_VF | VQ_FLEX | VI_FLEX | NUM_TAGS |
+|---|---|---|---|---|
+| Large (default) | 63 | 512 | 512 | 1,024 |
+| Small | 15 | 128 | 128 | 256 |
+
 ## Building and testing
 
 The checks of continuous integration run on a clean clone with
@@ -92,7 +104,7 @@ runs with `make test TESTS=name`. A row of the test list with the option
 `random-state=MODULE` starts every flop of that module and every RAM model
 from random values. `make model` (two Murphi models, with rumur), `make
 synth`, `make pnr` (every unit laid out, `make pnr-report` prints the table
-again), `make netlist-test` (a top-level test on the netlist of `make synth`)
+again and checks that each layout was made from the sources of the tree), `make netlist-test` (a top-level test on the netlist of `make synth`)
 and `make netlist-reset` (that netlist started from X) run outside
 continuous integration. The tools
 behind each target, and their versions, are described in `tools/README.rst`;
@@ -106,136 +118,110 @@ otherwise. Tests run under `make test`.
 
 | Target | Required | Measured | Measured by |
 |---|---|---|---|
-| Bandwidth, 64 functions, depth 32, 4 KiB reads, 384-cycle latency | at least 20 bytes per cycle | 26.2 bytes per cycle | `make test`, top_perf_bw |
-| Command rate, same set-up with 512-byte reads | one command per 64 cycles | one command per 19.5 cycles | `make test`, top_perf_rate |
-| Write bandwidth, same set-up with 4 KiB writes | none | 23.6 bytes per cycle, READ_FUNC at its reset value of 24 | `make test`, top_perf_write |
+| Bandwidth, 64 functions, depth 32, 4 KiB reads, 384-cycle latency | at least 20 bytes per cycle | 26.21 bytes per cycle | `make test`, top_perf_bw |
+| Command rate, same set-up with 512-byte reads | one command per 64 cycles | one command per 19.51 cycles | `make test`, top_perf_rate |
+| Write bandwidth, same set-up with 4 KiB writes | none | 23.60 bytes per cycle, READ_FUNC at its reset value of 24 | `make test`, top_perf_write |
 | Wake latency, active | 24 cycles | 17 cycles | `make test`, top_wake |
 | Wake latency, deepest state | 40 cycles | 17 cycles | `make test`, top_wake_deep |
 | Idle gating after 2,000 cycles | 95% of flop bits | 100% of 96,510 bits | `make test`, top_idle_gating |
-| Fairness, weights 1 to 8 | within 10% | worst 1.58% | `make test`, top_fairness |
-| Parking cap, one SQ beside 15 SQs of a stuck CQ | at least half its rate alone | 50.35 against 50.55 commands per 1,000 cycles | `make test`, top_park_cap_rate |
-| Fetch isolation, VFs 1 to 8 at depth 16, one SQE read of VF 1 held 8,000 cycles | each of VFs 2 to 8 at least half its rate | lowest 101.9% of its rate (small build 92.5%, busy host 95.3%) | `make test`, top_iso_fetch |
-| Data isolation, the same with 4 KiB writes and one data read held | each of VFs 2 to 8 at least half its rate | lowest 81.3% of its rate (small build 81.6%, busy host 84.3%) | `make test`, top_iso_data |
-| Clock, ASAP7 slow corner, whole design | 384 MHz (2,600 ps) | met with 7 ps to spare by the estimate, 649,877 cells | `make synth` |
-| Clock, ASAP7, each unit laid out | no negative setup (slow) or hold (fast) slack, no DRC violation | 11 of 14 units pass, table below | `make pnr` |
-| Netlist of `make synth` | one top-level test passes, control outputs known after reset from X | top_pf_vf1 passes (149,647 cycles, 317 completions), every control output known for 400 cycles after reset | `make netlist-test`, `make netlist-reset` |
-| Line and branch coverage, test-plan cover points | 90%, all points | lines 98.5%, branches 97.6%, 41 of 41 points | `make coverage` |
+| Fairness, weights 1 to 8 | within 10% | worst 1.83% | `make test`, top_fairness |
+| Parking cap, one SQ beside 15 SQs of a stuck CQ | at least half its rate alone | 50.45 against 50.50 commands per 1,000 cycles | `make test`, top_park_cap_rate |
+| Fetch isolation, VFs 1 to 8 at depth 16, one SQE read of VF 1 held 8,000 cycles | each of VFs 2 to 8 at least half its rate | lowest 102.0% of its rate (small build 96.5%, busy host 91.3%) | `make test`, top_iso_fetch |
+| Data isolation, the same with 4 KiB writes and one data read held | each of VFs 2 to 8 at least half its rate | lowest 86.1% of its rate (small build 73.4%, busy host 67.2%) | `make test`, top_iso_data |
+| Clock, ASAP7 slow corner, whole design | 384 MHz (2,600 ps) | met with 3 ps to spare by the estimate, 660,163 cells | `make synth` |
+| Clock, ASAP7, each unit laid out | no negative setup (slow) or hold (fast) slack, no DRC violation, routed netlist proved equal to the RTL | 14 of 14 units pass, table below | `make pnr` |
+| Netlist of `make synth` | one top-level test passes, control outputs known after reset from X | top_pf_vf1 passes (156,288 cycles, 317 completions), every control output known for 400 cycles after reset | `make netlist-test`, `make netlist-reset` |
+| Line and branch coverage, test-plan cover points | 90%, all points | lines 98.5%, branches 97.6%, 47 of 47 points (design cover points 138 of 138) | `make coverage` |
 | Mutants killed | every one, at most two waived | 33 killed, 0 survived, 2 waived, 6 rows whose line is gone | `make mutants-ci` |
 | Formal proofs | every proof passes | 25 of 25, one bounded at depth 17 | `make formal` |
-| Protocol models | no error, under five minutes each | both pass, 3,185,907 and 30,600 states, the larger in 236 s on eight busy cores | `make model` |
-| Continuous integration, 181 tests | well inside 120 minutes | 30.5 minutes and 11,174 s of processor time on eight cores | `bash .ci/run` |
+| Protocol models | no error, under five minutes each | both pass, 3,185,907 states in 86 s and 30,600 states in under 1 s | `make model` |
+| Continuous integration, 194 tests | well inside 120 minutes | 35.7 minutes and 11,961 s of processor time on eight cores (about 105 minutes estimated on two) | `bash .ci/run` |
 
 The units are laid out by `make pnr` as listed below, each from
 `syn/config.mk` and `syn/constraints.sdc` at 2,600 ps. Units under 40,000
 cells are laid out at the large build and larger ones at the small build's
 sizes (`syn/units.txt`). Slacks are in ps, setup at the slow corner and hold
-at the fast corner. `doc/timing.rst` gives the method and the failing paths.
+at the fast corner. `make pnr-report` printed the table and checked the
+source stamp of every unit against this tree. `doc/timing.rst` gives the
+method.
 
 | Unit | Build | Layout cells | Macros | Setup (ps) | Hold (ps) | DRC | Equivalence | Result |
 |---|---|---|---|---|---|---|---|---|
-| hn_sq_arbiter | NUM_FUNC=16 NUM_VQ=130 | 52,237 | 5 | 118 | 17 | 0 | proved | pass |
-| hn_cmd_tracker | NUM_FUNC=16 NUM_VQ=130 NUM_TAGS=256 | 116,018 | 10 | -46 | -7 | 284 | proved | fail |
-| hn_cpl_engine | NUM_FUNC=16 NUM_VQ=130 NUM_VI=130 NUM_TAGS=256 | 133,033 | 19 | 58 | 9 | 311 | inconclusive (exit 2) | fail |
+| hn_sq_arbiter | NUM_FUNC=16 NUM_VQ=130 | 52,713 | 5 | 163 | 17 | 0 | proved | pass |
+| hn_cmd_tracker | NUM_FUNC=16 NUM_VQ=130 NUM_TAGS=256 | 140,852 | 36 | 53 | 16 | 0 | proved | pass |
+| hn_cpl_engine | NUM_FUNC=16 NUM_VQ=130 NUM_VI=130 NUM_TAGS=256 | 139,821 | 23 | 10 | 5 | 0 | proved | pass |
 | hn_data_mover | NUM_FUNC=16 | 79,914 | 30 | 65 | 17 | 0 | proved | pass |
 | hn_sq_fetch | large | 64,118 | 13 | 110 | 13 | 0 | proved | pass |
 | hn_prp_engine | large | 64,354 | 20 | 72 | 12 | 0 | proved | pass |
 | hn_queue_ctx | large | 40,234 | 12 | 82 | 19 | 0 | proved | pass |
 | hn_fw_regs | large | 30,063 | 9 | 120 | 17 | 0 | proved | pass |
 | hn_msix | large | 17,916 | 9 | 169 | 17 | 0 | proved | pass |
-| hn_axi_master_mux | large | 21,395 | 0 | 221 | 19 | 0 | proved | pass |
+| hn_axi_master_mux | large | 21,403 | 0 | 137 | 19 | 0 | proved | pass |
 | hn_ctrl_state | large | 14,446 | 0 | 58 | 16 | 0 | proved | pass |
 | hn_power_mgr | large | 16,040 | 0 | 331 | 18 | 0 | proved; tb_power_mgr passed | pass |
-| hn_resource_mgr | large | - | - | - | - | 598, 61 shorts, no report | not run | fail |
+| hn_resource_mgr | large | 17,931 | 68 | 316 | 16 | 0 | proved | pass |
 | hn_reg_decode | large | 9,740 | 3 | 272 | 17 | 0 | proved | pass |
 
 ## Known issues
 
-- The back end's transfer requests reach the PRP engine and the data mover
-  in one ordered stream. A function whose host holds its data reads stops
-  the data of every function once it holds READ_FUNC read slots and four
-  more of its segments wait (24 and 4 after reset). A function whose host
-  holds a PRP list read stops every function once the back end has more
-  than twelve of its transfer requests accepted and without Transfer done.
-  One held read of either kind stops no other function (`top_iso_data`,
-  `prp_held`). A per-function room at the back-end port would remove both
-  bounds and is not built (design review, D1 and Q1).
-- Three units miss the sign-off of `make pnr`. The tracker misses setup by
-  46 ps on paths from its inputs through its event arbiter to the readies of
-  other inputs, hold by 7 ps (laid out before the second hold repair was
-  added) and has 284 router DRC violations. The completion engine meets
-  timing but has 311 DRC violations, and the proof of its routed netlist ran
-  out of its 1,800 s budget. The resource manager ends routing with 598
-  violations, 61 of them shorts, so it has no final report and no proof,
-  after two layouts (macro halos of 2 and 6 um). The violations of all three
-  lie in one M4 column at the edge of a `fakeregfile_128x64` macro, which no
-  passing unit holds (`doc/timing.rst`, section 4.3). The tracker and the
-  completion engine have had one layout each.
-- With the slot limits at their reset values, an SQ that reaches FETCH_SQ
+Each line gives what is left and why.
+
+- Back-end transfer requests reach the PRP engine and the data mover in one
+  ordered stream, so a function whose host holds more than READ_FUNC + 4 of
+  its data reads, or more than twelve transfer requests behind a held PRP
+  list read, stops the data of every function until the host answers. A
+  per-function room at the back-end port would remove the bound and is not
+  built (design review D1, Q1).
+- With the slot limits at their reset values an SQ that reaches FETCH_SQ
   gives the rest of its weighted share to the other classes of its
-  function, so `top_arb_wrr`, which measures the class shares, turns the
-  limits off.
-- The read limit bounds the data read bandwidth of one function: with
-  READ_FUNC at its reset value of 24, `top_perf_write` measures 23.55 bytes
-  per cycle from the host against 28.2 without the limit.
-- The SQE hand-off takes landed reads in fixed priority of slot index. When
-  the hand-off is the bottleneck, a landed read in a high slot can wait for
-  hundreds of cycles (about 600 in a unit run of `tb_sq_fetch_limit` whose
-  host posted entries faster than the hand-off takes them, not a row of the
-  test list).
-- The proof that no CQE of a deleted SQ stays parked is bounded at depth 17
-  on 4 SQ slots and 4 tags. A rotation that keeps another SQ's CQE and
-  repeated deletions of one slot first occur past that depth and are
-  checked by the same properties as assertions in every simulation
-  (`doc/formal.rst`).
-- The completion engine keeps its wait-list heads and list valid bits
-  (514 x 11 bits), its SQ-to-CQ map, charges, rooms and admin marks, and
-  its CQ valid bits in flops, because each is read whole or written by
-  several ports in one cycle. It holds 47,578 flop bits, as
-  `dv/tb/gen_flop_counts.py` counts them.
-- The tracker's sweep holds a tag that an event in its pipeline names, for
-  events of every function. Under traffic the hold slows a sweep (a seed of
-  the `trk_fence` set-up that is not a row of the test list runs past the
-  test's 400-cycle check). Narrowing it made `trk_fence_admin_s10` fail.
-- The top, `hn_nvme_fe.sv`, which is wiring, is above the split size of
-  about 600 lines of logic. The splits of the queue context, the tracker top
-  and the arbiter rest on the tests and on identical simulation logs, not on
-  equivalence proofs, which ran out of time.
-- Two rules of the CQ wake are checked only in unit tests, because a
-  top-level test cannot hold the fetch slots or the completion engine's
-  pipeline full for them: a grant waiting in the arbiter's grant register
-  across CQ creations (`sqa_wake`) and the bound of the cap walk
-  (`cpl_walk_bound`).
-- Four design cover points are hit by no test, and no argument that they
-  cannot occur has been made: `c_del_clear` (a function clear meeting an SQ
-  deletion in the queue context), and `c_hold_release_meet`, `c_two_falls`
-  and `c_two_free` of the fetch slot limits (an SQ held aside in the cycle
-  one of its fetch slots is freed, two fetch slots freed in one cycle, and a
-  hand-off and a give-back of one function in one cycle). Three test-plan cover points see their
-  collisions where the block resolves them (`doc/coverage.rst`, section
-  4.2).
+  function, so `top_arb_wrr`, which measures class shares, runs with the
+  limits off. The limit is applied before the weighted choice.
+- READ_FUNC bounds the read bandwidth of one function: `top_perf_write`
+  measures 23.6 bytes per cycle at the reset value of 24 against 28.2
+  without the limit. The limit is the price of data read isolation.
+- The SQE hand-off takes landed reads in fixed priority of slot index, so
+  when the hand-off is the bottleneck a landed read in a high slot can wait
+  some hundreds of cycles (seen in a unit run, not a row of the test list).
+- At the reset settings, four CQs of one function that the host stops
+  reaping hold 768 tags and stop the I/O of every function until they are
+  reaped (`top_park_cap_four_small`). Section 9.11 of the specification
+  gives firmware the tag limits that prevent it.
+- The SQ epoch proof is bounded at depth 17 on 4 SQ slots and 4 tags;
+  longer cases are checked by the same properties as assertions in every
+  simulation (`doc/formal.rst`).
+- The tracker's sweep holds a tag named by an event in its pipeline, of any
+  function, so a sweep under heavy traffic can take longer than its
+  400-cycle check on some seeds that are not rows of the test list.
+- The splits of the queue context, the tracker top and the arbiter rest on
+  the tests and identical simulation logs, because their equivalence proofs
+  against the unsplit RTL ran out of time.
+- Two rules of the CQ wake are checked only in unit tests (`sqa_wake`,
+  `cpl_walk_bound`), because a top-level test cannot hold the fetch slots
+  or the completion engine's pipeline full for them.
 - A quarantined tag stays out of the free list until firmware acknowledges
-  its reset event, so firmware that never acknowledges loses the tag until
-  block reset. A single-tag firmware abort carries no generation. Firmware
-  must post an admin completion only after the status of its transfer shows
-  done.
-- The coalescing window of section 6.4 holds only without contention. Its
-  upper bound relies on the latencies of the host master's B register and
-  the MSI-X unit, which no assertion checks.
-- Up to five events wait in the event sources' holding registers, ahead of
+  its reset event, a single-tag firmware abort carries no generation, and
+  firmware must post an admin completion only after its transfer shows
+  done. These are rules for firmware (`doc/interface.rst`, section 11).
+- The coalescing window holds only without contention, because its upper
+  bound rests on the latencies of the host master's B register and the
+  MSI-X unit, which no assertion checks.
+- Up to five events wait in the event sources' holding registers ahead of
   the event FIFO, and `FW_EVT_STATUS` does not count them.
 - Mutant M023 is killed by the RAM wrapper's address assertion, not by the
   scoreboard. M002 and M030 are waived with their reasons in
   `dv/mutants/mutants.tsv`.
 - Runs from a random initial state are two-state inside the design, so X
-  checks there cannot fire. The reset and performance tests place doorbells
-  with the stride of `DSTRD` = 0 and are valid only there.
-- A full run of `bash .ci/run` takes 11,174 s of processor time on eight
-  cores (30.5 minutes of wall time), against the 6,000 s aimed at. On a
-  machine with two cores it is estimated at about 98 minutes (half the
-  processor time and 5% more), inside the limit of 120 but not by much. The
-  simulator runs of `make test` (4,321 s) and the Verilator builds and runs
-  of `make coverage` (5,869 s) are nearly all of it.
-- An FLR of the primary resets its MSI-X table with internal BAR writes,
-  about 18,000 cycles. A VF takes about 700 to 1,200.
-- The idle gating test counts flop bits of the large build, so it is valid
-  on the large build only.
+  checks cannot fire there. The reset, performance and idle-gating tests
+  are valid with `DSTRD` = 0 and, for idle gating, on the large build only.
+- An FLR of the primary resets its MSI-X table with internal BAR writes and
+  takes about 18,000 cycles (a VF 700 to 1,200).
+- The top, `hn_nvme_fe.sv`, is wiring and is above the split size of about
+  600 lines of logic.
+- A full run of `bash .ci/run` takes 11,961 s of processor time on eight
+  cores against the 6,000 s aimed at, about 105 minutes on two cores. The
+  simulator runs of `make test` (4,350 s) and the Verilator builds and runs
+  of `make coverage` (6,957 s) are nearly all of it, and the large build's
+  460 `fakeregfile_32x46` tiles make its Verilator build the longest.
+- A clear of the deleted SQ's own function while the deletion still waits
+  for the arbiter's unlink is reached by no test (`doc/coverage.rst`,
+  section 5), because it needs every fetch slot held by other functions.
