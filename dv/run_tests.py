@@ -276,6 +276,7 @@ def main():
     results = Path(args.build_dir) / RESULTS_FILE
     results.unlink(missing_ok=True)
     results.parent.mkdir(parents=True, exist_ok=True)
+    fingerprint = tree_fingerprint(root, args.sim)
     verdicts = []
 
     passed = failed = known = 0
@@ -298,7 +299,11 @@ def main():
         else:
             failed += 1
 
-    write_results(results, tree_fingerprint(root, args.sim), verdicts)
+    # Verdicts stand for a tree only if no source changed while the tests ran
+    if tree_fingerprint(root, args.sim) == fingerprint:
+        write_results(results, fingerprint, verdicts)
+    else:
+        print("sources changed during the run, so its verdicts are not kept for the mutants")
 
     if known:
         print(f"{known} known-fail tests run, not counted")
