@@ -1943,7 +1943,9 @@ against every function. The bits keep the rules below.
        while it has, so a freed place shows at the port within 6 cycles
        only while the tracker is otherwise idle.
    * - Reset
-     - The bits are 0 during block reset and initialization. A function
+     - The bits are 0 during block reset and until every tag is
+       initialized, and are first high in cycle ``NUM_TAGS`` + 2, one cycle
+       after ``be_xfer_ready_o`` (section 11.1). A function
        reset does not change the count, which returns to 0 as the
        function's chunks end without DMA.
 
@@ -2850,15 +2852,46 @@ the doorbell's W handshake.
 ----------------
 
 Block reset clears all control state and empties the quarantine of section
-9.12. After ``rst_ni`` rises, the block initializes its RAMs. Until that
-ends, ``s_axi_awready_o``, ``s_axi_wready_o``, ``s_axi_arready_o``,
-``be_xfer_ready_o``, ``be_cpl_ready_o`` and ``be_abort_ack_ready_o`` are
-low, APB accesses are held with PREADY low, and no valid output is high.
-Initialization ends within 8,192 cycles. An ``flr_i`` strobe during
-initialization is recorded, and its FLR runs after initialization. After
-block reset every function is disabled, every secondary is offline with no
-flexible resources, the primary holds its private resources only, no primary
-allocation is pending, and every register has its reset value.
+9.12. After ``rst_ni`` rises, each unit initializes its own RAMs, and each
+port leaves initialization once the units behind it have done so, in the
+cycle listed below. Cycle n is the cycle that ends at the nth rising edge of
+``clk_i`` after ``rst_ni`` rises, and each ready is low before its cycle.
+
+.. list-table:: End of initialization
+   :header-rows: 1
+   :widths: 34 20 22 12 12
+
+   * - Ready
+     - Waits for
+     - Earliest cycle high
+     - Large
+     - Small
+   * - ``s_axi_awready_o``, ``s_axi_wready_o``, ``s_axi_arready_o``
+     - Function register rows
+     - ``NUM_FUNC`` + 1
+     - 65
+     - 17
+   * - ``apb_pready_o``
+     - Resource maps
+     - ``VQ_FLEX`` + 3
+     - 515
+     - 131
+   * - ``be_xfer_ready_o``, ``be_cpl_ready_o``, ``be_abort_ack_ready_o``
+     - Every tag
+     - ``NUM_TAGS`` + 1
+     - 1025
+     - 257
+
+An APB access started earlier is held with PREADY low until then. An access
+taken before a unit that it needs has initialized waits for that unit, and
+no valid output rises before the first access or ``flr_i`` strobe. An
+``flr_i`` strobe during initialization starts its FLR at once. Its
+whole-function abort can be offered before the back-end readies rise, and
+``flr_done_o`` pulses after them.
+
+After block reset every function is disabled, every secondary is offline
+with no flexible resources, the primary holds its private resources only, no
+primary allocation is pending, and every register has its reset value.
 
 11.2 Function resets
 --------------------
