@@ -325,7 +325,7 @@ behalf the access is made.
    * - ``m_axi_awlen_o``
      - out
      - 8
-     - Beats minus one, at most 16
+     - Beats minus one, at most 15
    * - ``m_axi_awsize_o``
      - out
      - 3
@@ -381,7 +381,7 @@ behalf the access is made.
    * - ``m_axi_arlen_o``
      - out
      - 8
-     - Beats minus one, at most 16
+     - Beats minus one, at most 15
    * - ``m_axi_arsize_o``
      - out
      - 3
@@ -436,7 +436,8 @@ listed below.
    * - ``msix_valid_o``, ``msix_ready_i``
      - out, in
      - 1
-     - One MSI-X message
+     - One MSI-X message. The ready must not wait for a B handshake of the
+       host master (section 5.1).
    * - ``msix_func_o``
      - out
      - 6
@@ -1114,16 +1115,21 @@ The top two bits of the 7-bit master ID name the source, as listed below.
      - Not used
 
 Every burst is INCR with 32-byte beats. A burst carries at most 512 bytes of
-data and never crosses a 4 KiB boundary. A data burst that starts off a
-32-byte boundary therefore has up to 17 beats. Write strobes cover exactly
-the bytes being written. An SQE fetch of n entries reads n times 64 bytes, a
-CQE write is one beat with 16 strobes set, and a PRP list read covers up to
-eight entries within one list page. ``AxUSER`` is the function for which the
+data and never crosses a 4 KiB boundary. A data read that crosses a 512-byte
+boundary of host memory is issued as two bursts with the same ID. A data
+write is split at the same boundary, so no burst has more than 16 beats.
+Write strobes cover exactly the bytes being written. An SQE fetch of n
+entries reads n times 64 bytes, a CQE write is one beat with 16 strobes set,
+and a PRP list read covers up to eight entries within one list page. A PRP
+list read starts at the address of the entry it needs, rounded down to 32
+bytes. ``AxUSER`` is the function for which the
 access is made. No read or write is issued for a function that is being
 reset, disabled or offline.
 
 Read data may interleave between IDs and must return in order within one ID.
 The block accepts R and B beats without waiting for any other AXI transfer.
+``m_axi_bready_o`` can stay low while a vector event waits for
+``msix_ready_i``, so ``msix_ready_i`` must not wait for a B handshake.
 W beats follow AW order, and each write burst is sent whole.
 
 5.2 Host memory errors
