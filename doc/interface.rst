@@ -991,6 +991,7 @@ A doorbell write is also dropped with an event in the cases below.
    * - Partial strobes in the dword
      - ``EVT_INVALID_DB_VALUE``
 
+Where several rows apply, the first gives the event.
 The block checks no other doorbell value. In particular an SQ tail that
 overruns the SQ head or a CQ head that passes the CQ tail is taken as
 written. The doorbell path never waits for the event FIFO. An invalid
