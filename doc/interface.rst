@@ -1152,7 +1152,8 @@ the access, as listed below.
      - As a data error, Data Transfer Error
    * - SQE fetch
      - CSTS.CFS is set for the function, fetching stops, the SQEs of the
-       read are dropped and ``EVT_SQE_FETCH_ERROR`` is posted
+       read are dropped and ``EVT_SQE_FETCH_ERROR`` is posted. SQEs of
+       other reads already issued are handed on.
    * - CQE write
      - CSTS.CFS is set for the function, fetching stops and
        ``EVT_CQE_WRITE_ERROR`` is posted
