@@ -1275,8 +1275,9 @@ waits for a list read keeps ``FW_XFER_STATUS`` busy (section 9.5).
 A command completes when its completion has arrived (from the back end, from
 firmware or from the block itself) and none of its chunks is in flight. A
 back-end completion may arrive before the command's chunks are done, and the
-CQE then waits for them. The CQE is written only after every data write of
-the command has its B response.
+CQE then waits for them. A chunk stops holding its command's CQE once its
+Transfer done is offered on ``be_done``. The CQE is written only after every
+data write of the command has its B response.
 
 The CQE has the NVMe layout. Dword 0 is the completion's dword 0, dword 2
 holds the consumed SQ head and the SQ identifier, and dword 3 holds the CID,
