@@ -1438,7 +1438,8 @@ targets of section 14 are measured at the reset settings, with a cap in
 force of 256.
 
 The status codes the block itself produces are listed below. Every other
-status comes from the back end or from firmware and is written as given. A
+status comes from the back end or from firmware and is written as given.
+Every status that the block writes into a CQE itself has DNR = 0. A
 status that the block records for a command from a chunk error (the first
 one recorded) replaces the status of its completion, whether the completion
 arrived before or after the error. Dword 0 of that completion is written as
@@ -2352,7 +2353,7 @@ tag and generation in ``FW_QCMD_TAG``, and then ``FW_QCMD_GO``. A go while
 busy ends with PSLVERR. The block first checks the tag and generation. If they
 no longer name a live command, the queue command ends with refused set and
 no change. Otherwise it is carried out and ends with done set and an NVMe
-status. The ops are listed below.
+status, which has DNR = 1 unless it is Success. The ops are listed below.
 
 .. list-table:: Queue command ops
    :header-rows: 1
