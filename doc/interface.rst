@@ -2483,13 +2483,16 @@ the type field selects VQ or VI resources.
    * - 2
      - ``RSC_OFFLINE``
      - Takes secondary ``func`` offline. Ends after the function's reset.
-       Already offline is OK.
+       Already offline is OK. A secondary that is not enabled goes offline
+       at once, without a reset or ``EVT_RESET_DONE``, and one that is
+       being reset does so when that reset ends.
      - INVALID_CTRL
    * - 3
      - ``RSC_QUERY_FUNC``
      - Data bits 9:0 are the flexible resources ``func`` holds. For
        function 0, bit 31 is 1 while a primary allocation is pending and
-       bits 25:16 are its count.
+       bits 25:16 are its count. Bits 25:16 are valid only while bit 31 is
+       1.
      - INVALID_CTRL if ``func`` is not below ``NUM_FUNC``
    * - 4
      - ``RSC_QUERY_POOL``
