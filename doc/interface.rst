@@ -2969,6 +2969,15 @@ steps.
    wake bits of its CQs and pending bits are cleared, the FLR resets the
    registers and MSI-X table, and the fence is dropped.
 
+The fence of step 1 is in force from the second cycle after the cycle of the
+``flr_i`` strobe, from the fifth cycle after the last cycle of the
+``FW_RSC_GO`` write, and for a CC write no later than the cycle in which its
+B response is first offered. The first two are later by the cycles in which
+the block is still enabling the function or posting an event of it, and an
+``RSC_OFFLINE`` also waits while a pending primary allocation is applied. A
+host master request of the function that was first offered before the fence,
+or in its first cycle, may still be issued.
+
 CSTS.RDY keeps its value through steps 1 to 4 and reads 0 from the end of
 step 5, so a host that waits for CSTS.RDY = 0 after clearing CC.EN sees the
 end of the reset.
