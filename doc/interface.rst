@@ -2418,7 +2418,12 @@ ignored.
 
 An SQ deletion first removes the SQ from arbitration, then waits until the
 SQ has left its ready list and every command fetched from it has completed,
-and then ends. From the start of the deletion, CQEs of the SQ's commands,
+and then ends. The deletion starts in the tenth cycle after the last cycle of
+the ``FW_QCMD_GO`` write, and later by the cycles in which the tracker, the
+doorbell path, the resource maps or the units that take the context change
+are busy. An SQE read of the SQ that was first offered before the start, or
+in the cycle after it, and a CQE already handed to the CQE write, may still
+be issued. From the start of the deletion, CQEs of the SQ's commands,
 parked or new, are discarded and their tags freed. The back end still
 completes the commands it holds, and firmware may abort them. A CQ deletion
 ends at once.
