@@ -3016,9 +3016,11 @@ nothing to drain.
 When ``FW_TIMEOUT`` is not 0, a command that has not completed
 ``FW_TIMEOUT`` cycles after its dispatch is reported once with
 ``EVT_CMD_TIMEOUT``, no later than ``FW_TIMEOUT`` + 2 × ``NUM_TAGS`` cycles
-after dispatch while the event FIFO has room. For a command held by the
-back end a single-tag abort is sent as well. Asynchronous Event Requests
-(admin opcode 0Ch) are never timed out.
+after dispatch while the event FIFO has room. A command that is already
+older than a newly written ``FW_TIMEOUT`` is reported within 2 ×
+``NUM_TAGS`` cycles of the write, on the same condition. For a command held
+by the back end a single-tag abort is sent as well. Asynchronous Event
+Requests (admin opcode 0Ch) are never timed out.
 
 11.6 Requests made for a command
 --------------------------------
