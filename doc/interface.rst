@@ -3290,3 +3290,6 @@ that runs it. Measured values are recorded in the README from those runs.
    * - Clock
      - 384 MHz (2.6 ns) at the ASAP7 slow corner
      - ``make synth``
+
+In the isolation set-ups the host answers every read that is not held after
+20 to 60 cycles, drawn at random for each read.
