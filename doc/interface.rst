@@ -1123,9 +1123,9 @@ Write strobes cover exactly the bytes being written. An SQE fetch of n
 entries reads n times 64 bytes, a CQE write is one beat with 16 strobes set,
 and a PRP list read covers up to eight entries within one list page. A PRP
 list read starts at the address of the entry it needs, rounded down to 32
-bytes. ``AxUSER`` is the function for which the
-access is made. No read or write is issued for a function that is being
-reset, disabled or offline.
+bytes. ``AxUSER`` is the function for which the access is made. No read or
+write is issued for a function that is being reset, disabled or offline,
+other than one offered as the fence of its reset rises (section 11.3).
 
 Read data may interleave between IDs and must return in order within one ID.
 The block accepts R and B beats without waiting for any other AXI transfer.
