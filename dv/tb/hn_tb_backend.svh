@@ -23,6 +23,8 @@ class hn_tb_be_chunk;
   int unsigned bytes;
   bit          from_host;
   bit          firmware;
+  bit          stray;
+  string       forbidden;  // buffer access to this chunk is an error, for the reason given
   hn_tb_cmd    cmd;
   bit          written[int unsigned];
 endclass
@@ -75,6 +77,22 @@ class hn_tb_backend;
   // Chunks one tag may have open at once, 0 for no limit
   int unsigned               chunk_window;
 
+  // Commands are refused while set
+  bit                        cmd_stall;
+
+  // Aborts wait on the port while set
+  bit                        abort_stall;
+
+  // Function and sequence number of the last command taken on each tag
+  int unsigned               last_func[int unsigned];
+  longint unsigned           last_seq[int unsigned];
+
+  // Requests for tags the back end does not hold, posted ahead of the chunks of live tags,
+  // and the Transfer done each one got
+  hn_pkg::be_xfer_t          stray_q                [$];
+  hn_pkg::be_xfer_t          stray_taken            [$];
+  hn_pkg::xfer_done_t        stray_done             [$];
+
   // Completions report Success even for a tag that saw a chunk with the error flag
   bit                        cpl_success;
   hn_pkg::be_abort_t         abort_log              [$];
@@ -104,6 +122,9 @@ class hn_tb_backend;
     ack_q.delete();
     rdata_q.delete();
     rdata_due.delete();
+    stray_q.delete();
+    last_func.delete();
+    last_seq.delete();
     xfer_busy   = 0;
     xfer_parked = 0;
     cpl_busy    = 0;
@@ -150,7 +171,7 @@ class hn_tb_backend;
 
   function bit idle();
     return tags.size() == 0 && cpl_q.size() == 0 && abort_q.size() == 0 && ack_q.size() == 0 &&
-      !xfer_busy;
+      !xfer_busy && stray_q.size() == 0;
   endfunction
 
   // ==========================================================================
@@ -226,6 +247,8 @@ class hn_tb_backend;
           model.fail($sformatf("back end: command on tag %0d, which is still live", vif.be_cmd.tag
                      ));
         end
+        last_func[vif.be_cmd.tag] = vif.be_cmd.func;
+        last_seq[vif.be_cmd.tag]  = commands;
         state = new();
         state.tag = vif.be_cmd.tag;
         state.func = vif.be_cmd.func;
@@ -261,7 +284,8 @@ class hn_tb_backend;
         end
         model.progress();
       end
-      if (cfg.be_refuse_mode && waiting_for_write_data()) vif.be_cmd_ready <= 1'b0;
+      if (cmd_stall) vif.be_cmd_ready <= 1'b0;
+      else if (cfg.be_refuse_mode && waiting_for_write_data()) vif.be_cmd_ready <= 1'b0;
       else vif.be_cmd_ready <= ($urandom % 100) < cfg.be_ready_pct;
     end
   endtask
@@ -306,6 +330,10 @@ class hn_tb_backend;
         chunks++;
         chunk_bytes += xfer_chunk.bytes;
         chunk_of[xfer_cur.handle] = xfer_chunk;
+        if (xfer_chunk.stray) begin
+          stray_taken.push_back(xfer_cur);
+          model.progress();
+        end
         if (cfg.trace)
           $display(
               "[%0d] be xfer tag %0d handle %0d off %0d len %0d dir %0d",
@@ -316,11 +344,13 @@ class hn_tb_backend;
               xfer_chunk.bytes,
               xfer_cur.dir
           );
-        state = tags[xfer_cur.tag];
-        state.chunks_open++;
-        if (xfer_chunk.offset + xfer_chunk.bytes == state.cmd.total) state.all_requested = 1;
-        if (state.all_requested && ($urandom % 100) < cfg.be_early_cpl) queue_cpl(state);
-        model.progress();
+        if (!xfer_chunk.stray) begin
+          state = tags[xfer_cur.tag];
+          state.chunks_open++;
+          if (xfer_chunk.offset + xfer_chunk.bytes == state.cmd.total) state.all_requested = 1;
+          if (state.all_requested && ($urandom % 100) < cfg.be_early_cpl) queue_cpl(state);
+          model.progress();
+        end
       end
       // No transfer happens while a request is parked, so its bit read before
       // this edge still holds after it
@@ -328,6 +358,11 @@ class hn_tb_backend;
         xfer_parked = 0;
         vif.be_xfer       <= xfer_cur;
         vif.be_xfer_valid <= 1'b1;
+      end
+      if (!xfer_busy && !xfer_parked && stray_q.size() != 0) begin
+        if (!taken) post_stray();
+        if (!xfer_busy) vif.be_xfer_valid <= 1'b0;
+        continue;
       end
       if (!xfer_busy && active.size() != 0 && free_handles.size() != 0) begin
         idx = cfg.be_in_order ? 0 : $urandom % active.size();
@@ -426,6 +461,36 @@ class hn_tb_backend;
     end
   endtask
 
+  // A stray request keeps the room rule for the function of the tag's last command, so it
+  // waits while that bit is low. A tag never sent has no such function and fails the test.
+  function void post_stray();
+    hn_pkg::be_xfer_t request;
+    int               handle;
+    request = stray_q[0];
+    if (!last_func.exists(request.tag)) begin
+      model.fail($sformatf("back end: stray request for tag %0d, which was never sent", request.tag));
+      void'(stray_q.pop_front());
+      return;
+    end
+    if (!vif.be_xfer_room[last_func[request.tag]] || free_handles.size() == 0) return;
+    void'(stray_q.pop_front());
+    handle               = alloc_handle();
+    request.handle       = hn_pkg::HANDLE_W'(handle);
+    xfer_chunk           = new();
+    xfer_chunk.tag       = request.tag;
+    xfer_chunk.offset    = request.offset;
+    xfer_chunk.bytes     = 4 * request.len_dw;
+    xfer_chunk.from_host = (request.dir == hn_pkg::DIR_FROM_HOST);
+    xfer_chunk.stray     = 1;
+    xfer_chunk.forbidden = $sformatf("a request for tag %0d, which the back end does not hold",
+                                     request.tag);
+    for (int unsigned i = 0; i < xfer_chunk.bytes; i++) buf_write_byte(handle, i, 8'h5a);
+    xfer_cur  = request;
+    xfer_busy = 1;
+    vif.be_xfer       <= xfer_cur;
+    vif.be_xfer_valid <= 1'b1;
+  endfunction
+
   // A live tag with bytes left to request, room at the port for its function
   // and a free place in its chunk window
   function bit may_post(int idx);
@@ -451,6 +516,9 @@ class hn_tb_backend;
         if (!chunk_of.exists(vif.be_buf_rd.handle)) begin
           model.fail($sformatf(
                      "back end: buffer read of handle %0d with no chunk", vif.be_buf_rd.handle));
+        end else if (chunk_of[vif.be_buf_rd.handle].forbidden != "") begin
+          model.fail($sformatf("back end: buffer read of handle %0d, %s", vif.be_buf_rd.handle,
+                               chunk_of[vif.be_buf_rd.handle].forbidden));
         end else if (chunk_of[vif.be_buf_rd.handle].from_host) begin
           model.fail(
               $sformatf(
@@ -494,6 +562,9 @@ class hn_tb_backend;
         if (!chunk_of.exists(vif.be_buf_wr.handle)) begin
           model.fail($sformatf(
                      "back end: buffer write to handle %0d with no chunk", vif.be_buf_wr.handle));
+        end else if (chunk_of[vif.be_buf_wr.handle].forbidden != "") begin
+          model.fail($sformatf("back end: buffer write to handle %0d, %s", vif.be_buf_wr.handle,
+                               chunk_of[vif.be_buf_wr.handle].forbidden));
         end else if (!chunk_of[vif.be_buf_wr.handle].from_host) begin
           model.fail(
               $sformatf(
@@ -556,6 +627,18 @@ class hn_tb_backend;
           model.fail(
               $sformatf(
               "back end: transfer done for handle %0d with no back-end chunk", vif.be_done.handle));
+        end else if (chunk_of[vif.be_done.handle].stray) begin
+          chunk = chunk_of[vif.be_done.handle];
+          if (chunk.tag != vif.be_done.tag || !vif.be_done.error) begin
+            model.fail($sformatf(
+                       "back end: Transfer done of the request for tag %0d, which the back end does not hold, names tag %0d with error flag %0b",
+                       chunk.tag,
+                       vif.be_done.tag,
+                       vif.be_done.error
+                       ));
+          end
+          stray_done.push_back(vif.be_done);
+          free_handle(vif.be_done.handle);
         end else begin
           chunk = chunk_of[vif.be_done.handle];
           if (chunk.tag != vif.be_done.tag) begin
@@ -736,7 +819,7 @@ class hn_tb_backend;
         model.backend_abort(vif.be_abort);
         model.progress();
       end
-      vif.be_abort_ready <= !race_abort && (($urandom % 100) < cfg.be_ready_pct);
+      vif.be_abort_ready <= !race_abort && !abort_stall && (($urandom % 100) < cfg.be_ready_pct);
     end
   endtask
 
