@@ -44,8 +44,8 @@
       waited++;
     end
     if (!cmd.completed) begin
-      model.fail($sformatf("function %0d SQ %0d CID %0d opcode %h not complete %0d cycles %s",
-                           cmd.func, cmd.sqid, cmd.cid, cmd.opcode, limit, why));
+      model.fail($sformatf("function %0d SQ %0d CID %0d opcode %h not complete %s", cmd.func,
+                           cmd.sqid, cmd.cid, cmd.opcode, why));
     end
   endtask
 
@@ -290,9 +290,12 @@
       automatic int func = f;
       fork
         begin
-          foreach (io[func][i])
-            wait_bounded(io[func][i], DefectMboxIo,
-                         "after the I/O burst started, while the mailbox is full");
+          foreach (io[func][i]) begin
+            wait_bounded(io[func][i], (model.cycle < start + DefectMboxIo) ?
+                         int'(start + DefectMboxIo - model.cycle) : 0,
+                         $sformatf("after the I/O burst started %0d cycles earlier, while the mailbox is full",
+                                   model.cycle - start));
+          end
           running--;
         end
       join_none
@@ -471,7 +474,8 @@
     model.step = "VF 2 command and a PF register read during the reset of VF 1";
     cmd = other.io_cmd(1, 8'h02, 4096, PRP_SINGLE, 0);
     other.submit(cmd);
-    wait_bounded(cmd, DefectOtherCmd, "after its doorbell, during the reset of VF 1");
+    wait_bounded(cmd, DefectOtherCmd,
+                 $sformatf("%0d cycles after its doorbell, during the reset of VF 1", DefectOtherCmd));
     read_timed(0, hn_regs_pkg::REG_CSTS, value, read_cycles);
     if (read_cycles > DefectReadAnswer) begin
       model.fail($sformatf("CSTS read of the PF during the reset of VF 1 answered after %0d cycles",
@@ -612,7 +616,14 @@
         traffic(h, 1, 400, 24, 16);
       end
     join_none
-    repeat (2000 + $urandom % 1000) @(posedge vif.clk);
+    repeat (1000) @(posedge vif.clk);
+    for (int n = 0; n < 4; n++) begin
+      hn_tb_cmd cmd;
+      cmd = h.admin_cmd(8'h0a);
+      cmd.sqe_dw[10] = 8'h01;
+      h.admin(cmd);
+    end
+    repeat (1000 + $urandom % 1000) @(posedge vif.clk);
     foreach (fw.mbox_log[i]) earlier.push_back(fw.mbox_log[i]);
     h.alive = 0;
     mmio.lock.get();
@@ -631,16 +642,20 @@
     fw.init();
     fw.stop = 0;
 
-    // Tags and generations of the admin commands before the reset
-    for (int i = earlier.size() - 1; i >= 0 && i >= earlier.size() - 4; i--) begin
-      refused_xfer(earlier[i].tag, earlier[i].gen, 0, "after block reset");
-      refused_xfer(earlier[i].tag, earlier[i].gen, 1, "after block reset");
-    end
-
+    // Tags and generations of the admin commands before the reset, named once the block
+    // has run 40 commands and gone idle again
     h = host_of(0);
     h.enable();
     h.create_cq(1, 32, 1, 1);
     h.create_sq(1, 32, 1);
+    traffic(h, 1, 40, 8, 4);
+    repeat (2000) @(posedge vif.clk);
+    for (int i = earlier.size() - 1; i >= 0 && i >= earlier.size() - 6; i--) begin
+      $display("[%0d] %s: admin command before the reset had tag %0d generation %0d",
+               model.cycle, cfg.test_name, earlier[i].tag, earlier[i].gen);
+      refused_xfer(earlier[i].tag, earlier[i].gen, 0, "after block reset");
+      refused_xfer(earlier[i].tag, earlier[i].gen, 1, "after block reset");
+    end
     traffic(h, 1, 20, 8, 4);
   endtask
 
