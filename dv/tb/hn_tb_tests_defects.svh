@@ -327,7 +327,7 @@
 
   // Function 1 has I/O queued behind the stall. The admin command comes from idle
   // function 2, or is function 1's Abort of a command the back end holds.
-  task test_be_stall(bit abort);
+  task test_be_stall(bit with_abort);
     hn_tb_host          busy;
     hn_tb_host          idle;
     hn_tb_cmd           victim;
@@ -348,7 +348,7 @@
     idle.create_cq(1, 16, 1, 1);
     idle.create_sq(1, 16, 1);
     traffic(busy, 1, 10, 4, 4);
-    if (abort) begin
+    if (with_abort) begin
       backend.hold_next = 1;
       victim = busy.io_cmd(1, 8'h01, 4096, PRP_SINGLE, 0);
       victim.exp_sc = hn_pkg::SC_ABORT_REQUESTED;
@@ -368,9 +368,10 @@
     while (model.cycle < stall_start + DefectStallAdmin) @(posedge vif.clk);
 
     // Admin command into the stall
-    model.step = abort ? "Abort of the held command in the stall" : "admin command in the stall";
+    model.step = with_abort ? "Abort of the held command in the stall" :
+        "admin command in the stall";
     mbox_before = fw.mbox_log.size();
-    if (abort) begin
+    if (with_abort) begin
       cmd = busy.admin_cmd(8'h08);
       cmd.sqe_dw[10] = {16'(victim.cid), 16'(victim.sqid)};
       busy.submit(cmd);
@@ -380,7 +381,7 @@
       idle.submit(cmd);
     end
     admin_start = model.cycle;
-    while (!(cmd.completed && (!abort || victim.completed)) &&
+    while (!(cmd.completed && (!with_abort || victim.completed)) &&
            model.cycle < stall_start + DefectStall) @(posedge vif.clk);
     in_mbox = 0;
     for (int i = mbox_before; i < fw.mbox_log.size(); i++) begin
@@ -395,7 +396,7 @@
                model.cycle, cfg.test_name, cmd.opcode, cmd.cpl_cycle - admin_start,
                cmd.cpl_cycle - stall_start);
     end
-    if (abort) begin
+    if (with_abort) begin
       if (!victim.completed)
         model.fail("the held command was not completed by its Abort during the stall");
       if (cmd.completed && cmd.cqe_dw0[0])
