@@ -526,7 +526,7 @@
       if (!xfer_watch || !vif.rst_n) continue;
       if (vif.m_arvalid || vif.m_awvalid || vif.be_buf_rd_valid || vif.be_buf_wr_valid) begin
         if (xfer_accesses == 0) begin
-          $display("[%0d] %s: access during a refused transfer: m_ar %b at %h, m_aw %b at %h, buffer read %b, buffer write %b",
+          $display("[%0d] %s: host master or buffer request where none may be made: m_ar %b at %h, m_aw %b at %h, buffer read %b, buffer write %b",
                    model.cycle, cfg.test_name, vif.m_arvalid, vif.m_araddr, vif.m_awvalid,
                    vif.m_awaddr, vif.be_buf_rd_valid, vif.be_buf_wr_valid);
         end
@@ -806,6 +806,7 @@
     perf_functions(4, 16, 16);
     fork
       room_watch();
+      xfer_access_monitor();
     join_none
 
     // Every tag sent once, so a stray request has a function for the room rule
@@ -857,6 +858,19 @@
     halt_load(1);
     halt_load(2);
     drain();
+
+    // With the block idle, a request for a free tag makes no host request
+    for (int dir = 0; dir < 2; dir++) begin
+      tag = free_tag();
+      xfer_accesses = 0;
+      xfer_watch    = 1;
+      post_stray(tag, dir, "a free tag, the block idle");
+      repeat (200) @(posedge vif.clk);
+      xfer_watch = 0;
+      if (xfer_accesses != 0)
+        model.fail($sformatf("request for free tag %0d with the block idle made %0d cycles of host master requests",
+                             tag, xfer_accesses));
+    end
 
     // Counts are exact again: each bit falls at exactly ROOM_FUNC parked requests
     model.step = "room bits after the stray requests";
