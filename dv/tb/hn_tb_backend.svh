@@ -461,8 +461,9 @@ class hn_tb_backend;
     end
   endtask
 
-  // A stray request keeps the room rule for the function of the tag's last command, so it
-  // waits while that bit is low. A tag never sent has no such function and fails the test.
+  // The back end cannot know which function the block gives a tag it does not hold, so a
+  // stray request waits until every room bit is high. A tag never sent fails the test,
+  // because the room checker of the testbench has no function for it.
   function void post_stray();
     hn_pkg::be_xfer_t request;
     int               handle;
@@ -472,7 +473,8 @@ class hn_tb_backend;
       void'(stray_q.pop_front());
       return;
     end
-    if (!vif.be_xfer_room[last_func[request.tag]] || free_handles.size() == 0) return;
+    for (int unsigned f = 0; f < cfg.num_func; f++) if (!vif.be_xfer_room[f]) return;
+    if (free_handles.size() == 0) return;
     void'(stray_q.pop_front());
     handle               = alloc_handle();
     request.handle       = hn_pkg::HANDLE_W'(handle);

@@ -743,10 +743,10 @@
       waited++;
     end
     if (backend.stray_done.size() == done_before)
-      model.fail($sformatf("request for tag %0d, %s, gets no Transfer done in %0d cycles (%s, room bit of function %0d is %b)",
+      model.fail($sformatf("request for tag %0d, %s, gets no Transfer done in %0d cycles (%s, room bits %h)",
                            tag, what, DefectStrayDone,
-                           (backend.stray_q.size() != 0) ? "not yet presented" : "presented",
-                           backend.last_func[tag], vif.be_xfer_room[backend.last_func[tag]]));
+                           (backend.stray_q.size() != 0) ? "not presented" : "presented",
+                           vif.be_xfer_room));
     else
       $display("[%0d] %s: request for tag %0d (%s) done after %0d cycles with error flag %0b",
                model.cycle, cfg.test_name, tag, what, waited, backend.stray_done[$].error);
