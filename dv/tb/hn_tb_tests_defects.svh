@@ -97,11 +97,6 @@
     cycles = model.cycle - start;
   endtask
 
-  function bit [31:0] cc_enabled();
-    return (32'h1 << hn_regs_pkg::CC_EN_BIT) | (32'd6 << hn_regs_pkg::CC_IOSQES_LSB) |
-        (32'd4 << hn_regs_pkg::CC_IOCQES_LSB);
-  endfunction
-
   // ==========================================================================
   // PRP list pointer at the last qword of its page
   // ==========================================================================
@@ -841,8 +836,8 @@
     repeat (1000) @(posedge vif.clk);
 
     // Tags taken last by commands that complete at dispatch, PSDT 11b, on function 3. Their
-    // tags are not seen at the ports, so the least and the most recently sent free tags are
-    // named, one of which the allocation order must have taken.
+    // tags are not seen at the ports, so both the least and the most recently sent free tags
+    // are named, which covers a free list taken from either end.
     model.step = "commands of function 3 that complete at dispatch";
     halt_load(3);
     for (int n = 0; n < 32; n++) begin
