@@ -2833,7 +2833,13 @@ module tb_cmd_tracker;
     room_accept_check = 1'b1;
     room_hist.delete();
     room_presented_hist.delete();
+    // Every grant must land its SQE, because the phase waits for all three
+    // commands. A grant of the random phases lands fewer than it reserved
+    // one time in ten, and which one does so depends on the simulator's
+    // random stream.
+    grant_all = 1'b1;
     foreach (fn[i]) grant(fn[i], 1, 1'b0);
+    grant_all = 1'b0;
     while (be_manual_q.size() < 3) @(posedge clk);
     foreach (be_manual_q[j]) begin
       foreach (fn[i]) if (int'(be_manual_q[j].func) == fn[i]) c[i] = be_manual_q[j];
