@@ -393,24 +393,36 @@ module hn_cmd_tracker_event
   // Select stage
   // ==========================================================================
   // Allocation is taken in every cycle it is offered, because the landing
-  // has already popped its tag. The dispatch events come next, then the
-  // sweep, which a function reset waits for, then the other sources by round
-  // robin from the one after the last grant.
-  //
-  // Allocation and dispatch events can fill every cycle under a steady
-  // stream of SQEs, so a sweep tag that has waited SWEEP_WAIT cycles takes
-  // its turn ahead of the dispatch events. The turn only reorders the fixed
-  // sources, so fixed_any and the round robin do not depend on it.
+  // has already popped its tag. A sweep tag that has waited SWEEP_WAIT cycles
+  // comes next, because a function reset waits for the sweep. Every other
+  // cycle goes to one of three classes in turn: the back-end dispatch event,
+  // the mailbox dispatch event and the round robin of the other sources. The
+  // round robin asks for its turn only once a source has waited a cycle, so
+  // the turn is chosen from registers and never from a source's room. A
+  // cycle that no class asks for goes to the sweep, then to the round robin.
 
   localparam int unsigned SWEEP_WAIT = 2;
   localparam int unsigned WAIT_W = $clog2(SWEEP_WAIT + 1);
 
+  typedef enum logic [1:0] {
+    CLS_BE_DISP = 2'd0,
+    CLS_MB_DISP = 2'd1,
+    CLS_RR      = 2'd2
+  } cls_e;
+
   logic       [SRC_W-1:0] rr_ptr_q;
   logic       [SRC_W-1:0] rr_idx;
   logic                   rr_any;
-  logic                   fixed_any;
+  logic                   rr_wait_q;
+  cls_e                   cls_ptr_q;
+  logic                   cls_be;
+  logic                   cls_mb;
+  logic                   cls_rr;
+  logic                   cls_none;
+  logic                   slot;
   logic                   be_take;
   logic                   mb_take;
+  logic                   rr_take;
   logic                   sweep_take;
   logic                   sweep_room;
   logic                   sweep_first;
@@ -433,13 +445,45 @@ module hn_cmd_tracker_event
     end
   end
 
+  // Class turn, from registers only
+  always_comb begin
+    logic be_req;
+    logic mb_req;
+    logic rr_req;
+    be_req = be_disp_valid_i;
+    mb_req = mb_disp_valid_i;
+    rr_req = rr_wait_q;
+    cls_be = 1'b0;
+    cls_mb = 1'b0;
+    cls_rr = 1'b0;
+    unique case (cls_ptr_q)
+      CLS_MB_DISP: begin
+        cls_mb = mb_req;
+        cls_rr = !mb_req && rr_req;
+        cls_be = !mb_req && !rr_req && be_req;
+      end
+      CLS_RR: begin
+        cls_rr = rr_req;
+        cls_be = !rr_req && be_req;
+        cls_mb = !rr_req && !be_req && mb_req;
+      end
+      default: begin
+        cls_be = be_req;
+        cls_mb = !be_req && mb_req;
+        cls_rr = !be_req && !mb_req && rr_req;
+      end
+    endcase
+    cls_none = !be_req && !mb_req && !rr_req;
+  end
+
   assign sweep_room = enable_i && sweep_valid_i && evt_room && inval_room && !alloc_i;
   assign sweep_first = sweep_turn_q && sweep_room;
-  assign be_take = enable_i && be_disp_valid_i && !alloc_i && !sweep_first;
-  assign mb_take = enable_i && mb_disp_valid_i && !alloc_i && !be_disp_valid_i && !sweep_first;
-  assign sweep_take = sweep_room && (sweep_turn_q || (!be_disp_valid_i && !mb_disp_valid_i));
-  assign fixed_any = alloc_i || (enable_i && (be_disp_valid_i || mb_disp_valid_i)) || sweep_room;
-  assign grant_any = fixed_any || rr_any;
+  assign slot = enable_i && !alloc_i && !sweep_first;
+  assign be_take = slot && cls_be;
+  assign mb_take = slot && cls_mb;
+  assign sweep_take = sweep_first || (slot && cls_none && sweep_room);
+  assign rr_take = rr_any && slot && (cls_rr || (cls_none && !sweep_room));
+  assign grant_any = alloc_i || be_take || mb_take || sweep_take || rr_take;
 
   // Sweep turn
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -455,9 +499,28 @@ module hn_cmd_tracker_event
     end
   end
 
+  // A class turn given to the round robin while no source is left to take
+  // it is spent all the same, so the dispatch events never wait behind more
+  // than one turn of each other class
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cls_ptr_q <= CLS_BE_DISP;
+      rr_wait_q <= 1'b0;
+    end else begin
+      if (be_take) begin
+        cls_ptr_q <= CLS_MB_DISP;
+      end else if (mb_take) begin
+        cls_ptr_q <= CLS_RR;
+      end else if ((slot && cls_rr) || rr_take) begin
+        cls_ptr_q <= CLS_BE_DISP;
+      end
+      rr_wait_q <= rr_any && !rr_take;
+    end
+  end
+
   always_comb begin
     src_grant = '0;
-    if (rr_any && !fixed_any) begin
+    if (rr_take) begin
       src_grant[rr_idx] = 1'b1;
     end
   end
@@ -500,7 +563,7 @@ module hn_cmd_tracker_event
       if (grant_any) begin
         dec_q <= grant_event;
       end
-      if (rr_any && !fixed_any) begin
+      if (rr_take) begin
         rr_ptr_q <= (rr_idx == SRC_W'(NUM_SRC - 1)) ? '0 : rr_idx + 1'b1;
       end
       wr_valid_q <= dec_valid_q;
@@ -598,26 +661,68 @@ module hn_cmd_tracker_event
   `HN_ASSERT(a_free_has_room, buf_free_valid |-> (32'(inval_used) < INVAL_DEPTH))
   `HN_ASSERT(a_abort_has_room, buf_fw_abort_valid |-> (32'(abt_used) < ABT_DEPTH))
   `HN_COVER(c_start_no_room, chunk_start_valid_i && !start_room_q)
-  `HN_ASSERT(a_fixed_any, fixed_any == (alloc_i || be_take || mb_take || sweep_take))
+  `HN_ASSERT(a_rr_take_valid, rr_take |-> rr_any)
+  `HN_ASSERT(a_alloc_taken, alloc_i |-> grant_any)
   `HN_COVER(c_sweep_turn, sweep_first && (be_disp_valid_i || mb_disp_valid_i))
+  `HN_COVER(c_rr_turn, slot && cls_rr && rr_take && (be_disp_valid_i || mb_disp_valid_i))
+  `HN_COVER(c_rr_turn_spent, slot && cls_rr && !rr_any)
 
 `ifndef SYNTHESIS
-  // A held sweep tag is taken within SWEEP_WAIT + 1 cycles while both of
-  // the queues it may fill have room, because allocation never comes in two
-  // cycles in a row. Cycles without room start the count again.
-  int unsigned sweep_room_wait_q;
+  // ==========================================================================
+  // Wait bounds
+  // ==========================================================================
+  // Cycles in which a source is offered with room and not taken, counted
+  // from the first such cycle in a row. A sweep tag is taken within
+  // SWEEP_WAIT + 1 cycles. A dispatch event waits for at most one turn of
+  // each other class, and each turn for at most one allocation and one sweep
+  // turn. The round robin is taken at most RR_GAP cycles after its last
+  // grant while a source waits, and a source waits behind at most every
+  // other source of the round robin once.
+
+  localparam int unsigned SWEEP_BOUND = SWEEP_WAIT + 1;
+  localparam int unsigned DISP_BOUND = 8;
+  localparam int unsigned RR_GAP = 10;
+  localparam int unsigned RR_BOUND = RR_GAP - 1 + (NUM_SRC - 1) * RR_GAP;
+
+  int unsigned sweep_wait_count_q;
+  int unsigned be_wait_count_q;
+  int unsigned mb_wait_count_q;
+  int unsigned src_wait_count_q[NUM_SRC];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      sweep_room_wait_q <= 0;
-    end else if (!sweep_valid_i || sweep_take || !evt_room || !inval_room || !enable_i) begin
-      sweep_room_wait_q <= 0;
+      sweep_wait_count_q <= 0;
+      be_wait_count_q    <= 0;
+      mb_wait_count_q    <= 0;
+      for (int s = 0; s < NUM_SRC; s++) begin
+        src_wait_count_q[s] <= 0;
+      end
     end else begin
-      sweep_room_wait_q <= sweep_room_wait_q + 1;
+      sweep_wait_count_q <= (sweep_room && !sweep_take) ? sweep_wait_count_q + 1 : 0;
+      be_wait_count_q    <= (enable_i && be_disp_valid_i && !be_take) ? be_wait_count_q + 1 : 0;
+      mb_wait_count_q    <= (enable_i && mb_disp_valid_i && !mb_take) ? mb_wait_count_q + 1 : 0;
+      for (int s = 0; s < NUM_SRC; s++) begin
+        src_wait_count_q[s] <= (src_valid[s] && !src_grant[s]) ? src_wait_count_q[s] + 1 : 0;
+      end
     end
   end
 
-  `HN_ASSERT(a_sweep_wait_bound, sweep_room_wait_q <= SWEEP_WAIT + 1)
+  `HN_ASSERT(a_sweep_wait_bound, sweep_wait_count_q <= SWEEP_BOUND)
+  `HN_ASSERT(a_be_disp_wait_bound, be_wait_count_q <= DISP_BOUND)
+  `HN_ASSERT(a_mb_disp_wait_bound, mb_wait_count_q <= DISP_BOUND)
+  `HN_ASSERT(a_be_cpl_wait_bound, src_wait_count_q[S_BE_CPL] <= RR_BOUND)
+  `HN_ASSERT(a_fw_cpl_wait_bound, src_wait_count_q[S_FW_CPL] <= RR_BOUND)
+  `HN_ASSERT(a_chunk_start_wait_bound, src_wait_count_q[S_CSTART] <= RR_BOUND)
+  `HN_ASSERT(a_chunk_done_wait_bound, src_wait_count_q[S_CDONE] <= RR_BOUND)
+  `HN_ASSERT(a_tag_free_wait_bound, src_wait_count_q[S_FREE] <= RR_BOUND)
+  `HN_ASSERT(a_abort_ack_wait_bound, src_wait_count_q[S_ACK] <= RR_BOUND)
+  `HN_ASSERT(a_fw_abort_wait_bound, src_wait_count_q[S_FW_ABORT] <= RR_BOUND)
+  `HN_ASSERT(a_imm_wait_bound, src_wait_count_q[S_IMM] <= RR_BOUND)
+  `HN_ASSERT(a_be_drop_wait_bound, src_wait_count_q[S_BE_DROP] <= RR_BOUND)
+  `HN_ASSERT(a_mb_drop_wait_bound, src_wait_count_q[S_MB_DROP] <= RR_BOUND)
+  `HN_ASSERT(a_timeout_wait_bound, src_wait_count_q[S_TIMEOUT] <= RR_BOUND)
+  `HN_ASSERT(a_be_xfer_wait_bound, src_wait_count_q[S_BE_XFER] <= RR_BOUND)
+  `HN_ASSERT(a_evt_ack_wait_bound, src_wait_count_q[S_EVT_ACK] <= RR_BOUND)
 `endif
   /* verilator lint_on SYNCASYNCNET */
 

@@ -3345,4 +3345,36 @@ module tb_cmd_tracker;
     end
   end
 
+  // ==========================================================================
+  // Longest waits in the select stage
+  // ==========================================================================
+
+  int wait_longest[string];
+  string source_name[13] = '{
+      "be_cpl", "fw_cpl", "chunk_start", "chunk_done", "tag_free", "be_abort_ack", "fw_abort",
+      "immediate", "be_drop", "mb_drop", "timeout", "be_xfer", "evt_ack"
+  };
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (u_dut.u_event.sweep_wait_count_q > wait_longest["sweep"])
+        wait_longest["sweep"] = u_dut.u_event.sweep_wait_count_q;
+      if (u_dut.u_event.be_wait_count_q > wait_longest["be_disp"])
+        wait_longest["be_disp"] = u_dut.u_event.be_wait_count_q;
+      if (u_dut.u_event.mb_wait_count_q > wait_longest["mb_disp"])
+        wait_longest["mb_disp"] = u_dut.u_event.mb_wait_count_q;
+      for (int s = 0; s < 13; s++) begin
+        if (u_dut.u_event.src_wait_count_q[s] > wait_longest[source_name[s]])
+          wait_longest[source_name[s]] = u_dut.u_event.src_wait_count_q[s];
+      end
+    end
+  end
+
+  final begin
+    string line;
+    line = "";
+    foreach (wait_longest[k]) line = {line, $sformatf(" %s %0d,", k, wait_longest[k])};
+    $display("tb_cmd_tracker: longest waits in the select stage:%s", line);
+  end
+
 endmodule
