@@ -100,6 +100,7 @@ module hn_cmd_tracker_decide
     logic        func_abort;
     logic        func_ack;
     logic        evt_push;
+    logic        evt_drop;
     fw_evt_t     evt;
     logic        abort_push;
     be_abort_t   tag_abort;
@@ -161,9 +162,20 @@ module hn_cmd_tracker_decide
   logic            xfer_failed;
   logic            xfer_stray;
   logic            start_stray;
+  logic            stray_done;
+  logic            evt_drop;
+  logic            evt_place;
   logic            held_by_abort;
 
   assign held_by_abort = rd.tag_abort || (abort_out_i[rd_fidx] && rd.bedisp);
+
+  // The back-end port never waits for firmware, so a stray request posts its
+  // event only if the FIFO has a place after the push of the write stage.
+  // The other sources count every request in the pipeline as a poster.
+  assign evt_place = (32'(evt_count_o) + 32'(wr_q.evt_push)) < EVT_DEPTH;
+
+  // The data mover returns a stray request's chunk with its own status
+  assign stray_done = (dec_i.cstat == CHUNK_STRAY);
 
   always_comb begin
     set_done    = 1'b0;
@@ -196,6 +208,7 @@ module hn_cmd_tracker_decide
     xfer_failed = 1'b0;
     xfer_stray  = 1'b0;
     start_stray = 1'b0;
+    evt_drop    = 1'b0;
 
     if (dec_valid_i) begin
       unique case (dec_i.ev)
@@ -245,20 +258,27 @@ module hn_cmd_tracker_decide
           end
         end
 
+        // The back end holds the tag from the cycle after its dispatch
+        // handshake to its completion. The input buffer marks a request made
+        // outside that span that the row alone would take as live.
         TRK_EV_BE_XFER: begin
           xfer_push = 1'b1;
-          if (rd.busy && rd.bedisp && !rd.done) begin
+          if (rd.busy && rd.bedisp && !rd.done && !dec_i.refuse) begin
             chunk_inc   = 1'b1;
             xfer_failed = (rd.lstat != LS_NONE);
           end else begin
             xfer_stray  = 1'b1;
             xfer_failed = 1'b1;
+            evt_push    = evt_place;
+            evt_drop    = !evt_place;
+            evt_code    = EVT_STRAY_CPL;
           end
         end
 
+        // A stray chunk finishing is absorbed, by its status or by the stray
+        // table
         TRK_EV_CHUNK_DONE: begin
-          // A stray chunk finishing is absorbed by the stray table
-          if (rd.busy && !stray_retire_i) begin
+          if (rd.busy && !stray_retire_i && !stray_done) begin
             chunk_dec = 1'b1;
             join_now  = rd.done && (rd_chunks == CHUNK_W'(1));
             if ((dec_i.cstat != CHUNK_OK) && (rd.lstat == LS_NONE)) begin
@@ -450,7 +470,10 @@ module hn_cmd_tracker_decide
   // bit 15 of info set for a whole-function abort. A reclaim names the
   // generation the command had, so firmware forgets only that command.
   always_comb begin
-    evt = '{code: evt_code, func: cpl_stray ? '0 : rd.func, info: 16'(dec_i.tag)};
+    evt = '{code: evt_code, func: (cpl_stray || xfer_stray) ? '0 : rd.func, info: 16'(dec_i.tag)};
+    if (xfer_stray) begin
+      evt.info[15] = 1'b1;
+    end
     if (dec_i.ev == TRK_EV_ABORT_ACK) begin
       evt.func = dec_i.func;
       evt.info = {dec_i.whole, 5'b0, dec_i.tag};
@@ -495,6 +518,7 @@ module hn_cmd_tracker_decide
     wr_d.func_abort  = func_abort;
     wr_d.func_ack    = func_ack;
     wr_d.evt_push    = evt_push;
+    wr_d.evt_drop    = evt_drop;
     wr_d.evt         = evt;
     wr_d.abort_push  = abort_push;
     wr_d.tag_abort   = tag_abort;
@@ -582,7 +606,7 @@ module hn_cmd_tracker_decide
   // Fields that no write-stage output carries
   logic unused_wr;
 
-  assign unused_wr = ^{wr_q.whole};
+  assign unused_wr = ^{wr_q.whole, wr_q.evt_drop};
 
   // ==========================================================================
   // Assertions
@@ -617,7 +641,15 @@ module hn_cmd_tracker_decide
   `HN_ASSERT(a_free_not_aborted, free |-> (!rd.tag_abort || (dec_i.ev == TRK_EV_ABORT_ACK)))
   `HN_ASSERT(a_tag_free_live, (dec_valid_i && dec_i.ev == TRK_EV_TAG_FREE) |-> (rd.busy && rd.done))
   `HN_ASSERT(a_chunk_live,
-             (dec_valid_i && (dec_i.ev == TRK_EV_CHUNK_DONE) && !stray_retire_i) |-> rd.busy)
+             (dec_valid_i && (dec_i.ev == TRK_EV_CHUNK_DONE) && !stray_retire_i && !stray_done)
+             |-> rd.busy)
+  `HN_ASSERT(a_stray_done_alone, (dec_valid_i && (dec_i.ev == TRK_EV_CHUNK_DONE) && stray_done)
+                                 |-> !stray_retire_i)
+  `HN_COVER(c_stray_xfer, xfer_stray)
+  `HN_COVER(c_stray_xfer_refused, xfer_stray && rd.busy && rd.bedisp && !rd.done)
+  `HN_COVER(c_stray_xfer_queued, xfer_stray && rd.busy && !rd.bedisp && !rd.fwheld)
+  `HN_COVER(c_stray_xfer_drop, evt_drop)
+  `HN_COVER(c_stray_done, dec_valid_i && (dec_i.ev == TRK_EV_CHUNK_DONE) && stray_done)
   `HN_COVER(c_late_start, start_stray)
   `HN_ASSERT(a_chunk_no_overflow, chunk_inc |-> (rd_chunks != '1))
   `HN_ASSERT(a_chunk_no_underflow, chunk_dec |-> (rd_chunks != '0))

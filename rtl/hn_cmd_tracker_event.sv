@@ -31,6 +31,8 @@ module hn_cmd_tracker_event
     input  logic  mb_disp_valid_i,
     input  tag_t  mb_disp_tag_i,
     output logic  mb_disp_take_o,
+    input  logic  be_fire_i,
+    input  tag_t  be_fire_tag_i,
 
     // Sources
     input  be_cpl_t     be_cpl_i,
@@ -130,8 +132,11 @@ module hn_cmd_tracker_event
   // for it and for every event of that kind in the decide and write stages,
   // so the pipeline never stalls.
 
+  // A transfer request posts an event only when it turns out stray, and only
+  // if the FIFO has a place then, but every one in the pipeline is counted
   function automatic logic may_evt(logic valid, trk_event_e ev);
-    return valid && (ev inside {TRK_EV_BE_CPL, TRK_EV_SWEEP, TRK_EV_TIMEOUT, TRK_EV_ABORT_ACK});
+    return valid && (ev inside {TRK_EV_BE_CPL, TRK_EV_SWEEP, TRK_EV_TIMEOUT, TRK_EV_ABORT_ACK,
+                                TRK_EV_BE_XFER});
   endfunction
 
   function automatic logic may_abort(logic valid, trk_event_e ev);
@@ -151,7 +156,6 @@ module hn_cmd_tracker_event
   logic       abt_room;
   logic       inval_room;
   logic       xfer_room;
-  logic       stray_room;
 
   assign evt_used = 4'(evt_count_i) + 4'(may_evt(
       dec_valid_q, dec_q.ev
@@ -170,18 +174,17 @@ module hn_cmd_tracker_event
   ));
   assign xfer_used = 4'(xfer_count_i) + 4'(dec_valid_q && (dec_q.ev == TRK_EV_BE_XFER))
                    + 4'(wr_valid_q && (wr_ev_q == TRK_EV_BE_XFER));
-  assign stray_used = 4'(stray_used_i)
-                    + 4'(dec_valid_q && (dec_q.ev inside {TRK_EV_BE_XFER, TRK_EV_CHUNK_START}))
-                    + 4'(wr_valid_q && (wr_ev_q inside {TRK_EV_BE_XFER, TRK_EV_CHUNK_START}));
+  assign stray_used = 4'(stray_used_i) + 4'(dec_valid_q && (dec_q.ev == TRK_EV_CHUNK_START))
+                    + 4'(wr_valid_q && (wr_ev_q == TRK_EV_CHUNK_START));
 
   // Buffered chunk starts, tag frees and firmware aborts, and one more of each
   // that its ready lets in, hold places in the stray table, the invalidation
-  // FIFO and the abort FIFO, which the other sources leave free
+  // FIFO and the abort FIFO, which the other sources leave free. A stray
+  // transfer request carries its mark with it and needs no place there.
   assign evt_room = 32'(evt_used) < EVT_DEPTH;
   assign abt_room = 32'(abt_used) + 32'(buf_abort_count) + 32'(abort_room_q) < ABT_DEPTH;
   assign inval_room = 32'(inval_used) + 32'(buf_free_count) + 32'(free_room_q) < INVAL_DEPTH;
-  assign stray_room = 32'(stray_used) + 32'(buf_start_count) + 32'(start_room_q) < STRAY_DEPTH;
-  assign xfer_room = (32'(xfer_used) < XFER_DEPTH) && stray_room;
+  assign xfer_room = (32'(xfer_used) < XFER_DEPTH);
 
   logic        [NUM_SRC-1:0] src_grant;
 
@@ -192,6 +195,7 @@ module hn_cmd_tracker_event
   // works on registered heads and no ready of the unit depends on a valid.
 
   be_xfer_t                  buf_xfer;
+  logic                      buf_xfer_refuse;
   logic                      buf_xfer_valid;
   be_cpl_t                   buf_cpl;
   logic                      buf_cpl_valid;
@@ -241,7 +245,10 @@ module hn_cmd_tracker_event
       .fw_abort_i          (fw_abort_i),
       .fw_abort_valid_i    (fw_abort_valid_i),
       .fw_abort_ready_o    (fw_abort_ready_o),
+      .be_fire_i           (be_fire_i),
+      .be_fire_tag_i       (be_fire_tag_i),
       .xfer_o              (buf_xfer),
+      .xfer_refuse_o       (buf_xfer_refuse),
       .xfer_valid_o        (buf_xfer_valid),
       .xfer_take_i         (src_grant[S_BE_XFER]),
       .cpl_o               (buf_cpl),
@@ -341,6 +348,7 @@ module hn_cmd_tracker_event
     src_event[S_BE_XFER].ev     = TRK_EV_BE_XFER;
     src_event[S_BE_XFER].tag    = buf_xfer.tag;
     src_event[S_BE_XFER].xfer   = buf_xfer;
+    src_event[S_BE_XFER].refuse = buf_xfer_refuse;
 
     src_event[S_EVT_ACK].ev     = TRK_EV_EVT_ACK;
     src_event[S_EVT_ACK].tag    = buf_evt_ack.tag;
@@ -596,8 +604,7 @@ module hn_cmd_tracker_event
   assign start_count_next = buf_start_count + 2'(start_push) - 2'(src_grant[S_CSTART]);
   assign free_count_next = buf_free_count + 2'(free_push) - 2'(src_grant[S_FREE]);
   assign abort_count_next = buf_abort_count + 2'(abort_push) - 2'(src_grant[S_FW_ABORT]);
-  assign stray_next = stray_used + 4'(start_count_next)
-                    + 4'(src_grant[S_BE_XFER] || src_grant[S_CSTART]);
+  assign stray_next = stray_used + 4'(start_count_next) + 4'(src_grant[S_CSTART]);
   assign inval_next = inval_used + 4'(free_count_next)
                     + 4'(src_grant[S_FREE] || src_grant[S_ACK] || src_grant[S_FW_CPL]
                          || sweep_take);

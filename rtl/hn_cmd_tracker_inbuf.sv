@@ -40,8 +40,13 @@ module hn_cmd_tracker_inbuf
     input  logic        fw_abort_valid_i,
     output logic        fw_abort_ready_o,
 
+    // Back-end dispatch handshake
+    input logic be_fire_i,
+    input tag_t be_fire_tag_i,
+
     // Heads toward the event arbiter
     output be_xfer_t          xfer_o,
+    output logic              xfer_refuse_o,
     output logic              xfer_valid_o,
     input  logic              xfer_take_i,
     output be_cpl_t           cpl_o,
@@ -86,37 +91,56 @@ module hn_cmd_tracker_inbuf
   // ==========================================================================
   // Two entries kept apart rather than in the common FIFO, because a buffered
   // completion compares its tag with both.
+  //
+  // A request is marked refused when the back end did not hold its tag at
+  // its transfer: when it was taken no later than the dispatch handshake of
+  // its tag, or after the completion of its tag was taken without that
+  // request on offer. The pipeline would otherwise decide such a request
+  // after the dispatch event or before the completion event, and count it.
 
-  be_xfer_t       xfer_q      [DEPTH];
-  logic     [1:0] xfer_vld_q;
-  logic           xfer_rptr_q;
-  logic           xfer_wptr_q;
-  logic           xfer_push;
-  logic           xfer_full;
-  logic           xfer_hold;
+  be_xfer_t                  xfer_q      [DEPTH];
+  logic     [     DEPTH-1:0] xfer_vld_q;
+  logic     [     DEPTH-1:0] xfer_refuse_q;
+  logic                      xfer_rptr_q;
+  logic                      xfer_wptr_q;
+  logic                      xfer_push;
+  logic                      xfer_full;
+  logic                      xfer_hold;
+  logic                      xfer_early;
+  logic                      xfer_late;
+  logic     [     DEPTH-1:0] cpl_offer_used;
 
   assign xfer_full       = xfer_vld_q[0] && xfer_vld_q[1];
   assign be_xfer_ready_o = enable_i && !xfer_full;
   assign xfer_push       = be_xfer_valid_i && be_xfer_ready_o;
   assign xfer_o          = xfer_q[xfer_rptr_q];
+  assign xfer_refuse_o   = xfer_refuse_q[xfer_rptr_q];
   assign xfer_valid_o    = xfer_vld_q[xfer_rptr_q] && !xfer_hold;
+  assign xfer_early      = be_fire_i && (be_fire_tag_i == be_xfer_i.tag);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      xfer_q[0]   <= '0;
-      xfer_q[1]   <= '0;
-      xfer_vld_q  <= '0;
-      xfer_rptr_q <= 1'b0;
-      xfer_wptr_q <= 1'b0;
+      xfer_q[0]     <= '0;
+      xfer_q[1]     <= '0;
+      xfer_vld_q    <= '0;
+      xfer_refuse_q <= '0;
+      xfer_rptr_q   <= 1'b0;
+      xfer_wptr_q   <= 1'b0;
     end else begin
+      for (int x = 0; x < DEPTH; x++) begin
+        if (be_fire_i && xfer_vld_q[x] && (xfer_q[x].tag == be_fire_tag_i)) begin
+          xfer_refuse_q[x] <= 1'b1;
+        end
+      end
       if (xfer_take_i) begin
         xfer_vld_q[xfer_rptr_q] <= 1'b0;
         xfer_rptr_q             <= !xfer_rptr_q;
       end
       if (xfer_push) begin
-        xfer_q[xfer_wptr_q]     <= be_xfer_i;
-        xfer_vld_q[xfer_wptr_q] <= 1'b1;
-        xfer_wptr_q             <= !xfer_wptr_q;
+        xfer_q[xfer_wptr_q]        <= be_xfer_i;
+        xfer_vld_q[xfer_wptr_q]    <= 1'b1;
+        xfer_refuse_q[xfer_wptr_q] <= xfer_early || xfer_late;
+        xfer_wptr_q                <= !xfer_wptr_q;
       end
     end
   end
@@ -131,28 +155,60 @@ module hn_cmd_tracker_inbuf
   // head, so the registered copy of the port is enough, and no port reaches
   // the select stage.
 
-  logic cpl_empty;
-  logic cpl_full;
-  logic cpl_hold;
+  // Two entries kept apart, because a request compares its tag with both.
+  // Each keeps whether a request of its tag was refused on be_xfer in the
+  // cycle it was taken. That request may still be taken after it, once.
 
-  // The counts are not needed beside the flags
-  /* verilator lint_off PINCONNECTEMPTY */
-  hn_fifo #(
-      .DEPTH(DEPTH),
-      .WIDTH($bits(be_cpl_t))
-  ) u_cpl_fifo (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .push_i (be_cpl_valid_i && be_cpl_ready_o),
-      .data_i (be_cpl_i),
-      .pop_i  (cpl_take_i),
-      .data_o (cpl_o),
-      .empty_o(cpl_empty),
-      .full_o (cpl_full),
-      .count_o()
-  );
+  be_cpl_t             cpl_q       [DEPTH];
+  logic    [DEPTH-1:0] cpl_vld_q;
+  logic    [DEPTH-1:0] cpl_offer_q;
+  logic                cpl_rptr_q;
+  logic                cpl_wptr_q;
+  logic                cpl_push;
+  logic                cpl_empty;
+  logic                cpl_full;
+  logic                cpl_hold;
+  logic                cpl_offered;
+  logic [DEPTH-1:0]    cpl_same;
 
-  /* verilator lint_on PINCONNECTEMPTY */
+  assign cpl_empty   = (cpl_vld_q == '0);
+  assign cpl_full    = (cpl_vld_q == '1);
+  assign cpl_push    = be_cpl_valid_i && be_cpl_ready_o;
+  assign cpl_o       = cpl_q[cpl_rptr_q];
+  assign cpl_offered = be_xfer_valid_i && !be_xfer_ready_o && (be_xfer_i.tag == be_cpl_i.tag);
+
+  always_comb begin
+    for (int e = 0; e < DEPTH; e++) begin
+      cpl_same[e] = cpl_vld_q[e] && (cpl_q[e].tag == be_xfer_i.tag);
+    end
+    cpl_offer_used = cpl_same & cpl_offer_q & {DEPTH{xfer_push}};
+  end
+
+  // Taken after a completion of its tag that it was not on offer for
+  assign xfer_late = ((cpl_same & ~cpl_offer_q) != '0);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cpl_q[0]    <= '0;
+      cpl_q[1]    <= '0;
+      cpl_vld_q   <= '0;
+      cpl_offer_q <= '0;
+      cpl_rptr_q  <= 1'b0;
+      cpl_wptr_q  <= 1'b0;
+    end else begin
+      cpl_offer_q <= cpl_offer_q & ~cpl_offer_used;
+      if (cpl_take_i) begin
+        cpl_vld_q[cpl_rptr_q] <= 1'b0;
+        cpl_rptr_q            <= !cpl_rptr_q;
+      end
+      if (cpl_push) begin
+        cpl_q[cpl_wptr_q]       <= be_cpl_i;
+        cpl_vld_q[cpl_wptr_q]   <= 1'b1;
+        cpl_offer_q[cpl_wptr_q] <= cpl_offered;
+        cpl_wptr_q              <= !cpl_wptr_q;
+      end
+    end
+  end
 
   logic xfer_wait_q;
   tag_t xfer_wait_tag_q;
@@ -447,6 +503,9 @@ module hn_cmd_tracker_inbuf
   `HN_ASSERT(a_free_take_valid, free_take_i |-> free_valid_o)
   `HN_ASSERT(a_fw_abort_take_valid, fw_abort_take_i |-> fw_abort_valid_o)
   `HN_ASSERT(a_xfer_in_order, (xfer_vld_q == 2'b11) |-> (xfer_rptr_q == xfer_wptr_q))
+  `HN_ASSERT(a_cpl_in_order, (cpl_vld_q == 2'b11) |-> (cpl_rptr_q == cpl_wptr_q))
+  `HN_ASSERT(a_cpl_take_head, cpl_take_i |-> cpl_vld_q[cpl_rptr_q])
+  `HN_ASSERT(a_cpl_offer_live, (cpl_offer_q & ~cpl_vld_q) == '0)
   `HN_ASSERT(a_done_in_order, (done_vld_q == 2'b11) |-> (done_rptr_q == done_wptr_q))
   `HN_ASSERT(a_same_tag_kept, xfer_hold == xfer_hold_direct)
   `HN_COVER(c_cpl_held, !cpl_empty && cpl_hold)
@@ -454,6 +513,11 @@ module hn_cmd_tracker_inbuf
   `HN_COVER(c_fw_cpl_held, fw_pend_q && !(start_empty && !start_wait_q))
   `HN_COVER(c_done_held, done_vld_q[done_rptr_q] && !start_empty)
   `HN_COVER(c_xfer_held, xfer_vld_q[xfer_rptr_q] && xfer_hold)
+  `HN_COVER(c_xfer_early_port, xfer_push && xfer_early)
+  `HN_COVER(c_xfer_early_buffered, be_fire_i && ((xfer_vld_q & ~xfer_refuse_q) != '0)
+                                   && (xfer_q[0].tag == be_fire_tag_i || xfer_q[1].tag == be_fire_tag_i))
+  `HN_COVER(c_xfer_late, xfer_push && xfer_late)
+  `HN_COVER(c_xfer_offered_at_cpl, xfer_push && (cpl_offer_used != '0))
   /* verilator lint_on SYNCASYNCNET */
 
 endmodule

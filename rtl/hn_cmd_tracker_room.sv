@@ -17,13 +17,16 @@ module hn_cmd_tracker_room
     input logic port_valid_i,
     input logic port_ready_i,
 
-    // Request counted in the write stage, with its tag's function
+    // Request counted in the write stage, with its tag's function, or found
+    // stray there
     input logic  attr_i,
     input func_t attr_func_i,
+    input logic  stray_i,
 
     // Place freed by the PRP engine
     input logic  free_i,
     input func_t free_func_i,
+    input logic  free_stray_i,
 
     output logic [NUM_FUNC-1:0] room_o,
     output logic                idle_o
@@ -38,7 +41,8 @@ module hn_cmd_tracker_room
   // ==========================================================================
   // A request is pending from its transfer until the write stage names its
   // function, and is counted for that function from then until its place is
-  // freed. Every pending request is reserved in every function's bit.
+  // freed. Every pending request is reserved in every function's bit. A stray
+  // request has no function, so it stays pending until its place is freed.
 
   logic [NUM_FUNC-1:0][CNT_W-1:0] count_q;
   logic [NUM_FUNC-1:0][CNT_W-1:0] count_d;
@@ -48,22 +52,26 @@ module hn_cmd_tracker_room
   logic               [CNT_W-1:0] pending_base;
   logic               [CNT_W-1:0] pending_d;
   logic                           take;
+  logic                           free_func;
+  logic                           free_pending;
   logic               [FIDX_W-1:0] attr_fidx;
   logic               [FIDX_W-1:0] free_fidx;
 
-  assign take      = port_valid_i && port_ready_i;
-  assign attr_fidx = attr_func_i[FIDX_W-1:0];
-  assign free_fidx = free_func_i[FIDX_W-1:0];
+  assign take         = port_valid_i && port_ready_i;
+  assign free_func    = free_i && !free_stray_i;
+  assign free_pending = free_i && free_stray_i;
+  assign attr_fidx    = attr_func_i[FIDX_W-1:0];
+  assign free_fidx    = free_func_i[FIDX_W-1:0];
 
   always_comb begin
     for (int f = 0; f < NUM_FUNC; f++) begin
       count_d[f] = count_q[f] + CNT_W'(attr_i && (attr_fidx == FIDX_W'(f)))
-                 - CNT_W'(free_i && (free_fidx == FIDX_W'(f)));
+                 - CNT_W'(free_func && (free_fidx == FIDX_W'(f)));
     end
   end
 
-  assign total_d      = total_q + CNT_W'(attr_i) - CNT_W'(free_i);
-  assign pending_base = pending_q - CNT_W'(attr_i);
+  assign total_d      = total_q + CNT_W'(attr_i) - CNT_W'(free_func);
+  assign pending_base = pending_q - CNT_W'(attr_i) - CNT_W'(free_pending);
   assign pending_d    = pending_base + CNT_W'(take);
 
   // ==========================================================================
@@ -153,10 +161,21 @@ module hn_cmd_tracker_room
         seen_q[seen_wptr_q] <= offer_room;
         seen_wptr_q         <= seen_wptr_q + 1'b1;
       end
-      if (attr_i) begin
+      if (attr_i || stray_i) begin
         seen_rptr_q <= seen_rptr_q + 1'b1;
       end
-      seen_count_q <= seen_count_q + (SEEN_W + 1)'(take) - (SEEN_W + 1)'(attr_i);
+      seen_count_q <= seen_count_q + (SEEN_W + 1)'(take) - (SEEN_W + 1)'(attr_i || stray_i);
+    end
+  end
+
+  // Stray requests between the write stage and their free
+  int unsigned strays_open_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      strays_open_q <= 0;
+    end else begin
+      strays_open_q <= strays_open_q + 32'(stray_i) - 32'(free_pending);
     end
   end
 `endif
@@ -168,10 +187,12 @@ module hn_cmd_tracker_room
   // disable iff reads the asynchronous reset, which Verilator takes for a synchronous use
   /* verilator lint_off SYNCASYNCNET */
   `HN_ASSERT(a_presented_with_room, attr_i |-> seen_head[attr_fidx])
-  `HN_ASSERT(a_seen_order, attr_i |-> (seen_count_q != '0))
+  `HN_ASSERT(a_seen_order, (attr_i || stray_i) |-> (seen_count_q != '0))
+  `HN_ASSERT(a_attr_or_stray, !(attr_i && stray_i))
   `HN_ASSERT(a_seen_bound, 32'(seen_count_q) <= SEEN_DEPTH)
-  `HN_ASSERT(a_pending_no_underflow, attr_i |-> (pending_q != '0))
-  `HN_ASSERT(a_free_no_underflow, free_i |-> ((count_q[free_fidx] != '0) && (total_q != '0)))
+  `HN_ASSERT(a_pending_no_underflow, (32'(attr_i) + 32'(free_pending)) <= 32'(pending_q))
+  `HN_ASSERT(a_free_no_underflow, free_func |-> ((count_q[free_fidx] != '0) && (total_q != '0)))
+  `HN_ASSERT(a_stray_free_known, free_pending |-> (strays_open_q != 0))
   `HN_ASSERT(a_free_func_in_build, free_i |-> (32'(free_func_i) < NUM_FUNC))
   `HN_ASSERT(a_attr_func_in_build, attr_i |-> (32'(attr_func_i) < NUM_FUNC))
   `HN_ASSERT(a_total_bound, 32'(total_q) <= ROOM_TOTAL)
@@ -183,7 +204,9 @@ module hn_cmd_tracker_room
   end
   `HN_COVER(c_func_full, enable_i && (room_q != '0) && (room_q != '1))
   `HN_COVER(c_total_full, (32'(total_q) + 32'(pending_q)) == ROOM_TOTAL)
-  `HN_COVER(c_attr_free_same, attr_i && free_i && (attr_fidx == free_fidx))
+  `HN_COVER(c_attr_free_same, attr_i && free_func && (attr_fidx == free_fidx))
+  `HN_COVER(c_stray_held, strays_open_q != 0)
+  `HN_COVER(c_stray_freed, free_pending)
   /* verilator lint_on SYNCASYNCNET */
 
 endmodule

@@ -1,5 +1,5 @@
 // ============================================================================
-// hn_cmd_tracker_xfer.sv : counted transfer requests and stray table
+// hn_cmd_tracker_xfer.sv : transfer request FIFO and stray table
 // ============================================================================
 
 `include "hn_assert.svh"
@@ -53,7 +53,7 @@ module hn_cmd_tracker_xfer
   logic      [STRAY_DEPTH-1:0] stray_set;
   logic      [STRAY_DEPTH-1:0] stray_clr;
 
-  assign fifo_in = '{failed: failed_i, xfer: xfer_i};
+  assign fifo_in = '{stray: stray_i, failed: failed_i, xfer: xfer_i};
 
   // The fullness flag is not needed beside the count
   /* verilator lint_off PINCONNECTEMPTY */
@@ -82,9 +82,10 @@ module hn_cmd_tracker_xfer
   // ==========================================================================
   // Stray table
   // ==========================================================================
-  // A request or firmware chunk start that was not counted keeps its tag here
-  // until its chunk_done returns, and that chunk_done is retired here instead
-  // of being counted.
+  // A firmware chunk start that was not counted keeps its tag here until its
+  // chunk_done returns, and that chunk_done is retired here instead of being
+  // counted. A stray transfer request is marked in the request itself, and
+  // its chunk comes back with its own status.
 
   always_comb begin
     stray_hit  = '0;
@@ -103,7 +104,7 @@ module hn_cmd_tracker_xfer
         stray_clr[i] = 1'b1;
       end
     end
-    stray_set = stray_i ? stray_free : '0;
+    stray_set = (stray_i && !push_i) ? stray_free : '0;
   end
 
   assign retire_o = (stray_hit != '0);
@@ -132,8 +133,10 @@ module hn_cmd_tracker_xfer
   /* verilator lint_off SYNCASYNCNET */
   `HN_ASSERT_HANDSHAKE(a_xfer_hs, xfer_valid_o, xfer_ready_i, xfer_o)
   `HN_ASSERT(a_no_overflow, push_i |-> (32'(count) < DEPTH))
-  `HN_ASSERT(a_stray_room, stray_i |-> (stray_free != '0))
-  `HN_COVER(c_stray, stray_i)
+  `HN_ASSERT(a_stray_room, (stray_i && !push_i) |-> (stray_free != '0))
+  `HN_ASSERT(a_stray_failed, (push_i && stray_i) |-> failed_i)
+  `HN_COVER(c_stray, stray_i && !push_i)
+  `HN_COVER(c_stray_sent, xfer_valid_o && xfer_ready_i && xfer_o.stray)
   `HN_COVER(c_stray_retire, retire_o)
   `HN_COVER(c_failed_sent, xfer_valid_o && xfer_ready_i && xfer_o.failed)
   /* verilator lint_on SYNCASYNCNET */

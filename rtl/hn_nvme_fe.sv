@@ -335,6 +335,7 @@ module hn_nvme_fe
   logic                               seg_valid;
   logic                               seg_ready;
   logic                               prp_room_free;
+  logic                               prp_room_free_stray;
   func_t                              prp_room_free_func;
   xfer_done_t                         fw_done;
   logic                               fw_done_valid;
@@ -570,6 +571,7 @@ module hn_nvme_fe
   logic seg_valid_u;
   logic  room_free;
   func_t room_free_func;
+  logic  room_free_stray;
   logic  dm_credit;
 
   assign prp_ctx_ready     = prp_ctx_ready_u & en_prp;
@@ -1239,6 +1241,7 @@ module hn_nvme_fe
     .be_xfer_room_o      (be_xfer_room_u),
     .room_free_i         (prp_room_free),
     .room_free_func_i    (prp_room_free_func),
+    .room_free_stray_i   (prp_room_free_stray),
     .xfer_o              (trk_xfer),
     .xfer_valid_o        (trk_xfer_valid_u),
     .xfer_ready_i        (trk_xfer_ready),
@@ -1295,6 +1298,7 @@ module hn_nvme_fe
     .seg_ready_i          (seg_ready),
     .room_free_o          (room_free),
     .room_free_func_o     (room_free_func),
+    .room_free_stray_o    (room_free_stray),
     .rd_credit_i          (dm_credit),
     .rd_credit_func_i     (dm_rd_credit_func),
     .cfg_read_func_limit_i(cfg_read_func_limit),
@@ -1450,9 +1454,10 @@ module hn_nvme_fe
   );
 
   // Room and read slot strobes
-  assign prp_room_free      = room_free & en_prp;
-  assign prp_room_free_func = room_free_func;
-  assign dm_credit          = dm_rd_credit & en_dm;
+  assign prp_room_free       = room_free & en_prp;
+  assign prp_room_free_func  = room_free_func;
+  assign prp_room_free_stray = room_free_stray;
+  assign dm_credit           = dm_rd_credit & en_dm;
 
   // The arbiter and the fetch unit share one clock enable
   assign unit_idle[UNIT_FETCH] = arb_idle & fetch_idle;

@@ -512,8 +512,9 @@ package hn_pkg;
     be_xfer_t xfer;
   } fw_xfer_t;
 
-  // Back-end transfer request after the tracker has counted its chunk
+  // Back-end transfer request as the tracker forwards it
   typedef struct packed {
+    logic     stray;   // the back end does not hold the tag, so no place of a function
     logic     failed;  // the command already has an error, so no DMA
     be_xfer_t xfer;
   } trk_xfer_t;
@@ -527,7 +528,8 @@ package hn_pkg;
     CHUNK_SGL_SEG   = 4'd5,
     CHUNK_SGL_NUM   = 4'd6,
     CHUNK_SGL_LEN   = 4'd7,
-    CHUNK_SGL_GRAN  = 4'd8
+    CHUNK_SGL_GRAN  = 4'd8,
+    CHUNK_STRAY     = 4'd9   // request for a tag the back end does not hold
   } chunk_status_e;
 
   // One host segment of a chunk. A PRP chunk has one or two, an SGL chunk
@@ -889,6 +891,7 @@ package hn_pkg;
     logic [31:0]   dw0;
     chunk_status_e cstat;
     be_xfer_t      xfer;
+    logic          refuse;  // request made while the back end did not hold its tag
   } trk_event_t;
 
   // Acknowledgement of EVT_FUNC_RESET from firmware

@@ -49,6 +49,7 @@ module hn_prp_engine
     // Back-end places and read segment credits
     output logic                    room_free_o,
     output func_t                   room_free_func_o,
+    output logic                    room_free_stray_o,
     input  logic                    rd_credit_i,
     input  func_t                   rd_credit_func_i,
     input  logic [READ_LIMIT_W-1:0] cfg_read_func_limit_i,
@@ -554,6 +555,7 @@ module hn_prp_engine
       .seg_fire_i      (seg_fire),
       .room_free_o     (room_free_o),
       .room_free_func_o(room_free_func_o),
+      .room_free_stray_o(room_free_stray_o),
       .busy_o          (port_busy)
   );
 

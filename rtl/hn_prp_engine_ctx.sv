@@ -274,6 +274,7 @@ module hn_prp_engine_ctx
         s1_req_q.xfer    <= fw_xfer_i.xfer;
         s1_req_q.from_fw <= 1'b1;
         s1_req_q.failed  <= 1'b0;
+        s1_req_q.stray   <= 1'b0;
         s1_req_q.replay  <= 1'b0;
         s1_req_q.park    <= '0;
         s1_req_q.half    <= 1'b0;
@@ -283,6 +284,7 @@ module hn_prp_engine_ctx
         s1_req_q.xfer    <= be_xfer_i.xfer;
         s1_req_q.from_fw <= 1'b0;
         s1_req_q.failed  <= be_xfer_i.failed;
+        s1_req_q.stray   <= be_xfer_i.stray;
         s1_req_q.replay  <= 1'b0;
         s1_req_q.park    <= '0;
         s1_req_q.half    <= 1'b0;

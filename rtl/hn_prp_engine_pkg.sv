@@ -68,6 +68,7 @@ package hn_prp_engine_pkg;
     be_xfer_t          xfer;
     logic              from_fw;
     logic              failed;
+    logic              stray;
     logic [SEQ_W-1:0]  seq;
     logic              replay;
     logic [PARK_W-1:0] park;

@@ -57,6 +57,7 @@ module hn_prp_engine_port
 
     output logic  room_free_o,
     output func_t room_free_func_o,
+    output logic  room_free_stray_o,
 
     output logic busy_o
 );
@@ -182,15 +183,18 @@ module hn_prp_engine_port
   // Room strobe
   // ==========================================================================
   // A back-end chunk frees its place when its last segment leaves for the
-  // data mover. Every chunk has exactly one last segment.
+  // data mover. Every chunk has exactly one last segment. A stray request's
+  // place belongs to no function in the tracker, which the strobe tells.
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      room_free_o      <= 1'b0;
-      room_free_func_o <= '0;
+      room_free_o       <= 1'b0;
+      room_free_func_o  <= '0;
+      room_free_stray_o <= 1'b0;
     end else begin
-      room_free_o      <= seg_fire_i && seg_i.last && !seg_i.from_fw;
-      room_free_func_o <= seg_i.func;
+      room_free_o       <= seg_fire_i && seg_i.last && !seg_i.from_fw;
+      room_free_func_o  <= seg_i.func;
+      room_free_stray_o <= seg_i.skip == CHUNK_STRAY;
     end
   end
 

@@ -95,6 +95,10 @@ module hn_prp_engine_seg
       err0 = CHUNK_FENCED;
       err1 = CHUNK_FENCED;
     end
+    if (s3_i.req.stray) begin
+      err0 = CHUNK_STRAY;
+      err1 = CHUNK_STRAY;
+    end
 
     rec_o             = '0;
     rec_o.seq         = s3_i.req.seq;
