@@ -85,6 +85,7 @@ module tb_cmd_tracker;
   logic [NUM_FUNC-1:0] be_xfer_room;
   logic room_free;
   func_t room_free_func;
+  logic room_free_stray;
   trk_xfer_t xfer;
   logic xfer_valid;
   logic xfer_ready;
@@ -172,6 +173,7 @@ module tb_cmd_tracker;
       .be_xfer_room_o      (be_xfer_room),
       .room_free_i         (room_free),
       .room_free_func_i    (room_free_func),
+      .room_free_stray_i   (room_free_stray),
       .xfer_o              (xfer),
       .xfer_valid_o        (xfer_valid),
       .xfer_ready_i        (xfer_ready),
@@ -260,6 +262,8 @@ module tb_cmd_tracker;
     bit abort_named;
     bit gen_known;
     bit be_cpl_sent;
+    bit be_cpl_taken;
+    int be_hold_from;  // first cycle in which the back end holds the tag
     int abort_count;
     bit xfer_owed;
     bit delivered;  // reached the mailbox
@@ -313,7 +317,6 @@ module tb_cmd_tracker;
   int evt_ack_at[$];
   int evt_stray_exp[NUM_TAGS];
   int start_stray_exp[NUM_TAGS];
-  int xfer_stray_exp[NUM_TAGS];
   int fw_held_aer[$];
 
   int pct_valid;
@@ -349,8 +352,26 @@ module tb_cmd_tracker;
   tag_rsv_t rel_q[$];
   tag_t start_q[$];
   be_xfer_t xfer_q[$];
+  int xfer_q_stray[$];  // XFER_HELD, XFER_STRAY or XFER_EITHER
   be_xfer_t xfer_fwd_q[$];
   bit xfer_fwd_failed[$];
+  bit xfer_fwd_stray[$];
+
+  // A request is meant for a tag the back end holds, for one it does not
+  // hold, or for a tag whose dispatch handshake is near, so either
+  localparam int XFER_HELD = 0;
+  localparam int XFER_STRAY = 1;
+  localparam int XFER_EITHER = 2;
+
+  // Stray transfer requests: sent, events seen and dropped, chunks back
+  int stray_xfers;
+  int window_held;
+  int stray_refused_live;
+  int stray_evt_open[NUM_TAGS];
+  int stray_evts;
+  int stray_evt_drops;
+  int stray_dones;
+  bit evt_block;
   chunk_done_t done_q[$];
   be_cpl_t be_cpl_q[$];
   be_abort_t ack_q[$];
@@ -548,12 +569,13 @@ module tb_cmd_tracker;
     c.state = to_fw ? C_FW : C_BE;
     c.delivered = to_fw;
     c.dispatch_cycle = cycle;
+    c.be_hold_from = cycle + 1;
     state_change = cycle;
     if (echo_mode && !c.fenced) begin
       if (to_fw) fw_echo(c);
       else be_echo(c);
     end else if (to_fw) fw_start(c);
-    else if (be_manual) be_manual_q.push_back(c);
+    else if (be_manual || int'(c.func) == manual_func) be_manual_q.push_back(c);
     else be_start(c);
   endtask
 
@@ -669,6 +691,10 @@ module tb_cmd_tracker;
 
   task automatic on_chunk_done(chunk_done_t d);
     cmd_c c;
+    if (d.status == CHUNK_STRAY) begin
+      stray_dones++;
+      return;
+    end
     c = cmd_by_tag[d.tag];
     if (c == null) return;
     c.chunks--;
@@ -789,20 +815,36 @@ module tb_cmd_tracker;
         start_taken++;
         last_progress = cycle;
       end
+      // The back end holds a tag from the cycle after its dispatch
+      // handshake until its completion is taken, and a request it offered
+      // when the completion was taken still counts
       if (be_xfer_valid && be_xfer_ready) begin
         cmd_c c;
+        int meant;
+        bit held_now;
         void'(xfer_q.pop_front());
+        meant = xfer_q_stray.pop_front();
         c = cmd_by_tag[be_xfer.tag];
-        if (c == null) begin
-          if (xfer_stray_exp[be_xfer.tag] == 0)
-            fail($sformatf("TB sent a transfer request for free tag %0d", be_xfer.tag));
-          else xfer_stray_exp[be_xfer.tag]--;
+        held_now = c != null && c.state == C_BE && cycle >= c.be_hold_from
+                && (!c.be_cpl_taken || c.xfer_owed);
+        if (!held_now) begin
+          if (meant == XFER_HELD)
+            fail($sformatf("TB sent a transfer request for tag %0d it does not hold (%s)", be_xfer.tag,
+                           (c == null) ? "no command" : $sformatf("state %0d, held from cycle %0d, completion taken %b",
+                                                                  c.state, c.be_hold_from, c.be_cpl_taken)));
+          stray_xfers++;
+          stray_evt_open[be_xfer.tag]++;
+          if (c != null && c.chunks > 0) stray_refused_live++;
         end else begin
+          if (meant == XFER_STRAY)
+            fail($sformatf("request of tag %0d meant to be stray is held", be_xfer.tag));
+          if (meant == XFER_EITHER) window_held++;
           c.chunks++;
           c.xfer_owed = 1'b0;
         end
         xfer_fwd_q.push_back(be_xfer);
-        xfer_fwd_failed.push_back(c == null || c.chunk_err != CHUNK_OK);
+        xfer_fwd_failed.push_back(!held_now || c.chunk_err != CHUNK_OK);
+        xfer_fwd_stray.push_back(!held_now);
         xfer_taken++;
         last_progress = cycle;
       end
@@ -819,8 +861,21 @@ module tb_cmd_tracker;
         end else begin
           be_xfer_t x;
           bit failed;
+          bit stray;
           x = xfer_fwd_q.pop_front();
           failed = xfer_fwd_failed.pop_front();
+          stray = xfer_fwd_stray.pop_front();
+          if (xfer.stray != stray)
+            fail($sformatf("tag %0d transfer forwarded with stray %b, expected %b", x.tag,
+                           xfer.stray, stray));
+          // The data mover ends a stray chunk without DMA and with its own status
+          if (stray) begin
+            chunk_done_t d;
+            d.tag = x.tag;
+            d.status = CHUNK_STRAY;
+            done_q.push_back(d);
+            done_put++;
+          end
           if (xfer.xfer != x)
             fail($sformatf(
                  "forwarded transfer of tag %0d differs from request of tag %0d",
@@ -1003,8 +1058,11 @@ module tb_cmd_tracker;
       if (start_q.size() > 0) chunk_start_tag <= start_q[0];
     end
     if (!be_xfer_valid || be_xfer_ready) begin
-      be_xfer_offer <= xfer_q.size() > 0 && chance(pct_valid);
-      if (xfer_q.size() > 0) be_xfer <= xfer_q[0];
+      be_xfer_offer <= xfer_q.size() > 0 && chance(pct_valid) && !xfer_pause;
+      if (xfer_q.size() > 0) begin
+        be_xfer <= xfer_q[0];
+        be_xfer_meant <= xfer_q_stray[0];
+      end
     end
     if (!chunk_done_valid || chunk_done_ready) begin
       chunk_done_valid <= done_q.size() > 0 && chance(pct_valid);
@@ -1059,7 +1117,7 @@ module tb_cmd_tracker;
     prp_ctx_ready <= chance(pct_ready);
     xfer_ready <= chance(pct_ready);
     cpl_ready <= chance(pct_cpl_ready);
-    evt_ready <= chance(pct_ready);
+    evt_ready <= chance(pct_ready) && !evt_block;
   endtask
 
   // ==========================================================================
@@ -1068,6 +1126,9 @@ module tb_cmd_tracker;
 
   int be_extra_chunks;
   bit be_manual;  // dispatched I/O commands wait in a queue for the test
+  int manual_func;  // the same for one function only
+  bit xfer_pause;  // no request is offered
+  int be_xfer_meant;  // what the offered request is meant to be
   cmd_c be_manual_q[$];
   int race_offset;
   bit race_mode;
@@ -1105,6 +1166,22 @@ module tb_cmd_tracker;
     x.len_dw = 8'd128;
     x.total = XTOT_W'(512 * count);
     xfer_q.push_back(x);
+    xfer_q_stray.push_back(XFER_HELD);
+    xfer_put++;
+    return xfer_put;
+  endfunction
+
+  // A request for a tag the back end does not hold
+  function automatic int put_stray(int tag, int meant = XFER_STRAY);
+    be_xfer_t x;
+    x.tag = tag_t'(tag);
+    x.dir = xfer_dir_e'($urandom_range(1));
+    x.handle = handle_t'($urandom);
+    x.offset = '0;
+    x.len_dw = 8'd128;
+    x.total = XTOT_W'(512);
+    xfer_q.push_back(x);
+    xfer_q_stray.push_back(meant);
     xfer_put++;
     return xfer_put;
   endfunction
@@ -1149,6 +1226,7 @@ module tb_cmd_tracker;
         fail($sformatf("TB sent a completion for tag %0d it does not hold", r.tag));
       return;
     end
+    c.be_cpl_taken = 1'b1;
     on_completion(int'(r.tag), r.status, r.dw0, 1'b0, '0);
   endtask
 
@@ -1492,10 +1570,16 @@ module tb_cmd_tracker;
             on_func_reset_evt(t, gen_t'(evt.info[TAG_W+:GEN_W]));
           end
         end
+        // Bit 15 of info tells a stray transfer request from a stray completion
         EVT_STRAY_CPL: begin
-          if (evt_stray_exp[t] == 0) fail($sformatf("EVT_STRAY_CPL for tag %0d", t));
+          if (evt.info[15]) begin
+            if (stray_evt_open[t] == 0) fail($sformatf("EVT_STRAY_CPL for a request of tag %0d", t));
+            else stray_evt_open[t]--;
+            stray_evts++;
+          end else if (evt_stray_exp[t] == 0) fail($sformatf("EVT_STRAY_CPL for tag %0d", t));
           else evt_stray_exp[t]--;
           if (evt.func != '0) fail("EVT_STRAY_CPL function field not 0");
+          if (evt.info[14:TAG_W] != '0) fail($sformatf("EVT_STRAY_CPL info %h", evt.info));
         end
         EVT_ABORT_DONE: evt_abort_done_seen++;
         default: fail($sformatf("unexpected event %s", evt.code.name()));
@@ -2312,8 +2396,8 @@ module tb_cmd_tracker;
   task automatic phase_stray_chunk();
     int t;
     int ticket;
+    int base;
     chunk_done_t d;
-    be_xfer_t x;
     t = -1;
     for (int i = NUM_TAGS - 1; i >= 0; i--) begin
       if (cmd_by_tag[i] == null) begin
@@ -2337,33 +2421,287 @@ module tb_cmd_tracker;
     while (done_taken < ticket) @(posedge clk);
     wait_cycles(20);
 
-    // Back-end transfer request on the same tag, forwarded failed
-    xfer_stray_exp[t]++;
-    x.tag = tag_t'(t);
-    x.dir = DIR_TO_HOST;
-    x.handle = handle_t'($urandom);
-    x.offset = '0;
-    x.len_dw = 8'd16;
-    x.total = XTOT_W'(64);
-    xfer_q.push_back(x);
-    xfer_put++;
-    wait_xfer(xfer_put);
-    d.status = CHUNK_DATA_ERR;
-    done_q.push_back(d);
-    done_put++;
-    ticket = done_put;
-    while (done_taken < ticket) @(posedge clk);
+    // Back-end transfer request on the same tag, forwarded failed and stray,
+    // and its chunk returned with the stray status
+    base = stray_dones;
+    wait_xfer(put_stray(t));
+    while (stray_dones == base) @(posedge clk);
     wait_cycles(100);
-    if (start_stray_exp[t] != 0 || xfer_stray_exp[t] != 0)
-      fail($sformatf("stray chunk start or request of tag %0d not taken", t));
+    if (start_stray_exp[t] != 0) fail($sformatf("stray chunk start of tag %0d not taken", t));
+  endtask
+
+  // ==========================================================================
+  // Stray transfer requests
+  // ==========================================================================
+
+  bit stray_on;
+
+  // A tag that no command has used, for phases without allocation
+  function automatic int unused_tag(int skip);
+    for (int t = NUM_TAGS - 1; t >= 0; t--) begin
+      if (cmd_by_tag[t] == null && !tag_was_used[t]) begin
+        if (skip == 0) return t;
+        skip--;
+      end
+    end
+    return -1;
+  endfunction
+
+  // A back-end command whose completion the back end has sent and whose tag
+  // is not yet freed, so the tag cannot be given out again before the
+  // request is taken
+  function automatic int completed_tag();
+    int start;
+    start = $urandom_range(NUM_TAGS - 1);
+    for (int i = 0; i < NUM_TAGS; i++) begin
+      cmd_c c;
+      c = cmd_by_tag[(start + i) % NUM_TAGS];
+      if (c != null && !c.admin && c.be_cpl_taken && (c.state == C_BE || c.state == C_CPL))
+        return (start + i) % NUM_TAGS;
+    end
+    return -1;
+  endfunction
+
+  // Stray requests among the requests of other commands, for tags whose
+  // completion the back end has sent, some with chunks still in flight
+  task automatic stray_injector();
+    while (stray_on) begin
+      int t;
+      wait_cycles($urandom_range(40, 8));
+      t = completed_tag();
+      if (stray_on && t >= 0 && xfer_q.size() == 0) void'(put_stray(t));
+    end
+  endtask
+
+  task automatic phase_stray_traffic(int cmds);
+    int sent;
+    sent = stray_xfers;
+    stray_on = 1'b1;
+    fork
+      stray_injector();
+    join_none
+    run_for(cmds);
+    stray_on = 1'b0;
+    wait_quiet("stray requests in traffic");
+    $display("tb_cmd_tracker: %0d stray requests in traffic, %0d of them while chunks of the tag were in flight",
+             stray_xfers - sent, stray_refused_live);
+    if (stray_xfers - sent < cmds / 40) fail("too few stray requests sent in traffic");
+    if (stray_refused_live == 0) fail("no stray request met chunks of its tag in flight");
+  endtask
+
+  // A request for a tag whose command waits for its dispatch handshake,
+  // offered from a few cycles before the handshake to a few after. Each
+  // one taken no later than the handshake is refused, and the command then
+  // runs undisturbed. Admin commands of other functions keep the pipeline
+  // busy meanwhile, because I/O commands would fill the stalled dispatch
+  // queue ahead of the command.
+  task automatic phase_stray_window(int rounds);
+    int f;
+    int refused;
+    int pct_before;
+    f = 1;
+    refused = stray_xfers;
+    window_held = 0;
+    invalid_pct = 0;
+    manual_func = f;
+    for (int g = 2; g < NUM_FUNC; g++) begin
+      func_admin_only[g] = 1'b1;
+      func_run[g] = 1'b1;
+    end
+    for (int r = 0; r < rounds; r++) begin
+      cmd_c c;
+      int lead;
+      int held_before;
+      int ticket;
+      c = null;
+      lead = $urandom_range(5) - 2;
+      be_cmd_block = 1'b1;
+      grant_all = 1'b1;
+      grant(f, 1, 1'b0);
+      grant_all = 1'b0;
+      while (c == null) begin
+        @(posedge clk);
+        foreach (cmd_by_cid[i])
+          if (int'(cmd_by_cid[i].func) == f && cmd_by_cid[i].state == C_QUEUED && !cmd_by_cid[i].admin)
+            c = cmd_by_cid[i];
+      end
+      wait_cycles(4);
+      held_before = window_held;
+      pct_before = pct_ready;
+      pct_ready = 100;
+      if (lead >= 0) begin
+        ticket = put_stray(c.tag, XFER_EITHER);
+        wait_cycles(lead);
+        be_cmd_block = 1'b0;
+      end else begin
+        be_cmd_block = 1'b0;
+        wait_cycles(-lead);
+        ticket = put_stray(c.tag, XFER_EITHER);
+      end
+      wait_xfer(ticket);
+      pct_ready = pct_before;
+      while (be_manual_q.size() == 0) @(posedge clk);
+      void'(be_manual_q.pop_front());
+      // A request taken after the handshake is a chunk of the command
+      if (window_held != held_before) send_done(c, CHUNK_OK);
+      for (int i = 0; i < 2; i++) send_xfer(c, i, 2);
+      for (int i = 0; i < 2; i++) send_done(c, CHUNK_OK);
+      send_be_cpl(c);
+      while (cmd_by_tag[c.tag] == c && c.state < C_CPL) @(posedge clk);
+    end
+    for (int g = 2; g < NUM_FUNC; g++) begin
+      func_admin_only[g] = admin_mode;
+      func_run[g] = 1'b0;
+    end
+    manual_func = -1;
+    invalid_pct = 3;
+    wait_quiet("stray requests near the dispatch handshake");
+    $display("tb_cmd_tracker: %0d requests near the dispatch handshake, %0d refused (%0d decided after the dispatch event), %0d taken as chunks",
+             rounds, stray_xfers - refused, refused_by_mark, window_held);
+    if (stray_xfers - refused == 0 || window_held == 0 || refused_by_mark == 0)
+      fail("the requests near the handshake did not reach every case");
+  endtask
+
+  // Stray requests against held places. A stray request counts against
+  // every function until the PRP engine frees its place, so each bit is
+  // known exactly at every step.
+  task automatic phase_stray_room();
+    cmd_c a;
+    cmd_c b;
+    int base;
+    int fa_n;
+    int fb_n;
+    bit [NUM_FUNC-1:0] all;
+    bit [NUM_FUNC-1:0] fa;
+    bit [NUM_FUNC-1:0] fb;
+    fa_n = 1;
+    fb_n = 2;
+    fa = NUM_FUNC'(1) << fa_n;
+    fb = NUM_FUNC'(1) << fb_n;
+    all = '1;
+    pct_valid = 100;
+    pct_ready = 100;
+    invalid_pct = 0;
+    be_manual = 1'b1;
+    room_hold = 1'b1;
+    room_accept_check = 1'b1;
+    room_hist.delete();
+    room_presented_hist.delete();
+    grant_all = 1'b1;
+    grant(fa_n, 1, 1'b0);
+    grant(fb_n, 1, 1'b0);
+    grant_all = 1'b0;
+    while (be_manual_q.size() < 2) @(posedge clk);
+    foreach (be_manual_q[j]) begin
+      if (int'(be_manual_q[j].func) == fa_n) a = be_manual_q[j];
+      else b = be_manual_q[j];
+    end
+    be_manual_q.delete();
+    wait_cycles(10);
+
+    // Five places of A, then three stray requests
+    base = xfer_taken;
+    for (int i = 0; i < 5; i++) void'(put_xfer(a, i, 16));
+    room_settle(base + 5);
+    room_expect("five places of A", xfer_taken - base, 5, all);
+    base = xfer_taken;
+    for (int i = 0; i < 3; i++) void'(put_stray(unused_tag(i)));
+    room_settle(base + 3);
+    room_expect("five places of A and three stray requests", xfer_taken - base, 3, all & ~fa);
+    room_check_fall("third stray request", fa);
+    room_unit_expect("three stray requests held", 3, 5);
+
+    // Each stray free gives every function its place back
+    room_release_stray = 1;
+    while (room_release_stray > 0) @(posedge clk);
+    wait_cycles(2);
+    room_expect("one stray place freed", 0, 0, all);
+    room_check_rise("one stray place freed", fa);
+    room_unit_expect("one stray request freed", 2, 5);
+
+    // B fills its places while two stray requests are held, and a stray
+    // request then takes the place B's last request would need
+    base = xfer_taken;
+    for (int i = 0; i < TB_ROOM_FUNC - 2; i++) void'(put_xfer(b, i, 16));
+    room_settle(base + TB_ROOM_FUNC - 2);
+    room_expect("B at six places with two stray requests", xfer_taken - base, TB_ROOM_FUNC - 2,
+                all & ~fb);
+    room_check_fall("B at six places with two stray requests", fb);
+    room_release_stray = 2;
+    while (room_release_stray > 0) @(posedge clk);
+    wait_cycles(2);
+    room_expect("every stray place freed", 0, 0, all);
+    room_unit_expect("every stray request freed", 0, 5 + TB_ROOM_FUNC - 2);
+
+    // Every place freed, the chunks and completions of both commands
+    room_hold = 1'b0;
+    for (int i = 5; i < 16; i++) void'(put_xfer(a, i, 16));
+    for (int i = TB_ROOM_FUNC - 2; i < 16; i++) void'(put_xfer(b, i, 16));
+    while (xfer_forwarded < xfer_put) @(posedge clk);
+    for (int i = 0; i < 16; i++) send_done(a, CHUNK_OK);
+    for (int i = 0; i < 16; i++) send_done(b, CHUNK_OK);
+    send_be_cpl(a);
+    send_be_cpl(b);
+    be_manual = 1'b0;
+    room_accept_check = 1'b0;
+    room_hist.delete();
+    room_presented_hist.delete();
+    invalid_pct = 3;
+    pct_valid = 70;
+    pct_ready = 70;
+    wait_quiet("stray requests on held places");
+    room_unit_expect("after stray requests on held places", 0, 0);
+  endtask
+
+  // Pending and total places inside the unit
+  task automatic room_unit_expect(string what, int pending, int total);
+    if (int'(u_dut.u_room.pending_q) != pending || int'(u_dut.u_room.total_q) != total)
+      fail($sformatf("%s: %0d requests without a function and %0d places held in the unit, expected %0d and %0d",
+                     what, u_dut.u_room.pending_q, u_dut.u_room.total_q, pending, total));
+  endtask
+
+  // Stray requests while firmware pops no event. The port takes each at once,
+  // the event FIFO fills and the later events are dropped.
+  task automatic phase_stray_evt_full();
+    int drops;
+    int evts;
+    int sent;
+    int base;
+    pct_valid = 100;
+    room_accept_check = 1'b1;
+    evt_block = 1'b1;
+    wait_cycles(5);
+    drops = stray_evt_drops;
+    evts = stray_evts;
+    sent = stray_xfers;
+    base = stray_dones;
+    for (int i = 0; i < 12; i++) void'(put_stray(unused_tag(i)));
+    while (stray_dones - base < 12) @(posedge clk);
+    wait_cycles(20);
+    $display("tb_cmd_tracker: %0d stray requests with the event FIFO blocked, %0d events dropped",
+             stray_xfers - sent, stray_evt_drops - drops);
+    if (stray_xfers - sent != 12) fail("stray requests not all taken with the event FIFO blocked");
+    if (stray_evts != evts) fail("an event was popped while firmware was blocked");
+    if (stray_evt_drops - drops != 12 - EVT_FIFO_DEPTH)
+      fail($sformatf("%0d stray events dropped, expected %0d", stray_evt_drops - drops,
+                     12 - EVT_FIFO_DEPTH));
+    evt_block = 1'b0;
+    room_accept_check = 1'b0;
+    pct_valid = 70;
+    wait_quiet("stray requests with the event FIFO full");
+    if (stray_evts - evts != EVT_FIFO_DEPTH)
+      fail($sformatf("%0d stray events after the FIFO drained, expected %0d", stray_evts - evts,
+                     EVT_FIFO_DEPTH));
   endtask
 
   // Completion and chunk request meeting at the tracker
   // The back end offers a completion only once every transfer request of
-  // its tag has been taken, or together with the one still held on offer
+  // its tag has been taken, or together with the one still held on offer.
+  // The head counts as held on offer only while it is offered and refused,
+  // because a head taken in this cycle leaves the next one, not yet offered.
   function automatic bit xfer_waits(tag_t tag);
     foreach (xfer_q[i]) begin
-      if (xfer_q[i].tag == tag && !(i == 0 && be_xfer_valid)) return 1'b1;
+      if (xfer_q[i].tag == tag && !(i == 0 && be_xfer_valid && !be_xfer_ready)) return 1'b1;
     end
     return 1'b0;
   endfunction
@@ -2497,7 +2835,10 @@ module tb_cmd_tracker;
     disp_with_sqe = 1'b0;
     pct_sqe = -1;
     echo_mode = 1'b0;
+    // Two resets, because a sweep of the large build meets an event of the
+    // tag it reads only a few times a pass
     phase_fence(5);
+    phase_fence(9);
     timeout = '0;
     move_chk_on = 1'b0;
     pct_valid = 70;
@@ -2686,15 +3027,19 @@ module tb_cmd_tracker;
   typedef struct {
     int    due;
     func_t func;
+    bit    stray;
   } room_free_t;
 
   room_free_t room_free_q[$];
   bit room_hold;
   int room_release;
   int room_release_func;
+  int room_release_stray;
   int room_seq;
 
   int room_places[NUM_FUNC];
+  int room_stray_open;  // stray requests from their transfer to their free
+  int room_unknown;  // requests that may be stray, from their transfer to their forward
   int room_unforwarded[$];
   bit room_live;
   bit room_exp_known;
@@ -2721,7 +3066,7 @@ module tb_cmd_tracker;
 
   function automatic int room_places_all();
     int n;
-    n = 0;
+    n = room_stray_open + room_unknown;
     for (int f = 0; f < NUM_FUNC; f++) n += room_places[f];
     return n;
   endfunction
@@ -2964,6 +3309,7 @@ module tb_cmd_tracker;
     if ($value$plusargs("HN_QUAR_ACK_MAX=%d", quar_ack_max)) begin
     end
     grant_which = -1;
+    manual_func = -1;
     invalid_pct = 3;
     sgl_pct = 0;
     be_manual = 1'b0;
@@ -2983,7 +3329,6 @@ module tb_cmd_tracker;
       quar_reuse_watch[t] = 1'b0;
       evt_stray_exp[t] = 0;
       start_stray_exp[t] = 0;
-      xfer_stray_exp[t] = 0;
       fw_abort_sent[t] = 1'b0;
     end
     for (int f = 0; f < NUM_FUNC; f++) begin
@@ -3105,6 +3450,21 @@ module tb_cmd_tracker;
       phase_stray_chunk();
       phase_random(200, "after stray chunks");
     end
+    if (test == "stray_traffic") begin
+      phase_stray_traffic(count);
+    end
+    if (test == "stray_window") begin
+      phase_stray_window(count);
+      phase_random(200, "after stray requests near the handshake");
+    end
+    if (test == "stray_room") begin
+      phase_stray_room();
+      phase_random(count, "after stray requests on held places");
+    end
+    if (test == "stray_evt_full") begin
+      phase_stray_evt_full();
+      phase_random(count, "after stray requests with the event FIFO full");
+    end
     if (test == "race") begin
       phase_race();
     end
@@ -3148,6 +3508,16 @@ module tb_cmd_tracker;
     if (!idle) fail("idle_o low at the end");
     if (room_places_all() != 0) fail($sformatf("%0d back-end places held at the end", room_places_all()));
     if (!(&be_xfer_room)) fail($sformatf("be_xfer_room %b at the end", be_xfer_room));
+    room_unit_expect("end", 0, 0);
+    for (int g = 0; g < NUM_FUNC; g++)
+      if (u_dut.u_room.count_q[g] != '0)
+        fail($sformatf("%0d places of function %0d held in the unit at the end", u_dut.u_room.count_q[g], g));
+    for (int t = 0; t < NUM_TAGS; t++)
+      if (stray_evt_open[t] != 0) fail($sformatf("no event for a stray request of tag %0d", t));
+    if (stray_dones != stray_xfers)
+      fail($sformatf("%0d stray chunks back for %0d stray requests", stray_dones, stray_xfers));
+    $display("tb_cmd_tracker: %0d stray requests, %0d events, %0d dropped",
+             stray_xfers, stray_evts, stray_evt_drops);
     $display("tb_cmd_tracker: room bits checked %0d times, exactly low for a function %0d and for all %0d times, %0d rises after a free",
              room_bit_checks, room_func_lows, room_total_lows, room_rises);
     $display("tb_cmd_tracker: %0d low bits waited under the liveness rule, the longest %0d cycles",
@@ -3216,6 +3586,7 @@ module tb_cmd_tracker;
     if (!rst_n) begin
       room_free <= 1'b0;
       room_free_func <= '0;
+      room_free_stray <= 1'b0;
       room_free_q.delete();
       room_seq = 0;
     end else begin
@@ -3223,17 +3594,22 @@ module tb_cmd_tracker;
         room_free_t e;
         e.due = cycle + (room_seq * 5) % 9;
         e.func = tag_func[xfer.xfer.tag];
+        e.stray = xfer.stray;
         room_free_q.push_back(e);
         room_seq++;
       end
       room_free <= 1'b0;
+      room_free_stray <= 1'b0;
       foreach (room_free_q[i]) begin
-        if (room_hold ? (room_release > 0 && int'(room_free_q[i].func) == room_release_func)
+        if (room_hold ? (room_free_q[i].stray ? room_release_stray > 0
+                         : (room_release > 0 && int'(room_free_q[i].func) == room_release_func))
                       : (room_free_q[i].due <= cycle)) begin
           room_free <= 1'b1;
           room_free_func <= room_free_q[i].func;
+          room_free_stray <= room_free_q[i].stray;
+          if (room_hold && room_free_q[i].stray) room_release_stray--;
+          else if (room_hold) room_release--;
           room_free_q.delete(i);
-          if (room_hold) room_release--;
           break;
         end
       end
@@ -3253,6 +3629,8 @@ module tb_cmd_tracker;
       room_exp_known = 1'b0;
       room_unforwarded.delete();
       room_offer_at = -1;
+      room_stray_open = 0;
+      room_unknown = 0;
       for (int g = 0; g < NUM_FUNC; g++) begin
         room_places[g] = 0;
         room_live_since[g] = -1;
@@ -3290,7 +3668,8 @@ module tb_cmd_tracker;
             end
             room_live_since[g] = -1;
           end else begin
-            if (room_live_since[g] < 0 && !be_xfer_valid && room_places[g] < TB_ROOM_FUNC - 1
+            if (room_live_since[g] < 0 && !be_xfer_valid
+                && room_places[g] + room_stray_open + room_unknown < TB_ROOM_FUNC - 1
                 && total < TB_ROOM_TOTAL - 1)
               room_live_since[g] = cycle;
             if (room_live_since[g] >= 0 && cycle - room_live_since[g] >= TB_ROOM_RISE_CYCLES) begin
@@ -3316,13 +3695,30 @@ module tb_cmd_tracker;
           fail($sformatf("request of tag %0d taken %0d cycles after its offer", be_xfer.tag,
                          cycle - room_offer_at));
         room_offer_at = -1;
-        f = int'(tag_func[be_xfer.tag]);
-        room_places[f]++;
-        room_unforwarded.push_back(f);
+        if (be_xfer_meant == XFER_STRAY) begin
+          room_stray_open++;
+          room_unforwarded.push_back(-1);
+        end else if (be_xfer_meant == XFER_EITHER) begin
+          room_unknown++;
+          room_unforwarded.push_back(-2);
+        end else begin
+          f = int'(tag_func[be_xfer.tag]);
+          room_places[f]++;
+          room_unforwarded.push_back(f);
+        end
       end
-      if (xfer_valid && xfer_ready && room_unforwarded.size() != 0)
-        void'(room_unforwarded.pop_front());
-      if (room_free) begin
+      // A request that may be stray is known once it is forwarded
+      if (xfer_valid && xfer_ready && room_unforwarded.size() != 0) begin
+        if (room_unforwarded.pop_front() == -2) begin
+          room_unknown--;
+          if (xfer.stray) room_stray_open++;
+          else room_places[int'(tag_func[xfer.xfer.tag])]++;
+        end
+      end
+      if (room_free && room_free_stray) begin
+        if (room_stray_open == 0) fail("place of a stray request freed with none held");
+        else room_stray_open--;
+      end else if (room_free) begin
         if (room_places[room_free_func] == 0)
           fail($sformatf("place freed for function %0d, which holds none", room_free_func));
         else room_places[room_free_func]--;
@@ -3332,9 +3728,12 @@ module tb_cmd_tracker;
       total = room_places_all();
       room_was_low = room_exp_low;
       for (int g = 0; g < NUM_FUNC; g++) begin
-        others = 0;
-        foreach (room_unforwarded[i]) if (room_unforwarded[i] != g) others++;
-        room_exp_low[g] = (total >= TB_ROOM_TOTAL) || (room_places[g] >= TB_ROOM_FUNC);
+        // A stray request counts against every function until its free
+        others = room_stray_open + room_unknown;
+        foreach (room_unforwarded[i])
+          if (room_unforwarded[i] != g && room_unforwarded[i] >= 0) others++;
+        room_exp_low[g] = (total >= TB_ROOM_TOTAL)
+                        || (room_places[g] + room_stray_open >= TB_ROOM_FUNC);
         room_exp_high[g] = (total < TB_ROOM_TOTAL) && (room_places[g] + others < TB_ROOM_FUNC);
       end
       if (room_live) begin
@@ -3375,6 +3774,29 @@ module tb_cmd_tracker;
     line = "";
     foreach (wait_longest[k]) line = {line, $sformatf(" %s %0d,", k, wait_longest[k])};
     $display("tb_cmd_tracker: longest waits in the select stage:%s", line);
+  end
+
+  // ==========================================================================
+  // Stray events dropped by the unit
+  // ==========================================================================
+
+  localparam int EVT_FIFO_DEPTH = 4;
+
+  // Requests refused by the input buffer's mark although the row already
+  // shows their tag dispatched
+  int refused_by_mark;
+
+  always @(posedge clk) begin
+    if (rst_n && u_dut.u_decide.dec_valid_i && u_dut.u_decide.dec_i.ev == TRK_EV_BE_XFER
+        && u_dut.u_decide.dec_i.refuse && u_dut.u_decide.rd.busy && u_dut.u_decide.rd.bedisp
+        && !u_dut.u_decide.rd.done)
+      refused_by_mark++;
+    if (rst_n && u_dut.u_decide.wr_q.valid && u_dut.u_decide.wr_q.evt_drop) begin
+      stray_evt_drops++;
+      if (stray_evt_open[u_dut.u_decide.wr_q.tag] == 0)
+        fail($sformatf("stray event dropped for tag %0d", u_dut.u_decide.wr_q.tag));
+      else stray_evt_open[u_dut.u_decide.wr_q.tag]--;
+    end
   end
 
 endmodule
