@@ -57,6 +57,10 @@ names the review, as listed below.
      - Room per function
      - The room bits of the back-end transfer port and the read slot
        credits, before their RTL
+   * - V
+     - Tracker as built
+     - Stray transfer requests, the waits of the event pipeline and the
+       tracker unit testbench
 
 2. Findings
 ===========
@@ -951,6 +955,49 @@ includes its unit. A row whose last column names no test or run has none.
      - Section 14 lists them with their workloads.
      - top_sgl_perf_bw, top_sgl_perf_rate, top_sgl_iso_desc,
        top_sgl_iso_list, top_sgl_iso_data
+   * - V2
+     - Medium
+     - A back-end transfer request for a tag that the back end does not hold
+       was counted for the function of the tag's last command and freed by
+       the PRP engine for the function of the tag's last context. After a
+       command that completed at once, one place of 20 was lost for good
+       with each such request, and a function's count could wrap. A request
+       made while its tag's command still waited for dispatch, or after the
+       tag's completion was taken, could also be decided after the dispatch
+       event or ahead of the completion and counted as a chunk, and a stray
+       chunk's done could retire a counted chunk of the tag.
+     - The input buffer marks every request made outside the span in which
+       the back end holds its tag, and the decide stage refuses it. A
+       refused request keeps its place against every function until the PRP
+       engine ends it, carries ``stray`` to the PRP engine, which gives its
+       segments ``CHUNK_STRAY`` with no read, write-back or DMA, and its done
+       is retired by that status. It posts ``EVT_STRAY_CPL`` with info bit
+       15, dropped when the event FIFO is full, so the port never waits for
+       firmware (sections 8.5, 9.10 and 12).
+     - trk_stray_traffic, trk_stray_traffic_large, trk_stray_window,
+       trk_stray_room, trk_stray_evt_full, trk_stray_chunk
+   * - V3
+     - Medium
+     - Allocation, dispatch and sweep events went ahead of the round robin in
+       every cycle they were offered. Under a steady SQE stream with a
+       sweep running, an ``evt_ack`` waited until it reached the quarantine
+       count 10 cycles after its handshake, and a room bit's rise had no
+       bound under load.
+     - After allocation and a sweep turn, the back-end dispatch event, the
+       mailbox dispatch event and the round robin take turns, chosen from
+       registers. Every source has a wait bound, asserted per source (command
+       tracker page, section 2.3), and section 8.5 states the rise of a room
+       bit under any load.
+     - trk_quarantine_s222, trk_pipe, trk_pipe_large and its seeds
+   * - V4
+     - Low
+     - ``trk_room_large`` failed under Verilator alone. The room phase
+       granted three commands and waited for all three, but a grant of the
+       testbench lands fewer SQEs than it reserved one time in ten, and which
+       grant does so depends on the simulator's random stream.
+     - Testbench only. The room phase lands every grant. The RTL is
+       unchanged.
+     - trk_room_large under both simulators, trk_room
 
 3. Cases without a finding
 ==========================

@@ -1939,24 +1939,28 @@ against every function. The bits keep the rules below.
        the requests not yet attributed are fewer than ``ROOM_FUNC`` and all
        places plus those requests fewer than ``ROOM_TOTAL``, with no
        transfer in that cycle. A request is attributed in the third cycle
-       after its transfer while the tracker has no other event, and later
-       while it has, so a freed place shows at the port within 6 cycles
-       only while the tracker is otherwise idle.
+       after its transfer while the tracker has no other event. Under any
+       load the tracker takes it within the wait bound of its event source
+       (command tracker page, section 2.3), at most 129 cycles as the head
+       of its input buffer, so a freed place always shows at the port, and
+       within 6 cycles while the tracker is otherwise idle.
    * - Reset
      - The bits are 0 during block reset and initialization. A function
        reset does not change the count, which returns to 0 as the
        function's chunks end without DMA.
 
 A request for a tag that the back end does not hold breaks the rule of
-section 8.2 and is outside this contract. The block forwards it failed, so
-its Transfer done returns with the error flag, but it counts the place for
-the function of the tag's last command and the PRP engine frees it for the
-function of the tag's last PRP context. The two differ when the last
-command completed at once. The first function then keeps one place that is
-never freed, and the second loses one of its places early, while the total
-stays exact. If the second function holds no place, its count wraps, its
-bit stays low until block reset, and the room module's assertions
-``a_free_no_underflow`` and ``a_func_bound`` fire in simulation.
+section 8.2. The back end holds a tag from the cycle after the ``be_cmd``
+handshake that gives it the tag until the handshake of the tag's
+completion, and a request it offered in the cycle that completion was taken
+still counts. Any other request is refused. It holds a place like any
+request, counted against every function because it has none, and its
+place is released when the PRP engine ends it. It moves no data, reads no
+PRP list or descriptor and changes no state of the tag, so a command that
+holds the tag before or after it is not disturbed. Its Transfer done
+returns with the error flag, and ``EVT_STRAY_CPL`` names its tag (section
+9.10). The port never waits for firmware, so the event is dropped when the
+tracker's event FIFO has no place for it.
 
 Firmware transfers do not use these places. Firmware starts a transfer only
 after its last one is done, and the PRP engine keeps one of its 24 park
@@ -2563,7 +2567,8 @@ a valid bit in bit 7 that is 1 while the FIFO is not empty, the function in
 bits 13:8 and the info field in bits 31:16. A write to ``FW_EVT_POP``
 removes the head event, and a pop of an empty FIFO ends with PSLVERR. When
 the FIFO is full, units that post events wait, except the doorbell path
-(section 3.3). The event codes are listed below.
+(section 3.3) and the refusal of a transfer request (section 8.5). The
+event codes are listed below.
 
 .. list-table:: Event codes
    :header-rows: 1
@@ -2596,9 +2601,11 @@ the FIFO is full, units that post events wait, except the doorbell path
      - Tag
    * - 5
      - ``EVT_STRAY_CPL``
-     - A back-end completion for a tag the back end does not hold was
-       dropped. The function field is 0.
-     - Tag
+     - A back-end completion or transfer request for a tag the back end
+       does not hold was refused (sections 8.1 and 8.5). The function field
+       is 0. The event of a transfer request is dropped when it cannot be
+       posted at once.
+     - Tag in bits 9:0, bit 15 set for a transfer request
    * - 6
      - ``EVT_FUNC_RESET``
      - A reset took back an admin command held by firmware. Its tag is
@@ -3009,6 +3016,10 @@ The block handles errors as listed below.
      - ``EVT_CMD_TIMEOUT``, and a single-tag abort for a back-end command
    * - Back-end completion for a tag the back end does not hold
      - Dropped, ``EVT_STRAY_CPL``, assertion
+   * - Back-end transfer request for a tag the back end does not hold
+     - No data moved, Transfer done with the error flag, place released,
+       ``EVT_STRAY_CPL`` with info bit 15 unless the event FIFO is full,
+       simulation warning
    * - Undefined host BAR offset or function
      - Read 0, write dropped, OKAY
    * - Undefined APB address or bad APB access

@@ -43,7 +43,8 @@ The unit is built from the parts below.
      - Transfer request part, PRP context invalidation FIFO and its select
        against the landing context, and the end of a firmware completion
    * - ``hn_cmd_tracker_xfer``
-     - Transfer request FIFO toward the PRP engine and stray table
+     - Transfer request FIFO toward the PRP engine and stray table of
+       firmware chunk starts
    * - ``hn_cmd_tracker_count``
      - Per-function and per-SQ counts, reservations, limits, room, busy,
        quarantine count and SQ drain
@@ -185,7 +186,8 @@ the events in the decide and write stages and the event granted in that
 cycle. Those places are kept free of the other sources that use the queue,
 so a buffered entry of these three waits only for its turn and is decided
 within a few cycles of its handshake. The stray table has three entries and
-the other two queues four, so the other sources keep two and three places.
+serves chunk starts alone. The other two queues have four, so the other
+sources keep three places.
 
 ``fw_cpl`` is copied into a register while its posting write holds it, and
 the copy is the event source. Its ready rises, from a register, once the
@@ -227,33 +229,94 @@ reaches the select stage.
        is counted before its done. The buffered start waits only for a
        mailbox dispatch event and its turn, so the hold is short.
 
+The back end holds a tag from the cycle after its ``be_cmd`` handshake until
+the handshake of its completion. A request transferred outside that span is
+stray, but it can wait in its buffer while the dispatch event of its tag is
+taken, or be decided ahead of a completion that the hold above keeps in its
+buffer. Its row then shows the tag held, so the buffer marks the request
+refused in the cases below, and the decide stage treats a marked request as
+stray whatever the row shows.
+
+.. list-table:: Requests marked refused
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Case
+     - Mark
+   * - Request transferred in the cycle of the ``be_cmd`` handshake of its
+       tag
+     - Set at the push
+   * - Request buffered in the cycle of the ``be_cmd`` handshake of its tag
+     - Set on the entry
+   * - Request transferred while a completion of its tag waits in the
+       ``be_cpl`` buffer
+     - Set at the push, unless the request was offered and refused in the
+       cycle that completion was taken. Each completion lets one such
+       request through.
+
 2.3 Event pipeline
 ------------------
 
 Every per-tag update passes through one event pipeline, which takes one
-event per cycle. The sources below are chosen by round robin, except
-allocation, the two dispatch events and the sweep, which go first in that
-order. The sweep goes ahead of the round robin because a function reset
-waits for it. A sweep event that has waited two cycles also goes ahead of
-the dispatch events, because allocation and dispatch alone can fill every
-cycle under a steady stream of SQEs.
+event per cycle. Allocation is taken in every cycle it is offered, because
+the landing path has already popped the tag, and allocation never comes in
+two cycles in a row. A sweep event that has waited two cycles goes next,
+because a function reset waits for the sweep. Every other cycle is given to
+one of three classes in turn: the back-end dispatch event, the mailbox
+dispatch event and the round robin of the other sources in the table below.
+A class that is given a turn is passed over until both others have had one
+or have not asked. The round robin asks for a turn only once one of its
+sources has waited a cycle, so the turn is chosen from registers, and a
+turn it asked for is spent even when its source has meanwhile lost its
+room. A cycle that no class asks for goes to the sweep, then to the round
+robin.
 
-Allocation is taken in every cycle it is offered, because the landing path
-has already popped the tag. Each dispatch path holds its dispatch event in a
-register from the cycle after the handshake until the pipeline takes it,
-which keeps ``be_cmd_ready_i`` and ``mbox_ready_i`` off the event arbiter.
-Its output register is not reloaded while that register is full, and it
-still holds the command, so it names the waiting tag. At most one dispatch
-event per path waits, and it is taken within three cycles, or four when the
-sweep takes its turn in that time. While a dispatch
+Each dispatch path holds its dispatch event in a register from the cycle
+after the handshake until the pipeline takes it, which keeps
+``be_cmd_ready_i`` and ``mbox_ready_i`` off the event arbiter. Its output
+register is not reloaded while that register is full, and it still holds
+the command, so it names the waiting tag. While a dispatch
 event waits, the heads of the ``be_cpl``, ``be_xfer`` and ``fw_cpl`` buffers
 are not selected if they name its tag. The ``chunk_start`` head is not
 selected while any mailbox dispatch event waits, whatever its tag. A
 completion or transfer request that follows the handshake by one cycle is
 therefore decided after bedisp or fwheld is set.
 Landing and dispatch share the pipeline, so a steady stream of SQEs is taken
-at one per two cycles, which the 64-byte SQE on the 256-bit fetch path does
-not exceed.
+at one per two cycles while no other source waits, which the 64-byte SQE on
+the 256-bit fetch path does not exceed.
+
+Every source has the wait bound below, in cycles in a row in which it is
+offered with room and not taken. A sweep turn comes at most once in five
+cycles, because a taken sweep tag is followed by at least two cycles
+without one. A class therefore has its turn after at most two turns of the
+other classes, with the allocations and sweep turns between them, and a
+round-robin source waits behind every other source of the round robin at
+most once. Each bound is asserted per source in simulation
+(``a_*_wait_bound`` in ``hn_cmd_tracker_event``).
+
+.. list-table:: Wait bounds in the select stage
+   :header-rows: 1
+   :widths: 40 20 40
+
+   * - Source
+     - Cycles
+     - Counted while
+   * - Allocation
+     - 0
+     - Offered
+   * - Sweep
+     - 3
+     - The event and invalidation FIFOs have room
+   * - ``be_fire``, ``mb_fire``
+     - 8
+     - The dispatch event waits
+   * - Each round-robin source
+     - 129
+     - Its head is valid, not held, and its queues have room
+
+The round-robin bound is 9 cycles to the first turn of the round robin and
+10 cycles between turns, for each of the 12 other sources, so 9 + 12 x 10.
+In the unit tests the longest wait of a round-robin source is 25 cycles.
 
 .. list-table:: Event sources
    :header-rows: 1
@@ -275,14 +338,15 @@ not exceed.
      - As ``be_cpl`` for a firmware-held command with a matching
        generation. Dropped without notice otherwise.
    * - ``be_xfer``
-     - Chunk count up, and the request forwarded to the PRP engine
-       (section 2.4)
+     - Chunk count up, and the request forwarded to the PRP engine. A stray
+       request is forwarded stray and posts ``EVT_STRAY_CPL`` (section 2.4).
    * - ``chunk_start``
      - Chunk count up, while firmware holds the command and it is not
        complete. A later one (after a reclaim) is not counted and its tag
        goes to the stray table (section 2.4).
    * - ``chunk_done``
-     - Chunk count down. An error status sets lstat if it is empty.
+     - Chunk count down. An error status sets lstat if it is empty. A done
+       with ``CHUNK_STRAY`` is retired without a count.
    * - ``tag_free``
      - Free, or wait when an abort that names the tag is outstanding. A
        quarantined tag is freed but not pushed to the free list unless its
@@ -364,23 +428,37 @@ it, and is then decided within one round-robin turn.
 
 A back-end transfer request is taken from its buffer by the event pipeline
 and counted in its write stage. It is taken only while the forward FIFO
-(four entries) and the stray table (three entries) have room for it, for
-the requests and chunk starts already in the pipeline and for the places
-held by buffered chunk starts. The write stage pushes it into the
-FIFO as ``trk_xfer_t``, with ``failed`` set when lstat already holds an
-error status, and the FIFO head is presented on
-``xfer``. The PRP engine turns a failed request into skipped segments, so
-every chunk requested after the first error of a command does no DMA.
+(four entries) has room for it and for the requests already in the
+pipeline. The write stage pushes it into the FIFO as ``trk_xfer_t``, with
+``failed`` set when lstat already holds an error status, and the FIFO head
+is presented on ``xfer``. The PRP engine turns a failed request into
+skipped segments, so every chunk requested after the first error of a
+command does no DMA.
 
-A request for a tag that is not busy, not dispatched to the back end, or
-already complete is a back-end protocol error. It is not counted. It is
-forwarded with ``failed`` set, so its Transfer done still returns with the
-error flag, and a simulation warning is printed. No firmware event is
-posted. Its tag is held in the stray table, and the next ``chunk_done`` of
-that tag is retired there instead of being counted. A firmware
-``chunk_start`` for a command that firmware no longer holds, which happens
-when a transfer was accepted just before a reclaim, is handled the same way
-without a warning.
+A request for a tag that the back end does not hold is stray: its tag is
+not busy, not dispatched to the back end or already complete, or the
+request is marked refused (section 2.2). A stray request is not counted and
+changes no row. It is forwarded with ``failed`` and ``stray`` set. The PRP
+engine gives each of its segments ``skip`` = ``CHUNK_STRAY``, above the
+fence, so it reads no list or descriptor, writes no walk state back and
+does no DMA, and the data mover returns its Transfer done with the error
+flag. Its ``chunk_done`` comes back with ``CHUNK_STRAY``, which the decide
+stage retires without a count, so the chunks of a command that later holds
+the tag are never touched. Its place is released as for any other request
+(section 2.6).
+
+A stray request posts ``EVT_STRAY_CPL`` with function 0 and info = tag with
+bit 15 set, and a simulation warning is printed. The port never waits for
+firmware, so the request is admitted without room in the event FIFO. The
+decide stage posts the event only if the FIFO has a place after the push of
+the write stage, and otherwise drops it. The other sources that post events
+count every transfer request in the decide and write stages as a poster,
+so a posted stray event never takes a place reserved for them.
+
+A firmware ``chunk_start`` for a command that firmware no longer holds,
+which happens when a transfer was accepted just before a reclaim, is not
+counted either. Its tag is held in the stray table, and the next
+``chunk_done`` of that tag is retired there instead of being counted.
 
 A tag freed from an admin command is also sent to the PRP engine on the
 context channel, with the next generation, both PRPs 0 and ``sgl`` clear,
@@ -457,7 +535,9 @@ function, and is then counted for that function until the PRP engine's
 ``room_free_i`` strobe with that function. Every request the unit accepts is
 forwarded to the PRP engine, so each is freed by exactly one strobe. A
 pending request is reserved in every function's bit, because its function
-is not known at the port. The counts and the bits are registers.
+is not known at the port. A stray request has no function, so it stays
+pending until its strobe, which comes with ``room_free_stray_i`` set. The
+counts and the bits are registers.
 
 .. list-table:: Room registers
    :header-rows: 1
@@ -474,7 +554,8 @@ is not known at the port. The counts and the bits are registers.
      - Sum of the counts (0 to 20)
    * - pending
      - 5
-     - Requests taken at the port and not yet in the write stage
+     - Requests taken at the port and not yet in the write stage, and stray
+       requests not yet freed
    * - room
      - ``NUM_FUNC``
      - ``be_xfer_room_o``
@@ -499,12 +580,13 @@ the first cycle without a request (4 cycles after the last transfer). A
 free raises a bit 1 cycle after the ``room_free_i`` strobe. Both are within
 the 6 cycles of the liveness rule in interface section 8.5.
 
-Note that every cycle a pending request waits in its input buffer (for the
-round robin, behind an allocation, a dispatch event or a sweep read, or for
-room in the forward FIFO) delays the rise by one more cycle. The unit sets
-no bound on that wait, so the liveness rule is met with 3 cycles to spare
-while the event pipeline takes the pending requests without waiting, and is
-not guaranteed when other sources hold the pipeline.
+Note that every cycle a pending request waits in its input buffer delays
+the rise by one more cycle. The wait is bounded by section 2.3, because the
+request is a round-robin source. A request waits at most 129 cycles as the
+head of its buffer, and longer only while an earlier event of its tag is
+decided first or the forward FIFO is full. The liveness rule is met with 3
+cycles to spare while the event pipeline takes the pending requests without
+waiting.
 
 Both limits are compared with and without this cycle's transfer, and the
 port's handshake only selects between the two results, so ``be_xfer_valid_i``
@@ -512,8 +594,9 @@ reaches the room register through one mux and no ready depends on the room
 logic.
 
 The unit asserts that the counts never exceed 8 and 20 and never fall below
-0, that pending plus total never exceeds 20, and that every request's
-function had its bit set in the cycle the request was first offered. The
+0, that pending plus total never exceeds 20, that a stray free has a stray
+request to free, and that every request's function had its bit set in the
+cycle the request was first offered. The
 last check keeps the room bits of that cycle in a simulation-only FIFO,
 from the transfer to the write stage, because requests reach the write
 stage in the order of their transfers.
@@ -686,7 +769,7 @@ and sweep rules read one tag at a time.
      - Flops
    * - Stray table
      - 3 x 10
-     - Flops
+     - Flops, firmware chunk starts only
    * - Context invalidation FIFO
      - 4 x 20
      - Flops
@@ -765,6 +848,12 @@ The outcomes below hold inside the unit.
        event.
    * - ``chunk_done`` with an error, then ``be_xfer`` of one tag
      - The request waits for the buffered done and is forwarded failed
+   * - ``be_xfer`` of a tag in the cycle of its ``be_cmd`` handshake, or
+       buffered in that cycle
+     - Refused as stray, also when it is decided after the dispatch event
+   * - ``be_xfer`` of a tag after its ``be_cpl`` was taken, the request not
+       on offer then
+     - Refused as stray, also when it is decided ahead of the completion
    * - ``chunk_start`` and its ``chunk_done``
      - The done waits while the start is buffered, so the chunk count never
        falls below 0
@@ -838,21 +927,10 @@ The items below are not built.
 - A request forwarded before the first error of its command was recorded
   is not failed. The data mover's tag error flag covers it while an earlier
   chunk of the tag is still held there.
-- A stray transfer request whose tag also has counted chunks in flight is
-  retired by the first ``chunk_done`` of that tag, so one counted chunk is
-  then retired by the stray chunk's done, and its error status may be taken
-  for the command.
-- A transfer request for a tag that the back end does not hold is outside
-  the back-end contract (interface sections 8.2 and 8.5). It is counted for
-  the function in its tag's row, which is the function of the tag's last
-  command, and the PRP engine frees it with the function of the tag's
-  context, which differs when the last command completed at once. The row's
-  function then keeps one place for good and the context's function loses
-  one early, while the total stays exact. When the context's function holds
-  no place, its count wraps and its bit stays low until block reset, and
-  ``a_free_no_underflow`` and ``a_func_bound`` fire in simulation. Counting
-  the request for the context's function would need the context's function
-  per tag in the unit, so the case is left to the contract.
+- A late firmware chunk start whose tag also has counted chunks in flight
+  is retired by the first ``chunk_done`` of that tag, so one counted chunk
+  is then retired by the stray chunk's done, and its error status may be
+  taken for the command.
 - An acknowledgement repeated after its tag has been reused 16 times, and
   quarantined again by a later reset with the same 4-bit generation, ends
   that later quarantine.
