@@ -323,7 +323,10 @@ status. The PRP engine checks a firmware request's generation against the
 context and refuses a mismatch with ``fw_xfer_refused``. For an accepted
 firmware request it sends ``chunk_start``, which the tracker counts. A
 failed back-end request becomes a skipped segment with ``CHUNK_DATA_ERR``, or
-``CHUNK_FENCED`` when its function is fenced. The PRP engine then splits the chunk at page boundaries into one or two ``seg`` segments
+``CHUNK_FENCED`` when its function is fenced. A request for a tag that the
+back end does not hold is forwarded with ``failed`` and ``stray`` set, and
+each of its segments carries ``CHUNK_STRAY``, which its ``chunk_done``
+returns to the tracker. The PRP engine then splits the chunk at page boundaries into one or two ``seg`` segments
 with host addresses. ``seg.buf_off`` is the byte offset of the segment within
 the chunk's buffer (buffers are filled from byte 0). PRP list entries are
 read with ID ``{MID_PRP, index}``. A bad PRP entry offset gives a segment with
@@ -392,11 +395,13 @@ fires at most once a cycle.
    * - Signal
      - Driver
      - Meaning
-   * - ``room_free``, ``room_free_func``
+   * - ``room_free``, ``room_free_func``, ``room_free_stray``
      - PRP engine
      - A back-end chunk's last segment has left the segment queue for the
        data mover, or the chunk has ended in the engine without one, and
        frees its place. Exactly one for every request the tracker forwards.
+       ``room_free_stray`` is set for a stray request, whose place belongs
+       to no function.
    * - ``rd_credit``, ``rd_credit_func``
      - Data mover
      - A data read segment that the PRP engine passed has ended: its read

@@ -366,6 +366,9 @@ The ports of the engine beyond those of the PRP walk are listed below.
      - out
      - One-cycle strobe and function, from a register, once per back-end
        request
+   * - ``room_free_stray_o``
+     - out
+     - Set with the strobe of a request that the tracker forwarded stray
    * - ``rd_credit_i``, ``rd_credit_func_i``
      - in
      - One-cycle strobe and function from the data mover, once per read
@@ -554,6 +557,8 @@ The error rules below give each segment's ``skip``.
    * - Back-end request with ``failed`` set
      - ``CHUNK_DATA_ERR`` for every segment, no list read and no walk
        write-back
+   * - Back-end request with ``stray`` set (``failed`` is set too)
+     - ``CHUNK_STRAY`` for every segment, also when the function is fenced
    * - PRP1 bits 1:0 not zero
      - ``CHUNK_PRP_ERR`` for every segment of the command
    * - PRP2 used as a page with a nonzero offset
