@@ -1956,8 +1956,8 @@ completion, and a request it offered in the cycle that completion was taken
 still counts. Any other request is refused. It holds a place like any
 request, counted against every function because it has none, and its
 place is released when the PRP engine ends it. It moves no data, reads no
-PRP list or descriptor and changes no state of the tag, so a command that
-holds the tag before or after it is not disturbed. Its Transfer done
+PRP list or descriptor, writes no walk state and counts no chunk of the tag,
+so a command that holds the tag before or after it is not disturbed. Its Transfer done
 returns with the error flag, and ``EVT_STRAY_CPL`` names its tag (section
 9.10). The port never waits for firmware, so the event is dropped when the
 tracker's event FIFO has no place for it.
