@@ -366,7 +366,7 @@ module tb_cmd_tracker;
   // Stray transfer requests: sent, events seen and dropped, chunks back
   int stray_xfers;
   int window_held;
-  int stray_refused_live;
+  int stray_chunks_live;
   int stray_evt_open[NUM_TAGS];
   int stray_evts;
   int stray_evt_drops;
@@ -834,7 +834,7 @@ module tb_cmd_tracker;
                                                                   c.state, c.be_hold_from, c.be_cpl_taken)));
           stray_xfers++;
           stray_evt_open[be_xfer.tag]++;
-          if (c != null && c.chunks > 0) stray_refused_live++;
+          if (c != null && c.chunks > 0) stray_chunks_live++;
         end else begin
           if (meant == XFER_STRAY)
             fail($sformatf("request of tag %0d meant to be stray is held", be_xfer.tag));
@@ -1058,7 +1058,7 @@ module tb_cmd_tracker;
       if (start_q.size() > 0) chunk_start_tag <= start_q[0];
     end
     if (!be_xfer_valid || be_xfer_ready) begin
-      be_xfer_offer <= xfer_q.size() > 0 && chance(pct_valid) && !xfer_pause;
+      be_xfer_offer <= xfer_q.size() > 0 && chance(pct_valid);
       if (xfer_q.size() > 0) begin
         be_xfer <= xfer_q[0];
         be_xfer_meant <= xfer_q_stray[0];
@@ -1127,7 +1127,6 @@ module tb_cmd_tracker;
   int be_extra_chunks;
   bit be_manual;  // dispatched I/O commands wait in a queue for the test
   int manual_func;  // the same for one function only
-  bit xfer_pause;  // no request is offered
   int be_xfer_meant;  // what the offered request is meant to be
   cmd_c be_manual_q[$];
   int race_offset;
@@ -2484,9 +2483,9 @@ module tb_cmd_tracker;
     stray_on = 1'b0;
     wait_quiet("stray requests in traffic");
     $display("tb_cmd_tracker: %0d stray requests in traffic, %0d of them while chunks of the tag were in flight",
-             stray_xfers - sent, stray_refused_live);
+             stray_xfers - sent, stray_chunks_live);
     if (stray_xfers - sent < cmds / 40) fail("too few stray requests sent in traffic");
-    if (stray_refused_live == 0) fail("no stray request met chunks of its tag in flight");
+    if (stray_chunks_live == 0) fail("no stray request met chunks of its tag in flight");
   endtask
 
   // A request for a tag whose command waits for its dispatch handshake,
