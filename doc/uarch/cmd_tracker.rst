@@ -263,7 +263,7 @@ the landing path has already popped the tag, and allocation never comes in
 two cycles in a row. A sweep event that has waited two cycles goes next,
 because a function reset waits for the sweep. Every other cycle is given to
 one of three classes in turn: the back-end dispatch event, the mailbox
-dispatch event and the round robin of the other sources in the table below.
+dispatch event and the round robin of the other event sources.
 A class that is given a turn is passed over until both others have had one
 or have not asked. The round robin asks for a turn only once one of its
 sources has waited a cycle, so the turn is chosen from registers, and a
