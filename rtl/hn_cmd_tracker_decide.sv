@@ -470,7 +470,11 @@ module hn_cmd_tracker_decide
   // bit 15 of info set for a whole-function abort. A reclaim names the
   // generation the command had, so firmware forgets only that command.
   always_comb begin
-    evt = '{code: evt_code, func: (cpl_stray || xfer_stray) ? '0 : rd.func, info: 16'(dec_i.tag)};
+    evt = '{
+        code: evt_code,
+        func: (cpl_stray || xfer_stray) ? '0 : rd.func,
+        info: 16'(dec_i.tag)
+    };
     if (xfer_stray) begin
       evt.info[15] = 1'b1;
     end
@@ -640,11 +644,11 @@ module hn_cmd_tracker_decide
   `HN_ASSERT(a_free_only_done, free |-> (rd.busy && rd.done))
   `HN_ASSERT(a_free_not_aborted, free |-> (!rd.tag_abort || (dec_i.ev == TRK_EV_ABORT_ACK)))
   `HN_ASSERT(a_tag_free_live, (dec_valid_i && dec_i.ev == TRK_EV_TAG_FREE) |-> (rd.busy && rd.done))
-  `HN_ASSERT(a_chunk_live,
-             (dec_valid_i && (dec_i.ev == TRK_EV_CHUNK_DONE) && !stray_retire_i && !stray_done)
-             |-> rd.busy)
-  `HN_ASSERT(a_stray_done_alone, (dec_valid_i && (dec_i.ev == TRK_EV_CHUNK_DONE) && stray_done)
-                                 |-> !stray_retire_i)
+  `HN_ASSERT(
+      a_chunk_live,
+      (dec_valid_i && (dec_i.ev == TRK_EV_CHUNK_DONE) && !stray_retire_i && !stray_done) |-> rd.busy)
+  `HN_ASSERT(a_stray_done_alone,
+             (dec_valid_i && (dec_i.ev == TRK_EV_CHUNK_DONE) && stray_done) |-> !stray_retire_i)
   `HN_COVER(c_stray_xfer, xfer_stray)
   `HN_COVER(c_stray_xfer_refused, xfer_stray && rd.busy && rd.bedisp && !rd.done)
   `HN_COVER(c_stray_xfer_queued, xfer_stray && rd.busy && !rd.bedisp && !rd.fwheld)

@@ -98,17 +98,17 @@ module hn_cmd_tracker_inbuf
   // request on offer. The pipeline would otherwise decide such a request
   // after the dispatch event or before the completion event, and count it.
 
-  be_xfer_t                  xfer_q      [DEPTH];
-  logic     [     DEPTH-1:0] xfer_vld_q;
-  logic     [     DEPTH-1:0] xfer_refuse_q;
-  logic                      xfer_rptr_q;
-  logic                      xfer_wptr_q;
-  logic                      xfer_push;
-  logic                      xfer_full;
-  logic                      xfer_hold;
-  logic                      xfer_early;
-  logic                      xfer_late;
-  logic     [     DEPTH-1:0] cpl_offer_used;
+  be_xfer_t             xfer_q         [DEPTH];
+  logic     [DEPTH-1:0] xfer_vld_q;
+  logic     [DEPTH-1:0] xfer_refuse_q;
+  logic                 xfer_rptr_q;
+  logic                 xfer_wptr_q;
+  logic                 xfer_push;
+  logic                 xfer_full;
+  logic                 xfer_hold;
+  logic                 xfer_early;
+  logic                 xfer_late;
+  logic     [DEPTH-1:0] cpl_offer_used;
 
   assign xfer_full       = xfer_vld_q[0] && xfer_vld_q[1];
   assign be_xfer_ready_o = enable_i && !xfer_full;
@@ -169,7 +169,7 @@ module hn_cmd_tracker_inbuf
   logic                cpl_full;
   logic                cpl_hold;
   logic                cpl_offered;
-  logic [DEPTH-1:0]    cpl_same;
+  logic    [DEPTH-1:0] cpl_same;
 
   assign cpl_empty   = (cpl_vld_q == '0);
   assign cpl_full    = (cpl_vld_q == '1);
@@ -514,8 +514,9 @@ module hn_cmd_tracker_inbuf
   `HN_COVER(c_done_held, done_vld_q[done_rptr_q] && !start_empty)
   `HN_COVER(c_xfer_held, xfer_vld_q[xfer_rptr_q] && xfer_hold)
   `HN_COVER(c_xfer_early_port, xfer_push && xfer_early)
-  `HN_COVER(c_xfer_early_buffered, be_fire_i && ((xfer_vld_q & ~xfer_refuse_q) != '0)
-                                   && (xfer_q[0].tag == be_fire_tag_i || xfer_q[1].tag == be_fire_tag_i))
+  `HN_COVER(
+      c_xfer_early_buffered,
+      be_fire_i && ((xfer_vld_q & ~xfer_refuse_q) != '0) && (xfer_q[0].tag == be_fire_tag_i || xfer_q[1].tag == be_fire_tag_i))
   `HN_COVER(c_xfer_late, xfer_push && xfer_late)
   `HN_COVER(c_xfer_offered_at_cpl, xfer_push && (cpl_offer_used != '0))
   /* verilator lint_on SYNCASYNCNET */
