@@ -31,6 +31,8 @@ module hn_cmd_tracker_event
     input  logic  mb_disp_valid_i,
     input  tag_t  mb_disp_tag_i,
     output logic  mb_disp_take_o,
+    input  logic  be_fire_i,
+    input  tag_t  be_fire_tag_i,
 
     // Sources
     input  be_cpl_t     be_cpl_i,
@@ -130,8 +132,11 @@ module hn_cmd_tracker_event
   // for it and for every event of that kind in the decide and write stages,
   // so the pipeline never stalls.
 
+  // A transfer request posts an event only when it turns out stray, and only
+  // if the FIFO has a place then, but every one in the pipeline is counted
   function automatic logic may_evt(logic valid, trk_event_e ev);
-    return valid && (ev inside {TRK_EV_BE_CPL, TRK_EV_SWEEP, TRK_EV_TIMEOUT, TRK_EV_ABORT_ACK});
+    return valid && (ev inside {TRK_EV_BE_CPL, TRK_EV_SWEEP, TRK_EV_TIMEOUT, TRK_EV_ABORT_ACK,
+                                TRK_EV_BE_XFER});
   endfunction
 
   function automatic logic may_abort(logic valid, trk_event_e ev);
@@ -151,7 +156,6 @@ module hn_cmd_tracker_event
   logic       abt_room;
   logic       inval_room;
   logic       xfer_room;
-  logic       stray_room;
 
   assign evt_used = 4'(evt_count_i) + 4'(may_evt(
       dec_valid_q, dec_q.ev
@@ -170,18 +174,17 @@ module hn_cmd_tracker_event
   ));
   assign xfer_used = 4'(xfer_count_i) + 4'(dec_valid_q && (dec_q.ev == TRK_EV_BE_XFER))
                    + 4'(wr_valid_q && (wr_ev_q == TRK_EV_BE_XFER));
-  assign stray_used = 4'(stray_used_i)
-                    + 4'(dec_valid_q && (dec_q.ev inside {TRK_EV_BE_XFER, TRK_EV_CHUNK_START}))
-                    + 4'(wr_valid_q && (wr_ev_q inside {TRK_EV_BE_XFER, TRK_EV_CHUNK_START}));
+  assign stray_used = 4'(stray_used_i) + 4'(dec_valid_q && (dec_q.ev == TRK_EV_CHUNK_START))
+                    + 4'(wr_valid_q && (wr_ev_q == TRK_EV_CHUNK_START));
 
   // Buffered chunk starts, tag frees and firmware aborts, and one more of each
   // that its ready lets in, hold places in the stray table, the invalidation
-  // FIFO and the abort FIFO, which the other sources leave free
+  // FIFO and the abort FIFO, which the other sources leave free. A stray
+  // transfer request carries its mark with it and needs no place there.
   assign evt_room = 32'(evt_used) < EVT_DEPTH;
   assign abt_room = 32'(abt_used) + 32'(buf_abort_count) + 32'(abort_room_q) < ABT_DEPTH;
   assign inval_room = 32'(inval_used) + 32'(buf_free_count) + 32'(free_room_q) < INVAL_DEPTH;
-  assign stray_room = 32'(stray_used) + 32'(buf_start_count) + 32'(start_room_q) < STRAY_DEPTH;
-  assign xfer_room = (32'(xfer_used) < XFER_DEPTH) && stray_room;
+  assign xfer_room = (32'(xfer_used) < XFER_DEPTH);
 
   logic        [NUM_SRC-1:0] src_grant;
 
@@ -192,6 +195,7 @@ module hn_cmd_tracker_event
   // works on registered heads and no ready of the unit depends on a valid.
 
   be_xfer_t                  buf_xfer;
+  logic                      buf_xfer_refuse;
   logic                      buf_xfer_valid;
   be_cpl_t                   buf_cpl;
   logic                      buf_cpl_valid;
@@ -241,7 +245,10 @@ module hn_cmd_tracker_event
       .fw_abort_i          (fw_abort_i),
       .fw_abort_valid_i    (fw_abort_valid_i),
       .fw_abort_ready_o    (fw_abort_ready_o),
+      .be_fire_i           (be_fire_i),
+      .be_fire_tag_i       (be_fire_tag_i),
       .xfer_o              (buf_xfer),
+      .xfer_refuse_o       (buf_xfer_refuse),
       .xfer_valid_o        (buf_xfer_valid),
       .xfer_take_i         (src_grant[S_BE_XFER]),
       .cpl_o               (buf_cpl),
@@ -341,6 +348,7 @@ module hn_cmd_tracker_event
     src_event[S_BE_XFER].ev     = TRK_EV_BE_XFER;
     src_event[S_BE_XFER].tag    = buf_xfer.tag;
     src_event[S_BE_XFER].xfer   = buf_xfer;
+    src_event[S_BE_XFER].refuse = buf_xfer_refuse;
 
     src_event[S_EVT_ACK].ev     = TRK_EV_EVT_ACK;
     src_event[S_EVT_ACK].tag    = buf_evt_ack.tag;
@@ -393,24 +401,36 @@ module hn_cmd_tracker_event
   // Select stage
   // ==========================================================================
   // Allocation is taken in every cycle it is offered, because the landing
-  // has already popped its tag. The dispatch events come next, then the
-  // sweep, which a function reset waits for, then the other sources by round
-  // robin from the one after the last grant.
-  //
-  // Allocation and dispatch events can fill every cycle under a steady
-  // stream of SQEs, so a sweep tag that has waited SWEEP_WAIT cycles takes
-  // its turn ahead of the dispatch events. The turn only reorders the fixed
-  // sources, so fixed_any and the round robin do not depend on it.
+  // has already popped its tag. A sweep tag that has waited SWEEP_WAIT cycles
+  // comes next, because a function reset waits for the sweep. Every other
+  // cycle goes to one of three classes in turn: the back-end dispatch event,
+  // the mailbox dispatch event and the round robin of the other sources. The
+  // round robin asks for its turn only once a source has waited a cycle, so
+  // the turn is chosen from registers and never from a source's room. A
+  // cycle that no class asks for goes to the sweep, then to the round robin.
 
   localparam int unsigned SWEEP_WAIT = 2;
   localparam int unsigned WAIT_W = $clog2(SWEEP_WAIT + 1);
 
+  typedef enum logic [1:0] {
+    CLS_BE_DISP = 2'd0,
+    CLS_MB_DISP = 2'd1,
+    CLS_RR      = 2'd2
+  } cls_e;
+
   logic       [SRC_W-1:0] rr_ptr_q;
   logic       [SRC_W-1:0] rr_idx;
   logic                   rr_any;
-  logic                   fixed_any;
+  logic                   rr_wait_q;
+  cls_e                   cls_ptr_q;
+  logic                   cls_be;
+  logic                   cls_mb;
+  logic                   cls_rr;
+  logic                   cls_none;
+  logic                   slot;
   logic                   be_take;
   logic                   mb_take;
+  logic                   rr_take;
   logic                   sweep_take;
   logic                   sweep_room;
   logic                   sweep_first;
@@ -433,13 +453,45 @@ module hn_cmd_tracker_event
     end
   end
 
+  // Class turn, from registers only
+  always_comb begin
+    logic be_req;
+    logic mb_req;
+    logic rr_req;
+    be_req = be_disp_valid_i;
+    mb_req = mb_disp_valid_i;
+    rr_req = rr_wait_q;
+    cls_be = 1'b0;
+    cls_mb = 1'b0;
+    cls_rr = 1'b0;
+    unique case (cls_ptr_q)
+      CLS_MB_DISP: begin
+        cls_mb = mb_req;
+        cls_rr = !mb_req && rr_req;
+        cls_be = !mb_req && !rr_req && be_req;
+      end
+      CLS_RR: begin
+        cls_rr = rr_req;
+        cls_be = !rr_req && be_req;
+        cls_mb = !rr_req && !be_req && mb_req;
+      end
+      default: begin
+        cls_be = be_req;
+        cls_mb = !be_req && mb_req;
+        cls_rr = !be_req && !mb_req && rr_req;
+      end
+    endcase
+    cls_none = !be_req && !mb_req && !rr_req;
+  end
+
   assign sweep_room = enable_i && sweep_valid_i && evt_room && inval_room && !alloc_i;
   assign sweep_first = sweep_turn_q && sweep_room;
-  assign be_take = enable_i && be_disp_valid_i && !alloc_i && !sweep_first;
-  assign mb_take = enable_i && mb_disp_valid_i && !alloc_i && !be_disp_valid_i && !sweep_first;
-  assign sweep_take = sweep_room && (sweep_turn_q || (!be_disp_valid_i && !mb_disp_valid_i));
-  assign fixed_any = alloc_i || (enable_i && (be_disp_valid_i || mb_disp_valid_i)) || sweep_room;
-  assign grant_any = fixed_any || rr_any;
+  assign slot = enable_i && !alloc_i && !sweep_first;
+  assign be_take = slot && cls_be;
+  assign mb_take = slot && cls_mb;
+  assign sweep_take = sweep_first || (slot && cls_none && sweep_room);
+  assign rr_take = rr_any && slot && (cls_rr || (cls_none && !sweep_room));
+  assign grant_any = alloc_i || be_take || mb_take || sweep_take || rr_take;
 
   // Sweep turn
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -455,9 +507,28 @@ module hn_cmd_tracker_event
     end
   end
 
+  // A class turn given to the round robin while no source is left to take
+  // it is spent all the same, so the dispatch events never wait behind more
+  // than one turn of each other class
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cls_ptr_q <= CLS_BE_DISP;
+      rr_wait_q <= 1'b0;
+    end else begin
+      if (be_take) begin
+        cls_ptr_q <= CLS_MB_DISP;
+      end else if (mb_take) begin
+        cls_ptr_q <= CLS_RR;
+      end else if ((slot && cls_rr) || rr_take) begin
+        cls_ptr_q <= CLS_BE_DISP;
+      end
+      rr_wait_q <= rr_any && !rr_take;
+    end
+  end
+
   always_comb begin
     src_grant = '0;
-    if (rr_any && !fixed_any) begin
+    if (rr_take) begin
       src_grant[rr_idx] = 1'b1;
     end
   end
@@ -500,7 +571,7 @@ module hn_cmd_tracker_event
       if (grant_any) begin
         dec_q <= grant_event;
       end
-      if (rr_any && !fixed_any) begin
+      if (rr_take) begin
         rr_ptr_q <= (rr_idx == SRC_W'(NUM_SRC - 1)) ? '0 : rr_idx + 1'b1;
       end
       wr_valid_q <= dec_valid_q;
@@ -533,8 +604,7 @@ module hn_cmd_tracker_event
   assign start_count_next = buf_start_count + 2'(start_push) - 2'(src_grant[S_CSTART]);
   assign free_count_next = buf_free_count + 2'(free_push) - 2'(src_grant[S_FREE]);
   assign abort_count_next = buf_abort_count + 2'(abort_push) - 2'(src_grant[S_FW_ABORT]);
-  assign stray_next = stray_used + 4'(start_count_next)
-                    + 4'(src_grant[S_BE_XFER] || src_grant[S_CSTART]);
+  assign stray_next = stray_used + 4'(start_count_next) + 4'(src_grant[S_CSTART]);
   assign inval_next = inval_used + 4'(free_count_next)
                     + 4'(src_grant[S_FREE] || src_grant[S_ACK] || src_grant[S_FW_CPL]
                          || sweep_take);
@@ -598,26 +668,68 @@ module hn_cmd_tracker_event
   `HN_ASSERT(a_free_has_room, buf_free_valid |-> (32'(inval_used) < INVAL_DEPTH))
   `HN_ASSERT(a_abort_has_room, buf_fw_abort_valid |-> (32'(abt_used) < ABT_DEPTH))
   `HN_COVER(c_start_no_room, chunk_start_valid_i && !start_room_q)
-  `HN_ASSERT(a_fixed_any, fixed_any == (alloc_i || be_take || mb_take || sweep_take))
+  `HN_ASSERT(a_rr_take_valid, rr_take |-> rr_any)
+  `HN_ASSERT(a_alloc_taken, alloc_i |-> grant_any)
   `HN_COVER(c_sweep_turn, sweep_first && (be_disp_valid_i || mb_disp_valid_i))
+  `HN_COVER(c_rr_turn, slot && cls_rr && rr_take && (be_disp_valid_i || mb_disp_valid_i))
+  `HN_COVER(c_rr_turn_spent, slot && cls_rr && !rr_any)
 
 `ifndef SYNTHESIS
-  // A held sweep tag is taken within SWEEP_WAIT + 1 cycles while both of
-  // the queues it may fill have room, because allocation never comes in two
-  // cycles in a row. Cycles without room start the count again.
-  int unsigned sweep_room_wait_q;
+  // ==========================================================================
+  // Wait bounds
+  // ==========================================================================
+  // Cycles in which a source is offered with room and not taken, counted
+  // from the first such cycle in a row. A sweep tag is taken within
+  // SWEEP_WAIT + 1 cycles. A dispatch event waits for at most one turn of
+  // each other class, and each turn for at most one allocation and one sweep
+  // turn. The round robin is taken at most RR_GAP cycles after its last
+  // grant while a source waits, and a source waits behind at most every
+  // other source of the round robin once.
+
+  localparam int unsigned SWEEP_BOUND = SWEEP_WAIT + 1;
+  localparam int unsigned DISP_BOUND = 8;
+  localparam int unsigned RR_GAP = 10;
+  localparam int unsigned RR_BOUND = RR_GAP - 1 + (NUM_SRC - 1) * RR_GAP;
+
+  int unsigned sweep_wait_count_q;
+  int unsigned be_wait_count_q;
+  int unsigned mb_wait_count_q;
+  int unsigned src_wait_count_q[NUM_SRC];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      sweep_room_wait_q <= 0;
-    end else if (!sweep_valid_i || sweep_take || !evt_room || !inval_room || !enable_i) begin
-      sweep_room_wait_q <= 0;
+      sweep_wait_count_q <= 0;
+      be_wait_count_q    <= 0;
+      mb_wait_count_q    <= 0;
+      for (int s = 0; s < NUM_SRC; s++) begin
+        src_wait_count_q[s] <= 0;
+      end
     end else begin
-      sweep_room_wait_q <= sweep_room_wait_q + 1;
+      sweep_wait_count_q <= (sweep_room && !sweep_take) ? sweep_wait_count_q + 1 : 0;
+      be_wait_count_q    <= (enable_i && be_disp_valid_i && !be_take) ? be_wait_count_q + 1 : 0;
+      mb_wait_count_q    <= (enable_i && mb_disp_valid_i && !mb_take) ? mb_wait_count_q + 1 : 0;
+      for (int s = 0; s < NUM_SRC; s++) begin
+        src_wait_count_q[s] <= (src_valid[s] && !src_grant[s]) ? src_wait_count_q[s] + 1 : 0;
+      end
     end
   end
 
-  `HN_ASSERT(a_sweep_wait_bound, sweep_room_wait_q <= SWEEP_WAIT + 1)
+  `HN_ASSERT(a_sweep_wait_bound, sweep_wait_count_q <= SWEEP_BOUND)
+  `HN_ASSERT(a_be_disp_wait_bound, be_wait_count_q <= DISP_BOUND)
+  `HN_ASSERT(a_mb_disp_wait_bound, mb_wait_count_q <= DISP_BOUND)
+  `HN_ASSERT(a_be_cpl_wait_bound, src_wait_count_q[S_BE_CPL] <= RR_BOUND)
+  `HN_ASSERT(a_fw_cpl_wait_bound, src_wait_count_q[S_FW_CPL] <= RR_BOUND)
+  `HN_ASSERT(a_chunk_start_wait_bound, src_wait_count_q[S_CSTART] <= RR_BOUND)
+  `HN_ASSERT(a_chunk_done_wait_bound, src_wait_count_q[S_CDONE] <= RR_BOUND)
+  `HN_ASSERT(a_tag_free_wait_bound, src_wait_count_q[S_FREE] <= RR_BOUND)
+  `HN_ASSERT(a_abort_ack_wait_bound, src_wait_count_q[S_ACK] <= RR_BOUND)
+  `HN_ASSERT(a_fw_abort_wait_bound, src_wait_count_q[S_FW_ABORT] <= RR_BOUND)
+  `HN_ASSERT(a_imm_wait_bound, src_wait_count_q[S_IMM] <= RR_BOUND)
+  `HN_ASSERT(a_be_drop_wait_bound, src_wait_count_q[S_BE_DROP] <= RR_BOUND)
+  `HN_ASSERT(a_mb_drop_wait_bound, src_wait_count_q[S_MB_DROP] <= RR_BOUND)
+  `HN_ASSERT(a_timeout_wait_bound, src_wait_count_q[S_TIMEOUT] <= RR_BOUND)
+  `HN_ASSERT(a_be_xfer_wait_bound, src_wait_count_q[S_BE_XFER] <= RR_BOUND)
+  `HN_ASSERT(a_evt_ack_wait_bound, src_wait_count_q[S_EVT_ACK] <= RR_BOUND)
 `endif
   /* verilator lint_on SYNCASYNCNET */
 
