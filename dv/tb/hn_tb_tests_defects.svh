@@ -900,7 +900,8 @@
       do begin
         count = 0;
         foreach (fw.events[e])
-          if (fw.events[e].code == hn_pkg::EVT_STRAY_CPL && fw.events[e].info == stray_tags[i])
+          if (fw.events[e].code == hn_pkg::EVT_STRAY_CPL && fw.events[e].info[15]
+              && fw.events[e].info[9:0] == stray_tags[i])
             count++;
         if (count > (events_seen.exists(stray_tags[i]) ? events_seen[stray_tags[i]] : 0)) break;
         @(posedge vif.clk);
@@ -909,7 +910,7 @@
       if (count <= (events_seen.exists(stray_tags[i]) ? events_seen[stray_tags[i]] : 0))
         model.fail($sformatf("no EVT_STRAY_CPL names tag %0d of a request the back end did not hold",
                              stray_tags[i]));
-      events_seen[stray_tags[i]] = count;
+      events_seen[stray_tags[i]] = (events_seen.exists(stray_tags[i]) ? events_seen[stray_tags[i]] : 0) + 1;
     end
     foreach (perf_hosts[f]) traffic(perf_hosts[f], 1, 10, 4, 4);
   endtask
