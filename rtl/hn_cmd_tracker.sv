@@ -27,6 +27,9 @@ module hn_cmd_tracker
     output logic      [NUM_FUNC-1:0] func_room_o,
     output logic      [NUM_FUNC-1:0] func_admin_room_o,
 
+    // Dispatch places given back to the fetch unit
+    output disp_free_t disp_free_o,
+
     // Function state
     input  logic [NUM_FUNC-1:0] func_fence_i,
     output logic [NUM_FUNC-1:0] trk_busy_o,
@@ -220,6 +223,7 @@ module hn_cmd_tracker
       .alloc_admin_o  (land_admin),
       .alloc_aer_o    (land_aer),
       .alloc_imm_o    (land_imm),
+      .disp_free_o    (disp_free_o),
       .imm_valid_o    (imm_valid),
       .imm_tag_o      (imm_tag),
       .imm_take_i     (imm_take),

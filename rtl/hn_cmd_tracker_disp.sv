@@ -24,6 +24,9 @@ module hn_cmd_tracker_disp
     output logic      alloc_aer_o,
     output logic      alloc_imm_o,
 
+    // Dispatch places given back to the fetch unit
+    output disp_free_t disp_free_o,
+
     // Immediate completions
     output logic imm_valid_o,
     output tag_t imm_tag_o,
@@ -67,7 +70,6 @@ module hn_cmd_tracker_disp
 );
 
   localparam int unsigned FIDX_W = $clog2(NUM_FUNC);
-  localparam int unsigned DISP_DEPTH = 2;
   localparam logic [7:0] OPC_AER = 8'h0C;
 
   typedef struct packed {
@@ -122,8 +124,9 @@ module hn_cmd_tracker_disp
                   || (land_admin && (land_psdt != 2'b00));
   assign land_sgl = (land_psdt != 2'b00);
 
-  assign prp_ctx_valid_o = land_q.valid && !land_q.immediate
-                         && (land_q.admin ? !mb_fifo_full : !be_fifo_full);
+  // The fetch unit hands over an SQE only with a place reserved in the queue
+  // of its destination, so the landing never waits for a full queue.
+  assign prp_ctx_valid_o = land_q.valid && !land_q.immediate;
   assign prp_ctx_o = '{
           tag: land_q.tag,
           gen: land_q.gen,
@@ -206,7 +209,7 @@ module hn_cmd_tracker_disp
   // Unused FIFO outputs are left open
   /* verilator lint_off PINCONNECTEMPTY */
   hn_fifo #(
-      .DEPTH(DISP_DEPTH),
+      .DEPTH(IO_DISP_DEPTH),
       .WIDTH($bits(disp_t))
   ) u_be_fifo (
       .clk_i  (clk_i),
@@ -224,7 +227,7 @@ module hn_cmd_tracker_disp
   // Unused FIFO outputs are left open
   /* verilator lint_off PINCONNECTEMPTY */
   hn_fifo #(
-      .DEPTH(DISP_DEPTH),
+      .DEPTH(ADMIN_DISP_DEPTH),
       .WIDTH($bits(disp_t))
   ) u_mbox_fifo (
       .clk_i  (clk_i),
@@ -290,6 +293,30 @@ module hn_cmd_tracker_disp
       };
   assign mbox_valid_o = mb_out_valid_q;
 
+  // ==========================================================================
+  // Places given back to the fetch unit
+  // ==========================================================================
+  // A place is given back when its command leaves the queue, as a load, a
+  // drop or an immediate completion that never entered it.
+
+  disp_free_t disp_free_q;
+  logic       imm_take_admin;
+  logic       imm_take_io;
+
+  assign imm_take_admin = imm_take_i && land_q.admin;
+  assign imm_take_io    = imm_take_i && !land_q.admin;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      disp_free_q <= '0;
+    end else begin
+      disp_free_q.admin <= 2'(mb_pop) + 2'(imm_take_admin);
+      disp_free_q.io    <= 2'(be_pop) + 2'(imm_take_io);
+    end
+  end
+
+  assign disp_free_o = disp_free_q;
+
   // Fields that one of the two channels does not carry, and the SQ slot,
   // which the tracker records
   logic unused_disp;
@@ -321,7 +348,7 @@ module hn_cmd_tracker_disp
   assign mb_out_tag_o = mb_out_q.tag;
   assign mb_out_func_o = mb_out_q.func;
   assign idle_o = !land_q.valid && be_empty && mb_empty && !be_out_valid_q && !mb_out_valid_q
-                && !be_wait_q && !mb_wait_q;
+                && !be_wait_q && !mb_wait_q && (disp_free_q == '0);
 
   // ==========================================================================
   // Assertions
@@ -337,6 +364,10 @@ module hn_cmd_tracker_disp
   `HN_ASSERT(a_be_drop_take_valid, be_drop_take_i |-> be_drop_valid_o)
   `HN_ASSERT(a_mb_drop_take_valid, mb_drop_take_i |-> mb_drop_valid_o)
   `HN_ASSERT(a_prp_ctx_first, prp_fire |-> !land_q.immediate)
+  `HN_ASSERT(a_be_place, prp_fire && !land_q.admin |-> !be_fifo_full)
+  `HN_ASSERT(a_mb_place, prp_fire && land_q.admin |-> !mb_fifo_full)
+  `HN_COVER(c_be_full, be_fifo_full)
+  `HN_COVER(c_mb_full, mb_fifo_full)
   `HN_ASSERT(a_sgl_io_only, prp_fire |-> !(land_q.sgl && land_q.admin))
   `HN_COVER(c_sgl_ctx, prp_fire && land_q.sgl)
   `HN_ASSERT(a_be_wait_empty, be_wait_q |-> !be_out_valid_q)

@@ -495,6 +495,13 @@ module hn_nvme_fe
   assign evt_valid[EVT_FETCH] = evt_fetch_valid_u & en_fetch;
   assign evt_fetch_ready_u = evt_ready[EVT_FETCH];
 
+  // Dispatch places given back by the tracker to the fetch unit
+  dest_room_t dest_room;
+  disp_free_t disp_free_u;
+  disp_free_t disp_free;
+
+  assign disp_free = en_trk ? disp_free_u : '0;
+
   // Context broadcast is taken only when every consumer takes it
   assign qevt_ready = qevt_ready_arb_u & qevt_ready_fetch_u & en_fetch
                     & qevt_ready_cpl_u & en_cpl;
@@ -1111,6 +1118,7 @@ module hn_nvme_fe
     .func_admin_room_i(func_admin_room),
     .fetch_room_i   (fetch_room),
     .slot_sq_i      (fetch_slot_sq),
+    .dest_room_i    (dest_room),
     .cfg_fetch_sq_limit_i(cfg_fetch_sq_limit),
     .arb_cfg_i      (arb_cfg),
     .arb_cfg_valid_i(arb_cfg_valid),
@@ -1173,6 +1181,8 @@ module hn_nvme_fe
     .cfg_fetch_func_limit_i(cfg_fetch_func_limit),
     .fetch_room_o   (fetch_room),
     .slot_sq_o      (fetch_slot_sq),
+    .dest_room_o    (dest_room),
+    .disp_free_i    (disp_free),
     .idle_o         (fetch_idle)
   );
 
@@ -1194,6 +1204,7 @@ module hn_nvme_fe
     .fetch_rel_ready_o   (fetch_rel_ready_u),
     .func_room_o         (func_room),
     .func_admin_room_o   (func_admin_room),
+    .disp_free_o         (disp_free_u),
     .func_fence_i        (func_fence),
     .trk_busy_o          (trk_busy),
     .trk_drain_busy_o    (trk_drain_busy),

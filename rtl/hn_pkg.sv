@@ -35,6 +35,14 @@ package hn_pkg;
   localparam int unsigned READ_LIMIT_W = 6;  // FW_SLOT_LIMIT READ_FUNC
   localparam int unsigned WRITE_SLOTS = 32;
 
+  // Fetch slots and dispatch queue places per destination
+  localparam int unsigned ADMIN_FETCH_SLOTS = 8;
+  localparam int unsigned IO_FETCH_SLOTS = 15;
+  localparam int unsigned DEST_ROOM_AHEAD = 2;  // grants the arbiter decides before it sees them
+  localparam int unsigned ADMIN_DISP_DEPTH = 2;
+  localparam int unsigned IO_DISP_DEPTH = 4;
+  localparam int unsigned DISP_CREDIT_W = 3;
+
   // ==========================================================================
   // Datapath and AXI
   // ==========================================================================
@@ -379,6 +387,18 @@ package hn_pkg;
     logic  valid;
     slot_t sq;
   } fetch_slot_t;
+
+  // Room of each destination: the mailbox for admin SQEs, the back end for I/O
+  typedef struct packed {
+    logic admin;
+    logic io;
+  } dest_room_t;
+
+  // Dispatch queue places freed in one cycle, per destination
+  typedef struct packed {
+    logic [1:0] admin;
+    logic [1:0] io;
+  } disp_free_t;
 
   // Commands granted into one CQ, for its charge
   typedef struct packed {

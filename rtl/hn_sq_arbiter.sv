@@ -33,6 +33,7 @@ module hn_sq_arbiter
     // Fetch slot limits
     input logic        [     NUM_FUNC-1:0] fetch_room_i,
     input fetch_slot_t [  FETCH_SLOTS-1:0] slot_sq_i,
+    input dest_room_t                      dest_room_i,
     input logic        [FETCH_LIMIT_W-1:0] cfg_fetch_sq_limit_i,
 
     // Firmware settings
@@ -112,6 +113,19 @@ module hn_sq_arbiter
       ready_q <= 1'b1;
     end
   end
+
+  // ==========================================================================
+  // Room of each destination
+  // ==========================================================================
+  // An admin list needs room in the mailbox path and the fetch slots it may
+  // hold, an I/O list the same toward the back end, so a destination that
+  // stops taking commands stops only its own grants.
+
+  logic [NUM_FUNC-1:0] io_room;
+  logic [NUM_FUNC-1:0] admin_room;
+
+  assign io_room    = func_room_i & {NUM_FUNC{dest_room_i.io}};
+  assign admin_room = func_admin_room_i & {NUM_FUNC{dest_room_i.admin}};
 
   // ==========================================================================
   // State
@@ -217,8 +231,8 @@ module hn_sq_arbiter
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
       .func_fetch_en_i  (func_fetch_en_i),
-      .func_room_i      (func_room_i),
-      .func_admin_room_i(func_admin_room_i),
+      .func_room_i      (io_room),
+      .func_admin_room_i(admin_room),
       .fetch_room_i     (fetch_room_i),
       .list_valid_i     (lvalid),
       .dead_listed_i    (dead_listed),
@@ -337,8 +351,8 @@ module hn_sq_arbiter
       .op_qid_i         (op.qid),
       .op_held_i        (s1_held),
       .func_fetch_en_i  (func_fetch_en_i),
-      .func_room_i      (func_room_i),
-      .func_admin_room_i(func_admin_room_i),
+      .func_room_i      (io_room),
+      .func_admin_room_i(admin_room),
       .burst_i          (burst),
       .sq_cq_i          (sq_cq_i),
       .cq_room_i        (cq_room_i),
@@ -506,5 +520,7 @@ module hn_sq_arbiter
   /* verilator lint_on SYNCASYNCNET */
 
   `HN_COVER(c_pop_stall, pop_valid && out_free && pop_stall)
+  `HN_COVER(c_admin_dest_full, !dest_room_i.admin && (|func_admin_room_i))
+  `HN_COVER(c_io_dest_full, !dest_room_i.io && (|func_room_i))
 
 endmodule

@@ -42,6 +42,9 @@ module hn_sq_fetch
     output logic      rsv_rel_valid_o,
     input  logic      rsv_rel_ready_i,
 
+    // Dispatch queue places given back by the tracker
+    input disp_free_t disp_free_i,
+
     // Consumed head read, combinational from the address
     input  slot_t chead_rd_slot_i,
     output qptr_t chead_rd_o,
@@ -57,6 +60,7 @@ module hn_sq_fetch
     input  logic        [FETCH_LIMIT_W-1:0] cfg_fetch_func_limit_i,
     output logic        [     NUM_FUNC-1:0] fetch_room_o,
     output fetch_slot_t [  FETCH_SLOTS-1:0] slot_sq_o,
+    output dest_room_t                      dest_room_o,
 
     output logic idle_o
 );
@@ -113,6 +117,7 @@ module hn_sq_fetch
   idx_t        [FETCH_SLOTS-1:0]              pred_q;
   logic        [FETCH_SLOTS-1:0][        3:0] rel_count_q;
   logic        [FETCH_SLOTS-1:0]              need_evt_q;
+  logic        [FETCH_SLOTS-1:0]              admin_q;
 
   logic                                       ready_q;
   logic        [FETCH_SLOTS-1:0]              slot_free;
@@ -323,6 +328,7 @@ module hn_sq_fetch
   logic [BANK_ADDR_W-1:0]                  wr_row;
   logic [BANK_ADDR_W-1:0]                  rd_row;
 
+  logic [FETCH_SLOTS-1:0][  SQE_IDX_W-1:0] pos_q;
   logic                                    hand_active_q;
   idx_t                                    hand_idx_q;
   logic [  SQE_IDX_W-1:0]                  hand_pos_q;
@@ -351,12 +357,34 @@ module hn_sq_fetch
   end
 
   // ==========================================================================
+  // Dispatch queue places
+  // ==========================================================================
+  // Each SQE takes a place in the tracker's queue of its destination when it
+  // is captured, and the tracker gives the place back when the command
+  // leaves the queue.
+
+  logic [DISP_CREDIT_W-1:0] credit_admin_q;
+  logic [DISP_CREDIT_W-1:0] credit_io_q;
+  logic                     credit_admin;
+  logic                     credit_io;
+  logic                     hand_admin_q;
+  logic                     hand_credit;
+  logic                     credit_take_admin;
+  logic                     credit_take_io;
+
+  assign credit_admin = (credit_admin_q != '0);
+  assign credit_io    = (credit_io_q != '0);
+  assign hand_credit  = hand_admin_q ? credit_admin : credit_io;
+
+  // ==========================================================================
   // SQE hand-off
   // ==========================================================================
   // A landed read is handed off once every earlier read of its SQ has been
   // retired, so SQEs and consumed heads move in grant order per SQ. Reads
   // that may go are taken in round robin of slot number, starting after the
-  // last one taken.
+  // last one taken. A read whose destination has no place left waits, and
+  // one that runs out of places part way is parked with its position, so a
+  // destination that stops taking commands holds only its own reads.
 
   logic       [FETCH_SLOTS-1:0] hand_elig;
   logic       [FETCH_SLOTS-1:0] hand_after;
@@ -368,6 +396,7 @@ module hn_sq_fetch
   logic                         out_free;
   logic                         sqe_start;
   logic                         hand_drop;
+  logic                         hand_park;
   logic                         sqe_done;
   logic                         hand_last;
   logic                         retire;
@@ -375,7 +404,8 @@ module hn_sq_fetch
 
   always_comb begin
     for (int unsigned i = 0; i < FETCH_SLOTS; i++) begin
-      hand_elig[i] = (state_q[i] == FS_LANDED) && !has_pred_q[i];
+      hand_elig[i] = (state_q[i] == FS_LANDED) && !has_pred_q[i]
+                  && (admin_q[i] ? credit_admin : credit_io);
     end
   end
 
@@ -385,8 +415,8 @@ module hn_sq_fetch
   assign hand_pool     = (hand_after != '0) ? hand_after : hand_elig;
   assign hand_pick_idx = lowest(hand_pool);
 
-  assign hand_pick = !hand_active_q && (|hand_elig);
-  assign hand_info = info_q[hand_idx_q];
+  assign hand_pick     = !hand_active_q && (|hand_elig);
+  assign hand_info     = info_q[hand_idx_q];
 
   // The CQ of a grant is only given back with a release
   logic unused_hand_cq;
@@ -399,10 +429,11 @@ module hn_sq_fetch
   assign hand_drop = sqe_start && (err_q[hand_idx_q] || stale_q[hand_idx_q] || fenced(
       func_fence_i, hand_info.func
   ));
+  assign hand_park = sqe_start && !hand_drop && !hand_credit;
 
   always_comb begin
     for (int unsigned b = 0; b < 2; b++) begin
-      bank_rd[b] = hand_active_q && !hand_drop && !got_q[b] && !rd_pend_q[b]
+      bank_rd[b] = hand_active_q && !hand_drop && !hand_park && !got_q[b] && !rd_pend_q[b]
                 && !bank_wr[b] && out_free;
     end
   end
@@ -417,6 +448,7 @@ module hn_sq_fetch
       hand_active_q <= 1'b0;
       hand_idx_q    <= '0;
       hand_pos_q    <= '0;
+      hand_admin_q  <= 1'b0;
       got_q         <= '0;
       rd_pend_q     <= '0;
       sqe_valid_q   <= 1'b0;
@@ -438,9 +470,10 @@ module hn_sq_fetch
       if (hand_pick) begin
         hand_active_q <= 1'b1;
         hand_idx_q    <= hand_pick_idx;
-        hand_pos_q    <= '0;
+        hand_pos_q    <= pos_q[hand_pick_idx];
+        hand_admin_q  <= admin_q[hand_pick_idx];
         got_q         <= '0;
-      end else if (hand_drop) begin
+      end else if (hand_drop || hand_park) begin
         hand_active_q <= 1'b0;
       end else if (sqe_done) begin
         sqe_valid_q <= 1'b1;
@@ -459,8 +492,22 @@ module hn_sq_fetch
     end
   end
 
-  assign sqe_o       = sqe_q;
-  assign sqe_valid_o = sqe_valid_q;
+  assign sqe_o             = sqe_q;
+  assign sqe_valid_o       = sqe_valid_q;
+
+  assign credit_take_admin = sqe_done && hand_admin_q;
+  assign credit_take_io    = sqe_done && !hand_admin_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      credit_admin_q <= DISP_CREDIT_W'(ADMIN_DISP_DEPTH);
+      credit_io_q    <= DISP_CREDIT_W'(IO_DISP_DEPTH);
+    end else begin
+      credit_admin_q <= credit_admin_q - DISP_CREDIT_W'(credit_take_admin)
+                      + DISP_CREDIT_W'(disp_free_i.admin);
+      credit_io_q <= credit_io_q - DISP_CREDIT_W'(credit_take_io) + DISP_CREDIT_W'(disp_free_i.io);
+    end
+  end
 
   // ==========================================================================
   // Reservation release and error report
@@ -482,8 +529,8 @@ module hn_sq_fetch
   func_t                      fatal_func_q;
 
   assign rel_elig = slots_in(state_q, FS_REL);
-  assign rel_idx  = lowest(rel_elig);
-  assign rel_any  = |rel_elig;
+  assign rel_idx = lowest(rel_elig);
+  assign rel_any = |rel_elig;
   assign rel_load = rel_any && (rel_count_q[rel_idx] != '0) && (!rel_valid_q || rsv_rel_ready_i);
   assign evt_load = rel_any && need_evt_q[rel_idx] && (!evt_valid_q || evt_ready_i);
 
@@ -493,24 +540,24 @@ module hn_sq_fetch
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      rel_valid_q  <= 1'b0;
-      rel_q        <= '0;
-      rel_cq_q     <= '0;
+      rel_valid_q   <= 1'b0;
+      rel_q         <= '0;
+      rel_cq_q      <= '0;
       rel_charged_q <= 1'b0;
-      evt_valid_q  <= 1'b0;
-      evt_q        <= '0;
-      fatal_q      <= 1'b0;
-      fatal_func_q <= '0;
+      evt_valid_q   <= 1'b0;
+      evt_q         <= '0;
+      fatal_q       <= 1'b0;
+      fatal_func_q  <= '0;
     end else begin
       if (rel_load) begin
-        rel_valid_q       <= 1'b1;
-        rel_q.func        <= info_q[rel_idx].func;
+        rel_valid_q <= 1'b1;
+        rel_q.func <= info_q[rel_idx].func;
         rel_q.release_rsv <= 1'b1;
-        rel_q.count       <= rel_count_q[rel_idx];
-        rel_cq_q          <= info_q[rel_idx].cq;
-        rel_charged_q     <= charged_q[rel_idx]
-                          && !(qevt_valid_i
-                               && qevt_uncharges(qevt_i.op, qevt_i.slot, info_q[rel_idx].cq.slot));
+        rel_q.count <= rel_count_q[rel_idx];
+        rel_cq_q <= info_q[rel_idx].cq;
+        rel_charged_q <= charged_q[rel_idx] && !(qevt_valid_i && qevt_uncharges(
+            qevt_i.op, qevt_i.slot, info_q[rel_idx].cq.slot
+        ));
       end else begin
         if (rsv_rel_ready_i) begin
           rel_valid_q <= 1'b0;
@@ -534,14 +581,14 @@ module hn_sq_fetch
     end
   end
 
-  assign rsv_rel_o       = rel_q;
-  assign rsv_rel_cq_o    = rel_cq_q;
+  assign rsv_rel_o         = rel_q;
+  assign rsv_rel_cq_o      = rel_cq_q;
   assign rsv_rel_charged_o = rel_charged_q;
-  assign rsv_rel_valid_o = rel_valid_q;
-  assign evt_o           = evt_q;
-  assign evt_valid_o     = evt_valid_q;
-  assign fatal_valid_o   = fatal_q;
-  assign fatal_func_o    = fatal_func_q;
+  assign rsv_rel_valid_o   = rel_valid_q;
+  assign evt_o             = evt_q;
+  assign evt_valid_o       = evt_valid_q;
+  assign fatal_valid_o     = fatal_q;
+  assign fatal_func_o      = fatal_func_q;
 
   // ==========================================================================
   // Slot state
@@ -551,11 +598,12 @@ module hn_sq_fetch
   logic grant_charged;
 
   // A grant taken in the cycle of a context event sees that event too
-  assign grant_stale   = grant_i.stale
-                       || (qevt_valid_i
-                           && qevt_stales(qevt_i.op, qevt_i.slot, qevt_i.func, grant_i.slot, grant_i.func));
-  assign grant_charged = grant_i.charged
-                       && !(qevt_valid_i && qevt_uncharges(qevt_i.op, qevt_i.slot, grant_i.cq.slot));
+  assign grant_stale = grant_i.stale || (qevt_valid_i && qevt_stales(
+      qevt_i.op, qevt_i.slot, qevt_i.func, grant_i.slot, grant_i.func
+  ));
+  assign grant_charged = grant_i.charged && !(qevt_valid_i && qevt_uncharges(
+      qevt_i.op, qevt_i.slot, grant_i.cq.slot
+  ));
 
   always_comb begin
     state_d  = state_q;
@@ -578,6 +626,9 @@ module hn_sq_fetch
     end
     if (hand_drop) begin
       state_d[hand_idx_q] = FS_REL;
+    end
+    if (hand_park) begin
+      state_d[hand_idx_q] = FS_LANDED;
     end
     if (retire) begin
       state_d[hand_idx_q]  = FS_FREE;
@@ -606,6 +657,8 @@ module hn_sq_fetch
       pred_q      <= '0;
       rel_count_q <= '0;
       need_evt_q  <= '0;
+      admin_q     <= '0;
+      pos_q       <= '0;
     end else begin
       state_q <= state_d;
 
@@ -616,12 +669,14 @@ module hn_sq_fetch
         if (has_pred_q[i] && free_now[pred_q[i]]) begin
           has_pred_q[i] <= 1'b0;
         end
-        if (qevt_valid_i && !slot_free[i]
-            && qevt_stales(qevt_i.op, qevt_i.slot, qevt_i.func, info_q[i].sq, info_q[i].func)) begin
+        if (qevt_valid_i && !slot_free[i] && qevt_stales(
+                qevt_i.op, qevt_i.slot, qevt_i.func, info_q[i].sq, info_q[i].func
+            )) begin
           stale_q[i] <= 1'b1;
         end
-        if (qevt_valid_i && !slot_free[i]
-            && qevt_uncharges(qevt_i.op, qevt_i.slot, info_q[i].cq.slot)) begin
+        if (qevt_valid_i && !slot_free[i] && qevt_uncharges(
+                qevt_i.op, qevt_i.slot, info_q[i].cq.slot
+            )) begin
           charged_q[i] <= 1'b0;
         end
       end
@@ -648,6 +703,12 @@ module hn_sq_fetch
         pred_q[alloc_idx]       <= pred_idx;
         need_evt_q[alloc_idx]   <= 1'b0;
         rel_count_q[alloc_idx]  <= '0;
+        admin_q[alloc_idx]      <= (grant_i.qid == '0);
+        pos_q[alloc_idx]        <= '0;
+      end
+
+      if (hand_park) begin
+        pos_q[hand_idx_q] <= hand_pos_q;
       end
 
       if (s1_valid_q) begin
@@ -725,9 +786,9 @@ module hn_sq_fetch
   // still offered counts in the room, so one waiting in the arbiter's grant
   // register is never missed.
 
-  logic [NUM_FUNC-1:0][4:0] func_slots_q;
-  logic [NUM_FUNC-1:0]      fetch_room_q;
-  func_t                    rel_func;
+  logic  [NUM_FUNC-1:0][4:0] func_slots_q;
+  logic  [NUM_FUNC-1:0]      fetch_room_q;
+  func_t                     rel_func;
 
   assign rel_func = info_q[rel_idx].func;
 
@@ -746,13 +807,50 @@ module hn_sq_fetch
         hand_free = retire && (fidx(hand_info.func) == FIDX_W'(f));
         rel_done  = rel_free && (fidx(rel_func) == FIDX_W'(f));
         func_slots_q[f] <= func_slots_q[f] + 5'(take) - 5'(hand_free) - 5'(rel_done);
-        fetch_room_q[f] <= !limit_reached(6'(func_slots_q[f]) + 6'(offered),
-                                          6'(cfg_fetch_func_limit_i));
+        fetch_room_q[f] <= !limit_reached(
+            6'(func_slots_q[f]) + 6'(offered), 6'(cfg_fetch_func_limit_i)
+        );
       end
     end
   end
 
   assign fetch_room_o = fetch_room_q;
+
+  // Slots held per destination. The room leaves DEST_ROOM_AHEAD slots for
+  // grants the arbiter has decided and not yet offered, because the room is
+  // shared by every function and the function hold of the arbiter does not
+  // cover it.
+  logic       [4:0] admin_slots_q;
+  logic       [4:0] io_slots_q;
+  dest_room_t       dest_room_q;
+  logic             grant_admin;
+
+  assign grant_admin = (grant_i.qid == '0);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      admin_slots_q <= '0;
+      io_slots_q    <= '0;
+      dest_room_q   <= '1;
+    end else begin
+      logic [4:0] admin_in;
+      logic [4:0] io_in;
+      logic [4:0] admin_out;
+      logic [4:0] io_out;
+      admin_in  = 5'(grant_take && grant_admin);
+      io_in     = 5'(grant_take && !grant_admin);
+      admin_out = 5'(retire && hand_admin_q) + 5'(rel_free && admin_q[rel_idx]);
+      io_out    = 5'(retire && !hand_admin_q) + 5'(rel_free && !admin_q[rel_idx]);
+      admin_slots_q <= admin_slots_q + admin_in - admin_out;
+      io_slots_q <= io_slots_q + io_in - io_out;
+      dest_room_q.admin <= (6'(admin_slots_q) + 6'(grant_valid_i && grant_admin)
+                            + 6'(DEST_ROOM_AHEAD)) < 6'(ADMIN_FETCH_SLOTS);
+      dest_room_q.io    <= (6'(io_slots_q) + 6'(grant_valid_i && !grant_admin)
+                            + 6'(DEST_ROOM_AHEAD)) < 6'(IO_FETCH_SLOTS);
+    end
+  end
+
+  assign dest_room_o = dest_room_q;
 
   always_comb begin
     for (int unsigned i = 0; i < FETCH_SLOTS; i++) begin
@@ -765,10 +863,13 @@ module hn_sq_fetch
   // Idle
   // ==========================================================================
   // Idle means every fetch slot is free and no output or internal stage holds
-  // anything.
+  // anything. A place still held in the tracker's queues keeps the unit
+  // clocked, or the pulse that gives it back would be lost.
 
   assign idle_o = (&slot_free) && !s1_valid_q && !cand_valid_q && !rq_valid_q
-               && !sqe_valid_q && !rel_valid_q && !evt_valid_q && !fatal_q;
+               && !sqe_valid_q && !rel_valid_q && !evt_valid_q && !fatal_q
+               && (credit_admin_q == DISP_CREDIT_W'(ADMIN_DISP_DEPTH))
+               && (credit_io_q == DISP_CREDIT_W'(IO_DISP_DEPTH));
 
   // ==========================================================================
   // Assertions
@@ -806,11 +907,11 @@ module hn_sq_fetch
   // The charged bit of a give-back only falls while it is offered, and a
   // creation of its CQ slot clears it
   `HN_ASSERT(a_rel_charged_falls,
-             (rsv_rel_valid_o && !rsv_rel_ready_i) |=> !(rsv_rel_charged_o && !$past(rsv_rel_charged_o)))
+             (rsv_rel_valid_o && !rsv_rel_ready_i) |=> !(rsv_rel_charged_o && !$past
+             (rsv_rel_charged_o)))
   `HN_ASSERT(a_rel_uncharged,
-             (rsv_rel_valid_o && !rsv_rel_ready_i && qevt_valid_i
-              && qevt_uncharges(qevt_i.op, qevt_i.slot, rsv_rel_cq_o.slot))
-             |=> !rsv_rel_charged_o)
+             (rsv_rel_valid_o && !rsv_rel_ready_i && qevt_valid_i && qevt_uncharges(
+             qevt_i.op, qevt_i.slot, rsv_rel_cq_o.slot)) |=> !rsv_rel_charged_o)
   `HN_COVER(c_rel_uncharged, rsv_rel_valid_o && !rsv_rel_charged_o)
   `HN_COVER(c_grant_stale, grant_take && grant_stale)
 
@@ -828,7 +929,37 @@ module hn_sq_fetch
   end
 
   `HN_ASSERT(a_func_slots, counts_match)
+
+  // Slot counts of each destination follow the slot records
+  logic dest_match;
+
+  always_comb begin
+    logic [4:0] admin_held;
+    logic [4:0] io_held;
+    admin_held = '0;
+    io_held    = '0;
+    for (int unsigned i = 0; i < FETCH_SLOTS; i++) begin
+      if (!slot_free[i] && admin_q[i]) admin_held = admin_held + 5'd1;
+      if (!slot_free[i] && !admin_q[i]) io_held = io_held + 5'd1;
+    end
+    dest_match = (admin_held == admin_slots_q) && (io_held == io_slots_q);
+  end
+
+  `HN_ASSERT(a_dest_slots, dest_match)
 `endif
+
+  // Neither destination holds every slot, and no SQE leaves without a place
+  `HN_ASSERT(a_admin_slots_max, admin_slots_q <= 5'(ADMIN_FETCH_SLOTS))
+  `HN_ASSERT(a_io_slots_max, io_slots_q <= 5'(IO_FETCH_SLOTS))
+  `HN_ASSERT(a_credit_admin_max, credit_admin_q <= DISP_CREDIT_W'(ADMIN_DISP_DEPTH))
+  `HN_ASSERT(a_credit_io_max, credit_io_q <= DISP_CREDIT_W'(IO_DISP_DEPTH))
+  `HN_ASSERT(a_credit_taken, sqe_done |-> hand_credit)
+  `HN_ASSERT(a_park_first, hand_park |-> (got_q == 2'b00) && (rd_pend_q == 2'b00))
+  `HN_ASSERT(a_pick_credit, hand_pick |-> (admin_q[hand_pick_idx] ? credit_admin : credit_io))
+  `HN_COVER(c_hand_park, hand_park)
+  `HN_COVER(c_park_resume, hand_pick && (pos_q[hand_pick_idx] != '0))
+  `HN_COVER(c_admin_room_full, !dest_room_o.admin)
+  `HN_COVER(c_io_room_full, !dest_room_o.io)
   `HN_ASSERT(a_rel_free_one, !(retire && rel_free && hand_idx_q == rel_idx))
   `HN_ASSERT(a_slot_sq_known, !$isunknown(slot_sq_o) && !$isunknown(fetch_room_o))
   `HN_COVER(c_room_full, !(&fetch_room_o))
@@ -841,11 +972,11 @@ module hn_sq_fetch
   // or by a beat on a bank whose half it still needs.
   localparam int unsigned HAND_BOUND = (FETCH_SLOTS - 1) * (2 * MAX_BURST_SQE + 1);
 
-  logic [           1:0] hand_need;
-  logic                  hand_held;
-  int unsigned           hand_wait_q[FETCH_SLOTS];
-  logic                  hand_late;
-  idx_t                  hand_late_slot;
+  logic        [1:0] hand_need;
+  logic              hand_held;
+  int unsigned       hand_wait_q    [FETCH_SLOTS];
+  logic              hand_late;
+  idx_t              hand_late_slot;
 
   assign hand_need = ~(got_q | rd_pend_q);
   assign hand_held = hand_active_q && !hand_drop && ((hand_need & ~bank_rd) != 2'b00);
@@ -879,8 +1010,12 @@ module hn_sq_fetch
 
   a_hand_bound :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !hand_late)
-  else $error("%m: landed read of fetch slot %0d not handed off within %0d cycles", hand_late_slot,
-              HAND_BOUND);
+  else
+    $error(
+        "%m: landed read of fetch slot %0d not handed off within %0d cycles",
+        hand_late_slot,
+        HAND_BOUND
+    );
 `endif
 
   `HN_COVER(c_bank_conflict, hand_active_q && bank_wr[0] && !got_q[0])
