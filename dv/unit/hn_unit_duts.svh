@@ -32,6 +32,7 @@
       .func_admin_room_i   ('1), \
       .fetch_room_i        (fetch_room), \
       .slot_sq_i           (slot_sq), \
+      .dest_room_i         (dest_room), \
       .cfg_fetch_sq_limit_i(sq_limit), \
       .arb_cfg_i           (arb_cfg), \
       .arb_cfg_valid_i     (1'b0), \
@@ -87,6 +88,7 @@
       .rsv_rel_charged_o     (rsv_rel_charged), \
       .rsv_rel_valid_o       (rsv_rel_valid), \
       .rsv_rel_ready_i       (rsv_rel_ready), \
+      .disp_free_i           (disp_free), \
       .chead_rd_slot_i       (chead_slot), \
       .chead_rd_o            (chead), \
       .fatal_valid_o         (fatal_valid), \
@@ -97,6 +99,7 @@
       .cfg_fetch_func_limit_i(func_limit), \
       .fetch_room_o          (fetch_room), \
       .slot_sq_o             (slot_sq), \
+      .dest_room_o           (dest_room), \
       .idle_o                (idle_sig) \
   );
 

@@ -31,6 +31,7 @@ module tb_cmd_tracker;
   sqe_land_t sqe;
   logic sqe_valid;
   logic sqe_ready;
+  disp_free_t disp_free;
   tag_rsv_t arb_rsv;
   logic arb_rsv_valid;
   logic arb_rsv_ready;
@@ -127,6 +128,7 @@ module tb_cmd_tracker;
       .fetch_rel_ready_o   (fetch_rel_ready),
       .func_room_o         (func_room),
       .func_admin_room_o   (func_admin_room),
+      .disp_free_o         (disp_free),
       .func_fence_i        (fence),
       .trk_busy_o          (trk_busy),
       .trk_drain_busy_o    (trk_drain_busy),
@@ -345,6 +347,11 @@ module tb_cmd_tracker;
   // queued one waits until its ticket is taken.
 
   sqe_land_t sqe_q[$];
+
+  // Places in the tracker's dispatch queues, held by the SQE source as the
+  // fetch unit holds them: index 0 toward the back end, 1 toward the mailbox
+  int disp_credit[2];
+  int disp_depth[2] = '{IO_DISP_DEPTH, ADMIN_DISP_DEPTH};
   tag_rsv_t rsv_q[$];
   tag_rsv_t rel_q[$];
   tag_t start_q[$];
@@ -751,6 +758,17 @@ module tb_cmd_tracker;
       cpl_ready <= 1'b0;
       evt_ready <= 1'b0;
     end else begin
+      // Places given back in the cycle before
+      disp_credit[0] += int'(disp_free.io);
+      disp_credit[1] += int'(disp_free.admin);
+      for (int d = 0; d < 2; d++) begin
+        if (disp_credit[d] > disp_depth[d]) begin
+          fail($sformatf("%0d places of the %s queue given back, it has %0d", disp_credit[d],
+                         (d == 1) ? "mailbox" : "back-end", disp_depth[d]));
+          disp_credit[d] = disp_depth[d];
+        end
+      end
+
       // Outputs, in the order the rules need: context, dispatch, cpl
       if (prp_ctx_valid && prp_ctx_ready) on_prp_ctx(prp_ctx);
       if (be_cmd_valid && be_cmd_ready) begin
@@ -982,11 +1000,27 @@ module tb_cmd_tracker;
     end
   end
 
+  // First SQE whose destination has a place. SQEs of one destination keep
+  // their order, and one without a place never holds the other destination.
+  function automatic int sqe_pick();
+    foreach (sqe_q[i]) if (disp_credit[sqe_q[i].qid == '0] > 0) return i;
+    return -1;
+  endfunction
+
   task automatic drive_next();
     bit sqe_next;
+    int pick;
     sqe_next = sqe_valid;
     if (!sqe_valid || sqe_ready) begin
-      sqe_next = sqe_q.size() > 0 && chance((pct_sqe >= 0) ? pct_sqe : pct_valid);
+      pick = sqe_pick();
+      sqe_next = sqe_q.size() > 0 && chance((pct_sqe >= 0) ? pct_sqe : pct_valid) && pick >= 0;
+      if (sqe_next && pick > 0) begin
+        sqe_land_t ahead;
+        ahead = sqe_q[pick];
+        sqe_q.delete(pick);
+        sqe_q.push_front(ahead);
+      end
+      if (sqe_next) disp_credit[sqe_q[0].qid == '0]--;
       sqe_valid <= sqe_next;
       if (sqe_q.size() > 0) sqe <= sqe_q[0];
     end
@@ -1049,11 +1083,12 @@ module tb_cmd_tracker;
       if (drain_q.size() > 0) sq_drain_slot <= drain_q[0];
     end
     // Dispatches may be lined up with landings, so a dispatch event often
-    // meets an allocation
+    // meets an allocation. An SQE without a place cannot land and does not
+    // hold the dispatch.
     be_cmd_ready <= !be_cmd_block && chance(pct_ready)
-                 && (!disp_with_sqe || sqe_next || sqe_q.size() == 0);
+                 && (!disp_with_sqe || sqe_next || sqe_pick() < 0);
     mbox_ready <= mbox_open_once || (!mbox_block && chance(pct_ready)
-               && (!disp_with_sqe || sqe_next || sqe_q.size() == 0));
+               && (!disp_with_sqe || sqe_next || sqe_pick() < 0));
     mbox_open_once = 1'b0;
     be_abort_ready <= chance(pct_ready);
     prp_ctx_ready <= chance(pct_ready);
@@ -1946,6 +1981,56 @@ module tb_cmd_tracker;
            ));
     mbox_block = 1'b0;
     wait_quiet("I/O past a stalled mailbox");
+    invalid_pct = invalid_before;
+  endtask
+
+  // A destination that stops taking commands holds more of them than its
+  // queue, output register and the landing register have room for, and the
+  // other destination still gets every command it is sent
+  task automatic phase_independent_full();
+    int count_before;
+    int sent_before;
+    int invalid_before;
+    invalid_before = invalid_pct;
+    invalid_pct = 0;
+    grant_all = 1'b1;
+
+    // Mailbox stopped
+    mbox_block = 1'b1;
+    for (int n = 0; n < 8; n++) grant(3, 1, 1'b1);
+    wait_cycles(40);
+    count_before = be_cmd_seen;
+    sent_before = sent_cmds;
+    for (int n = 0; n < 4; n++) grant(4, 3, 1'b0);
+    wait_cycles(150);
+    if (be_cmd_seen - count_before != sent_cmds - sent_before)
+      fail($sformatf(
+           "%0d of %0d I/O commands reached the back end behind 8 admin commands of a stopped mailbox",
+           be_cmd_seen - count_before,
+           sent_cmds - sent_before
+           ));
+    if (disp_credit[1] != 0) fail("the mailbox queue kept a place while the mailbox was stopped");
+    mbox_block = 1'b0;
+    wait_quiet("I/O past a full mailbox path");
+
+    // Back end stopped
+    be_cmd_block = 1'b1;
+    func_admin_only[1] = 1'b0;
+    for (int n = 0; n < 4; n++) grant(1, 3, 1'b0);
+    wait_cycles(40);
+    count_before = mbox_seen;
+    for (int n = 0; n < 4; n++) grant(2, 1, 1'b1);
+    wait_cycles(150);
+    if (mbox_seen - count_before != 4)
+      fail($sformatf(
+           "%0d of 4 admin commands reached the mailbox behind 12 I/O commands of a stopped back end",
+           mbox_seen - count_before
+           ));
+    if (disp_credit[0] != 0) fail("the back-end queue kept a place while the back end was stopped");
+    be_cmd_block = 1'b0;
+    wait_quiet("admin past a full back-end path");
+
+    grant_all = 1'b0;
     invalid_pct = invalid_before;
   endtask
 
@@ -3001,6 +3086,7 @@ module tb_cmd_tracker;
     timeout = '0;
     sqe = '0;
     sqe_valid = 1'b0;
+    disp_credit = disp_depth;
     arb_rsv = '0;
     arb_rsv_valid = 1'b0;
     fetch_rel = '0;
@@ -3110,6 +3196,10 @@ module tb_cmd_tracker;
     end
     if (test == "psdt") begin
       phase_psdt(count);
+    end
+    if (test == "independent_full") begin
+      phase_independent_full();
+      phase_random(count, "after the stopped destinations");
     end
     if (test == "room") begin
       phase_room();

@@ -62,6 +62,10 @@ module tb_sq_arbiter;
   logic [NUM_FUNC-1:0] func_wrr;
   logic [NUM_FUNC-1:0] fetch_room;
   fetch_slot_t [FETCH_SLOTS-1:0] slot_sq;
+  dest_room_t dest_room;
+
+  // Both destinations always have room
+  assign dest_room = '1;
   logic [FETCH_LIMIT_W-1:0] sq_limit;
   arb_cfg_t arb_cfg;
   grant_t grant;

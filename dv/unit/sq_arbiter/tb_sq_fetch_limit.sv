@@ -60,6 +60,8 @@ module tb_sq_fetch_limit;
   logic cq_wake_ready;
   logic [NUM_FUNC-1:0] fetch_room;
   fetch_slot_t [FETCH_SLOTS-1:0] slot_sq;
+  dest_room_t dest_room;
+  disp_free_t disp_free;
   logic [FETCH_LIMIT_W-1:0] func_limit;
   logic [FETCH_LIMIT_W-1:0] sq_limit;
   axi_a_t ar;
@@ -334,6 +336,58 @@ module tb_sq_fetch_limit;
     end
   end
 
+  // Dispatch queues of the tracker. Each SQE taken holds a place in the
+  // queue of its destination until the model lets it go, and the place is
+  // given back in the next cycle. Index 0 is the back end and 1 the mailbox.
+  int disp_used[2];
+  int disp_take_pct[2] = '{100, 100};
+  int disp_depth[2] = '{IO_DISP_DEPTH, ADMIN_DISP_DEPTH};
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      disp_free <= '0;
+      disp_used = '{0, 0};
+    end else begin
+      disp_free_t given;
+      given = '0;
+      if (sqe_valid && sqe_ready) begin
+        int d;
+        d = (sqe.qid == 0);
+        if (disp_used[d] == disp_depth[d]) begin
+          fail($sformatf("SQE of SQ %0d handed over with no place in its dispatch queue", sqe.slot));
+        end else begin
+          disp_used[d]++;
+        end
+      end
+      if (disp_used[1] > 0 && chance(disp_take_pct[1])) begin
+        disp_used[1]--;
+        given.admin = 2'd1;
+      end
+      if (disp_used[0] > 0 && chance(disp_take_pct[0])) begin
+        disp_used[0]--;
+        given.io = 2'd1;
+      end
+      disp_free <= given;
+    end
+  end
+
+  // Fetch slots held by each destination, and the most seen since a reset
+  // of the counts
+  int dest_most[2];
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      int held[2];
+      held = '{0, 0};
+      for (int i = 0; i < FETCH_SLOTS; i++) begin
+        if (slot_sq[i].valid) held[SqQid[slot_sq[i].sq] == 0]++;
+      end
+      if (held[1] > ADMIN_FETCH_SLOTS) fail($sformatf("admin reads hold %0d fetch slots", held[1]));
+      if (held[0] > IO_FETCH_SLOTS) fail($sformatf("I/O reads hold %0d fetch slots", held[0]));
+      foreach (held[d]) if (held[d] > dest_most[d]) dest_most[d] = held[d];
+    end
+  end
+
   // ==========================================================================
   // Queue events
   // ==========================================================================
@@ -603,6 +657,39 @@ module tb_sq_fetch_limit;
     rel_take_now = 1'b0;
   endtask
 
+  // One destination stops taking commands. The SQs of the other keep at
+  // least half their rate, the stopped one's SQs hand nothing off once its
+  // places are used, and its reads stop at their share of the fetch slots.
+  task automatic dest_phase(string name, int admin);
+    int base[NUM_SQ];
+    int stopped[NUM_SQ];
+    int cap;
+    cap = admin ? ADMIN_FETCH_SLOTS : IO_FETCH_SLOTS;
+    measure(base);
+    dest_most = '{0, 0};
+    disp_take_pct[admin] = 0;
+    repeat (500) @(posedge clk);
+    measure(stopped);
+    for (int q = 0; q < NUM_SQ; q++) begin
+      $display("tb_sq_fetch_limit: %s: SQ %0d of function %0d, %0d SQEs before, %0d while stopped",
+               name, q, SqFunc[q], base[q], stopped[q]);
+      if ((SqQid[q] == 0) != admin && 2 * stopped[q] < base[q]) begin
+        fail($sformatf("%s: SQ %0d kept %0d of %0d SQEs", name, q, stopped[q], base[q]));
+      end
+      if ((SqQid[q] == 0) == admin && stopped[q] != 0) begin
+        fail($sformatf("%s: SQ %0d handed off %0d SQEs with no place", name, q, stopped[q]));
+      end
+    end
+    $display("tb_sq_fetch_limit: %s: the stopped destination held up to %0d fetch slots", name,
+             dest_most[admin]);
+    if (dest_most[admin] < cap - DEST_ROOM_AHEAD) begin
+      fail($sformatf("%s: the stopped destination held only %0d fetch slots", name,
+                     dest_most[admin]));
+    end
+    disp_take_pct[admin] = 100;
+    drain();
+  endtask
+
   task automatic delete_sq(int s);
     qevt_t value;
     value = '0;
@@ -822,6 +909,15 @@ module tb_sq_fetch_limit;
       repeat (500) @(posedge clk);
       credit_phase("SQ 3 held aside at its SQ limit", 1'b0, 12000);
       set_limits(8, 4);
+      drain();
+    end else if (test == "dest") begin
+      set_limits(0, 0);
+      repeat (500) @(posedge clk);
+      dest_phase("mailbox stopped", 1);
+      repeat (500) @(posedge clk);
+      dest_phase("back end stopped", 0);
+      set_limits(8, 4);
+      repeat (500) @(posedge clk);
       drain();
     end else if (test == "meet") begin
       bit met;

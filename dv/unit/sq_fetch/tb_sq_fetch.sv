@@ -53,6 +53,8 @@ module tb_sq_fetch;
   logic [FETCH_LIMIT_W-1:0] func_limit;
   logic [NUM_FUNC-1:0] fetch_room;
   fetch_slot_t [FETCH_SLOTS-1:0] slot_sq;
+  dest_room_t dest_room;
+  disp_free_t disp_free;
 
   `HN_UNIT_SQ_FETCH(u_dut, qevt_ready, idle)
 
@@ -251,6 +253,7 @@ module tb_sq_fetch;
       if (!chance(grant_pct)) continue;
       s = $urandom_range(NUM_SQ - 1);
       if (dropping[s]) continue;
+      if (!((sqs[s].qid == 0) ? dest_room.admin : dest_room.io)) continue;
       room = grant_room(s);
       if (room == 0) continue;
       count = $urandom_range(room, 1);
@@ -646,6 +649,11 @@ module tb_sq_fetch;
   int frees_rel;
   int frees_evt_last;
   int room_checks;
+  dest_room_t exp_dest_room = '1;
+  int admin_room_low_cycles;
+  int io_room_low_cycles;
+  int admin_slots_most;
+  int io_slots_most;
 
   // Loop bounds in variables keep the simulator from unrolling the checks
   int loop_slots = FETCH_SLOTS;
@@ -668,6 +676,7 @@ module tb_sq_fetch;
       foreach (lim_held_sq[q]) lim_held_sq[q] = 0;
       foreach (lim_held_func[f]) lim_held_func[f] = 0;
       foreach (exp_room[f]) exp_room[f] = 1'b1;
+      exp_dest_room = '1;
       sqe_valid_prev = 1'b0;
       rel_valid_prev = 1'b0;
       evt_valid_prev = 1'b0;
@@ -777,6 +786,11 @@ module tb_sq_fetch;
         end
         room_checks++;
         if (!(&fetch_room)) room_low_cycles++;
+        if (dest_room !== exp_dest_room) begin
+          fail($sformatf("dest_room is %b, the model gives %b", dest_room, exp_dest_room));
+        end
+        if (!dest_room.admin) admin_room_low_cycles++;
+        if (!dest_room.io) io_room_low_cycles++;
       end
 
       // Room for the next cycle from this cycle's count, offer and limit
@@ -784,6 +798,22 @@ module tb_sq_fetch;
         int held;
         held = lim_held_func[f] + ((grant_valid && int'(grant.func) == f) ? 1 : 0);
         exp_room[f] = !(func_limit != 0 && held >= int'(func_limit));
+      end
+      // Room of each destination, with DEST_ROOM_AHEAD slots kept for
+      // grants decided and not yet offered
+      begin
+        int held_dest[2];
+        held_dest = '{0, 0};
+        foreach (lim_held_sq[k]) held_dest[sqs[k].qid == 0] += lim_held_sq[k];
+        if (held_dest[1] > ADMIN_FETCH_SLOTS) begin
+          fail($sformatf("admin reads hold %0d fetch slots", held_dest[1]));
+        end
+        if (held_dest[0] > IO_FETCH_SLOTS) fail($sformatf("I/O reads hold %0d fetch slots", held_dest[0]));
+        if (held_dest[1] > admin_slots_most) admin_slots_most = held_dest[1];
+        if (held_dest[0] > io_slots_most) io_slots_most = held_dest[0];
+        if (grant_valid) held_dest[grant.qid == 0]++;
+        exp_dest_room.admin = held_dest[1] + DEST_ROOM_AHEAD < ADMIN_FETCH_SLOTS;
+        exp_dest_room.io = held_dest[0] + DEST_ROOM_AHEAD < IO_FETCH_SLOTS;
       end
       lim_acc_prev = (grant_valid && grant_ready) ? sq_of_slot(grant.slot) : -1;
       lim_armed = 1'b1;
@@ -1448,6 +1478,127 @@ module tb_sq_fetch;
     end
   endtask
 
+  // ==========================================================================
+  // Destinations
+  // ==========================================================================
+  // A destination that stops taking commands holds only its own reads, and
+  // those stop at its share of the fetch slots. The grant source follows
+  // dest_room as the arbiter does, and may decide up to DEST_ROOM_AHEAD
+  // grants beyond the room it saw.
+
+  function automatic bit dest_open(int admin);
+    foreach (expected[q]) if ((sqs[q].qid == 0) == admin && expected[q].size() != 0) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  function automatic int dest_held(int admin);
+    int held;
+    held = 0;
+    foreach (lim_held_sq[q]) if ((sqs[q].qid == 0) == admin) held += lim_held_sq[q];
+    return held;
+  endfunction
+
+  // An SQ with entries to grant whose destination the room allows, of the
+  // destination given unless it is -1
+  function automatic int dest_pick(dest_room_t seen, int admin);
+    int first;
+    first = $urandom_range(NUM_SQ - 1);
+    for (int k = 0; k < NUM_SQ; k++) begin
+      int q;
+      q = (first + k) % NUM_SQ;
+      if (grant_room(q) != 0 && ((sqs[q].qid == 0) ? seen.admin : seen.io)
+          && (admin < 0 || admin == int'(sqs[q].qid == 0))) begin
+        return q;
+      end
+    end
+    return -1;
+  endfunction
+
+  // A destination one grant short of its room's threshold gets DEST_ROOM_AHEAD
+  // more grants on the room it saw, which takes it to its whole share
+  task automatic dest_grant_one(int s);
+    int unsigned room;
+    int unsigned count;
+    room  = grant_room(s);
+    count = $urandom_range(room, 1);
+    if (chance(30)) count = room;
+    grant_one(s, count);
+    grants_made++;
+  endtask
+
+  // Grants go on until the stopped destination has held its whole share, or
+  // for at most twice the grants asked for
+  task automatic dest_grant_loop(int stopped);
+    dest_room_t seen;
+    int s;
+    int admin;
+    int ahead;
+    int most;
+    most = 0;
+    while (grants_made < grants_wanted
+           || (most < (stopped ? ADMIN_FETCH_SLOTS : IO_FETCH_SLOTS)
+               && grants_made < 2 * grants_wanted)) begin
+      most = stopped ? admin_slots_most : io_slots_most;
+      @(negedge clk);
+      if (!chance(grant_pct)) continue;
+      seen = dest_room;
+      s = dest_pick(seen, -1);
+      if (s < 0) continue;
+      admin = int'(sqs[s].qid == 0);
+      ahead = 0;
+      if (dest_held(admin) + 1 + DEST_ROOM_AHEAD == (admin ? ADMIN_FETCH_SLOTS : IO_FETCH_SLOTS)) begin
+        ahead = DEST_ROOM_AHEAD;
+      end
+      dest_grant_one(s);
+      for (int k = 0; k < ahead; k++) begin
+        s = dest_pick(seen, admin);
+        if (s < 0) break;
+        dest_grant_one(s);
+      end
+    end
+  endtask
+
+  task automatic dest_stop(int admin, string name);
+    int start;
+    int waited;
+    int most;
+    start = cycle;
+    admin_slots_most = 0;
+    io_slots_most = 0;
+    disp_take_pct[admin] = 0;
+    set_knobs(400, 70, 90, 60);
+    dest_grant_loop(admin);
+    waited = 0;
+    while (dest_open(!admin) && waited < 3000) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (dest_open(!admin)) begin
+      fail($sformatf("%s: SQEs of the other destination not handed off after %0d cycles", name,
+                     waited));
+    end
+    if (!dest_open(admin)) fail($sformatf("%s: no SQE of the stopped destination was held", name));
+    most = admin ? admin_slots_most : io_slots_most;
+    if (most != (admin ? ADMIN_FETCH_SLOTS : IO_FETCH_SLOTS)) begin
+      fail($sformatf("%s: the stopped destination held only %0d fetch slots", name, most));
+    end
+    $display("tb_sq_fetch: %s: the stopped destination held up to %0d fetch slots, the other drained %0d cycles after the last grant",
+             name, most, waited);
+    disp_take_pct[admin] = 100;
+    drain(name);
+    settle(name);
+    check_heads_final(name);
+    $display("tb_sq_fetch: phase %s done at cycle %0d (%0d cycles)", name, cycle, cycle - start);
+  endtask
+
+  task automatic phase_dest();
+    func_limit = '0;
+    dest_stop(1, "mailbox stopped");
+    dest_stop(0, "back end stopped");
+    func_limit = 5'(8);
+    if (admin_room_low_cycles == 0 || io_room_low_cycles == 0) fail("a destination room never fell");
+  endtask
+
   task automatic phase_hand_bound();
     int start;
     start = cycle;
@@ -1522,13 +1673,14 @@ module tb_sq_fetch;
     // The limits test runs the traffic phases and the charged-bit cases
     // while the function limit moves, and keeps every phase call in one
     // place
-    if (!(test inside {"traffic", "charged", "limits", "two_free", "hand_bound"})) begin
+    if (!(test inside {"traffic", "charged", "limits", "two_free", "hand_bound", "dest"})) begin
       fail($sformatf("unknown test %s", test));
     end
     limit_walk = (test == "limits");
     if (test inside {"charged", "two_free"}) run_phase("before", 300, 50, 70, 60);
     if (test == "two_free") phase_two_free();
     if (test == "hand_bound") phase_hand_bound();
+    if (test == "dest") phase_dest();
     if (test inside {"traffic", "limits"}) begin
       // AR ready at random, high in cycles without a request as often as with one
       run_phase("random ready", 1500, 50, 70, 60);
@@ -1575,6 +1727,46 @@ module tb_sq_fetch;
     if (ready_alone == 0) fail("AR ready was never high without a request");
     if (chead_moved == 0) fail("the consumed head was never seen to move");
     finish_test();
+  end
+
+  // ==========================================================================
+  // Dispatch queues of the tracker
+  // ==========================================================================
+  // Each SQE taken holds a place in the queue of its destination until the
+  // model lets it go, which is given back in the next cycle as the tracker's
+  // register does. Index 0 is the back end and 1 the mailbox.
+
+  int disp_used[2];
+  int disp_take_pct[2] = '{100, 100};
+  int disp_depth[2] = '{IO_DISP_DEPTH, ADMIN_DISP_DEPTH};
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      disp_free <= '0;
+      disp_used = '{0, 0};
+    end else begin
+      disp_free_t given;
+      given = '0;
+      if (sqe_valid && sqe_ready) begin
+        int d;
+        d = (sqe.qid == 0);
+        if (disp_used[d] == disp_depth[d]) begin
+          fail($sformatf("SQE of slot %0d handed over with no place in its dispatch queue",
+                         sqe.slot));
+        end else begin
+          disp_used[d]++;
+        end
+      end
+      if (disp_used[1] > 0 && chance(disp_take_pct[1])) begin
+        disp_used[1]--;
+        given.admin = 2'd1;
+      end
+      if (disp_used[0] > 0 && chance(disp_take_pct[0])) begin
+        disp_used[0]--;
+        given.io = 2'd1;
+      end
+      disp_free <= given;
+    end
   end
 
 endmodule
