@@ -2290,8 +2290,36 @@ gives the head entry's tag in bits 9:0, generation in bits 19:16, function
 in bits 29:24 and a valid bit in bit 31 that is 1 while the mailbox is not
 empty. ``FW_MBOX_SQE`` dword d is dword d of the head entry's SQE. These read
 0 while the mailbox is empty. A write to ``FW_MBOX_POP`` removes the head
-entry, and a pop of an empty mailbox ends with PSLVERR. A full mailbox holds
-back further admin commands. I/O commands are not affected.
+entry, and a pop of an empty mailbox ends with PSLVERR.
+
+Admin commands go to the mailbox and I/O commands to ``be_cmd``, and each
+destination is held back only by its own consumer. A full mailbox holds
+back further admin commands of every function, while I/O commands are
+fetched and dispatched as usual. A back end that holds ``be_cmd_ready_i``
+low holds back further I/O commands, while admin commands reach the mailbox
+as usual, an Abort included. Admin commands never wait for
+``be_cmd_ready_i``, and I/O commands never wait for the mailbox. The SQEs
+held back wait in the fetch slots and in the host's SQs. The reads of a
+held destination keep at most the fetch slots listed below, so the other
+destination always has a fetch slot.
+
+.. list-table:: Fetch slots of a held destination
+   :header-rows: 1
+   :widths: 30 40 30
+
+   * - Destination
+     - Held back by
+     - Fetch slots at most
+   * - Mailbox (admin)
+     - A full mailbox
+     - 8 of 16
+   * - ``be_cmd`` (I/O)
+     - ``be_cmd_ready_i`` low
+     - 15 of 16
+
+These bounds apply together with the slot limits of section 9.13, so a
+function or SQ at its limit takes no further slot whatever its
+destination.
 
 9.5 Completion post and firmware transfers
 ------------------------------------------
