@@ -698,6 +698,24 @@ includes its unit. A row whose last column names no test or run has none.
        engine page, section 6). A chunk parked on a credit always has a
        credit due, which ``a_credit_wait_due`` checks.
      - top_mix_small (the limit set to 1 in traffic), prp_credit_one
+   * - L9
+     - High
+     - Firmware stops popping a full mailbox while the primary and two VFs
+       have admin commands waiting. The next admin SQE waits in the
+       tracker's landing register for room in the mailbox queue, and every
+       later SQE of every function waits behind it, so no I/O command is
+       dispatched until firmware pops. A ``be_cmd_ready_i`` stall holds the
+       admin commands of every function behind an I/O SQE in the same way,
+       an Abort of a stuck command included.
+     - The fetch unit counts the free places of each dispatch queue and
+       hands off only reads whose destination has a place, and parks a read
+       that runs out of places part way. Admin reads hold at most 8 and I/O
+       reads at most 15 of the 16 fetch slots, and the arbiter stops only
+       the grants of a destination without slot room (section 9.4, fetch
+       unit page, section 6).
+     - trk_independent_full, sqf_dest, sqa_dest_room, ``a_be_place``,
+       ``a_mb_place``, ``a_admin_slots_max``, ``a_io_slots_max``,
+       ``a_credit_taken``
    * - F1
      - Medium
      - An admin or urgent SQ at its FETCH_SQ limit was rotated to the tail of

@@ -34,8 +34,8 @@ The unit is built from the parts below.
    * - ``hn_cmd_tracker_sweep``
      - Fence edges, whole-function aborts, abort output register and sweep
    * - ``hn_cmd_tracker_disp``
-     - Landing register, PRP context, dispatch queues, output registers and
-       waiting dispatch events
+     - Landing register, PRP context, dispatch queues, output registers,
+       waiting dispatch events and the places given back to the fetch unit
    * - ``hn_cmd_tracker_join``
      - Command records, join queue, completion build, dispatch times and
        timeout scan
@@ -121,8 +121,10 @@ being taken. In the accept cycle the tag is popped, the record is written,
 the counts move and an allocation event is sent to the event pipeline. The
 free list carries the generation with each tag, so the landing needs no read
 of the per-tag state. The landing register then presents the PRP context,
-whose valid waits until the destination dispatch queue has room, so the
-command enters its queue in the cycle the PRP context is taken. A queue head
+and the command enters its queue in the cycle the PRP context is taken.
+The fetch unit hands an SQE over only with a place taken in the queue of
+its destination, so the queue always has room and the landing never waits
+for it. A queue head
 is loaded into an output register and presented on ``be_cmd`` or ``mbox``,
 and the handshake sends a dispatch event (section 2.3). From ``sqe_valid_i``
 taken to the dispatch valid takes 3 cycles with the PRP engine ready, and
@@ -156,9 +158,16 @@ The context carries SQE bytes 24 to 39 in ``prp1`` and ``prp2`` for both
 kinds of data pointer, so an SGL command's context holds SGL1 as the SQE
 gives it.
 
-The two dispatch queues hold two commands each, so a stalled back end never
-blocks the mailbox and the reverse. A queue head of a fenced function is not
-loaded. It is sent to the event pipeline as a drop, and its command
+The back-end queue holds four commands and the mailbox queue two. The
+places are counted by the fetch unit (fetch unit page, section 6), and
+``disp_free_o`` gives them back one cycle after a command leaves its queue
+into the output register, is dropped for a fence, or completes at once at
+the landing. Up to two places of one destination are given back in a cycle.
+A stalled back end therefore never blocks the mailbox and the reverse, and
+``a_be_place`` and ``a_mb_place`` check that no command enters a full
+queue. The unit is not idle while ``disp_free_o`` is nonzero.
+
+A queue head of a fenced function is not loaded. It is sent to the event pipeline as a drop, and its command
 completes with ``drop`` set. The queues see ``func_fence_i`` one cycle late,
 so a head loaded in the first fenced cycle is still sent. A command already
 in the mailbox output register when its function is fenced stays offered
@@ -628,6 +637,8 @@ The latencies below are measured from the cycle the input is taken.
      - 2
    * - ``tag_free`` to the tag being ready for allocation
      - 7
+   * - Command leaving a dispatch queue to its place on ``disp_free_o``
+     - 1
    * - Count of an SQ reaching 0 to ``sq_drain_done_o``
      - 0 (the first cycle the count is 0)
 

@@ -135,7 +135,11 @@ free or being taken, so a grant can be made every 3 cycles.
 
 A function is ready when it is fetch-enabled, not held, below its fetch
 limit (``fetch_room``), and has either a non-empty I/O list and
-``func_room`` or a non-empty admin list and ``func_admin_room``. Every
+``func_room`` or a non-empty admin list and ``func_admin_room``. The unit
+takes ``func_room`` only where the fetch unit's ``dest_room.io`` is set and
+``func_admin_room`` only where ``dest_room.admin`` is set, so a destination
+whose consumer stops taking commands stops the grants of its own lists and
+no other (fetch unit page, section 6). Stage two reads the same rooms. Every
 function has a credit in SQEs. The ready functions with positive credit are
 taken in round robin after the last one granted. When no ready function has positive credit, every function with a
 listed SQ gets its quantum of 8 times its weight (a weight of 0 acts as 1),

@@ -13,7 +13,8 @@ The unit also keeps the base address and size of every SQ and the consumed
 head of every SQ, which it alone writes. It counts the slots that each
 function holds and tells the arbiter which functions and SQs have reached
 their fetch limits (section 5), so that a read the host holds leaves slots
-for the other functions.
+for the other functions, and does the same for the admin and I/O
+destinations (section 6).
 
 A slot moves through the states below.
 
@@ -66,17 +67,23 @@ two cycles after its last beat is taken.
 ----------------
 
 A landed slot may be handed off once its predecessor of the same SQ has been
-freed. The hand-off serves one slot at a time. Of the slots that may go, it
-takes the first in slot order after the slot it took last, wrapping from 15
-to 0, so a slot that may go waits for at most one read of each other slot.
+freed and the tracker's dispatch queue of its destination has a free place
+(section 6). The hand-off serves one slot at a time. Of the slots that may
+go, it takes the first in slot order after the slot it took last, wrapping
+from 15 to 0, so a slot that may go waits for at most one read of each
+other slot. A slot whose destination runs out of places part way through
+its read is parked: it goes back to Landed with the position of its next
+SQE, and the hand-off takes another slot. A parked slot resumes from that
+position when it is taken again.
 
 Each SQE needs its low half from bank 0 and its high half from bank 1.
 A half is read in any cycle in which its bank takes no beat, and it is
 captured into the output register the cycle after. An SQE therefore leaves
 every 2 cycles when no beat is in the way, and the first SQE of a read is
 presented on ``sqe_o`` 3 cycles after its slot is taken. Before each SQE the
-slot's error
-flag, stale flag and function fence are checked. If any is set, the rest of
+slot's error flag, stale flag, function fence and the places of its
+destination are checked. A slot with no place left is parked. If any flag
+or the fence is set, the rest of
 the read is dropped and the count not yet sent is given back on ``rsv_rel``,
 with the CQ slot and generation that the grant named and the charged bit of
 the slot (section 4).
@@ -87,7 +94,8 @@ answer to a read it did not issue, so the SQEs are dropped and their
 reservations given back without the event or the pulse.
 
 The wait of a slot is counted from the first cycle it may go to the cycle it
-is taken. A read of n SQEs keeps the hand-off for 2n + 1 cycles from the
+is taken, and starts again in any cycle in which its destination has no
+place. A read of n SQEs keeps the hand-off for 2n + 1 cycles from the
 cycle it is taken to the cycle the next read can be taken, and a dropped read
 for no longer. With at most 15 reads ahead, the wait is at most
 15 x (2N + 1) cycles, where N is the largest count of a read
@@ -151,7 +159,7 @@ The arrays are listed below for the large build.
      - 514 x 12
      - Flops, registered read on ``chead_rd``
    * - Slot records
-     - 16 x 86
+     - 16 x 90
      - Flops
    * - Function slot counts and fetch room
      - 64 x 6
@@ -310,8 +318,72 @@ write has reached the arbiter. A pop decided before a write that lowers
 FETCH_FUNC is still granted, so a function can receive one grant after such
 a write. Slots held above a lowered limit keep their reads.
 
-6. Idle
+6. Destinations
+===============
+
+Admin SQEs go to the mailbox and I/O SQEs to the back end, through a
+dispatch queue of the tracker each. The unit keeps a count of the free
+places of each queue and takes a place when an SQE is captured into the
+SQE register, so the tracker never receives an SQE that its queue cannot
+take and its landing register never waits for a full queue. The tracker
+gives a place back on ``disp_free_i`` when a command leaves its queue. A
+destination whose consumer stops taking commands therefore stops only the
+hand-off of its own slots. The counts are listed below.
+
+.. list-table:: Dispatch places
+   :header-rows: 1
+   :widths: 25 25 50
+
+   * - Destination
+     - Places after reset
+     - Given back by the tracker when
+   * - Admin (``mbox``)
+     - 2 (``ADMIN_DISP_DEPTH``)
+     - The command is loaded into the mailbox output register, dropped for a
+       fence, or completed at once at the landing
+   * - I/O (``be_cmd``)
+     - 4 (``IO_DISP_DEPTH``)
+     - The same for the back-end output register
+
+The slots of a stopped destination stay held until it takes commands
+again, so each destination has a share of the fetch slots. The unit counts
+the slots held by admin reads and by I/O reads, like the function counts of
+section 5, and shows the room of each on the level ``dest_room_o``. The
+arbiter grants an admin SQ only while ``dest_room_o.admin`` is set and an
+I/O SQ only while ``dest_room_o.io`` is set (section 3 of the arbiter page).
+Each level is registered from the count, plus one when a grant of the
+destination is offered and not yet accepted, plus ``DEST_ROOM_AHEAD`` (2),
+and is set while that sum is below the share. The two extra slots cover the
+grants that the arbiter can decide before the level shows them: the pop
+that enters list stage one in the cycle of the decision and the grant
+loaded into the grant register in the cycle before. The function hold of
+the arbiter does not cover them, because the level is shared by every
+function.
+
+.. list-table:: Fetch slot shares
+   :header-rows: 1
+   :widths: 30 20 50
+
+   * - Destination
+     - Share
+     - Level set while
+   * - Admin
+     - 8 (``ADMIN_FETCH_SLOTS``)
+     - held + offered + 2 < 8
+   * - I/O
+     - 15 (``IO_FETCH_SLOTS``)
+     - held + offered + 2 < 15
+
+A stopped destination's reads therefore hold at most its share, and at
+least one slot is left to the other destination. ``a_admin_slots_max`` and
+``a_io_slots_max`` check the shares, and ``a_credit_taken`` that no SQE is
+captured without a place.
+
+7. Idle
 =======
 
-``idle_o`` is high when every slot is free and no address stage, landing
-register or output register (SQE, release, event, fatal) holds anything.
+``idle_o`` is high when every slot is free, no address stage, landing
+register or output register (SQE, release, event, fatal) holds anything,
+and every dispatch place has been given back. A place still held keeps the
+unit clocked, because the pulse that gives it back would be lost while the
+clock is gated.
