@@ -376,6 +376,22 @@ module hn_sq_fetch
   assign credit_io    = (credit_io_q != '0);
   assign hand_credit  = hand_admin_q ? credit_admin : credit_io;
 
+  // A read that will be dropped needs no place, so a function reset never
+  // waits for a stopped destination. The flag is registered to keep the
+  // fence input off the hand-off pick, and the hand-off checks the fence
+  // again before each SQE.
+  logic [FETCH_SLOTS-1:0] drop_due_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      drop_due_q <= '0;
+    end else begin
+      for (int unsigned i = 0; i < FETCH_SLOTS; i++) begin
+        drop_due_q[i] <= err_q[i] || stale_q[i] || fenced(func_fence_i, info_q[i].func);
+      end
+    end
+  end
+
   // ==========================================================================
   // SQE hand-off
   // ==========================================================================
@@ -405,7 +421,7 @@ module hn_sq_fetch
   always_comb begin
     for (int unsigned i = 0; i < FETCH_SLOTS; i++) begin
       hand_elig[i] = (state_q[i] == FS_LANDED) && !has_pred_q[i]
-                  && (admin_q[i] ? credit_admin : credit_io);
+                  && ((admin_q[i] ? credit_admin : credit_io) || drop_due_q[i]);
     end
   end
 
@@ -955,7 +971,10 @@ module hn_sq_fetch
   `HN_ASSERT(a_credit_io_max, credit_io_q <= DISP_CREDIT_W'(IO_DISP_DEPTH))
   `HN_ASSERT(a_credit_taken, sqe_done |-> hand_credit)
   `HN_ASSERT(a_park_first, hand_park |-> (got_q == 2'b00) && (rd_pend_q == 2'b00))
-  `HN_ASSERT(a_pick_credit, hand_pick |-> (admin_q[hand_pick_idx] ? credit_admin : credit_io))
+  `HN_ASSERT(
+      a_pick_credit,
+      hand_pick |-> (admin_q[hand_pick_idx] ? credit_admin : credit_io) || drop_due_q[hand_pick_idx])
+  `HN_COVER(c_drop_no_place, hand_drop && !hand_credit)
   `HN_COVER(c_hand_park, hand_park)
   `HN_COVER(c_park_resume, hand_pick && (pos_q[hand_pick_idx] != '0))
   `HN_COVER(c_admin_room_full, !dest_room_o.admin)
