@@ -1558,10 +1558,74 @@ module tb_sq_fetch;
     end
   endtask
 
+  function automatic int slots_of_func(int f);
+    int held;
+    held = 0;
+    for (int i = 0; i < FETCH_SLOTS; i++) begin
+      if (slot_sq[i].valid && sq_of_slot(slot_sq[i].sq) >= 0
+          && int'(sqs[sq_of_slot(slot_sq[i].sq)].func) == f) begin
+        held++;
+      end
+    end
+    return held;
+  endfunction
+
+  // The function with the most slots at the stopped destination is reset.
+  // Its reads need no place to be dropped, so every slot of it is freed
+  // while the destination stays stopped.
+  task automatic fence_stuck(int admin, string name, output int f);
+    int most;
+    int waited;
+    most = 0;
+    f = -1;
+    foreach (sqs[q]) begin
+      int held;
+      held = 0;
+      for (int i = 0; i < FETCH_SLOTS; i++) begin
+        if (slot_sq[i].valid && slot_sq[i].sq == sqs[q].slot) held++;
+      end
+      if ((sqs[q].qid == 0) == admin && held > most) begin
+        most = held;
+        f = int'(sqs[q].func);
+      end
+    end
+    if (f < 0) begin
+      fail($sformatf("%s: no read held at the stopped destination", name));
+      return;
+    end
+    @(negedge clk);
+    fence[f] = 1'b1;
+    may_release[f] = 1'b1;
+    foreach (sqs[q]) if (int'(sqs[q].func) == f) dropping[q] = 1'b1;
+    waited = 0;
+    while (slots_of_func(f) != 0 && waited < 500) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (slots_of_func(f) != 0) begin
+      fail($sformatf("%s: function %0d keeps %0d fetch slots %0d cycles after its fence", name, f,
+                     slots_of_func(f), waited));
+    end
+    $display("tb_sq_fetch: %s: function %0d fenced with %0d slots held, all freed in %0d cycles",
+             name, f, most, waited);
+  endtask
+
+  task automatic unfence(int f);
+    qevt_t event_value;
+    event_value = '0;
+    event_value.op = QEVT_CLEAR_FUNC;
+    event_value.func = func_t'(f);
+    send_qevt(event_value);
+    fence[f] = 1'b0;
+    may_release[f] = 1'b0;
+    foreach (sqs[q]) if (int'(sqs[q].func) == f) create_sq(q);
+  endtask
+
   task automatic dest_stop(int admin, string name);
     int start;
     int waited;
     int most;
+    int fenced;
     start = cycle;
     admin_slots_most = 0;
     io_slots_most = 0;
@@ -1584,10 +1648,12 @@ module tb_sq_fetch;
     end
     $display("tb_sq_fetch: %s: the stopped destination held up to %0d fetch slots, the other drained %0d cycles after the last grant",
              name, most, waited);
+    fence_stuck(admin, name, fenced);
     disp_take_pct[admin] = 100;
     drain(name);
     settle(name);
     check_heads_final(name);
+    if (fenced >= 0) unfence(fenced);
     $display("tb_sq_fetch: phase %s done at cycle %0d (%0d cycles)", name, cycle, cycle - start);
   endtask
 
