@@ -74,7 +74,10 @@ from 15 to 0, so a slot that may go waits for at most one read of each
 other slot. A slot whose destination runs out of places part way through
 its read is parked: it goes back to Landed with the position of its next
 SQE, and the hand-off takes another slot. A parked slot resumes from that
-position when it is taken again.
+position when it is taken again. A slot whose error flag, stale flag or
+function fence was set in the cycle before may go without a place, because
+its SQEs are dropped, so a function reset never waits for a stopped
+destination.
 
 Each SQE needs its low half from bank 0 and its high half from bank 1.
 A half is read in any cycle in which its bank takes no beat, and it is
