@@ -495,7 +495,7 @@ module hn_nvme_fe
   assign evt_valid[EVT_FETCH] = evt_fetch_valid_u & en_fetch;
   assign evt_fetch_ready_u = evt_ready[EVT_FETCH];
 
-  // Dispatch places given back by the tracker to the fetch unit
+  // Dispatch places and destination room of the fetch unit
   dest_room_t dest_room;
   disp_free_t disp_free_u;
   disp_free_t disp_free;
