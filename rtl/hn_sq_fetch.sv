@@ -431,8 +431,8 @@ module hn_sq_fetch
   assign hand_pool     = (hand_after != '0) ? hand_after : hand_elig;
   assign hand_pick_idx = lowest(hand_pool);
 
-  assign hand_pick     = !hand_active_q && (|hand_elig);
-  assign hand_info     = info_q[hand_idx_q];
+  assign hand_pick = !hand_active_q && (|hand_elig);
+  assign hand_info = info_q[hand_idx_q];
 
   // The CQ of a grant is only given back with a release
   logic unused_hand_cq;
@@ -508,8 +508,8 @@ module hn_sq_fetch
     end
   end
 
-  assign sqe_o             = sqe_q;
-  assign sqe_valid_o       = sqe_valid_q;
+  assign sqe_o       = sqe_q;
+  assign sqe_valid_o = sqe_valid_q;
 
   assign credit_take_admin = sqe_done && hand_admin_q;
   assign credit_take_io    = sqe_done && !hand_admin_q;
@@ -545,8 +545,8 @@ module hn_sq_fetch
   func_t                      fatal_func_q;
 
   assign rel_elig = slots_in(state_q, FS_REL);
-  assign rel_idx = lowest(rel_elig);
-  assign rel_any = |rel_elig;
+  assign rel_idx  = lowest(rel_elig);
+  assign rel_any  = |rel_elig;
   assign rel_load = rel_any && (rel_count_q[rel_idx] != '0) && (!rel_valid_q || rsv_rel_ready_i);
   assign evt_load = rel_any && need_evt_q[rel_idx] && (!evt_valid_q || evt_ready_i);
 
@@ -556,24 +556,24 @@ module hn_sq_fetch
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      rel_valid_q   <= 1'b0;
-      rel_q         <= '0;
-      rel_cq_q      <= '0;
+      rel_valid_q  <= 1'b0;
+      rel_q        <= '0;
+      rel_cq_q     <= '0;
       rel_charged_q <= 1'b0;
-      evt_valid_q   <= 1'b0;
-      evt_q         <= '0;
-      fatal_q       <= 1'b0;
-      fatal_func_q  <= '0;
+      evt_valid_q  <= 1'b0;
+      evt_q        <= '0;
+      fatal_q      <= 1'b0;
+      fatal_func_q <= '0;
     end else begin
       if (rel_load) begin
-        rel_valid_q <= 1'b1;
-        rel_q.func <= info_q[rel_idx].func;
+        rel_valid_q       <= 1'b1;
+        rel_q.func        <= info_q[rel_idx].func;
         rel_q.release_rsv <= 1'b1;
-        rel_q.count <= rel_count_q[rel_idx];
-        rel_cq_q <= info_q[rel_idx].cq;
-        rel_charged_q <= charged_q[rel_idx] && !(qevt_valid_i && qevt_uncharges(
-            qevt_i.op, qevt_i.slot, info_q[rel_idx].cq.slot
-        ));
+        rel_q.count       <= rel_count_q[rel_idx];
+        rel_cq_q          <= info_q[rel_idx].cq;
+        rel_charged_q     <= charged_q[rel_idx]
+                          && !(qevt_valid_i
+                               && qevt_uncharges(qevt_i.op, qevt_i.slot, info_q[rel_idx].cq.slot));
       end else begin
         if (rsv_rel_ready_i) begin
           rel_valid_q <= 1'b0;
@@ -597,14 +597,14 @@ module hn_sq_fetch
     end
   end
 
-  assign rsv_rel_o         = rel_q;
-  assign rsv_rel_cq_o      = rel_cq_q;
+  assign rsv_rel_o       = rel_q;
+  assign rsv_rel_cq_o    = rel_cq_q;
   assign rsv_rel_charged_o = rel_charged_q;
-  assign rsv_rel_valid_o   = rel_valid_q;
-  assign evt_o             = evt_q;
-  assign evt_valid_o       = evt_valid_q;
-  assign fatal_valid_o     = fatal_q;
-  assign fatal_func_o      = fatal_func_q;
+  assign rsv_rel_valid_o = rel_valid_q;
+  assign evt_o           = evt_q;
+  assign evt_valid_o     = evt_valid_q;
+  assign fatal_valid_o   = fatal_q;
+  assign fatal_func_o    = fatal_func_q;
 
   // ==========================================================================
   // Slot state
@@ -614,12 +614,11 @@ module hn_sq_fetch
   logic grant_charged;
 
   // A grant taken in the cycle of a context event sees that event too
-  assign grant_stale = grant_i.stale || (qevt_valid_i && qevt_stales(
-      qevt_i.op, qevt_i.slot, qevt_i.func, grant_i.slot, grant_i.func
-  ));
-  assign grant_charged = grant_i.charged && !(qevt_valid_i && qevt_uncharges(
-      qevt_i.op, qevt_i.slot, grant_i.cq.slot
-  ));
+  assign grant_stale   = grant_i.stale
+                       || (qevt_valid_i
+                           && qevt_stales(qevt_i.op, qevt_i.slot, qevt_i.func, grant_i.slot, grant_i.func));
+  assign grant_charged = grant_i.charged
+                       && !(qevt_valid_i && qevt_uncharges(qevt_i.op, qevt_i.slot, grant_i.cq.slot));
 
   always_comb begin
     state_d  = state_q;
@@ -685,14 +684,12 @@ module hn_sq_fetch
         if (has_pred_q[i] && free_now[pred_q[i]]) begin
           has_pred_q[i] <= 1'b0;
         end
-        if (qevt_valid_i && !slot_free[i] && qevt_stales(
-                qevt_i.op, qevt_i.slot, qevt_i.func, info_q[i].sq, info_q[i].func
-            )) begin
+        if (qevt_valid_i && !slot_free[i]
+            && qevt_stales(qevt_i.op, qevt_i.slot, qevt_i.func, info_q[i].sq, info_q[i].func)) begin
           stale_q[i] <= 1'b1;
         end
-        if (qevt_valid_i && !slot_free[i] && qevt_uncharges(
-                qevt_i.op, qevt_i.slot, info_q[i].cq.slot
-            )) begin
+        if (qevt_valid_i && !slot_free[i]
+            && qevt_uncharges(qevt_i.op, qevt_i.slot, info_q[i].cq.slot)) begin
           charged_q[i] <= 1'b0;
         end
       end
@@ -802,9 +799,9 @@ module hn_sq_fetch
   // still offered counts in the room, so one waiting in the arbiter's grant
   // register is never missed.
 
-  logic  [NUM_FUNC-1:0][4:0] func_slots_q;
-  logic  [NUM_FUNC-1:0]      fetch_room_q;
-  func_t                     rel_func;
+  logic [NUM_FUNC-1:0][4:0] func_slots_q;
+  logic [NUM_FUNC-1:0]      fetch_room_q;
+  func_t                    rel_func;
 
   assign rel_func = info_q[rel_idx].func;
 
@@ -823,9 +820,8 @@ module hn_sq_fetch
         hand_free = retire && (fidx(hand_info.func) == FIDX_W'(f));
         rel_done  = rel_free && (fidx(rel_func) == FIDX_W'(f));
         func_slots_q[f] <= func_slots_q[f] + 5'(take) - 5'(hand_free) - 5'(rel_done);
-        fetch_room_q[f] <= !limit_reached(
-            6'(func_slots_q[f]) + 6'(offered), 6'(cfg_fetch_func_limit_i)
-        );
+        fetch_room_q[f] <= !limit_reached(6'(func_slots_q[f]) + 6'(offered),
+                                          6'(cfg_fetch_func_limit_i));
       end
     end
   end
@@ -923,11 +919,11 @@ module hn_sq_fetch
   // The charged bit of a give-back only falls while it is offered, and a
   // creation of its CQ slot clears it
   `HN_ASSERT(a_rel_charged_falls,
-             (rsv_rel_valid_o && !rsv_rel_ready_i) |=> !(rsv_rel_charged_o && !$past
-             (rsv_rel_charged_o)))
+             (rsv_rel_valid_o && !rsv_rel_ready_i) |=> !(rsv_rel_charged_o && !$past(rsv_rel_charged_o)))
   `HN_ASSERT(a_rel_uncharged,
-             (rsv_rel_valid_o && !rsv_rel_ready_i && qevt_valid_i && qevt_uncharges(
-             qevt_i.op, qevt_i.slot, rsv_rel_cq_o.slot)) |=> !rsv_rel_charged_o)
+             (rsv_rel_valid_o && !rsv_rel_ready_i && qevt_valid_i
+              && qevt_uncharges(qevt_i.op, qevt_i.slot, rsv_rel_cq_o.slot))
+             |=> !rsv_rel_charged_o)
   `HN_COVER(c_rel_uncharged, rsv_rel_valid_o && !rsv_rel_charged_o)
   `HN_COVER(c_grant_stale, grant_take && grant_stale)
 
@@ -991,11 +987,11 @@ module hn_sq_fetch
   // or by a beat on a bank whose half it still needs.
   localparam int unsigned HAND_BOUND = (FETCH_SLOTS - 1) * (2 * MAX_BURST_SQE + 1);
 
-  logic        [1:0] hand_need;
-  logic              hand_held;
-  int unsigned       hand_wait_q    [FETCH_SLOTS];
-  logic              hand_late;
-  idx_t              hand_late_slot;
+  logic [           1:0] hand_need;
+  logic                  hand_held;
+  int unsigned           hand_wait_q[FETCH_SLOTS];
+  logic                  hand_late;
+  idx_t                  hand_late_slot;
 
   assign hand_need = ~(got_q | rd_pend_q);
   assign hand_held = hand_active_q && !hand_drop && ((hand_need & ~bank_rd) != 2'b00);
@@ -1029,12 +1025,8 @@ module hn_sq_fetch
 
   a_hand_bound :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !hand_late)
-  else
-    $error(
-        "%m: landed read of fetch slot %0d not handed off within %0d cycles",
-        hand_late_slot,
-        HAND_BOUND
-    );
+  else $error("%m: landed read of fetch slot %0d not handed off within %0d cycles", hand_late_slot,
+              HAND_BOUND);
 `endif
 
   `HN_COVER(c_bank_conflict, hand_active_q && bank_wr[0] && !got_q[0])
