@@ -178,6 +178,20 @@ enable, the top takes a completion into the completion engine only in a
 cycle in which the fetch unit's clock runs, and a completion valid wakes the
 fetch unit, so its clock also runs in the cycle of the address.
 
+The fetch unit hands an SQE over on ``sqe`` only with a place in the
+tracker's dispatch queue of its destination, the mailbox for an admin SQE
+and the back end for an I/O SQE. The tracker gives each place back on
+``disp_free`` (a count per destination, a pulse of one cycle) when the
+command leaves its queue, so its landing never waits for a full queue. The
+fetch unit stays clocked while any place is out, and the tracker while a
+count is nonzero, so no count is lost to a stopped clock. ``dest_room``
+(one bit for admin reads and one for I/O reads, shared by every function)
+falls as the reads of that destination near their share of the fetch
+slots, counting a grant offered on ``grant``. The arbiter uses
+``func_admin_room`` only with ``dest_room.admin`` and ``func_room`` only
+with ``dest_room.io``. The places, the shares and the rule of the level are
+given in section 6 of the fetch unit page.
+
 The arbiter holds back SQs whose CQ is capped, by the parking cap for an
 I/O CQ and by ``ADMIN_CQ_CAP`` for the admin CQ, and limits the grants of the
 others (section 6). It reads two levels from the completion engine.
