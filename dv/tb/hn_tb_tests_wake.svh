@@ -905,6 +905,29 @@
   // has made until a slot frees. SQ 2 is deleted and created again several times. Reads
   // of an SQ are issued only before its deletion ends (section 9.7), so no SQE read may
   // reach the deleted queue's memory after that, and none of its SQEs may be dispatched.
+  // Admin commands of the primary kept outstanding, up to eight, until the stop bit is set
+  bit wake_admin_stop;
+  bit wake_admin_done;
+
+  task wake_admin_stream(hn_tb_host pf);
+    hn_tb_cmd open[$];
+    hn_tb_cmd cmd;
+    wake_admin_done = 0;
+    while (!wake_admin_stop) begin
+      while (open.size() != 0 && open[0].completed) void'(open.pop_front());
+      if (open.size() < 8) begin
+        cmd = pf.admin_cmd(8'h0a);
+        cmd.sqe_dw[10] = 8'h07;
+        pf.submit(cmd);
+        open.push_back(cmd);
+      end else begin
+        @(posedge vif.clk);
+      end
+    end
+    foreach (open[i]) pf.wait_done(open[i]);
+    wake_admin_done = 1;
+  endtask
+
   task test_wake_grant_delete();
     localparam int unsigned Rounds = 8;
     localparam int unsigned FetchSlots = 16;
@@ -913,12 +936,20 @@
     int unsigned     late;
     int unsigned     open_now;
     int unsigned     open_most;
+    hn_tb_host       pf;
     cap_setup(1, 2, CapTagLimit, 0);
     cap_vf.hold_cq.delete(1);
 
-    // The case needs every fetch slot taken by one SQ, so the slot limits
-    // are turned off
+    // The case needs every fetch slot taken, so the slot limits are turned
+    // off. I/O reads take at most 15 of the 16 slots, and admin reads of the
+    // primary, held as long by the row's host latency, take the rest.
     fw.wr(hn_regs_pkg::FW_SLOT_LIMIT, 32'h0);
+    pf = host_of(0);
+    pf.enable();
+    wake_admin_stop = 0;
+    fork
+      wake_admin_stream(pf);
+    join_none
 
     // An arbitration burst of 0 makes every grant one SQE and one read
     fw.arbitration_set(WakeFunc, 32'h0);
@@ -972,5 +1003,7 @@
                  FetchSlots
                  ));
     end
+    wake_admin_stop = 1;
+    while (!wake_admin_done) @(posedge vif.clk);
     wake_finish();
   endtask
