@@ -172,7 +172,9 @@
   // The arbiter pops a deleted SQ that is still listed as soon as a pop can
   // start, and a pop waits while the grant register is full. The host parks
   // every SQE read of VFs 2 and 3, which then hold all 16 fetch slots at the
-  // reset slot limits, and a grant of VF 4 waits for a slot. VF 1 SQ 1 is
+  // reset slot limits, and a grant of VF 4 waits for a slot. I/O reads hold
+  // at most 15 slots, so each holder first parks two admin reads and then
+  // six I/O reads, which leaves the I/O room open for VF 4. VF 1 SQ 1 is
   // listed with no tag to fetch into, and firmware deletes it. The deletion
   // must still wait with SQ 1 holding no tag, and end with success after the
   // FLR of VF 1 and before VF 4 SQ 1 is read. Every parked command and the
@@ -186,6 +188,7 @@
     hn_tb_cmd           cmd;
     hn_tb_cmd           listed    [$];
     hn_tb_cmd           parked    [$];
+    hn_tb_cmd           admin_parked[$];
     hn_tb_cmd           waiting;
     hn_tb_cmd           delete_cmd;
     hn_tb_fw_cmd        delete_req;
@@ -258,6 +261,19 @@
     model.step = "every fetch slot held by VFs 2 and 3";
     fill_start = model.cycle;
     for (int h = 0; h < Holders; h++) axi.park_sqe[2 + h] = 1'b1;
+    for (int h = 0; h < Holders; h++) begin
+      for (int c = 0; c < 2; c++) begin
+        cmd = holder[h].admin_cmd(8'h0a);
+        cmd.sqe_dw[10] = 8'h07;
+        holder[h].submit(cmd);
+        admin_parked.push_back(cmd);
+      end
+    end
+    waited = 0;
+    while (axi.parked.size() < 2 * Holders && waited < 20000) begin
+      @(posedge vif.clk);
+      waited++;
+    end
     for (int h = 0; h < Holders; h++) begin
       for (int unsigned q = 1; q <= 2; q++) submit_at_once(holder[h], q, FillDepth, parked);
     end
@@ -338,6 +354,7 @@
     model.step = "parked SQE reads of VFs 2 and 3 answered";
     axi.release_parked();
     foreach (parked[i]) holder[parked[i].func-2].wait_done(parked[i], 40000);
+    foreach (admin_parked[i]) holder[admin_parked[i].func-2].wait_done(admin_parked[i], 40000);
     vf4.wait_done(waiting, 40000);
     foreach (parked[i]) holder[parked[i].func-2].release_cmd(parked[i]);
 
