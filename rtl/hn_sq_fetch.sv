@@ -42,6 +42,9 @@ module hn_sq_fetch
     output logic      rsv_rel_valid_o,
     input  logic      rsv_rel_ready_i,
 
+    // Dispatch queue places given back by the tracker
+    input disp_free_t disp_free_i,
+
     // Consumed head read, combinational from the address
     input  slot_t chead_rd_slot_i,
     output qptr_t chead_rd_o,
@@ -57,6 +60,7 @@ module hn_sq_fetch
     input  logic        [FETCH_LIMIT_W-1:0] cfg_fetch_func_limit_i,
     output logic        [     NUM_FUNC-1:0] fetch_room_o,
     output fetch_slot_t [  FETCH_SLOTS-1:0] slot_sq_o,
+    output dest_room_t                      dest_room_o,
 
     output logic idle_o
 );
@@ -113,6 +117,7 @@ module hn_sq_fetch
   idx_t        [FETCH_SLOTS-1:0]              pred_q;
   logic        [FETCH_SLOTS-1:0][        3:0] rel_count_q;
   logic        [FETCH_SLOTS-1:0]              need_evt_q;
+  logic        [FETCH_SLOTS-1:0]              admin_q;
 
   logic                                       ready_q;
   logic        [FETCH_SLOTS-1:0]              slot_free;
@@ -323,6 +328,7 @@ module hn_sq_fetch
   logic [BANK_ADDR_W-1:0]                  wr_row;
   logic [BANK_ADDR_W-1:0]                  rd_row;
 
+  logic [FETCH_SLOTS-1:0][  SQE_IDX_W-1:0] pos_q;
   logic                                    hand_active_q;
   idx_t                                    hand_idx_q;
   logic [  SQE_IDX_W-1:0]                  hand_pos_q;
@@ -351,12 +357,50 @@ module hn_sq_fetch
   end
 
   // ==========================================================================
+  // Dispatch queue places
+  // ==========================================================================
+  // Each SQE takes a place in the tracker's queue of its destination when it
+  // is captured, and the tracker gives the place back when the command
+  // leaves the queue.
+
+  logic [DISP_CREDIT_W-1:0] credit_admin_q;
+  logic [DISP_CREDIT_W-1:0] credit_io_q;
+  logic                     credit_admin;
+  logic                     credit_io;
+  logic                     hand_admin_q;
+  logic                     hand_credit;
+  logic                     credit_take_admin;
+  logic                     credit_take_io;
+
+  assign credit_admin = (credit_admin_q != '0);
+  assign credit_io    = (credit_io_q != '0);
+  assign hand_credit  = hand_admin_q ? credit_admin : credit_io;
+
+  // A read that will be dropped needs no place, so a function reset never
+  // waits for a stopped destination. The flag is registered to keep the
+  // fence input off the hand-off pick, and the hand-off checks the fence
+  // again before each SQE.
+  logic [FETCH_SLOTS-1:0] drop_due_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      drop_due_q <= '0;
+    end else begin
+      for (int unsigned i = 0; i < FETCH_SLOTS; i++) begin
+        drop_due_q[i] <= err_q[i] || stale_q[i] || fenced(func_fence_i, info_q[i].func);
+      end
+    end
+  end
+
+  // ==========================================================================
   // SQE hand-off
   // ==========================================================================
   // A landed read is handed off once every earlier read of its SQ has been
   // retired, so SQEs and consumed heads move in grant order per SQ. Reads
   // that may go are taken in round robin of slot number, starting after the
-  // last one taken.
+  // last one taken. A read whose destination has no place left waits, and
+  // one that runs out of places part way is parked with its position, so a
+  // destination that stops taking commands holds only its own reads.
 
   logic       [FETCH_SLOTS-1:0] hand_elig;
   logic       [FETCH_SLOTS-1:0] hand_after;
@@ -368,6 +412,7 @@ module hn_sq_fetch
   logic                         out_free;
   logic                         sqe_start;
   logic                         hand_drop;
+  logic                         hand_park;
   logic                         sqe_done;
   logic                         hand_last;
   logic                         retire;
@@ -375,7 +420,8 @@ module hn_sq_fetch
 
   always_comb begin
     for (int unsigned i = 0; i < FETCH_SLOTS; i++) begin
-      hand_elig[i] = (state_q[i] == FS_LANDED) && !has_pred_q[i];
+      hand_elig[i] = (state_q[i] == FS_LANDED) && !has_pred_q[i]
+                  && ((admin_q[i] ? credit_admin : credit_io) || drop_due_q[i]);
     end
   end
 
@@ -399,10 +445,11 @@ module hn_sq_fetch
   assign hand_drop = sqe_start && (err_q[hand_idx_q] || stale_q[hand_idx_q] || fenced(
       func_fence_i, hand_info.func
   ));
+  assign hand_park = sqe_start && !hand_drop && !hand_credit;
 
   always_comb begin
     for (int unsigned b = 0; b < 2; b++) begin
-      bank_rd[b] = hand_active_q && !hand_drop && !got_q[b] && !rd_pend_q[b]
+      bank_rd[b] = hand_active_q && !hand_drop && !hand_park && !got_q[b] && !rd_pend_q[b]
                 && !bank_wr[b] && out_free;
     end
   end
@@ -417,6 +464,7 @@ module hn_sq_fetch
       hand_active_q <= 1'b0;
       hand_idx_q    <= '0;
       hand_pos_q    <= '0;
+      hand_admin_q  <= 1'b0;
       got_q         <= '0;
       rd_pend_q     <= '0;
       sqe_valid_q   <= 1'b0;
@@ -438,9 +486,10 @@ module hn_sq_fetch
       if (hand_pick) begin
         hand_active_q <= 1'b1;
         hand_idx_q    <= hand_pick_idx;
-        hand_pos_q    <= '0;
+        hand_pos_q    <= pos_q[hand_pick_idx];
+        hand_admin_q  <= admin_q[hand_pick_idx];
         got_q         <= '0;
-      end else if (hand_drop) begin
+      end else if (hand_drop || hand_park) begin
         hand_active_q <= 1'b0;
       end else if (sqe_done) begin
         sqe_valid_q <= 1'b1;
@@ -461,6 +510,20 @@ module hn_sq_fetch
 
   assign sqe_o       = sqe_q;
   assign sqe_valid_o = sqe_valid_q;
+
+  assign credit_take_admin = sqe_done && hand_admin_q;
+  assign credit_take_io    = sqe_done && !hand_admin_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      credit_admin_q <= DISP_CREDIT_W'(ADMIN_DISP_DEPTH);
+      credit_io_q    <= DISP_CREDIT_W'(IO_DISP_DEPTH);
+    end else begin
+      credit_admin_q <= credit_admin_q - DISP_CREDIT_W'(credit_take_admin)
+                      + DISP_CREDIT_W'(disp_free_i.admin);
+      credit_io_q <= credit_io_q - DISP_CREDIT_W'(credit_take_io) + DISP_CREDIT_W'(disp_free_i.io);
+    end
+  end
 
   // ==========================================================================
   // Reservation release and error report
@@ -579,6 +642,9 @@ module hn_sq_fetch
     if (hand_drop) begin
       state_d[hand_idx_q] = FS_REL;
     end
+    if (hand_park) begin
+      state_d[hand_idx_q] = FS_LANDED;
+    end
     if (retire) begin
       state_d[hand_idx_q]  = FS_FREE;
       free_now[hand_idx_q] = 1'b1;
@@ -606,6 +672,8 @@ module hn_sq_fetch
       pred_q      <= '0;
       rel_count_q <= '0;
       need_evt_q  <= '0;
+      admin_q     <= '0;
+      pos_q       <= '0;
     end else begin
       state_q <= state_d;
 
@@ -648,6 +716,12 @@ module hn_sq_fetch
         pred_q[alloc_idx]       <= pred_idx;
         need_evt_q[alloc_idx]   <= 1'b0;
         rel_count_q[alloc_idx]  <= '0;
+        admin_q[alloc_idx]      <= (grant_i.qid == '0);
+        pos_q[alloc_idx]        <= '0;
+      end
+
+      if (hand_park) begin
+        pos_q[hand_idx_q] <= hand_pos_q;
       end
 
       if (s1_valid_q) begin
@@ -754,6 +828,42 @@ module hn_sq_fetch
 
   assign fetch_room_o = fetch_room_q;
 
+  // Slots held per destination. The room leaves DEST_ROOM_AHEAD slots for
+  // grants the arbiter has decided and not yet offered, because the room is
+  // shared by every function and the function hold of the arbiter does not
+  // cover it.
+  logic       [4:0] admin_slots_q;
+  logic       [4:0] io_slots_q;
+  dest_room_t       dest_room_q;
+  logic             grant_admin;
+
+  assign grant_admin = (grant_i.qid == '0);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      admin_slots_q <= '0;
+      io_slots_q    <= '0;
+      dest_room_q   <= '1;
+    end else begin
+      logic [4:0] admin_in;
+      logic [4:0] io_in;
+      logic [4:0] admin_out;
+      logic [4:0] io_out;
+      admin_in  = 5'(grant_take && grant_admin);
+      io_in     = 5'(grant_take && !grant_admin);
+      admin_out = 5'(retire && hand_admin_q) + 5'(rel_free && admin_q[rel_idx]);
+      io_out    = 5'(retire && !hand_admin_q) + 5'(rel_free && !admin_q[rel_idx]);
+      admin_slots_q <= admin_slots_q + admin_in - admin_out;
+      io_slots_q <= io_slots_q + io_in - io_out;
+      dest_room_q.admin <= (6'(admin_slots_q) + 6'(grant_valid_i && grant_admin)
+                            + 6'(DEST_ROOM_AHEAD)) < 6'(ADMIN_FETCH_SLOTS);
+      dest_room_q.io    <= (6'(io_slots_q) + 6'(grant_valid_i && !grant_admin)
+                            + 6'(DEST_ROOM_AHEAD)) < 6'(IO_FETCH_SLOTS);
+    end
+  end
+
+  assign dest_room_o = dest_room_q;
+
   always_comb begin
     for (int unsigned i = 0; i < FETCH_SLOTS; i++) begin
       slot_sq_o[i].valid = !slot_free[i];
@@ -765,10 +875,13 @@ module hn_sq_fetch
   // Idle
   // ==========================================================================
   // Idle means every fetch slot is free and no output or internal stage holds
-  // anything.
+  // anything. A place still held in the tracker's queues keeps the unit
+  // clocked, or the pulse that gives it back would be lost.
 
   assign idle_o = (&slot_free) && !s1_valid_q && !cand_valid_q && !rq_valid_q
-               && !sqe_valid_q && !rel_valid_q && !evt_valid_q && !fatal_q;
+               && !sqe_valid_q && !rel_valid_q && !evt_valid_q && !fatal_q
+               && (credit_admin_q == DISP_CREDIT_W'(ADMIN_DISP_DEPTH))
+               && (credit_io_q == DISP_CREDIT_W'(IO_DISP_DEPTH));
 
   // ==========================================================================
   // Assertions
@@ -828,7 +941,40 @@ module hn_sq_fetch
   end
 
   `HN_ASSERT(a_func_slots, counts_match)
+
+  // Slot counts of each destination follow the slot records
+  logic dest_match;
+
+  always_comb begin
+    logic [4:0] admin_held;
+    logic [4:0] io_held;
+    admin_held = '0;
+    io_held    = '0;
+    for (int unsigned i = 0; i < FETCH_SLOTS; i++) begin
+      if (!slot_free[i] && admin_q[i]) admin_held = admin_held + 5'd1;
+      if (!slot_free[i] && !admin_q[i]) io_held = io_held + 5'd1;
+    end
+    dest_match = (admin_held == admin_slots_q) && (io_held == io_slots_q);
+  end
+
+  `HN_ASSERT(a_dest_slots, dest_match)
 `endif
+
+  // Neither destination holds every slot, and no SQE leaves without a place
+  `HN_ASSERT(a_admin_slots_max, admin_slots_q <= 5'(ADMIN_FETCH_SLOTS))
+  `HN_ASSERT(a_io_slots_max, io_slots_q <= 5'(IO_FETCH_SLOTS))
+  `HN_ASSERT(a_credit_admin_max, credit_admin_q <= DISP_CREDIT_W'(ADMIN_DISP_DEPTH))
+  `HN_ASSERT(a_credit_io_max, credit_io_q <= DISP_CREDIT_W'(IO_DISP_DEPTH))
+  `HN_ASSERT(a_credit_taken, sqe_done |-> hand_credit)
+  `HN_ASSERT(a_park_first, hand_park |-> (got_q == 2'b00) && (rd_pend_q == 2'b00))
+  `HN_ASSERT(
+      a_pick_credit,
+      hand_pick |-> (admin_q[hand_pick_idx] ? credit_admin : credit_io) || drop_due_q[hand_pick_idx])
+  `HN_COVER(c_drop_no_place, hand_drop && !hand_credit)
+  `HN_COVER(c_hand_park, hand_park)
+  `HN_COVER(c_park_resume, hand_pick && (pos_q[hand_pick_idx] != '0))
+  `HN_COVER(c_admin_room_full, !dest_room_o.admin)
+  `HN_COVER(c_io_room_full, !dest_room_o.io)
   `HN_ASSERT(a_rel_free_one, !(retire && rel_free && hand_idx_q == rel_idx))
   `HN_ASSERT(a_slot_sq_known, !$isunknown(slot_sq_o) && !$isunknown(fetch_room_o))
   `HN_COVER(c_room_full, !(&fetch_room_o))
