@@ -165,6 +165,42 @@ module tb_prp_engine;
     return c;
   endfunction
 
+  // List of a command laid out across list pages. The list pointer sits at
+  // byte offset first_off of its page, and each chain pointer names byte
+  // offset hops[k] of a fresh page. The last slot of a page chains while
+  // more than one entry remains.
+  function automatic prp_cmd make_chain_cmd(int tag, int func, int unsigned total,
+                                            int unsigned prp1_off, int unsigned first_off,
+                                            int unsigned hops[$], xfer_dir_e dir);
+    prp_cmd          c;
+    longint unsigned at;
+    int unsigned     count;
+    int unsigned     e;
+    int unsigned     k;
+    c          = make_cmd(tag, func, total, prp1_off, 0, dir);
+    count      = c.entry.size();
+    at         = alloc_page() + first_off;
+    list_hi    = at - first_off + PAGE;
+    c.prp2     = at;
+    e          = 0;
+    k          = 0;
+    while (e < count) begin
+      if (at % PAGE == PAGE - 8 && count - e > 1) begin
+        longint unsigned next;
+        next     = alloc_page() + ((k < hops.size()) ? hops[k] : 0);
+        list_hi  = next - next % PAGE + PAGE;
+        mem[at/8] = next;
+        at       = next;
+        k++;
+      end else begin
+        mem[at/8] = c.entry[e];
+        at += 8;
+        e++;
+      end
+    end
+    return c;
+  endfunction
+
   function automatic longint unsigned addr_of(prp_cmd c, int unsigned x);
     int unsigned p0;
     p0 = PAGE - int'(c.prp1 % PAGE);
@@ -705,6 +741,54 @@ module tb_prp_engine;
     if (chunks_open != 0) fail($sformatf("%0d chunks not done", chunks_open));
     $display("tb_prp_engine: stress in %0d cycles, %0d cycles at line exhaustion, %0d at the read bound, %0d request turns over a replay",
              cycle - start, exhaust_cycles, bound_cycles, turn_cycles);
+  endtask
+
+  // ==========================================================================
+  // Lists whose pointer sits in the last slot of a page
+  // ==========================================================================
+  // A list pointer or chain pointer on slot 511 of a page, with more than one
+  // entry left, names a list page that holds only the next chain pointer. The
+  // commands below start their lists there, or chain onto such a slot again.
+  // With split set, PRP1 has an offset of 256 bytes and chunks have random
+  // lengths, so chunks cross from one list line into the line after a chain.
+
+  task automatic phase_list_chain(bit split);
+    prp_cmd      cmd[$];
+    int unsigned off;
+    int          start;
+    bit          left;
+
+    off = split ? 256 : 0;
+    cmd.push_back(make_chain_cmd(50, 1, 12 * 1024, off, PAGE - 8, '{0}, DIR_FROM_HOST));
+    cmd.push_back(make_chain_cmd(51, 2, 12 * 1024, off, PAGE - 8, '{0}, DIR_TO_HOST));
+    cmd.push_back(make_chain_cmd(52, 3, 64 * 1024, off, PAGE - 8, '{PAGE - 8, 0}, DIR_FROM_HOST));
+    cmd.push_back(make_chain_cmd(53, 4, 64 * 1024, off, PAGE - 64, '{PAGE - 8, 0}, DIR_TO_HOST));
+    cmd.push_back(make_chain_cmd(54, 5, 48 * 1024, off, PAGE - 16, '{PAGE - 8, PAGE - 8, 64},
+                                 DIR_FROM_HOST));
+    cmd.push_back(make_chain_cmd(55, 6, 12 * 1024, off, PAGE - 16, '{0}, DIR_FROM_HOST));
+    foreach (cmd[i]) send_ctx(cmd[i]);
+    start = cycle;
+    left  = 1'b1;
+    while (left) begin
+      @(negedge clk);
+      if (cycle - last_progress > 20000) begin
+        fail("no progress while chained list requests are queued");
+        break;
+      end
+      if (req_q.size() > 8) continue;
+      foreach (cmd[i]) begin
+        if (cmd[i].next_off < cmd[i].total) begin
+          request_next(cmd[i], split ? 4 * $urandom_range(128, 1) : CHUNK);
+        end
+      end
+      left = 1'b0;
+      foreach (cmd[i]) if (cmd[i].next_off < cmd[i].total) left = 1'b1;
+    end
+    wait_accepted(20000, "chained lists");
+    while (chunks_open != 0 && cycle - last_progress < 20000) @(posedge clk);
+    if (chunks_open != 0) fail($sformatf("%0d chunks not done", chunks_open));
+    $display("tb_prp_engine: chained lists in %0d cycles, %0d list reads", cycle - start,
+             reads_total);
   endtask
 
   // ==========================================================================
@@ -1363,6 +1447,10 @@ module tb_prp_engine;
       phase_stress(1, 1'b0);
     end else if (test == "stress_tight") begin
       phase_stress(1, 1'b1);
+    end else if (test == "list_chain") begin
+      phase_list_chain(1'b0);
+    end else if (test == "list_chain_split") begin
+      phase_list_chain(1'b1);
     end else if (test == "sgl_walk") begin
       phase_sgl_random(12, -1, -1);
     end else if (test == "sgl_offsets") begin
