@@ -237,6 +237,7 @@ module hn_prp_engine
       .len1_o      (s2_calc.len1),
       .chain_o     (s2_calc.chain_c),
       .cnt_o       (s2_calc.cnt_c),
+      .link_o      (s2_calc.link),
       .idx_next_o  (s2_calc.idx_n),
       .list_err_o  (s2_calc.list_err),
       .use0_cur_o  (s2_calc.use0_c),
@@ -290,6 +291,7 @@ module hn_prp_engine
   logic          n_err_only;
   logic          prefetch;
   logic          chunk_valid;
+  logic          link_go;
   out_rec_t      rec;
 
   hn_prp_engine_lines #(
@@ -302,6 +304,7 @@ module hn_prp_engine
       .lk_tag_i          (s3_q.req.xfer.tag),
       .lk_idx_cur_i      (s3_q.row.widx),
       .lk_idx_next_i     (s3_q.idx_n),
+      .lk_link_i         (s3_q.link),
       .lk_pos_a_i        (s3_q.pos0),
       .lk_pos_b_i        (s3_q.pos1),
       .cur_full_o        (cur_full),
@@ -336,6 +339,7 @@ module hn_prp_engine
       .end_a_func_o      (end_a_func),
       .end_b_valid_o     (end_b_valid),
       .end_b_func_o      (end_b_func),
+      .link_free_i       (link_go),
       .clr_demand_valid_i(s3_valid_q && !s3_sgl && (go_emit || clear_marks)),
       .clr_demand_tag_i  (s3_q.req.xfer.tag),
       .inval_valid_i     (ctx_take),
@@ -356,7 +360,7 @@ module hn_prp_engine
 
   // Lines the chunk needs. The line after the current one is addressed from
   // the current line, so it can only be fetched once that line has landed.
-  assign need_c     = s3_q.use0_c || s3_q.use1_c || s3_q.adv;
+  assign need_c     = s3_q.use0_c || s3_q.use1_c || s3_q.adv || s3_q.link;
   assign need_n     = s3_q.use0_n || s3_q.use1_n;
   assign n_err_only = cur_full && (cur_next_err != CHUNK_OK);
   assign ok_c       = !need_c || cur_full;
@@ -385,7 +389,7 @@ module hn_prp_engine
                         : (s3_q.split && !s3_q.req.half && !limit_one) ? 2'd2 : 2'd1;
   assign s3_need        = s3_sgl ? 2'd1 : prp_reads_need;
   assign prp_credit_ok  = !func_short && !total_short;
-  assign prp_ready      = !older_parked && (direct || (ok_c && ok_n));
+  assign prp_ready      = !older_parked && (direct || (ok_c && ok_n && !s3_q.link));
   assign credit_park    = s3_valid_q && !s3_sgl && prp_ready && !prp_credit_ok;
 
   // Both read segments of a split chunk never fit under a read limit of 1.
@@ -419,6 +423,10 @@ module hn_prp_engine
 
   assign chunk_valid = s3_valid_q && !s3_sgl && !direct && !older_parked;
 
+  // A chunk on a landed link line writes the chain target back as its
+  // current line, frees the link line and parks for an immediate replay
+  assign link_go     = chunk_valid && s3_q.link && cur_full;
+
   // A chunk parked without a line to wait for keeps its tag's demand marks
   // only as the first chunk of the exhaustion order
   assign keep_marks  = line_exhaust && (exh_none || exh_head);
@@ -433,6 +441,7 @@ module hn_prp_engine
       .s3_sgl_i       (s3_sgl),
       .direct_i       (direct),
       .half_i         (prp_half),
+      .link_i         (link_go),
       .go_emit_i      (go_emit),
       .out_full_i     (out_full),
       .cur_page_a_i   (cur_page_a),
@@ -735,6 +744,8 @@ module hn_prp_engine
   `HN_ASSERT_KNOWN(a_start_valid_known, chunk_start_valid_o)
   `HN_COVER(c_park, park_new)
   `HN_COVER(c_prefetch, prefetch)
+  `HN_COVER(c_link_line, link_go)
+  `HN_ASSERT(a_link_parks, link_go |-> (go_park && !line_bound && !line_exhaust && (wait_mask == '0)))
   `HN_COVER(c_walk_adv, wb_valid_q)
   `HN_COVER(c_failed_skip, out_push && s3_q.req.failed)
   `HN_COVER(c_sgl_chunk, out_push && s3_sgl && rec.seg0.last)

@@ -36,6 +36,7 @@ module hn_prp_engine_geom
     // Current line of the walk
     output logic                      chain_o,
     output logic          [      3:0] cnt_o,
+    output logic                      link_o,
     output logic          [IDX_W-1:0] idx_next_o,
     output chunk_status_e             list_err_o,
     output logic                      use0_cur_o,
@@ -96,6 +97,7 @@ module hn_prp_engine_geom
   logic [      4:0] geom_c;
   logic [IDX_W-1:0] d0;
   logic [IDX_W-1:0] d1;
+  logic             hop;
 
   always_comb begin
     // Page 0 is what PRP1 covers
@@ -137,12 +139,15 @@ module hn_prp_engine_geom
     cnt_o      = geom_c[3:0];
     idx_next_o = widx_i + IDX_W'(geom_c[3:0]);
 
+    // A pointer on the last slot of a page with more than one entry left
+    // names a link line, which holds the chain pointer alone. A chunk that
+    // needs a list entry reads it and moves its walk to the chain target.
+    hop        = geom_c[4] && (geom_c[3:0] == 4'd0);
+    link_o     = hop && (!in0_o || split_o);
+
     if (werr_i != CHUNK_OK) begin
       list_err_o = werr_i;
     end else if ((widx_i == '0) && (prp2_off_i[2:0] != 3'b0)) begin
-      list_err_o = CHUNK_PRP_ERR;
-    end else if (geom_c[3:0] == 4'd0) begin
-      // A list pointer on the last slot of a page with more than one entry left
       list_err_o = CHUNK_PRP_ERR;
     end else begin
       list_err_o = CHUNK_OK;
@@ -152,21 +157,21 @@ module hn_prp_engine_geom
     d0 = e0_o - widx_i;
     d1 = e1_o - widx_i;
     use0_cur_o = !in0_o && (d0 < IDX_W'(geom_c[3:0]));
-    use0_next_o = !in0_o && (d0 == IDX_W'(geom_c[3:0]));
+    use0_next_o = !in0_o && !hop && (d0 == IDX_W'(geom_c[3:0]));
     use1_cur_o = split_o && (d1 < IDX_W'(geom_c[3:0]));
-    use1_next_o = split_o && (d1 == IDX_W'(geom_c[3:0]));
+    use1_next_o = split_o && !hop && (d1 == IDX_W'(geom_c[3:0]));
     pos0_o = prp2_off_i[5:3] + d0[2:0];
     pos1_o = prp2_off_i[5:3] + d1[2:0];
 
     // Chunks move forward one page at most, so any other distance means the
     // requests left their offset order
-    range_err_o = list_o
+    range_err_o = list_o && !hop
                 && ((!in0_o && !use0_cur_o)
                     || (split_o && !use1_cur_o && !use1_next_o)
                     || (!in0_o && (e0_o >= nent_o))
                     || (split_o && (e1_o >= nent_o)));
 
-    advance_o = list_o && nx_valid && (e_nx == idx_next_o) && (e_nx < nent_o);
+    advance_o = list_o && !hop && nx_valid && (e_nx == idx_next_o) && (e_nx < nent_o);
   end
 
   // ==========================================================================
@@ -177,6 +182,7 @@ module hn_prp_engine_geom
   /* verilator lint_off SYNCASYNCNET */
   `HN_ASSERT(a_split_sum, valid_i |-> ((len0_o + len1_o) == blen))
   `HN_ASSERT(a_split_second, (valid_i && split_o) |-> (len1_o != '0))
+  `HN_ASSERT(a_link_alone, (valid_i && link_o) |-> !(use0_cur_o || use1_cur_o || use0_next_o || use1_next_o || advance_o))
   /* verilator lint_on SYNCASYNCNET */
 
 endmodule

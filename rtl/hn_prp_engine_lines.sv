@@ -21,6 +21,7 @@ module hn_prp_engine_lines
     input  tag_t                        lk_tag_i,
     input  logic          [  IDX_W-1:0] lk_idx_cur_i,
     input  logic          [  IDX_W-1:0] lk_idx_next_i,
+    input  logic                        lk_link_i,
     input  logic          [        2:0] lk_pos_a_i,
     input  logic          [        2:0] lk_pos_b_i,
     output logic                        cur_full_o,
@@ -61,6 +62,7 @@ module hn_prp_engine_lines
     output func_t                 end_b_func_o,
 
     // Tag maintenance
+    input logic link_free_i,
     input logic clr_demand_valid_i,
     input tag_t clr_demand_tag_i,
     input logic inval_valid_i,
@@ -105,6 +107,10 @@ module hn_prp_engine_lines
   logic          [NUM_LINES-1:0] demand_q;
   logic          [NUM_LINES-1:0] chain_q;
   logic          [NUM_LINES-1:0] half_q;
+  logic          [NUM_LINES-1:0] link_q;
+  logic          [NUM_LINES-1:0] fold_q;
+  logic          [NUM_LINES-1:0] expect_q;
+  logic          [   LINE_W-1:0] fold_line_q[NUM_LINES];
   tag_t                          tag_q      [NUM_LINES];
   func_t                         func_q     [NUM_LINES];
   logic          [    IDX_W-1:0] idx_q      [NUM_LINES];
@@ -118,6 +124,10 @@ module hn_prp_engine_lines
   // ==========================================================================
   // Lookup
   // ==========================================================================
+  // A link line has the index of the entries that follow its chain pointer,
+  // as does the line that holds them once read. A chunk on a link line
+  // looks up link lines only, and every other lookup skips them but for a
+  // folded link line still pending.
 
   logic          [NUM_LINES-1:0] cur_match;
   logic          [NUM_LINES-1:0] nxt_match;
@@ -128,10 +138,11 @@ module hn_prp_engine_lines
 
   always_comb begin
     for (int l = 0; l < NUM_LINES; l++) begin
-      cur_match[l] = (state_q[l] != LINE_FREE) && !stale_q[l] && (tag_q[l] == lk_tag_i)
+      cur_match[l] = (state_q[l] != LINE_FREE) && !stale_q[l] && !fold_q[l]
+                   && (link_q[l] == lk_link_i) && (tag_q[l] == lk_tag_i)
                    && (idx_q[l] == lk_idx_cur_i);
-      nxt_match[l] = (state_q[l] != LINE_FREE) && !stale_q[l] && (tag_q[l] == lk_tag_i)
-                   && (idx_q[l] == lk_idx_next_i);
+      nxt_match[l] = (state_q[l] != LINE_FREE) && !stale_q[l] && (!link_q[l] || fold_q[l])
+                   && (tag_q[l] == lk_tag_i) && (idx_q[l] == lk_idx_next_i);
     end
   end
 
@@ -223,10 +234,12 @@ module hn_prp_engine_lines
 
   // One line fetch at most per chunk: the current line, else the next line
   // on demand, else the next line ahead of use. A read ahead only takes a
-  // free line, so it never evicts another tag's line. A zero-entry line
-  // cannot be fetched, and its chunk stays on the error path. Neither is
-  // made at the function's read bound, and while a chunk waits at
-  // exhaustion only that first waiter allocates.
+  // free line, so it never evicts another tag's line. Neither is made at
+  // the function's read bound, and while a chunk waits at exhaustion only
+  // that first waiter allocates. A line of no entries is a link line,
+  // which holds a chain pointer alone and is read only on demand. As the
+  // next line it is folded: its chain pointer replaces the current line's
+  // next address when it lands, and the link line is freed.
   logic               n_err_only;
   logic               next_demand;
   logic               alloc_valid;
@@ -235,6 +248,7 @@ module hn_prp_engine_lines
   logic [LSLOT_W-1:0] alloc_slot;
   logic [        3:0] alloc_cnt;
   logic               alloc_chain;
+  logic               alloc_fold;
   logic               alloc_fire;
 
   assign n_err_only = cur_full_o && (cur_next_err_o != CHUNK_OK);
@@ -249,6 +263,7 @@ module hn_prp_engine_lines
     alloc_slot   = cur_slot_i;
     alloc_cnt    = cur_cnt_i;
     alloc_chain  = cur_chain_i;
+    alloc_fold   = 1'b0;
     if (chunk_valid_i) begin
       if (need_cur_i && !cur_hit) begin
         alloc_valid = 1'b1;
@@ -259,9 +274,10 @@ module hn_prp_engine_lines
         alloc_slot   = cur_next_slot_o;
         alloc_cnt    = next_cnt_i;
         alloc_chain  = next_chain_i;
+        alloc_fold   = 1'b1;
       end
     end
-    if (alloc_cnt == 4'd0) begin
+    if ((alloc_cnt == 4'd0) && !(alloc_chain && alloc_demand)) begin
       alloc_valid = 1'b0;
     end
   end
@@ -369,6 +385,12 @@ module hn_prp_engine_lines
       demand_q <= '0;
       chain_q  <= '0;
       half_q   <= '0;
+      link_q   <= '0;
+      fold_q   <= '0;
+      expect_q <= '0;
+      for (int l = 0; l < NUM_LINES; l++) begin
+        fold_line_q[l] <= '0;
+      end
     end else begin
       // Demand clear and invalidation of a reused tag
       for (int l = 0; l < NUM_LINES; l++) begin
@@ -386,9 +408,31 @@ module hn_prp_engine_lines
 
       // Fenced head: no read, every entry carries the fence
       if (fence_drop) begin
-        state_q[fq_head]    <= stale_q[fq_head] ? LINE_FREE : LINE_FULL;
+        state_q[fq_head]    <= (stale_q[fq_head] || fold_q[fq_head]) ? LINE_FREE : LINE_FULL;
         stale_q[fq_head]    <= 1'b0;
         next_err_q[fq_head] <= CHUNK_FENCED;
+      end
+
+      // Link line of the walk, passed
+      if (link_free_i) begin
+        state_q[cur_line] <= LINE_FREE;
+      end
+
+      // Folded link line: the chain pointer goes to the line that expects it
+      for (int l = 0; l < NUM_LINES; l++) begin
+        if (expect_q[l] && fence_drop && (fold_line_q[l] == fq_head)) begin
+          expect_q[l]   <= 1'b0;
+          next_err_q[l] <= CHUNK_FENCED;
+        end
+        if (expect_q[l] && r_valid_i && (fold_line_q[l] == r_line)) begin
+          expect_q[l]    <= 1'b0;
+          next_slot_q[l] <= r_i.data[(3*64)+3+:LSLOT_W];
+          if (r_i.resp != AXI_RESP_OKAY) begin
+            next_err_q[l] <= CHUNK_DATA_ERR;
+          end else if (r_i.data[(3*64)+:3] != 3'b0) begin
+            next_err_q[l] <= CHUNK_PRP_ERR;
+          end
+        end
       end
 
       // Landing
@@ -403,7 +447,7 @@ module hn_prp_engine_lines
           end
         end
         if (r_i.last) begin
-          state_q[r_line] <= stale_q[r_line] ? LINE_FREE : LINE_FULL;
+          state_q[r_line] <= (stale_q[r_line] || fold_q[r_line]) ? LINE_FREE : LINE_FULL;
           stale_q[r_line] <= 1'b0;
         end
       end
@@ -422,6 +466,13 @@ module hn_prp_engine_lines
         cnt_q[alloc_line]       <= alloc_cnt;
         next_slot_q[alloc_line] <= {alloc_slot[LSLOT_W-1:3] + 1'b1, 3'b0};
         next_err_q[alloc_line]  <= CHUNK_OK;
+        link_q[alloc_line]      <= (alloc_cnt == 4'd0);
+        fold_q[alloc_line]      <= alloc_fold && (alloc_cnt == 4'd0);
+        expect_q[alloc_line]    <= 1'b0;
+        if (alloc_fold && (alloc_cnt == 4'd0)) begin
+          expect_q[cur_line]    <= 1'b1;
+          fold_line_q[cur_line] <= alloc_line;
+        end
       end
     end
   end
@@ -477,7 +528,7 @@ module hn_prp_engine_lines
     end
   end
 
-  assign event_o = (r_valid_i && r_i.last) || fence_drop || demand_fall || inval_free;
+  assign event_o = (r_valid_i && r_i.last) || fence_drop || demand_fall || inval_free || link_free_i;
 
   // Reads that end, with their functions, for chunks waiting at the bound
   assign end_a_valid_o = r_valid_i && r_i.last;
@@ -503,6 +554,10 @@ module hn_prp_engine_lines
   `HN_ASSERT(a_func_reads, alloc_fire |-> ((func_reads + other_reads_i) < (LINE_W + 1)'(FUNC_READS)))
   `HN_ASSERT(a_bound_no_fetch, (bound_o || exhaust_o) |-> !alloc_fire)
   `HN_ASSERT(a_func_reads_max, (func_reads + other_reads_i) <= (LINE_W + 1)'(FUNC_READS))
+  `HN_ASSERT(a_link_free_full, link_free_i |-> (cur_full_o && (cnt_q[cur_line] == 4'd0) && chain_q[cur_line]))
+  `HN_ASSERT(a_fold_one_beat, (r_valid_i && fold_q[r_line]) |-> r_i.last)
+  `HN_ASSERT(a_fold_from_full, (alloc_fire && alloc_fold && (alloc_cnt == 4'd0)) |-> (cur_full_o && !expect_q[cur_line]))
+  `HN_COVER(c_fold, r_valid_i && fold_q[r_line])
   `HN_COVER(c_bound, bound_o)
   `HN_COVER(c_exhaust, exhaust_o)
   /* verilator lint_on SYNCASYNCNET */

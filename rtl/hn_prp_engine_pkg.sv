@@ -103,6 +103,7 @@ package hn_prp_engine_pkg;
     logic [IDX_W-1:0] e1;
     logic [3:0]       cnt_c;
     logic             chain_c;
+    logic             link;
     logic [IDX_W-1:0] idx_n;
     logic             use0_c;
     logic             use0_n;

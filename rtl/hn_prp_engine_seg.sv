@@ -20,6 +20,7 @@ module hn_prp_engine_seg
     input logic s3_sgl_i,
     input logic direct_i,
     input logic half_i,
+    input logic link_i,
     input logic go_emit_i,
     input logic out_full_i,
 
@@ -143,8 +144,8 @@ module hn_prp_engine_seg
   // ==========================================================================
   // Walk write-back
   // ==========================================================================
-  // Written back when the next chunk starts in the next line, or when a
-  // list entry failed. A failed entry is kept in werr, so every later chunk
+  // Written back when the next chunk starts in the next line, when a chunk
+  // passes a link line, or when a list entry failed. A failed entry is kept in werr, so every later chunk
   // of the command skips its DMA too. An SGL chunk that walked always writes
   // its walk state back.
   chunk_status_e entry_err;
@@ -161,8 +162,8 @@ module hn_prp_engine_seg
   end
 
   assign wb_load = s3_sgl_i ? (s3_valid_i && sgl_wb_i)
-                          : (s3_valid_i && go_emit_i && !out_full_i && !direct_i
-                             && (s3_i.adv || (entry_err != CHUNK_OK)));
+                          : ((s3_valid_i && go_emit_i && !out_full_i && !direct_i
+                              && (s3_i.adv || (entry_err != CHUNK_OK))) || link_i);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -174,7 +175,7 @@ module hn_prp_engine_seg
       if (wb_load) begin
         wb_tag_o <= s3_i.req.xfer.tag;
         wb_row_o <= s3_sgl_i ? sgl_wb_row_i : s3_i.row;
-        if (!s3_sgl_i && s3_i.adv) begin
+        if (!s3_sgl_i && (s3_i.adv || link_i)) begin
           wb_row_o.prp2 <= {cur_next_slot_i, 3'b0};
           wb_row_o.widx <= s3_i.idx_n;
           wb_row_o.werr <= cur_next_err_i;
@@ -195,6 +196,7 @@ module hn_prp_engine_seg
   `HN_ASSERT(a_rec_one_last, push_i |-> (rec_o.has1 ? (!rec_o.seg0.last && rec_o.seg1.last) : 1'b1))
   `HN_ASSERT(a_sgl_one_push, (push_i && s3_sgl_i) |-> !rec_o.has1)
   `HN_ASSERT(a_wb_sgl_row, (wb_load && s3_sgl_i) |-> sgl_wb_row_i.sgl)
+  `HN_ASSERT(a_link_no_push, link_i |-> !(push_i || go_emit_i || s3_sgl_i))
   /* verilator lint_on SYNCASYNCNET */
 
 endmodule

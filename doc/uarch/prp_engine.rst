@@ -174,6 +174,20 @@ at most four: two pending, and one landed line for each tag whose next line
 is pending or that is the first of the exhaustion order. Four lines stay for the
 other functions, and a chunk needs at most two.
 
+A list pointer or chain pointer on the last slot of a page, with more than
+one entry left, names a link line: one slot that holds the chain pointer
+and no data entry. Its index is that of the first entry after the chain. A
+link line is read on demand only, as one beat. When it is the current line
+of the walk, the chunk that needs a list entry parks on it, and once it has
+landed the chunk writes the chain target back as its current line, frees
+the link line and is replayed. When it is the line after the current one,
+it is folded. Its chain pointer replaces the current line's next address
+as it lands, the link line is freed, and the waiting chunk then reads the
+line at the chain target. A chain that lands on the last slot of a page
+again gives one more link line, so any number of them is followed. A
+lookup of a data line never matches a link line, apart from a folded link
+line that is still pending, so a chunk waits for the fold.
+
 The walk state names the current line. A chunk uses entries of the current
 line and at most the first entry of the next line. When the next chunk will
 start in the next line, the context is written back with that line's address
@@ -610,9 +624,7 @@ Landed lines may stay cached while idle.
 12. Not built
 =============
 
-A list pointer or chain pointer in the last slot of a page when more than one
-entry remains (a list page holding only its chain pointer) is reported as a
-PRP error instead of being followed. The engine does not check that a chunk
+The engine does not check that a chunk
 lies within the command's total length beyond the list entry count. The
 walk does not forward its state from one chunk to the next chunk of its tag
 in the pipeline. The next chunk reads the row after the write-back, so

@@ -752,6 +752,16 @@ module tb_prp_engine;
   // With split set, PRP1 has an offset of 256 bytes and chunks have random
   // lengths, so chunks cross from one list line into the line after a chain.
 
+  int link_passes;
+  int link_folds;
+
+  always @(posedge clk) begin
+    if (rst_n && u_dut.link_go) link_passes++;
+    if (rst_n && u_dut.u_lines.r_valid_i && u_dut.u_lines.fold_q[u_dut.u_lines.r_line]) begin
+      link_folds++;
+    end
+  end
+
   task automatic phase_list_chain(bit split);
     prp_cmd      cmd[$];
     int unsigned off;
@@ -787,8 +797,15 @@ module tb_prp_engine;
     wait_accepted(20000, "chained lists");
     while (chunks_open != 0 && cycle - last_progress < 20000) @(posedge clk);
     if (chunks_open != 0) fail($sformatf("%0d chunks not done", chunks_open));
-    $display("tb_prp_engine: chained lists in %0d cycles, %0d list reads", cycle - start,
-             reads_total);
+    $display("tb_prp_engine: chained lists in %0d cycles, %0d list reads, %0d link lines passed, %0d folded",
+             cycle - start, reads_total, link_passes, link_folds);
+    // The lists hold seven link lines, each passed by the walk or folded
+    // into the line before it, and split chunks meet some as the next line
+    if (link_passes + link_folds < 7) begin
+      fail($sformatf("%0d link lines passed and %0d folded, 7 in the lists", link_passes,
+                     link_folds));
+    end
+    if (split && link_folds == 0) fail("no link line folded into the line before it");
   endtask
 
   // ==========================================================================
@@ -1403,6 +1420,8 @@ module tb_prp_engine;
     list_hi       = 0;
     data_next     = 64'h1_2345_0000;
     sgl_exhaust_cycles = 0;
+    link_passes   = 0;
+    link_folds    = 0;
     if (!$value$plusargs("HN_LAT_MIN=%d", lat_min)) lat_min = 384;
     if (!$value$plusargs("HN_LAT_MAX=%d", lat_max)) lat_max = 384;
     if (!$value$plusargs("HN_SEG_READY_PCT=%d", seg_ready_pct)) seg_ready_pct = 100;
