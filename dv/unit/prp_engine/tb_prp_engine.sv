@@ -1213,6 +1213,115 @@ module tb_prp_engine;
   end
 
   // ==========================================================================
+  // Descriptor line exhaustion under steady SGL traffic
+  // ==========================================================================
+  // Seven functions keep every descriptor line busy with back-to-back chunks
+  // of two commands each, of 32-byte data blocks, so each chunk reads four
+  // lines and each function keeps two line reads outstanding. One chunk of an eighth function then
+  // meets descriptor line exhaustion. It must get its line within the tries
+  // of the exhaustion order's bound and end within WAIT_CYCLES.
+
+  localparam int unsigned DESC_TRIES = 9;
+  localparam int unsigned WAIT_CYCLES = 20000;
+
+  // One last segment of data blocks of block bytes each
+  function automatic sgl_cmd block_sgl(int tag, int func, int unsigned total, int unsigned block,
+                                       xfer_dir_e dir);
+    sgl_cmd          c;
+    desc_t           d[$];
+    longint unsigned at;
+    int unsigned     n;
+    int unsigned     pages;
+    c     = new_sgl(tag, func, total, dir);
+    n     = total / block;
+    pages = (16 * n + PAGE - 1) / PAGE;
+    at    = alloc_page();
+    for (int unsigned i = 1; i < pages; i++) void'(alloc_page());
+    if (list_lo == 0) list_lo = at;
+    list_hi = at + pages * PAGE;
+    for (int unsigned i = 0; i < n; i++) d.push_back(mk(D_DATA, data_addr(block), block));
+    set_sgl1(c, mk(D_LAST, at, 16 * n));
+    put_segment(c, at, d, 1'b1);
+    return c;
+  endfunction
+
+  int wait_watch;
+  int wait_tries;
+  int wait_lines;
+  int wait_first;
+
+  always @(posedge clk) begin
+    if (rst_n && wait_watch >= 0 && u_dut.s3_valid_q && u_dut.s3_q.req.xfer.tag == tag_t'(wait_watch)) begin
+      if (u_dut.go_park && u_dut.park_kick && u_dut.park_kind == hn_prp_engine_pkg::KICK_DEXH) begin
+        if (wait_lines == 0) wait_tries++;
+      end
+      if (u_dut.u_walk.dalloc_fire && u_dut.u_walk.dalloc_demand) begin
+        if (wait_lines == 0) wait_first = cycle;
+        wait_lines++;
+      end
+    end
+  end
+
+  task automatic phase_desc_wait();
+    sgl_cmd busy[$];
+    sgl_cmd late;
+    int     handle;
+    int     start;
+    int     worst;
+
+    for (int f = 1; f <= 7; f++) begin
+      busy.push_back(block_sgl(130 + f, f, 64 * 1024, 32, DIR_TO_HOST));
+      busy.push_back(block_sgl(150 + f, f, 64 * 1024, 32, DIR_TO_HOST));
+    end
+    late = block_sgl(140, 8, 512, 32, DIR_TO_HOST);
+    foreach (busy[i]) send_sgl_ctx(busy[i]);
+    send_sgl_ctx(late);
+
+    // Steady state first, then the late chunk, with the traffic going on
+    start      = cycle;
+    handle     = -1;
+    wait_watch = -1;
+    while (cycle - start < 3000 + int'(WAIT_CYCLES)) begin
+      @(negedge clk);
+      if (cycle - start >= 3000 && handle < 0) begin
+        handle     = next_handle;
+        wait_watch = int'(late.tag);
+        request_sgl(late);
+      end
+      if (handle >= 0 && chunks[handle].done >= 0) break;
+      if (req_q.size() > 4) continue;
+      foreach (busy[i]) begin
+        if (func_open[int'(busy[i].func)] < 4 && busy[i].next_off < busy[i].total) begin
+          request_sgl(busy[i]);
+        end
+      end
+    end
+    wait_watch = -1;
+    if (handle < 0) begin
+      fail("late chunk never requested");
+    end else begin
+      $display("tb_prp_engine: late chunk: %0d tries at descriptor line exhaustion before its first line, first line %0d cycles after its request, done %0d cycles after it, %0d lines",
+               wait_tries, (wait_lines != 0) ? wait_first - chunks[handle].queued : -1,
+               (chunks[handle].done >= 0) ? chunks[handle].done - chunks[handle].queued : -1,
+               wait_lines);
+      if (wait_lines == 0) fail($sformatf("late chunk got no descriptor line in %0d cycles", WAIT_CYCLES));
+      if (wait_tries > int'(DESC_TRIES)) begin
+        fail($sformatf("late chunk tried %0d times at descriptor line exhaustion, bound %0d",
+                       wait_tries, DESC_TRIES));
+      end
+      if (chunks[handle].done < 0) fail($sformatf("late chunk not done in %0d cycles", WAIT_CYCLES));
+    end
+    worst = 0;
+    foreach (chunks[h]) if (chunks[h].done >= 0 && chunks[h].done - chunks[h].queued > worst) worst = chunks[h].done - chunks[h].queued;
+    $display("tb_prp_engine: %0d chunks of the busy functions, worst chunk %0d cycles, %0d cycles at descriptor line exhaustion",
+             next_handle - 2, worst, sgl_exhaust_cycles);
+    if (sgl_exhaust_cycles == 0) fail("the busy functions never met descriptor line exhaustion");
+    wait_accepted(20000, "descriptor wait");
+    while (chunks_open != 0 && cycle - last_progress < 20000) @(posedge clk);
+    if (chunks_open != 0) fail($sformatf("%0d chunks not done", chunks_open));
+  endtask
+
+  // ==========================================================================
   // SGL faults
   // ==========================================================================
   // One command per fault of the interface, each checked with segments
@@ -1421,6 +1530,10 @@ module tb_prp_engine;
     data_next     = 64'h1_2345_0000;
     sgl_exhaust_cycles = 0;
     link_passes   = 0;
+    wait_watch    = -1;
+    wait_tries    = 0;
+    wait_lines    = 0;
+    wait_first    = 0;
     link_folds    = 0;
     if (!$value$plusargs("HN_LAT_MIN=%d", lat_min)) lat_min = 384;
     if (!$value$plusargs("HN_LAT_MAX=%d", lat_max)) lat_max = 384;
@@ -1476,6 +1589,8 @@ module tb_prp_engine;
       phase_sgl_random(16, -1, 0);
     end else if (test == "sgl_exhaust") begin
       phase_sgl_random(30, 1, -1, 1'b1);
+    end else if (test == "desc_wait") begin
+      phase_desc_wait();
     end else if (test == "sgl_faults") begin
       phase_sgl_faults();
     end else if (test == "sgl_reuse") begin
