@@ -104,8 +104,11 @@ module hn_prp_engine
   logic                     go_emit;
   logic                     older_parked;
   logic                     exh_gate;
-  logic                     exh_none;
   logic                     exh_head;
+  logic                     dexh_gate;
+  logic                     dexh_head;
+  logic                     line_alloc;
+  logic                     dline_alloc;
   logic                     line_event;
   logic                     end_a_valid;
   func_t                    end_a_func;
@@ -330,6 +333,7 @@ module hn_prp_engine
       .next_chain_i      (geom_n[4]),
       .wait_o            (wait_mask),
       .prefetch_o        (prefetch),
+      .alloc_o           (line_alloc),
       .alloc_hold_i      (exh_gate && !exh_head),
       .exh_gate_i        (exh_gate),
       .bound_o           (line_bound),
@@ -429,7 +433,7 @@ module hn_prp_engine
 
   // A chunk parked without a line to wait for keeps its tag's demand marks
   // only as the first chunk of the exhaustion order
-  assign keep_marks  = line_exhaust && (exh_none || exh_head);
+  assign keep_marks  = line_exhaust && (!exh_gate || exh_head);
   assign clear_marks = (line_bound || line_exhaust || credit_park || half_go) && !keep_marks;
 
   // Segment build and walk write-back
@@ -487,6 +491,8 @@ module hn_prp_engine
       .s3_row_i      (s3_q.row),
       .out_full_i    (out_full),
       .credit_block_i(func_short || total_short),
+      .alloc_hold_i  (dexh_gate && !dexh_head),
+      .exh_gate_i    (dexh_gate),
       .seg_valid_o   (sgl_seg_valid),
       .seg_o         (sgl_seg),
       .done_o        (sgl_done),
@@ -494,6 +500,7 @@ module hn_prp_engine
       .kick_o        (sgl_kick),
       .kind_o        (sgl_kind),
       .wait_o        (sgl_wait),
+      .alloc_o       (dline_alloc),
       .wb_o          (sgl_wb),
       .wb_row_o      (sgl_wb_row),
       .other_reads_i (prp_reads),
@@ -645,9 +652,13 @@ module hn_prp_engine
       .park_kick_i   (park_kick),
       .park_kind_i   (park_kind),
       .park_exh_i    (!s3_sgl && line_exhaust),
+      .park_dexh_i   (s3_sgl && sgl_kick && (sgl_kind == KICK_DEXH)),
+      .alloc_i       (!s3_sgl && line_alloc),
+      .dalloc_i      (s3_sgl && dline_alloc),
       .exh_gate_o    (exh_gate),
-      .exh_none_o    (exh_none),
       .exh_head_o    (exh_head),
+      .dexh_gate_o   (dexh_gate),
+      .dexh_head_o   (dexh_head),
       .ctx_take_i    (ctx_take),
       .ctx_tag_i     (ctx_i.tag),
       .empty_o       (park_empty)

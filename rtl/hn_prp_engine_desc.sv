@@ -46,6 +46,8 @@ module hn_prp_engine_desc
     input  hpage_t              alloc_hi_i,
     input  logic [         8:0] alloc_lo_i,
     input  logic [  LEFT_W-1:0] alloc_left_i,
+    input  logic                alloc_hold_i,
+    input  logic                exh_gate_i,
     input  logic                keep_valid_i,
     input  logic [ DLINE_W-1:0] keep_line_i,
     input  logic [READS_W-1:0]  other_reads_i,
@@ -219,7 +221,10 @@ module hn_prp_engine_desc
 
   assign reads_o      = func_reads;
   assign func_full    = ((func_reads + other_reads_i) >= READS_W'(FUNC_READS));
-  assign alloc_fire_o = alloc_req_i && line_ok && !func_full;
+  // While the first chunk of the exhaustion order waits there, only it
+  // allocates, and no line is read ahead
+  assign alloc_fire_o = alloc_req_i && line_ok && !func_full
+                      && !(alloc_demand_i ? alloc_hold_i : exh_gate_i);
   assign alloc_line_o = line_pick;
   assign bound_o      = alloc_req_i && func_full;
 

@@ -49,6 +49,7 @@ module hn_prp_engine_lines
     input  logic                  next_chain_i,
     output logic  [NUM_LINES-1:0] wait_o,
     output logic                  prefetch_o,
+    output logic                  alloc_o,
 
     // Waits without a line
     input  logic                  alloc_hold_i,
@@ -284,6 +285,7 @@ module hn_prp_engine_lines
 
   assign alloc_fire = alloc_valid && alloc_ok && !func_full && !(alloc_demand && alloc_hold_i);
   assign bound_o    = alloc_valid && alloc_demand && func_full;
+  assign alloc_o    = alloc_fire && alloc_demand;
   assign exhaust_o  = alloc_valid && alloc_demand && !func_full && (!alloc_ok || alloc_hold_i);
 
   // Lines a parked chunk waits for

@@ -12,6 +12,7 @@ module hn_prp_engine_park
   import hn_prp_engine_pkg::KICK_CREDIT;
   import hn_prp_engine_pkg::KICK_DEXH;
   import hn_prp_engine_pkg::KICK_TOTAL;
+  import hn_prp_engine_pkg::EXH_TRIES;
 #(
     parameter  int unsigned NUM_FUNC  = 64,
     parameter  int unsigned NUM_LINES = 8,
@@ -57,9 +58,13 @@ module hn_prp_engine_park
     input  logic                 park_kick_i,
     input  kick_e                park_kind_i,
     input  logic                 park_exh_i,
+    input  logic                 park_dexh_i,
+    input  logic                 alloc_i,
+    input  logic                 dalloc_i,
     output logic                 exh_gate_o,
-    output logic                 exh_none_o,
     output logic                 exh_head_o,
+    output logic                 dexh_gate_o,
+    output logic                 dexh_head_o,
 
     // Context writes, checked against parked tags
     input logic ctx_take_i,
@@ -80,18 +85,16 @@ module hn_prp_engine_park
   logic [ NUM_PARK-1:0] ahead_q  [NUM_PARK];
   logic [ NUM_PARK-1:0] kick_q;
   logic [ NUM_PARK-1:0] event_q;
-  logic [ NUM_PARK-1:0] exh_q;
-  logic [ NUM_PARK-1:0] kexh_q;
   kick_e                kind_q   [NUM_PARK];
-  logic [ NUM_PARK-1:0] exh_ahead_q[NUM_PARK];
   func_t                func_q   [NUM_PARK];
 
   logic [ NUM_PARK-1:0] elig;
   logic [   PARK_W-1:0] new_slot;
   logic [ NUM_PARK-1:0] same_tag;
-  logic [ NUM_PARK-1:0] exh_wait;
-  logic [ NUM_PARK-1:0] exh_head;
-  logic                 head_kick;
+  logic [ NUM_PARK-1:0] prp_hold;
+  logic [ NUM_PARK-1:0] desc_hold;
+  logic                 prp_leave;
+  logic                 desc_leave;
 
   // ==========================================================================
   // Replay choice
@@ -99,26 +102,16 @@ module hn_prp_engine_park
   // A parked chunk replays when it is the oldest parked chunk of its tag, its
   // tag is not in the pipeline and none of the lines it waits for is pending.
   // A chunk parked without a line to wait for replays only after an event
-  // since it parked. Chunks that met exhaustion keep their order until they
-  // are emitted, and while the first of them waits at exhaustion the others
-  // that wait there are not offered, so waiting chunks take no stage 0
-  // cycles.
-
-  assign exh_wait = exh_q & valid_q;
-
-  always_comb begin
-    for (int p = 0; p < NUM_PARK; p++) begin
-      exh_head[p] = exh_wait[p] && ((exh_ahead_q[p] & exh_wait) == '0);
-    end
-  end
-
-  assign head_kick = ((exh_head & kick_q & kexh_q) != '0);
+  // since it parked. Chunks that met exhaustion of either kind of line keep
+  // their order of that kind until they are emitted, and while the first of
+  // them waits at exhaustion the others that wait there are not offered, so
+  // waiting chunks take no stage 0 cycles.
 
   always_comb begin
     for (int p = 0; p < NUM_PARK; p++) begin
       elig[p] = valid_q[p] && !busy_q[p] && ((wait_q[p] & line_pend_i) == '0)
               && ((ahead_q[p] & valid_q) == '0) && (!kick_q[p] || event_q[p])
-              && !(exh_q[p] && !exh_head[p] && kick_q[p] && head_kick);
+              && !prp_hold[p] && !desc_hold[p];
       for (int h = 0; h < NUM_HELD; h++) begin
         if (held_valid_i[h] && (held_tag_i[h] == tag_q[p])) begin
           elig[p] = 1'b0;
@@ -174,12 +167,6 @@ module hn_prp_engine_park
 
   assign older_parked_o = s3_replay_i ? ((ahead_q[s3_slot_i] & valid_q) != '0) : (same_tag != '0);
 
-  // The first chunk waiting at exhaustion alone may allocate lines and keep
-  // its demand marks while others wait there
-  assign exh_gate_o = head_kick;
-  assign exh_none_o = (exh_wait == '0);
-  assign exh_head_o = s3_replay_i && exh_head[s3_slot_i];
-
   always_comb begin
     new_slot = '0;
     for (int p = NUM_PARK - 1; p >= 0; p--) begin
@@ -188,6 +175,58 @@ module hn_prp_engine_park
       end
     end
   end
+
+  // ==========================================================================
+  // Exhaustion orders
+  // ==========================================================================
+  // One order for PRP list lines and one for descriptor lines. The first
+  // waiter alone may allocate lines of its kind, and for PRP lines keep its
+  // demand marks, while others wait there. A descriptor chunk keeps no
+  // demand marks at exhaustion, because it needs one line at a time.
+
+  hn_prp_engine_order #(
+      .NUM_PARK (NUM_PARK),
+      .TRIES_MAX(EXH_TRIES)
+  ) u_prp_order (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .valid_i    (valid_q),
+      .kick_i     (kick_q),
+      .s3_replay_i(s3_replay_i),
+      .s3_slot_i  (s3_slot_i),
+      .new_slot_i (new_slot),
+      .park_new_i (park_new_i),
+      .repark_i   (repark_i),
+      .release_i  (release_i),
+      .exh_i      (park_exh_i),
+      .alloc_i    (alloc_i),
+      .gate_o     (exh_gate_o),
+      .head_o     (exh_head_o),
+      .hold_o     (prp_hold),
+      .leave_o    (prp_leave)
+  );
+
+  hn_prp_engine_order #(
+      .NUM_PARK (NUM_PARK),
+      .TRIES_MAX(EXH_TRIES)
+  ) u_desc_order (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .valid_i    (valid_q),
+      .kick_i     (kick_q),
+      .s3_replay_i(s3_replay_i),
+      .s3_slot_i  (s3_slot_i),
+      .new_slot_i (new_slot),
+      .park_new_i (park_new_i),
+      .repark_i   (repark_i),
+      .release_i  (release_i),
+      .exh_i      (park_dexh_i),
+      .alloc_i    (dalloc_i),
+      .gate_o     (dexh_gate_o),
+      .head_o     (dexh_head_o),
+      .hold_o     (desc_hold),
+      .leave_o    (desc_leave)
+  );
 
   // ==========================================================================
   // Slot updates
@@ -199,15 +238,13 @@ module hn_prp_engine_park
   // for the others. A chunk at its function's read bound wakes only when a
   // read of that function ends, so held chunks stay out of stage 0. A chunk
   // waiting for a read credit wakes only on a credit of its function.
-  logic                head_leave;
   logic                wake;
+  logic                dwake;
   logic                line_event_q;
   logic                dline_event_q;
   logic [NUM_PARK-1:0] func_wake;
   logic                park_event;
 
-  assign head_leave = (release_i || (repark_i && !(park_kick_i && park_exh_i)))
-                    && exh_head[s3_slot_i];
   // The line events arrive late with the R beat, so they are registered
   // and wake the slots a cycle later. A chunk that parks in the event's
   // cycle holds its slot by then, so it is woken as well.
@@ -221,7 +258,8 @@ module hn_prp_engine_park
     end
   end
 
-  assign wake       = line_event_q || head_leave;
+  assign wake       = line_event_q || prp_leave;
+  assign dwake      = dline_event_q || desc_leave;
 
   // Each wait kind has its own wake: a read end of the function, a PRP line
   // event, a read credit of the function, or a descriptor line event
@@ -251,7 +289,7 @@ module hn_prp_engine_park
 
   always_comb begin
     for (int p = 0; p < NUM_PARK; p++) begin
-      func_wake[p] = kind_wake(kind_q[p], func_q[p], wake, dline_event_q, read_end_i, credit_i,
+      func_wake[p] = kind_wake(kind_q[p], func_q[p], wake, dwake, read_end_i, credit_i,
                                credit_any_i);
     end
   end
@@ -265,14 +303,11 @@ module hn_prp_engine_park
       busy_q  <= '0;
       kick_q  <= '0;
       event_q <= '0;
-      exh_q   <= '0;
-      kexh_q  <= '0;
       for (int p = 0; p < NUM_PARK; p++) begin
         req_q[p]       <= '0;
         tag_q[p]       <= '0;
         wait_q[p]      <= '0;
         ahead_q[p]     <= '0;
-        exh_ahead_q[p] <= '0;
         func_q[p]      <= '0;
         kind_q[p]      <= KICK_BOUND;
       end
@@ -290,41 +325,24 @@ module hn_prp_engine_park
         busy_q[replay_slot_o] <= 1'b1;
       end
 
-      // A slot that enters or leaves the exhaustion order is ahead of nobody
-      if ((repark_i && park_exh_i && !exh_q[s3_slot_i]) || release_i) begin
-        for (int p = 0; p < NUM_PARK; p++) begin
-          exh_ahead_q[p][s3_slot_i] <= 1'b0;
-        end
-      end
-
       if (repark_i) begin
         req_q[s3_slot_i]   <= park_req_i;
         busy_q[s3_slot_i]  <= 1'b0;
         wait_q[s3_slot_i]  <= park_wait_i;
         kick_q[s3_slot_i]  <= park_kick_i;
         event_q[s3_slot_i] <= park_event;
-        kexh_q[s3_slot_i]  <= park_exh_i;
         kind_q[s3_slot_i]  <= park_kind_i;
-        if (park_exh_i) begin
-          exh_q[s3_slot_i] <= 1'b1;
-        end
-        if (park_exh_i && !exh_q[s3_slot_i]) begin
-          exh_ahead_q[s3_slot_i] <= exh_wait;
-        end
       end
 
       if (release_i) begin
         valid_q[s3_slot_i] <= 1'b0;
         busy_q[s3_slot_i]  <= 1'b0;
         kick_q[s3_slot_i]  <= 1'b0;
-        exh_q[s3_slot_i]   <= 1'b0;
-        kexh_q[s3_slot_i]  <= 1'b0;
       end
 
       if (park_new_i) begin
         for (int p = 0; p < NUM_PARK; p++) begin
-          ahead_q[p][new_slot]     <= 1'b0;
-          exh_ahead_q[p][new_slot] <= 1'b0;
+          ahead_q[p][new_slot] <= 1'b0;
         end
         valid_q[new_slot]     <= 1'b1;
         busy_q[new_slot]      <= 1'b0;
@@ -335,10 +353,7 @@ module hn_prp_engine_park
         kick_q[new_slot]      <= park_kick_i;
         event_q[new_slot]     <= park_event;
         func_q[new_slot]      <= s3_func_i;
-        exh_q[new_slot]       <= park_exh_i;
-        kexh_q[new_slot]      <= park_exh_i;
         kind_q[new_slot]      <= park_kind_i;
-        exh_ahead_q[new_slot] <= exh_wait;
       end
     end
   end
@@ -353,7 +368,6 @@ module hn_prp_engine_park
 
   logic ctx_tag_parked;
   logic ahead_other_tag;
-  logic exh_cycle;
   logic credit_lost;
 
   // A chunk that waits for a credit has one due, of its function or of any
@@ -377,14 +391,10 @@ module hn_prp_engine_park
 
   always_comb begin
     ahead_other_tag = 1'b0;
-    exh_cycle       = 1'b0;
     for (int p = 0; p < NUM_PARK; p++) begin
       for (int q = 0; q < NUM_PARK; q++) begin
         if (valid_q[p] && valid_q[q] && ahead_q[p][q] && (tag_q[p] != tag_q[q])) begin
           ahead_other_tag = 1'b1;
-        end
-        if (exh_wait[p] && exh_wait[q] && exh_ahead_q[p][q] && exh_ahead_q[q][p]) begin
-          exh_cycle = 1'b1;
         end
       end
     end
@@ -408,13 +418,11 @@ module hn_prp_engine_park
   `HN_ASSERT(a_repark_busy, (repark_i || release_i) |-> (valid_q[s3_slot_i] && busy_q[s3_slot_i]))
   `HN_ASSERT(a_no_ctx_for_parked, ctx_take_i |-> !ctx_tag_parked)
   `HN_ASSERT(a_ahead_same_tag, !ahead_other_tag)
-  `HN_ASSERT(a_exh_order, !exh_cycle)
-  `HN_ASSERT(a_exh_one_head, $onehot0(exh_head) && ((exh_wait != '0) -> (exh_head != '0)))
   `HN_ASSERT(a_credit_wait_due, !credit_lost)
   `HN_ASSERT(a_kick_waits, replay_take_i |-> (!kick_q[replay_slot_o] || event_q[replay_slot_o]))
-  `HN_COVER(c_exh_wait, exh_wait != '0)
-  `HN_COVER(c_exh_two, !$onehot0(exh_wait))
   `HN_ASSERT(a_kind_exh, (park_new_i || repark_i) |-> (park_exh_i == (park_kick_i && (park_kind_i == KICK_EXH))))
+  `HN_ASSERT(a_kind_dexh, (park_new_i || repark_i) |-> (park_dexh_i == (park_kick_i && (park_kind_i == KICK_DEXH))))
+  `HN_ASSERT(a_one_order, !(park_exh_i && park_dexh_i))
   `HN_COVER(c_park_full, valid_q == '1)
   `HN_COVER(c_park_credit, park_new_i && park_kick_i && (park_kind_i == KICK_CREDIT))
   `HN_COVER(c_park_total, park_kick_i && (park_kind_i == KICK_TOTAL))

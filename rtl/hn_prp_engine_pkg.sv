@@ -22,6 +22,11 @@ package hn_prp_engine_pkg;
   localparam int unsigned NUM_WAIT = NUM_LINES + NUM_DLINES;
   localparam int unsigned DLINE_DESC = 4;
 
+  // Parks again at exhaustion of the first waiter of an exhaustion order
+  // before it takes a line: one landing and one demand mark fall for each
+  // line, and the wake of its own park
+  localparam int unsigned EXH_TRIES = 2 * NUM_LINES + 1;
+
   // Descriptors one chunk may take into its walk
   localparam int unsigned SGL_DESC_MAX = 256;
   localparam int unsigned DCOUNT_W = 9;

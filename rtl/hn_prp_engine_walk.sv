@@ -25,6 +25,8 @@ module hn_prp_engine_walk
     input ctx_row_t s3_row_i,
     input logic     out_full_i,
     input logic     credit_block_i,
+    input logic     alloc_hold_i,
+    input logic     exh_gate_i,
 
     // Step result
     output logic                  seg_valid_o,
@@ -34,6 +36,7 @@ module hn_prp_engine_walk
     output logic                  kick_o,
     output kick_e                 kind_o,
     output logic [NUM_DLINES-1:0] wait_o,
+    output logic                  alloc_o,
     output logic                  wb_o,
     output ctx_row_t              wb_row_o,
 
@@ -158,6 +161,8 @@ module hn_prp_engine_walk
       .clr_demand_o  (dclr_demand)
   );
 
+  assign alloc_o = dalloc_fire && dalloc_demand;
+
   hn_prp_engine_desc #(
       .NUM_FUNC(NUM_FUNC)
   ) u_desc (
@@ -188,6 +193,8 @@ module hn_prp_engine_walk
       .alloc_hi_i        (dlk_hi),
       .alloc_lo_i        (dlk_lo),
       .alloc_left_i      (dalloc_left),
+      .alloc_hold_i      (alloc_hold_i),
+      .exh_gate_i        (exh_gate_i),
       .keep_valid_i      (dkeep_valid),
       .keep_line_i       (dkeep_line),
       .other_reads_i     (other_reads_i),

@@ -33,6 +33,9 @@ that the tracker counts it. The engine is built from the parts below.
    * - ``hn_prp_engine_park``
      - Twenty-four park slots for chunks that wait for a list line, a
        descriptor line, a read credit or an earlier chunk of their tag
+   * - ``hn_prp_engine_order``
+     - Exhaustion order of one kind of line and its first waiter, one
+       instance for list lines and one for descriptor lines
    * - ``hn_prp_engine_walk``
      - SGL walk step and descriptor lines of stage 3
    * - ``hn_prp_engine_sgl``
@@ -158,20 +161,36 @@ skipped at the bound.
 When no line is free or evictable (line exhaustion), the chunk parks until
 the next line event, which is the last R beat of a read, a fence drop, the
 free of a landed line by a context write, or the clear of a demand mark.
-Chunks that meet exhaustion are kept in the order in which they first met
-it, until each is emitted. The first of them keeps the demand marks of its
-tag, also while it waits for a line it has allocated. Every other chunk that
-parks at exhaustion clears them. While the first chunk waits at exhaustion,
-no other chunk allocates a line, no read ahead is made, and the others that
-wait at exhaustion are not replayed, so the first chunk takes the next line
-that becomes evictable and, holding at most two lines, is emitted. While it
-waits for its own read, the others allocate as usual. When the first chunk
-is emitted, or stops waiting at exhaustion, the others are woken as by a
-line event.
+Chunks that meet exhaustion are kept in an exhaustion order, in the order
+in which they first met it, until each is emitted. The oldest chunk of the
+order that is parked at exhaustion is the first waiter. It keeps the demand
+marks of its tag, also later while it waits for a line it has allocated.
+Every other chunk that parks at exhaustion clears them. While there is a
+first waiter, no other chunk allocates a line, no read ahead is made, and
+the others that wait at exhaustion are not replayed, so the first waiter
+takes the next line that becomes free or evictable and, holding at most
+two lines, is emitted. A chunk of the order that waits for its own read, a
+credit or the read bound holds back no other chunk, and the next chunk of
+the order that waits at exhaustion is then the first waiter. When the first
+waiter is emitted, or stops waiting at exhaustion, the others are woken as
+by a line event.
+
+The first waiter is parked again at exhaustion at most ``EXH_TRIES`` = 17
+times (twice the eight lines, plus one) before it takes a line. While it
+waits no other chunk allocates, so no line becomes pending, and each line
+gives at most two line events that leave no line free or evictable: the
+landing of a line that carries a demand mark, and the fall of a demand mark
+while the line is pending. The event of its own park can wake it once
+more. The count starts again when an older chunk of the order parks at
+exhaustion once more and becomes the first waiter. A chunk at exhaustion is
+offered only as the first waiter, so it waits for the older chunks of the
+order that wait there to take their lines, and then takes its own within
+17 tries. An assertion of ``hn_prp_engine_order`` checks the bound in every
+run.
 
 With these rules the lines of one function whose reads the host holds are
 at most four: two pending, and one landed line for each tag whose next line
-is pending or that is the first of the exhaustion order. Four lines stay for the
+is pending or that is the first waiter. Four lines stay for the
 other functions, and a chunk needs at most two.
 
 A list pointer or chain pointer on the last slot of a page, with more than
@@ -285,6 +304,11 @@ list lines and descriptor lines together, from allocation until the last R
 beat or the fence drop. A chunk that finds no line parks until the next
 descriptor line event: a line lands, is dropped or cut by the fence, is
 freed, or loses its demand mark.
+
+Chunks at descriptor line exhaustion keep an exhaustion order of their own,
+with the rules and the bound of section 3. A chunk keeps no demand marks at
+exhaustion, because the walk needs one line at a time, and while there is a
+first waiter no descriptor line is read ahead.
 
 The lines of a tag are freed, and those still pending marked stale, when
 the tag's context is written, when a chunk of the tag closes with an error
@@ -465,7 +489,10 @@ The outcomes below hold inside the engine.
        every new request ahead of it, so S3 never stalls on parking.
    * - Line exhaustion
      - The chunk parks until a line event. It keeps its tag's demand marks
-       only when it is the first chunk of the exhaustion order (section 3).
+       only as the first waiter of the exhaustion order (section 3).
+   * - Descriptor line exhaustion
+     - The chunk parks until a descriptor line event and is offered only as
+       the first waiter of the descriptor exhaustion order (section 5).
    * - Function at its list read bound
      - The chunk parks until a read of its function ends and clears the
        demand marks of its tag. A newer chunk of the function may take the
@@ -514,8 +541,8 @@ read.
        that has entered, and chunks of the function that wait at its list
        read bound. Held chunks are offered for replay only when a read of
        their function ends, so they take no S0 cycles while the reads are
-       held. Only a chunk that is first in the exhaustion order and waits
-       there is also woken by line events of other functions.
+       held. Only the first waiter of an exhaustion order is also woken by
+       line events of other functions.
    * - List lines
      - At most four lines of the function are pinned (section 3).
    * - List read queue
@@ -543,10 +570,9 @@ requests of a held function cannot fill the park slots. Descriptor line reads he
 behave as PRP list reads: the chunk waiting for the line, and the later
 chunks of its tag, stay parked and take no S0 cycles until the line lands.
 
-When the first chunk of the exhaustion order belongs to the held function
-and waits for its held read, the other chunks at exhaustion are served
-without that order until the read returns. Chunks that need two lines can
-then lose a landed line to eviction and read it again.
+A chunk of the exhaustion order that waits for its own held read is not a
+waiter at exhaustion, so the chunks behind it in the order are served in
+turn while the read is held.
 
 Held reads of two functions at once can pin all eight lines, and list
 chunks of the other functions then wait for them at exhaustion. Chunks

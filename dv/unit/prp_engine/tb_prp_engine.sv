@@ -1221,7 +1221,7 @@ module tb_prp_engine;
   // meets descriptor line exhaustion. It must get its line within the tries
   // of the exhaustion order's bound and end within WAIT_CYCLES.
 
-  localparam int unsigned DESC_TRIES = 9;
+  localparam int unsigned DESC_TRIES = hn_prp_engine_pkg::EXH_TRIES;
   localparam int unsigned WAIT_CYCLES = 20000;
 
   // One last segment of data blocks of block bytes each
@@ -1244,6 +1244,18 @@ module tb_prp_engine;
     put_segment(c, at, d, 1'b1);
     return c;
   endfunction
+
+  // Most parks again at exhaustion of a first waiter, for either kind of line
+  int tries_peak;
+
+  always @(posedge clk) begin
+    if (rst_n && int'(u_dut.u_park.u_prp_order.tries_q) > tries_peak) begin
+      tries_peak = int'(u_dut.u_park.u_prp_order.tries_q);
+    end
+    if (rst_n && int'(u_dut.u_park.u_desc_order.tries_q) > tries_peak) begin
+      tries_peak = int'(u_dut.u_park.u_desc_order.tries_q);
+    end
+  end
 
   int wait_watch;
   int wait_tries;
@@ -1319,6 +1331,8 @@ module tb_prp_engine;
     wait_accepted(20000, "descriptor wait");
     while (chunks_open != 0 && cycle - last_progress < 20000) @(posedge clk);
     if (chunks_open != 0) fail($sformatf("%0d chunks not done", chunks_open));
+    // Read-aheads of chunks never requested still land
+    while (reads.size() != 0 && cycle - last_progress < 4000) @(posedge clk);
   endtask
 
   // ==========================================================================
@@ -1531,6 +1545,7 @@ module tb_prp_engine;
     sgl_exhaust_cycles = 0;
     link_passes   = 0;
     wait_watch    = -1;
+    tries_peak    = 0;
     wait_tries    = 0;
     wait_lines    = 0;
     wait_first    = 0;
@@ -1634,8 +1649,8 @@ module tb_prp_engine;
     if (expect_bounds[2] && (half_passes == 0)) begin
       fail("no split chunk passed its segments in halves");
     end
-    $display("tb_prp_engine: %0d chunks, %0d list reads, %0d errors", next_handle - 1,
-             reads_total, errors);
+    $display("tb_prp_engine: %0d chunks, %0d list reads, %0d errors, at most %0d parks again of a first waiter at exhaustion",
+             next_handle - 1, reads_total, errors, tries_peak);
     $display("tb_prp_engine: %0d segments checked, %0d not first, %0d bucket, %0d closing, peak %0d read segments of a function",
              segs_checked, segs_multi, segs_bucket, segs_closing, reads_peak);
     if (errors == 0) $display("TEST PASSED");
