@@ -88,7 +88,7 @@ but each one must be hit by a test or shown to be unreachable.
    * - Design cover points
      - each hit, or argued unreachable
      - 169 of 170 over the whole list, ``c_park_full`` of the PRP engine
-       missed (section 5)
+       argued unreachable (section 5)
 
 The table below gives the line and branch figures per module.
 
@@ -743,14 +743,18 @@ in the cycle before. The unit row trk_room runs the tracker alone, outside
 5. Design cover points
 ======================
 
-The RTL holds 170 design cover points (``HN_COVER``), and none is argued
-unreachable. Every one but ``c_park_full`` of the PRP engine is hit by at
-least one row of the list. ``c_park_full`` counts all 24 park slots in use.
-The room bits keep back-end requests within 20 of them and one is kept for
-firmware, so the point needs the three stages ahead of parking full of
-requests that all park, which no row reaches. The four below are hit by
-tests written for them, each of which checks the outcome in the cycle of
-the case.
+The RTL holds 170 design cover points (``HN_COVER``). Every one but
+``c_park_full`` of the PRP engine is hit by at least one row of the list,
+and ``c_park_full`` is unreachable in the block. It counts all 24 park
+slots in use. A park slot holds a back-end chunk from its request to its
+last segment, and the room bits of interface section 8.5 keep those
+requests at 20 (``ROOM_TOTAL``). Firmware starts a transfer only when its
+last one is done, so it holds at most one slot. At most 21 of the 24 slots
+are therefore in use in ``hn_nvme_fe``. The unit testbench of the engine has
+no room bits, but it sends no firmware requests, and the engine keeps one
+slot for firmware, so its back-end chunks fill at most 23. The four below
+are hit by tests written for them, each of which checks the outcome in the
+cycle of the case.
 
 .. list-table:: Design cover points with tests of their own
    :header-rows: 1
