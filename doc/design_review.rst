@@ -57,6 +57,9 @@ names the review, as listed below.
      - Room per function
      - The room bits of the back-end transfer port and the read slot
        credits, before their RTL
+   * - V
+     - Verification
+     - Wait bounds and cover points of the block as built
 
 2. Findings
 ===========
@@ -951,6 +954,42 @@ includes its unit. A row whose last column names no test or run has none.
      - Section 14 lists them with their workloads.
      - top_sgl_perf_bw, top_sgl_perf_rate, top_sgl_iso_desc,
        top_sgl_iso_list, top_sgl_iso_data
+   * - L9
+     - High
+     - A read or write of 12 KiB with PRP1 page aligned and PRP2 at L +
+       FF8h, whose qword names list page M with both data entries, completed
+       with PRP Offset Invalid and moved nothing past PRP1's page. The list
+       pointer on slot 511 gave a line of no data entries and its chain, and
+       such a line was taken as a list error instead of being followed.
+     - A pointer on the last slot of a page with more than one entry left
+       names a link line, which is read and followed at once. As the current
+       line the walk moves to its chain target, and as the next line its
+       chain pointer replaces the current line's next address
+       (``doc/uarch/prp_engine.rst``, section 3). A chain that lands on slot
+       511 again gives one more link line.
+     - prp_list_chain, prp_list_chain_split, ``a_link_free_full``
+   * - V1
+     - High
+     - Seven functions kept the eight descriptor lines busy with
+       back-to-back SGL chunks of 32-byte blocks, and a chunk of an eighth
+       function met descriptor line exhaustion. It was woken at every line
+       event and passed over, because a line freed by a walk was taken by
+       that walk's read ahead in the next cycle: 141 tries and 6,816 cycles
+       before its first line, with no bound under steady traffic.
+     - Both kinds of line keep an exhaustion order
+       (``hn_prp_engine_order``). Only its first waiter allocates, no line
+       is read ahead while it waits, and it takes a line within 17 tries
+       (``doc/uarch/prp_engine.rst``, sections 3 and 5).
+     - prp_desc_wait (2 tries, first line 1,656 cycles after the request),
+       ``a_head_tries``
+   * - V6
+     - Low
+     - The design cover point ``c_park_full`` (all 24 park slots in use) was
+       hit by no row.
+     - None needed, because the point is unreachable in the block. The room
+       bits keep back-end chunks at 20 and firmware holds one slot at most,
+       so at most 21 slots are in use (``doc/coverage.rst``, section 5).
+     - None beyond the text
 
 3. Cases without a finding
 ==========================
