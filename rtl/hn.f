@@ -58,6 +58,7 @@ ${HN_ROOT}/rtl/hn_cmd_tracker_prp.sv
 ${HN_ROOT}/rtl/hn_cmd_tracker_room.sv
 ${HN_ROOT}/rtl/hn_cmd_tracker.sv
 ${HN_ROOT}/rtl/hn_prp_engine_pkg.sv
+${HN_ROOT}/rtl/hn_prp_engine_line.sv
 ${HN_ROOT}/rtl/hn_prp_engine_lines.sv
 ${HN_ROOT}/rtl/hn_prp_engine_out.sv
 ${HN_ROOT}/rtl/hn_prp_engine_geom.sv

@@ -28,8 +28,12 @@ that the tracker counts it. The engine is built from the parts below.
        check and answer of firmware requests, stage 1 and 2 registers
    * - ``hn_prp_engine_geom``
      - Page split and list line geometry of stage 2
+   * - ``hn_prp_engine_line``
+     - Line states, demand marks, allocation, read queue and line events of
+       a line cache, one instance in each of the two caches below
    * - ``hn_prp_engine_lines``
-     - Cache of eight PRP list lines and the list reads
+     - Cache of eight PRP list lines: lookup, entries, link lines and the
+       list read address
    * - ``hn_prp_engine_park``
      - Twenty-four park slots for chunks that wait for a list line, a
        descriptor line, a read credit or an earlier chunk of their tag
@@ -41,7 +45,8 @@ that the tracker counts it. The engine is built from the parts below.
    * - ``hn_prp_engine_sgl``
      - SGL walk state, decode of the row in stage 2, one walk step a cycle
    * - ``hn_prp_engine_desc``
-     - Eight descriptor lines and their reads
+     - Cache of eight descriptor lines: lookup, descriptors, cursors and the
+       descriptor read address
    * - ``hn_prp_engine_port``
      - List read port shared by both kinds of line, read slot credits,
        back-end room strobe
