@@ -966,7 +966,8 @@ includes its unit. A row whose last column names no test or run has none.
        line the walk moves to its chain target, and as the next line its
        chain pointer replaces the current line's next address
        (``doc/uarch/prp_engine.rst``, section 3). A chain that lands on slot
-       511 again gives one more link line.
+       511 again gives one more link line, and a chain that loops through
+       link lines fails with PRP Offset Invalid after three of them.
      - prp_list_chain, prp_list_chain_split, ``a_link_free_full``
    * - V1
      - High

@@ -104,6 +104,7 @@ module hn_prp_engine_lines
   logic          [NUM_LINES-1:0] fold_q;
   logic          [NUM_LINES-1:0] expect_q;
   logic          [   LINE_W-1:0] fold_line_q[NUM_LINES];
+  logic          [          1:0] folds_q    [NUM_LINES];
   logic          [    IDX_W-1:0] idx_q      [NUM_LINES];
   logic          [  LSLOT_W-1:0] slot_q     [NUM_LINES];
   logic          [          3:0] cnt_q      [NUM_LINES];
@@ -197,8 +198,10 @@ module hn_prp_engine_lines
   logic               alloc_ok;
   logic               func_full;
   logic               free_any;
+  logic               fold_stop;
 
   assign n_err_only = cur_full_o && (cur_next_err_o != CHUNK_OK);
+  assign fold_stop  = (folds_q[cur_line] == 2'd3);
   assign next_demand = need_next_i && cur_full_o && !n_err_only && !nxt_hit;
   assign prefetch_o = chunk_valid_i && emit_i && cur_full_o && (cur_next_err_o == CHUNK_OK)
                     && !nxt_hit && more_i && free_any && !func_full && !exh_gate_i;
@@ -227,7 +230,17 @@ module hn_prp_engine_lines
     if ((alloc_cnt == 4'd0) && !(alloc_chain && alloc_demand)) begin
       alloc_valid = 1'b0;
     end
+    if (alloc_fold && (alloc_cnt == 4'd0) && fold_stop) begin
+      alloc_valid = 1'b0;
+    end
   end
+
+  // A line that has taken three folds fails its next entry instead of a
+  // fourth, so a looped list cannot hold its tag
+  logic fold_fail;
+
+  assign fold_fail = chunk_valid_i && !(need_cur_i && !cur_hit) && next_demand
+                   && (next_cnt_i == 4'd0) && fold_stop;
 
   assign bound_o   = alloc_valid && alloc_demand && func_full;
   assign exhaust_o = alloc_valid && alloc_demand && !func_full && (!alloc_ok || alloc_hold_i);
@@ -339,6 +352,7 @@ module hn_prp_engine_lines
         next_slot_q[l] <= '0;
         next_err_q[l]  <= CHUNK_OK;
         fold_line_q[l] <= '0;
+        folds_q[l]     <= '0;
       end
       chain_q  <= '0;
       half_q   <= '0;
@@ -348,6 +362,9 @@ module hn_prp_engine_lines
     end else begin
       if (fence_drop) begin
         next_err_q[fq_head] <= CHUNK_FENCED;
+      end
+      if (fold_fail) begin
+        next_err_q[cur_line] <= CHUNK_PRP_ERR;
       end
 
       // Folded link line: the chain pointer goes to the line that expects it
@@ -391,9 +408,11 @@ module hn_prp_engine_lines
         link_q[alloc_line]      <= (alloc_cnt == 4'd0);
         fold_q[alloc_line]      <= alloc_fold && (alloc_cnt == 4'd0);
         expect_q[alloc_line]    <= 1'b0;
+        folds_q[alloc_line]     <= '0;
         if (alloc_fold && (alloc_cnt == 4'd0)) begin
           expect_q[cur_line]    <= 1'b1;
           fold_line_q[cur_line] <= alloc_line;
+          folds_q[cur_line]     <= folds_q[cur_line] + 2'd1;
         end
       end
     end

@@ -208,9 +208,15 @@ the link line and is replayed. When it is the line after the current one,
 it is folded. Its chain pointer replaces the current line's next address
 as it lands, the link line is freed, and the waiting chunk then reads the
 line at the chain target. A chain that lands on the last slot of a page
-again gives one more link line, so any number of them is followed. A
-lookup of a data line never matches a link line, apart from a folded link
-line that is still pending, so a chunk waits for the fold.
+again gives one more link line. A lookup of a data line never matches a
+link line, apart from a folded link line that is still pending, so a chunk
+waits for the fold.
+
+A list whose chain pointers loop through link lines would hold its tag,
+so the links followed are bounded. A chunk passes at most three link lines
+as its current line, and a line takes at most three folds from its
+allocation. The next one fails with ``CHUNK_PRP_ERR``, which is kept in
+``werr`` as for a bad list entry.
 
 The walk state names the current line. A chunk uses entries of the current
 line and at most the first entry of the next line. When the next chunk will

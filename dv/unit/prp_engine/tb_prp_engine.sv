@@ -250,6 +250,7 @@ module tb_prp_engine;
   } chunk_rec_t;
 
   req_rec_t   req_q    [$];
+  bit         loose_addr[int];
   seg_t       expected [int][$];
   chunk_rec_t chunks   [int];
   int         chunks_open;
@@ -341,6 +342,11 @@ module tb_prp_engine;
       end else begin
         seg_t want;
         want = expected[int'(seg.tag)].pop_front();
+        // A failed list entry moves no data, and its address may come from
+        // any cached line of its tag
+        if (loose_addr.exists(int'(seg.tag)) && want.skip == CHUNK_PRP_ERR && seg.skip == CHUNK_PRP_ERR) begin
+          want.haddr = seg.haddr;
+        end
         if (seg !== want) begin
           fail($sformatf("tag %0d: segment %p, expected %p", seg.tag, seg, want));
         end
@@ -762,7 +768,85 @@ module tb_prp_engine;
     end
   end
 
+  // Lists whose chain pointer names its own slot 511. With good at 0 the
+  // list pointer is that slot. Otherwise the list holds good entries up to
+  // slot 510 and chains to such a slot. The entries before the loop move
+  // their data, and every later one fails with PRP Offset Invalid once the
+  // walk has followed its most link lines.
+  int looped_good[int];
+
+  function automatic prp_cmd looped_cmd(int tag, int func, int unsigned prp1_off, int good);
+    prp_cmd          c;
+    longint unsigned at;
+    longint unsigned loop;
+    c    = make_cmd(tag, func, 16 * 1024, prp1_off, 0, DIR_FROM_HOST);
+    loop = alloc_page() + PAGE - 8;
+    mem[loop/8] = loop;
+    if (good == 0) begin
+      c.prp2 = loop;
+    end else begin
+      at = alloc_page() + PAGE - 8 * (good + 1);
+      for (int e = 0; e < good; e++) mem[at/8+e] = c.entry[e];
+      mem[at/8+good] = loop;
+      c.prp2 = at;
+    end
+    list_hi = c.prp2 - c.prp2 % PAGE + PAGE;
+    looped_good[tag] = good;
+    loose_addr[tag]  = 1'b1;
+    return c;
+  endfunction
+
+  // Expected segments of a chunk of the looped command: page 0 as usual, a
+  // failed list entry as a segment at its page offset with no page
+  function automatic void request_looped(prp_cmd c);
+    int unsigned p0;
+    int unsigned len;
+    seg_t        s;
+    p0  = PAGE - int'(c.prp1 % PAGE);
+    len = c.total - c.next_off;
+    if (len > CHUNK) len = CHUNK;
+    if (c.next_off + len <= p0 + PAGE * looped_good[int'(c.tag)]) begin
+      request_next(c);
+      return;
+    end
+    queue_request(c.tag, c.func, c.dir, c.next_off, len, c.total);
+    s         = '0;
+    s.tag     = c.tag;
+    s.func    = c.func;
+    s.dir     = c.dir;
+    s.handle  = handle_t'(next_handle);
+    s.first   = 1'b1;
+    s.skip    = CHUNK_PRP_ERR;
+    if (c.next_off < p0 + PAGE * looped_good[int'(c.tag)]) begin
+      s.haddr = addr_of(c, c.next_off);
+      s.len   = 10'(page_room(c, c.next_off));
+      s.skip  = CHUNK_OK;
+      expected[int'(c.tag)].push_back(s);
+      s.skip    = CHUNK_PRP_ERR;
+      s.haddr   = '0;
+      s.buf_off = 9'(s.len);
+      s.len     = 10'(len) - s.len;
+      s.first   = 1'b0;
+    end else if ((c.next_off - p0) % PAGE + len > PAGE) begin
+      s.haddr = (c.next_off - p0) % PAGE;
+      s.len   = 10'(PAGE - (c.next_off - p0) % PAGE);
+      expected[int'(c.tag)].push_back(s);
+      s.haddr   = '0;
+      s.buf_off = 9'(s.len);
+      s.len     = 10'(len) - s.len;
+      s.first   = 1'b0;
+    end else begin
+      s.haddr = (c.next_off - p0) % PAGE;
+      s.len   = 10'(len);
+    end
+    s.last = 1'b1;
+    expected[int'(c.tag)].push_back(s);
+    next_handle++;
+    c.next_off += len;
+  endfunction
+
   task automatic phase_list_chain(bit split);
+    prp_cmd      looped[2];
     prp_cmd      cmd[$];
     int unsigned off;
     int          start;
@@ -777,6 +861,9 @@ module tb_prp_engine;
                                  DIR_FROM_HOST));
     cmd.push_back(make_chain_cmd(55, 6, 12 * 1024, off, PAGE - 16, '{0}, DIR_FROM_HOST));
     foreach (cmd[i]) send_ctx(cmd[i]);
+    looped[0] = looped_cmd(56, 7, off, 0);
+    looped[1] = looped_cmd(57, 8, off, 1);
+    foreach (looped[i]) send_ctx(looped[i]);
     start = cycle;
     left  = 1'b1;
     while (left) begin
@@ -792,6 +879,10 @@ module tb_prp_engine;
         end
       end
       left = 1'b0;
+      foreach (looped[i]) begin
+        if (looped[i].next_off < looped[i].total) request_looped(looped[i]);
+        if (looped[i].next_off < looped[i].total) left = 1'b1;
+      end
       foreach (cmd[i]) if (cmd[i].next_off < cmd[i].total) left = 1'b1;
     end
     wait_accepted(20000, "chained lists");
