@@ -20,22 +20,22 @@ module hn_prp_engine_line
     output logic [NUM_LINES-1:0] live_o,
     output logic [NUM_LINES-1:0] pend_o,
     output logic [NUM_LINES-1:0] full_o,
-    output tag_t                 tag_o        [NUM_LINES],
+    output tag_t                 tag_o [NUM_LINES],
 
     // Allocation
-    input  logic                 alloc_valid_i,
-    input  logic                 alloc_demand_i,
-    input  logic                 alloc_held_i,
-    input  tag_t                 alloc_tag_i,
-    input  func_t                alloc_func_i,
-    input  logic [NUM_LINES-1:0] keep_i,
-    input  logic [  READS_W-1:0] other_reads_i,
-    output logic [  READS_W-1:0] reads_o,
-    output logic                 func_full_o,
-    output logic                 line_ok_o,
-    output logic                 free_any_o,
-    output logic                 alloc_fire_o,
-    output logic [   LINE_W-1:0] alloc_line_o,
+    input  logic                  alloc_valid_i,
+    input  logic                  alloc_demand_i,
+    input  logic                  alloc_held_i,
+    input  tag_t                  alloc_tag_i,
+    input  func_t                 alloc_func_i,
+    input  logic  [NUM_LINES-1:0] keep_i,
+    input  logic  [  READS_W-1:0] other_reads_i,
+    output logic  [  READS_W-1:0] reads_o,
+    output logic                  func_full_o,
+    output logic                  line_ok_o,
+    output logic                  free_any_o,
+    output logic                  alloc_fire_o,
+    output logic  [   LINE_W-1:0] alloc_line_o,
 
     // Demand marks, frees and invalidation
     input logic              mark_valid_i,
@@ -53,17 +53,17 @@ module hn_prp_engine_line
 
     // Read queue. A head line read as two bursts gives two address beats,
     // and the fence can cut it after the first.
-    input  logic              two_i,
-    input  logic              drop_full_i,
-    output logic [LINE_W-1:0] head_o,
-    output logic              phase_o,
-    output logic              fence_drop_o,
-    output logic              fence_cut_o,
-    output logic              ar_valid_o,
-    output logic              ar_pend_o,
+    input  logic                two_i,
+    input  logic                drop_full_i,
+    output logic [  LINE_W-1:0] head_o,
+    output logic                phase_o,
+    output logic                fence_drop_o,
+    output logic                fence_cut_o,
+    output logic                ar_valid_o,
+    output logic                ar_pend_o,
     output logic [M_USER_W-1:0] ar_user_o,
-    input  logic              ar_grant_i,
-    input  logic              ar_ready_i,
+    input  logic                ar_grant_i,
+    input  logic                ar_ready_i,
 
     // Read ends
     input logic              r_valid_i,
@@ -95,11 +95,11 @@ module hn_prp_engine_line
   // Line state
   // ==========================================================================
 
-  line_state_e                 state_q [NUM_LINES];
+  line_state_e                 state_q  [NUM_LINES];
   logic        [NUM_LINES-1:0] stale_q;
   logic        [NUM_LINES-1:0] demand_q;
-  tag_t                        tag_q   [NUM_LINES];
-  func_t                       func_q  [NUM_LINES];
+  tag_t                        tag_q    [NUM_LINES];
+  func_t                       func_q   [NUM_LINES];
 
   always_comb begin
     for (int l = 0; l < NUM_LINES; l++) begin
@@ -166,7 +166,7 @@ module hn_prp_engine_line
   // Line numbers in allocation order, each queued once. The fence is checked
   // when a read is first presented, and once shown the read is held.
 
-  logic [LINE_W-1:0] fq_q    [NUM_LINES];
+  logic [LINE_W-1:0] fq_q        [NUM_LINES];
   logic [LINE_W-1:0] fq_rd_q;
   logic [LINE_W-1:0] fq_wr_q;
   logic [  FQ_W-1:0] fq_cnt_q;
@@ -240,7 +240,9 @@ module hn_prp_engine_line
         if (clr_demand_valid_i && (tag_q[l] == clr_demand_tag_i)) begin
           demand_q[l] <= 1'b0;
         end
-        if (inval_hit(tag_q[l], inval_a_valid_i, inval_a_tag_i, inval_b_valid_i, inval_b_tag_i)) begin
+        if (inval_hit(
+                tag_q[l], inval_a_valid_i, inval_a_tag_i, inval_b_valid_i, inval_b_tag_i
+            )) begin
           if (state_q[l] == LINE_FULL) begin
             state_q[l] <= LINE_FREE;
           end else if (state_q[l] == LINE_PEND) begin
@@ -274,12 +276,13 @@ module hn_prp_engine_line
 
       // New line
       if (alloc_fire_o) begin
-        state_q[alloc_line_o]  <= LINE_PEND;
-        stale_q[alloc_line_o]  <= inval_hit(alloc_tag_i, inval_a_valid_i, inval_a_tag_i,
-                                            inval_b_valid_i, inval_b_tag_i);
+        state_q[alloc_line_o] <= LINE_PEND;
+        stale_q[alloc_line_o] <= inval_hit(
+            alloc_tag_i, inval_a_valid_i, inval_a_tag_i, inval_b_valid_i, inval_b_tag_i
+        );
         demand_q[alloc_line_o] <= alloc_demand_i;
-        tag_q[alloc_line_o]    <= alloc_tag_i;
-        func_q[alloc_line_o]   <= alloc_func_i;
+        tag_q[alloc_line_o] <= alloc_tag_i;
+        func_q[alloc_line_o] <= alloc_func_i;
       end
     end
   end
@@ -300,21 +303,22 @@ module hn_prp_engine_line
       if (clr_demand_valid_i && (tag_q[l] == clr_demand_tag_i) && demand_q[l]) begin
         demand_fall = 1'b1;
       end
-      if (inval_hit(tag_q[l], inval_a_valid_i, inval_a_tag_i, inval_b_valid_i, inval_b_tag_i)
-          && (state_q[l] == LINE_FULL)) begin
+      if (inval_hit(
+              tag_q[l], inval_a_valid_i, inval_a_tag_i, inval_b_valid_i, inval_b_tag_i
+          ) && (state_q[l] == LINE_FULL)) begin
         inval_free = 1'b1;
       end
     end
   end
 
-  assign busy_o  = (pend_o != '0) || (fq_cnt_q != '0);
+  assign busy_o = (pend_o != '0) || (fq_cnt_q != '0);
   assign event_o = land_i || fence_drop_o || cut_done_i || demand_fall || inval_free
                  || free_valid_i;
 
   assign end_a_valid_o = land_i;
-  assign end_a_func_o  = func_q[r_line_i];
+  assign end_a_func_o = func_q[r_line_i];
   assign end_b_valid_o = fence_drop_o || cut_done_i;
-  assign end_b_func_o  = func_q[head_o];
+  assign end_b_func_o = func_q[head_o];
 
   // ==========================================================================
   // Assertions
@@ -324,12 +328,15 @@ module hn_prp_engine_line
   /* verilator lint_off SYNCASYNCNET */
   `HN_ASSERT(a_r_known_line, r_valid_i |-> (state_q[r_line_i] == LINE_PEND))
   `HN_ASSERT(a_fq_no_overflow, alloc_fire_o |-> (fq_cnt_q < FQ_W'(NUM_LINES)))
-  `HN_ASSERT(a_ar_not_fenced, (ar_valid_o && !shown_q) |-> !func_fence_i[FENCE_W'(ar_user_o[FUNC_W-1:0])])
+  `HN_ASSERT(a_ar_not_fenced,
+             (ar_valid_o && !shown_q) |-> !func_fence_i[FENCE_W'(ar_user_o[FUNC_W-1:0])])
   `HN_ASSERT_KNOWN(a_ar_valid_known, ar_valid_o)
   `HN_ASSERT(a_func_reads, alloc_fire_o |-> ((func_reads + other_reads_i) < READS_W'(FUNC_READS)))
   `HN_ASSERT(a_func_reads_max, (func_reads + other_reads_i) <= READS_W'(FUNC_READS))
-  `HN_ASSERT(a_alloc_not_kept, alloc_fire_o |-> !(keep_i[alloc_line_o] && (state_q[alloc_line_o] == LINE_FULL)))
-  `HN_ASSERT(a_alloc_not_waited, alloc_fire_o |-> !((state_q[alloc_line_o] == LINE_FULL) && demand_q[alloc_line_o]))
+  `HN_ASSERT(a_alloc_not_kept,
+             alloc_fire_o |-> !(keep_i[alloc_line_o] && (state_q[alloc_line_o] == LINE_FULL)))
+  `HN_ASSERT(a_alloc_not_waited,
+             alloc_fire_o |-> !((state_q[alloc_line_o] == LINE_FULL) && demand_q[alloc_line_o]))
   `HN_ASSERT(a_free_full, free_valid_i |-> (state_q[free_line_i] == LINE_FULL))
   `HN_ASSERT(a_one_burst, !two_i |-> !phase_q)
   /* verilator lint_on SYNCASYNCNET */

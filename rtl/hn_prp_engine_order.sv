@@ -45,7 +45,7 @@ module hn_prp_engine_order #(
 
   logic [NUM_PARK-1:0] member_q;
   logic [NUM_PARK-1:0] waiting_q;
-  logic [NUM_PARK-1:0] ahead_q  [NUM_PARK];
+  logic [NUM_PARK-1:0] ahead_q   [NUM_PARK];
 
   logic [NUM_PARK-1:0] member;
   logic [NUM_PARK-1:0] waiting;
