@@ -88,7 +88,9 @@ but each one must be hit by a test or shown to be unreachable.
    * - Design cover points
      - each hit, or argued unreachable
      - 169 of 170 over the whole list, ``c_park_full`` of the PRP engine
-       argued unreachable (section 5)
+       argued unreachable (section 5). The three points added since
+       (``c_link_line``, ``c_fold``, ``c_head_retry``) are hit by the prp
+       rows.
 
 The table below gives the line and branch figures per module.
 
@@ -743,7 +745,7 @@ in the cycle before. The unit row trk_room runs the tracker alone, outside
 5. Design cover points
 ======================
 
-The RTL holds 170 design cover points (``HN_COVER``). Every one but
+The RTL holds 173 design cover points (``HN_COVER``). Every one but
 ``c_park_full`` of the PRP engine is hit by at least one row of the list,
 and ``c_park_full`` is unreachable in the block. It counts all 24 park
 slots in use. A park slot holds a back-end chunk from its request to its
