@@ -406,7 +406,7 @@ module hn_prp_engine
   assign half_go  = half_ok && !out_full;
 
   always_comb begin
-    park_req      = s3_q.req;
+    park_req       = s3_q.req;
     park_req.half  = s3_q.req.half || half_go;
     park_req.links = links + 2'(link_go && !link_stop);
   end
@@ -440,7 +440,7 @@ module hn_prp_engine
   assign link_stop   = (links == 2'd3);
 
   // A chunk parked without a line to wait for keeps its tag's demand marks
-  // only as the first chunk of the exhaustion order
+  // only as the first waiter of the exhaustion order
   assign keep_marks  = line_exhaust && (!exh_gate || exh_head);
   assign clear_marks = (line_bound || line_exhaust || credit_park || half_go) && !keep_marks;
 
