@@ -103,9 +103,9 @@ module hn_prp_engine_park
   // tag is not in the pipeline and none of the lines it waits for is pending.
   // A chunk parked without a line to wait for replays only after an event
   // since it parked. Chunks that met exhaustion of either kind of line keep
-  // their order of that kind until they are emitted, and while the first of
-  // them waits at exhaustion the others that wait there are not offered, so
-  // waiting chunks take no stage 0 cycles.
+  // their order of that kind until they are emitted, and of those that wait
+  // at exhaustion only the first waiter is offered, so the others take no
+  // stage 0 cycles.
 
   always_comb begin
     for (int p = 0; p < NUM_PARK; p++) begin
