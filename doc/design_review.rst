@@ -981,7 +981,7 @@ includes its unit. A row whose last column names no test or run has none.
        (``hn_prp_engine_order``). Only its first waiter allocates, no line
        is read ahead while it waits, and it takes a line within 17 tries
        (``doc/uarch/prp_engine.rst``, sections 3 and 5).
-     - prp_desc_wait (2 tries, first line 1,656 cycles after the request),
+     - prp_desc_wait (2 tries, first line 1,663 cycles after the request),
        ``a_head_tries``
    * - V6
      - Low
