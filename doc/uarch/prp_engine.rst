@@ -165,7 +165,8 @@ skipped at the bound.
 
 When no line is free or evictable (line exhaustion), the chunk parks until
 the next line event, which is the last R beat of a read, a fence drop, the
-free of a landed line by a context write, or the clear of a demand mark.
+free of a landed line by a context write or by a chunk that passes it as a
+link line, or the clear of a demand mark.
 Chunks that meet exhaustion are kept in an exhaustion order, in the order
 in which they first met it, until each is emitted. The oldest chunk of the
 order that is parked at exhaustion is the first waiter. It keeps the demand
