@@ -979,9 +979,10 @@ includes its unit. A row whose last column names no test or run has none.
        before its first line, with no bound under steady traffic.
      - Both kinds of line keep an exhaustion order
        (``hn_prp_engine_order``). Only its first waiter allocates, no line
-       is read ahead while it waits, and it takes a line within 17 tries
+       is read ahead while it waits, and a chunk at exhaustion is parked
+       there at most 18 times before it takes a line
        (``doc/uarch/prp_engine.rst``, sections 3 and 5).
-     - prp_desc_wait (2 tries, first line 1,663 cycles after the request),
+     - prp_desc_wait (2 tries, first line 1,843 cycles after the request),
        ``a_head_tries``
    * - V6
      - Low

@@ -105,6 +105,8 @@ module hn_prp_engine
   logic                     older_parked;
   logic                     exh_gate;
   logic                     exh_head;
+  logic                     exh_none;
+  logic                     exh_oldest;
   logic                     dexh_gate;
   logic                     dexh_head;
   logic                     line_alloc;
@@ -440,8 +442,8 @@ module hn_prp_engine
   assign link_stop   = (links == 2'd3);
 
   // A chunk parked without a line to wait for keeps its tag's demand marks
-  // only as the first waiter of the exhaustion order
-  assign keep_marks  = line_exhaust && (!exh_gate || exh_head);
+  // only as the oldest chunk of the exhaustion order
+  assign keep_marks  = line_exhaust && (exh_none || exh_oldest);
   assign clear_marks = (line_bound || line_exhaust || credit_park || half_go) && !keep_marks;
 
   // Segment build and walk write-back
@@ -665,6 +667,8 @@ module hn_prp_engine
       .alloc_i       (!s3_sgl && line_alloc),
       .dalloc_i      (s3_sgl && dline_alloc),
       .exh_gate_o    (exh_gate),
+      .exh_none_o    (exh_none),
+      .exh_oldest_o  (exh_oldest),
       .exh_head_o    (exh_head),
       .dexh_gate_o   (dexh_gate),
       .dexh_head_o   (dexh_head),

@@ -29,6 +29,8 @@ module hn_prp_engine_order #(
 
     // Order
     output logic                gate_o,
+    output logic                none_o,
+    output logic                oldest_o,
     output logic                head_o,
     output logic [NUM_PARK-1:0] hold_o,
     output logic                leave_o
@@ -40,16 +42,21 @@ module hn_prp_engine_order #(
   // A slot joins when its chunk first parks at exhaustion and leaves when
   // the chunk is emitted. The slots ahead of it are those in the order when
   // it joined. The first slot of the order whose chunk waits at exhaustion
-  // is the first waiter. A chunk of the order that waits for its own line
-  // read does not hold back those behind it.
+  // becomes the first waiter, and stays so until its chunk stops waiting
+  // there, also when an older chunk of the order comes back to wait. A chunk
+  // of the order that waits for its own line read does not hold back those
+  // behind it.
 
   logic [NUM_PARK-1:0] member_q;
   logic [NUM_PARK-1:0] waiting_q;
-  logic [NUM_PARK-1:0] ahead_q   [NUM_PARK];
+  logic [NUM_PARK-1:0] ahead_q    [NUM_PARK];
 
   logic [NUM_PARK-1:0] member;
   logic [NUM_PARK-1:0] waiting;
+  logic [NUM_PARK-1:0] first_q;
+  logic [NUM_PARK-1:0] next_first;
   logic [NUM_PARK-1:0] head;
+  logic [NUM_PARK-1:0] oldest;
   logic                s3_head;
 
   assign member  = member_q & valid_i;
@@ -57,17 +64,33 @@ module hn_prp_engine_order #(
 
   always_comb begin
     for (int p = 0; p < NUM_PARK; p++) begin
-      head[p] = waiting[p] && ((ahead_q[p] & waiting) == '0);
+      next_first[p] = waiting[p] && ((ahead_q[p] & waiting) == '0);
+      oldest[p]     = member[p] && ((ahead_q[p] & member) == '0);
     end
   end
 
-  assign s3_head = head[s3_slot_i];
+  assign head = ((first_q & waiting) != '0) ? (first_q & waiting) : next_first;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      first_q <= '0;
+    end else begin
+      first_q <= head;
+    end
+  end
+
+  assign s3_head  = head[s3_slot_i];
 
   // While the first waiter waits the others that wait at exhaustion are not
   // offered, and no other chunk takes a line of this kind
-  assign gate_o  = (waiting != '0);
-  assign head_o  = s3_replay_i && s3_head;
-  assign leave_o = (release_i || (repark_i && !exh_i)) && s3_head;
+  assign gate_o   = (waiting != '0);
+  assign head_o   = s3_replay_i && s3_head;
+
+  // The oldest chunk of the order alone keeps its demand marks. It never
+  // waits behind another, so the marks it keeps always end with its emit.
+  assign none_o   = (member == '0);
+  assign oldest_o = s3_replay_i && oldest[s3_slot_i];
+  assign leave_o  = (release_i || (repark_i && !exh_i)) && s3_head;
 
   always_comb begin
     for (int p = 0; p < NUM_PARK; p++) begin
@@ -120,8 +143,8 @@ module hn_prp_engine_order #(
   // Tries of the first chunk
   // ==========================================================================
   // Parks again at exhaustion of the first waiter, counted from when it
-  // became first. Cleared when it takes a line, parks for another reason, is
-  // emitted, or an older chunk of the order waits at exhaustion again.
+  // became first. Cleared when it takes a line, parks for another reason or
+  // is emitted.
 
   logic [TRIES_W-1:0] tries_q;
   logic [ PARK_W-1:0] tries_slot_q;

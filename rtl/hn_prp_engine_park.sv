@@ -62,6 +62,8 @@ module hn_prp_engine_park
     input  logic                 alloc_i,
     input  logic                 dalloc_i,
     output logic                 exh_gate_o,
+    output logic                 exh_none_o,
+    output logic                 exh_oldest_o,
     output logic                 exh_head_o,
     output logic                 dexh_gate_o,
     output logic                 dexh_head_o,
@@ -95,6 +97,11 @@ module hn_prp_engine_park
   logic [ NUM_PARK-1:0] desc_hold;
   logic                 prp_leave;
   logic                 desc_leave;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Descriptor chunks keep no demand marks at exhaustion
+  logic                 desc_none;
+  logic                 desc_oldest;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // ==========================================================================
   // Replay choice
@@ -180,9 +187,10 @@ module hn_prp_engine_park
   // Exhaustion orders
   // ==========================================================================
   // One order for PRP list lines and one for descriptor lines. The first
-  // waiter alone may allocate lines of its kind, and for PRP lines keep its
-  // demand marks, while others wait there. A descriptor chunk keeps no
-  // demand marks at exhaustion, because it needs one line at a time.
+  // waiter alone may allocate lines of its kind while others wait there.
+  // Of the PRP chunks at exhaustion only the oldest of the order keeps its
+  // demand marks. A descriptor chunk keeps none, because it needs one line
+  // at a time.
 
   hn_prp_engine_order #(
       .NUM_PARK (NUM_PARK),
@@ -201,6 +209,8 @@ module hn_prp_engine_park
       .exh_i      (park_exh_i),
       .alloc_i    (alloc_i),
       .gate_o     (exh_gate_o),
+      .none_o     (exh_none_o),
+      .oldest_o   (exh_oldest_o),
       .head_o     (exh_head_o),
       .hold_o     (prp_hold),
       .leave_o    (prp_leave)
@@ -223,6 +233,8 @@ module hn_prp_engine_park
       .exh_i      (park_dexh_i),
       .alloc_i    (dalloc_i),
       .gate_o     (dexh_gate_o),
+      .none_o     (desc_none),
+      .oldest_o   (desc_oldest),
       .head_o     (dexh_head_o),
       .hold_o     (desc_hold),
       .leave_o    (desc_leave)

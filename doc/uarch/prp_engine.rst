@@ -169,17 +169,18 @@ free of a landed line by a context write or by a chunk that passes it as a
 link line, or the clear of a demand mark.
 Chunks that meet exhaustion are kept in an exhaustion order, in the order
 in which they first met it, until each is emitted. The oldest chunk of the
-order that is parked at exhaustion is the first waiter. It keeps the demand
-marks of its tag, also later while it waits for a line it has allocated.
-Every other chunk that parks at exhaustion clears them. While there is a
-first waiter, no other chunk allocates a line, no read ahead is made, and
-the others that wait at exhaustion are not replayed, so the first waiter
-takes the next line that becomes free or evictable and, holding at most
-two lines, is emitted. A chunk of the order that waits for its own read, a
-credit or the read bound holds back no other chunk, and the next chunk of
-the order that waits at exhaustion is then the first waiter. When the first
+order keeps the demand marks of its tag, also later while it waits for a
+line it has allocated. Every other chunk that parks at exhaustion clears
+them. When no chunk is the first waiter, the oldest chunk of the order that
+is parked at exhaustion becomes the first waiter, and it stays so until it
+stops waiting at exhaustion. While there is a first waiter, no other chunk
+allocates a line, no read ahead is made, and the others that wait at
+exhaustion are not replayed, so the first waiter takes the next line that
+becomes free or evictable. A chunk of the order that waits for its own
+read, a credit or the read bound holds back no other chunk. When the first
 waiter is emitted, or stops waiting at exhaustion, the others are woken as
-by a line event.
+by a line event. The oldest chunk, holding at most two lines, is emitted,
+and each chunk of the order becomes the oldest in turn.
 
 The first waiter is parked again at exhaustion at most ``EXH_TRIES`` = 17
 times (twice the eight lines, plus one) before it takes a line. While it
@@ -187,11 +188,11 @@ waits no other chunk allocates, so no line becomes pending, and each line
 gives at most two line events that leave no line free or evictable: the
 landing of a line that carries a demand mark, and the fall of a demand mark
 while the line is pending. The event of its own park can wake it once
-more. The count starts again when an older chunk of the order parks at
-exhaustion once more and becomes the first waiter. A chunk at exhaustion is
-offered only as the first waiter, so it waits for the older chunks of the
-order that wait there to take their lines, and then takes its own within
-17 tries. An assertion of ``hn_prp_engine_order`` checks the bound in every
+more. A chunk at exhaustion is offered only as the first waiter, so it
+waits while the chunks of the order ahead of it that wait there take their
+lines, and is parked at exhaustion at most 18 times before it takes its
+own: once when it meets exhaustion and at most 17 times as the first
+waiter. An assertion of ``hn_prp_engine_order`` checks the bound in every
 run.
 
 With these rules the lines of one function whose reads the host holds are

@@ -1309,10 +1309,11 @@ module tb_prp_engine;
   // Seven functions keep every descriptor line busy with back-to-back chunks
   // of two commands each, of 32-byte data blocks, so each chunk reads four
   // lines and each function keeps two line reads outstanding. One chunk of an eighth function then
-  // meets descriptor line exhaustion. It must get its line within the tries
-  // of the exhaustion order's bound and end within WAIT_CYCLES.
+  // meets descriptor line exhaustion. It must get its line within its first
+  // park and the parks again of the exhaustion order's bound, and end within
+  // WAIT_CYCLES.
 
-  localparam int unsigned DESC_TRIES = hn_prp_engine_pkg::EXH_TRIES;
+  localparam int unsigned DESC_TRIES = hn_prp_engine_pkg::EXH_TRIES + 1;
   localparam int unsigned WAIT_CYCLES = 20000;
 
   // One last segment of data blocks of block bytes each
