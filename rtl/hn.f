@@ -58,9 +58,11 @@ ${HN_ROOT}/rtl/hn_cmd_tracker_prp.sv
 ${HN_ROOT}/rtl/hn_cmd_tracker_room.sv
 ${HN_ROOT}/rtl/hn_cmd_tracker.sv
 ${HN_ROOT}/rtl/hn_prp_engine_pkg.sv
+${HN_ROOT}/rtl/hn_prp_engine_line.sv
 ${HN_ROOT}/rtl/hn_prp_engine_lines.sv
 ${HN_ROOT}/rtl/hn_prp_engine_out.sv
 ${HN_ROOT}/rtl/hn_prp_engine_geom.sv
+${HN_ROOT}/rtl/hn_prp_engine_order.sv
 ${HN_ROOT}/rtl/hn_prp_engine_park.sv
 ${HN_ROOT}/rtl/hn_prp_engine_ctx.sv
 ${HN_ROOT}/rtl/hn_prp_engine_sgl.sv

@@ -105,8 +105,13 @@ module hn_prp_engine
   logic                     go_emit;
   logic                     older_parked;
   logic                     exh_gate;
-  logic                     exh_none;
   logic                     exh_head;
+  logic                     exh_none;
+  logic                     exh_oldest;
+  logic                     dexh_gate;
+  logic                     dexh_head;
+  logic                     line_alloc;
+  logic                     dline_alloc;
   logic                     line_event;
   logic                     end_a_valid;
   func_t                    end_a_func;
@@ -238,6 +243,7 @@ module hn_prp_engine
       .len1_o      (s2_calc.len1),
       .chain_o     (s2_calc.chain_c),
       .cnt_o       (s2_calc.cnt_c),
+      .link_o      (s2_calc.link),
       .idx_next_o  (s2_calc.idx_n),
       .list_err_o  (s2_calc.list_err),
       .use0_cur_o  (s2_calc.use0_c),
@@ -291,6 +297,9 @@ module hn_prp_engine
   logic          n_err_only;
   logic          prefetch;
   logic          chunk_valid;
+  logic          link_go;
+  logic [1:0]    links;
+  logic          link_stop;
   out_rec_t      rec;
 
   hn_prp_engine_lines #(
@@ -303,6 +312,7 @@ module hn_prp_engine
       .lk_tag_i          (s3_q.req.xfer.tag),
       .lk_idx_cur_i      (s3_q.row.widx),
       .lk_idx_next_i     (s3_q.idx_n),
+      .lk_link_i         (s3_q.link),
       .lk_pos_a_i        (s3_q.pos0),
       .lk_pos_b_i        (s3_q.pos1),
       .cur_full_o        (cur_full),
@@ -328,6 +338,7 @@ module hn_prp_engine
       .next_chain_i      (geom_n[4]),
       .wait_o            (wait_mask),
       .prefetch_o        (prefetch),
+      .alloc_o           (line_alloc),
       .alloc_hold_i      (exh_gate && !exh_head),
       .exh_gate_i        (exh_gate),
       .bound_o           (line_bound),
@@ -337,6 +348,7 @@ module hn_prp_engine
       .end_a_func_o      (end_a_func),
       .end_b_valid_o     (end_b_valid),
       .end_b_func_o      (end_b_func),
+      .link_free_i       (link_go),
       .clr_demand_valid_i(s3_valid_q && !s3_sgl && (go_emit || clear_marks)),
       .clr_demand_tag_i  (s3_q.req.xfer.tag),
       .inval_valid_i     (ctx_take),
@@ -357,7 +369,7 @@ module hn_prp_engine
 
   // Lines the chunk needs. The line after the current one is addressed from
   // the current line, so it can only be fetched once that line has landed.
-  assign need_c     = s3_q.use0_c || s3_q.use1_c || s3_q.adv;
+  assign need_c     = s3_q.use0_c || s3_q.use1_c || s3_q.adv || s3_q.link;
   assign need_n     = s3_q.use0_n || s3_q.use1_n;
   assign n_err_only = cur_full && (cur_next_err != CHUNK_OK);
   assign ok_c       = !need_c || cur_full;
@@ -386,7 +398,7 @@ module hn_prp_engine
                         : (s3_q.split && !s3_q.req.half && !limit_one) ? 2'd2 : 2'd1;
   assign s3_need        = s3_sgl ? 2'd1 : prp_reads_need;
   assign prp_credit_ok  = !func_short && !total_short;
-  assign prp_ready      = !older_parked && (direct || (ok_c && ok_n));
+  assign prp_ready      = !older_parked && (direct || (ok_c && ok_n && !s3_q.link));
   assign credit_park    = s3_valid_q && !s3_sgl && prp_ready && !prp_credit_ok;
 
   // Both read segments of a split chunk never fit under a read limit of 1.
@@ -397,8 +409,9 @@ module hn_prp_engine
   assign half_go  = half_ok && !out_full;
 
   always_comb begin
-    park_req      = s3_q.req;
-    park_req.half = s3_q.req.half || half_go;
+    park_req       = s3_q.req;
+    park_req.half  = s3_q.req.half || half_go;
+    park_req.links = links + 2'(link_go && !link_stop);
   end
 
   // SGL chunk in stage 3
@@ -420,9 +433,18 @@ module hn_prp_engine
 
   assign chunk_valid = s3_valid_q && !s3_sgl && !direct && !older_parked;
 
+  // A chunk on a landed link line writes the chain target back as its
+  // current line, frees the link line and parks for an immediate replay
+  assign link_go     = chunk_valid && s3_q.link && cur_full;
+
+  // Link lines passed by the chunk since it entered. A fourth fails the
+  // chunk's entries with a PRP error instead, which ends a looped list.
+  assign links       = s3_q.req.replay ? s3_q.req.links : 2'd0;
+  assign link_stop   = (links == 2'd3);
+
   // A chunk parked without a line to wait for keeps its tag's demand marks
-  // only as the first chunk of the exhaustion order
-  assign keep_marks  = line_exhaust && (exh_none || exh_head);
+  // only as the oldest chunk of the exhaustion order
+  assign keep_marks  = line_exhaust && (exh_none || exh_oldest);
   assign clear_marks = (line_bound || line_exhaust || credit_park || half_go) && !keep_marks;
 
   // Segment build and walk write-back
@@ -434,6 +456,8 @@ module hn_prp_engine
       .s3_sgl_i       (s3_sgl),
       .direct_i       (direct),
       .half_i         (prp_half),
+      .link_i         (link_go),
+      .link_stop_i    (link_stop),
       .go_emit_i      (go_emit),
       .out_full_i     (out_full),
       .cur_page_a_i   (cur_page_a),
@@ -479,6 +503,8 @@ module hn_prp_engine
       .s3_row_i      (s3_q.row),
       .out_full_i    (out_full),
       .credit_block_i(func_short || total_short),
+      .alloc_hold_i  (dexh_gate && !dexh_head),
+      .exh_gate_i    (dexh_gate),
       .seg_valid_o   (sgl_seg_valid),
       .seg_o         (sgl_seg),
       .done_o        (sgl_done),
@@ -486,6 +512,7 @@ module hn_prp_engine
       .kick_o        (sgl_kick),
       .kind_o        (sgl_kind),
       .wait_o        (sgl_wait),
+      .alloc_o       (dline_alloc),
       .wb_o          (sgl_wb),
       .wb_row_o      (sgl_wb_row),
       .other_reads_i (prp_reads),
@@ -638,9 +665,15 @@ module hn_prp_engine
       .park_kick_i   (park_kick),
       .park_kind_i   (park_kind),
       .park_exh_i    (!s3_sgl && line_exhaust),
+      .park_dexh_i   (s3_sgl && sgl_kick && (sgl_kind == KICK_DEXH)),
+      .alloc_i       (!s3_sgl && line_alloc),
+      .dalloc_i      (s3_sgl && dline_alloc),
       .exh_gate_o    (exh_gate),
       .exh_none_o    (exh_none),
+      .exh_oldest_o  (exh_oldest),
       .exh_head_o    (exh_head),
+      .dexh_gate_o   (dexh_gate),
+      .dexh_head_o   (dexh_head),
       .ctx_take_i    (ctx_take),
       .ctx_tag_i     (ctx_i.tag),
       .empty_o       (park_empty)
@@ -737,6 +770,8 @@ module hn_prp_engine
   `HN_ASSERT_KNOWN(a_start_valid_known, chunk_start_valid_o)
   `HN_COVER(c_park, park_new)
   `HN_COVER(c_prefetch, prefetch)
+  `HN_COVER(c_link_line, link_go)
+  `HN_ASSERT(a_link_parks, link_go |-> (go_park && !line_bound && !line_exhaust && (wait_mask == '0)))
   `HN_COVER(c_walk_adv, wb_valid_q)
   `HN_COVER(c_failed_skip, out_push && s3_q.req.failed)
   `HN_COVER(c_sgl_chunk, out_push && s3_sgl && rec.seg0.last)

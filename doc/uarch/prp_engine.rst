@@ -28,17 +28,25 @@ that the tracker counts it. The engine is built from the parts below.
        check and answer of firmware requests, stage 1 and 2 registers
    * - ``hn_prp_engine_geom``
      - Page split and list line geometry of stage 2
+   * - ``hn_prp_engine_line``
+     - Line states, demand marks, allocation, read queue and line events of
+       a line cache, one instance in each of the two caches below
    * - ``hn_prp_engine_lines``
-     - Cache of eight PRP list lines and the list reads
+     - Cache of eight PRP list lines: lookup, entries, link lines and the
+       list read address
    * - ``hn_prp_engine_park``
      - Twenty-four park slots for chunks that wait for a list line, a
        descriptor line, a read credit or an earlier chunk of their tag
+   * - ``hn_prp_engine_order``
+     - Exhaustion order of one kind of line and its first waiter, one
+       instance for list lines and one for descriptor lines
    * - ``hn_prp_engine_walk``
      - SGL walk step and descriptor lines of stage 3
    * - ``hn_prp_engine_sgl``
      - SGL walk state, decode of the row in stage 2, one walk step a cycle
    * - ``hn_prp_engine_desc``
-     - Eight descriptor lines and their reads
+     - Cache of eight descriptor lines: lookup, descriptors, cursors and the
+       descriptor read address
    * - ``hn_prp_engine_port``
      - List read port shared by both kinds of line, read slot credits,
        back-end room strobe
@@ -157,22 +165,60 @@ skipped at the bound.
 
 When no line is free or evictable (line exhaustion), the chunk parks until
 the next line event, which is the last R beat of a read, a fence drop, the
-free of a landed line by a context write, or the clear of a demand mark.
-Chunks that meet exhaustion are kept in the order in which they first met
-it, until each is emitted. The first of them keeps the demand marks of its
-tag, also while it waits for a line it has allocated. Every other chunk that
-parks at exhaustion clears them. While the first chunk waits at exhaustion,
-no other chunk allocates a line, no read ahead is made, and the others that
-wait at exhaustion are not replayed, so the first chunk takes the next line
-that becomes evictable and, holding at most two lines, is emitted. While it
-waits for its own read, the others allocate as usual. When the first chunk
-is emitted, or stops waiting at exhaustion, the others are woken as by a
-line event.
+free of a landed line by a context write or by a chunk that passes it as a
+link line, or the clear of a demand mark.
+Chunks that meet exhaustion are kept in an exhaustion order, in the order
+in which they first met it, until each is emitted. The oldest chunk of the
+order keeps the demand marks of its tag, also later while it waits for a
+line it has allocated. Every other chunk that parks at exhaustion clears
+them. When no chunk is the first waiter, the oldest chunk of the order that
+is parked at exhaustion becomes the first waiter, and it stays so until it
+stops waiting at exhaustion. While there is a first waiter, no other chunk
+allocates a line, no read ahead is made, and the others that wait at
+exhaustion are not replayed, so the first waiter takes the next line that
+becomes free or evictable. A chunk of the order that waits for its own
+read, a credit or the read bound holds back no other chunk. When the first
+waiter is emitted, or stops waiting at exhaustion, the others are woken as
+by a line event. The oldest chunk, holding at most two lines, is emitted,
+and each chunk of the order becomes the oldest in turn.
+
+The first waiter is parked again at exhaustion at most ``EXH_TRIES`` = 17
+times (twice the eight lines, plus one) before it takes a line. While it
+waits no other chunk allocates, so no line becomes pending, and each line
+gives at most two line events that leave no line free or evictable: the
+landing of a line that carries a demand mark, and the fall of a demand mark
+while the line is pending. The event of its own park can wake it once
+more. A chunk at exhaustion is offered only as the first waiter, so it
+waits while the chunks of the order ahead of it that wait there take their
+lines, and is parked at exhaustion at most 18 times before it takes its
+own: once when it meets exhaustion and at most 17 times as the first
+waiter. An assertion of ``hn_prp_engine_order`` checks the bound in every
+run.
 
 With these rules the lines of one function whose reads the host holds are
 at most four: two pending, and one landed line for each tag whose next line
-is pending or that is the first of the exhaustion order. Four lines stay for the
+is pending or that is the first waiter. Four lines stay for the
 other functions, and a chunk needs at most two.
+
+A list pointer or chain pointer on the last slot of a page, with more than
+one entry left, names a link line: one slot that holds the chain pointer
+and no data entry. Its index is that of the first entry after the chain. A
+link line is read on demand only, as one beat. When it is the current line
+of the walk, the chunk that needs a list entry parks on it, and once it has
+landed the chunk writes the chain target back as its current line, frees
+the link line and is replayed. When it is the line after the current one,
+it is folded. Its chain pointer replaces the current line's next address
+as it lands, the link line is freed, and the waiting chunk then reads the
+line at the chain target. A chain that lands on the last slot of a page
+again gives one more link line. A lookup of a data line never matches a
+link line, apart from a folded link line that is still pending, so a chunk
+waits for the fold.
+
+A list whose chain pointers loop through link lines would hold its tag,
+so the links followed are bounded. A chunk passes at most three link lines
+as its current line, and a line takes at most three folds from its
+allocation. The next one fails with ``CHUNK_PRP_ERR``, which is kept in
+``werr`` as for a bad list entry.
 
 The walk state names the current line. A chunk uses entries of the current
 line and at most the first entry of the next line. When the next chunk will
@@ -271,6 +317,11 @@ list lines and descriptor lines together, from allocation until the last R
 beat or the fence drop. A chunk that finds no line parks until the next
 descriptor line event: a line lands, is dropped or cut by the fence, is
 freed, or loses its demand mark.
+
+Chunks at descriptor line exhaustion keep an exhaustion order of their own,
+with the rules and the bound of section 3. A chunk keeps no demand marks at
+exhaustion, because the walk needs one line at a time, and while there is a
+first waiter no descriptor line is read ahead.
 
 The lines of a tag are freed, and those still pending marked stale, when
 the tag's context is written, when a chunk of the tag closes with an error
@@ -454,7 +505,10 @@ The outcomes below hold inside the engine.
        every new request ahead of it, so S3 never stalls on parking.
    * - Line exhaustion
      - The chunk parks until a line event. It keeps its tag's demand marks
-       only when it is the first chunk of the exhaustion order (section 3).
+       only as the first waiter of the exhaustion order (section 3).
+   * - Descriptor line exhaustion
+     - The chunk parks until a descriptor line event and is offered only as
+       the first waiter of the descriptor exhaustion order (section 5).
    * - Function at its list read bound
      - The chunk parks until a read of its function ends and clears the
        demand marks of its tag. A newer chunk of the function may take the
@@ -503,8 +557,8 @@ read.
        that has entered, and chunks of the function that wait at its list
        read bound. Held chunks are offered for replay only when a read of
        their function ends, so they take no S0 cycles while the reads are
-       held. Only a chunk that is first in the exhaustion order and waits
-       there is also woken by line events of other functions.
+       held. Only the first waiter of an exhaustion order is also woken by
+       line events of other functions.
    * - List lines
      - At most four lines of the function are pinned (section 3).
    * - List read queue
@@ -532,10 +586,9 @@ requests of a held function cannot fill the park slots. Descriptor line reads he
 behave as PRP list reads: the chunk waiting for the line, and the later
 chunks of its tag, stay parked and take no S0 cycles until the line lands.
 
-When the first chunk of the exhaustion order belongs to the held function
-and waits for its held read, the other chunks at exhaustion are served
-without that order until the read returns. Chunks that need two lines can
-then lose a landed line to eviction and read it again.
+A chunk of the exhaustion order that waits for its own held read is not a
+waiter at exhaustion, so the chunks behind it in the order are served in
+turn while the read is held.
 
 Held reads of two functions at once can pin all eight lines, and list
 chunks of the other functions then wait for them at exhaustion. Chunks
@@ -615,9 +668,7 @@ Landed lines may stay cached while idle.
 12. Not built
 =============
 
-A list pointer or chain pointer in the last slot of a page when more than one
-entry remains (a list page holding only its chain pointer) is reported as a
-PRP error instead of being followed. The engine does not check that a chunk
+The engine does not check that a chunk
 lies within the command's total length beyond the list entry count. The
 walk does not forward its state from one chunk to the next chunk of its tag
 in the pipeline. The next chunk reads the row after the write-back, so

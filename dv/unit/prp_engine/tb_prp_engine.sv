@@ -165,6 +165,42 @@ module tb_prp_engine;
     return c;
   endfunction
 
+  // List of a command laid out across list pages. The list pointer sits at
+  // byte offset first_off of its page, and each chain pointer names byte
+  // offset hops[k] of a fresh page. The last slot of a page chains while
+  // more than one entry remains.
+  function automatic prp_cmd make_chain_cmd(int tag, int func, int unsigned total,
+                                            int unsigned prp1_off, int unsigned first_off,
+                                            int unsigned hops[$], xfer_dir_e dir);
+    prp_cmd          c;
+    longint unsigned at;
+    int unsigned     count;
+    int unsigned     e;
+    int unsigned     k;
+    c          = make_cmd(tag, func, total, prp1_off, 0, dir);
+    count      = c.entry.size();
+    at         = alloc_page() + first_off;
+    list_hi    = at - first_off + PAGE;
+    c.prp2     = at;
+    e          = 0;
+    k          = 0;
+    while (e < count) begin
+      if (at % PAGE == PAGE - 8 && count - e > 1) begin
+        longint unsigned next;
+        next     = alloc_page() + ((k < hops.size()) ? hops[k] : 0);
+        list_hi  = next - next % PAGE + PAGE;
+        mem[at/8] = next;
+        at       = next;
+        k++;
+      end else begin
+        mem[at/8] = c.entry[e];
+        at += 8;
+        e++;
+      end
+    end
+    return c;
+  endfunction
+
   function automatic longint unsigned addr_of(prp_cmd c, int unsigned x);
     int unsigned p0;
     p0 = PAGE - int'(c.prp1 % PAGE);
@@ -214,6 +250,7 @@ module tb_prp_engine;
   } chunk_rec_t;
 
   req_rec_t   req_q    [$];
+  bit         loose_addr[int];
   seg_t       expected [int][$];
   chunk_rec_t chunks   [int];
   int         chunks_open;
@@ -305,6 +342,11 @@ module tb_prp_engine;
       end else begin
         seg_t want;
         want = expected[int'(seg.tag)].pop_front();
+        // A failed list entry moves no data, and its address may come from
+        // any cached line of its tag
+        if (loose_addr.exists(int'(seg.tag)) && want.skip == CHUNK_PRP_ERR && seg.skip == CHUNK_PRP_ERR) begin
+          want.haddr = seg.haddr;
+        end
         if (seg !== want) begin
           fail($sformatf("tag %0d: segment %p, expected %p", seg.tag, seg, want));
         end
@@ -705,6 +747,156 @@ module tb_prp_engine;
     if (chunks_open != 0) fail($sformatf("%0d chunks not done", chunks_open));
     $display("tb_prp_engine: stress in %0d cycles, %0d cycles at line exhaustion, %0d at the read bound, %0d request turns over a replay",
              cycle - start, exhaust_cycles, bound_cycles, turn_cycles);
+  endtask
+
+  // ==========================================================================
+  // Lists whose pointer sits in the last slot of a page
+  // ==========================================================================
+  // A list pointer or chain pointer on slot 511 of a page, with more than one
+  // entry left, names a list page that holds only the next chain pointer. The
+  // commands below start their lists there, or chain onto such a slot again.
+  // With split set, PRP1 has an offset of 256 bytes and chunks have random
+  // lengths, so chunks cross from one list line into the line after a chain.
+
+  int link_passes;
+  int link_folds;
+
+  always @(posedge clk) begin
+    if (rst_n && u_dut.link_go) link_passes++;
+    if (rst_n && u_dut.u_lines.r_valid_i && u_dut.u_lines.fold_q[u_dut.u_lines.r_line]) begin
+      link_folds++;
+    end
+  end
+
+  // Lists whose chain pointer names its own slot 511. With good at 0 the
+  // list pointer is that slot. Otherwise the list holds good entries up to
+  // slot 510 and chains to such a slot. The entries before the loop move
+  // their data, and every later one fails with PRP Offset Invalid once the
+  // walk has followed its most link lines.
+  int looped_good[int];
+
+  function automatic prp_cmd looped_cmd(int tag, int func, int unsigned prp1_off, int good);
+    prp_cmd          c;
+    longint unsigned at;
+    longint unsigned loop;
+    c    = make_cmd(tag, func, 16 * 1024, prp1_off, 0, DIR_FROM_HOST);
+    loop = alloc_page() + PAGE - 8;
+    mem[loop/8] = loop;
+    if (good == 0) begin
+      c.prp2 = loop;
+    end else begin
+      at = alloc_page() + PAGE - 8 * (good + 1);
+      for (int e = 0; e < good; e++) mem[at/8+e] = c.entry[e];
+      mem[at/8+good] = loop;
+      c.prp2 = at;
+    end
+    list_hi = c.prp2 - c.prp2 % PAGE + PAGE;
+    looped_good[tag] = good;
+    loose_addr[tag]  = 1'b1;
+    return c;
+  endfunction
+
+  // Expected segments of a chunk of the looped command: page 0 as usual, a
+  // failed list entry as a segment at its page offset with no page
+  function automatic void request_looped(prp_cmd c);
+    int unsigned p0;
+    int unsigned len;
+    seg_t        s;
+    p0  = PAGE - int'(c.prp1 % PAGE);
+    len = c.total - c.next_off;
+    if (len > CHUNK) len = CHUNK;
+    if (c.next_off + len <= p0 + PAGE * looped_good[int'(c.tag)]) begin
+      request_next(c);
+      return;
+    end
+    queue_request(c.tag, c.func, c.dir, c.next_off, len, c.total);
+    s         = '0;
+    s.tag     = c.tag;
+    s.func    = c.func;
+    s.dir     = c.dir;
+    s.handle  = handle_t'(next_handle);
+    s.first   = 1'b1;
+    s.skip    = CHUNK_PRP_ERR;
+    if (c.next_off < p0 + PAGE * looped_good[int'(c.tag)]) begin
+      s.haddr = addr_of(c, c.next_off);
+      s.len   = 10'(page_room(c, c.next_off));
+      s.skip  = CHUNK_OK;
+      expected[int'(c.tag)].push_back(s);
+      s.skip    = CHUNK_PRP_ERR;
+      s.haddr   = '0;
+      s.buf_off = 9'(s.len);
+      s.len     = 10'(len) - s.len;
+      s.first   = 1'b0;
+    end else if ((c.next_off - p0) % PAGE + len > PAGE) begin
+      s.haddr = (c.next_off - p0) % PAGE;
+      s.len   = 10'(PAGE - (c.next_off - p0) % PAGE);
+      expected[int'(c.tag)].push_back(s);
+      s.haddr   = '0;
+      s.buf_off = 9'(s.len);
+      s.len     = 10'(len) - s.len;
+      s.first   = 1'b0;
+    end else begin
+      s.haddr = (c.next_off - p0) % PAGE;
+      s.len   = 10'(len);
+    end
+    s.last = 1'b1;
+    expected[int'(c.tag)].push_back(s);
+    next_handle++;
+    c.next_off += len;
+  endfunction
+
+  task automatic phase_list_chain(bit split);
+    prp_cmd      looped[2];
+    prp_cmd      cmd[$];
+    int unsigned off;
+    int          start;
+    bit          left;
+
+    off = split ? 256 : 0;
+    cmd.push_back(make_chain_cmd(50, 1, 12 * 1024, off, PAGE - 8, '{0}, DIR_FROM_HOST));
+    cmd.push_back(make_chain_cmd(51, 2, 12 * 1024, off, PAGE - 8, '{0}, DIR_TO_HOST));
+    cmd.push_back(make_chain_cmd(52, 3, 64 * 1024, off, PAGE - 8, '{PAGE - 8, 0}, DIR_FROM_HOST));
+    cmd.push_back(make_chain_cmd(53, 4, 64 * 1024, off, PAGE - 64, '{PAGE - 8, 0}, DIR_TO_HOST));
+    cmd.push_back(make_chain_cmd(54, 5, 48 * 1024, off, PAGE - 16, '{PAGE - 8, PAGE - 8, 64},
+                                 DIR_FROM_HOST));
+    cmd.push_back(make_chain_cmd(55, 6, 12 * 1024, off, PAGE - 16, '{0}, DIR_FROM_HOST));
+    foreach (cmd[i]) send_ctx(cmd[i]);
+    looped[0] = looped_cmd(56, 7, off, 0);
+    looped[1] = looped_cmd(57, 8, off, 1);
+    foreach (looped[i]) send_ctx(looped[i]);
+    start = cycle;
+    left  = 1'b1;
+    while (left) begin
+      @(negedge clk);
+      if (cycle - last_progress > 20000) begin
+        fail("no progress while chained list requests are queued");
+        break;
+      end
+      if (req_q.size() > 8) continue;
+      foreach (cmd[i]) begin
+        if (cmd[i].next_off < cmd[i].total) begin
+          request_next(cmd[i], split ? 4 * $urandom_range(128, 1) : CHUNK);
+        end
+      end
+      left = 1'b0;
+      foreach (looped[i]) begin
+        if (looped[i].next_off < looped[i].total) request_looped(looped[i]);
+        if (looped[i].next_off < looped[i].total) left = 1'b1;
+      end
+      foreach (cmd[i]) if (cmd[i].next_off < cmd[i].total) left = 1'b1;
+    end
+    wait_accepted(20000, "chained lists");
+    while (chunks_open != 0 && cycle - last_progress < 20000) @(posedge clk);
+    if (chunks_open != 0) fail($sformatf("%0d chunks not done", chunks_open));
+    $display("tb_prp_engine: chained lists in %0d cycles, %0d list reads, %0d link lines passed, %0d folded",
+             cycle - start, reads_total, link_passes, link_folds);
+    // The lists hold seven link lines, each passed by the walk or folded
+    // into the line before it, and split chunks meet some as the next line
+    if (link_passes + link_folds < 7) begin
+      fail($sformatf("%0d link lines passed and %0d folded, 7 in the lists", link_passes,
+                     link_folds));
+    end
+    if (split && link_folds == 0) fail("no link line folded into the line before it");
   endtask
 
   // ==========================================================================
@@ -1112,6 +1304,130 @@ module tb_prp_engine;
   end
 
   // ==========================================================================
+  // Descriptor line exhaustion under steady SGL traffic
+  // ==========================================================================
+  // Seven functions keep every descriptor line busy with back-to-back chunks
+  // of two commands each, of 32-byte data blocks, so each chunk reads four
+  // lines and each function keeps two line reads outstanding. One chunk of an eighth function then
+  // meets descriptor line exhaustion. It must get its line within its first
+  // park and the parks again of the exhaustion order's bound, and end within
+  // WAIT_CYCLES.
+
+  localparam int unsigned DESC_TRIES = hn_prp_engine_pkg::EXH_TRIES + 1;
+  localparam int unsigned WAIT_CYCLES = 20000;
+
+  // One last segment of data blocks of block bytes each
+  function automatic sgl_cmd block_sgl(int tag, int func, int unsigned total, int unsigned block,
+                                       xfer_dir_e dir);
+    sgl_cmd          c;
+    desc_t           d[$];
+    longint unsigned at;
+    int unsigned     n;
+    int unsigned     pages;
+    c     = new_sgl(tag, func, total, dir);
+    n     = total / block;
+    pages = (16 * n + PAGE - 1) / PAGE;
+    at    = alloc_page();
+    for (int unsigned i = 1; i < pages; i++) void'(alloc_page());
+    if (list_lo == 0) list_lo = at;
+    list_hi = at + pages * PAGE;
+    for (int unsigned i = 0; i < n; i++) d.push_back(mk(D_DATA, data_addr(block), block));
+    set_sgl1(c, mk(D_LAST, at, 16 * n));
+    put_segment(c, at, d, 1'b1);
+    return c;
+  endfunction
+
+  // Most parks again at exhaustion of a first waiter, for either kind of line
+  int tries_peak;
+
+  always @(posedge clk) begin
+    if (rst_n && int'(u_dut.u_park.u_prp_order.tries_q) > tries_peak) begin
+      tries_peak = int'(u_dut.u_park.u_prp_order.tries_q);
+    end
+    if (rst_n && int'(u_dut.u_park.u_desc_order.tries_q) > tries_peak) begin
+      tries_peak = int'(u_dut.u_park.u_desc_order.tries_q);
+    end
+  end
+
+  int wait_watch;
+  int wait_tries;
+  int wait_lines;
+  int wait_first;
+
+  always @(posedge clk) begin
+    if (rst_n && wait_watch >= 0 && u_dut.s3_valid_q && u_dut.s3_q.req.xfer.tag == tag_t'(wait_watch)) begin
+      if (u_dut.go_park && u_dut.park_kick && u_dut.park_kind == hn_prp_engine_pkg::KICK_DEXH) begin
+        if (wait_lines == 0) wait_tries++;
+      end
+      if (u_dut.u_walk.dalloc_fire && u_dut.u_walk.dalloc_demand) begin
+        if (wait_lines == 0) wait_first = cycle;
+        wait_lines++;
+      end
+    end
+  end
+
+  task automatic phase_desc_wait();
+    sgl_cmd busy[$];
+    sgl_cmd late;
+    int     handle;
+    int     start;
+    int     worst;
+
+    for (int f = 1; f <= 7; f++) begin
+      busy.push_back(block_sgl(130 + f, f, 64 * 1024, 32, DIR_TO_HOST));
+      busy.push_back(block_sgl(150 + f, f, 64 * 1024, 32, DIR_TO_HOST));
+    end
+    late = block_sgl(140, 8, 512, 32, DIR_TO_HOST);
+    foreach (busy[i]) send_sgl_ctx(busy[i]);
+    send_sgl_ctx(late);
+
+    // Steady state first, then the late chunk, with the traffic going on
+    start      = cycle;
+    handle     = -1;
+    wait_watch = -1;
+    while (cycle - start < 3000 + int'(WAIT_CYCLES)) begin
+      @(negedge clk);
+      if (cycle - start >= 3000 && handle < 0) begin
+        handle     = next_handle;
+        wait_watch = int'(late.tag);
+        request_sgl(late);
+      end
+      if (handle >= 0 && chunks[handle].done >= 0) break;
+      if (req_q.size() > 4) continue;
+      foreach (busy[i]) begin
+        if (func_open[int'(busy[i].func)] < 4 && busy[i].next_off < busy[i].total) begin
+          request_sgl(busy[i]);
+        end
+      end
+    end
+    wait_watch = -1;
+    if (handle < 0) begin
+      fail("late chunk never requested");
+    end else begin
+      $display("tb_prp_engine: late chunk: %0d tries at descriptor line exhaustion before its first line, first line %0d cycles after its request, done %0d cycles after it, %0d lines",
+               wait_tries, (wait_lines != 0) ? wait_first - chunks[handle].queued : -1,
+               (chunks[handle].done >= 0) ? chunks[handle].done - chunks[handle].queued : -1,
+               wait_lines);
+      if (wait_lines == 0) fail($sformatf("late chunk got no descriptor line in %0d cycles", WAIT_CYCLES));
+      if (wait_tries > int'(DESC_TRIES)) begin
+        fail($sformatf("late chunk tried %0d times at descriptor line exhaustion, bound %0d",
+                       wait_tries, DESC_TRIES));
+      end
+      if (chunks[handle].done < 0) fail($sformatf("late chunk not done in %0d cycles", WAIT_CYCLES));
+    end
+    worst = 0;
+    foreach (chunks[h]) if (chunks[h].done >= 0 && chunks[h].done - chunks[h].queued > worst) worst = chunks[h].done - chunks[h].queued;
+    $display("tb_prp_engine: %0d chunks of the busy functions, worst chunk %0d cycles, %0d cycles at descriptor line exhaustion",
+             next_handle - 2, worst, sgl_exhaust_cycles);
+    if (sgl_exhaust_cycles == 0) fail("the busy functions never met descriptor line exhaustion");
+    wait_accepted(20000, "descriptor wait");
+    while (chunks_open != 0 && cycle - last_progress < 20000) @(posedge clk);
+    if (chunks_open != 0) fail($sformatf("%0d chunks not done", chunks_open));
+    // Read-aheads of chunks never requested still land
+    while (reads.size() != 0 && cycle - last_progress < 4000) @(posedge clk);
+  endtask
+
+  // ==========================================================================
   // SGL faults
   // ==========================================================================
   // One command per fault of the interface, each checked with segments
@@ -1319,6 +1635,13 @@ module tb_prp_engine;
     list_hi       = 0;
     data_next     = 64'h1_2345_0000;
     sgl_exhaust_cycles = 0;
+    link_passes   = 0;
+    wait_watch    = -1;
+    tries_peak    = 0;
+    wait_tries    = 0;
+    wait_lines    = 0;
+    wait_first    = 0;
+    link_folds    = 0;
     if (!$value$plusargs("HN_LAT_MIN=%d", lat_min)) lat_min = 384;
     if (!$value$plusargs("HN_LAT_MAX=%d", lat_max)) lat_max = 384;
     if (!$value$plusargs("HN_SEG_READY_PCT=%d", seg_ready_pct)) seg_ready_pct = 100;
@@ -1363,12 +1686,18 @@ module tb_prp_engine;
       phase_stress(1, 1'b0);
     end else if (test == "stress_tight") begin
       phase_stress(1, 1'b1);
+    end else if (test == "list_chain") begin
+      phase_list_chain(1'b0);
+    end else if (test == "list_chain_split") begin
+      phase_list_chain(1'b1);
     end else if (test == "sgl_walk") begin
       phase_sgl_random(12, -1, -1);
     end else if (test == "sgl_offsets") begin
       phase_sgl_random(16, -1, 0);
     end else if (test == "sgl_exhaust") begin
       phase_sgl_random(30, 1, -1, 1'b1);
+    end else if (test == "desc_wait") begin
+      phase_desc_wait();
     end else if (test == "sgl_faults") begin
       phase_sgl_faults();
     end else if (test == "sgl_reuse") begin
@@ -1412,8 +1741,8 @@ module tb_prp_engine;
     if (expect_bounds[2] && (half_passes == 0)) begin
       fail("no split chunk passed its segments in halves");
     end
-    $display("tb_prp_engine: %0d chunks, %0d list reads, %0d errors", next_handle - 1,
-             reads_total, errors);
+    $display("tb_prp_engine: %0d chunks, %0d list reads, %0d errors, at most %0d parks again of a first waiter at exhaustion",
+             next_handle - 1, reads_total, errors, tries_peak);
     $display("tb_prp_engine: %0d segments checked, %0d not first, %0d bucket, %0d closing, peak %0d read segments of a function",
              segs_checked, segs_multi, segs_bucket, segs_closing, reads_peak);
     if (errors == 0) $display("TEST PASSED");
