@@ -158,6 +158,15 @@ module hn_prp_engine
   logic     [ NUM_FUNC-1:0] reads_due;
   logic                     limit_one;
 
+  // Read slot wait order
+  logic                     order_valid;
+  logic     [   PARK_W-1:0] order_slot;
+  func_t                    order_func;
+  logic     [          1:0] order_need;
+  logic                     order_head;
+  logic     [          1:0] s3_hold;
+  logic                     s3_hold_func;
+
   // ==========================================================================
   // Stages 0 and 1: request select and context read
   // ==========================================================================
@@ -385,6 +394,13 @@ module hn_prp_engine
                         : (s3_q.split && !s3_q.req.half && !limit_one) ? 2'd2 : 2'd1;
   assign s3_need        = s3_sgl ? 2'd1 : prp_reads_need;
   assign prp_credit_ok  = !func_short && !total_short;
+
+  // Every chunk but the head of the read slot order leaves the head's need
+  // free, of the slots of all and of the head's function. The head is known
+  // from flops and the chunk's park slot, so the check adds no lookup.
+  assign order_head   = order_valid && s3_q.req.replay && (s3_q.req.park == order_slot);
+  assign s3_hold      = (order_valid && !order_head) ? order_need : 2'd0;
+  assign s3_hold_func = (s3_q.row.func == order_func);
   assign prp_ready      = !older_parked && (direct || (ok_c && ok_n));
   assign credit_park    = s3_valid_q && !s3_sgl && prp_ready && !prp_credit_ok;
 
@@ -539,6 +555,8 @@ module hn_prp_engine
       .desc_r_valid_o  (desc_r_valid),
       .s3_func_i       (s3_q.row.func),
       .s3_need_i       (s3_need),
+      .s3_hold_i       (s3_hold),
+      .s3_hold_func_i  (s3_hold_func),
       .func_short_o    (func_short),
       .total_short_o   (total_short),
       .push_reads_i    (push_reads),
@@ -578,8 +596,9 @@ module hn_prp_engine
   assign park_kick = s3_sgl ? sgl_kick : (line_bound || line_exhaust || credit_park);
   assign park_wait = s3_sgl ? {sgl_wait, NUM_LINES'(0)} : {NUM_DLINES'(0), wait_mask};
 
-  // A chunk short of read slots of all functions alone waits for a credit
-  // of any function
+  // A chunk short of read slots of all functions alone, or of the slots
+  // kept for the head of the order, waits in that order for a credit of any
+  // function
   always_comb begin
     if (s3_sgl) begin
       park_kind = sgl_kind;
@@ -636,9 +655,15 @@ module hn_prp_engine
       .park_kick_i   (park_kick),
       .park_kind_i   (park_kind),
       .park_exh_i    (!s3_sgl && line_exhaust),
+      .park_need_i   (s3_need),
+      .head_push_i   (s3_valid_q && order_head && (push_reads != '0)),
       .exh_gate_o    (exh_gate),
       .exh_none_o    (exh_none),
       .exh_head_o    (exh_head),
+      .order_valid_o (order_valid),
+      .order_slot_o  (order_slot),
+      .order_func_o  (order_func),
+      .order_need_o  (order_need),
       .ctx_take_i    (ctx_take),
       .ctx_tag_i     (ctx_i.tag),
       .empty_o       (park_empty)

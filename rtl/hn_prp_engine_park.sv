@@ -57,9 +57,17 @@ module hn_prp_engine_park
     input  logic                 park_kick_i,
     input  kick_e                park_kind_i,
     input  logic                 park_exh_i,
+    input  logic [          1:0] park_need_i,
+    input  logic                 head_push_i,
     output logic                 exh_gate_o,
     output logic                 exh_none_o,
     output logic                 exh_head_o,
+
+    // Head of the read slot wait order
+    output logic                 order_valid_o,
+    output logic [   PARK_W-1:0] order_slot_o,
+    output func_t                order_func_o,
+    output logic [          1:0] order_need_o,
 
     // Context writes, checked against parked tags
     input logic ctx_take_i,
@@ -92,6 +100,8 @@ module hn_prp_engine_park
   logic [ NUM_PARK-1:0] exh_wait;
   logic [ NUM_PARK-1:0] exh_head;
   logic                 head_kick;
+  logic [ NUM_PARK-1:0] order_member;
+  logic [ NUM_PARK-1:0] order_hot;
 
   // ==========================================================================
   // Replay choice
@@ -102,7 +112,9 @@ module hn_prp_engine_park
   // since it parked. Chunks that met exhaustion keep their order until they
   // are emitted, and while the first of them waits at exhaustion the others
   // that wait there are not offered, so waiting chunks take no stage 0
-  // cycles.
+  // cycles. Chunks short of read slots of all functions are kept in the
+  // same way in the order in which they parked (section below), and only
+  // the first of them is offered.
 
   assign exh_wait = exh_q & valid_q;
 
@@ -118,7 +130,8 @@ module hn_prp_engine_park
     for (int p = 0; p < NUM_PARK; p++) begin
       elig[p] = valid_q[p] && !busy_q[p] && ((wait_q[p] & line_pend_i) == '0)
               && ((ahead_q[p] & valid_q) == '0) && (!kick_q[p] || event_q[p])
-              && !(exh_q[p] && !exh_head[p] && kick_q[p] && head_kick);
+              && !(exh_q[p] && !exh_head[p] && kick_q[p] && head_kick)
+              && !(order_member[p] && !order_hot[p]);
       for (int h = 0; h < NUM_HELD; h++) begin
         if (held_valid_i[h] && (held_tag_i[h] == tag_q[p])) begin
           elig[p] = 1'b0;
@@ -190,6 +203,46 @@ module hn_prp_engine_park
   end
 
   // ==========================================================================
+  // Read slot wait order
+  // ==========================================================================
+  // A chunk that parks short of the read slots of all functions joins the
+  // tail, and leaves only as the head, when it passes or parks for another
+  // reason. Stage 3 keeps the head's need of read slots free from every
+  // other chunk, so the head passes once two credits have returned.
+
+  logic total_kick;
+  logic order_enter;
+  logic order_stay;
+  logic order_leave;
+
+  assign total_kick  = park_kick_i && (park_kind_i == KICK_TOTAL);
+  assign order_enter = (park_new_i && total_kick)
+                     || (repark_i && total_kick && !order_member[s3_slot_i]);
+  assign order_stay  = repark_i && total_kick && order_member[s3_slot_i];
+  assign order_leave = order_member[s3_slot_i] && (release_i || (repark_i && !total_kick));
+
+  hn_prp_engine_order #(
+      .NUM_PARK(NUM_PARK)
+  ) u_order (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .enter_i     (order_enter),
+      .stay_i      (order_stay),
+      .leave_i     (order_leave),
+      .slot_i      (park_new_i ? new_slot : s3_slot_i),
+      .func_i      (s3_func_i),
+      .need_i      (park_need_i),
+      .head_push_i (head_push_i),
+      .credit_i    (credit_any_i),
+      .member_o    (order_member),
+      .head_hot_o  (order_hot),
+      .head_valid_o(order_valid_o),
+      .head_slot_o (order_slot_o),
+      .head_func_o (order_func_o),
+      .head_need_o (order_need_o)
+  );
+
+  // ==========================================================================
   // Slot updates
   // ==========================================================================
 
@@ -198,7 +251,8 @@ module hn_prp_engine_park
   // read. The head of the exhaustion wait leaving it counts as a line event
   // for the others. A chunk at its function's read bound wakes only when a
   // read of that function ends, so held chunks stay out of stage 0. A chunk
-  // waiting for a read credit wakes only on a credit of its function.
+  // waiting for a read credit wakes only on a credit of its function, and
+  // one in the read slot order on any credit or when the head leaves.
   logic                head_leave;
   logic                wake;
   logic                line_event_q;
@@ -224,10 +278,12 @@ module hn_prp_engine_park
   assign wake       = line_event_q || head_leave;
 
   // Each wait kind has its own wake: a read end of the function, a PRP line
-  // event, a read credit of the function, or a descriptor line event
+  // event, a read credit of the function, any credit or a head leaving the
+  // order, or a descriptor line event
   function automatic logic kind_wake(input kick_e kind, input func_t func, input logic line_wake,
                                      input logic dline_wake, input logic [NUM_FUNC-1:0] read_end,
-                                     input logic [NUM_FUNC-1:0] credit, input logic credit_any);
+                                     input logic [NUM_FUNC-1:0] credit, input logic credit_any,
+                                     input logic order_wake);
     logic hit;
     logic func_credit;
     logic func_end;
@@ -242,7 +298,7 @@ module hn_prp_engine_park
     case (kind)
       KICK_EXH:    hit = line_wake;
       KICK_CREDIT: hit = func_credit;
-      KICK_TOTAL:  hit = credit_any;
+      KICK_TOTAL:  hit = credit_any || order_wake;
       KICK_DEXH:   hit = dline_wake;
       default:     hit = func_end;
     endcase
@@ -252,12 +308,12 @@ module hn_prp_engine_park
   always_comb begin
     for (int p = 0; p < NUM_PARK; p++) begin
       func_wake[p] = kind_wake(kind_q[p], func_q[p], wake, dline_event_q, read_end_i, credit_i,
-                               credit_any_i);
+                               credit_any_i, order_leave);
     end
   end
 
   assign park_event   = kind_wake(park_kind_i, s3_func_i, line_event_q, dline_event_q, read_end_i,
-                                  credit_i, credit_any_i);
+                                  credit_i, credit_any_i, 1'b0);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -356,9 +412,10 @@ module hn_prp_engine_park
   logic exh_cycle;
   logic credit_lost;
 
-  // A chunk that waits for a credit has one due, of its function or of any
-  // function when it waits on the read slots of all. Every credit wakes the
-  // chunks that wait for it, so such a wait always ends in a replay.
+  // A chunk that waits for a credit has one due, of its function, or of any
+  // function when it heads the read slot order. Every credit wakes the
+  // chunks that wait for it, and the others of the order wake when the head
+  // leaves, so such a wait always ends in a replay.
   always_comb begin
     credit_lost = 1'b0;
     for (int p = 0; p < NUM_PARK; p++) begin
@@ -368,7 +425,7 @@ module hn_prp_engine_park
             credit_lost = 1'b1;
           end
         end
-        if ((kind_q[p] == KICK_TOTAL) && !reads_any_i) begin
+        if ((kind_q[p] == KICK_TOTAL) && order_hot[p] && !reads_any_i) begin
           credit_lost = 1'b1;
         end
       end
@@ -412,6 +469,8 @@ module hn_prp_engine_park
   `HN_ASSERT(a_exh_one_head, $onehot0(exh_head) && ((exh_wait != '0) -> (exh_head != '0)))
   `HN_ASSERT(a_credit_wait_due, !credit_lost)
   `HN_ASSERT(a_kick_waits, replay_take_i |-> (!kick_q[replay_slot_o] || event_q[replay_slot_o]))
+  `HN_ASSERT(a_order_kind, (order_member & ~(valid_q & kick_q)) == '0)
+  `HN_ASSERT(a_order_first, replay_take_i |-> (!order_member[replay_slot_o] || order_hot[replay_slot_o]))
   `HN_COVER(c_exh_wait, exh_wait != '0)
   `HN_COVER(c_exh_two, !$onehot0(exh_wait))
   `HN_ASSERT(a_kind_exh, (park_new_i || repark_i) |-> (park_exh_i == (park_kick_i && (park_kind_i == KICK_EXH))))

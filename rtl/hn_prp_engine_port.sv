@@ -37,6 +37,8 @@ module hn_prp_engine_port
     // Read segments passed to the segment queue, and their credits
     input  func_t                s3_func_i,
     input  logic [         1:0]  s3_need_i,
+    input  logic [         1:0]  s3_hold_i,
+    input  logic                 s3_hold_func_i,
     output logic                 func_short_o,
     output logic                 total_short_o,
     input  logic [         1:0]  push_reads_i,
@@ -172,11 +174,25 @@ module hn_prp_engine_port
   end
 
   // The counts are taken as they stand, so a credit of this cycle helps
-  // only the next one, and a segment never passes past a bound
-  assign func_short_o  = ((CREDIT_W + 1)'(s3_reads) + (CREDIT_W + 1)'(s3_need_i))
-                       > (CREDIT_W + 1)'(limit);
-  assign total_short_o = ((CREDIT_W + 1)'(total_q) + (CREDIT_W + 1)'(s3_need_i))
-                       > (CREDIT_W + 1)'(READ_SLOTS);
+  // only the next one, and a segment never passes past a bound. A chunk
+  // without a read segment is never short, also of a function whose count
+  // stands above a lowered limit. The slots held for the head of the wait
+  // order count as short of the slots of all, never of the function, so a
+  // chunk held by them waits in that order.
+  logic       need_any;
+  logic       hold_any;
+  logic [2:0] need_held;
+
+  assign need_any      = (s3_need_i != '0);
+  assign hold_any      = need_any && (s3_hold_i != '0);
+  assign need_held     = 3'(s3_need_i) + 3'(s3_hold_i);
+  assign func_short_o  = need_any && (((CREDIT_W + 1)'(s3_reads) + (CREDIT_W + 1)'(s3_need_i))
+                                      > (CREDIT_W + 1)'(limit));
+  assign total_short_o = need_any && (((CREDIT_W + 1)'(total_q) + (CREDIT_W + 1)'(need_held))
+                                      > (CREDIT_W + 1)'(READ_SLOTS))
+                       || (hold_any && s3_hold_func_i
+                           && (((CREDIT_W + 1)'(s3_reads) + (CREDIT_W + 1)'(need_held))
+                               > (CREDIT_W + 1)'(limit)));
 
   // ==========================================================================
   // Room strobe
@@ -245,6 +261,8 @@ module hn_prp_engine_port
   `HN_ASSERT(a_read_func_bound, !credit_over)
   `HN_ASSERT(a_read_total_bound, ((32'(total_q) + 32'(push_reads_i)) <= READ_SLOTS) || (push_reads_i == '0))
   `HN_ASSERT(a_read_total_range, 32'(total_q) <= READ_SLOTS)
+  `HN_ASSERT(a_read_hold, ((push_reads_i != '0) && (s3_hold_i != '0))
+                          |-> ((32'(total_q) + 32'(push_reads_i) + 32'(s3_hold_i)) <= READ_SLOTS))
   `HN_ASSERT(a_credit_known, !credit_under)
   `HN_ASSERT(a_credit_total_known, !(rd_credit_i && (total_q == '0)))
   `HN_ASSERT(a_read_sum, reads_sum == (CREDIT_W + 7)'(total_q))
