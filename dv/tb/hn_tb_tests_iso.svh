@@ -7,6 +7,7 @@
     case (name)
       "top_iso_fetch": test_iso(READ_SQE, 8'h02, 512);
       "top_iso_data":  test_iso(READ_DATA, 8'h01, 4096);
+      "top_wait_slots": test_wait_slots();
       default:         found = 1'b0;
     endcase
   endtask
@@ -21,6 +22,7 @@
   localparam real IsoShare = 0.5;
   localparam longint IsoFetchWait = 2000;
   localparam longint IsoReturnLimit = 100000;
+  localparam longint WaitWindow = 40000;
 
   bit          iso_stop;
   int unsigned iso_running;
@@ -196,6 +198,41 @@
     for (int i = 0; i < iso_data_reads[func].size(); i++) begin
       if (iso_data_reads[func][i] >= from && iso_data_reads[func][i] < from + IsoHold)
         iso_bytes += iso_data_bytes[func][i];
+    end
+  endfunction
+
+  // Commands each of VFs first to IsoVfs completed from one cycle to another, against
+  // half the mean of those VFs, which all run the same stream
+  function void iso_progress(int unsigned first, longint from, longint to);
+    int unsigned count[IsoVfs+1];
+    longint      gap  [IsoVfs+1];
+    longint      last;
+    real         mean;
+    mean = 0.0;
+    for (int unsigned f = first; f <= IsoVfs; f++) begin
+      count[f] = 0;
+      gap[f]   = 0;
+      last     = from;
+      foreach (iso_done[f][i]) begin
+        if (iso_done[f][i] < from || iso_done[f][i] >= to) continue;
+        count[f]++;
+        if (iso_done[f][i] - last > gap[f]) gap[f] = iso_done[f][i] - last;
+        last = iso_done[f][i];
+      end
+      if (to - last > gap[f]) gap[f] = to - last;
+      mean += real'(count[f]);
+    end
+    mean = mean / real'(IsoVfs - first + 1);
+    for (int unsigned f = first; f <= IsoVfs; f++) begin
+      $display("%s: VF %0d completed %0d commands from cycle %0d to %0d, longest wait %0d cycles",
+               cfg.test_name, f, count[f], from, to, gap[f]);
+    end
+    for (int unsigned f = first; f <= IsoVfs; f++) begin
+      if (real'(count[f]) < IsoShare * mean) begin
+        model.fail($sformatf(
+                   "VF %0d completed %0d commands from cycle %0d to %0d, under half the mean %0.1f of VFs %0d to %0d",
+                   f, count[f], from, to, mean, first, IsoVfs));
+      end
     end
   endfunction
 
@@ -404,6 +441,7 @@
     $display(
         "FIGURE %s lowest rate of VFs 2 to %0d during the hold: measured %0.1f %% of the rate without it, requirement >= %0.1f %%, %s",
         cfg.test_name, IsoVfs, 100.0 * worst, 100.0 * IsoShare, verdict);
+    iso_progress(IsoHeldVf + 1, base_from, hold_from + IsoHold);
 
     for (int unsigned f = 1; f <= IsoVfs; f++) begin
       if (f == IsoHeldVf) continue;
@@ -415,4 +453,30 @@
         iso_judge(f, {"bytes per cycle ", moved}, hold_data[f], base_data[f], what);
       end
     end
+  endtask
+
+  // ==========================================================================
+  // Read slot waits
+  // ==========================================================================
+
+  // VFs 1 to 8 stream 4 KiB writes at depth 16 with no hold, and the back end posts every
+  // request its room bit allows. The read slots are the bottleneck, so chunks wait for
+  // them in the PRP engine, and each VF must keep half the mean command rate.
+  task test_wait_slots();
+    hn_tb_host hosts[$];
+    longint    from;
+    iso_functions(hosts);
+    $display("[%0d] %s: VFs 1 to %0d enabled, each streaming 4096-byte writes at depth %0d",
+             model.cycle, cfg.test_name, IsoVfs, IsoDepth);
+    fork
+      iso_watch();
+    join_none
+    iso_start(hosts, 8'h01, 4096);
+    model.step = "ramp";
+    repeat (IsoWarmupData) @(posedge vif.clk);
+    model.step = "read slot wait window";
+    from = model.cycle;
+    repeat (WaitWindow) @(posedge vif.clk);
+    iso_finish();
+    iso_progress(1, from, from + WaitWindow);
   endtask
