@@ -698,6 +698,33 @@ includes its unit. A row whose last column names no test or run has none.
        engine page, section 6). A chunk parked on a credit always has a
        credit due, which ``a_credit_wait_due`` checks.
      - top_mix_small (the limit set to 1 in traffic), prp_credit_one
+   * - L9
+     - High
+     - VFs 1 to 8 stream 4 KiB writes at depth 16 with a host latency of 384
+       cycles, and the back end posts 512-byte chunks as the room bits
+       allow. The 32 read slots are full, and a chunk short of them parked
+       until any credit. The credit woke every such chunk, their replays
+       met new chunks in stage 3 and the lowest park slot replayed first,
+       so the chunks of one VF lost every credit. That VF held its 8 places
+       and completed no command for 40,000 cycles, and in the data
+       isolation set-up a VF issued no data read for 8,000 cycles.
+     - Chunks short of the read slots of all functions wait in the order in
+       which they parked. Only the head is replayed, and every other chunk
+       counts the head's need of slots as taken, so the head passes after
+       two credits (PRP engine page, section 6, ``a_order_bound``). A chunk
+       at its own function's limit waits outside the order.
+     - top_wait_slots, top_wait_slots_small, top_iso_data_wait,
+       top_iso_data_wait_s905, top_iso_data_wait_small, prp_credit_order,
+       prp_sgl_credit_order
+   * - L10
+     - Medium
+     - A fenced firmware chunk of a function whose read count stood above a
+       lowered read limit needed no read slot, but counted as short of its
+       function's credits and parked. The function reset reclaimed its
+       admin tag and wrote the tag's context while the chunk was still
+       parked.
+     - A chunk without a read segment is never short of credits.
+     - top_mix_small_busy
    * - F1
      - Medium
      - An admin or urgent SQ at its FETCH_SQ limit was rotated to the tail of

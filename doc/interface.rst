@@ -1241,6 +1241,9 @@ function may delay, with L the limit in force.
   chunk while its request holds its place at the back-end port (section
   8.5). With L = 0 one function can hold every read slot, and its held reads
   then delay the data reads of every function.
+- Read segments that wait for the read slots of all functions pass in the
+  order in which they began to wait, and no later read segment takes a slot
+  that the first of them needs.
 
 The limit also bounds the data read bandwidth of one function, to L slots
 of 512 bytes per read round trip. At the reset value and a host latency of

@@ -33,6 +33,8 @@ that the tracker counts it. The engine is built from the parts below.
    * - ``hn_prp_engine_park``
      - Twenty-four park slots for chunks that wait for a list line, a
        descriptor line, a read credit or an earlier chunk of their tag
+   * - ``hn_prp_engine_order``
+     - Wait order of the park slots whose chunks are short of read slots
    * - ``hn_prp_engine_walk``
      - SGL walk step and descriptor lines of stage 3
    * - ``hn_prp_engine_sgl``
@@ -328,12 +330,36 @@ never fit, so a split read chunk passes its first segment alone, parks
 with ``half`` set in its request and passes only its second segment when it
 replays. The write-back of the walk waits for the second segment. An SGL
 step parks its chunk when the segment it would emit does not fit. A chunk
-that is short of f's credits replays after a credit of f, and one that is
-short only of the read slots of all functions replays after any credit. A
-limit lowered below a function's count leaves the count as it is, and the
-function passes no read segment until it is below the new limit. A chunk
-waiting for a credit therefore always has one due, which an assertion
-checks.
+that is short of f's credits replays after a credit of f. A limit lowered
+below a function's count leaves the count as it is, and the function passes
+no read segment until it is below the new limit. A chunk waiting for a
+credit therefore always has one due, which an assertion checks.
+
+A chunk that is short only of the read slots of all functions joins the
+read slot order (``hn_prp_engine_order``), a list of park slots kept in the
+order in which their chunks joined it. Only its first chunk, the head, is
+offered for replay, after any credit or when the previous head leaves.
+Every other chunk that reaches S3 with a read segment, new or replayed,
+counts the head's need of slots (1 or 2) as taken from the 32, and from its
+function's limit when it belongs to the head's function. A chunk that does
+not fit with that count joins the order at its tail. The head leaves when
+it passes, or when it parks for another reason (its function's limit, a
+list line), and a chunk that comes back joins at the tail. Chunks that move
+no data, write chunks and SGL steps that take descriptors never count the
+head's need, and a chunk at its own function's limit waits outside the
+order, so the order never holds slots for a function that cannot use them.
+The head's park slot, function and need are kept in flops, so S3 only
+compares its chunk's park slot and function with them.
+
+No other chunk takes the slots the head needs, so the head passes at its
+first replay after two credits of any function have returned since it
+became the head, last parked or last passed a segment. The assertion
+``a_order_bound`` checks that the head never parks again for read slots
+after two such credits. A PRP chunk at place k of the order therefore
+waits for at most k heads, each of which passes after two credits and one
+replay once it leads the order. An SGL head needs the two credits for each
+of its read segments. A chunk that leaves the order for a list line starts
+again at the tail.
 
 Each count is 0 when a function reset ends, because the fence falls only
 after the function's chunks have ended in the data mover. An assertion
@@ -456,6 +482,9 @@ The outcomes below hold inside the engine.
      - The chunk parks until a read of its function ends and clears the
        demand marks of its tag. A newer chunk of the function may take the
        read that frees first.
+   * - Chunk short of the read slots of all functions
+     - The chunk joins the read slot order, and no newer chunk takes the
+       slots that the head of the order needs (section 6).
    * - Replay offer
      - A parked chunk is offered only when every line it waits for has
        landed, or, when it parked without a line, after the end of a read of
