@@ -332,7 +332,9 @@ replays. The write-back of the walk waits for the second segment. An SGL
 step parks its chunk when the segment it would emit does not fit. A chunk
 that is short of f's credits replays after a credit of f. A limit lowered
 below a function's count leaves the count as it is, and the function passes
-no read segment until it is below the new limit. A chunk waiting for a
+no read segment until it is below the new limit. A chunk without a read
+segment, a fenced or failed one among them, is never short, also while its
+function's count stands above a lowered limit. A chunk waiting for a
 credit therefore always has one due, which an assertion checks.
 
 A chunk that is short only of the read slots of all functions joins the
