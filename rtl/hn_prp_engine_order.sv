@@ -21,7 +21,7 @@ module hn_prp_engine_order
     input func_t              func_i,
     input logic  [       1:0] need_i,
 
-    // Read segments passed and credits returned
+    // Passes of the head and credits
     input logic head_push_i,
     input logic credit_i,
 
