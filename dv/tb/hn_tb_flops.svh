@@ -5,6 +5,6 @@
 // build. It is not edited by hand and is made again after a unit changes.
 
   localparam int unsigned FlopBitsFetch = 30377;  // hn_sq_arbiter, hn_sq_fetch
-  localparam int unsigned FlopBitsPrp   = 16764;  // hn_prp_engine
+  localparam int unsigned FlopBitsPrp   = 17144;  // hn_prp_engine
   localparam int unsigned FlopBitsDm    = 10345;  // hn_data_mover
   localparam int unsigned FlopBitsCpl   = 47583;  // hn_cpl_engine
