@@ -394,6 +394,8 @@ module hn_prp_engine
                         : (s3_q.split && !s3_q.req.half && !limit_one) ? 2'd2 : 2'd1;
   assign s3_need        = s3_sgl ? 2'd1 : prp_reads_need;
   assign prp_credit_ok  = !func_short && !total_short;
+  assign prp_ready      = !older_parked && (direct || (ok_c && ok_n));
+  assign credit_park    = s3_valid_q && !s3_sgl && prp_ready && !prp_credit_ok;
 
   // Every chunk but the head of the read slot order leaves the head's need
   // free, of the slots of all and of the head's function. The head is known
@@ -401,8 +403,6 @@ module hn_prp_engine
   assign order_head   = order_valid && s3_q.req.replay && (s3_q.req.park == order_slot);
   assign s3_hold      = (order_valid && !order_head) ? order_need : 2'd0;
   assign s3_hold_func = (s3_q.row.func == order_func);
-  assign prp_ready      = !older_parked && (direct || (ok_c && ok_n));
-  assign credit_park    = s3_valid_q && !s3_sgl && prp_ready && !prp_credit_ok;
 
   // Both read segments of a split chunk never fit under a read limit of 1.
   // The chunk then passes its first segment alone and parks, and its replay

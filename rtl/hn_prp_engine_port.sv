@@ -188,8 +188,8 @@ module hn_prp_engine_port
   assign need_held     = 3'(s3_need_i) + 3'(s3_hold_i);
   assign func_short_o  = need_any && (((CREDIT_W + 1)'(s3_reads) + (CREDIT_W + 1)'(s3_need_i))
                                       > (CREDIT_W + 1)'(limit));
-  assign total_short_o = need_any && (((CREDIT_W + 1)'(total_q) + (CREDIT_W + 1)'(need_held))
-                                      > (CREDIT_W + 1)'(READ_SLOTS))
+  assign total_short_o = (need_any && (((CREDIT_W + 1)'(total_q) + (CREDIT_W + 1)'(need_held))
+                                       > (CREDIT_W + 1)'(READ_SLOTS)))
                        || (hold_any && s3_hold_func_i
                            && (((CREDIT_W + 1)'(s3_reads) + (CREDIT_W + 1)'(need_held))
                                > (CREDIT_W + 1)'(limit)));
