@@ -221,7 +221,7 @@ module hn_prp_engine_park
   assign order_stay  = repark_i && total_kick && order_member[s3_slot_i];
   assign order_leave = order_member[s3_slot_i] && (release_i || (repark_i && !total_kick));
 
-  hn_prp_engine_order #(
+  hn_prp_engine_read_order #(
       .NUM_PARK(NUM_PARK)
   ) u_order (
       .clk_i       (clk_i),

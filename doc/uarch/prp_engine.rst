@@ -33,7 +33,7 @@ that the tracker counts it. The engine is built from the parts below.
    * - ``hn_prp_engine_park``
      - Twenty-four park slots for chunks that wait for a list line, a
        descriptor line, a read credit or an earlier chunk of their tag
-   * - ``hn_prp_engine_order``
+   * - ``hn_prp_engine_read_order``
      - Wait order of the park slots whose chunks are short of read slots
    * - ``hn_prp_engine_walk``
      - SGL walk step and descriptor lines of stage 3
@@ -338,7 +338,7 @@ function's count stands above a lowered limit. A chunk waiting for a
 credit therefore always has one due, which an assertion checks.
 
 A chunk that is short only of the read slots of all functions joins the
-read slot order (``hn_prp_engine_order``), a list of park slots kept in the
+read slot order (``hn_prp_engine_read_order``), a list of park slots kept in the
 order in which their chunks joined it. Only its first chunk, the head, is
 offered for replay, after any credit or when the previous head leaves.
 Every other chunk that reaches S3 with a read segment, new or replayed,

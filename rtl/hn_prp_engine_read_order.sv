@@ -1,10 +1,10 @@
 // ============================================================================
-// hn_prp_engine_order.sv : wait order of chunks short of read slots
+// hn_prp_engine_read_order.sv : wait order of chunks short of read slots
 // ============================================================================
 
 `include "hn_assert.svh"
 
-module hn_prp_engine_order
+module hn_prp_engine_read_order
   import hn_pkg::*;
 #(
     parameter  int unsigned NUM_PARK = 4,
