@@ -832,6 +832,7 @@
     read_kind_e  kind;
     longint      armed;
     longint      cycles;
+    bit          missed;
     mix_pause(1500, 4000);
     while (!mix_over) begin
       mix_hold_lock.get();
@@ -841,7 +842,8 @@
       armed  = model.cycle;
       axi.hold_read(func, kind, cycles, armed);
       while (axi.held_issued < 0 && model.cycle < armed + MixHoldWait) @(posedge vif.clk);
-      if (axi.held_issued < 0) begin
+      missed = (axi.held_issued < 0);
+      if (missed) begin
         axi.hold_func = -1;
       end else begin
         mix_holds++;
@@ -853,7 +855,10 @@
         if (axi.held_back < 0) model.fail("a held host read never returned");
       end
       mix_hold_lock.put();
-      mix_pause(1000, 5000);
+
+      // A hold that met no read is tried again soon on another draw
+      if (missed) mix_pause(100, 400);
+      else mix_pause(1000, 5000);
     end
     mix_actors--;
   endtask
