@@ -308,13 +308,10 @@ module hn_ctrl_state
             cfs_d[f]    = cc_en_bad;
           end
         end else if (!cc_evt_i.cc[CC_EN_BIT] && en_q[f]) begin
-          en_d[f] = 1'b0;
-          if (fstate_q[f] == FS_ACTIVE) begin
-            start_reset    = 1'b1;
-            job_start_d[f] = 1'b1;
-          end else begin
-            fstate_d[f] = FS_IDLE;
-          end
+          // Every clear of EN resets, also after an offline or a waiting creation
+          en_d[f]        = 1'b0;
+          start_reset    = 1'b1;
+          job_start_d[f] = 1'b1;
         end
         if (cc_evt_i.cc[CC_SHN_LSB+:CC_SHN_W] != CC_SHN_NONE && !shn_q[f] && !start_reset) begin
           shn_d[f]      = 1'b1;
