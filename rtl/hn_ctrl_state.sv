@@ -17,6 +17,9 @@ module hn_ctrl_state
     input  cc_evt_t                     cc_evt_i,
     input  logic                        cc_evt_valid_i,
     output logic                        cc_evt_ready_o,
+    output func_t                       cc_replay_func_o,
+    output logic                        cc_replay_valid_o,
+    input  logic                        cc_replay_ready_i,
     output logic    [NUM_FUNC-1:0]      csts_rdy_o,
     output logic    [NUM_FUNC-1:0]      csts_cfs_o,
     output logic    [NUM_FUNC-1:0][1:0] csts_shst_o,
@@ -149,6 +152,8 @@ module hn_ctrl_state
   fvec_t                      job_shn_d;
   fvec_t                      flr_done_q;
   fvec_t                      flr_done_d;
+  fvec_t                      defer_q;
+  fvec_t                      defer_d;
   fvec_t                      busy;
 
   // Sequencer
@@ -174,6 +179,8 @@ module hn_ctrl_state
   // ==========================================================================
 
   logic                       cc_take;
+  logic                       cc_defer;
+  logic                       cc_apply;
   logic                       cc_en_rise;
   logic                       cc_en_bad;
   logic                       online_take;
@@ -196,8 +203,14 @@ module hn_ctrl_state
                       && cc_evt_i.cc[CC_AMS_LSB+:CC_AMS_W] != CC_AMS_WRR)
                   || cc_evt_i.aqa[AQA_ASQS_LSB+:AQA_QS_W] == '0
                   || cc_evt_i.aqa[AQA_ACQS_LSB+:AQA_QS_W] == '0;
-  assign cc_evt_ready_o = !busy[fidx_t'(cc_evt_i.func)] && !(cc_en_rise && crt_valid_q);
-  assign cc_take = cc_evt_valid_i && cc_evt_ready_o;
+
+  // A CC write is always taken, so the host slave never waits on a reset.
+  // One that meets a busy function or a full creation register is only
+  // marked, and the row is replayed from the register RAM later.
+  assign cc_evt_ready_o = 1'b1;
+  assign cc_take = cc_evt_valid_i;
+  assign cc_defer = busy[fidx_t'(cc_evt_i.func)] || (cc_en_rise && crt_valid_q);
+  assign cc_apply = cc_take && !cc_defer;
 
   assign online_ready_o = !online_busy_q && !busy[fidx_t'(online_req_i.func)];
   assign online_take = online_valid_i && online_ready_o;
@@ -285,13 +298,19 @@ module hn_ctrl_state
       job_clear_d[f] = job_clear_q[f];
       job_shn_d[f]   = job_shn_q[f];
       flr_done_d[f]  = 1'b0;
+      defer_d[f]     = defer_q[f];
       start_reset    = 1'b0;
-      cc_here        = cc_take && 32'(cc_evt_i.func) == f;
+      cc_here        = cc_apply && 32'(cc_evt_i.func) == f;
       seq_here       = 32'(seq_func_q) == f;
 
       // Settling count while fenced or shutting down
       if ((fence_q[f] || shn_q[f]) && settle_q[f] != '1) begin
         settle_d[f] = settle_q[f] + 1'b1;
+      end
+
+      // Deferred CC write
+      if (cc_take && 32'(cc_evt_i.func) == f) begin
+        defer_d[f] = cc_defer;
       end
 
       // Host CC write
@@ -386,6 +405,10 @@ module hn_ctrl_state
           job_shn_d[f]  = 1'b0;
           shn_sent_d[f] = 1'b1;
         end
+        // The register reset of an FLR drops a CC write deferred before it
+        if (seq_state_q == SQ_REGS && regs_reset_ready_i) begin
+          defer_d[f] = 1'b0;
+        end
         if (seq_create_done) begin
           fstate_d[f] = FS_ACTIVE;
           rdy_d[f]    = qctl_ok_i;
@@ -442,6 +465,7 @@ module hn_ctrl_state
       job_clear_q <= '0;
       job_shn_q   <= '0;
       flr_done_q  <= '0;
+      defer_q     <= '0;
     end else begin
       for (int f = 0; f < NUM_FUNC; f++) begin
         fstate_q[f] <= fstate_d[f];
@@ -464,6 +488,7 @@ module hn_ctrl_state
       job_clear_q <= job_clear_d;
       job_shn_q   <= job_shn_d;
       flr_done_q  <= flr_done_d;
+      defer_q     <= defer_d;
     end
   end
 
@@ -474,7 +499,7 @@ module hn_ctrl_state
   logic crt_cancel;
   logic crt_load;
 
-  assign crt_load   = cc_take && cc_en_rise && !cc_en_bad
+  assign crt_load   = cc_apply && cc_en_rise && !cc_en_bad
                       && (online_q[fidx_t'(cc_evt_i.func)] || cc_evt_i.func == '0);
   assign crt_cancel = crt_valid_q && fstate_d[fidx_t'(crt_q.func)] != FS_ENABLING
                       && !(seq_active && seq_create_q);
@@ -497,6 +522,53 @@ module hn_ctrl_state
       end
     end
   end
+
+  // ==========================================================================
+  // Replay of deferred CC writes
+  // ==========================================================================
+  // A function whose write was deferred is replayed once it is no longer busy
+  // and the creation register is free. The register decode reads the row and
+  // sends it as a new CC event, which is the next event after the handshake
+  // because its write path is serial.
+
+  fvec_t replay_cand;
+  func_t replay_pick;
+  logic  replay_valid_q;
+  logic  replay_wait_q;
+  func_t replay_func_q;
+
+  assign replay_cand = defer_q & ~busy;
+
+  always_comb begin
+    replay_pick = '0;
+    for (int f = NUM_FUNC - 1; f >= 0; f--) begin
+      if (replay_cand[f]) begin
+        replay_pick = func_t'(f);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      replay_valid_q <= 1'b0;
+      replay_wait_q  <= 1'b0;
+      replay_func_q  <= '0;
+    end else begin
+      if (replay_valid_q && cc_replay_ready_i) begin
+        replay_valid_q <= 1'b0;
+        replay_wait_q  <= 1'b1;
+      end else if (!replay_valid_q && !replay_wait_q && !crt_valid_q && replay_cand != '0) begin
+        replay_valid_q <= 1'b1;
+        replay_func_q  <= replay_pick;
+      end
+      if (replay_wait_q && cc_take) begin
+        replay_wait_q <= 1'b0;
+      end
+    end
+  end
+
+  assign cc_replay_valid_o = replay_valid_q;
+  assign cc_replay_func_o  = replay_func_q;
 
   // ==========================================================================
   // Sequencer
@@ -669,6 +741,9 @@ module hn_ctrl_state
   `HN_ASSERT_HANDSHAKE(a_msix_reset_hs, msix_reset_valid_o, msix_reset_ready_i, msix_reset_func_o)
   `HN_ASSERT_HANDSHAKE(a_regs_reset_hs, regs_reset_valid_o, regs_reset_ready_i, regs_reset_func_o)
   `HN_ASSERT_HANDSHAKE(a_evt_hs, evt_valid_o, evt_ready_i, evt_o)
+  `HN_ASSERT_HANDSHAKE(a_replay_hs, cc_replay_valid_o, cc_replay_ready_i, cc_replay_func_o)
+  `HN_ASSERT(a_replay_one, cc_replay_valid_o |-> !replay_wait_q)
+  `HN_ASSERT(a_replay_func_range, cc_replay_valid_o |-> (32'(cc_replay_func_o) < NUM_FUNC))
   `HN_ASSERT(a_qctl_done_expected, qctl_done_i |-> (seq_state_q == SQ_QCTL_WAIT))
   `HN_ASSERT(a_fetch_needs_rdy, (func_fetch_en_o & ~rdy_q) == '0)
   `HN_ASSERT(a_fence_not_fetch, (func_fetch_en_o & fence_q) == '0)
@@ -692,6 +767,8 @@ module hn_ctrl_state
   `HN_ASSERT_KNOWN(a_fence_known, func_fence_o)
   `HN_COVER(c_flr_done, flr_done_o != '0)
   `HN_COVER(c_two_fenced, !$onehot0(fence_q))
+  `HN_COVER(c_cc_deferred, cc_take && cc_defer)
+  `HN_COVER(c_cc_replayed, replay_wait_q && cc_apply)
   /* verilator lint_on SYNCASYNCNET */
 
 endmodule

@@ -181,6 +181,9 @@ module hn_nvme_fe
   cc_evt_t                            cc_evt;
   logic                               cc_evt_valid;
   logic                               cc_evt_ready;
+  func_t                              cc_replay_func;
+  logic                               cc_replay_valid;
+  logic                               cc_replay_ready;
   func_t                              regs_reset_func;
   logic                               regs_reset_valid;
   logic                               regs_reset_ready;
@@ -751,6 +754,9 @@ module hn_nvme_fe
     .cc_evt_o          (cc_evt),
     .cc_evt_valid_o    (cc_evt_valid),
     .cc_evt_ready_i    (cc_evt_ready),
+    .cc_replay_func_i  (cc_replay_func),
+    .cc_replay_valid_i (cc_replay_valid),
+    .cc_replay_ready_o (cc_replay_ready),
     .csts_rdy_i        (csts_rdy),
     .csts_cfs_i        (csts_cfs),
     .csts_shst_i       (csts_shst),
@@ -772,6 +778,9 @@ module hn_nvme_fe
     .cc_evt_i           (cc_evt),
     .cc_evt_valid_i     (cc_evt_valid),
     .cc_evt_ready_o     (cc_evt_ready),
+    .cc_replay_func_o   (cc_replay_func),
+    .cc_replay_valid_o  (cc_replay_valid),
+    .cc_replay_ready_i  (cc_replay_ready),
     .csts_rdy_o         (csts_rdy),
     .csts_cfs_o         (csts_cfs),
     .csts_shst_o        (csts_shst),

@@ -45,6 +45,9 @@ module hn_reg_decode_write
     output cc_evt_t cc_evt_o,
     output logic    cc_evt_valid_o,
     input  logic    cc_evt_ready_i,
+    input  func_t   cc_replay_func_i,
+    input  logic    cc_replay_valid_i,
+    output logic    cc_replay_ready_o,
 
     // Function register read-modify-write
     output logic      ram_want_o,
@@ -105,14 +108,16 @@ module hn_reg_decode_write
     logic              last;
   } beat_t;
 
-  typedef enum logic [2:0] {
-    WR_IDLE     = 3'd0,
-    WR_RAM_RD   = 3'd1,
-    WR_MERGE    = 3'd2,
-    WR_RAM_WR   = 3'd3,
-    WR_CC_EVT   = 3'd4,
-    WR_MSIX     = 3'd5,
-    WR_MSIX_RSP = 3'd6
+  typedef enum logic [3:0] {
+    WR_IDLE     = 4'd0,
+    WR_RAM_RD   = 4'd1,
+    WR_MERGE    = 4'd2,
+    WR_RAM_WR   = 4'd3,
+    WR_CC_EVT   = 4'd4,
+    WR_MSIX     = 4'd5,
+    WR_MSIX_RSP = 4'd6,
+    WR_RP_RD    = 4'd7,
+    WR_RP_LOAD  = 4'd8
   } wr_state_e;
 
   // ==========================================================================
@@ -333,6 +338,9 @@ module hn_reg_decode_write
   cc_evt_t          cc_evt_q;
   logic             cc_evt_valid_q;
   logic             cc_pend_q;
+  logic             rp_take;
+  logic             rp_q;
+  func_t            rp_func_q;
   logic             wr_beat_done;
   logic      [63:0] qword_old;
   /* verilator lint_off UNUSEDSIGNAL */
@@ -378,22 +386,28 @@ module hn_reg_decode_write
                    || (merge_row.cc[CC_SHN_LSB+:CC_SHN_W] != ram_rdata_i.cc[CC_SHN_LSB+:CC_SHN_W]);
   end
 
-  assign ram_want_o = (wr_state_q == WR_RAM_RD) || (wr_state_q == WR_RAM_WR);
+  assign ram_want_o = (wr_state_q == WR_RAM_RD) || (wr_state_q == WR_RAM_WR)
+                    || (wr_state_q == WR_RP_RD);
   assign ram_we_o = wr_state_q == WR_RAM_WR;
-  assign ram_func_o = bt_head.func;
+  assign ram_func_o = rp_q ? rp_func_q : bt_head.func;
   assign ram_wdata_o = wr_row_q;
 
   // A function reset must not land between the read and write back of a row
   assign rmw_busy_o = (wr_state_q == WR_MERGE) || (wr_state_q == WR_RAM_WR);
 
-  assign db_load     = (wr_state_q == WR_IDLE) && bt_head_valid && (bt_head.kind == BK_DB)
+  // A CC replay goes ahead of the next beat
+  assign cc_replay_ready_o = wr_state_q == WR_IDLE;
+  assign rp_take = cc_replay_valid_i && cc_replay_ready_o;
+
+  assign db_load     = (wr_state_q == WR_IDLE) && !cc_replay_valid_i && bt_head_valid
+                       && (bt_head.kind == BK_DB)
                        && b_room && (db_rest != '0) && (!db_valid_q || db_ready_i);
 
   always_comb begin
     wr_beat_done = 1'b0;
     unique case (wr_state_q)
       WR_IDLE: begin
-        if (bt_head_valid && b_room) begin
+        if (bt_head_valid && b_room && !cc_replay_valid_i) begin
           if (bt_head.kind == BK_NONE) begin
             wr_beat_done = 1'b1;
           end else if (bt_head.kind == BK_DB) begin
@@ -404,7 +418,7 @@ module hn_reg_decode_write
         end
       end
       WR_RAM_WR:   wr_beat_done = ram_gnt_i && !cc_pend_q;
-      WR_CC_EVT:   wr_beat_done = cc_evt_ready_i;
+      WR_CC_EVT:   wr_beat_done = cc_evt_ready_i && !rp_q;
       WR_MSIX_RSP: wr_beat_done = mx_done_i;
       default:     wr_beat_done = 1'b0;
     endcase
@@ -422,6 +436,8 @@ module hn_reg_decode_write
       cc_pend_q      <= 1'b0;
       cc_evt_q       <= '0;
       cc_evt_valid_q <= 1'b0;
+      rp_q           <= 1'b0;
+      rp_func_q      <= '0;
     end else begin
       if (db_valid_q && db_ready_i) begin
         db_valid_q <= 1'b0;
@@ -446,7 +462,11 @@ module hn_reg_decode_write
 
       unique case (wr_state_q)
         WR_IDLE: begin
-          if (bt_head_valid && b_room) begin
+          if (rp_take) begin
+            rp_q       <= 1'b1;
+            rp_func_q  <= cc_replay_func_i;
+            wr_state_q <= WR_RP_RD;
+          end else if (bt_head_valid && b_room) begin
             if (bt_head.kind == BK_REG) begin
               wr_state_q <= WR_RAM_RD;
             end else if (bt_head.kind == BK_MSIX && bt_head.strb != '0) begin
@@ -482,8 +502,25 @@ module hn_reg_decode_write
         WR_CC_EVT: begin
           if (cc_evt_ready_i) begin
             cc_pend_q  <= 1'b0;
+            rp_q       <= 1'b0;
             wr_state_q <= WR_IDLE;
           end
+        end
+
+        // Replay of the whole row as a CC event, with no beat popped
+        WR_RP_RD: begin
+          if (ram_gnt_i) begin
+            wr_state_q <= WR_RP_LOAD;
+          end
+        end
+        WR_RP_LOAD: begin
+          cc_evt_q.func  <= rp_func_q;
+          cc_evt_q.cc    <= {8'b0, ram_rdata_i.cc};
+          cc_evt_q.aqa   <= {4'b0, ram_rdata_i.acqs, 4'b0, ram_rdata_i.asqs};
+          cc_evt_q.asq   <= {ram_rdata_i.asq, 12'b0};
+          cc_evt_q.acq   <= {ram_rdata_i.acq, 12'b0};
+          cc_evt_valid_q <= 1'b1;
+          wr_state_q     <= WR_CC_EVT;
         end
         WR_MSIX: begin
           if (mx_gnt_i) begin
@@ -515,6 +552,8 @@ module hn_reg_decode_write
   /* verilator lint_off SYNCASYNCNET */
   `HN_ASSERT_HANDSHAKE(a_db_hs, db_valid_o, db_ready_i, db_o)
   `HN_ASSERT_HANDSHAKE(a_cc_evt_hs, cc_evt_valid_o, cc_evt_ready_i, cc_evt_o)
+  `HN_ASSERT(a_rp_no_beat, rp_q |-> !bt_pop)
+  `HN_ASSERT(a_rp_func_range, rp_take |-> (32'(cc_replay_func_i) < NUM_FUNC))
   `HN_ASSERT_HANDSHAKE(a_b_hs, s_bvalid_o, s_bready_i, s_bid_o)
   `HN_ASSERT(a_aw_overflow, aw_push |-> !aw_full || aw_pop)
   `HN_ASSERT(a_bt_overflow, bt_push |-> (32'(bt_count) < BT_DEPTH || bt_pop))
@@ -528,6 +567,7 @@ module hn_reg_decode_write
   `HN_COVER(c_db_back_to_back, db_valid_o && db_ready_i && $past(db_valid_o && db_ready_i))
   `HN_COVER(c_db_pair, db_load && db_rest == 2'b11)
   `HN_COVER(c_cc_evt, cc_evt_valid_o && cc_evt_ready_i)
+  `HN_COVER(c_cc_replay, rp_take && bt_head_valid)
   /* verilator lint_on SYNCASYNCNET */
 
 endmodule
