@@ -159,7 +159,7 @@ module hn_axi_master_mux
   // ==========================================================================
   // Writers are packed in the order data, CQE
 
-  assign m_b = '{id: m_bid_i, resp: m_bresp_i};
+  assign m_b         = '{id: m_bid_i, resp: m_bresp_i};
 
   hn_axi_master_mux_wr #(
       .NUM_FUNC(NUM_FUNC)
@@ -242,5 +242,10 @@ module hn_axi_master_mux
   `HN_ASSERT(a_lr_busy, lr_busy |-> dma_busy_o[lr_func[FIDX_W-1:0]])
   `HN_ASSERT(a_lw_busy, lw_busy |-> dma_busy_o[lw_func[FIDX_W-1:0]])
   /* verilator lint_on SYNCASYNCNET */
+
+  // The host's ports are reset with the block, so no response may be taken
+  // in reset or in the first cycle after it. These two are checked in reset.
+  `HN_ASSERT(a_resp_ready_in_reset, !rst_ni |-> !m_rready_o && !m_bready_o, clk_i, 1'b1)
+  `HN_ASSERT(a_resp_ready_after_reset, $rose(rst_ni) |-> !m_rready_o && !m_bready_o, clk_i, 1'b1)
 
 endmodule

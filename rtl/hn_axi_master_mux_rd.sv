@@ -100,9 +100,9 @@ module hn_axi_master_mux_rd
   // The fence is checked here, where the address enters the port stage. A
   // read of a fenced function is still taken from its unit, so no unit has
   // to withdraw a valid, and is answered by the mux with SLVERR beats.
-  assign ar_sel_fenced = func_fenced(NUM_FUNC_MAX'(func_fence_i), ar_sel.user, NUM_FUNC);
-  assign ar_issue      = ar_take && !ar_sel_fenced;
-  assign ar_answer     = ar_take && ar_sel_fenced;
+  assign ar_sel_fenced  = func_fenced(NUM_FUNC_MAX'(func_fence_i), ar_sel.user, NUM_FUNC);
+  assign ar_issue       = ar_take && !ar_sel_fenced;
+  assign ar_answer      = ar_take && ar_sel_fenced;
 
   assign src_ar_ready_o = ar_take ? rd_gnt : '0;
 
@@ -136,6 +136,7 @@ module hn_axi_master_mux_rd
   // RREADY is low while they are.
 
   axi_r_t       r_q;
+  logic         run_q;
   logic         r_valid_q;
   logic         r_local_q;
   logic         r_open_q;
@@ -157,9 +158,18 @@ module hn_axi_master_mux_rd
 
   assign r_free     = !r_valid_q || r_dest_ready;
   assign lr_inject  = lr_load_q && !r_open_q && r_free;
-  assign m_rready_o = r_free && !(lr_load_q && !r_open_q);
+  // RREADY stays low in reset and in the first cycle after it
+  assign m_rready_o = run_q && r_free && !(lr_load_q && !r_open_q);
   assign r_take     = m_rvalid_i && m_rready_o;
   assign lr_done    = r_valid_q && r_local_q && r_q.last && r_dest_ready;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      run_q <= 1'b0;
+    end else begin
+      run_q <= 1'b1;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -217,9 +227,9 @@ module hn_axi_master_mux_rd
   assign src_r_valid_o[RD_PRP]   = r_valid_q && (r_mid == MID_PRP);
   assign src_r_valid_o[RD_DM]    = r_valid_q && (r_mid == MID_DATA);
 
-  assign r_done_o  = r_take && m_r_i.last;
-  assign lr_busy_o = lr_busy_q;
-  assign lr_func_o = lr_func_q;
+  assign r_done_o                = r_take && m_r_i.last;
+  assign lr_busy_o               = lr_busy_q;
+  assign lr_func_o               = lr_func_q;
 
   // ==========================================================================
   // Assertions

@@ -146,8 +146,8 @@ module hn_axi_master_mux_wr
   // Write data, whole bursts in AW order
   // ==========================================================================
 
-  assign wfifo_push = aw_take;
-  assign wfifo_in   = '{src: wr_gnt[WR_CPL], drop: aw_answer};
+  assign wfifo_push  = aw_take;
+  assign wfifo_in    = '{src: wr_gnt[WR_CPL], drop: aw_answer};
 
   hn_fifo #(
       .DEPTH(WFIFO_DEPTH),
@@ -164,19 +164,19 @@ module hn_axi_master_mux_wr
       .count_o(wfifo_count)
   );
 
-  assign w_src   = wfifo_head.src;
-  assign w_drop  = wfifo_head.drop;
-  assign w_valid = !wfifo_empty && src_w_valid_i[w_src];
-  assign w_last  = src_w_i[w_src].last;
-  assign w_take  = !wfifo_empty && (w_drop || m_wready_i);
+  assign w_src                 = wfifo_head.src;
+  assign w_drop                = wfifo_head.drop;
+  assign w_valid               = !wfifo_empty && src_w_valid_i[w_src];
+  assign w_last                = src_w_i[w_src].last;
+  assign w_take                = !wfifo_empty && (w_drop || m_wready_i);
 
-  assign m_wvalid_o = w_valid && !w_drop;
-  assign m_w_o      = src_w_i[w_src];
+  assign m_wvalid_o            = w_valid && !w_drop;
+  assign m_w_o                 = src_w_i[w_src];
 
   assign src_w_ready_o[WR_DM]  = w_take && !w_src;
   assign src_w_ready_o[WR_CPL] = w_take && w_src;
 
-  assign wfifo_pop = w_valid && w_take && w_last;
+  assign wfifo_pop             = w_valid && w_take && w_last;
 
   // ==========================================================================
   // Write response routing
@@ -185,6 +185,7 @@ module hn_axi_master_mux_wr
   // last beat is consumed, and BREADY is low in that cycle.
 
   axi_b_t       b_q;
+  logic         run_q;
   logic         b_valid_q;
   logic         b_local_q;
   logic         b_dest_ready;
@@ -198,9 +199,18 @@ module hn_axi_master_mux_wr
                       : (b_mid == MID_DATA) ? src_b_ready_i[WR_DM] : 1'b1;
   assign b_free = !b_valid_q || b_dest_ready;
   assign lw_inject = lw_b_q && b_free;
-  assign m_bready_o = b_free && !lw_b_q;
+  // BREADY stays low in reset and in the first cycle after it
+  assign m_bready_o = run_q && b_free && !lw_b_q;
   assign b_take = m_bvalid_i && m_bready_o;
   assign lw_done = b_valid_q && b_local_q && b_dest_ready;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      run_q <= 1'b0;
+    end else begin
+      run_q <= 1'b1;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -247,9 +257,9 @@ module hn_axi_master_mux_wr
   assign src_b_valid_o[WR_DM]  = b_valid_q && (b_mid == MID_DATA);
   assign src_b_valid_o[WR_CPL] = b_valid_q && (b_mid == MID_CPL);
 
-  assign b_done_o  = b_take;
-  assign lw_busy_o = lw_busy_q;
-  assign lw_func_o = lw_func_q;
+  assign b_done_o              = b_take;
+  assign lw_busy_o             = lw_busy_q;
+  assign lw_func_o             = lw_func_q;
 
   // ==========================================================================
   // Assertions
