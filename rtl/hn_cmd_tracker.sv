@@ -73,6 +73,7 @@ module hn_cmd_tracker
     output prp_ctx_t                   prp_ctx_o,
     output logic                       prp_ctx_valid_o,
     input  logic                       prp_ctx_ready_i,
+    output logic        [NUM_TAGS-1:0] tag_live_o,
     input  be_xfer_t                   be_xfer_i,
     input  logic                       be_xfer_valid_i,
     output logic                       be_xfer_ready_o,
@@ -524,6 +525,7 @@ module hn_cmd_tracker
   logic prp_empty;
 
   hn_cmd_tracker_prp #(
+      .NUM_TAGS   (NUM_TAGS),
       .XFER_DEPTH (XFER_DEPTH),
       .STRAY_DEPTH(STRAY_DEPTH),
       .INVAL_DEPTH(INVAL_DEPTH)
@@ -557,6 +559,7 @@ module hn_cmd_tracker
       .xfer_valid_o    (xfer_valid_o),
       .xfer_ready_i    (xfer_ready_i),
       .fw_cpl_finish_o (fw_cpl_finish),
+      .tag_live_o      (tag_live_o),
       .empty_o         (prp_empty)
   );
 

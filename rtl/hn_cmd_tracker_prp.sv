@@ -7,6 +7,7 @@
 module hn_cmd_tracker_prp
   import hn_pkg::*;
 #(
+    parameter int unsigned NUM_TAGS    = 1024,
     parameter int unsigned XFER_DEPTH  = 4,
     parameter int unsigned STRAY_DEPTH = 2,
     parameter int unsigned INVAL_DEPTH = 4
@@ -50,8 +51,9 @@ module hn_cmd_tracker_prp
     output logic      xfer_valid_o,
     input  logic      xfer_ready_i,
 
-    output logic fw_cpl_finish_o,
-    output logic empty_o
+    output logic                fw_cpl_finish_o,
+    output logic [NUM_TAGS-1:0] tag_live_o,
+    output logic                empty_o
 );
 
   // ==========================================================================
@@ -158,6 +160,38 @@ module hn_cmd_tracker_prp
   assign empty_o = xfer_empty && inval_empty;
 
   // ==========================================================================
+  // Live tags
+  // ==========================================================================
+  // A tag is live from the cycle its landing context is taken by the PRP
+  // engine until its free or the invalidation of a firmware completion or
+  // reclaim. Context rows and generations survive block reset, so the PRP
+  // engine checks this bit beside the generation of a firmware transfer.
+
+  localparam int unsigned TAG_IDX_W = $clog2(NUM_TAGS);
+
+  logic [NUM_TAGS-1:0] live_q;
+  logic                live_set;
+  logic                live_clear;
+
+  assign live_set   = disp_ctx_valid_i && disp_ctx_ready_o;
+  assign live_clear = free_i || inval_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      live_q <= '0;
+    end else begin
+      if (live_set) begin
+        live_q[disp_ctx_i.tag[TAG_IDX_W-1:0]] <= 1'b1;
+      end
+      if (live_clear) begin
+        live_q[wr_tag_i[TAG_IDX_W-1:0]] <= 1'b0;
+      end
+    end
+  end
+
+  assign tag_live_o = live_q;
+
+  // ==========================================================================
   // Firmware completion finish
   // ==========================================================================
   // A firmware completion ends once the PRP engine has taken its context,
@@ -198,6 +232,8 @@ module hn_cmd_tracker_prp
   `HN_ASSERT_HANDSHAKE(a_ctx_hs, prp_ctx_valid_o, prp_ctx_ready_i, prp_ctx_o)
   `HN_ASSERT(a_inval_no_overflow, inval_push |-> (32'(inval_fill) < INVAL_DEPTH))
   `HN_ASSERT(a_fw_wait_one, (fw_cpl_i && inval_i) |-> !fw_wait_q)
+  `HN_ASSERT(a_live_set_free, live_set |-> !live_q[disp_ctx_i.tag[TAG_IDX_W-1:0]])
+  `HN_ASSERT(a_live_one_edge, (live_set && live_clear) |-> (disp_ctx_i.tag != wr_tag_i))
   `HN_COVER(c_inval, inval_sel && prp_ctx_ready_i)
   /* verilator lint_on SYNCASYNCNET */
 

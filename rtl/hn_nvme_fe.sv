@@ -313,6 +313,7 @@ module hn_nvme_fe
   prp_ctx_t                           prp_ctx;
   logic                               prp_ctx_valid;
   logic                               prp_ctx_ready;
+  logic          [NUM_TAGS-1:0]       tag_live;
   tag_t                               chunk_start_tag;
   logic                               chunk_start_valid;
   logic                               chunk_start_ready;
@@ -1242,6 +1243,7 @@ module hn_nvme_fe
     .prp_ctx_o           (prp_ctx),
     .prp_ctx_valid_o     (prp_ctx_valid_u),
     .prp_ctx_ready_i     (prp_ctx_ready),
+    .tag_live_o          (tag_live),
     .be_xfer_i           (be_xfer_i),
     .be_xfer_valid_i     (be_xfer_valid_i),
     .be_xfer_ready_o     (be_xfer_ready_u),
@@ -1289,6 +1291,7 @@ module hn_nvme_fe
     .fw_xfer_valid_i      (fw_xfer_valid),
     .fw_xfer_ready_o      (fw_xfer_ready_u),
     .fw_xfer_refused_o    (fw_xfer_refused_u),
+    .tag_live_i           (tag_live),
     .func_fence_i         (func_fence),
     .ar_o                 (prp_ar),
     .ar_valid_o           (prp_ar_valid_u),

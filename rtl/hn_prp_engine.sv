@@ -27,6 +27,7 @@ module hn_prp_engine
     input  logic      fw_xfer_valid_i,
     output logic      fw_xfer_ready_o,
     output logic      fw_xfer_refused_o,
+    input  logic [NUM_TAGS-1:0] tag_live_i,
 
     input logic [NUM_FUNC-1:0] func_fence_i,
 
@@ -179,6 +180,7 @@ module hn_prp_engine
       .fw_xfer_valid_i  (fw_xfer_valid_i),
       .fw_xfer_ready_o  (fw_xfer_ready_o),
       .fw_xfer_refused_o(fw_xfer_refused_o),
+      .tag_live_i       (tag_live_i),
       .func_fence_i     (func_fence_i),
       .replay_valid_i   (replay_valid),
       .replay_slot_i    (replay_slot),

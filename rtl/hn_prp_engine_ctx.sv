@@ -22,13 +22,14 @@ module hn_prp_engine_ctx
     output logic     ctx_take_o,
 
     // Transfer requests
-    input  trk_xfer_t be_xfer_i,
-    input  logic      be_xfer_valid_i,
-    output logic      be_xfer_ready_o,
-    input  fw_xfer_t  fw_xfer_i,
-    input  logic      fw_xfer_valid_i,
-    output logic      fw_xfer_ready_o,
-    output logic      fw_xfer_refused_o,
+    input  trk_xfer_t                be_xfer_i,
+    input  logic                     be_xfer_valid_i,
+    output logic                     be_xfer_ready_o,
+    input  fw_xfer_t                 fw_xfer_i,
+    input  logic                     fw_xfer_valid_i,
+    output logic                     fw_xfer_ready_o,
+    output logic                     fw_xfer_refused_o,
+    input  logic      [NUM_TAGS-1:0] tag_live_i,
 
     input logic [NUM_FUNC-1:0] func_fence_i,
 
@@ -109,6 +110,7 @@ module hn_prp_engine_ctx
   req_t     s1_req_q;
   src_e     s1_src_q;
   gen_t     s1_gen_q;
+  logic     s1_live_q;
   logic     s1_advance;
 
   logic     s2_valid_q;
@@ -233,9 +235,9 @@ module hn_prp_engine_ctx
       ram_we   = 1'b1;
       ram_addr = wb_tag_i[TAG_IDX_W-1:0];
     end else if (ctx_take) begin
-      ram_req        = 1'b1;
-      ram_we         = 1'b1;
-      ram_addr       = ctx_i.tag[TAG_IDX_W-1:0];
+      ram_req             = 1'b1;
+      ram_we              = 1'b1;
+      ram_addr            = ctx_i.tag[TAG_IDX_W-1:0];
       ram_wdata.gen       = ctx_i.gen;
       ram_wdata.func      = ctx_i.func;
       ram_wdata.sgl       = ctx_i.sgl;
@@ -263,6 +265,7 @@ module hn_prp_engine_ctx
       s1_req_q   <= '0;
       s1_src_q   <= SRC_BE;
       s1_gen_q   <= '0;
+      s1_live_q  <= 1'b0;
     end else if (s0_go) begin
       s1_valid_q <= replay_take || fw_take || be_fire;
       if (replay_take) begin
@@ -279,6 +282,7 @@ module hn_prp_engine_ctx
         s1_req_q.half    <= 1'b0;
         s1_src_q         <= SRC_FW;
         s1_gen_q         <= fw_xfer_i.gen;
+        s1_live_q        <= tag_live_i[fw_xfer_i.xfer.tag[TAG_IDX_W-1:0]];
       end else if (be_fire) begin
         s1_req_q.xfer    <= be_xfer_i.xfer;
         s1_req_q.from_fw <= 1'b0;
@@ -295,14 +299,16 @@ module hn_prp_engine_ctx
   // Stage 1: context read
   // ==========================================================================
   // Firmware requests are accepted here, once the generation has been read,
-  // and only they push a chunk start. The tracker has already counted every
+  // and only they push a chunk start. A row keeps its generation after its
+  // command ends and across block reset, so a firmware request also needs
+  // the tracker's live bit of the tag, sampled when it was taken. The tracker has already counted every
   // back-end chunk when it forwarded the request.
 
   logic fw_refuse;
   logic s1_drop;
   logic s1_push_start;
 
-  assign fw_refuse         = (s1_src_q == SRC_FW) && (ram_rdata.gen != s1_gen_q);
+  assign fw_refuse         = (s1_src_q == SRC_FW) && (!s1_live_q || (ram_rdata.gen != s1_gen_q));
   assign s1_advance        = !s2_valid_q || s2_advance_i;
   assign s1_drop           = fw_refuse;
   assign s1_push_start     = s1_valid_q && s1_advance && (s1_src_q == SRC_FW) && !s1_drop;
@@ -356,12 +362,14 @@ module hn_prp_engine_ctx
   `HN_ASSERT(a_refused_with_ready, fw_xfer_refused_o |-> fw_xfer_ready_o)
   `HN_ASSERT(a_fw_ready_held, fw_xfer_ready_o |-> fw_xfer_valid_i)
   `HN_ASSERT(a_tag_range, be_xfer_valid_i |-> (32'(be_xfer_i.xfer.tag) < NUM_TAGS))
-  `HN_ASSERT(a_turn_kept,
-             (turn_q && be_can && be_xfer_valid_i && !wb_valid_i && !ctx_take && !fw_take) |-> be_fire)
+  `HN_ASSERT(
+      a_turn_kept,
+      (turn_q && be_can && be_xfer_valid_i && !wb_valid_i && !ctx_take && !fw_take) |-> be_fire)
   `HN_ASSERT(a_admit_room, (be_fire || fw_take) |-> (park_free_i > FREE_W'(new_inflight)))
   `HN_ASSERT(a_admit_fw_slot, be_fire |-> (park_free_i > (FREE_W'(new_inflight) + FREE_W'(1))))
   `HN_COVER(c_turn, turn_q && be_can && replay_valid_i)
   `HN_COVER(c_refused, fw_xfer_refused_o)
+  `HN_COVER(c_refused_not_live, fw_xfer_refused_o && !s1_live_q && (ram_rdata.gen == s1_gen_q))
   /* verilator lint_on SYNCASYNCNET */
 
 endmodule

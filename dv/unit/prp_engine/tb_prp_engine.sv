@@ -73,6 +73,7 @@ module tb_prp_engine;
       .fw_xfer_valid_i    (fw_xfer_valid),
       .fw_xfer_ready_o    (fw_xfer_ready),
       .fw_xfer_refused_o  (fw_xfer_refused),
+      .tag_live_i         ('0),
       .func_fence_i       (fence),
       .ar_o               (ar),
       .ar_valid_o         (ar_valid),
