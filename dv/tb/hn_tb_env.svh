@@ -211,6 +211,7 @@ class hn_tb_env;
         if (!found) run_mix_test(cfg.test_name, found);
         if (!found) run_sgl_test(cfg.test_name, found);
         if (!found) run_sgl_perf_test(cfg.test_name, found);
+        if (!found) run_ctl_test(cfg.test_name, found);
 `ifdef HN_TB_REGS
         if (!found) run_regs_test(cfg.test_name, found);
 `endif
@@ -999,6 +1000,7 @@ class hn_tb_env;
   `include "hn_tb_tests_mix.svh"
   `include "hn_tb_tests_sgl.svh"
   `include "hn_tb_tests_sgl_perf.svh"
+  `include "hn_tb_tests_ctl.svh"
 `ifdef HN_TB_REGS
   `include "hn_tb_tests_regs.svh"
 `endif
