@@ -491,6 +491,7 @@ module hn_formal_mux
   logic         b_give;
   logic         r_route;
   logic         b_route;
+  logic         run_q;
 
   assign r_take = m_rvalid_i && m_rready_o;
   assign b_take = m_bvalid_i && m_bready_o;
@@ -514,7 +515,9 @@ module hn_formal_mux
       r_out_q    <= '0;
       b_in_q     <= '0;
       b_out_q    <= '0;
+      run_q      <= 1'b0;
     end else begin
+      run_q <= 1'b1;
       if (r_take) begin
         r_shadow_q.id   <= m_rid_i;
         r_shadow_q.data <= m_rdata_i;
@@ -543,12 +546,17 @@ module hn_formal_mux
   p_b_route :
   assert property (@(posedge clk_i) !rst_ni || (b_in_q == b_out_q) || b_route);
 
-  // R and B are never held back while the unit takes them
+  // R and B are never held back while the unit takes them, once out of reset
   p_r_flow :
-  assert property (@(posedge clk_i) !rst_ni || m_rready_o
+  assert property (@(posedge clk_i) !rst_ni || !run_q || m_rready_o
                    || !(fetch_r_ready_i && prp_r_ready_i && dm_r_ready_i));
   p_b_flow :
-  assert property (@(posedge clk_i) !rst_ni || m_bready_o || !(dm_b_ready_i && cpl_b_ready_i));
+  assert property (@(posedge clk_i) !rst_ni || !run_q || m_bready_o
+                   || !(dm_b_ready_i && cpl_b_ready_i));
+
+  // No response is taken in reset or in the first cycle after it
+  p_ready_reset :
+  assert property (@(posedge clk_i) (rst_ni && run_q) || (!m_rready_o && !m_bready_o));
 
   c_r_back_to_back :
   cover property (@(posedge clk_i) rst_ni && r_take && r_give && (r_in_q == 4'd3));
