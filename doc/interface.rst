@@ -952,13 +952,23 @@ CC.IOCQES are stored and read back, but the block always uses 64-byte SQEs
 and 16-byte CQEs.
 
 An enable (CC.EN written from 0 to 1) takes CC, AQA, ASQ and ACQ as they are
-at that write. If CC.CSS or CC.MPS is not 0, CC.AMS is neither 000b nor
+when it is applied, which is at the write unless the write is deferred as
+described below. If CC.CSS or CC.MPS is not 0, CC.AMS is neither 000b nor
 001b, or AQA.ASQS or AQA.ACQS is 0, the function sets CSTS.CFS and does not
 become ready. Otherwise the admin queues are created and CSTS.RDY is set to 1.
 AQA holds ASQS in bits 11:0 and ACQS in bits 27:16, both 0-based, and its
 other bits read 0. ASQ and ACQ hold address bits 63:12, and bits 11:0 read 0.
 Writes to CC.CSS, CC.MPS, CC.AMS, AQA, ASQ and ACQ while CSTS.RDY is 1 are
 stored and used at the next enable.
+
+Every CC write is stored and answered at once. A write that changes CC.EN or
+CC.SHN is deferred when the function is being reset, when an earlier change
+of the same function is still being carried out, or when it is an enable
+and the enable of another function is waiting to be served. A deferred
+write is applied once the function is free again, as a write of CC with the
+value CC then holds, so the last write wins. An FLR discards a deferred
+write made before the FLR resets the registers. Other functions are never
+held by a deferred write.
 
 CSTS holds RDY in bit 0, CFS in bit 1 and SHST in bits 3:2. All other bits
 read 0.
@@ -2850,7 +2860,11 @@ the doorbell's W handshake.
 ----------------
 
 Block reset clears all control state and empties the quarantine of section
-9.12. After ``rst_ni`` rises, the block initializes its RAMs. Until that
+9.12. The AXI ports of the PCIe controller must be reset together with the
+block, in both directions: no transaction that either side issued before
+the reset is answered after it. ``m_axi_rready_o`` and ``m_axi_bready_o``
+are low while ``rst_ni`` is low and in the first cycle after it rises.
+After ``rst_ni`` rises, the block initializes its RAMs. Until that
 ends, ``s_axi_awready_o``, ``s_axi_wready_o``, ``s_axi_arready_o``,
 ``be_xfer_ready_o``, ``be_cpl_ready_o`` and ``be_abort_ack_ready_o`` are
 low, APB accesses are held with PREADY low, and no valid output is high.
@@ -2892,8 +2906,10 @@ Other functions run on throughout.
      - Nothing. Commands are drained.
      - CSTS.SHST reads 10b
 
-Every function reset keeps the function's resources, its online state and
-its firmware settings. A controller reset and a secondary offline keep CC,
+A controller reset starts at every CC write that clears CC.EN while it is 1
+and the function is not being reset, also after a failed enable and after a
+secondary offline, which keeps CC.EN at 1. Every function reset keeps the
+function's resources, its online state and its firmware settings. A controller reset and a secondary offline keep CC,
 AQA, ASQ, ACQ and the MSI-X table. A primary FLR applies a pending primary
 allocation.
 
@@ -2930,8 +2946,10 @@ end of the reset.
 At the clear of step 5 every ready list of the function is emptied and every
 listed bit of its slots is cleared in the same step, so no slot stays linked
 after it is reassigned. A host access in the first cycle after the reset ends
-sees the state after the reset. An enable written during a controller reset
-takes effect after the reset ends. An enable written while a secondary is
+sees the state after the reset. A CC write during a reset of the function is
+answered at once and applied when the reset ends (section 3.2), so an
+enable written during a controller reset takes effect after the reset ends,
+with the admin queue registers as they are then. An enable written while a secondary is
 offline is ignored, and the secondary becomes ready only at an enable
 written while it is online. An FLR that arrives during another reset of the
 same function joins it, and ``flr_done_o`` pulses when the joined reset ends
@@ -2967,7 +2985,8 @@ Every firmware request made on behalf of a command carries the tag and its
 generation: completions, transfers and queue commands. A request whose tag
 and generation no longer name a live command is refused. A command taken back
 by a reset is not live from the reclaim on, while its tag is quarantined and
-after (section 9.12). An admin command is live for these requests from its
+after (section 9.12). A tag that holds no command names no live command
+under any generation, also from block reset until a command lands on it. An admin command is live for these requests from its
 delivery on the mailbox until the tracker takes its completion, so a request
 made after the completion is refused even while the CQE is still being
 written. A queue command for a function that is not ready or
