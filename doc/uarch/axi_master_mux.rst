@@ -43,7 +43,11 @@ two cycles, far above the rate of 512-byte reads. The AW stage works the
 same way.
 
 R beats pass through one register slice and go to the consumer named by ID
-bits 6:5. Every consumer reserves its landing space before its AR, so the
+bits 6:5. RREADY is gated by a register that is low in reset and rises on the
+first clock edge after it, so no beat is taken in reset or in the first
+cycle after it. The host's ports are reset with the block (interface
+specification, section 11.1), so no response of an earlier transaction can
+arrive later. BREADY is gated in the same way. Every consumer reserves its landing space before its AR, so the
 slice drains at once. A consumer that is not ready still holds the slice,
 and RREADY then falls.
 
@@ -148,6 +152,9 @@ below.
      - No overflow or underflow
    * - Handshakes
      - Every valid driven by the mux holds with its payload until ready
+   * - Readies in reset
+     - RREADY and BREADY are low while ``rst_ni`` is low and in the first
+       cycle after it rises. These two assertions are not disabled in reset.
 
 7. Not built
 ============

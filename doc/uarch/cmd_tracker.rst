@@ -399,6 +399,14 @@ already being presented. Sources that may free or reclaim a tag
 while the FIFO has room for them and for the events in the pipeline. A
 buffered ``tag_free`` already holds its place.
 
+Context rows and generations are not cleared by block reset, and an I/O
+tag's row is never invalidated, so the generation alone cannot tell a free
+tag. The tracker keeps a live bit per tag in flops (``tag_live_o``, one bit
+per tag). It is set when the PRP engine takes the tag's landing context,
+cleared at every free and at the invalidation of a firmware completion or a
+reclaim, and cleared by block reset. The PRP engine refuses a firmware
+transfer whose tag is not live.
+
 2.5 Completion build
 --------------------
 

@@ -35,6 +35,12 @@ The function states are listed below.
 2. Sequences
 ============
 
+A CC write that clears CC.EN while ``en_q`` is 1 starts a controller reset
+in ``FS_IDLE``, ``FS_ENABLING`` and ``FS_ACTIVE`` alike. ``FS_IDLE`` with
+``en_q`` set follows a secondary offline, which keeps CC, and an enable
+ignored while the secondary was offline. A creation still waiting in
+``FS_ENABLING`` is cancelled by the reset.
+
 An enable whose CC.CSS, CC.MPS, CC.AMS, AQA.ASQS or AQA.ACQS is not
 supported sets CSTS.CFS at once. Otherwise the sequencer issues
 ``QCTL_CREATE_ADMIN`` and sets CSTS.RDY on success, followed by
@@ -87,12 +93,52 @@ The events and their info fields are listed below.
    * - ``EVT_RESET_DONE``
      - At the end of a reset, info 0 (controller), 1 (FLR) or 2 (offline)
 
-3. Memories
+3. Deferred CC writes
+=====================
+
+``cc_evt_ready_o`` is always high, so the register decode never waits on
+this unit and the host slave keeps serving every function. A CC event is
+deferred when its function is busy (fenced, an FLR pending, or served by the
+sequencer), or when it raises EN while the creation register holds another
+function's creation. A deferred event only sets the function's bit in
+``defer_q``. An applied event of the function clears the bit, and so does
+the ``regs_reset`` handshake of an FLR, which discards the writes made before
+the register reset.
+
+The replay register picks the lowest function whose bit is set and which is
+no longer busy, while the creation register is empty. It presents the
+function on ``cc_replay`` until the register decode takes it, and waits for
+the next CC event, which is the replay because the write path of the
+register decode is serial. The register decode reads the function's row and
+sends it as a CC event with the current CC, AQA, ASQ and ACQ. The event is
+applied like a host write, or deferred again if the function has become
+busy meanwhile. Since the row holds the last write, the last write wins.
+
+The replay port is listed below.
+
+.. list-table:: Replay port
+   :header-rows: 1
+   :widths: 30 10 60
+
+   * - Signal
+     - Dir
+     - Meaning
+   * - ``cc_replay_func_o``
+     - out
+     - Function whose row is to be sent again
+   * - ``cc_replay_valid_o``
+     - out
+     - Replay requested, held until ready
+   * - ``cc_replay_ready_i``
+     - in
+     - The write engine of the register decode is idle and takes it
+
+4. Memories
 ===========
 
-The unit holds no RAM. Each function keeps about 25 bits of state in flops.
+The unit holds no RAM. Each function keeps about 26 bits of state in flops.
 
-4. Ordering and collisions
+5. Ordering and collisions
 ==========================
 
 The outcomes below hold inside the unit.
@@ -103,23 +149,30 @@ The outcomes below hold inside the unit.
 
    * - Case
      - Outcome
-   * - CC write or online request for a function that is being reset or served
-       by the sequencer
+   * - CC write for a function that is being reset or served by the
+       sequencer
+     - Taken at once and deferred. The row is replayed when the reset or step
+       ends.
+   * - Online request for a function that is being reset or served by the
+       sequencer
      - Held with ready low until the reset or step ends
    * - Enable while another creation is waiting
-     - Held until the creation register is free
+     - Taken at once and deferred until the creation register is free
+   * - FLR of a function with a deferred CC write
+     - The write is dropped at the register reset. A write taken after it is
+       replayed when the FLR ends.
    * - FLR during a controller reset or offline that is not yet in the
        sequencer
      - Joins it. The reset ends as an FLR with one ``flr_done_o`` pulse.
    * - FLR while the sequencer clears the function
      - Runs as a new reset after the current one ends
    * - CC.EN cleared while creation waits
-     - The creation is cancelled and the function returns to ``FS_IDLE``
+     - The creation is cancelled and a controller reset runs
    * - Several functions quiet at once
      - Cleared one after another in round robin order. Their quiesce waits run
        in parallel.
 
-5. Not built
+6. Not built
 ============
 
 A primary controller-level reset does not reset or take offline the

@@ -475,7 +475,9 @@ The outcomes below hold inside the engine.
 
 A firmware request is answered in S1: ``fw_xfer_ready_o`` is high for one
 cycle, and ``fw_xfer_refused_o`` is high in the same cycle when the
-generation does not match. A refused request produces nothing else. The tracker writes the context of a freed admin tag again with the next
+generation does not match or the tag is not live. The tracker's live bit of
+the tag (``tag_live_i``) is sampled into S1 with the request, through a
+multiplexer of ``NUM_TAGS`` inputs from the tracker's flops. A refused request produces nothing else. The tracker writes the context of a freed admin tag again with the next
 generation and both PRPs 0, so a late request that names the old generation
 is refused.
 

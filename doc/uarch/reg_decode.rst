@@ -51,7 +51,8 @@ The blocks of the unit are listed below.
        the mask.
    * - Write engine
      - Sends doorbells, performs register read-modify-write, forwards MSI-X
-       writes and holds B until each access has taken effect.
+       writes, holds B until each access has taken effect, and replays a
+       function's CC row on request of the controller state.
    * - B FIFO
      - Four write IDs (``hn_fifo``). All responses are OKAY.
    * - Read engine
@@ -79,11 +80,20 @@ backpressure.
    * - Register write to ``s_axi_bvalid_o``
      - 5
    * - CC write that changes EN or SHN to ``cc_evt_valid_o``
-     - 5, B follows the acceptance of ``cc_evt``
+     - 5, B follows in the next cycle, because ``cc_evt`` is always taken
+   * - CC replay, from the ``cc_replay`` handshake to ``cc_evt_valid_o``
+     - 3, with no beat consumed and no B
    * - Register read to ``s_axi_rvalid_o``
      - 5
    * - MSI-X BAR access
      - 4 plus the MSI-X unit response time
+
+A replay is taken only while the write engine is idle, and goes ahead of
+the beat at the head of the beat FIFO. The engine reads the function's row
+(``WR_RP_RD``), loads the CC event from it (``WR_RP_LOAD``) and presents it in
+``WR_CC_EVT`` like the event of a host write. The row is not written, so an
+FLR row reset may fall between the read and the event. The controller state
+then defers the event, because the function is busy.
 
 A beat that holds two doorbells (an 8-byte write to an SQ tail and CQ head
 pair) issues the SQ tail first and takes two cycles. A beat whose doorbell
@@ -119,7 +129,11 @@ The outcomes below hold inside the unit.
      - The reset row is never written between the read and write back of a
        host access. A host write accepted after the reset sees the reset row.
    * - CC write while the function is being reset
-     - ``cc_evt`` waits for the reset to end, and its B response waits with it.
+     - ``cc_evt`` is taken at once and B follows. The controller state defers
+       the change and requests a replay of the row when the reset ends.
+   * - Replay request while a beat waits
+     - The replay goes first. The beat waits for its 4 cycles, longer only
+       while the FLR row reset holds the RAM port.
    * - MSI-X reads and writes
      - One request is outstanding toward the MSI-X unit. The FLR sweep has
        priority, then reads and writes take turns.
