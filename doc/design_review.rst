@@ -698,6 +698,65 @@ includes its unit. A row whose last column names no test or run has none.
        engine page, section 6). A chunk parked on a credit always has a
        credit due, which ``a_credit_wait_due`` checks.
      - top_mix_small (the limit set to 1 in traffic), prp_credit_one
+   * - L9
+     - Medium
+     - A VF is enabled and ready. ``RSC_OFFLINE`` resets it and keeps CC.EN
+       at 1, and ``RSC_ONLINE`` follows. The host then clears CC.EN. The
+       controller state started a reset on EN 1 to 0 only in
+       ``FS_ACTIVE``, and the offline had ended in ``FS_IDLE``, so the write
+       only cleared the enable, with no ``EVT_CC_DISABLE`` and no
+       ``EVT_RESET_DONE``. A creation still waiting was cancelled in the same
+       silent way.
+     - Every CC write that clears CC.EN while it is 1 starts a controller
+       reset outside a reset, whatever the function's state (section 11.2,
+       controller state page, section 2).
+     - top_cc_clear_after_offline
+   * - L10
+     - High
+     - VF 1 has a data read held by the host and the host clears its CC.EN.
+       100 cycles later the host writes CC.EN = 1. The controller state
+       kept ``cc_evt`` not ready while VF 1 was fenced, the write engine
+       waited in ``WR_CC_EVT``, and AR waited for the write path, so no B
+       response, doorbell or BAR read of any function was served until the
+       read returned (3,000 cycles in the test). The same held for a change
+       of SHN, and for an enable while another function's creation waited.
+     - Every CC event is taken at once. A change for a busy function, or an
+       enable that meets a full creation register, is deferred and replayed
+       from the register row when the function is free, so the last write
+       wins and an enable takes the admin queue registers as they are then.
+       The register reset of an FLR discards it (sections 3.2 and 11.3).
+     - top_cc_write_in_reset (enable, last write and FLR during a reset,
+       another VF's command and BAR read during it)
+   * - L11
+     - High
+     - ``m_axi_rready_o`` and ``m_axi_bready_o`` were 1 from the first cycle
+       of block reset and through initialization, and section 11.1 said
+       nothing of host transactions outstanding at a block reset. A response
+       of a read issued before the reset could be routed to a request issued
+       after it.
+     - Both readies are low in reset and in the first cycle after it, and
+       section 11.1 requires the PCIe controller's AXI ports to be reset with
+       the block in both directions. Assertions in the mux check the readies
+       in reset.
+     - top_master_ready_reset, ``make formal`` (mux:route_prove,
+       p_ready_reset), ``a_resp_ready_in_reset`` and
+       ``a_resp_ready_after_reset`` in every test
+   * - L12
+     - High
+     - The primary completes 40 I/O commands and idles. Firmware starts a
+       transfer for tag 0 with generation 1, the generation the freed admin
+       tag carries next, and the PRP engine runs it, reading the host at
+       address 0 or buffer handle 9. I/O rows are never invalidated, and
+       after a block reset a tag with the generation of the command it held
+       before ran with that command's PRPs, because the engine compared only
+       the generation of the context row.
+     - The tracker keeps a live bit per tag in flops, set when the landing
+       context is taken, cleared at every free, firmware completion and
+       reclaim, and in block reset. The PRP engine refuses a firmware
+       transfer whose tag is not live or whose generation differs (sections
+       9.5 and 11.6).
+     - top_fw_xfer_free_tag, top_fw_xfer_free_tag_small,
+       top_fw_xfer_free_tag_rand
    * - F1
      - Medium
      - An admin or urgent SQ at its FETCH_SQ limit was rotated to the tail of
