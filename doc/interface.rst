@@ -965,10 +965,10 @@ Every CC write is stored and answered at once. A write that changes CC.EN or
 CC.SHN is deferred when the function is being reset, when an earlier change
 of the same function is still being carried out, or when it is an enable
 and the enable of another function is waiting to be served. A deferred
-write is applied once the function is free again, as a write of CC with the
-value CC then holds, so the last write wins. An FLR discards a deferred
-write made before the FLR resets the registers. Other functions are never
-held by a deferred write.
+write is applied once the function is free again and no enable is waiting,
+as a write of CC with the value CC then holds, so the last write wins. An
+FLR discards a deferred write made before the FLR resets the registers.
+Other functions are never held by a deferred write.
 
 CSTS holds RDY in bit 0, CFS in bit 1 and SHST in bits 3:2. All other bits
 read 0.

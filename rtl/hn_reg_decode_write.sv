@@ -567,7 +567,6 @@ module hn_reg_decode_write
   `HN_COVER(c_db_back_to_back, db_valid_o && db_ready_i && $past(db_valid_o && db_ready_i))
   `HN_COVER(c_db_pair, db_load && db_rest == 2'b11)
   `HN_COVER(c_cc_evt, cc_evt_valid_o && cc_evt_ready_i)
-  `HN_COVER(c_cc_replay, rp_take && bt_head_valid)
   /* verilator lint_on SYNCASYNCNET */
 
 endmodule
