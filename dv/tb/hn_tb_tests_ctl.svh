@@ -147,6 +147,7 @@
     int                 seen_disable;
     int                 seen_done;
     int                 seen_enable;
+    int                 seen_shn;
     longint             start;
     fw.assign_vf(1, 4, 4);
     fw.assign_vf(2, 4, 4);
@@ -248,6 +249,36 @@
     end
     read_csts(1, csts);
     if (csts[hn_regs_pkg::CSTS_RDY_BIT]) model.fail("VF 1 is ready after its last write cleared EN");
+    forget_function(1);
+
+    // A shutdown written during the reset runs once it ends
+    model.step = "shutdown written during a reset";
+    f = host_of(1);
+    f.enable();
+    f.create_cq(1, 32, 1, 1);
+    f.create_sq(1, 32, 1);
+    hold_data_read(f, 1, victim);
+    f.reg_rd(hn_regs_pkg::REG_CC, cc);
+    seen_done = fw.count_events(hn_pkg::EVT_RESET_DONE, 1);
+    seen_shn = fw.count_events(hn_pkg::EVT_SHUTDOWN, 1);
+    f.alive = 0;
+    model.fence(1);
+    cc[31:0] = cc[31:0] & ~(32'h1 << hn_regs_pkg::CC_EN_BIT);
+    mmio.write(1, 0, hn_regs_pkg::REG_CC, cc[31:0]);
+    wait_b("CC.EN 1 to 0");
+    repeat (100) @(posedge vif.clk);
+    mmio.write(1, 0, hn_regs_pkg::REG_CC, cc[31:0] | (32'h1 << hn_regs_pkg::CC_SHN_LSB));
+    wait_b("CC.SHN 01b during the reset");
+    if (fw.count_events(hn_pkg::EVT_SHUTDOWN, 1) != seen_shn) begin
+      model.fail("the shutdown written during the reset ran before the reset ended");
+    end
+    wait_event_long(hn_pkg::EVT_RESET_DONE, 1, seen_done, 4 * CcHeldFor);
+    wait_event_long(hn_pkg::EVT_SHUTDOWN, 1, seen_shn, 2000);
+    repeat (200) @(posedge vif.clk);
+    read_csts(1, csts);
+    if (csts[3:2] != 2'b10 || csts[hn_regs_pkg::CSTS_RDY_BIT]) begin
+      model.fail($sformatf("CSTS of VF 1 reads %h after the deferred shutdown", csts));
+    end
     forget_function(1);
 
     // An FLR drops an enable written during the reset
