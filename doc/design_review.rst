@@ -725,8 +725,8 @@ includes its unit. A row whose last column names no test or run has none.
        from the register row when the function is free, so the last write
        wins and an enable takes the admin queue registers as they are then.
        The register reset of an FLR discards it (sections 3.2 and 11.3).
-     - top_cc_write_in_reset (enable, last write and FLR during a reset,
-       another VF's command and BAR read during it)
+     - top_cc_write_in_reset (enable, last write, shutdown and FLR during a
+       reset, another VF's command and BAR read during it)
    * - L11
      - High
      - ``m_axi_rready_o`` and ``m_axi_bready_o`` were 1 from the first cycle
