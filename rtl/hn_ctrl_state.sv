@@ -742,7 +742,8 @@ module hn_ctrl_state
   `HN_ASSERT_HANDSHAKE(a_regs_reset_hs, regs_reset_valid_o, regs_reset_ready_i, regs_reset_func_o)
   `HN_ASSERT_HANDSHAKE(a_evt_hs, evt_valid_o, evt_ready_i, evt_o)
   `HN_ASSERT_HANDSHAKE(a_replay_hs, cc_replay_valid_o, cc_replay_ready_i, cc_replay_func_o)
-  `HN_ASSERT(a_replay_one, cc_replay_valid_o |-> !replay_wait_q)
+  `HN_ASSERT(a_replay_answered,
+             (cc_replay_valid_o && cc_replay_ready_i) |-> ##[1:16] cc_evt_valid_i)
   `HN_ASSERT(a_replay_func_range, cc_replay_valid_o |-> (32'(cc_replay_func_o) < NUM_FUNC))
   `HN_ASSERT(a_qctl_done_expected, qctl_done_i |-> (seq_state_q == SQ_QCTL_WAIT))
   `HN_ASSERT(a_fetch_needs_rdy, (func_fetch_en_o & ~rdy_q) == '0)
