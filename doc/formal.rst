@@ -304,10 +304,12 @@ The properties proved for each unit are listed below.
        ``dma_busy`` of the function high until an SLVERR response with its
        ID (the last R beat, or the B) reaches a unit.
    * - Host master mux
-     - p_r_count, p_b_count, p_r_route, p_b_route, p_r_flow, p_b_flow
+     - p_r_count, p_b_count, p_r_route, p_b_route, p_r_flow, p_b_flow,
+       p_ready_reset
      - Each R and B beat reaches exactly once, unchanged, the unit that its
-       ID names, and the mux never holds R or B back while every unit is
-       ready.
+       ID names, and once out of reset the mux never holds R or B back while
+       every unit is ready. RREADY and BREADY are low in reset and in the
+       first cycle after it.
    * - Power manager
      - p_wake, p_bank_wake
      - A unit enable, and every bank enable, is high the cycle after a wake
