@@ -2909,8 +2909,9 @@ Other functions run on throughout.
 A controller reset starts at every CC write that clears CC.EN while it is 1
 and the function is not being reset, also after a failed enable and after a
 secondary offline, which keeps CC.EN at 1. Every function reset keeps the
-function's resources, its online state and its firmware settings. A controller reset and a secondary offline keep CC,
-AQA, ASQ, ACQ and the MSI-X table. A primary FLR applies a pending primary
+function's resources, its online state and its firmware settings. A
+controller reset and a secondary offline keep CC, AQA, ASQ, ACQ and the
+MSI-X table. A primary FLR applies a pending primary
 allocation.
 
 11.3 Quiesce
@@ -2949,9 +2950,9 @@ after it is reassigned. A host access in the first cycle after the reset ends
 sees the state after the reset. A CC write during a reset of the function is
 answered at once and applied when the reset ends (section 3.2), so an
 enable written during a controller reset takes effect after the reset ends,
-with the admin queue registers as they are then. An enable written while a secondary is
-offline is ignored, and the secondary becomes ready only at an enable
-written while it is online. An FLR that arrives during another reset of the
+with the admin queue registers as they are then. An enable written while a
+secondary is offline is ignored, and the secondary becomes ready only at an
+enable written while it is online. An FLR that arrives during another reset of the
 same function joins it, and ``flr_done_o`` pulses when the joined reset ends
 with the registers reset.
 
@@ -2986,10 +2987,11 @@ generation: completions, transfers and queue commands. A request whose tag
 and generation no longer name a live command is refused. A command taken back
 by a reset is not live from the reclaim on, while its tag is quarantined and
 after (section 9.12). A tag that holds no command names no live command
-under any generation, also from block reset until a command lands on it. An admin command is live for these requests from its
-delivery on the mailbox until the tracker takes its completion, so a request
-made after the completion is refused even while the CQE is still being
-written. A queue command for a function that is not ready or
+under any generation, also from block reset until a command lands on it.
+An admin command is live for these requests from its delivery on the
+mailbox until the tracker takes its completion, so a request made after the
+completion is refused even while the CQE is still being written. A queue
+command for a function that is not ready or
 is being reset is refused with Invalid Queue Identifier. Single-tag aborts go
 only to commands dispatched to the back end. Asynchronous Event Requests are
 excluded from the shutdown drain and from the timeout.
