@@ -181,6 +181,9 @@ module hn_nvme_fe
   cc_evt_t                            cc_evt;
   logic                               cc_evt_valid;
   logic                               cc_evt_ready;
+  func_t                              cc_replay_func;
+  logic                               cc_replay_valid;
+  logic                               cc_replay_ready;
   func_t                              regs_reset_func;
   logic                               regs_reset_valid;
   logic                               regs_reset_ready;
@@ -310,6 +313,7 @@ module hn_nvme_fe
   prp_ctx_t                           prp_ctx;
   logic                               prp_ctx_valid;
   logic                               prp_ctx_ready;
+  logic          [NUM_TAGS-1:0]       tag_live;
   tag_t                               chunk_start_tag;
   logic                               chunk_start_valid;
   logic                               chunk_start_ready;
@@ -760,6 +764,9 @@ module hn_nvme_fe
     .cc_evt_o          (cc_evt),
     .cc_evt_valid_o    (cc_evt_valid),
     .cc_evt_ready_i    (cc_evt_ready),
+    .cc_replay_func_i  (cc_replay_func),
+    .cc_replay_valid_i (cc_replay_valid),
+    .cc_replay_ready_o (cc_replay_ready),
     .csts_rdy_i        (csts_rdy),
     .csts_cfs_i        (csts_cfs),
     .csts_shst_i       (csts_shst),
@@ -781,6 +788,9 @@ module hn_nvme_fe
     .cc_evt_i           (cc_evt),
     .cc_evt_valid_i     (cc_evt_valid),
     .cc_evt_ready_o     (cc_evt_ready),
+    .cc_replay_func_o   (cc_replay_func),
+    .cc_replay_valid_o  (cc_replay_valid),
+    .cc_replay_ready_i  (cc_replay_ready),
     .csts_rdy_o         (csts_rdy),
     .csts_cfs_o         (csts_cfs),
     .csts_shst_o        (csts_shst),
@@ -1246,6 +1256,7 @@ module hn_nvme_fe
     .prp_ctx_o           (prp_ctx),
     .prp_ctx_valid_o     (prp_ctx_valid_u),
     .prp_ctx_ready_i     (prp_ctx_ready),
+    .tag_live_o          (tag_live),
     .be_xfer_i           (be_xfer_i),
     .be_xfer_valid_i     (be_xfer_valid_i),
     .be_xfer_ready_o     (be_xfer_ready_u),
@@ -1294,6 +1305,7 @@ module hn_nvme_fe
     .fw_xfer_valid_i      (fw_xfer_valid),
     .fw_xfer_ready_o      (fw_xfer_ready_u),
     .fw_xfer_refused_o    (fw_xfer_refused_u),
+    .tag_live_i           (tag_live),
     .func_fence_i         (func_fence),
     .ar_o                 (prp_ar),
     .ar_valid_o           (prp_ar_valid_u),
