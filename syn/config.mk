@@ -56,6 +56,7 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export CORE_UTILIZATION  ?= 40
 export PLACE_DENSITY     ?= 0.60
 export HOLD_SLACK_MARGIN ?= 20
+export PRE_CTS_TCL        = $(HN_ROOT)/syn/cts.tcl
 export POST_CTS_TCL       = $(HN_ROOT)/syn/hold.tcl
 NUM_CORES                ?= $(HN_NPROC)
 export NUM_CORES

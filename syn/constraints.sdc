@@ -3,21 +3,29 @@
 # ============================================================================
 
 # Times are in ps, the unit of the ASAP7 libraries. 2600 ps is 384 MHz.
-set clock_period 2600
-set clock_port   clk_i
+set clock_period      2600
+set clock_port        clk_i
+set clock_uncertainty 50
 
-# Port budgets, as shares of the period
+# Setup budgets, as shares of the period
 set input_max  [expr {0.40 * $clock_period}]
-set input_min  [expr {0.05 * $clock_period}]
 set output_max [expr {0.40 * $clock_period}]
-set output_min [expr {0.02 * $clock_period}]
+
+# Hold budgets. The clocks of two units may arrive up to unit_skew apart at
+# their clk_i pins, because the unit clock gates sit in the top. An output
+# is held until -output_min plus the uncertainty after its own unit's edge,
+# which covers input_min after the edge of a neighbour whose clock is up to
+# unit_skew later.
+set unit_skew  50
+set input_min  78
+set output_min [expr {-($input_min + $unit_skew - $clock_uncertainty)}]
 
 # ============================================================================
 # Clock
 # ============================================================================
 
 create_clock -name core_clk -period $clock_period [get_ports $clock_port]
-set_clock_uncertainty 50 [get_clocks core_clk]
+set_clock_uncertainty $clock_uncertainty [get_clocks core_clk]
 
 # ============================================================================
 # Ports
@@ -35,9 +43,10 @@ set_load 2.0 [all_outputs]
 # Exceptions
 # ============================================================================
 
-# rst_ni is released by the chip's reset synchronizer, whose timing to the
-# block's flops is closed at the chip level once the reset tree is built.
-# Unbuffered before placement, its fan-out would otherwise set the period.
+# rst_ni has no buffer tree before placement, and its unbuffered fan-out
+# would set the period in synthesis and placement. The false path is lifted
+# before the clock tree is built (cts.tcl), so recovery and removal are timed
+# from the port's input delays in every later step and in sign-off.
 set_false_path -from [get_ports rst_ni]
 
 # test_en_i only opens the clock gates for scan and is held at 0 in function.
