@@ -21,13 +21,18 @@ from source_stamp import StampError, stamp
 
 SIGNOFF_FIELDS = ("cells", "macros", "area", "signal_nets", "unrouted_nets",
                   "setup_slack_WC", "setup_violations_WC",
-                  "hold_slack_BC", "hold_violations_BC")
+                  "hold_slack_BC", "hold_violations_BC",
+                  "recovery_slack_WC", "recovery_violations_WC",
+                  "removal_slack_BC", "removal_violations_BC")
 
-REAL_FIELDS = ("area", "setup_slack_WC", "hold_slack_BC")
+REAL_FIELDS = ("area", "setup_slack_WC", "hold_slack_BC", "recovery_slack_WC",
+               "removal_slack_BC")
+
+CHECKS = ("setup", "hold", "recovery", "removal")
 
 COLUMNS = ("Unit", "Build", "Synth cells", "Layout cells", "Area (um2)",
-           "Macros", "Setup WC (ps)", "Hold BC (ps)", "DRC", "Routed",
-           "Equivalence", "Sign-off")
+           "Macros", "Setup WC (ps)", "Hold BC (ps)", "Recovery WC (ps)",
+           "Removal BC (ps)", "DRC", "Routed", "Equivalence", "Sign-off")
 
 
 class Missing(Exception):
@@ -146,9 +151,10 @@ def unit_row(build_dir, root, unit, params):
     proved = status["equivalence"].startswith("proved")
     test = status.get("netlist_test")
     routed = values["unrouted_nets"] == 0
-    passed = (stale is None and routed and drc == 0 and proved
-              and values["setup_slack_WC"] >= 0 and values["setup_violations_WC"] == 0
-              and values["hold_slack_BC"] >= 0 and values["hold_violations_BC"] == 0
+    timed = all(values[f"{check}_slack_{corner}"] >= 0
+                and values[f"{check}_violations_{corner}"] == 0
+                for check, corner in zip(CHECKS, ("WC", "BC", "WC", "BC")))
+    passed = (stale is None and routed and drc == 0 and proved and timed
               and (test is None or test.endswith("passed")))
     equivalence = "proved" if proved else short_verdict(status["equivalence"])
     if test is not None:
@@ -159,6 +165,7 @@ def unit_row(build_dir, root, unit, params):
     row = (unit, build_name(params), f"{synth_cells(folder / 'synth' / 'cells.rpt'):,}",
            f"{values['cells']:,}", f"{values['area']:,.0f}", str(values["macros"]),
            f"{values['setup_slack_WC']:.0f}", f"{values['hold_slack_BC']:.0f}",
+           f"{values['recovery_slack_WC']:.0f}", f"{values['removal_slack_BC']:.0f}",
            str(drc), "yes" if routed else f"no ({values['unrouted_nets']} nets)",
            equivalence, verdict)
     return row, passed, stale
