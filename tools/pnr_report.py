@@ -40,6 +40,7 @@ class Missing(Exception):
 
 
 def read_units(path):
+    """Parameters and netlist test of each unit."""
     units = {}
     for number, line in enumerate(Path(path).read_text().splitlines(), 1):
         line = line.split("#", 1)[0].strip()
@@ -48,7 +49,8 @@ def read_units(path):
         fields = line.split()
         if len(fields) != 3:
             raise Missing(f"{path}:{number}: expected UNIT PARAMS TEST")
-        units[fields[0]] = [] if fields[1] == "-" else fields[1].split(",")
+        params = [] if fields[1] == "-" else fields[1].split(",")
+        units[fields[0]] = (params, None if fields[2] == "-" else fields[2])
     return units
 
 
@@ -130,7 +132,7 @@ def short_verdict(text):
     return text
 
 
-def unit_row(build_dir, root, unit, params):
+def unit_row(build_dir, root, unit, params, netlist_test):
     folder = build_dir / unit
     status_path = folder / "status.txt"
     status = read_pairs(status_path)
@@ -144,12 +146,19 @@ def unit_row(build_dir, root, unit, params):
     reports = folder / "flow" / "reports" / "asap7" / unit / "base"
     signoff_path = reports / "signoff.txt"
     signoff = read_pairs(signoff_path)
+    if signoff.get("unit") != unit:
+        raise Missing(f"{signoff_path}: unit {signoff.get('unit', 'missing')}, expected {unit}")
     values = {key: number(signoff, key, signoff_path, float if key in REAL_FIELDS else int)
               for key in SIGNOFF_FIELDS}
+    for key in ("cells", "signal_nets"):
+        if values[key] <= 0:
+            raise Missing(f"{signoff_path}: {key} {values[key]}, the layout holds no design")
     drc = drc_count(reports / "5_route_drc.rpt")
 
     proved = status["equivalence"].startswith("proved")
     test = status.get("netlist_test")
+    if netlist_test is not None and test is None:
+        raise Missing(f"{status_path}: no netlist_test line for {netlist_test}")
     routed = values["unrouted_nets"] == 0
     timed = all(values[f"{check}_slack_{corner}"] >= 0
                 and values[f"{check}_violations_{corner}"] == 0
@@ -212,10 +221,10 @@ def main():
             missing.append(f"{unit} is not in {args.units_file}")
             continue
         try:
-            row, passed, changes = unit_row(Path(args.build), Path(args.root), unit, builds[unit])
+            row, passed, changes = unit_row(Path(args.build), Path(args.root), unit, *builds[unit])
         except Missing as error:
             missing.append(str(error))
-            rows.append((unit, build_name(builds[unit])) + ("-",) * (len(COLUMNS) - 3) + ("MISSING",))
+            rows.append((unit, build_name(builds[unit][0])) + ("-",) * (len(COLUMNS) - 3) + ("MISSING",))
             continue
         rows.append(row)
         if changes is not None:
