@@ -6,8 +6,21 @@ module tb_netlist_reset;
   import hn_pkg::*;
 
   localparam int unsigned NumFunc     = 64;
+  localparam int unsigned NumVq       = 514;
+  localparam int unsigned NumTags     = 1024;
   localparam int unsigned ResetCycles = 8;
-  localparam int unsigned CheckCycles = 400;
+
+  // Rising edges of clk_i with rst_ni high after which each port's ready is
+  // first high, on the large build, and the run past the last of them
+  localparam int unsigned HostInit    = NumFunc;
+  localparam int unsigned ApbInit     = NumVq;
+  localparam int unsigned TagInit     = NumTags;
+  localparam int unsigned CheckCycles = 1536;
+
+  // The one access of the run is a read of FW_ID held from the release of
+  // reset, which starts nothing in the block
+  localparam logic [31:0] FwIdAddr    = 32'h0000_0000;
+  localparam logic [31:0] FwIdValue   = 32'h484E_4645;
 
   // ==========================================================================
   // Clock, reset and inputs at idle
@@ -184,7 +197,8 @@ module tb_netlist_reset;
   int unsigned cycle;
   int unsigned errors;
   bit          in_reset;
-  bit          initializing;
+  bit          apb_ready_seen;
+  bit          apb_done;
 
 `define HN_CHECK_KNOWN(sig) \
   if ($isunknown(sig)) begin \
@@ -198,16 +212,9 @@ module tb_netlist_reset;
     $error("[%0d] %s is %b %s, where it must be low", cycle, `"sig`", sig, phase); \
   end
 
-  // Readies and valids that section 11.1 holds low until initialization ends
-  function automatic void check_quiet(string phase);
-    `HN_CHECK_LOW(s_axi_awready_o, phase)
-    `HN_CHECK_LOW(s_axi_wready_o, phase)
-    `HN_CHECK_LOW(s_axi_arready_o, phase)
-    `HN_CHECK_LOW(be_xfer_ready_o, phase)
-    `HN_CHECK_LOW(be_xfer_room_o, phase)
-    `HN_CHECK_LOW(be_cpl_ready_o, phase)
-    `HN_CHECK_LOW(be_abort_ack_ready_o, phase)
-    `HN_CHECK_LOW(apb_pready_o, phase)
+  // Valid outputs, low in reset and for the whole run, since the run takes
+  // no access that starts work and strobes no flr_i
+  function automatic void check_valids(string phase);
     `HN_CHECK_LOW(s_axi_bvalid_o, phase)
     `HN_CHECK_LOW(s_axi_rvalid_o, phase)
     `HN_CHECK_LOW(m_axi_awvalid_o, phase)
@@ -219,6 +226,17 @@ module tb_netlist_reset;
     `HN_CHECK_LOW(be_buf_wr_valid_o, phase)
     `HN_CHECK_LOW(be_done_valid_o, phase)
     `HN_CHECK_LOW(be_abort_valid_o, phase)
+  endfunction
+
+  function automatic void check_readies_in_reset();
+    `HN_CHECK_LOW(s_axi_awready_o, "in reset")
+    `HN_CHECK_LOW(s_axi_wready_o, "in reset")
+    `HN_CHECK_LOW(s_axi_arready_o, "in reset")
+    `HN_CHECK_LOW(be_xfer_ready_o, "in reset")
+    `HN_CHECK_LOW(be_xfer_room_o, "in reset")
+    `HN_CHECK_LOW(be_cpl_ready_o, "in reset")
+    `HN_CHECK_LOW(be_abort_ack_ready_o, "in reset")
+    `HN_CHECK_LOW(apb_pready_o, "in reset")
   endfunction
 
   function automatic void check_control();
@@ -250,23 +268,58 @@ module tb_netlist_reset;
     `HN_CHECK_KNOWN(bank_en)
   endfunction
 
+  // A ready is low before its port's figure and high at it. PREADY is judged
+  // only while the read of FW_ID waits, and the write channel's ready only
+  // before its figure, because it waits for an address.
+  int unsigned first_rise [string];
+
+  function automatic void check_ready(string name, logic ready, int unsigned init,
+                                      bit must_rise);
+    if (ready === 1'b1 && !first_rise.exists(name)) begin
+      first_rise[name] = cycle;
+      $display("[%0d] %s rises, %0d cycles after reset", cycle, name, cycle);
+    end
+    if (cycle < init && ready !== 1'b0) begin
+      errors++;
+      $error("[%0d] %s is %b before its initialization ends at cycle %0d", cycle, name, ready,
+             init);
+    end
+    if (cycle == init && must_rise && ready !== 1'b1) begin
+      errors++;
+      $error("[%0d] %s is %b where its initialization ends", cycle, name, ready);
+    end
+  endfunction
+
+  function automatic void check_readies();
+    check_ready("s_axi_awready_o", s_axi_awready_o, HostInit, 1'b1);
+    check_ready("s_axi_arready_o", s_axi_arready_o, HostInit, 1'b1);
+    check_ready("s_axi_wready_o", s_axi_wready_o, HostInit, 1'b0);
+    check_ready("be_xfer_ready_o", be_xfer_ready_o, TagInit, 1'b1);
+    check_ready("be_cpl_ready_o", be_cpl_ready_o, TagInit, 1'b1);
+    check_ready("be_abort_ack_ready_o", be_abort_ack_ready_o, TagInit, 1'b1);
+    check_ready("apb_pready_o", apb_pready_o, ApbInit, !apb_done);
+    if (cycle < TagInit) begin
+      `HN_CHECK_LOW(be_xfer_room_o, "while the transfer port initializes")
+    end
+    if (apb_pready_o === 1'b1 && apb_psel_i && apb_penable_i && apb_prdata_o !== FwIdValue) begin
+      errors++;
+      $error("[%0d] FW_ID read gave %h, expected %h", cycle, apb_prdata_o, FwIdValue);
+    end
+  endfunction
+
 `undef HN_CHECK_KNOWN
 `undef HN_CHECK_LOW
 
   // Outputs are sampled at the falling edge, half a cycle after the inputs
   always @(negedge clk_i) begin
     if (in_reset && cycle > 0) begin
-      check_quiet("in reset");
+      check_readies_in_reset();
+      check_valids("in reset");
     end else if (!in_reset) begin
       check_control();
-      if (initializing && (s_axi_awready_o || s_axi_wready_o || s_axi_arready_o ||
-                           be_xfer_ready_o || be_cpl_ready_o || be_abort_ack_ready_o)) begin
-        initializing = 1'b0;
-        $display("[%0d] initialization ended", cycle);
-      end
-      if (initializing) begin
-        check_quiet("while initializing");
-      end
+      check_readies();
+      check_valids("after reset");
+      if (apb_psel_i && apb_penable_i && apb_pready_o === 1'b1) apb_ready_seen = 1'b1;
     end
   end
 
@@ -276,24 +329,39 @@ module tb_netlist_reset;
 
   initial begin
     in_reset     = 1'b1;
-    initializing = 1'b1;
     rst_ni       = 1'b0;
     repeat (ResetCycles) begin
       @(posedge clk_i);
       cycle++;
     end
-    rst_ni   <= 1'b1;
-    in_reset = 1'b0;
-    cycle    = 0;
-    repeat (CheckCycles) begin
+    rst_ni        <= 1'b1;
+    apb_paddr_i   <= FwIdAddr[APB_ADDR_W-1:0];
+    apb_pwrite_i  <= 1'b0;
+    apb_psel_i    <= 1'b1;
+    in_reset      = 1'b0;
+    cycle         = 0;
+    @(posedge clk_i);
+    cycle++;
+    apb_penable_i <= 1'b1;
+    while (cycle < CheckCycles) begin
       @(posedge clk_i);
       cycle++;
+      if (apb_ready_seen && !apb_done) begin
+        apb_psel_i    <= 1'b0;
+        apb_penable_i <= 1'b0;
+        apb_done      = 1'b1;
+      end
+    end
+
+    if (!apb_done) begin
+      errors++;
+      $error("the read of FW_ID never ended");
     end
     if (errors != 0) begin
       $fatal(1, "reset check failed with %0d errors", errors);
     end
-    $display("reset check passed: control outputs known for %0d cycles after reset%s",
-             CheckCycles, initializing ? ", initialization still running" : "");
+    $display("reset check passed: readies at %0d (host slave), %0d (APB) and %0d (back end) cycles, control outputs known for %0d cycles after reset",
+             HostInit, ApbInit, TagInit, CheckCycles);
     $finish;
   end
 
