@@ -289,24 +289,79 @@ module tb_top;
         tb_if.pready
     );
 
-  // Until the first ready after reset the block is initializing and presents nothing
-  logic init_done_q;
+  // Each port leaves initialization on its own. A figure counts the rising edges
+  // of clk with rst_n high after which the port's ready is first high.
+  localparam int unsigned HostInit = TbNumFunc;
+  localparam int unsigned ApbInit  = PF_PRIV_VQ + TbVqFlex;
+  localparam int unsigned TagInit  = TbNumTags;
+
+  int unsigned init_cycle_q;
+  logic        started_q;
 
   always_ff @(posedge clk or negedge tb_if.rst_n) begin
     if (!tb_if.rst_n) begin
-      init_done_q <= 1'b0;
-    end else if (tb_if.s_awready || tb_if.s_wready || tb_if.s_arready || tb_if.be_xfer_ready ||
-                 tb_if.be_cpl_ready || tb_if.be_abort_ack_ready || tb_if.pready) begin
-      init_done_q <= 1'b1;
+      init_cycle_q <= 0;
+    end else if (init_cycle_q <= TagInit) begin
+      init_cycle_q <= init_cycle_q + 1;
     end
   end
 
+  // No valid output rises before the first access taken or flr_i strobe
+  always_ff @(posedge clk or negedge tb_if.rst_n) begin
+    if (!tb_if.rst_n) begin
+      started_q <= 1'b0;
+    end else if ((tb_if.s_awvalid && tb_if.s_awready) || (tb_if.s_arvalid && tb_if.s_arready) ||
+                 (tb_if.psel && tb_if.penable && tb_if.pready) ||
+                 (|tb_if.flr[TbNumFunc-1:0])) begin
+      started_q <= 1'b1;
+    end
+  end
+
+  a_init_host_early :
+  assert property (@(posedge clk) disable iff (!tb_if.rst_n)
+    (tb_if.s_awready || tb_if.s_wready || tb_if.s_arready) |-> (init_cycle_q >= HostInit))
+  else $error("tb_top: host slave ready %0d cycles after reset, before its %0d",
+              $sampled(init_cycle_q), HostInit);
+
+  // A read that waits holds AWREADY low, so that it is taken first
+  a_init_host_late :
+  assert property (@(posedge clk) disable iff (!tb_if.rst_n)
+    (init_cycle_q == HostInit) |-> (tb_if.s_arready && (tb_if.s_awready || tb_if.s_arvalid)))
+  else $error("tb_top: host slave not ready %0d cycles after reset", HostInit);
+
+  a_init_apb_early :
+  assert property (@(posedge clk) disable iff (!tb_if.rst_n)
+    tb_if.pready |-> (init_cycle_q >= ApbInit))
+  else $error("tb_top: PREADY %0d cycles after reset, before its %0d", $sampled(init_cycle_q),
+              ApbInit);
+
+  // A read waits for no unit but the resource maps
+  a_init_apb_late :
+  assert property (@(posedge clk) disable iff (!tb_if.rst_n)
+    (init_cycle_q == ApbInit && tb_if.psel && tb_if.penable && !tb_if.pwrite) |-> tb_if.pready)
+  else $error("tb_top: a held APB read without PREADY %0d cycles after reset", ApbInit);
+
+  a_init_tags_early :
+  assert property (@(posedge clk) disable iff (!tb_if.rst_n)
+    (tb_if.be_xfer_ready || tb_if.be_cpl_ready || tb_if.be_abort_ack_ready) |->
+    (init_cycle_q >= TagInit))
+  else $error("tb_top: back-end ready %0d cycles after reset, before its %0d",
+              $sampled(init_cycle_q), TagInit);
+
+  a_init_tags_late :
+  assert property (@(posedge clk) disable iff (!tb_if.rst_n)
+    (init_cycle_q == TagInit) |->
+    (tb_if.be_xfer_ready && tb_if.be_cpl_ready && tb_if.be_abort_ack_ready))
+  else $error("tb_top: back-end readies %b%b%b %0d cycles after reset",
+              $sampled(tb_if.be_xfer_ready), $sampled(tb_if.be_cpl_ready),
+              $sampled(tb_if.be_abort_ack_ready), TagInit);
+
   a_init_quiet :
   assert property (@(posedge clk) disable iff (!tb_if.rst_n)
-    !init_done_q |-> !(tb_if.m_arvalid || tb_if.m_awvalid || tb_if.m_wvalid ||
+    !started_q |-> !(tb_if.m_arvalid || tb_if.m_awvalid || tb_if.m_wvalid ||
     tb_if.msix_valid || tb_if.be_cmd_valid || tb_if.be_buf_rd_valid || tb_if.be_buf_wr_valid ||
     tb_if.be_done_valid || tb_if.be_abort_valid || tb_if.s_bvalid || tb_if.s_rvalid))
-  else $error("tb_top: a valid output is high while the block initializes");
+  else $error("tb_top: a valid output is high before the first access or FLR");
 
   a_out_known :
   assert property (@(posedge clk) disable iff (!tb_if.rst_n) !$isunknown(
