@@ -6,14 +6,28 @@
 
 Half of the lines come from control logic (inside always_ff and always_comb:
 state and next-state assignments and their conditions), half from the rest
-(continuous assignments and functions). Rows are appended to the table;
-lines already in it are never drawn again.
+(continuous assignments and functions). Only lines that synthesis reads are
+drawn: code under a guard that SYNTHESIS turns off, and assertions,
+assumptions, covers, properties and sequences, are left out. --units and
+--files narrow the draw to units or to files. Rows are appended to the
+table, and lines already in it are never drawn again.
 
     python3 dv/mutants/draw.py --count 30 --seed 1
-    python3 dv/mutants/draw.py --count 12 --seed 2 --units hn_prp_engine,hn_data_mover
+    python3 dv/mutants/draw.py --count 8 --seed 2 --files 'rtl/hn_prp_engine_sgl.sv,rtl/hn_prp_engine_desc.sv'
+
+The rows of the table came from the draws below, each run with the script
+and the RTL of its commit. M041 was written by hand. The seed of M031 was
+not recorded, and --seed 70 draws the same row.
+
+    M001-M030  --count 30 --seed 1220
+    M031       --count 1
+    M032-M040  --count 9 --seed 41
+    M042-M053  --count 12 --seed 22
+               --units hn_prp_engine,hn_data_mover,hn_cmd_tracker,hn_sq_fetch
 """
 
 import argparse
+import fnmatch
 import random
 import re
 import subprocess
@@ -57,6 +71,12 @@ OPERATORS = [
 INVERT_IF = re.compile(r"^(\s*(?:end\s+else\s+)?if\s*)\((.*)\)(\s*begin\s*)$")
 RESET_IF = re.compile(r"if\s*\(\s*!\s*rst_ni\s*\)")
 NONBLOCKING = re.compile(r"^\s*[\w\[\]\.:+\-]+\s*<=\s*[^;]+;\s*$")
+DIRECTIVE = re.compile(r"^\s*`(ifdef|ifndef|elsif|else|endif)\b\s*(\w*)")
+CHECK_MACRO = re.compile(r"^\s*`HN_(ASSERT|ASSUME|COVER)\w*")
+CHECK_STATEMENT = re.compile(r"\b(assert|assume|cover|restrict)\b")
+CHECK_BLOCK = re.compile(r"^\s*(property|sequence)\b")
+CHECK_BLOCK_END = re.compile(r"\bend(property|sequence)\b")
+SYNTHESIS_DEFINES = {"SYNTHESIS"}
 SKIP = re.compile(r"^\s*(//|`|\$|logic\b|localparam\b|parameter\b|input\b|output\b|typedef\b|"
                   r"import\b|module\b|endmodule\b|for\s*\(genvar|genvar\b|case\b|unique\b|default\s*:)")
 
@@ -75,12 +95,69 @@ def unit_of(stem, units):
     return stem
 
 
+def synthesized(lines):
+    """One flag a line: False where synthesis never reads the line."""
+    flags = []
+    guards = []
+    parens = 0
+    in_macro = False
+    in_statement = False
+    in_block = False
+    for text in lines:
+        code = text.split("//")[0]
+        directive = DIRECTIVE.match(code)
+        if directive:
+            kind, name = directive.groups()
+            if kind in ("ifdef", "ifndef"):
+                taken = (name in SYNTHESIS_DEFINES) == (kind == "ifdef")
+                guards.append([taken, taken])
+            elif kind == "elsif" and guards:
+                taken = not guards[-1][1] and name in SYNTHESIS_DEFINES
+                guards[-1] = [taken, guards[-1][1] or taken]
+            elif kind == "else" and guards:
+                guards[-1] = [not guards[-1][1], True]
+            elif kind == "endif" and guards:
+                guards.pop()
+            flags.append(False)
+            continue
+        if not all(taken for taken, _ in guards):
+            flags.append(False)
+            continue
+
+        # Checks and their continuation lines
+        if in_block:
+            in_block = not CHECK_BLOCK_END.search(code)
+            flags.append(False)
+            continue
+        if CHECK_BLOCK.match(code):
+            in_block = not CHECK_BLOCK_END.search(code)
+            flags.append(False)
+            continue
+        if not (in_macro or in_statement):
+            in_macro = CHECK_MACRO.match(code) is not None
+            in_statement = not in_macro and CHECK_STATEMENT.search(code) is not None
+            parens = 0
+        if in_macro or in_statement:
+            parens += code.count("(") - code.count(")")
+            if in_macro and parens <= 0:
+                in_macro = False
+            if in_statement and parens <= 0 and code.rstrip().endswith(";"):
+                in_statement = False
+            flags.append(False)
+            continue
+        flags.append(True)
+    return flags
+
+
 def candidates(path):
     """Yields (line number, text, kind, in reset branch) for lines of one file."""
     in_always = False
     depth = 0
     reset_depth = None
-    for number, text in enumerate(path.read_text().splitlines(), start=1):
+    lines = path.read_text().splitlines()
+    for number, (text, kept) in enumerate(zip(lines, synthesized(lines)), start=1):
+        if not kept:
+            continue
         code = text.split("//")[0]
         starts_always = re.search(r"\balways_(ff|comb)\b", code) is not None
         if starts_always:
@@ -96,7 +173,7 @@ def candidates(path):
             reset_depth = depth + opened - closed
         if in_always and not starts_always and code.strip() and not SKIP.match(code):
             yield number, text, "control", in_reset
-        elif not in_always and code.strip() and not SKIP.match(code) and "assert" not in code:
+        elif not in_always and code.strip() and not SKIP.match(code):
             if re.match(r"^\s*(assign\b|return\b|[\w\[\]]+\s*=)", code):
                 yield number, text, "data", False
         depth += opened - closed
@@ -178,8 +255,12 @@ def main():
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--units", default="",
                         help="comma-separated units to draw from, every unit when blank")
+    parser.add_argument("--files", default="",
+                        help="comma-separated file patterns (rtl/NAME or NAME) to draw from, "
+                             "every file when blank")
     args = parser.parse_args()
     wanted = {u for u in args.units.split(",") if u}
+    patterns = [f for f in args.files.split(",") if f]
 
     rtl = Path(args.rtl)
     table = Path(args.table)
@@ -193,6 +274,9 @@ def main():
             continue
         relative = f"rtl/{path.name}"
         if wanted and unit_of(path.stem, units) not in wanted:
+            continue
+        if patterns and not any(fnmatch.fnmatch(relative, pattern) or
+                                fnmatch.fnmatch(path.name, pattern) for pattern in patterns):
             continue
         for number, text, kind, in_reset in candidates(path):
             options = faults(text, in_reset)
