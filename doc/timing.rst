@@ -16,40 +16,77 @@ every unit layout and the whole design. The clock has an uncertainty of
 ===============
 
 Every input and output is timed against ``core_clk`` with a maximum delay
-for setup and a minimum delay for hold, given as shares of the period. The
-budgets are listed below.
+for setup and a minimum delay for hold. The same budgets apply to the ports
+of the block and to the ports of each unit laid out alone (section 4). They
+are listed below.
 
 .. list-table:: Port budgets
    :header-rows: 1
-   :widths: 30 20 20 30
+   :widths: 30 20 15 35
 
    * - Ports
      - Check
-     - Share of period
      - Delay (ps)
+     - Basis
    * - Inputs but ``clk_i``
      - Setup (maximum)
-     - 40%
      - 1,040
+     - 40% of the period
    * - Inputs but ``clk_i``
      - Hold (minimum)
-     - 5%
-     - 130
+     - 78
+     - Credited to every input
    * - Outputs
      - Setup (maximum)
-     - 40%
      - 1,040
+     - 40% of the period
    * - Outputs
      - Hold (minimum)
-     - 2%
-     - 52
+     - -78
+     - Output held 128 ps after its own clock edge
 
 Each input is driven by a ``BUFx2_ASAP7_75t_R`` and each output drives
 2.0 fF. A path from an input to an output therefore has 520 ps, less the
-uncertainty, and a unit's ports see the same budgets when the unit is laid
-out alone. Inside the block many of those ports are driven or taken by
-flops of the neighbouring unit, so the unit budgets are stricter than the
-block needs.
+uncertainty.
+
+2.1 Hold across unit ports
+--------------------------
+
+The six unit clock gates sit in ``hn_nvme_fe``, which no unit layout
+contains, so the clocks of two units reach their ``clk_i`` pins at
+different times. The budgets allow a skew of 50 ps between the ``clk_i``
+pins of any two units at the fast corner. The top's clock tree must keep
+to it, and no unit layout can check it.
+
+With the output minimum delay of -78 ps and the 50 ps uncertainty, each
+output is checked to hold its value until 128 ps after the clock edge at
+its own unit's ``clk_i``. A neighbouring unit whose clock arrives up to
+50 ps later still sees the value held for 78 ps after its own edge, which
+is what its input is credited. The hold checks of two units laid out alone
+therefore cover the path between them, and the capturing unit keeps its
+own 50 ps of uncertainty.
+
+At the ports of the block the budgets are taken at the ``clk_i`` pin of the
+unit behind the port. The chip must hold each input for 78 ps after the
+clock edge at the unit that takes it, and each output is held for 128 ps
+after the edge at the unit that drives it.
+
+2.2 Setup across unit ports
+---------------------------
+
+The setup budgets do not compose. An output is checked to arrive by
+1,510 ps after its unit's clock edge (the period less 1,040 ps and the
+uncertainty), while the unit that takes it credits its input with an
+arrival at 1,040 ps. A path through two units can therefore pass both unit
+layouts and still miss the period by up to 470 ps, plus the skew between
+the units and the wire between them. Budgets that composed would need the
+input and output maximum delays to add up to the period, the uncertainty
+and the skew, which the present 40% shares do not.
+
+Paths across units are timed only by the estimate of ``make synth``, which
+times the whole design flat with the clock tree, wires and port buffers
+that layout adds (section 5.1). No routed layout of the whole design has
+been timed.
 
 3. Exceptions
 =============
@@ -64,16 +101,23 @@ The constraints set the two exceptions below and no other.
      - Exception
      - Reason
    * - ``rst_ni``
-     - False path from the port
-     - The reset is released by the chip's reset synchronizer, whose timing
-       to the flops of the block is closed at chip level once the reset
-       tree is built. Before placement its fan-out is unbuffered and would
-       otherwise set the period.
+     - False path from the port, in synthesis and placement only
+     - Before placement the reset fan-out is unbuffered and would otherwise
+       set the period. The false path is lifted before the clock tree is
+       built (``syn/cts.tcl``, run as ``PRE_CTS_TCL``), so every later step
+       and the sign-off time recovery and removal.
    * - ``test_en_i``
      - Case analysis at 0
      - The port only opens the clock gates for scan and is held at 0 in
        function. It exists in the top and in the units that hold a clock
        gate.
+
+The release of ``rst_ni`` carries the input delays of section 2. The chip's
+reset synchronizer must release it at the block's pins no later than
+1,040 ps and no earlier than 78 ps after the clock edge. Recovery is
+checked at the slow corner and removal at the fast corner, through the
+reset tree that placement builds. The assertion of ``rst_ni`` is
+asynchronous and is not timed.
 
 4. Unit layouts
 ===============
@@ -97,13 +141,16 @@ The one-read one-write wrapper (``hn_ram_1r1w``) tiles an array with
 area. It never uses ``fakeregfile_128x64`` (section 4.3).
 
 A unit passes when every signal net is routed, the router reports no DRC
-violation, the worst setup slack at the slow corner and the worst hold slack
-at the fast corner are not negative, and the routed netlist is proved equal
-to the RTL by the equivalence checker. The power manager's unit test
+violation, the worst setup and recovery slacks at the slow corner and the
+worst hold and removal slacks at the fast corner are not negative, and the
+routed netlist is proved equal to the RTL by the equivalence checker. The power manager's unit test
 (``tb_power_mgr``) is also run on its routed netlist from unknown register
 values. The figures are written after the final report by
-``syn/signoff.tcl``, which times setup and hold at their own corners with
-the extracted parasitics and the propagated clock tree. The table is printed
+``syn/signoff.tcl``, which times setup and recovery at the slow corner and
+hold and removal at the fast corner with the extracted parasitics and the
+propagated clock tree. Recovery and removal make up the asynchronous path
+group, which is read apart from setup and hold. A unit in which the reset
+reaches no recovery check cannot be reported and fails. The table is printed
 at the end of ``make pnr`` and again by ``make pnr-report``, and one unit
 runs again with ``make pnr PNR_UNITS=UNIT``.
 
@@ -123,10 +170,14 @@ a cap of 80% before global routing.
 4.2 Results
 -----------
 
-The table below is printed by ``make pnr-report`` from the results of
-``make pnr`` on this tree, whose source stamp it checks for every unit.
-Cells and area are those of the routed unit without fill and tap cells,
-macros included in the area. Slacks are in ps.
+The table below was printed by ``make pnr-report`` from the results of
+``make pnr`` with the earlier hold budgets (inputs credited 130 ps, outputs
+held until -2 ps) and the false path of ``rst_ni`` kept through sign-off.
+The source stamp covers the files of ``syn/``, so the report now marks
+every unit of that run as stale, and every unit must be laid out again with
+the budgets of section 2 before it signs off. Cells and area are those of
+the routed unit without fill and tap cells, macros included in the area.
+Slacks are in ps.
 
 .. list-table:: Unit layouts of make pnr
    :header-rows: 1
@@ -312,9 +363,57 @@ macros included in the area. Slacks are in ps.
      - proved
      - pass
 
-Every unit passes. Every unit was laid out whole from its first step on
-this tree, on a machine shared with simulation runs, with the default proof
-budget.
+Every unit passed with the earlier budgets. Every unit was laid out whole
+from its first step, on a machine shared with simulation runs, with the
+default proof budget.
+
+4.3 Trial layouts with the present budgets
+------------------------------------------
+
+Three units were laid out by ``make pnr`` with the budgets of section 2, the
+two smallest with two layouts of three threads at once and the tracker alone
+with four threads. Their RTL was still being changed, so the figures show
+what the budgets cost and are not sign-off figures. Each unit met every
+check, with no DRC violation and the routed netlist proved equal to the RTL.
+The results are listed below.
+
+.. list-table:: Trial layouts of make pnr
+   :header-rows: 1
+
+   * - Unit
+     - Layout cells
+     - Setup WC (ps)
+     - Hold BC (ps)
+     - Recovery WC (ps)
+     - Removal BC (ps)
+     - Wall time (s)
+   * - hn_cmd_tracker (small build sizes)
+     - 158,439
+     - 14
+     - 16
+     - 612
+     - 96
+     - 645
+   * - hn_ctrl_state
+     - 15,839
+     - 58
+     - 14
+     - 1,054
+     - 35
+     - 35
+   * - hn_reg_decode
+     - 11,049
+     - 122
+     - 18
+     - 1,151
+     - 45
+     - 30
+
+The tracker took 21,600 cells more than with the earlier budgets, nearly all
+of them hold buffers, and its worst setup path now ends at ``idle_o`` with
+14 ps to spare, against 48 ps before. Its wall time was 6 s of synthesis,
+417 s of layout and 221 s of proof, and no step of the layout used
+more than 1.9 GB.
 
 4.3 Macros
 ----------
@@ -414,4 +513,5 @@ worst netlist paths run from the tracker's decide register
 and to the write address pins of the ``fakeregfile_32x46`` tiles of its main
 state RAM, through nets that the netlist leaves unbuffered. The estimate,
 which sizes and buffers those nets as layout does, meets them, and the
-tracker's own layout meets setup with 48 ps (section 4.2).
+tracker's own layout met setup with 48 ps under the earlier budgets and with
+14 ps in the trial of section 4.3.
