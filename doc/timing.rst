@@ -465,8 +465,30 @@ given to show those nets, not as a sign-off figure. The figures of
      - -6,201 ps
 
 The netlist of ``make synth`` runs ``top_pf_vf1`` under the simulator
-(``make netlist-test``) and leaves reset from X with every control output
-known for 400 cycles (``make netlist-reset``).
+(``make netlist-test``). Started from X, it raises each port's ready at
+exactly its initialization figure, holds every valid output low and keeps
+every control output known for 1,536 cycles after reset, past the back
+end's 1,024 (``make netlist-reset``). The figures of this tree are listed
+below, each the number of rising edges of ``clk_i`` with ``rst_ni`` high
+after which the ready is first high.
+
+.. list-table:: Initialization of the netlist, large build
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Port
+     - Rule
+     - Edges
+   * - Host slave (``s_axi_awready_o``, ``s_axi_arready_o``)
+     - ``NUM_FUNC``
+     - 64
+   * - APB (``apb_pready_o`` of a held read)
+     - ``NUM_VQ``
+     - 514
+   * - Back end (``be_xfer_ready_o``, ``be_cpl_ready_o``,
+       ``be_abort_ack_ready_o``)
+     - ``NUM_TAGS``
+     - 1,024
 
 5.2 Latest paths
 ----------------
