@@ -21,13 +21,18 @@ from source_stamp import StampError, stamp
 
 SIGNOFF_FIELDS = ("cells", "macros", "area", "signal_nets", "unrouted_nets",
                   "setup_slack_WC", "setup_violations_WC",
-                  "hold_slack_BC", "hold_violations_BC")
+                  "hold_slack_BC", "hold_violations_BC",
+                  "recovery_slack_WC", "recovery_violations_WC",
+                  "removal_slack_BC", "removal_violations_BC")
 
-REAL_FIELDS = ("area", "setup_slack_WC", "hold_slack_BC")
+REAL_FIELDS = ("area", "setup_slack_WC", "hold_slack_BC", "recovery_slack_WC",
+               "removal_slack_BC")
+
+CHECKS = ("setup", "hold", "recovery", "removal")
 
 COLUMNS = ("Unit", "Build", "Synth cells", "Layout cells", "Area (um2)",
-           "Macros", "Setup WC (ps)", "Hold BC (ps)", "DRC", "Routed",
-           "Equivalence", "Sign-off")
+           "Macros", "Setup WC (ps)", "Hold BC (ps)", "Recovery WC (ps)",
+           "Removal BC (ps)", "DRC", "Routed", "Equivalence", "Sign-off")
 
 
 class Missing(Exception):
@@ -35,6 +40,7 @@ class Missing(Exception):
 
 
 def read_units(path):
+    """Parameters and netlist test of each unit."""
     units = {}
     for number, line in enumerate(Path(path).read_text().splitlines(), 1):
         line = line.split("#", 1)[0].strip()
@@ -43,7 +49,8 @@ def read_units(path):
         fields = line.split()
         if len(fields) != 3:
             raise Missing(f"{path}:{number}: expected UNIT PARAMS TEST")
-        units[fields[0]] = [] if fields[1] == "-" else fields[1].split(",")
+        params = [] if fields[1] == "-" else fields[1].split(",")
+        units[fields[0]] = (params, None if fields[2] == "-" else fields[2])
     return units
 
 
@@ -125,7 +132,7 @@ def short_verdict(text):
     return text
 
 
-def unit_row(build_dir, root, unit, params):
+def unit_row(build_dir, root, unit, params, netlist_test):
     folder = build_dir / unit
     status_path = folder / "status.txt"
     status = read_pairs(status_path)
@@ -139,16 +146,24 @@ def unit_row(build_dir, root, unit, params):
     reports = folder / "flow" / "reports" / "asap7" / unit / "base"
     signoff_path = reports / "signoff.txt"
     signoff = read_pairs(signoff_path)
+    if signoff.get("unit") != unit:
+        raise Missing(f"{signoff_path}: unit {signoff.get('unit', 'missing')}, expected {unit}")
     values = {key: number(signoff, key, signoff_path, float if key in REAL_FIELDS else int)
               for key in SIGNOFF_FIELDS}
+    for key in ("cells", "signal_nets"):
+        if values[key] <= 0:
+            raise Missing(f"{signoff_path}: {key} {values[key]}, the layout holds no design")
     drc = drc_count(reports / "5_route_drc.rpt")
 
     proved = status["equivalence"].startswith("proved")
     test = status.get("netlist_test")
+    if netlist_test is not None and test is None:
+        raise Missing(f"{status_path}: no netlist_test line for {netlist_test}")
     routed = values["unrouted_nets"] == 0
-    passed = (stale is None and routed and drc == 0 and proved
-              and values["setup_slack_WC"] >= 0 and values["setup_violations_WC"] == 0
-              and values["hold_slack_BC"] >= 0 and values["hold_violations_BC"] == 0
+    timed = all(values[f"{check}_slack_{corner}"] >= 0
+                and values[f"{check}_violations_{corner}"] == 0
+                for check, corner in zip(CHECKS, ("WC", "BC", "WC", "BC")))
+    passed = (stale is None and routed and drc == 0 and proved and timed
               and (test is None or test.endswith("passed")))
     equivalence = "proved" if proved else short_verdict(status["equivalence"])
     if test is not None:
@@ -159,6 +174,7 @@ def unit_row(build_dir, root, unit, params):
     row = (unit, build_name(params), f"{synth_cells(folder / 'synth' / 'cells.rpt'):,}",
            f"{values['cells']:,}", f"{values['area']:,.0f}", str(values["macros"]),
            f"{values['setup_slack_WC']:.0f}", f"{values['hold_slack_BC']:.0f}",
+           f"{values['recovery_slack_WC']:.0f}", f"{values['removal_slack_BC']:.0f}",
            str(drc), "yes" if routed else f"no ({values['unrouted_nets']} nets)",
            equivalence, verdict)
     return row, passed, stale
@@ -205,10 +221,10 @@ def main():
             missing.append(f"{unit} is not in {args.units_file}")
             continue
         try:
-            row, passed, changes = unit_row(Path(args.build), Path(args.root), unit, builds[unit])
+            row, passed, changes = unit_row(Path(args.build), Path(args.root), unit, *builds[unit])
         except Missing as error:
             missing.append(str(error))
-            rows.append((unit, build_name(builds[unit])) + ("-",) * (len(COLUMNS) - 3) + ("MISSING",))
+            rows.append((unit, build_name(builds[unit][0])) + ("-",) * (len(COLUMNS) - 3) + ("MISSING",))
             continue
         rows.append(row)
         if changes is not None:
