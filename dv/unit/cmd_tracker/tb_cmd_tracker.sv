@@ -2549,11 +2549,17 @@ module tb_cmd_tracker;
   // Stray requests among the requests of other commands, for tags whose
   // completion the back end has sent, some with chunks still in flight
   task automatic stray_injector();
+    bit sent;
+    sent = 1'b1;
     while (stray_on) begin
       int t;
-      wait_cycles($urandom_range(40, 8));
+
+      // After a cycle with no chance the next try comes sooner
+      if (sent) wait_cycles($urandom_range(40, 8));
+      else wait_cycles($urandom_range(4, 1));
       t = completed_tag();
-      if (stray_on && t >= 0 && xfer_q.size() == 0) void'(put_stray(t));
+      sent = stray_on && t >= 0 && xfer_q.size() == 0;
+      if (sent) void'(put_stray(t));
     end
   endtask
 
