@@ -61,6 +61,10 @@ names the review, as listed below.
      - SGL landing as built
      - Wait bounds, stray transfer requests, the tracker's event pipeline,
        the tracker unit testbench and cover points
+   * - W
+     - Rules between units, after their RTL
+     - Dispatch places per destination, refused transfer requests, deferred
+       CC writes and live tags
 
 2. Findings
 ===========
@@ -1132,6 +1136,19 @@ includes its unit. A row whose last column names no test or run has none.
        (``doc/uarch/prp_engine.rst``, sections 3 and 5).
      - prp_desc_wait (2 tries, first line 1,843 cycles after the request),
        ``a_head_tries``
+   * - V5
+     - Low
+     - A mutant row had fallen in the room unit's simulation-only checker,
+       so it tested the checker, and the draw that made it put no row in the
+       SGL walk, segment or descriptor line files.
+     - The draw script reads only lines that synthesis reads, takes a file
+       filter, and gives the command of every draw. Eight rows (M054 to
+       M061) were drawn over the walk, SGL, segment and descriptor files and
+       committed before any run. Five are killed. M055 and M056 drop resets
+       of walk registers that every chunk loads before use, and M060 only
+       delays segments toward the host, so all three survive and are listed
+       as known issues.
+     - top_sgl_g4_reset, top_sgl_type, prp_sgl_walk, prp_sgl_exhaust
    * - V6
      - Low
      - The design cover point ``c_park_full`` (all 24 park slots in use) was
@@ -1140,11 +1157,47 @@ includes its unit. A row whose last column names no test or run has none.
        bits keep back-end chunks at 20 and firmware holds one slot at most,
        so at most 21 slots are in use (``doc/coverage.rst``, section 5).
      - None beyond the text
+   * - W1
+     - Medium
+     - The back end holds ``be_cmd_ready_i`` low with a command of function B
+       in its output register and another at the head of the I/O dispatch
+       queue, and two commands of function A behind it. An FLR of A fences
+       A, but only a fenced command at the head of the queue is dropped, so
+       A keeps its tags and its reset waits until the back end takes B's
+       command. The mailbox queue behaves alike behind a full mailbox.
+     - None in the RTL. Interface section 11.3 (step 4) and the fetch unit
+       page state the wait. A back end that takes no command for as long as
+       a reset lasts holds that reset.
+     - None
+   * - W2
+     - Low
+     - Interface section 11.6 made an admin command live from its delivery
+       on the mailbox, but the live bit is set when the PRP engine takes the
+       context at the landing, so a firmware transfer with the right
+       generation could run while the command still waits for the mailbox.
+     - The text follows the design: a command is live from the take of its
+       context. Firmware learns a generation only from the mailbox.
+     - top_fw_xfer_free_tag, top_fw_xfer_refused
 
 3. Cases without a finding
 ==========================
 
 The cases below are part of the reviews and have no finding.
+
+- A slot parked for a dispatch place is dropped without one at a function
+  reset or SQ deletion, a place given back in the cycle it is taken nets
+  out, neither unit gates its clock while a place is out, and with both
+  destinations stopped the admin and I/O reads stay at 6 and 13 slots.
+- A stray request for a tag in the dispatch queue, at the command
+  handshake, at the completion handshake or behind a parked chunk of its
+  tag is refused or counted exactly once, and its ``CHUNK_STRAY`` status
+  wins over a fence.
+- A deferred CC write replayed beside a new CC write, a creation of another
+  function, an FLR or an ``RSC_OFFLINE`` ends as the same writes in order
+  would, with the last write winning.
+- A firmware transfer in the cycle of a free, completion or reclaim, or
+  for a context still in the landing register, is refused from the next
+  cycle on, and a reclaimed function's late transfer moves no data.
 
 - The admin SQ is the only SQ of the admin CQ and is woken like an I/O SQ.
 - A give-back taken just before a creation lowers the earlier charge before

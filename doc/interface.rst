@@ -3024,7 +3024,11 @@ steps.
    host transaction in flight and no unacknowledged abort. A quarantined
    tag is not a tag of the function, so the reset does not wait for
    firmware's acknowledgement. It does wait for room in the event FIFO and
-   in the mailbox (section 9.12).
+   in the mailbox (section 9.12). A command of the function queued for
+   dispatch behind a command of another function is dropped when it
+   reaches the head of its queue, so the reset also waits while the back
+   end takes no command (I/O) or the mailbox is full (admin) with another
+   function's command at the head.
 5. The function's contexts, ready lists, listed bits, held-aside bits, the
    wake bits of its CQs and pending bits are cleared, the FLR resets the
    registers and MSI-X table, and the fence is dropped.
@@ -3088,8 +3092,9 @@ and generation no longer name a live command is refused. A command taken back
 by a reset is not live from the reclaim on, while its tag is quarantined and
 after (section 9.12). A tag that holds no command names no live command
 under any generation, also from block reset until a command lands on it.
-An admin command is live for these requests from its delivery on the
-mailbox until the tracker takes its completion, so a request made after the
+A command is live for these requests from the cycle in which the PRP
+engine takes its context at the landing, which for an admin command is
+before its delivery on the mailbox, until the tracker takes its completion, so a request made after the
 completion is refused even while the CQE is still being written. A queue
 command for a function that is not ready or
 is being reset is refused with Invalid Queue Identifier. Single-tag aborts go

@@ -77,7 +77,9 @@ SQE, and the hand-off takes another slot. A parked slot resumes from that
 position when it is taken again. A slot whose error flag, stale flag or
 function fence was set in the cycle before may go without a place, because
 its SQEs are dropped, so a function reset never waits for a stopped
-destination.
+destination to take its fetch slots. Its commands already in a dispatch
+queue behind another function's command are dropped only as they reach the
+head (interface section 11.3).
 
 Each SQE needs its low half from bank 0 and its high half from bank 1.
 A half is read in any cycle in which its bank takes no beat, and it is

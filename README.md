@@ -82,6 +82,17 @@ and gates the clocks of its units when the drive is idle.
   transfer port (`be_xfer_room_o`) keeps one function to 8 of the 20 places
   where a request can wait on host reads, and the PRP engine passes a data
   read only when a read slot is free for it within the function's limit.
+  Chunks short of read slots wait in the order in which they parked, and
+  chunks at list or descriptor line exhaustion in their own order, so no
+  function waits without bound for a read slot or a line.
+- Admin and I/O commands are dispatched through their own queues with
+  their own fetch slots, so a full mailbox holds back only admin commands
+  and a back end that stops taking commands holds back only I/O commands.
+- Back-end errors are refused without side effects: a transfer request for
+  a tag the back end does not hold moves no data, returns its place and is
+  named in a firmware event, and a firmware transfer for a tag that holds no
+  live command is refused. A CC write to a function in reset is answered at
+  once and applied when the reset ends.
 - Two builds from one RTL: large (63 VFs, 512 VQ and VI, 1,024 tags) and
   small (15 VFs, 128 VQ and VI, 256 tags), and a doorbell stride parameter
   (CAP.DSTRD, 0 to 3).
@@ -187,17 +198,27 @@ Each line gives what is left and why.
   smaller than 512 bytes leave the other functions under half their rate,
   because a read slot holds one segment (N5). The isolation targets are
   stated for 4 KiB data blocks.
-- A room bit rises in the cycle after its place frees only once the tracker
-  has attributed the requests before it, which waits while the tracker's
-  event pipeline is busy (interface section 8.5). A request for a tag the
-  back end does not hold leaves the place counts off by one until block
-  reset.
-- Chunks that meet descriptor line exhaustion have no wait order, so under
-  sustained SGL traffic of other functions a chunk can wait for a line
-  without bound. No test has shown it.
-- The descriptor line cache repeats the structure of the PRP list line
-  cache (`hn_prp_engine_desc.sv` and `hn_prp_engine_lines.sv`); one
-  parameterized line module could serve both.
+- A room bit rises once the tracker has attributed the requests before it,
+  3 cycles after a request while the tracker is otherwise idle and under
+  load within the round-robin wait bound of the tracker's event select (129
+  cycles, command tracker page, section 2.3), which is loose. A refused
+  transfer request holds a place against every function until the PRP
+  engine ends it, also while it waits behind a parked chunk of its tag.
+- The event of a refused transfer request is dropped when the tracker's
+  event FIFO is full, because the back-end port never waits for firmware,
+  so firmware can see fewer `EVT_STRAY_CPL` events than refused requests.
+  A late firmware chunk start is still retired by tag, so it can take the
+  done of a counted chunk of that tag.
+- A chunk at list or descriptor line exhaustion is parked there at most 18
+  times before it gets a line. The wait is bounded in tries, not cycles,
+  and includes the turns of the chunks ahead of it in the order. A chunk
+  short of read slots passes after at most two credits per chunk ahead of
+  it, but within one function at its own READ_FUNC limit chunks keep no
+  order.
+- A PRP list pointer or chain pointer on the last qword of a page is
+  followed as a link line, which accepts a chain pointer with a qword
+  offset. A chain that passes more than three link lines fails with PRP
+  Offset Invalid, which stops a list that loops on itself.
 - The proof that every chunk accepted by the data mover is reported done
   exactly once is bounded at depth 20 with two read and two write slots
   (`doc/formal.rst`); longer cases rest on the same properties as
@@ -214,12 +235,14 @@ Each line gives what is left and why.
   longer cases are checked by the same properties as assertions in every
   simulation (`doc/formal.rst`).
 - The tracker's sweep still holds a tag named by an event in its pipeline,
-  of any function. A hold delays the sweep by at most five cycles, but a
-  sweep that trails the allocation of a steady SQE stream holds almost every
-  tag it reads, and allocation, dispatch and sweep events then leave the
-  round robin without a cycle for some tens of cycles. In
-  `trk_quarantine_s222` (known-fail) an acknowledgement reaches the
-  quarantine count later than the test allows.
+  of any function, which delays it by at most five cycles a tag.
+- The timeout bounds of interface section 11.5 also depend on room in the
+  single-tag abort queue. When many commands time out in one pass while the
+  event path is busy, the scan starts again and a bound can be passed, the
+  small build more easily. With `FW_TIMEOUT` at 0 the tracker's clock can
+  stop in the deepest power state, and its time counter with it, so
+  commands dispatched before a new timeout is written look younger than
+  they are.
 - The splits of the queue context, the tracker top and the arbiter rest on
   the tests and identical simulation logs, because their equivalence proofs
   against the unsplit RTL ran out of time.
@@ -237,7 +260,25 @@ Each line gives what is left and why.
   the event FIFO, and `FW_EVT_STATUS` does not count them.
 - Mutant M023 is killed by the RAM wrapper's address assertion, not by the
   scoreboard. M002 and M030 are waived with their reasons in
-  `dv/mutants/mutants.tsv`.
+  `dv/mutants/mutants.tsv`. M042 changes a line of the room unit's
+  simulation-only checker, so it tests the checker, not the design.
+- Mutants M055, M056 and M060 of the SGL walk survive every row tried
+  (`dv/mutants/mutants.tsv`). M055 and M056 drop the reset of walk
+  registers that every chunk loads before use, so they look equivalent, but
+  no equivalence proof was run. M060 lets a segment toward the host wait
+  for read slots, which only delays it. The waiver limit of two is used.
+- The unit budgets compose for hold across unit ports, with 50 ps of skew
+  between the clocks of two units, which is a rule for the top's clock tree
+  that no layout checks. They do not compose for setup, so paths between
+  units are timed only by the estimate of `make synth` (`doc/timing.rst`).
+- Four rules between units were added after their RTL without a review
+  before it: dispatch places per destination, refused transfer requests,
+  deferred CC writes and live tags. They were reviewed after the RTL
+  (`doc/design_review.rst`, W1 and W2).
+- A function reset waits while a command of another function heads the
+  dispatch queue and its destination takes nothing (the back end holding
+  `be_cmd_ready_i` low, or a full mailbox), because the reset's own queued
+  commands are dropped only at the head (design review W1).
 - Runs from a random initial state are two-state inside the design, so X
   checks cannot fire there. The reset, performance and idle-gating tests
   are valid with `DSTRD` = 0 and, for idle gating, on the large build only.
