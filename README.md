@@ -153,7 +153,7 @@ otherwise. Tests run under `make test`.
 | SGL command rate, the command rate set-up with SGL1 a data block | one command per 64 cycles | one command per 19.52 cycles | `make test`, top_sgl_perf_rate |
 | SGL isolation, VFs 1 to 8 at depth 16 of 4 KiB commands, VF 1's back end posting every chunk its room bit allows: VF 1's descriptor read held 8,000 cycles; its PRP list read held (VF 1 with 12 KiB reads, which need a list); more of its data reads held than its read limit | each of VFs 2 to 8 at least half its rate in each | lowest 89.8%, 90.2% and 84.6% of its rate | `make test`, top_sgl_iso_desc, top_sgl_iso_list, top_sgl_iso_data |
 | Clock, ASAP7 slow corner, whole design | 384 MHz (2,600 ps) | met with 60 ps to spare by the estimate, 703,400 cells | `make synth` |
-| Clock, ASAP7, each unit laid out | no negative setup (slow) or hold (fast) slack, no DRC violation, routed netlist proved equal to the RTL | 14 of 14 units pass, table below | `make pnr` |
+| Clock, ASAP7, each unit laid out | no negative setup (slow) or hold (fast) slack, no DRC violation, routed netlist proved equal to the RTL | 14 of 14 units pass, recovery and removal met as well, table below | `make pnr` |
 | Netlist of `make synth` | one top-level test passes, control outputs known after reset from X | top_pf_vf1 passes (129,649 cycles, 317 completions), every control output known for 400 cycles after reset | `make netlist-test`, `make netlist-reset` |
 | Line and branch coverage, test-plan cover points | 90%, all points | lines 98.6%, branches 97.8%, 60 of 60 points (design cover points 169 of 170, `c_park_full` missed) | `make coverage` |
 | Mutants killed | every one, at most two waived | 45 killed, 0 survived, 2 waived, 6 rows whose line is gone | `make mutants-ci` |
@@ -165,27 +165,29 @@ The units are laid out by `make pnr` as listed below, each from
 `syn/config.mk` and `syn/constraints.sdc` at 2,600 ps. The arbiter, tracker,
 completion engine and data mover, each past 40,000 cells at the large build,
 are laid out at the small build's sizes, and every other unit at the large
-build (`syn/units.txt`). Slacks are in ps, setup at the slow corner and hold
-at the fast corner. `make pnr-report` printed the table and checked the
-source stamp of every unit against this tree. `doc/timing.rst` gives the
-method.
+build (`syn/units.txt`). Slacks are in ps, setup and recovery at the slow
+corner and hold and removal at the fast corner. The port budgets compose for
+hold between units, with 50 ps of skew between unit clocks, and the reset
+release is timed from the clock tree on. `make pnr-report` printed the table
+and checked the source stamp of every unit against this tree.
+`doc/timing.rst` gives the method.
 
-| Unit | Build | Layout cells | Macros | Setup (ps) | Hold (ps) | DRC | Equivalence | Result |
-|---|---|---|---|---|---|---|---|---|
-| hn_sq_arbiter | NUM_FUNC=16 NUM_VQ=130 | 52,713 | 5 | 163 | 17 | 0 | proved | pass |
-| hn_cmd_tracker | NUM_FUNC=16 NUM_VQ=130 NUM_TAGS=256 | 136,830 | 36 | 48 | 16 | 0 | proved | pass |
-| hn_cpl_engine | NUM_FUNC=16 NUM_VQ=130 NUM_VI=130 NUM_TAGS=256 | 139,821 | 23 | 10 | 5 | 0 | proved | pass |
-| hn_data_mover | NUM_FUNC=16 | 85,013 | 30 | 83 | 16 | 0 | proved | pass |
-| hn_sq_fetch | large | 63,682 | 13 | 120 | 15 | 0 | proved | pass |
-| hn_prp_engine | large | 135,514 | 4 | 44 | 16 | 0 | proved | pass |
-| hn_queue_ctx | large | 40,234 | 12 | 82 | 19 | 0 | proved | pass |
-| hn_fw_regs | large | 30,063 | 9 | 120 | 17 | 0 | proved | pass |
-| hn_msix | large | 17,916 | 9 | 169 | 17 | 0 | proved | pass |
-| hn_axi_master_mux | large | 21,403 | 0 | 137 | 19 | 0 | proved | pass |
-| hn_ctrl_state | large | 14,446 | 0 | 58 | 16 | 0 | proved | pass |
-| hn_power_mgr | large | 16,040 | 0 | 331 | 18 | 0 | proved; tb_power_mgr passed | pass |
-| hn_resource_mgr | large | 17,931 | 68 | 316 | 16 | 0 | proved | pass |
-| hn_reg_decode | large | 9,740 | 3 | 272 | 17 | 0 | proved | pass |
+| Unit | Build | Layout cells | Macros | Setup (ps) | Hold (ps) | Recovery (ps) | Removal (ps) | DRC | Equivalence | Result |
+|---|---|---|---|---|---|---|---|---|---|---|
+| hn_sq_arbiter | NUM_FUNC=16 NUM_VQ=130 | 54,630 | 5 | 126 | 18 | 630 | 61 | 0 | proved | pass |
+| hn_cmd_tracker | NUM_FUNC=16 NUM_VQ=130 NUM_TAGS=256 | 162,807 | 36 | 35 | 15 | 318 | 95 | 0 | proved | pass |
+| hn_cpl_engine | NUM_FUNC=16 NUM_VQ=130 NUM_VI=130 NUM_TAGS=256 | 139,771 | 23 | 7 | 16 | 443 | 99 | 0 | proved | pass |
+| hn_data_mover | NUM_FUNC=16 | 92,374 | 30 | 41 | 16 | 612 | 103 | 0 | proved | pass |
+| hn_sq_fetch | large | 72,055 | 13 | 32 | 15 | 373 | 100 | 0 | proved | pass |
+| hn_prp_engine | large | 152,773 | 4 | 20 | 11 | 340 | 94 | 0 | proved | pass |
+| hn_queue_ctx | large | 41,963 | 12 | 10 | 19 | 565 | 54 | 0 | proved | pass |
+| hn_fw_regs | large | 33,996 | 9 | 73 | 17 | 498 | 73 | 0 | proved | pass |
+| hn_msix | large | 20,303 | 9 | 154 | 16 | 912 | 70 | 0 | proved | pass |
+| hn_axi_master_mux | large | 23,877 | 0 | 171 | 13 | 975 | 46 | 0 | proved | pass |
+| hn_ctrl_state | large | 16,358 | 0 | 114 | 11 | 695 | 52 | 0 | proved | pass |
+| hn_power_mgr | large | 16,499 | 0 | 315 | 17 | 966 | 23 | 0 | proved; tb_power_mgr passed | pass |
+| hn_resource_mgr | large | 20,422 | 68 | 145 | 17 | 491 | 128 | 0 | proved | pass |
+| hn_reg_decode | large | 11,496 | 3 | 92 | 16 | 1,018 | 37 | 0 | proved | pass |
 
 ## Known issues
 
