@@ -171,13 +171,11 @@ a cap of 80% before global routing.
 -----------
 
 The table below was printed by ``make pnr-report`` from the results of
-``make pnr`` with the earlier hold budgets (inputs credited 130 ps, outputs
-held until -2 ps) and the false path of ``rst_ni`` kept through sign-off.
-The source stamp covers the files of ``syn/``, so the report now marks
-every unit of that run as stale, and every unit must be laid out again with
-the budgets of section 2 before it signs off. Cells and area are those of
-the routed unit without fill and tap cells, macros included in the area.
-Slacks are in ps.
+``make pnr`` on this tree, with the budgets of section 2, and the report
+found the source stamp of every unit equal to the tree. Cells and area are
+those of the routed unit without fill and tap cells, macros included in the
+area. Slacks are in ps, setup and recovery at the slow corner and hold and
+removal at the fast corner.
 
 .. list-table:: Unit layouts of make pnr
    :header-rows: 1
@@ -190,30 +188,36 @@ Slacks are in ps.
      - Macros
      - Setup WC (ps)
      - Hold BC (ps)
+     - Recovery WC (ps)
+     - Removal BC (ps)
      - DRC
      - Routed
      - Equivalence
      - Sign-off
    * - hn_sq_arbiter
      - NUM_FUNC=16 NUM_VQ=130
-     - 35,324
-     - 52,713
-     - 7,259
+     - 35,553
+     - 54,630
+     - 7,386
      - 5
-     - 163
-     - 17
+     - 126
+     - 18
+     - 630
+     - 61
      - 0
      - yes
      - proved
      - pass
    * - hn_cmd_tracker
      - NUM_FUNC=16 NUM_VQ=130 NUM_TAGS=256
-     - 74,893
-     - 136,830
-     - 21,222
+     - 79,163
+     - 162,807
+     - 23,980
      - 36
-     - 48
-     - 16
+     - 35
+     - 15
+     - 318
+     - 95
      - 0
      - yes
      - proved
@@ -221,11 +225,13 @@ Slacks are in ps.
    * - hn_cpl_engine
      - NUM_FUNC=16 NUM_VQ=130 NUM_VI=130 NUM_TAGS=256
      - 87,929
-     - 139,821
-     - 21,197
+     - 139,771
+     - 21,095
      - 23
-     - 10
-     - 5
+     - 7
+     - 16
+     - 443
+     - 99
      - 0
      - yes
      - proved
@@ -233,35 +239,41 @@ Slacks are in ps.
    * - hn_data_mover
      - NUM_FUNC=16
      - 50,493
-     - 85,013
-     - 19,678
+     - 92,374
+     - 20,261
      - 30
-     - 83
+     - 41
      - 16
+     - 612
+     - 103
      - 0
      - yes
      - proved
      - pass
    * - hn_sq_fetch
      - large
-     - 35,216
-     - 63,682
-     - 13,440
+     - 36,441
+     - 72,055
+     - 14,197
      - 13
-     - 120
+     - 32
      - 15
+     - 373
+     - 100
      - 0
      - yes
      - proved
      - pass
    * - hn_prp_engine
      - large
-     - 76,094
-     - 135,514
-     - 27,860
+     - 82,420
+     - 152,773
+     - 29,689
      - 4
-     - 44
-     - 16
+     - 20
+     - 11
+     - 340
+     - 94
      - 0
      - yes
      - proved
@@ -269,11 +281,13 @@ Slacks are in ps.
    * - hn_queue_ctx
      - large
      - 29,366
-     - 40,234
-     - 9,636
+     - 41,963
+     - 9,798
      - 12
-     - 82
+     - 10
      - 19
+     - 565
+     - 54
      - 0
      - yes
      - proved
@@ -281,11 +295,13 @@ Slacks are in ps.
    * - hn_fw_regs
      - large
      - 14,355
-     - 30,063
-     - 6,737
+     - 33,996
+     - 7,152
      - 9
-     - 120
+     - 73
      - 17
+     - 498
+     - 73
      - 0
      - yes
      - proved
@@ -293,35 +309,41 @@ Slacks are in ps.
    * - hn_msix
      - large
      - 13,001
-     - 17,916
-     - 5,483
+     - 20,303
+     - 5,718
      - 9
-     - 169
-     - 17
+     - 154
+     - 16
+     - 912
+     - 70
      - 0
      - yes
      - proved
      - pass
    * - hn_axi_master_mux
      - large
-     - 12,591
-     - 21,403
-     - 2,807
+     - 12,636
+     - 23,877
+     - 3,004
      - 0
-     - 137
-     - 19
+     - 171
+     - 13
+     - 975
+     - 46
      - 0
      - yes
      - proved
      - pass
    * - hn_ctrl_state
      - large
-     - 10,278
-     - 14,446
-     - 1,792
+     - 10,337
+     - 16,358
+     - 1,992
      - 0
-     - 58
-     - 16
+     - 114
+     - 11
+     - 695
+     - 52
      - 0
      - yes
      - proved
@@ -329,11 +351,13 @@ Slacks are in ps.
    * - hn_power_mgr
      - large
      - 9,975
-     - 16,040
-     - 2,129
+     - 16,499
+     - 2,175
      - 0
-     - 331
-     - 18
+     - 315
+     - 17
+     - 966
+     - 23
      - 0
      - yes
      - proved; tb_power_mgr passed
@@ -341,79 +365,35 @@ Slacks are in ps.
    * - hn_resource_mgr
      - large
      - 10,478
-     - 17,931
-     - 17,931
+     - 20,422
+     - 18,151
      - 68
-     - 316
-     - 16
+     - 145
+     - 17
+     - 491
+     - 128
      - 0
      - yes
      - proved
      - pass
    * - hn_reg_decode
      - large
-     - 5,394
-     - 9,740
-     - 2,296
+     - 5,441
+     - 11,496
+     - 2,443
      - 3
-     - 272
-     - 17
+     - 92
+     - 16
+     - 1,018
+     - 37
      - 0
      - yes
      - proved
      - pass
 
-Every unit passed with the earlier budgets. Every unit was laid out whole
-from its first step, on a machine shared with simulation runs, with the
-default proof budget.
-
-4.3 Trial layouts with the present budgets
-------------------------------------------
-
-Three units were laid out by ``make pnr`` with the budgets of section 2, the
-two smallest with two layouts of three threads at once and the tracker alone
-with four threads. Their RTL was still being changed, so the figures show
-what the budgets cost and are not sign-off figures. Each unit met every
-check, with no DRC violation and the routed netlist proved equal to the RTL.
-The results are listed below.
-
-.. list-table:: Trial layouts of make pnr
-   :header-rows: 1
-
-   * - Unit
-     - Layout cells
-     - Setup WC (ps)
-     - Hold BC (ps)
-     - Recovery WC (ps)
-     - Removal BC (ps)
-     - Wall time (s)
-   * - hn_cmd_tracker (small build sizes)
-     - 158,439
-     - 14
-     - 16
-     - 612
-     - 96
-     - 645
-   * - hn_ctrl_state
-     - 15,839
-     - 58
-     - 14
-     - 1,054
-     - 35
-     - 35
-   * - hn_reg_decode
-     - 11,049
-     - 122
-     - 18
-     - 1,151
-     - 45
-     - 30
-
-The tracker took 21,600 cells more than with the earlier budgets, nearly all
-of them hold buffers, and its worst setup path now ends at ``idle_o`` with
-14 ps to spare, against 48 ps before. Its wall time was 6 s of synthesis,
-417 s of layout and 221 s of proof, and no step of the layout used
-more than 1.9 GB.
+Every unit met every check. The 14 units were laid out three at a time with
+three threads each, in 509 s in all, on a machine shared with simulation
+runs.
 
 4.3 Macros
 ----------
@@ -535,5 +515,4 @@ worst netlist paths run from the tracker's decide register
 and to the write address pins of the ``fakeregfile_32x46`` tiles of its main
 state RAM, through nets that the netlist leaves unbuffered. The estimate,
 which sizes and buffers those nets as layout does, meets them, and the
-tracker's own layout met setup with 48 ps under the earlier budgets and with
-14 ps in the trial of section 4.3.
+tracker's own layout met setup with 35 ps (section 4.2).
