@@ -16,6 +16,12 @@
   localparam bit [7:0] SglIdDataBlock = 8'h00;
   localparam bit [7:0] SglIdLastSegment = 8'h30;
 
+  localparam int unsigned MixedWriteDepth = 3;
+  localparam int unsigned MixedReadDepth = 4;
+  localparam longint MixedRamp = 6000;
+  localparam longint MixedWindow = 8000;
+  localparam longint MixedFillWait = 4000;
+
   localparam int unsigned RoomBytes = 16384;
   localparam int unsigned RoomWaitLimit = 4000;
   localparam int unsigned RoomLiveCycles = 6;
@@ -39,6 +45,8 @@
       "top_sgl_iso_desc":  test_sgl_iso_desc();
       "top_sgl_iso_list":  test_sgl_iso_list();
       "top_sgl_iso_data":  test_sgl_iso_data();
+      "top_sgl_iso_mixed": test_iso_mixed(0);
+      "top_iso_mixed":     test_iso_mixed(1);
       "top_room_bits":     test_room_bits();
       default:             found = 1'b0;
     endcase
@@ -198,6 +206,167 @@
   task test_sgl_iso_data();
     form_default = FORM_SGL_BLOCK;
     test_iso(READ_DATA, 8'h01, 4096, 1, "data");
+  endtask
+
+  // ==========================================================================
+  // Transfers to the host through held data reads
+  // ==========================================================================
+
+  bit              mixed_prp;
+  bit              mixed_stop;
+  int unsigned     mixed_running;
+  longint          mixed_done[int unsigned][$];
+
+  // Keeps depth 4 KiB commands open on one SQ, each in one page-aligned PRP with mixed_prp.
+  // Otherwise writes use one SGL data block, reads a data block or a Last Segment of two
+  // blocks at random.
+  task mixed_stream(hn_tb_host h, int unsigned sqid, bit [7:0] opcode, int unsigned depth);
+    hn_tb_cmd    open_q[$];
+    hn_tb_cmd    cmd;
+    hn_tb_hq     sq;
+    data_form_e  form;
+    int unsigned tail;
+    int unsigned room;
+    bit          rung;
+    sq = h.sqs[sqid];
+    forever begin
+      for (int i = open_q.size() - 1; i >= 0; i--) begin
+        if (open_q[i].completed) begin
+          mixed_done[sqid].push_back(open_q[i].cpl_cycle);
+          h.release_cmd(open_q[i]);
+          open_q.delete(i);
+        end
+      end
+      if (mixed_stop && open_q.size() == 0) break;
+
+      room = (sq.head + sq.size - sq.tail - 1) % sq.size;
+      rung = 0;
+      while (!mixed_stop && open_q.size() < depth && room != 0) begin
+        form = FORM_SGL_BLOCK;
+        if (opcode == 8'h02 && $urandom_range(1) == 1) form = FORM_SGL_SEGMENT;
+        if (mixed_prp) cmd = h.io_cmd(sqid, opcode, 4096, PRP_SINGLE, 0);
+        else cmd = sgl_cmd(h, sqid, opcode, 4096, form);
+        h.prepare(cmd, tail);
+        open_q.push_back(cmd);
+        room--;
+        rung = 1;
+      end
+      if (rung) h.reg_wr(h.sq_db(sqid), tail);
+      repeat (cfg.reap_poll) @(posedge vif.clk);
+    end
+  endtask
+
+  function int unsigned mixed_count(int unsigned sqid, longint from);
+    mixed_count = 0;
+    foreach (mixed_done[sqid][i])
+      if (mixed_done[sqid][i] >= from && mixed_done[sqid][i] < from + MixedWindow) mixed_count++;
+  endfunction
+
+  // VF 1 streams writes on SQ 1 and reads on SQ 2. Its data reads
+  // are then parked until they fill its read limit, and its reads must keep half their
+  // command rate while the writes stand still. Chunks are 512 bytes and the write blocks
+  // page aligned, so three writes take exactly the 24 read slots of the reset limit. A
+  // deeper write stream would leave write chunks waiting for a slot on VF 1's places at
+  // the port, and those would stop the reads for a reason of their own.
+  task test_iso_mixed(bit prp);
+    hn_tb_host   h;
+    longint      base_from;
+    longint      hold_from;
+    longint      armed;
+    int unsigned held;
+    int unsigned base_reads;
+    int unsigned hold_reads;
+    int unsigned base_writes;
+    int unsigned hold_writes;
+    int unsigned limit;
+    real         share;
+    string       verdict;
+    limit              = hn_regs_pkg::SLOT_READ_FUNC_RESET;
+    cfg.be_chunk_fixed = 512;
+    mixed_prp          = prp;
+
+    // VF 1 alone, with SQs 1 and 2 on CQ 1
+    model.step = "isolation set-up";
+    fw.assign_vf(IsoHeldVf, 3, 2);
+    h = host_of(IsoHeldVf);
+    h.enable();
+    h.create_cq(1, IsoQueueSize, 1, 1);
+    h.create_sq(1, IsoQueueSize, 1);
+    h.create_sq(2, IsoQueueSize, 1);
+    $display("[%0d] %s: VF %0d streams 4096-byte %s writes at depth %0d on SQ 1 and reads at depth %0d on SQ 2",
+             model.cycle, cfg.test_name, IsoHeldVf, prp ? "PRP" : "SGL", MixedWriteDepth,
+             MixedReadDepth);
+
+    // Both streams
+    mixed_stop    = 0;
+    mixed_running = 2;
+    mixed_done.delete();
+    fork
+      begin
+        mixed_stream(h, 1, 8'h01, MixedWriteDepth);
+        mixed_running--;
+      end
+      begin
+        mixed_stream(h, 2, 8'h02, MixedReadDepth);
+        mixed_running--;
+      end
+    join_none
+
+    // Window without a hold
+    model.step = "ramp";
+    repeat (MixedRamp) @(posedge vif.clk);
+    model.step = "window without a hold";
+    base_from = model.cycle;
+    repeat (MixedWindow) @(posedge vif.clk);
+
+    // Park VF 1's data reads until they hold its whole read limit
+    model.step = $sformatf("VF %0d data reads parked", IsoHeldVf);
+    axi.park_reads(IsoHeldVf, READ_DATA);
+    armed = model.cycle;
+    do begin
+      @(posedge vif.clk);
+      held = axi.parked_of(IsoHeldVf, READ_DATA);
+    end while (held < limit && model.cycle < armed + MixedFillWait);
+    if (held < limit) begin
+      model.fatal($sformatf("VF %0d has %0d data reads parked after %0d cycles, its limit is %0d",
+                            IsoHeldVf, held, MixedFillWait, limit));
+    end
+    hold_from = model.cycle;
+    $display("[%0d] %s: %0d data reads of VF %0d parked %0d cycles after the park began",
+             model.cycle, cfg.test_name, held, IsoHeldVf, hold_from - armed);
+    repeat (MixedWindow) @(posedge vif.clk);
+    held = axi.parked_of(IsoHeldVf, READ_DATA);
+
+    // Parked reads return and both streams drain
+    model.step = "parked data reads return";
+    axi.unpark_reads(IsoHeldVf, READ_DATA);
+    mixed_stop = 1;
+    while (mixed_running != 0) @(posedge vif.clk);
+
+    base_reads  = mixed_count(2, base_from);
+    hold_reads  = mixed_count(2, hold_from);
+    base_writes = mixed_count(1, base_from);
+    hold_writes = mixed_count(1, hold_from);
+    $display("%s: VF %0d completed %0d reads and %0d writes in %0d cycles without the hold, %0d reads and %0d writes with %0d data reads parked",
+             cfg.test_name, IsoHeldVf, base_reads, base_writes, MixedWindow, hold_reads,
+             hold_writes, held);
+    share = (base_reads == 0) ? 0.0 : real'(hold_reads) / real'(base_reads);
+    verdict = (share >= IsoShare) ? "met" : "MISSED";
+    $display(
+        "FIGURE %s read command rate of VF %0d with its read slots held: measured %0.1f %% of the rate without the hold, requirement >= %0.1f %%, %s",
+        cfg.test_name, IsoHeldVf, 100.0 * share, 100.0 * IsoShare, verdict);
+
+    if (held < limit) begin
+      model.fail($sformatf("VF %0d had %0d data reads parked at the end of the hold, its limit is %0d",
+                           IsoHeldVf, held, limit));
+    end
+    if (base_reads == 0) begin
+      model.fail($sformatf("VF %0d completed no read in the window without a hold", IsoHeldVf));
+    end else if (share < IsoShare) begin
+      model.fail($sformatf(
+                 "VF %0d completed %0d reads with its read slots held, under half its %0d without the hold",
+                 IsoHeldVf, hold_reads, base_reads));
+    end
   endtask
 
   // ==========================================================================
