@@ -3350,6 +3350,13 @@ that runs it. Measured values are recorded in the README from those runs.
        the hold, in each of the three
      - ``make test``, top_sgl_iso_desc, top_sgl_iso_list and
        top_sgl_iso_data
+   * - Transfers to the host beside held data reads, VF 1 alone with one
+       I/O SQ of 4 KiB writes at depth 3 and one of 4 KiB reads at depth 4,
+       512-byte chunks, reset value of ``FW_SLOT_LIMIT``, every data read of
+       VF 1 held for 8,000 cycles once its 24 read slots are taken (SGL1 a
+       data block or a Last Segment of two 2 KiB blocks, or one PRP)
+     - VF 1 keeps at least half of its read command rate without the hold
+     - ``make test``, top_sgl_iso_mixed and top_iso_mixed
    * - Clock
      - 384 MHz (2.6 ns) at the ASAP7 slow corner
      - ``make synth``
