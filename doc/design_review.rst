@@ -1144,11 +1144,13 @@ includes its unit. A row whose last column names no test or run has none.
      - The draw script reads only lines that synthesis reads, takes a file
        filter, and gives the command of every draw. Eight rows (M054 to
        M061) were drawn over the walk, SGL, segment and descriptor files and
-       committed before any run. Five are killed. M055 and M056 drop resets
-       of walk registers that every chunk loads before use, and M060 only
-       delays segments toward the host, so all three survive and are listed
-       as known issues.
-     - top_sgl_g4_reset, top_sgl_type, prp_sgl_walk, prp_sgl_exhaust
+       committed before any run. Six are killed, M060 by a new row in which
+       VF 1's reads keep their rate while its data reads hold its read
+       slots. M055 and M056 drop resets of walk registers that every chunk
+       loads before use, survive every row tried and are listed as known
+       issues.
+     - top_sgl_g4_reset, top_sgl_type, prp_sgl_walk, prp_sgl_exhaust,
+       top_sgl_iso_mixed
    * - V6
      - Low
      - The design cover point ``c_park_full`` (all 24 park slots in use) was

@@ -265,11 +265,10 @@ Each line gives what is left and why.
   scoreboard. M002 and M030 are waived with their reasons in
   `dv/mutants/mutants.tsv`. M042 changes a line of the room unit's
   simulation-only checker, so it tests the checker, not the design.
-- Mutants M055, M056 and M060 of the SGL walk survive every row tried
-  (`dv/mutants/mutants.tsv`). M055 and M056 drop the reset of walk
-  registers that every chunk loads before use, so they look equivalent, but
-  no equivalence proof was run. M060 lets a segment toward the host wait
-  for read slots, which only delays it. The waiver limit of two is used.
+- Mutants M055 and M056 of the SGL walk survive every row tried
+  (`dv/mutants/mutants.tsv`). They drop the reset of walk registers that
+  every chunk loads before use, so they look equivalent, but no equivalence
+  proof was run, and the waiver limit of two is used.
 - The unit budgets compose for hold across unit ports, with 50 ps of skew
   between the clocks of two units, which is a rule for the top's clock tree
   that no layout checks. They do not compose for setup, so paths between
