@@ -430,19 +430,19 @@ given to show those nets, not as a sign-off figure. The figures of
    * - Figure
      - Value
    * - Cells, macros included
-     - 703,400
+     - 722,885
    * - Registers
-     - 141,898
+     - 145,396
    * - Macros
      - 618 (61 ``fakeram7_128x64``, 4 ``fakeram7_256x256``, 45
        ``fakeram7_256x32``, 460 ``fakeregfile_32x46``, 48
        ``fakeregfile_64x64``)
    * - Area
-     - 205,614 um\ :sup:`2`
+     - 207,975 um\ :sup:`2`
    * - Estimate slack
-     - 60 ps (met)
+     - 7 ps (met)
    * - Netlist slack
-     - -6,201 ps
+     - -4,715 ps
 
 The netlist of ``make synth`` runs ``top_pf_vf1`` under the simulator
 (``make netlist-test``). Started from X, it raises each port's ready at
@@ -483,34 +483,37 @@ The latest paths by the estimate are listed below.
      - To
      - Slack (ps)
      - Units
+   * - Data mover read wait list (``u_data_mover.u_rd.wait_q``)
+     - Data mover next read address (``u_data_mover.u_rd.ar_next_q``)
+     - 7
+     - Data mover
    * - Controller state fence register (``u_ctrl_state.fence_q``)
      - ``m_axi_wvalid_o``
-     - 60
+     - 28
      - Controller state and host master mux
-   * - Data mover read aligner (``u_data_mover.u_rd.u_align.out_user_q``)
-     - ``be_buf_wr_o``
-     - 70
-     - Data mover
-   * - Arbiter pop function (``u_sq_arbiter.u_select.pop_func_q``)
-     - Arbiter stage-two CQ (``u_sq_arbiter.u_stage2.cq2_q``)
-     - 76
-     - Arbiter
-   * - Controller state fence register (``u_ctrl_state.fence_q``)
-     - ``msix_valid_o``
-     - 83
-     - Controller state and MSI-X unit
-   * - Power manager time (``u_power_mgr.now_q``)
-     - Power manager expiry (``u_power_mgr.expired_valid_q``)
-     - 85
-     - Power manager
    * - Completion engine walk pointer (``u_cpl_engine.u_walk.walk_ptr_q``)
      - Tracker SQ count (``u_cmd_tracker.u_count.sq_count_q``)
-     - 96
+     - 33
      - Completion engine and tracker
+   * - Data mover read aligner (``u_data_mover.u_rd.u_align.out_user_q``)
+     - ``be_buf_wr_o``
+     - 35
+     - Data mover
+   * - Data mover write job queue (``u_data_mover.u_wr.jq_rd_q``)
+     - Data mover write reservation (``u_data_mover.u_wr.reserved_q``)
+     - 42
+     - Data mover
+   * - ``apb_penable_i``
+     - ``apb_prdata_o``
+     - 57
+     - Firmware registers
 
-The latest path runs from the fence register of the controller state
-manager through the host master mux's fence check to the write valid. The
-worst netlist paths run from the tracker's decide register
+The latest path runs inside the data mover's read path, from its wait list
+through the address adder of the next read, and the data mover's own layout
+met setup with 41 ps (section 4.2). The latest path between units runs from
+the fence register of the controller state manager through the host master
+mux's fence check to the write valid. The estimate moves by some tens of ps
+between runs of unchanged units. The worst netlist paths run from the tracker's decide register
 (``u_cmd_tracker.u_decide.wr_q``) to the hit registers of its state pipeline
 and to the write address pins of the ``fakeregfile_32x46`` tiles of its main
 state RAM, through nets that the netlist leaves unbuffered. The estimate,

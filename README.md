@@ -153,7 +153,7 @@ otherwise. Tests run under `make test`.
 | SGL command rate, the command rate set-up with SGL1 a data block | one command per 64 cycles | one command per 19.52 cycles | `make test`, top_sgl_perf_rate |
 | SGL isolation, VFs 1 to 8 at depth 16 of 4 KiB commands, VF 1's back end posting every chunk its room bit allows: VF 1's descriptor read held 8,000 cycles; its PRP list read held (VF 1 with 12 KiB reads, which need a list); more of its data reads held than its read limit | each of VFs 2 to 8 at least half its rate in each | lowest 89.8%, 90.2% and 84.6% of its rate | `make test`, top_sgl_iso_desc, top_sgl_iso_list, top_sgl_iso_data |
 | Transfers to the host beside held data reads, VF 1 with 4 KiB writes at depth 3 and 4 KiB reads at depth 4 on two SQs, its data reads held 8,000 cycles once they take its 24 read slots (SGL data blocks and Last Segments; single PRPs) | VF 1's reads at least half their rate | 103.8% and 100.0% of their rate | `make test`, top_sgl_iso_mixed, top_iso_mixed |
-| Clock, ASAP7 slow corner, whole design | 384 MHz (2,600 ps) | met with 60 ps to spare by the estimate, 703,400 cells | `make synth` |
+| Clock, ASAP7 slow corner, whole design | 384 MHz (2,600 ps) | met with 7 ps to spare by the estimate, 722,885 cells | `make synth` |
 | Clock, ASAP7, each unit laid out | no negative setup (slow) or hold (fast) slack, no DRC violation, routed netlist proved equal to the RTL | 14 of 14 units pass, recovery and removal met as well, table below | `make pnr` |
 | Netlist of `make synth` | one top-level test passes, control outputs known after reset from X | top_pf_vf1 passes (129,649 cycles, 317 completions), every control output known for 400 cycles after reset | `make netlist-test`, `make netlist-reset` |
 | Line and branch coverage, test-plan cover points | 90%, all points | lines 98.6%, branches 97.8%, 60 of 60 points (design cover points 169 of 170, `c_park_full` missed) | `make coverage` |
