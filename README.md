@@ -140,22 +140,22 @@ otherwise. Tests run under `make test`.
 | Target | Required | Measured | Measured by |
 |---|---|---|---|
 | Bandwidth, 64 functions, depth 32, 4 KiB reads, 384-cycle latency | at least 20 bytes per cycle | 26.22 bytes per cycle | `make test`, top_perf_bw |
-| Command rate, same set-up with 512-byte reads | one command per 64 cycles | one command per 19.50 cycles | `make test`, top_perf_rate |
-| Write bandwidth, same set-up with 4 KiB writes | none | 28.23 bytes per cycle, READ_FUNC at its reset value of 24 | `make test`, top_perf_write |
+| Command rate, same set-up with 512-byte reads | one command per 64 cycles | one command per 19.51 cycles | `make test`, top_perf_rate |
+| Write bandwidth, same set-up with 4 KiB writes | none | 28.18 bytes per cycle, READ_FUNC at its reset value of 24 | `make test`, top_perf_write |
 | Wake latency, active | 24 cycles | 17 cycles | `make test`, top_wake |
 | Wake latency, deepest state | 40 cycles | 17 cycles | `make test`, top_wake_deep |
-| Idle gating after 2,000 cycles | 95% of flop bits | 100% of 105,069 bits | `make test`, top_idle_gating |
-| Fairness, weights 1 to 8 | within 10% | worst 1.62% | `make test`, top_fairness |
-| Parking cap, one SQ beside 15 SQs of a stuck CQ | at least half its rate alone | 50.45 against 50.40 commands per 1,000 cycles | `make test`, top_park_cap_rate |
-| Fetch isolation, VFs 1 to 8 at depth 16, one SQE read of VF 1 held 8,000 cycles | each of VFs 2 to 8 at least half its rate | lowest 77.4% of its rate (small build 110.3%, busy host 86.0%) | `make test`, top_iso_fetch |
-| Data isolation, the same with 4 KiB writes and one data read held | each of VFs 2 to 8 at least half its rate | lowest 79.6% of its rate (small build 93.7%, busy host 78.8%) | `make test`, top_iso_data |
-| SGL bandwidth, the bandwidth set-up with SGL1 a Last Segment of two 2 KiB data blocks, the segment qword but not 16-byte aligned, the blocks not 4 KiB aligned | at least 20 bytes per cycle | 28.60 bytes per cycle | `make test`, top_sgl_perf_bw |
-| SGL command rate, the command rate set-up with SGL1 a data block | one command per 64 cycles | one command per 19.52 cycles | `make test`, top_sgl_perf_rate |
-| SGL isolation, VFs 1 to 8 at depth 16 of 4 KiB commands, VF 1's back end posting every chunk its room bit allows: VF 1's descriptor read held 8,000 cycles; its PRP list read held (VF 1 with 12 KiB reads, which need a list); more of its data reads held than its read limit | each of VFs 2 to 8 at least half its rate in each | lowest 89.8%, 90.2% and 84.6% of its rate | `make test`, top_sgl_iso_desc, top_sgl_iso_list, top_sgl_iso_data |
+| Idle gating after 2,000 cycles | 95% of flop bits | 100% of 106,368 bits | `make test`, top_idle_gating |
+| Fairness, weights 1 to 8 | within 10% | worst 3.00% | `make test`, top_fairness |
+| Parking cap, one SQ beside 15 SQs of a stuck CQ | at least half its rate alone | 50.75 against 50.40 commands per 1,000 cycles | `make test`, top_park_cap_rate |
+| Fetch isolation, VFs 1 to 8 at depth 16, one SQE read of VF 1 held 8,000 cycles | each of VFs 2 to 8 at least half its rate | lowest 101.8% of its rate (small build 102.0%, busy host 100.0%) | `make test`, top_iso_fetch |
+| Data isolation, the same with 4 KiB writes and one data read held | each of VFs 2 to 8 at least half its rate | lowest 89.9% of its rate (small build 83.9%, busy host 69.0%) | `make test`, top_iso_data |
+| SGL bandwidth, the bandwidth set-up with SGL1 a Last Segment of two 2 KiB data blocks, the segment qword but not 16-byte aligned, the blocks not 4 KiB aligned | at least 20 bytes per cycle | 28.66 bytes per cycle | `make test`, top_sgl_perf_bw |
+| SGL command rate, the command rate set-up with SGL1 a data block | one command per 64 cycles | one command per 19.51 cycles | `make test`, top_sgl_perf_rate |
+| SGL isolation, VFs 1 to 8 at depth 16 of 4 KiB commands, VF 1's back end posting every chunk its room bit allows: VF 1's descriptor read held 8,000 cycles; its PRP list read held (VF 1 with 12 KiB reads, which need a list); more of its data reads held than its read limit | each of VFs 2 to 8 at least half its rate in each | lowest 80.4%, 94.9% and 86.2% of its rate | `make test`, top_sgl_iso_desc, top_sgl_iso_list, top_sgl_iso_data |
 | Transfers to the host beside held data reads, VF 1 with 4 KiB writes at depth 3 and 4 KiB reads at depth 4 on two SQs, its data reads held 8,000 cycles once they take its 24 read slots (SGL data blocks and Last Segments; single PRPs) | VF 1's reads at least half their rate | 103.8% and 100.0% of their rate | `make test`, top_sgl_iso_mixed, top_iso_mixed |
 | Clock, ASAP7 slow corner, whole design | 384 MHz (2,600 ps) | met with 7 ps to spare by the estimate, 722,885 cells | `make synth` |
 | Clock, ASAP7, each unit laid out | no negative setup (slow) or hold (fast) slack, no DRC violation, routed netlist proved equal to the RTL | 14 of 14 units pass, recovery and removal met as well, table below | `make pnr` |
-| Netlist of `make synth` | one top-level test passes, control outputs known after reset from X | top_pf_vf1 passes (129,649 cycles, 317 completions), every control output known for 400 cycles after reset | `make netlist-test`, `make netlist-reset` |
+| Netlist of `make synth` | one top-level test passes, control outputs known after reset from X | top_pf_vf1 passes (173,409 cycles, 317 completions), readies at exactly 64 (host slave), 514 (APB) and 1,024 (back end) cycles after reset and every control output known for 1,536 cycles | `make netlist-test`, `make netlist-reset` |
 | Line and branch coverage, test-plan cover points | 90%, all points | lines 98.6%, branches 97.8%, 60 of 60 points (design cover points 169 of 170, `c_park_full` missed) | `make coverage` |
 | Mutants killed | every one, at most two waived | 45 killed, 0 survived, 2 waived, 6 rows whose line is gone | `make mutants-ci` |
 | Formal proofs | every proof passes | 27 of 27, one bounded at depth 17 and one at depth 20 | `make formal` |
