@@ -1537,7 +1537,7 @@ module tb_sq_fetch;
     most = 0;
     while (grants_made < grants_wanted
            || (most < (stopped ? ADMIN_FETCH_SLOTS : IO_FETCH_SLOTS)
-               && grants_made < 2 * grants_wanted)) begin
+               && grants_made < 4 * grants_wanted)) begin
       most = stopped ? admin_slots_most : io_slots_most;
       @(negedge clk);
       if (!chance(grant_pct)) continue;
