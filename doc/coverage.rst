@@ -81,16 +81,14 @@ but each one must be hit by a test or shown to be unreachable.
      - 98.6%
    * - Branches
      - 90%
-     - 97.8%
+     - 97.9%
    * - Test-plan cover points
      - every point hit
      - 60 of 60 over the whole list
    * - Design cover points
      - each hit, or argued unreachable
-     - 169 of 170 over the whole list, ``c_park_full`` of the PRP engine
-       argued unreachable (section 5). The three points added since
-       (``c_link_line``, ``c_fold``, ``c_head_retry``) are hit by the prp
-       rows.
+     - 201 of 202 over the whole list, ``c_park_full`` of the PRP engine
+       argued unreachable (section 5)
 
 The table below gives the line and branch figures per module.
 
@@ -108,11 +106,11 @@ The table below gives the line and branch figures per module.
      - 45/45 (100.0%)
      - 52/52 (100.0%)
    * - hn_axi_master_mux_rd
-     - 72/73 (98.6%)
-     - 85/87 (97.7%)
+     - 77/78 (98.7%)
+     - 91/93 (97.8%)
    * - hn_axi_master_mux_wr
-     - 57/57 (100.0%)
-     - 71/71 (100.0%)
+     - 62/62 (100.0%)
+     - 77/77 (100.0%)
    * - hn_clock_gate
      - 3/3 (100.0%)
      - 2/2 (100.0%)
@@ -120,29 +118,29 @@ The table below gives the line and branch figures per module.
      - 73/74 (98.6%)
      - 83/85 (97.6%)
    * - hn_cmd_tracker_decide
-     - 250/253 (98.8%)
-     - 287/291 (98.6%)
+     - 266/268 (99.3%)
+     - 304/307 (99.0%)
    * - hn_cmd_tracker_disp
-     - 42/42 (100.0%)
-     - 47/47 (100.0%)
+     - 50/50 (100.0%)
+     - 56/56 (100.0%)
    * - hn_cmd_tracker_event
-     - 151/151 (100.0%)
-     - 165/165 (100.0%)
+     - 196/196 (100.0%)
+     - 222/222 (100.0%)
    * - hn_cmd_tracker_gen
      - 9/9 (100.0%)
      - 11/11 (100.0%)
    * - hn_cmd_tracker_inbuf
-     - 77/77 (100.0%)
-     - 93/93 (100.0%)
+     - 108/108 (100.0%)
+     - 129/129 (100.0%)
    * - hn_cmd_tracker_join
      - 106/106 (100.0%)
      - 123/123 (100.0%)
    * - hn_cmd_tracker_prp
-     - 26/26 (100.0%)
-     - 31/31 (100.0%)
+     - 34/34 (100.0%)
+     - 42/42 (100.0%)
    * - hn_cmd_tracker_room
-     - 44/44 (100.0%)
-     - 52/52 (100.0%)
+     - 51/51 (100.0%)
+     - 60/60 (100.0%)
    * - hn_cmd_tracker_state
      - 39/39 (100.0%)
      - 51/51 (100.0%)
@@ -153,11 +151,11 @@ The table below gives the line and branch figures per module.
      - 31/31 (100.0%)
      - 41/41 (100.0%)
    * - hn_cmd_tracker_xfer
-     - 27/27 (100.0%)
-     - 35/35 (100.0%)
+     - 28/28 (100.0%)
+     - 36/36 (100.0%)
    * - hn_cpl_engine
      - 111/113 (98.2%)
-     - 130/134 (97.0%)
+     - 131/134 (97.8%)
    * - hn_cpl_engine_charge
      - 104/108 (96.3%)
      - 131/139 (94.2%)
@@ -180,8 +178,8 @@ The table below gives the line and branch figures per module.
      - 65/65 (100.0%)
      - 78/78 (100.0%)
    * - hn_ctrl_state
-     - 285/288 (99.0%)
-     - 337/343 (98.3%)
+     - 310/313 (99.0%)
+     - 367/373 (98.4%)
    * - hn_data_mover
      - 155/155 (100.0%)
      - 193/193 (100.0%)
@@ -190,7 +188,7 @@ The table below gives the line and branch figures per module.
      - 85/85 (100.0%)
    * - hn_data_mover_rd
      - 205/206 (99.5%)
-     - 255/258 (98.8%)
+     - 256/258 (99.2%)
    * - hn_data_mover_wr
      - 141/141 (100.0%)
      - 180/180 (100.0%)
@@ -219,41 +217,50 @@ The table below gives the line and branch figures per module.
      - 230/234 (98.3%)
      - 268/281 (95.4%)
    * - hn_nvme_fe
-     - 15/15 (100.0%)
-     - 17/17 (100.0%)
+     - 16/16 (100.0%)
+     - 19/19 (100.0%)
    * - hn_power_mgr
      - 77/77 (100.0%)
      - 92/92 (100.0%)
    * - hn_prp_engine
-     - 60/61 (98.4%)
-     - 73/75 (97.3%)
+     - 64/65 (98.5%)
+     - 79/81 (97.5%)
    * - hn_prp_engine_ctx
-     - 99/99 (100.0%)
-     - 110/110 (100.0%)
+     - 104/104 (100.0%)
+     - 115/115 (100.0%)
    * - hn_prp_engine_desc
-     - 169/173 (97.7%)
-     - 208/216 (96.3%)
+     - 88/90 (97.8%)
+     - 108/111 (97.3%)
    * - hn_prp_engine_geom
      - 61/61 (100.0%)
      - 66/66 (100.0%)
+   * - hn_prp_engine_line
+     - 93/95 (97.9%)
+     - 117/123 (95.1%)
    * - hn_prp_engine_lines
-     - 171/178 (96.1%)
-     - 201/216 (93.1%)
+     - 130/139 (93.5%)
+     - 152/167 (91.0%)
+   * - hn_prp_engine_order
+     - 56/56 (100.0%)
+     - 72/72 (100.0%)
    * - hn_prp_engine_out
      - 48/49 (98.0%)
      - 58/60 (96.7%)
    * - hn_prp_engine_park
-     - 147/151 (97.4%)
-     - 172/179 (96.1%)
+     - 122/126 (96.8%)
+     - 142/149 (95.3%)
    * - hn_prp_engine_port
-     - 74/76 (97.4%)
-     - 90/93 (96.8%)
+     - 76/78 (97.4%)
+     - 92/95 (96.8%)
+   * - hn_prp_engine_read_order
+     - 61/61 (100.0%)
+     - 71/71 (100.0%)
    * - hn_prp_engine_seg
-     - 88/88 (100.0%)
-     - 115/115 (100.0%)
+     - 94/94 (100.0%)
+     - 123/123 (100.0%)
    * - hn_prp_engine_sgl
-     - 244/245 (99.6%)
-     - 287/289 (99.3%)
+     - 246/247 (99.6%)
+     - 289/291 (99.3%)
    * - hn_queue_ctx
      - 53/53 (100.0%)
      - 70/70 (100.0%)
@@ -283,10 +290,10 @@ The table below gives the line and branch figures per module.
      - 35/37 (94.6%)
    * - hn_reg_decode_read
      - 65/67 (97.0%)
-     - 75/84 (89.3%)
+     - 76/84 (90.5%)
    * - hn_reg_decode_write
-     - 147/153 (96.1%)
-     - 168/182 (92.3%)
+     - 166/172 (96.5%)
+     - 187/203 (92.1%)
    * - hn_resource_mgr
      - 162/181 (89.5%)
      - 178/203 (87.7%)
@@ -294,8 +301,8 @@ The table below gives the line and branch figures per module.
      - 175/177 (98.9%)
      - 207/209 (99.0%)
    * - hn_sq_arbiter
-     - 55/55 (100.0%)
-     - 61/61 (100.0%)
+     - 57/57 (100.0%)
+     - 63/63 (100.0%)
    * - hn_sq_arbiter_hold
      - 68/68 (100.0%)
      - 87/87 (100.0%)
@@ -321,8 +328,11 @@ The table below gives the line and branch figures per module.
      - 24/24 (100.0%)
      - 33/33 (100.0%)
    * - hn_sq_fetch
-     - 290/292 (99.3%)
-     - 350/354 (98.9%)
+     - 350/352 (99.4%)
+     - 419/423 (99.1%)
+   * - Overall
+     - 7274/7374 (98.6%)
+     - 8261/8436 (97.9%)
 
 3. Exclusions
 =============

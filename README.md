@@ -156,8 +156,8 @@ otherwise. Tests run under `make test`.
 | Clock, ASAP7 slow corner, whole design | 384 MHz (2,600 ps) | met with 7 ps to spare by the estimate, 722,885 cells | `make synth` |
 | Clock, ASAP7, each unit laid out | no negative setup (slow) or hold (fast) slack, no DRC violation, routed netlist proved equal to the RTL | 14 of 14 units pass, recovery and removal met as well, table below | `make pnr` |
 | Netlist of `make synth` | one top-level test passes, control outputs known after reset from X | top_pf_vf1 passes (173,409 cycles, 317 completions), readies at exactly 64 (host slave), 514 (APB) and 1,024 (back end) cycles after reset and every control output known for 1,536 cycles | `make netlist-test`, `make netlist-reset` |
-| Line and branch coverage, test-plan cover points | 90%, all points | lines 98.6%, branches 97.8%, 60 of 60 points (design cover points 169 of 170, `c_park_full` missed) | `make coverage` |
-| Mutants killed | every one, at most two waived | 45 killed, 0 survived, 2 waived, 6 rows whose line is gone | `make mutants-ci` |
+| Line and branch coverage, test-plan cover points | 90%, all points | lines 98.6%, branches 97.9%, 60 of 60 points (design cover points 201 of 202, `c_park_full` argued unreachable) | `make coverage` |
+| Mutants killed | every one, at most two waived | 51 killed, 2 known survivors (M055, M056), 2 waived, 6 rows whose line is gone | `make mutants-ci` |
 | Formal proofs | every proof passes | 27 of 27, one bounded at depth 17 and one at depth 20 | `make formal` |
 | Protocol models | no error, under five minutes each | both pass, 3,185,907 states in 57 s and 30,600 states in 1 s | `make model` |
 | Continuous integration, 269 tests | well inside 120 minutes, under 8,000 s of processor time | 31.3 minutes and 11,108 s of processor time on eight cores of an otherwise idle machine; about 93 minutes estimated on two cores, the processor time halved, which assumes both cores stay busy | `bash .ci/run` |
@@ -269,6 +269,13 @@ Each line gives what is left and why.
   (`dv/mutants/mutants.tsv`). They drop the reset of walk registers that
   every chunk loads before use, so they look equivalent, but no equivalence
   proof was run, and the waiver limit of two is used.
+- Under Verilator, `top_iso_mixed` and `top_sgl_iso_mixed` hold only 14 of
+  VF 1's 24 data reads within the 4,000 cycles their set-up allows and stop
+  before the hold phase, in both rows at the same count, while the
+  simulator of the test list holds all 24 within 481 cycles. The cause was
+  not traced, so a race in the testbench or a design fault that one
+  simulator hides is not ruled out. Both rows are listed in
+  `dv/coverage/verilator_known_fail.txt`.
 - The unit budgets compose for hold across unit ports, with 50 ps of skew
   between the clocks of two units, which is a rule for the top's clock tree
   that no layout checks. They do not compose for setup, so paths between
