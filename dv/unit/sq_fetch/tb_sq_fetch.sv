@@ -1527,7 +1527,7 @@ module tb_sq_fetch;
   endtask
 
   // Grants go on until the stopped destination has held its whole share, or
-  // for at most twice the grants asked for
+  // for at most four times the grants asked for
   task automatic dest_grant_loop(int stopped);
     dest_room_t seen;
     int s;
@@ -1546,8 +1546,10 @@ module tb_sq_fetch;
       if (s < 0) continue;
       admin = int'(sqs[s].qid == 0);
       ahead = 0;
-      if (dest_held(admin) + 1 + DEST_ROOM_AHEAD == (admin ? ADMIN_FETCH_SLOTS : IO_FETCH_SLOTS)) begin
-        ahead = DEST_ROOM_AHEAD;
+      if (dest_held(admin) + 1 + DEST_ROOM_AHEAD >= (admin ? ADMIN_FETCH_SLOTS : IO_FETCH_SLOTS)) begin
+        ahead = (admin ? ADMIN_FETCH_SLOTS : IO_FETCH_SLOTS) - dest_held(admin) - 1;
+        if (ahead > DEST_ROOM_AHEAD) ahead = DEST_ROOM_AHEAD;
+        if (ahead < 0) ahead = 0;
       end
       dest_grant_one(s);
       for (int k = 0; k < ahead; k++) begin

@@ -275,7 +275,9 @@ Each line gives what is left and why.
   simulator of the test list holds all 24 within 481 cycles. The cause was
   not traced, so a race in the testbench or a design fault that one
   simulator hides is not ruled out. Both rows are listed in
-  `dv/coverage/verilator_known_fail.txt`.
+  `dv/coverage/verilator_known_fail.txt`. So is `sqf_dest`, whose stopped
+  mailbox destination reaches 7 of its 8 fetch slots under Verilator, where
+  the row asks for the whole share; the cause was not traced either.
 - The unit budgets compose for hold across unit ports, with 50 ps of skew
   between the clocks of two units, which is a rule for the top's clock tree
   that no layout checks. They do not compose for setup, so paths between
