@@ -160,7 +160,7 @@ otherwise. Tests run under `make test`.
 | Mutants killed | every one, at most two waived | 51 killed, 2 known survivors (M055, M056), 2 waived, 6 rows whose line is gone | `make mutants-ci` |
 | Formal proofs | every proof passes | 27 of 27, one bounded at depth 17 and one at depth 20 | `make formal` |
 | Protocol models | no error, under five minutes each | both pass, 3,185,907 states in 57 s and 30,600 states in 1 s | `make model` |
-| Continuous integration, 269 tests | well inside 120 minutes, under 8,000 s of processor time | 31.3 minutes and 11,108 s of processor time on eight cores of an otherwise idle machine; about 93 minutes estimated on two cores, the processor time halved, which assumes both cores stay busy | `bash .ci/run` |
+| Continuous integration, 307 tests | well inside 120 minutes, under 8,000 s of processor time | 17.3 minutes of checks and 6,447 s of processor time on eight cores, on a machine with no other run; about 54 minutes estimated on two cores, the processor time halved, which assumes both cores stay busy | `bash .ci/run` |
 
 The units are laid out by `make pnr` as listed below, each from
 `syn/config.mk` and `syn/constraints.sdc` at 2,600 ps. The arbiter, tracker,
@@ -297,10 +297,3 @@ Each line gives what is left and why.
   takes about 18,000 cycles (a VF 700 to 1,200).
 - The top, `hn_nvme_fe.sv`, is wiring and is above the split size of about
   600 lines of logic.
-- A full run of `bash .ci/run` takes 11,108 s of processor time on eight
-  cores of an otherwise idle machine, against the 8,000 s aimed at, so a
-  two-core machine needs about 93 minutes. The simulator runs of `make test`
-  (4,030 s, of which the SGL and room rows take 866 s) and the Verilator
-  builds and runs of `make coverage` (6,405 s) are nearly all of it, and the
-  large build's 460 `fakeregfile_32x46` tiles make its Verilator build the
-  longest. No reduction was attempted with the SGL rows added.
