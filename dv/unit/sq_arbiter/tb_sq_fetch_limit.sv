@@ -336,40 +336,8 @@ module tb_sq_fetch_limit;
     end
   end
 
-  // Dispatch queues of the tracker. Each SQE taken holds a place in the
-  // queue of its destination until the model lets it go, and the place is
-  // given back in the next cycle. Index 0 is the back end and 1 the mailbox.
-  int disp_used[2];
-  int disp_take_pct[2] = '{100, 100};
-  int disp_depth[2] = '{IO_DISP_DEPTH, ADMIN_DISP_DEPTH};
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      disp_free <= '0;
-      disp_used = '{0, 0};
-    end else begin
-      disp_free_t given;
-      given = '0;
-      if (sqe_valid && sqe_ready) begin
-        int d;
-        d = (sqe.qid == 0);
-        if (disp_used[d] == disp_depth[d]) begin
-          fail($sformatf("SQE of SQ %0d handed over with no place in its dispatch queue", sqe.slot));
-        end else begin
-          disp_used[d]++;
-        end
-      end
-      if (disp_used[1] > 0 && chance(disp_take_pct[1])) begin
-        disp_used[1]--;
-        given.admin = 2'd1;
-      end
-      if (disp_used[0] > 0 && chance(disp_take_pct[0])) begin
-        disp_used[0]--;
-        given.io = 2'd1;
-      end
-      disp_free <= given;
-    end
-  end
+  // Dispatch queues of the tracker
+  `include "hn_unit_disp.svh"
 
   // Fetch slots held by each destination, and the most seen since a reset
   // of the counts
