@@ -53,6 +53,11 @@ class hn_tb_cmd;
   bit              [ 7:0] sgl_sc;
   int unsigned            chunks_failed;
 
+  // PRP commands whose status, chunk flags and host accesses are checked against a walk
+  // of their entries in host memory
+  bit                     prp_walk;
+  longint unsigned        list_read_at [ $];
+
   function bit [7:0] pattern(int unsigned offset);
     bit [31:0] mix;
     mix = serial * 32'h9e37_79b9 + offset * 32'h0001_0193;
@@ -510,6 +515,14 @@ class hn_tb_model;
     region = mem.region_of(addr);
     if (region == null || region.cmd_serial < 0 || !by_serial.exists(region.cmd_serial)) return;
     cmd = by_serial[region.cmd_serial];
+    if (cmd.prp_walk) begin
+      if (region.kind == REGION_PRP_LIST) cmd.list_read_at.push_back(addr);
+      else if (region.kind == REGION_DATA && id[hn_pkg::M_ID_W-1-:2] == hn_pkg::MID_DATA) begin
+        cmd.data_read_at.push_back(addr);
+        cmd.data_read_beats.push_back(beats);
+      end
+      return;
+    end
     if (!cmd.sgl) return;
     if (region.kind == REGION_SGL) begin
       if (id[hn_pkg::M_ID_W-1-:2] != hn_pkg::MID_PRP) begin
@@ -649,6 +662,10 @@ class hn_tb_model;
     check_sq_head(cmd, sq, sqhd);
     if (cmd.sgl) begin
       check_sgl(cmd, status);
+      return;
+    end
+    if (cmd.prp_walk) begin
+      check_prp(cmd, status);
       return;
     end
     check_status(cmd, status);
@@ -1017,6 +1034,209 @@ class hn_tb_model;
   endfunction
 
   // ==========================================================================
+  // PRP commands
+  // ==========================================================================
+
+  // Walks PRP1, PRP2 and the lists in host memory as section 6.2 of the specification
+  // gives them. Returns the status code, with the data offset of the first bad entry
+  // (the total when there is none), the data pages up to it and the list pages read.
+  function bit [7:0] prp_walk(hn_tb_cmd cmd, output int unsigned fault_at,
+                              ref longint unsigned pages[$], ref longint unsigned lists[$]);
+    longint unsigned prp1;
+    longint unsigned prp2;
+    longint unsigned entry;
+    longint unsigned value;
+    int unsigned     done;
+    int unsigned     steps;
+    prp1     = {cmd.sqe_dw[7], cmd.sqe_dw[6]};
+    prp2     = {cmd.sqe_dw[9], cmd.sqe_dw[8]};
+    fault_at = 0;
+    if (prp1[1:0] != 0) return hn_pkg::SC_PRP_OFFSET_INVALID;
+    pages.push_back(prp1);
+    done     = 4096 - prp1[11:0];
+    fault_at = cmd.total;
+    if (done >= cmd.total) return 8'h00;
+
+    // Second page
+    fault_at = done;
+    if (cmd.total - done <= 4096) begin
+      if (prp2[11:0] != 0) return hn_pkg::SC_PRP_OFFSET_INVALID;
+      pages.push_back(prp2);
+      fault_at = cmd.total;
+      return 8'h00;
+    end
+
+    // List, whose last entry on a page chains while more than one page remains. A
+    // chaining entry is a PRP entry, so it needs a page offset of 0 like a data entry.
+    if (prp2[2:0] != 0) return hn_pkg::SC_PRP_OFFSET_INVALID;
+    entry = prp2;
+    steps = 0;
+    while (done < cmd.total) begin
+      if (lists.size() == 0 || lists[$] != (entry & ~64'hfff)) lists.push_back(entry & ~64'hfff);
+      value = mem.rd64(entry);
+      if (value[11:0] != 0) return hn_pkg::SC_PRP_OFFSET_INVALID;
+      if (entry[11:0] == 12'hff8 && cmd.total - done > 4096) begin
+        entry = value;
+        steps++;
+        if (steps > cmd.total / 8) begin
+          fail($sformatf("function %0d SQ %0d CID %0d: PRP list chains in a loop", cmd.func,
+                         cmd.sqid, cmd.cid));
+          return 8'h00;
+        end
+        continue;
+      end
+      pages.push_back(value);
+      done += 4096;
+      fault_at = done;
+      entry += 8;
+    end
+    fault_at = cmd.total;
+    return 8'h00;
+  endfunction
+
+  // Data offset of a host address in the pages of a command, -1 outside them. A read
+  // rounded down to 32 bytes below PRP1 counts as offset 0.
+  function longint prp_offset_of(hn_tb_cmd cmd, longint unsigned addr);
+    longint unsigned start;
+    start = 0;
+    foreach (cmd.seg_addr[s]) begin
+      if ((addr >> 12) == (cmd.seg_addr[s] >> 12)) begin
+        if (addr < cmd.seg_addr[s]) return start;
+        return start + (addr - cmd.seg_addr[s]);
+      end
+      start += cmd.seg_len[s];
+    end
+    return -1;
+  endfunction
+
+  // Chunks wholly ahead of the first bad entry move their data, every other chunk ends
+  // with the error flag, and no data or list access goes past that entry
+  function void check_prp(hn_tb_cmd cmd, bit [14:0] status);
+    longint unsigned pages   [$];
+    longint unsigned lists   [$];
+    hn_tb_sgl_chunk  order   [$];
+    hn_tb_sgl_chunk  chunk;
+    bit      [  7:0] sc;
+    bit      [  7:0] value;
+    int unsigned     fault_at;
+    int unsigned     covered;
+    int unsigned     n;
+    int unsigned     start;
+    int unsigned     offset;
+    longint          at;
+    longint unsigned addr;
+    bit              reached;
+    string           who;
+    who = $sformatf("function %0d SQ %0d CID %0d opcode %h", cmd.func, cmd.sqid, cmd.cid,
+                    cmd.opcode);
+    sc  = prp_walk(cmd, fault_at, pages, lists);
+    foreach (pages[p]) begin
+      if (p >= cmd.seg_addr.size() || pages[p] != cmd.seg_addr[p]) begin
+        fail($sformatf("%s: the walk gives data page %0d at %h, the host laid it at %h", who, p,
+                       pages[p], (p < cmd.seg_addr.size()) ? cmd.seg_addr[p] : 0));
+        return;
+      end
+    end
+
+    // Status
+    if (sc != 0) begin
+      if (status[10:0] != {hn_pkg::SCT_GENERIC, sc}) begin
+        fail($sformatf(
+             "%s completed with SCT %0h SC %h, expected SCT 0 SC %h for the bad PRP entry at data offset %0d",
+             who, status[10:8], status[7:0], sc, fault_at));
+      end
+    end else begin
+      check_status(cmd, status);
+    end
+
+    // Chunks by offset
+    foreach (cmd.chunks[i]) begin
+      chunk = cmd.chunks[i];
+      n = order.size();
+      while (n > 0 && order[n-1].offset > chunk.offset) n--;
+      order.insert(n, chunk);
+    end
+    covered = 0;
+    foreach (order[i]) begin
+      if (order[i].offset != covered) begin
+        fail($sformatf("%s: chunk at offset %0d follows the bytes up to %0d", who,
+                       order[i].offset, covered));
+        return;
+      end
+      covered += order[i].len;
+      if (order[i].offset + order[i].len > fault_at && !order[i].error) begin
+        fail($sformatf(
+             "%s: chunk at offset %0d of %0d bytes ended without the error flag, the PRP entry of data offset %0d is bad",
+             who, order[i].offset, order[i].len, fault_at));
+        return;
+      end
+      if (order[i].offset + order[i].len <= fault_at && order[i].error &&
+          cmd.exp_sc != hn_pkg::SC_DATA_XFER_ERROR) begin
+        fail($sformatf(
+             "%s: chunk at offset %0d of %0d bytes ended with the error flag ahead of the first bad PRP entry (data offset %0d)",
+             who, order[i].offset, order[i].len, fault_at));
+        return;
+      end
+    end
+    if (cmd.dir != DIR_NONE && covered != cmd.total) begin
+      fail($sformatf("%s: chunks cover %0d of %0d bytes at the CQE", who, covered, cmd.total));
+      return;
+    end
+
+    // Pages behind the bad entry, and list pages the walk does not reach, see no access
+    foreach (cmd.list_read_at[r]) begin
+      reached = 0;
+      foreach (lists[l]) if ((cmd.list_read_at[r] & ~64'hfff) == lists[l]) reached = 1;
+      if (!reached) begin
+        fail($sformatf(
+             "%s: PRP list read at %h, in a page that no good entry points to (first bad entry at data offset %0d)",
+             who, cmd.list_read_at[r], fault_at));
+        return;
+      end
+    end
+    foreach (cmd.data_read_at[r]) begin
+      at = prp_offset_of(cmd, cmd.data_read_at[r]);
+      if (at < 0 || at >= fault_at) begin
+        fail($sformatf(
+             "%s: data read at %h of %0d beats, data offset %0d, at or behind the bad PRP entry of data offset %0d",
+             who, cmd.data_read_at[r], cmd.data_read_beats[r], at, fault_at));
+        return;
+      end
+    end
+
+    // Bytes to the host: those of chunks that moved are the data, those of failed chunks
+    // ahead of the bad entry may be unwritten, and none behind it is written
+    if (cmd.dir == DIR_TO) begin
+      start = 0;
+      n     = 0;
+      foreach (cmd.seg_addr[s]) begin
+        for (int unsigned i = 0; i < cmd.seg_len[s]; i++) begin
+          offset = start + i;
+          addr   = cmd.seg_addr[s] + i;
+          value  = mem.rd8(addr);
+          while (n + 1 < order.size() && offset >= order[n].offset + order[n].len) n++;
+          if (offset >= fault_at) begin
+            if (value != hn_tb_mem::FillByte) begin
+              fail($sformatf(
+                   "%s: host byte at %h (data offset %0d) is %h, written behind the bad PRP entry of data offset %0d",
+                   who, addr, offset, value, fault_at));
+              return;
+            end
+          end else if (value != cmd.pattern(offset) &&
+                       (order.size() == 0 || !order[n].error || value != hn_tb_mem::FillByte)) begin
+            fail($sformatf("%s: host byte at %h (data offset %0d) is %h, expected %h", who,
+                           addr, offset, value, cmd.pattern(offset)));
+            return;
+          end
+        end
+        start += cmd.seg_len[s];
+      end
+      check_guard(cmd);
+    end
+    check_data(cmd, status);
+  endfunction
+
+  // ==========================================================================
   // Back end, mailbox and interrupts
   // ==========================================================================
 
@@ -1106,7 +1326,7 @@ class hn_tb_model;
   // Every chunk of an SGL command as it ends, walked at the command's CQE
   function void chunk_end(hn_tb_cmd cmd, int unsigned offset, int unsigned bytes, bit error);
     hn_tb_sgl_chunk chunk;
-    if (cmd == null || !cmd.sgl) return;
+    if (cmd == null || !(cmd.sgl || cmd.prp_walk)) return;
     chunk        = new();
     chunk.offset = offset;
     chunk.len    = bytes;
