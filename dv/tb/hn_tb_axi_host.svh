@@ -534,7 +534,8 @@ class hn_tb_axi_host;
         txn.beat++;
         if (txn.beat == txn.beats) begin
           void'(aw_q.pop_front());
-          txn.due = model.cycle + 2 + ($urandom % 8);
+          if (cfg.b_lat != 0) txn.due = model.cycle + cfg.b_lat;
+          else txn.due = model.cycle + 2 + ($urandom % 8);
           b_q[txn.id].push_back(txn);
         end
         model.progress();

@@ -15,6 +15,8 @@ class hn_tb_be_tag;
   bit          error;
   bit          aborted;
   bit          held;
+  int unsigned made_off;   // bytes of the requests made, in the order of presentation
+  int unsigned made_open;  // requests made and not yet done
 endclass
 
 class hn_tb_be_chunk;
@@ -93,6 +95,10 @@ class hn_tb_backend;
   hn_pkg::be_xfer_t          stray_taken            [$];
   hn_pkg::xfer_done_t        stray_done             [$];
 
+  // Requests made and not yet presented, oldest first, when they are presented in order
+  int unsigned               made_tag               [$];
+  int unsigned               made_bytes             [$];
+
   // Completions report Success even for a tag that saw a chunk with the error flag
   bit                        cpl_success;
   hn_pkg::be_abort_t         abort_log              [$];
@@ -123,6 +129,8 @@ class hn_tb_backend;
     rdata_q.delete();
     rdata_due.delete();
     stray_q.delete();
+    made_tag.delete();
+    made_bytes.delete();
     last_func.delete();
     last_seq.delete();
     xfer_busy   = 0;
@@ -364,6 +372,11 @@ class hn_tb_backend;
         if (!xfer_busy) vif.be_xfer_valid <= 1'b0;
         continue;
       end
+      if (cfg.be_fifo) begin
+        fifo_make();
+        if (!xfer_busy) fifo_post(taken);
+        continue;
+      end
       if (!xfer_busy && active.size() != 0 && free_handles.size() != 0) begin
         idx = cfg.be_in_order ? 0 : $urandom % active.size();
         // Entries of retired or aborted tags, or of tags already fully requested, are stale
@@ -403,27 +416,10 @@ class hn_tb_backend;
         bytes  = 4 * (1 + ($urandom % 128));
         if (($urandom % 4) == 0) bytes = 512;
         if (cfg.be_chunk_fixed != 0) bytes = cfg.be_chunk_fixed;
+        if (cfg.be_chunk_min != 0) bytes = random_bytes();
         if (bytes > remain) bytes = remain;
-        handle               = alloc_handle();
-        xfer_chunk           = new();
-        xfer_chunk.tag       = state.tag;
-        xfer_chunk.offset    = state.next_off;
-        xfer_chunk.bytes     = bytes;
-        xfer_chunk.from_host = (state.cmd.dir == DIR_FROM);
-        xfer_chunk.firmware  = 0;
-        xfer_chunk.cmd       = state.cmd;
-        if (!xfer_chunk.from_host) begin
-          for (int unsigned i = 0; i < bytes; i++) begin
-            buf_write_byte(handle, i, state.cmd.pattern(state.next_off + i));
-          end
-        end
-        xfer_cur.tag    = hn_pkg::TAG_W'(state.tag);
-        xfer_cur.dir    = xfer_chunk.from_host ? hn_pkg::DIR_FROM_HOST : hn_pkg::DIR_TO_HOST;
-        xfer_cur.handle = hn_pkg::HANDLE_W'(handle);
-        xfer_cur.offset = hn_pkg::XOFF_W'(state.next_off);
-        xfer_cur.len_dw = hn_pkg::LEN_DW_W'(bytes / 4);
-        xfer_cur.total  = hn_pkg::XTOT_W'(state.cmd.total);
-        state.next_off += bytes;
+        handle = alloc_handle();
+        build_request(state, handle, bytes);
         if (state.next_off == state.cmd.total) begin
           active.delete(idx);
           // The completion may meet its tag's last request on the ports
@@ -458,6 +454,125 @@ class hn_tb_backend;
       end else if (!xfer_busy) begin
         vif.be_xfer_valid <= 1'b0;
       end
+    end
+  endtask
+
+  // Chunk of be_chunk_min to 512 bytes in whole dwords
+  function int unsigned random_bytes();
+    int unsigned low;
+    low = (cfg.be_chunk_min > 512) ? 512 : 4 * ((cfg.be_chunk_min + 3) / 4);
+    return low + 4 * ($urandom % ((512 - low) / 4 + 1));
+  endfunction
+
+  function void build_request(hn_tb_be_tag state, int handle, int unsigned bytes);
+    xfer_chunk           = new();
+    xfer_chunk.tag       = state.tag;
+    xfer_chunk.offset    = state.next_off;
+    xfer_chunk.bytes     = bytes;
+    xfer_chunk.from_host = (state.cmd.dir == DIR_FROM);
+    xfer_chunk.firmware  = 0;
+    xfer_chunk.cmd       = state.cmd;
+    if (!xfer_chunk.from_host) begin
+      for (int unsigned i = 0; i < bytes; i++) begin
+        buf_write_byte(handle, i, state.cmd.pattern(state.next_off + i));
+      end
+    end
+    xfer_cur.tag    = hn_pkg::TAG_W'(state.tag);
+    xfer_cur.dir    = xfer_chunk.from_host ? hn_pkg::DIR_FROM_HOST : hn_pkg::DIR_TO_HOST;
+    xfer_cur.handle = hn_pkg::HANDLE_W'(handle);
+    xfer_cur.offset = hn_pkg::XOFF_W'(state.next_off);
+    xfer_cur.len_dw = hn_pkg::LEN_DW_W'(bytes / 4);
+    xfer_cur.total  = hn_pkg::XTOT_W'(state.cmd.total);
+    state.next_off += bytes;
+  endfunction
+
+  // ==========================================================================
+  // Requests in the order they were made
+  // ==========================================================================
+
+  // Each live tag makes requests up to its chunk window, tags in the order of their
+  // commands. A Transfer done frees a place, so a tag's later requests queue behind
+  // those other tags made meanwhile.
+  function void fifo_make();
+    hn_tb_be_tag state;
+    int unsigned bytes;
+    foreach (active[i]) begin
+      if (!tags.exists(active[i])) continue;
+      state = tags[active[i]];
+      while (!state.aborted && state.made_off < state.cmd.total &&
+             (chunk_window == 0 || state.made_open < chunk_window)) begin
+        bytes = 512;
+        if (cfg.be_chunk_fixed != 0) bytes = cfg.be_chunk_fixed;
+        if (cfg.be_chunk_min != 0) bytes = random_bytes();
+        if (bytes > state.cmd.total - state.made_off) bytes = state.cmd.total - state.made_off;
+        made_tag.push_back(state.tag);
+        made_bytes.push_back(bytes);
+        state.made_off += bytes;
+        state.made_open++;
+      end
+    end
+    for (int i = active.size() - 1; i >= 0; i--) begin
+      if (!tags.exists(active[i]) || tags[active[i]].aborted ||
+          tags[active[i]].made_off >= tags[active[i]].cmd.total)
+        active.delete(i);
+    end
+  endfunction
+
+  // The oldest request whose room bit is high is presented. After a transfer the bits of
+  // the new cycle are read at the falling edge, as for the random order.
+  task fifo_post(bit taken);
+    hn_tb_be_tag state;
+    int          idx;
+    int          handle;
+    int unsigned bytes;
+    bit          cpl_before;
+    for (int i = made_tag.size() - 1; i >= 0; i--) begin
+      if (!tags.exists(made_tag[i]) || tags[made_tag[i]].aborted) begin
+        made_tag.delete(i);
+        made_bytes.delete(i);
+      end
+    end
+    idx = -1;
+    foreach (made_tag[i]) begin
+      if (taken || vif.be_xfer_room[tags[made_tag[i]].func]) begin
+        idx = i;
+        break;
+      end
+    end
+    if (idx < 0 || free_handles.size() == 0) begin
+      vif.be_xfer_valid <= 1'b0;
+      return;
+    end
+    state = tags[made_tag[idx]];
+    bytes = made_bytes[idx];
+    made_tag.delete(idx);
+    made_bytes.delete(idx);
+    cpl_before = state.cpl_queued;
+    handle     = alloc_handle();
+    build_request(state, handle, bytes);
+    xfer_busy = 1;
+    if (!taken) begin
+      vif.be_xfer       <= xfer_cur;
+      vif.be_xfer_valid <= 1'b1;
+      return;
+    end
+    vif.be_xfer_valid <= 1'b0;
+    @(negedge vif.clk);
+    if (!vif.rst_n) return;
+    if (vif.be_xfer_room[state.func]) begin
+      vif.be_xfer       <= xfer_cur;
+      vif.be_xfer_valid <= 1'b1;
+    end else if (state.cpl_queued && !cpl_before) begin
+      xfer_parked = 1;
+      xfer_func   = state.func;
+      room_parks++;
+    end else begin
+      made_tag.push_front(state.tag);
+      made_bytes.push_front(bytes);
+      state.next_off = xfer_chunk.offset;
+      free_handle(handle);
+      xfer_busy = 0;
+      room_put_back++;
     end
   endtask
 
@@ -685,6 +800,7 @@ class hn_tb_backend;
           free_handle(vif.be_done.handle);
           if (state != null) begin
             state.chunks_open--;
+            if (state.made_open != 0) state.made_open--;
             if (state.all_requested && state.chunks_open == 0) queue_cpl(state);
             retire(state);
           end

@@ -17,6 +17,7 @@ class hn_tb_cfg;
   int unsigned ready_pct      = 100;
   int unsigned valid_pct      = 100;
   bit          sqe_fast       = 0;
+  int unsigned b_lat          = 0;  // cycles from the last W beat to B, 0 for 2 to 9 at random
 
   // Back end and message sink
   int unsigned be_ready_pct   = 100;
@@ -27,6 +28,8 @@ class hn_tb_cfg;
   bit          be_in_order    = 0;  // chunks of the oldest command first
   int unsigned be_cpl_with_xfer = 0;  // completion offered with the last request, in percent
   int unsigned be_done_after_cpl = 0;  // done held until the tag's queued completion is taken
+  int unsigned be_chunk_min   = 0;  // random chunks of this many bytes to 512, 0 for the usual mix
+  bit          be_fifo        = 0;  // requests presented in the order they were made
 
   // Host driver
   int unsigned sgl_pct        = 0;  // share of reads and writes built with an SGL
@@ -57,6 +60,8 @@ class hn_tb_cfg;
     void'($value$plusargs("HN_BE_EARLY_CPL=%d", be_early_cpl));
     void'($value$plusargs("HN_BE_CPL_WITH_XFER=%d", be_cpl_with_xfer));
     void'($value$plusargs("HN_BE_DONE_AFTER_CPL=%d", be_done_after_cpl));
+    void'($value$plusargs("HN_BE_CHUNK_MIN=%d", be_chunk_min));
+    void'($value$plusargs("HN_B_LAT=%d", b_lat));
     void'($value$plusargs("HN_REAP_DELAY=%d", reap_delay_max));
     void'($value$plusargs("HN_SGL_PCT=%d", sgl_pct));
     void'($value$plusargs("HN_REAP_POLL=%d", reap_poll));
@@ -64,6 +69,7 @@ class hn_tb_cfg;
     if (reap_poll == 0) reap_poll = 1;
     if ($test$plusargs("HN_BE_REFUSE")) be_refuse_mode = 1;
     if ($test$plusargs("HN_BE_IN_ORDER")) be_in_order = 1;
+    if ($test$plusargs("HN_BE_FIFO")) be_fifo = 1;
     if ($test$plusargs("HN_SQE_FAST")) sqe_fast = 1;
     if ($test$plusargs("HN_TRACE")) trace = 1;
     if ($test$plusargs("HN_FW_POLL")) fw_poll = 1;
