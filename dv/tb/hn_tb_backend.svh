@@ -92,6 +92,7 @@ class hn_tb_backend;
   hn_pkg::be_xfer_t          stray_q                [$];
   hn_pkg::be_xfer_t          stray_taken            [$];
   hn_pkg::xfer_done_t        stray_done             [$];
+  bit                        stray_unsent;
 
   // Completions report Success even for a tag that saw a chunk with the error flag
   bit                        cpl_success;
@@ -462,13 +463,13 @@ class hn_tb_backend;
   endtask
 
   // The back end cannot know which function the block gives a tag it does not hold, so a
-  // stray request waits until every room bit is high. A tag never sent fails the test,
-  // because the room checker of the testbench has no function for it.
+  // stray request waits until every room bit is high. A tag never sent fails the test
+  // unless stray_unsent is set.
   function void post_stray();
     hn_pkg::be_xfer_t request;
     int               handle;
     request = stray_q[0];
-    if (!last_func.exists(request.tag)) begin
+    if (!last_func.exists(request.tag) && !stray_unsent) begin
       model.fail($sformatf("back end: stray request for tag %0d, which was never sent", request.tag));
       void'(stray_q.pop_front());
       return;

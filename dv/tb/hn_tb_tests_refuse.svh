@@ -7,6 +7,8 @@
     case (name)
       "top_flr_msix_bar_pf": test_flr_beside_msix(0);
       "top_flr_msix_bar_vf": test_flr_beside_msix(1);
+      "top_stray_idle":  test_stray_idle();
+      "top_stray_mixed": test_stray_mixed();
       default:           found = 1'b0;
     endcase
   endtask
@@ -22,6 +24,8 @@
   localparam int unsigned FlrUnmaskMessage  = 200;    // pending message after the unmask
   localparam int unsigned FlrAnswerCap      = 60000;  // an access still open here is lost
   localparam int unsigned FlrDoorbellDelay  = 4;      // doorbell after the MSI-X access
+  localparam int unsigned StrayCount        = 8;
+  localparam int unsigned StraySmallTag     = 144;
 
   // ==========================================================================
   // Host slave beside an FLR
@@ -406,5 +410,277 @@
       traffic(host_of(reset_func), 1, 12, 4, 8);
       traffic(gh, 1, 12, 4, 8);
       traffic(hh, 1, 12, 4, 8);
+    join
+  endtask
+
+  // ==========================================================================
+  // Transfer requests for tags that hold no command
+  // ==========================================================================
+
+  // Any direction, a dword offset within the first page, 1 to 128 dwords, and a total
+  // past the end of the chunk
+  function hn_pkg::be_xfer_t stray_request(int unsigned tag);
+    hn_pkg::be_xfer_t request;
+    int unsigned      offset;
+    int unsigned      len_dw;
+    offset         = 4 * ($urandom % 1024);
+    len_dw         = 1 + $urandom % 128;
+    request        = '0;
+    request.tag    = hn_pkg::TAG_W'(tag);
+    request.dir    = ($urandom % 2) ? hn_pkg::DIR_FROM_HOST : hn_pkg::DIR_TO_HOST;
+    request.offset = hn_pkg::XOFF_W'(offset);
+    request.len_dw = hn_pkg::LEN_DW_W'(len_dw);
+    request.total  = hn_pkg::XTOT_W'(offset + 4 * len_dw + 4 * (1 + $urandom % 4096));
+    return request;
+  endfunction
+
+  // A tag the back end does not hold, neither offered on the command port nor named by an
+  // earlier request of this test, never sent to the back end or sent before as asked
+  function int stray_tag(bit unsent);
+    int unsigned candidates[$];
+    for (int unsigned t = 0; t < cfg.num_tags; t++) begin
+      if (backend.tags.exists(t) || (t inside {stray_tags})) continue;
+      if (vif.be_cmd_valid && vif.be_cmd.tag == t) continue;
+      if (backend.last_func.exists(t) == unsent) continue;
+      candidates.push_back(t);
+    end
+    if (candidates.size() == 0) return -1;
+    return candidates[$urandom % candidates.size()];
+  endfunction
+
+  function int any_stray_tag();
+    bit unsent;
+    unsent = $urandom % 2;
+    any_stray_tag = stray_tag(unsent);
+    if (any_stray_tag < 0) any_stray_tag = stray_tag(!unsent);
+  endfunction
+
+  // Gaps between requests: some a few cycles, some 1,000 cycles
+  function void stray_gaps(ref int unsigned gaps[$]);
+    gaps.delete();
+    for (int unsigned n = 1; n < StrayCount; n++) gaps.push_back((n % 2) ? 1 + $urandom % 6 : 1000);
+    gaps.shuffle();
+  endfunction
+
+  task post_request(hn_pkg::be_xfer_t request);
+    $display("[%0d] %s: request for tag %0d (%s), %s, offset %0d, %0d dwords, total %0d",
+             model.cycle, cfg.test_name, request.tag,
+             backend.last_func.exists(request.tag) ?
+                 $sformatf("last sent for function %0d", backend.last_func[request.tag]) :
+                 "never sent",
+             (request.dir == hn_pkg::DIR_FROM_HOST) ? "from the host" : "to the host",
+             request.offset, request.len_dw, request.total);
+    backend.stray_q.push_back(request);
+    stray_tags.push_back(request.tag);
+  endtask
+
+  task wait_stray_done(int unsigned expected, string what);
+    int unsigned waited;
+    waited = 0;
+    while (backend.stray_done.size() < expected && waited < DefectStrayDone) begin
+      @(posedge vif.clk);
+      waited++;
+    end
+    if (backend.stray_done.size() < expected) begin
+      model.fail($sformatf("%0d of %0d requests %s got Transfer done in %0d cycles (%0d taken, room bits %h)",
+                           backend.stray_done.size(), expected, what, DefectStrayDone,
+                           backend.stray_taken.size(), vif.be_xfer_room));
+    end
+  endtask
+
+  // Each refused request is named by one EVT_STRAY_CPL with function 0 and bit 15 set
+  task check_stray_events();
+    int unsigned named[int unsigned];
+    int unsigned want[int unsigned];
+    int unsigned waited;
+    bit          missing;
+    model.step = "events of the refused requests";
+    foreach (stray_tags[i]) want[stray_tags[i]] = want.exists(stray_tags[i]) ? want[stray_tags[i]] + 1 : 1;
+    waited = 0;
+    do begin
+      named.delete();
+      foreach (fw.events[e]) begin
+        if (fw.events[e].code != hn_pkg::EVT_STRAY_CPL || !fw.events[e].info[15]) continue;
+        if (fw.events[e].func != 0) begin
+          model.fail($sformatf("EVT_STRAY_CPL of tag %0d names function %0d", fw.events[e].info[9:0],
+                               fw.events[e].func));
+        end
+        named[fw.events[e].info[9:0]] = named.exists(fw.events[e].info[9:0]) ?
+            named[fw.events[e].info[9:0]] + 1 : 1;
+      end
+      missing = 0;
+      foreach (want[t]) if (!named.exists(t) || named[t] < want[t]) missing = 1;
+      if (missing) @(posedge vif.clk);
+      waited++;
+    end while (missing && waited < DefectStrayEvent);
+    foreach (want[t]) begin
+      if (!named.exists(t) || named[t] != want[t]) begin
+        model.fail($sformatf("%0d EVT_STRAY_CPL events name tag %0d, expected %0d",
+                             named.exists(t) ? named[t] : 0, t, want[t]));
+      end
+    end
+    foreach (named[t]) begin
+      if (!want.exists(t))
+        model.fail($sformatf("EVT_STRAY_CPL names tag %0d, for which no request was made", t));
+    end
+  endtask
+
+  // Each bit falls at exactly ROOM_FUNC requests of its function, so no place is left held
+  task room_probe(hn_tb_host h);
+    hn_tb_cmd probe;
+    model.step = $sformatf("room bit of function %0d after the refused requests", h.func);
+    room_clear_marks();
+    room_stuck[h.func] = 1;
+    room_exact         = 1;
+    axi.park_reads(h.func, READ_LIST);
+    probe = sgl_cmd(h, 1, 8'h02, RoomBytes, FORM_SGL_SEGMENT);
+    h.submit(probe);
+    room_wait_fall(h.func, "behind a parked descriptor read after the refused requests");
+    if (room_fall.exists(h.func) && room_fall_open[h.func] != hn_pkg::ROOM_FUNC) begin
+      model.fail($sformatf("room bit of function %0d fell with %0d of its requests open after the refused requests, expected %0d",
+                           h.func, room_fall_open[h.func], hn_pkg::ROOM_FUNC));
+    end
+    repeat (50) @(posedge vif.clk);
+    room_exact = 0;
+    room_stuck.delete();
+    axi.unpark_reads(h.func, READ_LIST);
+    h.wait_done(probe, RoomWaitLimit);
+    room_check_quiet($sformatf("after the probe of function %0d", h.func));
+  endtask
+
+  // The primary and one VF with a queue pair each, and I/O on both
+  task stray_set_up(output hn_tb_host pf, output hn_tb_host vf);
+    int unsigned running;
+    int unsigned v;
+    v = 1 + $urandom % (cfg.num_func - 1);
+    $display("%s: the primary and VF %0d", cfg.test_name, v);
+    fw.assign_vf(v, 2, 2);
+    pf = host_of(0);
+    vf = host_of(v);
+    fork
+      flr_set_up(pf);
+      flr_set_up(vf);
+    join
+    model.step = "I/O on both functions";
+    fork
+      traffic(pf, 1, 30, 8, 8);
+      traffic(vf, 1, 30, 8, 8);
+    join
+    $display("[%0d] %s: %0d of %0d tags sent to the back end", model.cycle, cfg.test_name,
+             backend.last_func.size(), cfg.num_tags);
+  endtask
+
+  task test_stray_idle();
+    hn_tb_host        pf;
+    hn_tb_host        vf;
+    hn_pkg::be_xfer_t request;
+    int unsigned      gaps[$];
+    int               tag;
+    backend.stray_unsent = 1;
+    fork
+      room_watch();
+      xfer_access_monitor();
+    join_none
+    stray_set_up(pf, vf);
+    drain();
+    repeat (500) @(posedge vif.clk);
+    room_check_quiet("before the requests");
+
+    // Requests with the block idle
+    model.step = "requests for tags that hold no command, the block idle";
+    stray_gaps(gaps);
+    xfer_accesses = 0;
+    xfer_watch    = 1;
+    for (int unsigned n = 0; n < StrayCount; n++) begin
+      tag = (n == 0) ? stray_tag(1) : any_stray_tag();
+      if (n == 0 && cfg.num_tags == 256) begin
+        if (backend.tags.exists(StraySmallTag))
+          model.fatal($sformatf("tag %0d is held with the block idle", StraySmallTag));
+        tag = StraySmallTag;
+      end
+      if (tag < 0) model.fatal("no tag left that holds no command");
+      post_request(stray_request(tag));
+      if (n + 1 < StrayCount) repeat (gaps[n]) @(posedge vif.clk);
+    end
+    wait_stray_done(StrayCount, "for tags that hold no command");
+    repeat (200) @(posedge vif.clk);
+    xfer_watch = 0;
+    if (xfer_accesses != 0) begin
+      model.fail($sformatf("requests for tags that hold no command made %0d cycles of host master or buffer requests with the block idle",
+                           xfer_accesses));
+    end
+    foreach (backend.stray_done[i]) begin
+      if (!backend.stray_done[i].error)
+        model.fail($sformatf("Transfer done of tag %0d without the error flag", backend.stray_done[i].tag));
+    end
+    check_stray_events();
+
+    // Bits back at their values, each falling at exactly ROOM_FUNC places
+    model.step = "room bits after the refused requests";
+    room_check_quiet("after the refused requests");
+    room_probe(pf);
+    room_probe(vf);
+
+    // Both functions run on with correct data
+    model.step = "I/O after the refused requests";
+    fork
+      traffic(pf, 1, 30, 8, 8);
+      traffic(vf, 1, 30, 8, 8);
+    join
+  endtask
+
+  // Requests for tags free at the time, mixed into traffic of both functions. Commands
+  // wait on the port while a request is chosen and presented, so that its tag stays free.
+  task test_stray_mixed();
+    hn_tb_host   pf;
+    hn_tb_host   vf;
+    int unsigned gaps[$];
+    int unsigned taken;
+    int unsigned waited;
+    int          tag;
+    backend.stray_unsent = 1;
+    fork
+      room_watch();
+    join_none
+    stray_set_up(pf, vf);
+    fork
+      load(pf, 1, 12, 8);
+      load(vf, 1, 12, 8);
+    join_none
+    repeat (1000) @(posedge vif.clk);
+
+    model.step = "requests for free tags in traffic";
+    stray_gaps(gaps);
+    for (int unsigned n = 0; n < StrayCount; n++) begin
+      backend.cmd_stall = 1;
+      repeat (2) @(posedge vif.clk);
+      tag = any_stray_tag();
+      if (tag < 0) model.fatal("no tag left that holds no command");
+      taken = backend.stray_taken.size();
+      post_request(stray_request(tag));
+      waited = 0;
+      while (backend.stray_taken.size() == taken && waited < DefectStrayDone) begin
+        @(posedge vif.clk);
+        waited++;
+      end
+      backend.cmd_stall = 0;
+      if (backend.stray_taken.size() == taken)
+        model.fail($sformatf("request for tag %0d not taken in %0d cycles", tag, DefectStrayDone));
+      if (n + 1 < StrayCount) repeat (gaps[n]) @(posedge vif.clk);
+    end
+    wait_stray_done(StrayCount, "for free tags in traffic");
+    repeat (1000) @(posedge vif.clk);
+    halt_load(0);
+    halt_load(vf.func);
+    drain();
+    check_stray_events();
+    model.step = "room bits after the refused requests";
+    room_check_quiet("after the refused requests");
+    room_probe(pf);
+    room_probe(vf);
+    model.step = "I/O after the refused requests";
+    fork
+      traffic(pf, 1, 30, 8, 8);
+      traffic(vf, 1, 30, 8, 8);
     join
   endtask

@@ -458,7 +458,9 @@ module tb_top;
   assign room_init  = xfer_init_done_q || tb_if.be_xfer_ready;
   assign xfer_fresh = tb_if.be_xfer_valid && !xfer_offered_q;
   assign xfer_func  = room_tag_func[tb_if.be_xfer.tag];
-  assign room_defy  = room_init && xfer_fresh && !be_xfer_room[xfer_func];
+  // A tag never given to a command has no function, so every bit must be high for it
+  assign room_defy  = room_init && xfer_fresh &&
+                      ($isunknown(xfer_func) ? !(&be_xfer_room) : !be_xfer_room[xfer_func]);
 
   always_ff @(posedge clk) begin
     if (tb_if.be_cmd_valid && tb_if.be_cmd_ready) room_tag_func[tb_if.be_cmd.tag] <= tb_if.be_cmd.func;
