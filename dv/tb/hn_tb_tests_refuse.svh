@@ -204,7 +204,6 @@
   // FLR of function reset_func, an MSI-X BAR access of VF g and a doorbell of VF h inside it
   task flr_round(int unsigned reset_func, int unsigned g, int unsigned h, bit is_read,
                  output longint mask_at);
-    hn_tb_host   gh;
     hn_tb_host   hh;
     hn_tb_cmd    probe;
     int unsigned tail;
@@ -217,7 +216,6 @@
     longint      fetch;
     bit   [31:0] rdata;
     bit   [31:0] expected;
-    gh    = host_of(g);
     hh    = host_of(h);
     vctrl = hn_regs_pkg::MSIX_TABLE_BASE + 16 + hn_regs_pkg::MSIX_VCTRL;
     delay = 10 + $urandom % 191;
