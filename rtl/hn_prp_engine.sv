@@ -309,8 +309,6 @@ module hn_prp_engine
   logic          prefetch;
   logic          chunk_valid;
   logic          link_go;
-  logic [1:0]    links;
-  logic          link_stop;
   out_rec_t      rec;
 
   hn_prp_engine_lines #(
@@ -429,7 +427,6 @@ module hn_prp_engine
   always_comb begin
     park_req       = s3_q.req;
     park_req.half  = s3_q.req.half || half_go;
-    park_req.links = links + 2'(link_go && !link_stop);
   end
 
   // SGL chunk in stage 3
@@ -455,11 +452,6 @@ module hn_prp_engine
   // current line, frees the link line and parks for an immediate replay
   assign link_go     = chunk_valid && s3_q.link && cur_full;
 
-  // Link lines passed by the chunk since it entered. A fourth fails the
-  // chunk's entries with a PRP error instead, which ends a looped list.
-  assign links       = s3_q.req.replay ? s3_q.req.links : 2'd0;
-  assign link_stop   = (links == 2'd3);
-
   // A chunk parked without a line to wait for keeps its tag's demand marks
   // only as the oldest chunk of the exhaustion order
   assign keep_marks  = line_exhaust && (exh_none || exh_oldest);
@@ -475,7 +467,6 @@ module hn_prp_engine
       .direct_i       (direct),
       .half_i         (prp_half),
       .link_i         (link_go),
-      .link_stop_i    (link_stop),
       .go_emit_i      (go_emit),
       .out_full_i     (out_full),
       .cur_page_a_i   (cur_page_a),

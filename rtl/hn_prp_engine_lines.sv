@@ -101,10 +101,6 @@ module hn_prp_engine_lines
   logic          [NUM_LINES-1:0] chain_q;
   logic          [NUM_LINES-1:0] half_q;
   logic          [NUM_LINES-1:0] link_q;
-  logic          [NUM_LINES-1:0] fold_q;
-  logic          [NUM_LINES-1:0] expect_q;
-  logic          [   LINE_W-1:0] fold_line_q[NUM_LINES];
-  logic          [          1:0] folds_q    [NUM_LINES];
   logic          [    IDX_W-1:0] idx_q      [NUM_LINES];
   logic          [  LSLOT_W-1:0] slot_q     [NUM_LINES];
   logic          [          3:0] cnt_q      [NUM_LINES];
@@ -118,8 +114,7 @@ module hn_prp_engine_lines
   // ==========================================================================
   // A link line has the index of the entries that follow its chain pointer,
   // as does the line that holds them once read. A chunk on a link line
-  // looks up link lines only, and every other lookup skips them but for a
-  // folded link line still pending.
+  // looks up link lines only, and every other lookup skips them.
 
   logic          [NUM_LINES-1:0] cur_match;
   logic          [NUM_LINES-1:0] nxt_match;
@@ -130,10 +125,9 @@ module hn_prp_engine_lines
 
   always_comb begin
     for (int l = 0; l < NUM_LINES; l++) begin
-      cur_match[l] = live[l] && !fold_q[l] && (link_q[l] == lk_link_i) && (tag_q[l] == lk_tag_i)
+      cur_match[l] = live[l] && (link_q[l] == lk_link_i) && (tag_q[l] == lk_tag_i)
                    && (idx_q[l] == lk_idx_cur_i);
-      nxt_match[l] = live[l] && (!link_q[l] || fold_q[l]) && (tag_q[l] == lk_tag_i)
-                   && (idx_q[l] == lk_idx_next_i);
+      nxt_match[l] = live[l] && !link_q[l] && (tag_q[l] == lk_tag_i) && (idx_q[l] == lk_idx_next_i);
     end
   end
 
@@ -181,9 +175,9 @@ module hn_prp_engine_lines
   // the two lines of the current lookup. Neither is made at the function's
   // read bound, and while a chunk waits at exhaustion only that first
   // waiter allocates. A line of no entries is a link line, which holds a
-  // chain pointer alone and is read only on demand. As the next line it is
-  // folded: its chain pointer replaces the current line's next address when
-  // it lands, and the link line is freed.
+  // chain pointer alone and is read only on demand. It can only be the first
+  // line of a list, named by PRP2 on the last slot of its page, because a
+  // chain pointer with a page offset fails every entry after it.
   logic               n_err_only;
   logic               next_demand;
   logic               alloc_valid;
@@ -192,16 +186,13 @@ module hn_prp_engine_lines
   logic [LSLOT_W-1:0] alloc_slot;
   logic [        3:0] alloc_cnt;
   logic               alloc_chain;
-  logic               alloc_fold;
   logic               alloc_fire;
   logic [ LINE_W-1:0] alloc_line;
   logic               alloc_ok;
   logic               func_full;
   logic               free_any;
-  logic               fold_stop;
 
-  assign n_err_only = cur_full_o && (cur_next_err_o != CHUNK_OK);
-  assign fold_stop  = (folds_q[cur_line] == 2'd3);
+  assign n_err_only  = cur_full_o && (cur_next_err_o != CHUNK_OK);
   assign next_demand = need_next_i && cur_full_o && !n_err_only && !nxt_hit;
   assign prefetch_o = chunk_valid_i && emit_i && cur_full_o && (cur_next_err_o == CHUNK_OK)
                     && !nxt_hit && more_i && free_any && !func_full && !exh_gate_i;
@@ -213,7 +204,6 @@ module hn_prp_engine_lines
     alloc_slot   = cur_slot_i;
     alloc_cnt    = cur_cnt_i;
     alloc_chain  = cur_chain_i;
-    alloc_fold   = 1'b0;
     if (chunk_valid_i) begin
       if (need_cur_i && !cur_hit) begin
         alloc_valid = 1'b1;
@@ -224,23 +214,12 @@ module hn_prp_engine_lines
         alloc_slot   = cur_next_slot_o;
         alloc_cnt    = next_cnt_i;
         alloc_chain  = next_chain_i;
-        alloc_fold   = 1'b1;
       end
     end
     if ((alloc_cnt == 4'd0) && !(alloc_chain && alloc_demand)) begin
       alloc_valid = 1'b0;
     end
-    if (alloc_fold && (alloc_cnt == 4'd0) && fold_stop) begin
-      alloc_valid = 1'b0;
-    end
   end
-
-  // A line that has taken three folds fails its next entry instead of a
-  // fourth, so a looped list cannot hold its tag
-  logic fold_fail;
-
-  assign fold_fail = chunk_valid_i && !(need_cur_i && !cur_hit) && next_demand
-                   && (next_cnt_i == 4'd0) && fold_stop;
 
   assign bound_o   = alloc_valid && alloc_demand && func_full;
   assign exhaust_o = alloc_valid && alloc_demand && !func_full && (!alloc_ok || alloc_hold_i);
@@ -308,7 +287,7 @@ module hn_prp_engine_lines
       .inval_b_tag_i     ('0),
       .func_fence_i      (func_fence_i),
       .two_i             (1'b0),
-      .drop_full_i       (!fold_q[fq_head]),
+      .drop_full_i       (1'b1),
       .head_o            (fq_head),
       .phase_o           (unused_phase),
       .fence_drop_o      (fence_drop),
@@ -321,7 +300,7 @@ module hn_prp_engine_lines
       .r_valid_i         (r_valid_i),
       .r_line_i          (r_line),
       .land_i            (r_valid_i && r_i.last),
-      .land_free_i       (fold_q[r_line]),
+      .land_free_i       (1'b0),
       .cut_done_i        (1'b0),
       .event_o           (event_o),
       .end_a_valid_o     (end_a_valid_o),
@@ -351,47 +330,24 @@ module hn_prp_engine_lines
         cnt_q[l]       <= '0;
         next_slot_q[l] <= '0;
         next_err_q[l]  <= CHUNK_OK;
-        fold_line_q[l] <= '0;
-        folds_q[l]     <= '0;
       end
-      chain_q  <= '0;
-      half_q   <= '0;
-      link_q   <= '0;
-      fold_q   <= '0;
-      expect_q <= '0;
+      chain_q <= '0;
+      half_q  <= '0;
+      link_q  <= '0;
     end else begin
       if (fence_drop) begin
         next_err_q[fq_head] <= CHUNK_FENCED;
       end
-      if (fold_fail) begin
-        next_err_q[cur_line] <= CHUNK_PRP_ERR;
-      end
 
-      // Folded link line: the chain pointer goes to the line that expects it
-      for (int l = 0; l < NUM_LINES; l++) begin
-        if (expect_q[l] && fence_drop && (fold_line_q[l] == fq_head)) begin
-          expect_q[l]   <= 1'b0;
-          next_err_q[l] <= CHUNK_FENCED;
-        end
-        if (expect_q[l] && r_valid_i && (fold_line_q[l] == r_line)) begin
-          expect_q[l]    <= 1'b0;
-          next_slot_q[l] <= r_i.data[(3*64)+3+:LSLOT_W];
-          if (r_i.resp != AXI_RESP_OKAY) begin
-            next_err_q[l] <= CHUNK_DATA_ERR;
-          end else if (r_i.data[(3*64)+:3] != 3'b0) begin
-            next_err_q[l] <= CHUNK_PRP_ERR;
-          end
-        end
-      end
-
-      // Chain pointer, in the last slot of the line
+      // Chain pointer, in the last slot of the line. It is a list entry, so
+      // any page offset fails it, a qword offset included.
       if (r_valid_i) begin
         half_q[r_line] <= 1'b1;
         if (chain_q[r_line] && half_q[r_line]) begin
           next_slot_q[r_line] <= r_i.data[(3*64)+3+:LSLOT_W];
           if (r_i.resp != AXI_RESP_OKAY) begin
             next_err_q[r_line] <= CHUNK_DATA_ERR;
-          end else if (r_i.data[(3*64)+:3] != 3'b0) begin
+          end else if (r_i.data[(3*64)+:12] != 12'b0) begin
             next_err_q[r_line] <= CHUNK_PRP_ERR;
           end
         end
@@ -406,14 +362,6 @@ module hn_prp_engine_lines
         next_slot_q[alloc_line] <= {alloc_slot[LSLOT_W-1:3] + 1'b1, 3'b0};
         next_err_q[alloc_line]  <= CHUNK_OK;
         link_q[alloc_line]      <= (alloc_cnt == 4'd0);
-        fold_q[alloc_line]      <= alloc_fold && (alloc_cnt == 4'd0);
-        expect_q[alloc_line]    <= 1'b0;
-        folds_q[alloc_line]     <= '0;
-        if (alloc_fold && (alloc_cnt == 4'd0)) begin
-          expect_q[cur_line]    <= 1'b1;
-          fold_line_q[cur_line] <= alloc_line;
-          folds_q[cur_line]     <= folds_q[cur_line] + 2'd1;
-        end
       end
     end
   end
@@ -451,9 +399,12 @@ module hn_prp_engine_lines
   `HN_ASSERT(a_one_nxt_match, $onehot0(nxt_match))
   `HN_ASSERT(a_bound_no_fetch, (bound_o || exhaust_o) |-> !alloc_fire)
   `HN_ASSERT(a_link_free_full, link_free_i |-> (cur_full_o && (cnt_q[cur_line] == 4'd0) && chain_q[cur_line]))
-  `HN_ASSERT(a_fold_one_beat, (r_valid_i && fold_q[r_line]) |-> r_i.last)
-  `HN_ASSERT(a_fold_from_full, (alloc_fire && alloc_fold && (alloc_cnt == 4'd0)) |-> (cur_full_o && !expect_q[cur_line]))
-  `HN_COVER(c_fold, r_valid_i && fold_q[r_line])
+  `HN_ASSERT(a_link_first, (alloc_fire && (alloc_cnt == 4'd0)) |-> (alloc_idx == '0))
+  `HN_ASSERT(a_chain_page,
+             (cur_full_o && chain_q[cur_line] && (cur_next_err_o == CHUNK_OK)) |-> (cur_next_slot_o[8:0] == 9'b0))
+  `HN_COVER(c_chain_qword_offset,
+            r_valid_i && chain_q[r_line] && half_q[r_line] && (r_i.resp == AXI_RESP_OKAY)
+            && (r_i.data[(3*64)+:3] == 3'b0) && (r_i.data[(3*64)+3+:9] != 9'b0))
   `HN_COVER(c_bound, bound_o)
   `HN_COVER(c_exhaust, exhaust_o)
   /* verilator lint_on SYNCASYNCNET */

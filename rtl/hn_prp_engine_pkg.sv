@@ -78,7 +78,6 @@ package hn_prp_engine_pkg;
     logic              replay;
     logic [PARK_W-1:0] park;
     logic              half;
-    logic [1:0]        links;
   } req_t;
 
 

@@ -21,7 +21,6 @@ module hn_prp_engine_seg
     input logic direct_i,
     input logic half_i,
     input logic link_i,
-    input logic link_stop_i,
     input logic go_emit_i,
     input logic out_full_i,
 
@@ -184,10 +183,6 @@ module hn_prp_engine_seg
           wb_row_o.prp2 <= {cur_next_slot_i, 3'b0};
           wb_row_o.widx <= s3_i.idx_n;
           wb_row_o.werr <= cur_next_err_i;
-        end
-        if (link_i && link_stop_i) begin
-          wb_row_o.prp2 <= s3_i.row.prp2;
-          wb_row_o.werr <= CHUNK_PRP_ERR;
         end
         if (!s3_sgl_i && (entry_err != CHUNK_OK)) begin
           wb_row_o.werr <= entry_err;

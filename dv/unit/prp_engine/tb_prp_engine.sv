@@ -122,10 +122,13 @@ module tb_prp_engine;
     int unsigned     total;
     longint unsigned entry[$];
     int unsigned     next_off;
+    int              bad_entry;
   endclass
 
   prp_cmd          cmds          [int];
   longint unsigned mem           [longint unsigned];
+  bit              no_read_page  [longint unsigned];
+  bit              loose_addr    [int];
   longint unsigned next_page;
   longint unsigned list_lo;
   longint unsigned list_hi;
@@ -142,15 +145,16 @@ module tb_prp_engine;
     int unsigned     p0;
     int unsigned     count;
     longint unsigned list;
-    c          = new();
-    c.tag      = tag_t'(tag);
-    c.func     = func_t'(func);
-    c.dir      = dir;
-    c.total    = total;
-    c.next_off = 0;
-    c.prp1     = alloc_page() + prp1_off;
-    p0         = PAGE - prp1_off;
-    count      = (total > p0) ? (total - p0 + PAGE - 1) / PAGE : 0;
+    c           = new();
+    c.tag       = tag_t'(tag);
+    c.func      = func_t'(func);
+    c.dir       = dir;
+    c.total     = total;
+    c.next_off  = 0;
+    c.bad_entry = -1;
+    c.prp1      = alloc_page() + prp1_off;
+    p0          = PAGE - prp1_off;
+    count       = (total > p0) ? (total - p0 + PAGE - 1) / PAGE : 0;
     for (int unsigned e = 0; e < count; e++) c.entry.push_back(alloc_page());
     c.prp2 = 0;
     if (total > p0 + PAGE) begin
@@ -169,7 +173,9 @@ module tb_prp_engine;
   // List of a command laid out across list pages. The list pointer sits at
   // byte offset first_off of its page, and each chain pointer names byte
   // offset hops[k] of a fresh page. The last slot of a page chains while
-  // more than one entry remains.
+  // more than one entry remains. A chain pointer with an offset is a bad
+  // entry, so every entry after the first such chain fails and the pages
+  // it and later chains name are never read.
   function automatic prp_cmd make_chain_cmd(int tag, int func, int unsigned total,
                                             int unsigned prp1_off, int unsigned first_off,
                                             int unsigned hops[$], xfer_dir_e dir);
@@ -188,10 +194,15 @@ module tb_prp_engine;
     while (e < count) begin
       if (at % PAGE == PAGE - 8 && count - e > 1) begin
         longint unsigned next;
-        next     = alloc_page() + ((k < hops.size()) ? hops[k] : 0);
-        list_hi  = next - next % PAGE + PAGE;
+        next      = alloc_page() + ((k < hops.size()) ? hops[k] : 0);
+        list_hi   = next - next % PAGE + PAGE;
         mem[at/8] = next;
-        at       = next;
+        if (c.bad_entry < 0 && next % PAGE != 0) begin
+          c.bad_entry     = int'(e);
+          loose_addr[tag] = 1'b1;
+        end
+        if (c.bad_entry >= 0) no_read_page[next/PAGE] = 1'b1;
+        at = next;
         k++;
       end else begin
         mem[at/8] = c.entry[e];
@@ -214,6 +225,13 @@ module tb_prp_engine;
     p0 = PAGE - int'(c.prp1 % PAGE);
     if (x < p0) return p0 - x;
     return PAGE - (x - p0) % PAGE;
+  endfunction
+
+  // Byte x lies in a data entry at or after the command's failing entry
+  function automatic bit entry_bad(prp_cmd c, int unsigned x);
+    int unsigned p0;
+    p0 = PAGE - int'(c.prp1 % PAGE);
+    return (c.bad_entry >= 0) && (x >= p0) && ((x - p0) / PAGE >= c.bad_entry);
   endfunction
 
   // ==========================================================================
@@ -251,7 +269,6 @@ module tb_prp_engine;
   } chunk_rec_t;
 
   req_rec_t   req_q    [$];
-  bit         loose_addr[int];
   seg_t       expected [int][$];
   chunk_rec_t chunks   [int];
   int         chunks_open;
@@ -301,7 +318,7 @@ module tb_prp_engine;
     s0.buf_off = '0;
     s0.first   = 1'b1;
     s0.last    = (len <= room);
-    s0.skip    = CHUNK_OK;
+    s0.skip    = entry_bad(c, c.next_off) ? CHUNK_PRP_ERR : CHUNK_OK;
     expected[int'(c.tag)].push_back(s0);
     if (len > room) begin
       s1         = s0;
@@ -310,6 +327,7 @@ module tb_prp_engine;
       s1.buf_off = 9'(room);
       s1.first   = 1'b0;
       s1.last    = 1'b1;
+      s1.skip    = entry_bad(c, c.next_off + room) ? CHUNK_PRP_ERR : CHUNK_OK;
       expected[int'(c.tag)].push_back(s1);
     end
 
@@ -498,6 +516,9 @@ module tb_prp_engine;
         if (ar.id[M_ID_W-1-:2] != MID_PRP) fail($sformatf("AR ID %h outside the PRP range", ar.id));
         if (ar.addr < list_lo || ar.addr >= list_hi || ar.addr[4:0] != 5'b0) begin
           fail($sformatf("list read at %h", ar.addr));
+        end
+        if (no_read_page.exists(ar.addr / PAGE)) begin
+          fail($sformatf("list read at %h, in a page named only by a bad chain pointer", ar.addr));
         end
         // A descriptor line that crosses 4 KiB is read as two bursts on one ID
         foreach (reads[i]) begin
@@ -753,27 +774,29 @@ module tb_prp_engine;
   // ==========================================================================
   // Lists whose pointer sits in the last slot of a page
   // ==========================================================================
-  // A list pointer or chain pointer on slot 511 of a page, with more than one
-  // entry left, names a list page that holds only the next chain pointer. The
-  // commands below start their lists there, or chain onto such a slot again.
-  // With split set, PRP1 has an offset of 256 bytes and chunks have random
+  // A list pointer on slot 511 of a page, with more than one entry left,
+  // names a list page that holds only the chain pointer. Commands 50 to 52
+  // start their lists there, and commands 55 and 58 chain from a later slot
+  // to the start of a page. Commands 53 and 54 chain onto slot 511 of a
+  // fresh page, a page offset that fails every entry after the chain. With
+  // split set, PRP1 has an offset of 256 bytes and chunks have random
   // lengths, so chunks cross from one list line into the line after a chain.
 
   int link_passes;
-  int link_folds;
+  int chain_crossings;
 
   always @(posedge clk) begin
     if (rst_n && u_dut.link_go) link_passes++;
-    if (rst_n && u_dut.u_lines.r_valid_i && u_dut.u_lines.fold_q[u_dut.u_lines.r_line]) begin
-      link_folds++;
+    if (rst_n && u_dut.out_push && !u_dut.s3_sgl && u_dut.s3_q.use1_n && u_dut.s3_q.chain_c) begin
+      chain_crossings++;
     end
   end
 
   // Lists whose chain pointer names its own slot 511. With good at 0 the
   // list pointer is that slot. Otherwise the list holds good entries up to
-  // slot 510 and chains to such a slot. The entries before the loop move
-  // their data, and every later one fails with PRP Offset Invalid once the
-  // walk has followed its most link lines.
+  // slot 510 and chains to such a slot of another page. The entries before
+  // the chain move their data, and every later one fails with PRP Offset
+  // Invalid, because the chain pointer has an offset.
   int looped_good[int];
 
   function automatic prp_cmd looped_cmd(int tag, int func, int unsigned prp1_off, int good);
@@ -790,6 +813,7 @@ module tb_prp_engine;
       for (int e = 0; e < good; e++) mem[at/8+e] = c.entry[e];
       mem[at/8+good] = loop;
       c.prp2 = at;
+      no_read_page[loop/PAGE] = 1'b1;
     end
     list_hi = c.prp2 - c.prp2 % PAGE + PAGE;
     looped_good[tag] = good;
@@ -856,11 +880,12 @@ module tb_prp_engine;
     off = split ? 256 : 0;
     cmd.push_back(make_chain_cmd(50, 1, 12 * 1024, off, PAGE - 8, '{0}, DIR_FROM_HOST));
     cmd.push_back(make_chain_cmd(51, 2, 12 * 1024, off, PAGE - 8, '{0}, DIR_TO_HOST));
-    cmd.push_back(make_chain_cmd(52, 3, 64 * 1024, off, PAGE - 8, '{PAGE - 8, 0}, DIR_FROM_HOST));
+    cmd.push_back(make_chain_cmd(52, 3, 64 * 1024, off, PAGE - 8, '{0}, DIR_FROM_HOST));
     cmd.push_back(make_chain_cmd(53, 4, 64 * 1024, off, PAGE - 64, '{PAGE - 8, 0}, DIR_TO_HOST));
     cmd.push_back(make_chain_cmd(54, 5, 48 * 1024, off, PAGE - 16, '{PAGE - 8, PAGE - 8, 64},
                                  DIR_FROM_HOST));
     cmd.push_back(make_chain_cmd(55, 6, 12 * 1024, off, PAGE - 16, '{0}, DIR_FROM_HOST));
+    cmd.push_back(make_chain_cmd(58, 9, 64 * 1024, off, PAGE - 64, '{0}, DIR_TO_HOST));
     foreach (cmd[i]) send_ctx(cmd[i]);
     looped[0] = looped_cmd(56, 7, off, 0);
     looped[1] = looped_cmd(57, 8, off, 1);
@@ -889,15 +914,86 @@ module tb_prp_engine;
     wait_accepted(20000, "chained lists");
     while (chunks_open != 0 && cycle - last_progress < 20000) @(posedge clk);
     if (chunks_open != 0) fail($sformatf("%0d chunks not done", chunks_open));
-    $display("tb_prp_engine: chained lists in %0d cycles, %0d list reads, %0d link lines passed, %0d folded",
-             cycle - start, reads_total, link_passes, link_folds);
-    // The lists hold seven link lines, each passed by the walk or folded
-    // into the line before it, and split chunks meet some as the next line
-    if (link_passes + link_folds < 7) begin
-      fail($sformatf("%0d link lines passed and %0d folded, 7 in the lists", link_passes,
-                     link_folds));
+    $display("tb_prp_engine: chained lists in %0d cycles, %0d list reads, %0d link lines passed, %0d chunks across a chain",
+             cycle - start, reads_total, link_passes, chain_crossings);
+    // Commands 50 to 52 and the first looped one each pass one link line
+    if (link_passes != 4) fail($sformatf("%0d link lines passed, 4 in the lists", link_passes));
+    if (split && chain_crossings == 0) fail("no chunk crossed from a list line into the next page");
+  endtask
+
+  // ==========================================================================
+  // Chain pointers with a page offset
+  // ==========================================================================
+  // The list starts on slot 511, 510 or 508 of page L, so its last slot
+  // chains after zero, one or three data entries. The chain pointer names
+  // page M plus a nonzero offset, while M holds the remaining entries from
+  // its slot 0. Every segment from the first entry after the chain on fails
+  // with PRP Offset Invalid, the segments before it move their data, and
+  // page M is never read.
+
+  function automatic prp_cmd offset_chain_cmd(int tag, int func, int unsigned pages,
+                                              int unsigned first_off, int unsigned hop,
+                                              xfer_dir_e dir);
+    prp_cmd          c;
+    longint unsigned at;
+    longint unsigned page_m;
+    int unsigned     good;
+    c      = make_cmd(tag, func, pages * PAGE, 0, 0, dir);
+    at     = alloc_page() + first_off;
+    page_m = alloc_page();
+    good   = (PAGE - 8 - first_off) / 8;
+    for (int unsigned e = 0; e < good; e++) mem[at/8+e] = c.entry[e];
+    mem[at/8+good] = page_m + hop;
+    for (int unsigned e = good; e < c.entry.size(); e++) mem[page_m/8+(e-good)] = c.entry[e];
+    c.prp2                    = at;
+    c.bad_entry               = int'(good);
+    list_hi                   = page_m + PAGE;
+    no_read_page[page_m/PAGE] = 1'b1;
+    loose_addr[tag]           = 1'b1;
+    return c;
+  endfunction
+
+  task automatic phase_chain_offset(bit split);
+    int unsigned firsts[3] = '{PAGE - 8, PAGE - 16, PAGE - 32};
+    int unsigned hops[6]   = '{'h8, 'h100, 'h4, 'hffc, 'h800, 'hff8};
+    prp_cmd      cmd[$];
+    int          start;
+    bit          left;
+
+    foreach (firsts[i]) begin
+      foreach (hops[k]) begin
+        int unsigned n;
+        int unsigned fewest;
+        n      = 6 * i + k;
+        // The list page chains only with at least two entries past its data
+        fewest = (PAGE - 8 - firsts[i]) / 8 + 3;
+        cmd.push_back(offset_chain_cmd(60 + n, 1 + n % 10, $urandom_range(7, fewest), firsts[i],
+                                       hops[k], (n % 2 == 0) ? DIR_FROM_HOST : DIR_TO_HOST));
+      end
     end
-    if (split && link_folds == 0) fail("no link line folded into the line before it");
+    foreach (cmd[i]) send_ctx(cmd[i]);
+    start = cycle;
+    left  = 1'b1;
+    while (left) begin
+      @(negedge clk);
+      if (cycle - last_progress > 20000) begin
+        fail("no progress while chain offset requests are queued");
+        break;
+      end
+      if (req_q.size() > 8) continue;
+      left = 1'b0;
+      foreach (cmd[i]) begin
+        if (cmd[i].next_off < cmd[i].total) begin
+          request_next(cmd[i], split ? 4 * $urandom_range(128, 1) : CHUNK);
+        end
+        if (cmd[i].next_off < cmd[i].total) left = 1'b1;
+      end
+    end
+    wait_accepted(20000, "chain offsets");
+    while (chunks_open != 0 && cycle - last_progress < 20000) @(posedge clk);
+    if (chunks_open != 0) fail($sformatf("%0d chunks not done", chunks_open));
+    $display("tb_prp_engine: %0d lists with a chain offset in %0d cycles, %0d list reads",
+             cmd.size(), cycle - start, reads_total);
   endtask
 
   // ==========================================================================
@@ -1637,12 +1733,12 @@ module tb_prp_engine;
     data_next     = 64'h1_2345_0000;
     sgl_exhaust_cycles = 0;
     link_passes   = 0;
+    chain_crossings = 0;
     wait_watch    = -1;
     tries_peak    = 0;
     wait_tries    = 0;
     wait_lines    = 0;
     wait_first    = 0;
-    link_folds    = 0;
     if (!$value$plusargs("HN_LAT_MIN=%d", lat_min)) lat_min = 384;
     if (!$value$plusargs("HN_LAT_MAX=%d", lat_max)) lat_max = 384;
     if (!$value$plusargs("HN_SEG_READY_PCT=%d", seg_ready_pct)) seg_ready_pct = 100;
@@ -1691,6 +1787,10 @@ module tb_prp_engine;
       phase_list_chain(1'b0);
     end else if (test == "list_chain_split") begin
       phase_list_chain(1'b1);
+    end else if (test == "chain_offset") begin
+      phase_chain_offset(1'b0);
+    end else if (test == "chain_offset_split") begin
+      phase_chain_offset(1'b1);
     end else if (test == "sgl_walk") begin
       phase_sgl_random(12, -1, -1);
     end else if (test == "sgl_offsets") begin
