@@ -1226,12 +1226,15 @@ Data moves one chunk at a time at the request of the back end (section 8)
 or of firmware (section 9.5). The PRP engine walks PRP1, PRP2 and PRP lists
 of the command in order. PRP1 can have any dword offset. PRP2 is a second
 page pointer when the data fits in two pages, and a list pointer otherwise,
-as the NVM Express Base Specification defines. The last entry of a full list
-page chains to the next list page when more data remains. A PRP1 that is not
-dword aligned, any other PRP entry with a nonzero page offset, or a list
-pointer that is not qword aligned completes the command with PRP Offset
-Invalid. Every chunk of that command
-from the failing entry on skips DMA and ends with the error flag.
+as the NVM Express Base Specification defines. Only PRP2 as a list pointer
+can have a qword offset. The last entry of a full list page is a chain
+pointer to the next list page when more data remains. A PRP1 that is not
+dword aligned, a PRP2 list pointer that is not qword aligned, or any other
+PRP entry with a nonzero page offset, chain pointers included, completes the
+command with PRP Offset Invalid. Every chunk of that command from the
+failing entry on skips DMA and ends with the error flag. For a chain
+pointer, these are the chunks from the data of the first entry after it,
+and the list page it names is not read.
 
 Data reads from the host are held in one of 32 read slots from the read
 request until the data has been written to the back-end buffer. A function

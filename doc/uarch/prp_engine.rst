@@ -202,25 +202,28 @@ at most four: two pending, and one landed line for each tag whose next line
 is pending or that is the first waiter. Four lines stay for the
 other functions, and a chunk needs at most two.
 
-A list pointer or chain pointer on the last slot of a page, with more than
-one entry left, names a link line: one slot that holds the chain pointer
-and no data entry. Its index is that of the first entry after the chain. A
-link line is read on demand only, as one beat. When it is the current line
-of the walk, the chunk that needs a list entry parks on it, and once it has
-landed the chunk writes the chain target back as its current line, frees
-the link line and is replayed. When it is the line after the current one,
-it is folded. Its chain pointer replaces the current line's next address
-as it lands, the link line is freed, and the waiting chunk then reads the
-line at the chain target. A chain that lands on the last slot of a page
-again gives one more link line. A lookup of a data line never matches a
-link line, apart from a folded link line that is still pending, so a chunk
-waits for the fold.
+A chain pointer is a list entry, so bits 11:0 of it are checked as it
+lands. A nonzero page offset sets the line's next status to
+``CHUNK_PRP_ERR``, and the line it names is never read. The chunk that
+moves the walk past the chain writes that status to ``werr``, and every
+later list entry of the command fails with it. A chunk whose second
+segment needs the first entry after the chain fails that segment with the
+same status.
 
-A list whose chain pointers loop through link lines would hold its tag,
-so the links followed are bounded. A chunk passes at most three link lines
-as its current line, and a line takes at most three folds from its
-allocation. The next one fails with ``CHUNK_PRP_ERR``, which is kept in
-``werr`` as for a bad list entry.
+A chain target therefore starts its list page, and only PRP2 on the last
+slot of its page, with more than one entry left, names a link line: one
+slot that holds the chain pointer and no data entry. Its index is that of
+the first entry after the chain, which is entry 0. A link line is read on
+demand only, as one beat. The chunk that needs a list entry parks on it,
+and once it has landed the chunk writes the chain target back as its
+current line, frees the link line and is replayed. A lookup of a data line
+never matches a link line. The line after the current one always starts on
+a 64-byte boundary and holds at least one entry, so it is never a link
+line, and a chunk passes at most one link line. A list that chains back to
+one of its own pages ends all the same, because every line the walk takes
+after the link line holds at least one of the command's entries.
+Assertions of ``hn_prp_engine_lines`` check that a link line is only the
+first line of a list and that every landed chain target starts its page.
 
 The walk state names the current line. A chunk uses entries of the current
 line and at most the first entry of the next line. When the next chunk will
@@ -649,8 +652,11 @@ The error rules below give each segment's ``skip``.
      - ``CHUNK_PRP_ERR`` for every segment of the command
    * - PRP2 used as a page with a nonzero offset
      - ``CHUNK_PRP_ERR``
-   * - List pointer or chain pointer with bits 2:0 not zero
-     - ``CHUNK_PRP_ERR`` for every entry it covers
+   * - PRP2 as a list pointer with bits 2:0 not zero
+     - ``CHUNK_PRP_ERR`` for every list entry
+   * - Chain pointer with bits 11:0 not zero
+     - ``CHUNK_PRP_ERR`` for every entry after it, and the page it names
+       is not read
    * - List entry with a nonzero offset
      - ``CHUNK_PRP_ERR``, and every later list entry of the command
    * - Error response on a list read

@@ -218,10 +218,6 @@ Each line gives what is left and why.
   short of read slots passes after at most two credits per chunk ahead of
   it, but within one function at its own READ_FUNC limit chunks keep no
   order.
-- A PRP list pointer or chain pointer on the last qword of a page is
-  followed as a link line, which accepts a chain pointer with a qword
-  offset. A chain that passes more than three link lines fails with PRP
-  Offset Invalid, which stops a list that loops on itself.
 - The proof that every chunk accepted by the data mover is reported done
   exactly once is bounded at depth 20 with two read and two write slots
   (`doc/formal.rst`); longer cases rest on the same properties as
