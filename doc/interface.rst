@@ -1080,6 +1080,28 @@ written masked with address and data 0. An FLR returns every entry of the
 function to that state and clears its pending bits. A controller reset and a
 secondary offline clear the pending bits and keep the table.
 
+The MSI-X accesses of every function are served one at a time, on the
+path that an FLR also uses to reset the table in step 5 of section 11.3.
+While a table is being reset, the host accesses and the reset requests take
+turns, so an access waits for at most three requests ahead of its own: two
+of the reset and one host access of the other direction. A request takes 8
+cycles for a valid vector and 5 for one that is not valid, and one cycle
+more when its VI lookup waits behind a queue lookup. The requests ahead of
+an access therefore hold it for at most 27 cycles, and longer only while a
+write ahead of it that unmasks a pending vector waits for its message to be
+taken. The clearing of the pending bits in step 5 of every function reset
+holds MSI-X accesses for about 2 cycles per vector that the reset function
+holds. A register or doorbell
+write behind an MSI-X write waits for it, because writes take effect in the
+order of their AW handshakes (section 3.4).
+
+A host write to the MSI-X table of a function is dropped, with an OKAY
+response, from the start of its table reset until its registers are reset,
+so the table is in its reset state when the FLR ends. A write accepted
+earlier in the FLR is undone by the table reset, and one accepted after the
+register reset is kept. A read during the table reset returns the entry as
+it stands, which is its reset state once the reset has passed it.
+
 4.1 Messages
 ------------
 
@@ -2967,7 +2989,9 @@ primary allocation is pending, and every register has its reset value.
 --------------------
 
 The resets of one function are listed below with what they clear and keep.
-Other functions run on throughout.
+Other functions run on throughout. Their host slave accesses are not held
+by a reset, except MSI-X accesses during the table reset of an FLR and the
+pending-bit clear of every reset, for at most the time given in section 4.
 
 .. list-table:: Function resets
    :header-rows: 1

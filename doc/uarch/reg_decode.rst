@@ -135,16 +135,67 @@ The outcomes below hold inside the unit.
      - The replay goes first. The beat waits for its 4 cycles, longer only
        while the FLR row reset holds the RAM port.
    * - MSI-X reads and writes
-     - One request is outstanding toward the MSI-X unit. The FLR sweep has
-       priority, then reads and writes take turns.
+     - One request is outstanding toward the MSI-X unit. The FLR sweep and
+       the host requests take turns, and reads and writes take turns among
+       the host requests.
+   * - Host MSI-X write to the function under FLR sweep
+     - Answered OKAY without a request and dropped, from the start of the
+       sweep until the FLR row reset.
 
 An FLR sweep writes two qwords per vector (address 0, then data 0 with the
 mask set) for vectors 0 to 63 of a secondary and 0 to 1023 of the primary.
-Entries the function does not hold are dropped by the MSI-X unit. The sweep
-takes about 9 cycles per qword, so roughly 1,200 cycles for a secondary and
-18,000 for the primary.
+Entries the function does not hold are dropped by the MSI-X unit. A request
+holds the port for 8 cycles when the function holds the vector and for 5
+when it does not, one cycle more when the VI lookup waits behind a queue
+lookup. The sweep therefore takes about 650 cycles for a secondary and
+10,300 for the primary, plus the host requests that take their turns.
 
-5. Not built
+A host write to the table of the function under sweep is answered at the
+port and dropped, because the sweep may already have passed its entry and
+every entry must read the reset state when the reset ends. The drop lasts
+until the FLR row reset, so a write accepted after the row reset takes
+effect like a register write. Host reads of that table are served in turn
+and return the entry as it stands, which is the reset state once the sweep
+has passed it.
+
+5. Waits caused by a function reset
+===================================
+
+A reset of one function holds the host slave of other functions only for
+the bounded waits below. Every other step of a reset leaves the write and
+read paths alone. Doorbells of a function in reset are passed on and dropped
+by the queue context unit without a wait.
+
+.. list-table:: Waits of the host slave during a function reset
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Source
+     - Wait
+   * - FLR sweep
+     - A host MSI-X request waits for at most three requests ahead of its
+       own: two sweep requests and one host request of the other engine.
+       With 8 cycles a request, 9 when the VI lookup waits, this is at most
+       27 cycles. ``a_wr_sweeps_bound`` and ``a_rd_sweeps_bound`` check
+       the two sweep grants, and ``a_fr_hosts_bound`` that the sweep waits
+       for at most one host request.
+   * - FLR row reset
+     - One cycle of the RAM port, taken between two read-modify-writes.
+   * - Deferred CC write
+     - None at the write, because ``cc_evt`` is always taken. The replay
+       at the end of the reset takes the write engine for 3 cycles.
+   * - Pending-bit clear in the MSI-X unit (step 5 of the reset)
+     - The MSI-X unit takes no BAR request while it walks the vectors the
+       function holds, about 2 cycles a vector. This is up to about 130
+       cycles for a secondary and about 1,030 for a primary that holds
+       every flexible VI of the large build. An MSI-X write that waits for
+       it holds the write path for that long.
+
+A write path that waits for an MSI-X request also holds the register and
+doorbell writes behind it, because writes take effect in AW order, and
+reads, because AR waits for an empty write path.
+
+6. Not built
 ============
 
 A doorbell dword with partial strobes is dropped without the Invalid Doorbell

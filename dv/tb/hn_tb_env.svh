@@ -213,6 +213,7 @@ class hn_tb_env;
         if (!found) run_sgl_perf_test(cfg.test_name, found);
         if (!found) run_defect_test(cfg.test_name, found);
         if (!found) run_ctl_test(cfg.test_name, found);
+        if (!found) run_flr_turns_test(cfg.test_name, found);
 `ifdef HN_TB_REGS
         if (!found) run_regs_test(cfg.test_name, found);
 `endif
@@ -1003,6 +1004,7 @@ class hn_tb_env;
   `include "hn_tb_tests_sgl_perf.svh"
   `include "hn_tb_tests_defects.svh"
   `include "hn_tb_tests_ctl.svh"
+  `include "hn_tb_tests_flr_turns.svh"
 `ifdef HN_TB_REGS
   `include "hn_tb_tests_regs.svh"
 `endif
