@@ -248,13 +248,13 @@ module hn_prp_engine_ctx
       ram_wdata.walk      = '0;
       ram_wdata.walk.init = ctx_i.sgl;
     end else if (replay_take) begin
-      ram_req  = 1'b1;
+      ram_req  = !replay_req_i.stray;
       ram_addr = replay_req_i.xfer.tag[TAG_IDX_W-1:0];
     end else if (fw_take) begin
       ram_req  = 1'b1;
       ram_addr = fw_xfer_i.xfer.tag[TAG_IDX_W-1:0];
     end else if (be_fire) begin
-      ram_req  = 1'b1;
+      ram_req  = !be_xfer_i.stray;
       ram_addr = be_xfer_i.xfer.tag[TAG_IDX_W-1:0];
     end
   end
@@ -320,6 +320,11 @@ module hn_prp_engine_ctx
 
   // The row is registered before any arithmetic, because the RAM output
   // arrives late through the wrapper's read-hold multiplexer.
+  //
+  // A stray request's tag holds no command, so its row belongs to an
+  // earlier command or was never written. The request reads no row and
+  // takes a blank one, which sends it down the direct PRP path with
+  // function 0, no fence and nothing to write back.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       s2_valid_q  <= 1'b0;
@@ -330,8 +335,8 @@ module hn_prp_engine_ctx
       s2_valid_q <= s1_valid_q && !s1_drop;
       if (s1_valid_q) begin
         s2_req_q    <= s1_req_q;
-        s2_row_q    <= ram_rdata;
-        s2_fenced_q <= func_fence_i[FENCE_W'(ram_rdata.func)];
+        s2_row_q    <= s1_req_q.stray ? '0 : ram_rdata;
+        s2_fenced_q <= !s1_req_q.stray && func_fence_i[FENCE_W'(ram_rdata.func)];
         if (s1_push_start) begin
           s2_req_q.seq <= start_seq_i;
         end
@@ -372,6 +377,10 @@ module hn_prp_engine_ctx
   `HN_COVER(c_turn, turn_q && be_can && replay_valid_i)
   `HN_COVER(c_refused, fw_xfer_refused_o)
   `HN_COVER(c_refused_not_live, fw_xfer_refused_o && !s1_live_q && (ram_rdata.gen == s1_gen_q))
+  `HN_ASSERT(a_stray_failed, (be_xfer_valid_i && be_xfer_i.stray) |-> be_xfer_i.failed)
+  `HN_ASSERT(a_stray_blank_row, (s2_valid_q && s2_req_q.stray) |-> ((s2_row_q == '0) && !s2_fenced_q))
+  `HN_COVER(c_stray, be_fire && be_xfer_i.stray)
+  `HN_COVER(c_stray_replay, replay_take && replay_req_i.stray)
   /* verilator lint_on SYNCASYNCNET */
 
 endmodule

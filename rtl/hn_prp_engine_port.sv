@@ -275,6 +275,8 @@ module hn_prp_engine_port
   `HN_ASSERT(a_limit_one, limit_one_q == (limit_q == CREDIT_W'(1)))
   `HN_ASSERT(a_hold_source, hold_q |-> (sel_desc ? desc_ar_valid_i : prp_ar_valid_i))
   `HN_ASSERT_KNOWN(a_room_known, room_free_o)
+  `HN_ASSERT(a_stray_free_func, (room_free_o && room_free_stray_o) |-> (room_free_func_o == '0))
+  `HN_COVER(c_stray_free, room_free_o && room_free_stray_o)
   `HN_COVER(c_credit_func_full, (push_reads_i != '0) && ((s3_reads + CREDIT_W'(push_reads_i)) == limit))
   `HN_COVER(c_credit_total_full, total_q == CREDIT_W'(READ_SLOTS))
   `HN_COVER(c_func_short, func_short_o && (s3_need_i != '0))

@@ -97,10 +97,6 @@ module hn_prp_engine_seg
       err0 = CHUNK_FENCED;
       err1 = CHUNK_FENCED;
     end
-    if (s3_i.req.stray) begin
-      err0 = CHUNK_STRAY;
-      err1 = CHUNK_STRAY;
-    end
 
     rec_o             = '0;
     rec_o.seq         = s3_i.req.seq;
@@ -133,6 +129,20 @@ module hn_prp_engine_seg
       rec_o.has1 = 1'b0;
       rec_o.seg0 = sgl_seg_i;
       rec_o.seg1 = sgl_seg_i;
+    end
+
+    // Stray request: one segment of the whole chunk, of function 0
+    if (s3_i.req.stray) begin
+      rec_o.has1         = 1'b0;
+      rec_o.seg0         = '0;
+      rec_o.seg0.tag     = s3_i.req.xfer.tag;
+      rec_o.seg0.dir     = s3_i.req.xfer.dir;
+      rec_o.seg0.handle  = s3_i.req.xfer.handle;
+      rec_o.seg0.len     = {s3_i.req.xfer.len_dw, 2'b00};
+      rec_o.seg0.first   = 1'b1;
+      rec_o.seg0.last    = 1'b1;
+      rec_o.seg0.skip    = CHUNK_STRAY;
+      rec_o.seg1         = rec_o.seg0;
     end
   end
 
@@ -206,6 +216,11 @@ module hn_prp_engine_seg
   `HN_ASSERT(a_sgl_one_push, (push_i && s3_sgl_i) |-> !rec_o.has1)
   `HN_ASSERT(a_wb_sgl_row, (wb_load && s3_sgl_i) |-> sgl_wb_row_i.sgl)
   `HN_ASSERT(a_link_no_push, link_i |-> !(push_i || go_emit_i || s3_sgl_i))
+  `HN_ASSERT(a_stray_direct, (s3_valid_i && s3_i.req.stray) |-> (direct_i && !s3_sgl_i && !half_i && !link_i))
+  `HN_ASSERT(a_stray_no_wb, (s3_valid_i && s3_i.req.stray) |-> !wb_load)
+  `HN_ASSERT(a_stray_no_reads, (push_i && s3_i.req.stray) |-> (push_reads_o == '0))
+  `HN_COVER(c_stray_push, push_i && s3_i.req.stray)
+  `HN_COVER(c_stray_replayed, push_i && s3_i.req.stray && s3_i.req.replay)
   /* verilator lint_on SYNCASYNCNET */
 
 endmodule

@@ -151,9 +151,9 @@ module hn_prp_engine_sgl
       end
     end
 
-    if (s2_req_i.stray) begin
-      d_direct = CHUNK_STRAY;
-    end else if (s2_fenced_i) begin
+    // A stray request never loads the walk, because stage 1 gives it a
+    // blank row
+    if (s2_fenced_i) begin
       d_direct = CHUNK_FENCED;
     end else if (s2_req_i.failed) begin
       d_direct = CHUNK_DATA_ERR;

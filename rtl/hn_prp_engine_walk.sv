@@ -227,4 +227,14 @@ module hn_prp_engine_walk
       .busy_o            (busy_o)
   );
 
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+
+  // disable iff reads the asynchronous reset, which Verilator takes for a synchronous use
+  /* verilator lint_off SYNCASYNCNET */
+  `HN_ASSERT(a_stray_no_walk, load_i |-> !s2_req_i.stray)
+  `HN_ASSERT(a_stray_no_step, (s3_valid_i && s3_req_i.stray) |-> !(active_i || seg_valid_o || wb_o))
+  /* verilator lint_on SYNCASYNCNET */
+
 endmodule

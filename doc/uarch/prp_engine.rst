@@ -422,7 +422,8 @@ while any credit is due (section 11).
 
 The engine sends one ``room_free`` strobe, with the function, for every
 back-end request, in the cycle after its last segment leaves the segment
-queue for the data mover. Firmware requests send none. One park slot is
+queue for the data mover. The strobe of a stray request has
+``room_free_stray`` set and function 0. Firmware requests send none. One park slot is
 kept for firmware's transfer, so a back-end request enters stage 1 only
 while two more park slots are free than new requests are in stages 1 to 3.
 The room bits keep the back-end places at 20 (``ROOM_TOTAL``), and each
@@ -447,7 +448,8 @@ The ports of the engine beyond those of the PRP walk are listed below.
        request
    * - ``room_free_stray_o``
      - out
-     - Set with the strobe of a request that the tracker forwarded stray
+     - Set with the strobe of a request that the tracker forwarded stray,
+       whose function is then 0
    * - ``rd_credit_i``, ``rd_credit_func_i``
      - in
      - One-cycle strobe and function from the data mover, once per read
@@ -473,11 +475,12 @@ different tag enters every cycle that the context RAM is not written.
    * - S0
      - Select one of: walk write-back, ``ctx`` write, replay of a parked
        chunk, firmware request, back-end request (in that priority, except
-       for the turn rule of section 8). Read or write the context RAM.
+       for the turn rule of section 8). Read or write the context RAM. A
+       stray request reads no row.
    * - S1
      - Context available. Check a firmware request's generation and answer
        it, and push its ``chunk_start``. Sample the function's fence and
-       register the context row.
+       register the context row, or a blank row for a stray request.
    * - S2
      - Compute pages, lengths, entries and the current line's geometry from
        the registered row, or decode the SGL walk state.
@@ -644,7 +647,8 @@ The error rules below give each segment's ``skip``.
      - ``CHUNK_DATA_ERR`` for every segment, no list read and no walk
        write-back
    * - Back-end request with ``stray`` set (``failed`` is set too)
-     - ``CHUNK_STRAY`` for every segment, also when the function is fenced
+     - One segment of the whole chunk with ``CHUNK_STRAY``, also when a
+       function is fenced
    * - PRP1 bits 1:0 not zero
      - ``CHUNK_PRP_ERR`` for every segment of the command
    * - PRP2 used as a page with a nonzero offset
@@ -657,6 +661,19 @@ The error rules below give each segment's ``skip``.
      - ``CHUNK_DATA_ERR``, and every later list entry of the command
    * - Function fenced when a line read would be presented
      - The read is dropped and every entry of the line is ``CHUNK_FENCED``
+
+A stray request names a tag that holds no command, so the row of its tag
+belongs to an earlier command of any kind, or to none since reset. The
+request reads no row. S1 registers a blank row in its place, with function
+0, both PRPs 0, the SGL bit clear, no walk state and no fence, and with
+``failed`` set the chunk takes the direct PRP path. It therefore reads no
+list or descriptor, loads no SGL walk, needs no read credit and writes
+nothing back, so the command that holds the tag before or after it keeps
+its walk. S3 emits a single segment for the whole chunk, with ``haddr``,
+``buf_off`` and the function 0, ``first`` and ``last`` set and ``skip`` =
+``CHUNK_STRAY``. A stray request still waits in S0 and parks behind the
+chunks of its tag like any request. Assertions check the blank row, the
+direct path, the absent write-back and the function 0 of its strobe.
 
 The SGL faults give the statuses below. A fault closes the chunk that met
 it with the closing segment, is kept in ``werr``, and fails every later

@@ -56,6 +56,8 @@ module tb_prp_engine;
   func_t               rd_credit_func;
   logic [READ_LIMIT_W-1:0] read_limit;
   logic                idle;
+  logic [NUM_TAGS-1:0] tag_live;
+  bit                  fw_used;
 
   hn_prp_engine #(
       .NUM_FUNC(NUM_FUNC),
@@ -73,7 +75,7 @@ module tb_prp_engine;
       .fw_xfer_valid_i    (fw_xfer_valid),
       .fw_xfer_ready_o    (fw_xfer_ready),
       .fw_xfer_refused_o  (fw_xfer_refused),
-      .tag_live_i         ('0),
+      .tag_live_i         (tag_live),
       .func_fence_i       (fence),
       .ar_o               (ar),
       .ar_valid_o         (ar_valid),
@@ -102,7 +104,7 @@ module tb_prp_engine;
   `HN_ASSERT_HANDSHAKE(a_ar_hold, ar_valid, ar_ready, ar, clk, rst_n)
   `HN_ASSERT_HANDSHAKE(a_seg_hold, seg_valid, seg_ready, seg, clk, rst_n)
   `HN_ASSERT(a_r_always_taken, r_valid |-> r_ready, clk, rst_n)
-  `HN_ASSERT(a_no_start, !start_valid, clk, rst_n)
+  `HN_ASSERT(a_no_start, !start_valid || fw_used, clk, rst_n)
   `HN_ASSERT_KNOWN(a_outputs_known, {ctx_ready, xfer_ready, ar_valid, r_ready, seg_valid, idle},
                    clk, rst_n)
 
@@ -416,10 +418,10 @@ module tb_prp_engine;
                          READ_SLOTS));
         end
       end
-      if (seg.last && !seg.from_fw) lasts_open[int'(seg.func)]++;
+      if (seg.last && !seg.from_fw && seg.skip != CHUNK_STRAY) lasts_open[int'(seg.func)]++;
     end
-    if (rst_n && xfer_valid && xfer_ready) places_open[int'(cmds[int'(xfer.xfer.tag)].func)]++;
-    if (rst_n && room_free) begin
+    if (rst_n && xfer_valid && xfer_ready && !xfer.stray) places_open[int'(cmds[int'(xfer.xfer.tag)].func)]++;
+    if (rst_n && room_free && !u_dut.room_free_stray_o) begin
       places_open[int'(room_free_func)]--;
       lasts_open[int'(room_free_func)]--;
       if (places_open[int'(room_free_func)] < 0 || lasts_open[int'(room_free_func)] < 0) begin
@@ -1674,6 +1676,8 @@ module tb_prp_engine;
     fw_xfer       = '0;
     fw_xfer_valid = 1'b0;
     fence         = '0;
+    tag_live      = '0;
+    fw_used       = 1'b0;
     ar_ready      = 1'b1;
     start_ready   = 1'b1;
     rst_n         = 1'b0;
@@ -1703,6 +1707,8 @@ module tb_prp_engine;
       phase_sgl_faults();
     end else if (test == "sgl_reuse") begin
       phase_sgl_reuse();
+    end else if (test == "stray") begin
+      phase_stray();
     end else begin
       fail($sformatf("unknown test %s", test));
     end
@@ -1752,5 +1758,7 @@ module tb_prp_engine;
   end
 
   always @(posedge clk) cycle <= cycle + 1;
+
+  `include "prp_engine/prp_tests_stray.svh"
 
 endmodule
