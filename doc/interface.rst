@@ -1259,9 +1259,20 @@ function may delay, with L the limit in force.
   chunk while its request holds its place at the back-end port (section
   8.5). With L = 0 one function can hold every read slot, and its held reads
   then delay the data reads of every function.
-- Read segments that wait for the read slots of all functions pass in the
-  order in which they began to wait, and no later read segment takes a slot
-  that the first of them needs.
+- The read segments of a function's chunks that wait for read slots, of
+  the function's L or of the 32 of all, pass in the order in which their
+  chunks began to wait, and no later chunk of the function passes a read
+  segment while one waits. A chunk that begins to wait with k chunks of its
+  function ahead of it passes the function's limit once at most 2(k + 1) of
+  the function's read segments have ended, 18 at most for back-end and
+  firmware chunks. An SGL chunk ahead of it counts one for each of its read
+  segments instead of two. A limit lowered below the function's count adds
+  the excess. The waits of one function never delay the reads of another beyond
+  the read slots of all.
+- The first waiting chunk of each function that is short only of the slots
+  of all functions takes them in the order in which those chunks began to
+  wait for them, and no later read segment takes a slot that the first of
+  them needs.
 
 The limit also bounds the data read bandwidth of one function, to L slots
 of 512 bytes per read round trip. At the reset value and a host latency of

@@ -64,6 +64,7 @@ ${HN_ROOT}/rtl/hn_prp_engine_out.sv
 ${HN_ROOT}/rtl/hn_prp_engine_geom.sv
 ${HN_ROOT}/rtl/hn_prp_engine_order.sv
 ${HN_ROOT}/rtl/hn_prp_engine_read_order.sv
+${HN_ROOT}/rtl/hn_prp_engine_func_order.sv
 ${HN_ROOT}/rtl/hn_prp_engine_park.sv
 ${HN_ROOT}/rtl/hn_prp_engine_ctx.sv
 ${HN_ROOT}/rtl/hn_prp_engine_sgl.sv

@@ -165,7 +165,9 @@ module hn_prp_engine
   logic     [ NUM_FUNC-1:0] reads_due;
   logic                     limit_one;
 
-  // Read slot wait order
+  // Read slot wait orders
+  logic                     func_behind_any;
+  logic                     func_behind;
   logic                     order_valid;
   logic     [   PARK_W-1:0] order_slot;
   func_t                    order_func;
@@ -408,9 +410,14 @@ module hn_prp_engine
   assign prp_reads_need = !prp_read ? 2'd0
                         : (s3_q.split && !s3_q.req.half && !limit_one) ? 2'd2 : 2'd1;
   assign s3_need        = s3_sgl ? 2'd1 : prp_reads_need;
-  assign prp_credit_ok  = !func_short && !total_short;
+  assign prp_credit_ok  = !func_short && !total_short && !func_behind;
   assign prp_ready      = !older_parked && (direct || (ok_c && ok_n && !s3_q.link));
   assign credit_park    = s3_valid_q && !s3_sgl && prp_ready && !prp_credit_ok;
+
+  // A chunk with a read segment that is not the first waiter of its
+  // function parks behind the waiters while there are any. The order is read
+  // from flops by the chunk's function and park slot, beside the counts.
+  assign func_behind = func_behind_any && (s3_need != '0);
 
   // Every chunk but the head of the read slot order leaves the head's need
   // free, of the slots of all and of the head's function. The head is known
@@ -520,7 +527,7 @@ module hn_prp_engine
       .s3_req_i      (s3_q.req),
       .s3_row_i      (s3_q.row),
       .out_full_i    (out_full),
-      .credit_block_i(func_short || total_short),
+      .credit_block_i(func_short || total_short || func_behind),
       .alloc_hold_i  (dexh_gate && !dexh_head),
       .exh_gate_i    (dexh_gate),
       .seg_valid_o   (sgl_seg_valid),
@@ -629,7 +636,7 @@ module hn_prp_engine
 
   // A chunk short of read slots of all functions alone, or of the slots
   // kept for the head of the order, waits in that order for a credit of any
-  // function
+  // function. It is then the first waiter of its own function.
   always_comb begin
     if (s3_sgl) begin
       park_kind = sgl_kind;
@@ -640,7 +647,7 @@ module hn_prp_engine
     end else begin
       park_kind = KICK_CREDIT;
     end
-    if ((park_kind == KICK_CREDIT) && !func_short) begin
+    if ((park_kind == KICK_CREDIT) && !func_short && !func_behind) begin
       park_kind = KICK_TOTAL;
     end
   end
@@ -691,6 +698,11 @@ module hn_prp_engine
       .dalloc_i      (s3_sgl && dline_alloc),
       .park_need_i   (s3_need),
       .head_push_i   (s3_valid_q && order_head && (push_reads != '0)),
+      .park_half_i   (s3_valid_q && half_go),
+      .func_short_i  (func_short),
+      .reads_push_i  (s3_valid_q && (push_reads != '0)),
+      .read_limit_i  (cfg_read_func_limit_i),
+      .func_behind_o (func_behind_any),
       .exh_gate_o    (exh_gate),
       .exh_none_o    (exh_none),
       .exh_oldest_o  (exh_oldest),

@@ -63,6 +63,10 @@ module hn_prp_engine_park
     input  logic                 dalloc_i,
     input  logic [          1:0] park_need_i,
     input  logic                 head_push_i,
+    input  logic                 park_half_i,
+    input  logic                 func_short_i,
+    input  logic                 reads_push_i,
+    input  logic [READ_LIMIT_W-1:0] read_limit_i,
     output logic                 exh_gate_o,
     output logic                 exh_none_o,
     output logic                 exh_oldest_o,
@@ -70,7 +74,8 @@ module hn_prp_engine_park
     output logic                 dexh_gate_o,
     output logic                 dexh_head_o,
 
-    // Head of the read slot wait order
+    // Order of the function in stage 3, and head of the read slot wait order
+    output logic                 func_behind_o,
     output logic                 order_valid_o,
     output logic [   PARK_W-1:0] order_slot_o,
     output func_t                order_func_o,
@@ -112,6 +117,9 @@ module hn_prp_engine_park
   /* verilator lint_on UNUSEDSIGNAL */
   logic [ NUM_PARK-1:0] order_member;
   logic [ NUM_PARK-1:0] order_hot;
+  logic [ NUM_PARK-1:0] func_member;
+  logic [ NUM_PARK-1:0] func_first;
+  logic [ NUM_PARK-1:0] func_next;
 
   // ==========================================================================
   // Replay choice
@@ -123,15 +131,17 @@ module hn_prp_engine_park
   // their order of that kind until they are emitted, and of those that wait
   // at exhaustion only the first waiter is offered, so the others take no
   // stage 0 cycles.
-  // Chunks short of read slots of all functions are kept in the order in
-  // which they parked (section below), and only the first of them is offered.
+  // Chunks that wait for read slots are kept in the order of their function
+  // and those short of the slots of all also in the read slot order
+  // (sections below). Only the first of each order is offered.
 
   always_comb begin
     for (int p = 0; p < NUM_PARK; p++) begin
       elig[p] = valid_q[p] && !busy_q[p] && ((wait_q[p] & line_pend_i) == '0)
               && ((ahead_q[p] & valid_q) == '0) && (!kick_q[p] || event_q[p])
               && !prp_hold[p] && !desc_hold[p]
-              && !(order_member[p] && !order_hot[p]);
+              && !(order_member[p] && !order_hot[p])
+              && !(func_member[p] && !func_first[p]);
       for (int h = 0; h < NUM_HELD; h++) begin
         if (held_valid_i[h] && (held_tag_i[h] == tag_q[p])) begin
           elig[p] = 1'b0;
@@ -254,12 +264,61 @@ module hn_prp_engine_park
   );
 
   // ==========================================================================
+  // Function wait order
+  // ==========================================================================
+  // A chunk that parks for read slots joins its function's list, as does
+  // every chunk of the function with a read segment that reaches stage 3
+  // while the list holds a chunk and that is not the first of it. Only the
+  // first waiter replays, and it leaves when its reads have passed or when
+  // it parks for another reason. A split chunk whose first half passed at a
+  // limit of 1 stays first.
+
+  logic credit_kick;
+  logic func_keep;
+  logic func_enter;
+  logic func_stay;
+  logic func_leave;
+
+  assign credit_kick = park_kick_i && ((park_kind_i == KICK_CREDIT) || (park_kind_i == KICK_TOTAL));
+  assign func_keep   = credit_kick || park_half_i;
+  assign func_enter  = (park_new_i && credit_kick)
+                     || (repark_i && credit_kick && !func_member[s3_slot_i]);
+  assign func_stay   = repark_i && func_keep && func_member[s3_slot_i];
+  assign func_leave  = func_member[s3_slot_i] && (release_i || (repark_i && !func_keep));
+
+  hn_prp_engine_func_order #(
+      .NUM_FUNC(NUM_FUNC),
+      .NUM_PARK(NUM_PARK)
+  ) u_func_order (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .s3_func_i   (s3_func_i),
+      .s3_replay_i (s3_replay_i),
+      .s3_slot_i   (s3_slot_i),
+      .s3_behind_o (func_behind_o),
+      .enter_i     (func_enter),
+      .stay_i      (func_stay),
+      .leave_i     (func_leave),
+      .slot_i      (park_new_i ? new_slot : s3_slot_i),
+      .short_i     (func_short_i),
+      .push_i      (reads_push_i),
+      .credit_i    (credit_i),
+      .reads_due_i (reads_due_i),
+      .read_limit_i(read_limit_i),
+      .slot_func_i (func_q),
+      .member_o    (func_member),
+      .first_o     (func_first),
+      .wake_o      (func_next)
+  );
+
+  // ==========================================================================
   // Read slot wait order
   // ==========================================================================
-  // A chunk that parks short of the read slots of all functions joins the
-  // tail, and leaves only as the head, when it passes or parks for another
-  // reason. Stage 3 keeps the head's need of read slots free from every
-  // other chunk, so the head passes once two credits have returned.
+  // A first waiter of its function that parks short of the read slots of
+  // all functions joins the tail, and leaves only as the head, when it
+  // passes or parks for another reason. Stage 3 keeps the head's need of
+  // read slots free from every other chunk, so the head passes once two
+  // credits have returned.
 
   logic total_kick;
   logic order_enter;
@@ -302,8 +361,9 @@ module hn_prp_engine_park
   // read. The head of the exhaustion wait leaving it counts as a line event
   // for the others. A chunk at its function's read bound wakes only when a
   // read of that function ends, so held chunks stay out of stage 0. A chunk
-  // waiting for a read credit wakes only on a credit of its function, and
-  // one in the read slot order on any credit or when the head leaves.
+  // waiting for a read credit wakes on a credit of its function or when it
+  // becomes the first of its function, and one in the read slot order on
+  // any credit or when the head leaves.
   logic                wake;
   logic                dwake;
   logic                line_event_q;
@@ -358,7 +418,7 @@ module hn_prp_engine_park
   always_comb begin
     for (int p = 0; p < NUM_PARK; p++) begin
       func_wake[p] = kind_wake(kind_q[p], func_q[p], wake, dwake, read_end_i, credit_i,
-                               credit_any_i, order_leave);
+                               credit_any_i, order_leave) || func_next[p];
     end
   end
 
@@ -437,17 +497,30 @@ module hn_prp_engine_park
   logic ctx_tag_parked;
   logic ahead_other_tag;
   logic credit_lost;
+  logic [NUM_PARK-1:0] credit_outside;
 
-  // A chunk that waits for a credit has one due, of its function, or of any
-  // function when it heads the read slot order. Every credit wakes the
-  // chunks that wait for it, and the others of the order wake when the head
-  // leaves, so such a wait always ends in a replay.
+  // Every chunk parked for read slots is in its function's order, and only
+  // its first waiter may wait for the slots of all
+  always_comb begin
+    for (int p = 0; p < NUM_PARK; p++) begin
+      credit_outside[p] = valid_q[p] && kick_q[p]
+                        && (((kind_q[p] == KICK_CREDIT) && !func_member[p])
+                            || ((kind_q[p] == KICK_TOTAL) && !func_first[p]));
+    end
+  end
+
+  // A chunk that waits for a credit as the first of its function has one due
+  // of its function, or of any function when it heads the read slot order.
+  // Every credit wakes the chunks that wait for it, and the others of either
+  // order wake when the head before them leaves, so such a wait always ends
+  // in a replay.
   always_comb begin
     credit_lost = 1'b0;
     for (int p = 0; p < NUM_PARK; p++) begin
       if (valid_q[p] && !busy_q[p] && kick_q[p] && !event_q[p]) begin
         for (int f = 0; f < NUM_FUNC; f++) begin
-          if ((kind_q[p] == KICK_CREDIT) && (func_q[p] == func_t'(f)) && !reads_due_i[f]) begin
+          if ((kind_q[p] == KICK_CREDIT) && func_first[p] && (func_q[p] == func_t'(f))
+              && !reads_due_i[f]) begin
             credit_lost = 1'b1;
           end
         end
@@ -491,12 +564,17 @@ module hn_prp_engine_park
   `HN_ASSERT(a_kick_waits, replay_take_i |-> (!kick_q[replay_slot_o] || event_q[replay_slot_o]))
   `HN_ASSERT(a_order_kind, (order_member & ~(valid_q & kick_q)) == '0)
   `HN_ASSERT(a_order_first, replay_take_i |-> (!order_member[replay_slot_o] || order_hot[replay_slot_o]))
+  `HN_ASSERT(a_func_first_replay, replay_take_i |-> (!func_member[replay_slot_o] || func_first[replay_slot_o]))
+  `HN_ASSERT(a_func_member_valid, (func_member & ~valid_q) == '0)
+  `HN_ASSERT(a_order_in_func, (order_member & ~func_first) == '0)
+  `HN_ASSERT(a_credit_in_func, credit_outside == '0)
   `HN_ASSERT(a_kind_exh, (park_new_i || repark_i) |-> (park_exh_i == (park_kick_i && (park_kind_i == KICK_EXH))))
   `HN_ASSERT(a_kind_dexh, (park_new_i || repark_i) |-> (park_dexh_i == (park_kick_i && (park_kind_i == KICK_DEXH))))
   `HN_ASSERT(a_one_order, !(park_exh_i && park_dexh_i))
   `HN_COVER(c_park_full, valid_q == '1)
   `HN_COVER(c_park_credit, park_new_i && park_kick_i && (park_kind_i == KICK_CREDIT))
   `HN_COVER(c_park_total, park_kick_i && (park_kind_i == KICK_TOTAL))
+  `HN_COVER(c_func_behind, park_new_i && park_kick_i && (park_kind_i == KICK_CREDIT) && !func_short_i)
   `HN_COVER(c_park_dexh, park_new_i && park_kick_i && (park_kind_i == KICK_DEXH))
   /* verilator lint_on SYNCASYNCNET */
 

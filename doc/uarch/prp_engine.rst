@@ -40,8 +40,12 @@ that the tracker counts it. The engine is built from the parts below.
    * - ``hn_prp_engine_order``
      - Exhaustion order of one kind of line and its first waiter, one
        instance for list lines and one for descriptor lines
+   * - ``hn_prp_engine_func_order``
+     - Wait order of the park slots whose chunks wait for read slots, one
+       list per function
    * - ``hn_prp_engine_read_order``
-     - Wait order of the park slots whose chunks are short of read slots
+     - Wait order of the first waiters of their functions that are short of
+       the read slots of all functions
    * - ``hn_prp_engine_walk``
      - SGL walk step and descriptor lines of stage 3
    * - ``hn_prp_engine_sgl``
@@ -380,39 +384,91 @@ is known and parks when they do not fit. At a limit of 1 two segments
 never fit, so a split read chunk passes its first segment alone, parks
 with ``half`` set in its request and passes only its second segment when it
 replays. The write-back of the walk waits for the second segment. An SGL
-step parks its chunk when the segment it would emit does not fit. A chunk
-that is short of f's credits replays after a credit of f. A limit lowered
-below a function's count leaves the count as it is, and the function passes
-no read segment until it is below the new limit. A chunk without a read
-segment, a fenced or failed one among them, is never short, also while its
-function's count stands above a lowered limit. A chunk waiting for a
-credit therefore always has one due, which an assertion checks.
+step parks its chunk when the segment it would emit does not fit. A limit
+lowered below a function's count leaves the count as it is, and the
+function passes no read segment until it is below the new limit. A chunk
+without a read segment, a fenced or failed one among them, is never short,
+also while its function's count stands above a lowered limit.
 
-A chunk that is short only of the read slots of all functions joins the
-read slot order (``hn_prp_engine_read_order``), a list of park slots kept in the
-order in which their chunks joined it. Only its first chunk, the head, is
+Chunks that wait for read slots are kept in the wait order of their
+function (``hn_prp_engine_func_order``), one list of park slots per
+function in the order in which their chunks began to wait. The park slots
+share one next pointer each, and each function has a tail and a flag that
+its list holds a chunk. A chunk joins the tail of its function's list when
+it parks short of its function's slots or of the slots of all functions.
+Every other chunk of the function that reaches S3 with a read segment while
+the list holds a chunk, new or replayed, parks and joins the tail as well,
+so no later chunk of a function passes a read segment while an earlier one
+waits. Only the first chunk of a list, the first waiter, is offered for
+replay, after a credit of its function or when the waiter before it
+leaves. The first waiter leaves when its read segments have passed, or
+when it parks for another reason (a list or descriptor line, the list read
+bound), and a chunk that comes back joins at the tail. A split chunk that
+passed its first half at a limit of 1 stays first, as does an SGL chunk
+that parks again for a credit in the middle of its walk. S3 reads the flag
+of its chunk's function and the first waiter bit of its chunk's park slot
+from flops, in parallel with the credit counts. The lists of two functions
+never meet, so a function never waits for the limit of another.
+
+A first waiter that is short only of the read slots of all functions also
+joins the read slot order (``hn_prp_engine_read_order``), a list of park
+slots kept in the order in which their chunks joined it. It therefore holds
+at most one chunk of each function. Only its first chunk, the head, is
 offered for replay, after any credit or when the previous head leaves.
 Every other chunk that reaches S3 with a read segment, new or replayed,
 counts the head's need of slots (1 or 2) as taken from the 32, and from its
-function's limit when it belongs to the head's function. A chunk that does
-not fit with that count joins the order at its tail. The head leaves when
-it passes, or when it parks for another reason (its function's limit, a
-list line), and a chunk that comes back joins at the tail. Chunks that move
-no data, write chunks and SGL steps that take descriptors never count the
-head's need, and a chunk at its own function's limit waits outside the
-order, so the order never holds slots for a function that cannot use them.
-The head's park slot, function and need are kept in flops, so S3 only
-compares its chunk's park slot and function with them.
+function's limit when it belongs to the head's function. A first waiter
+that does not fit with that count joins the order at its tail. The head
+leaves when it passes, or when it parks for another reason (its function's
+limit, a list line), and a chunk that comes back joins at the tail. Chunks
+that move no data, write chunks and SGL steps that take descriptors never
+count the head's need, and a chunk at its own function's limit waits only
+in its function's order, so the read slot order never holds slots for a
+function that cannot use them. The head's park slot, function and need are
+kept in flops, so S3 only compares its chunk's park slot and function with
+them.
 
-No other chunk takes the slots the head needs, so the head passes at its
-first replay after two credits of any function have returned since it
-became the head, last parked or last passed a segment. The assertion
-``a_order_bound`` checks that the head never parks again for read slots
-after two such credits. A PRP chunk at place k of the order therefore
-waits for at most k heads, each of which passes after two credits and one
-replay once it leads the order. An SGL head needs the two credits for each
-of its read segments. A chunk that leaves the order for a list line starts
-again at the tail.
+The bounds of both orders follow from the rules above. The table below
+gives them, with the assertions that check them in every run.
+
+.. list-table:: Read slot wait bounds
+   :header-rows: 1
+   :widths: 34 40 26
+
+   * - Waiter
+     - Bound
+     - Assertion
+   * - First waiter of its function, short of the function's slots
+     - Passes the limit at its first replay after 2 credits of its function
+       since it became first, last parked or last passed a segment
+     - ``a_func_order_bound``
+   * - Chunk of a function whose list holds a chunk
+     - Passes no read segment unless it is the first waiter
+     - ``a_func_no_pass``
+   * - Head of the read slot order
+     - Passes at its first replay after 2 credits of any function since it
+       became the head, last parked or last passed a segment
+     - ``a_order_bound``
+
+No later chunk of its function passes a waiting chunk, and the chunks ahead
+of it add no more to its function's count than their own read segments. A
+PRP chunk that begins to wait with k PRP chunks of its function ahead of it
+therefore passes its function's limit after at most 2(k + 1) credits of
+that function. The room bits keep at most eight back-end chunks of a
+function in the engine, and firmware adds at most one, so k is at most 8
+and the bound at most 18 credits. An SGL chunk ahead counts one credit for
+each of its read segments instead of two, and an SGL waiter needs one for
+each of its own. When the chunk is then short of the slots of all, it
+waits for at most one head of each other function in the read slot order,
+each of which passes after two credits of any function and one replay once
+it leads the order. A limit lowered below a function's count adds the
+excess to the function's bound, and ``a_func_order_bound`` is left out for
+that function until it passes a read segment or its count falls to 0.
+
+A chunk waiting for a credit as a first waiter therefore always has one
+due, of its function, or of any function as the head of the read slot
+order, and the chunks behind it are woken when it leaves. An assertion
+checks that every such wait ends in a replay.
 
 Each count is 0 when a function reset ends, because the fence falls only
 after the function's chunks have ended in the data mover. An assertion
@@ -541,9 +597,13 @@ The outcomes below hold inside the engine.
      - The chunk parks until a read of its function ends and clears the
        demand marks of its tag. A newer chunk of the function may take the
        read that frees first.
-   * - Chunk short of the read slots of all functions
-     - The chunk joins the read slot order, and no newer chunk takes the
-       slots that the head of the order needs (section 6).
+   * - Chunk short of its function's read slots, or with a read segment
+       while its function has a waiter
+     - The chunk joins its function's wait order, and only the first waiter
+       of each function is replayed (section 6).
+   * - First waiter short of the read slots of all functions
+     - The chunk joins the read slot order as well, and no newer chunk takes
+       the slots that the head of the order needs (section 6).
    * - Replay offer
      - A parked chunk is offered only when every line it waits for has
        landed, or, when it parked without a line, after the end of a read of

@@ -1703,6 +1703,8 @@ module tb_prp_engine;
       phase_sgl_faults();
     end else if (test == "sgl_reuse") begin
       phase_sgl_reuse();
+    end else if (order_test_known(test)) begin
+      run_order_test(test);
     end else begin
       fail($sformatf("unknown test %s", test));
     end
@@ -1752,5 +1754,7 @@ module tb_prp_engine;
   end
 
   always @(posedge clk) cycle <= cycle + 1;
+
+`include "prp_engine/prp_tests_order.svh"
 
 endmodule

@@ -82,9 +82,11 @@ and gates the clocks of its units when the drive is idle.
   transfer port (`be_xfer_room_o`) keeps one function to 8 of the 20 places
   where a request can wait on host reads, and the PRP engine passes a data
   read only when a read slot is free for it within the function's limit.
-  Chunks short of read slots wait in the order in which they parked, and
-  chunks at list or descriptor line exhaustion in their own order, so no
-  function waits without bound for a read slot or a line.
+  Chunks short of read slots wait in the order in which they parked within
+  their function, and the first of each function short of the slots of all
+  in the order of their functions, and chunks at list or descriptor line
+  exhaustion in their own order, so no function waits without bound for a
+  read slot or a line.
 - Admin and I/O commands are dispatched through their own queues with
   their own fetch slots, so a full mailbox holds back only admin commands
   and a back end that stops taking commands holds back only I/O commands.
@@ -215,9 +217,12 @@ Each line gives what is left and why.
 - A chunk at list or descriptor line exhaustion is parked there at most 18
   times before it gets a line. The wait is bounded in tries, not cycles,
   and includes the turns of the chunks ahead of it in the order. A chunk
-  short of read slots passes after at most two credits per chunk ahead of
-  it, but within one function at its own READ_FUNC limit chunks keep no
-  order.
+  short of read slots passes its function's READ_FUNC limit after at most
+  two credits of its function per chunk ahead of it, and the slots of all
+  functions after at most two credits per chunk ahead of it in the read
+  slot order, which holds at most one chunk of each function. These bounds are in
+  credits, not cycles, and a chunk that leaves its order for a list line
+  starts again at the tail.
 - A PRP list pointer or chain pointer on the last qword of a page is
   followed as a link line, which accepts a chain pointer with a qword
   offset. A chain that passes more than three link lines fails with PRP
