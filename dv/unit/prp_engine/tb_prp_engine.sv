@@ -1809,6 +1809,8 @@ module tb_prp_engine;
       phase_sgl_reuse();
     end else if (test == "stray") begin
       phase_stray();
+    end else if (order_test_known(test)) begin
+      run_order_test(test);
     end else begin
       fail($sformatf("unknown test %s", test));
     end
@@ -1860,5 +1862,6 @@ module tb_prp_engine;
   always @(posedge clk) cycle <= cycle + 1;
 
   `include "prp_engine/prp_tests_stray.svh"
+`include "prp_engine/prp_tests_order.svh"
 
 endmodule
