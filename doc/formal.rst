@@ -10,8 +10,9 @@ simulation: the ownership of flexible slots, queues that must lose,
 duplicate and reorder nothing, the host master's ordering and fence rules,
 the clock enables of the power manager, the wait lists of the
 completion engine across SQ deletions, and the chunk reports of the data
-mover. Each proof instantiates one unit at a
-small size in a harness under ``formal/``. The harness drives the unit's
+mover. The runs of section 2.3 show that two mutants of the SGL walk, which
+no test kills, are equivalent to the design. Each proof instantiates one
+unit at a small size in a harness under ``formal/``. The harness drives the unit's
 ports with free inputs, restricts them with assumptions that state what the
 neighbouring units guarantee, and checks properties written as immediate
 assumptions and clocked ``assert property`` statements of one expression,
@@ -163,6 +164,21 @@ proof passes only because its assumptions exclude every interesting trace.
      - As done_bmc
      - Cover, depth 20
      - smtbmc yices
+   * - sgl_equiv m055_prove, m056_prove
+     - hn_prp_engine_sgl against its mutant
+     - Full size
+     - Unbounded (PDR)
+     - abc pdr
+   * - sgl_equiv caller_prove
+     - hn_prp_engine, submodules cut
+     - NUM_FUNC 2, NUM_TAGS 4
+     - Unbounded (PDR)
+     - abc pdr
+   * - sgl_equiv m055_cover, m056_cover, caller_cover
+     - As the proofs
+     - As the proofs
+     - Cover, depth 4
+     - smtbmc yices
 
 Data widths are cut where the unit treats every data bit alike. The FIFO
 proof at three bits holds for any width, because no bit of an entry steers
@@ -233,6 +249,69 @@ An unbounded proof with abc pdr did not close within 600 seconds, and the
 harness has no lemmas on the chunk tables or the paths. Longer traces, with
 more segments per chunk, full tables or slots reused several times, are
 checked in simulation by the assertions of section 6.
+
+2.3 Mutant equivalence
+----------------------
+
+Mutants M055 and M056 of the mutant table drop the reset of a walk register
+of ``hn_prp_engine_sgl`` that every chunk loads before use (``len_hi_dec_q``
+and ``left_q``). No test kills them, and the proofs of ``sgl_equiv.sby``
+show that none can. Before the runs, ``formal/mutant_copy.py`` applies each
+row to a copy of its file under the build folder, as the mutant runs do, and
+renames the module with the suffix ``_mutant``. The harness
+``hn_formal_sgl_equiv`` drives the design and the copy with the same inputs
+and asserts that their outputs are equal in every cycle. Reset is asserted
+in the first cycle and is free after it. No register has an initial value,
+so the unreset register of the copy starts from every value.
+
+M055 is proved with free inputs and every output compared in every cycle.
+``len_hi_dec_q`` reaches an output only through the length written back
+after a borrow of a segment. A segment needs a current descriptor with
+bytes, which only a load gives, and every load sets ``len_hi_dec_q`` too.
+
+M056 is not equivalent at the ports of the walk step alone. A bounded run of
+the harness with free inputs finds two traces. ``alloc_left_o`` and the
+``walk.left`` field of ``wb_row_o`` show ``left_q`` without a valid of their
+own, so they differ from the reset cycle on. A walk step with no load since
+reset (``active_i`` high) looks up a descriptor with the unreset count, so
+``alloc_demand_o`` rises in the copy alone. ``m056_prove`` therefore sets the
+harness parameter ``LOAD_FIRST``, which adds one assumption and defers two
+comparisons:
+
+- ``active_i`` is high only after a load since reset. The engine drives
+  ``active_i`` from its stage 3 valid, the row's SGL bit and the park
+  state, and stage 3 takes an SGL row only in a cycle that also loads the
+  walk state. ``caller_prove`` proves this rule on ``hn_prp_engine``
+  itself. Its script cuts every submodule of the engine and of
+  ``hn_prp_engine_walk``, so their outputs, like the engine's inputs, are
+  free in every cycle.
+- ``alloc_left_o`` and ``walk.left`` are compared once a load has followed
+  the last reset, and before that the proof asserts that ``alloc_req_o``
+  and ``wb_o`` are low. The descriptor lines take ``alloc_left_o`` only
+  into line registers written when an allocation fires, which needs
+  ``alloc_req_o``, and the segment unit takes ``wb_row_o`` only with
+  ``wb_o``. These two reads are taken from the RTL of
+  ``hn_prp_engine_desc`` and ``hn_prp_engine_seg`` and are not proved.
+
+With both, no trace at the ports of the engine tells the mutant from the
+design. The assumption names no internal register of either copy.
+
+Each proof runs abc pdr without lemmas. In the run of section 5,
+``m055_prove`` took 63 s, ``m056_prove`` 43 s and ``caller_prove`` 1 s.
+
+The three cover runs reach their covers within 4 cycles. ``m055_cover``
+reaches a trace in which ``len_hi_dec_q`` of the copy differs from the
+design's after reset, is loaded, and is then written back on a borrow
+(``c_len_hi_dec_read``). ``m056_cover`` does the same for ``left_q``, read
+by a line request after the load (``c_left_read``), and shows the
+difference at ``alloc_left_o`` before the load (``c_left_shown``).
+``caller_cover`` reaches a walk step after a load.
+
+The copy is made from the row's text, so the proofs follow the lines of the
+design. If a row no longer applies, its copy is missing and its runs fail.
+The equivalence harness lists the ports of the walk step and connects them
+to both copies by name, so a port that is added or removed stops the build
+until the harness lists it and compares a new output.
 
 3. Properties
 =============
@@ -347,6 +426,18 @@ The properties proved for each unit are listed below.
      - p_same_tag
      - ``chunk_done`` and the Transfer done of one retirement carry the same
        tag.
+   * - SGL walk, M055
+     - p_seg_valid to p_clr_demand, p_alloc_left, p_wb_left
+     - Every output of the mutant copy equals the design's in every cycle.
+   * - SGL walk, M056
+     - As for M055, and p_left_unread
+     - Every output of the mutant copy equals the design's in every cycle,
+       except ``alloc_left_o`` and ``wb_row_o.walk.left`` before the first
+       load since reset, while ``alloc_req_o`` and ``wb_o`` are low.
+   * - PRP engine
+     - p_load_first
+     - The walk step's ``active_i`` is high only after a load of the walk
+       state since reset.
 
 The lemmas that make the unbounded proofs inductive are listed below.
 
@@ -429,19 +520,26 @@ The assumptions of each harness are listed below.
        only for beats of an issued AR, a B only after the last W beat of its
        burst, both with data mover IDs, and buffer data one beat per
        request, a cycle or more after it.
+   * - SGL walk equivalence, M055
+     - None beyond reset in the first cycle.
+   * - SGL walk equivalence, M056
+     - ``active_i`` is high only after a load since reset (section 2.3).
+       ``caller_prove`` proves it on the engine.
+   * - SGL walk caller
+     - None beyond reset in the first cycle.
 
 5. Results
 ==========
 
 The results below are those of one run of ``make formal`` with
-``FORMAL_JOBS=3``, on an eight-core machine shared with other jobs. All 25
-runs passed. The step took 170 s of wall time and 300 s of processor time.
+``FORMAL_JOBS=2``, on an eight-core machine shared with other jobs. All 33
+runs passed. The step took 270 s of wall time and 447 s of processor time.
 Times are the wall times that ``make formal`` prints, and they grow with the
 load of the machine. For a cover run, the depth column gives the deepest
 step at which one of its cover statements was reached, against the depth of
-the run. The two data mover rows come from a separate run of ``make
-formal`` restricted to those two runs, with ``FORMAL_JOBS=2`` on the same
-shared machine.
+the run. Under a heavier load the two equivalence proofs of M055 and M056
+took up to 161 s and 85 s of wall time, and 111 s and 62 s of processor
+time.
 
 .. list-table:: Results of make formal
    :header-rows: 1
@@ -458,7 +556,7 @@ shared machine.
      - -
      - abc pdr
      - PASS
-     - 29 s
+     - 13 s
    * - fifo prove_d2
      - Unbounded
      - -
@@ -470,19 +568,19 @@ shared machine.
      - -
      - abc pdr
      - PASS
-     - 15 s
+     - 5 s
    * - fifo prove_bypass
      - Unbounded
      - -
      - abc pdr
      - PASS
-     - 44 s
+     - 14 s
    * - fifo prove_bypass_d2
      - Unbounded
      - -
      - abc pdr
      - PASS
-     - 3 s
+     - 2 s
    * - fifo cover
      - Cover
      - 8 of 24
@@ -494,127 +592,163 @@ shared machine.
      - 8 of 24
      - smtbmc yices
      - PASS
-     - 2 s
+     - 0 s
    * - tagq order_prove
      - Unbounded
      - -
      - abc pdr
      - PASS
-     - 15 s
+     - 7 s
    * - tagq order_cover
      - Cover
      - 8 of 30
      - smtbmc yices
      - PASS
-     - 1 s
+     - 0 s
    * - tagq fill_prove
      - Unbounded
      - -
      - abc pdr
      - PASS
-     - 23 s
+     - 6 s
    * - tagq fill_cover
      - Cover
      - 7 of 30
      - smtbmc yices
      - PASS
-     - 1 s
+     - 0 s
    * - pool vq_prove
      - Unbounded
      - k = 4
      - smtbmc bitwuzla
      - PASS
-     - 30 s
+     - 10 s
    * - pool vq_cover
      - Cover
      - 18 of 40
      - smtbmc yices
      - PASS
-     - 6 s
+     - 2 s
    * - pool vi_prove
      - Unbounded
      - k = 4
      - smtbmc bitwuzla
      - PASS
-     - 52 s
+     - 9 s
    * - pool vi_cover
      - Cover
      - 17 of 40
      - smtbmc yices
      - PASS
-     - 7 s
+     - 2 s
    * - mux write_prove
      - Unbounded
      - -
      - abc pdr
      - PASS
-     - 35 s
+     - 7 s
    * - mux write_cover
      - Cover
      - 7 of 24
      - smtbmc yices
      - PASS
-     - 4 s
+     - 1 s
    * - mux fence_prove
      - Unbounded
      - -
      - abc pdr
      - PASS
-     - 38 s
+     - 7 s
    * - mux fence_cover
      - Cover
      - 4 of 24
      - smtbmc yices
      - PASS
-     - 7 s
+     - 1 s
    * - mux route_prove
      - Unbounded
      - -
      - abc pdr
      - PASS
-     - 13 s
+     - 3 s
    * - mux route_cover
      - Cover
-     - 5 of 24
+     - 6 of 24
      - smtbmc yices
      - PASS
-     - 5 s
+     - 1 s
    * - power prove
      - Unbounded
      - -
      - abc pdr
      - PASS
-     - 5 s
+     - 1 s
    * - power cover
      - Cover
      - 5 of 60
      - smtbmc yices
      - PASS
-     - 2 s
+     - 1 s
    * - cpl epoch_bmc
      - Bounded
      - 17
      - abc bmc3
      - PASS
-     - 49 s
+     - 19 s
    * - cpl epoch_cover
      - Cover
      - 15 of 17
      - smtbmc yices
      - PASS
-     - 57 s
+     - 29 s
    * - dm done_bmc
      - Bounded
      - 20
      - smtbmc bitwuzla
      - PASS
-     - 298 s
+     - 141 s
    * - dm done_cover
      - Cover
      - 9 of 20
      - smtbmc yices
      - PASS
-     - 283 s
+     - 134 s
+   * - sgl_equiv m055_prove
+     - Unbounded
+     - -
+     - abc pdr
+     - PASS
+     - 63 s
+   * - sgl_equiv m055_cover
+     - Cover
+     - 2 of 4
+     - smtbmc yices
+     - PASS
+     - 2 s
+   * - sgl_equiv m056_prove
+     - Unbounded
+     - -
+     - abc pdr
+     - PASS
+     - 43 s
+   * - sgl_equiv m056_cover
+     - Cover
+     - 2 of 4
+     - smtbmc yices
+     - PASS
+     - 1 s
+   * - sgl_equiv caller_prove
+     - Unbounded
+     - -
+     - abc pdr
+     - PASS
+     - 1 s
+   * - sgl_equiv caller_cover
+     - Cover
+     - 2 of 4
+     - smtbmc yices
+     - PASS
+     - 0 s
 
 6. Simulation counterparts
 ==========================
@@ -663,6 +797,8 @@ the scoreboards of the unit testbenches stand in for.
        table entries opened and not yet retired (hn_data_mover)
    * - Data mover p_cd_held, p_xd_held
      - a_done_owed, a_xfer_done_owed (hn_data_mover), over every chunk
+   * - SGL walk equivalence, PRP engine p_load_first
+     - Proof only
 
 7. Protocol models
 ==================
@@ -752,6 +888,11 @@ The SQ arbiter's progress bound, the tracker as a whole, the per-function
 DMA busy flags of the mux and the full-size builds have no proof. The mux
 busy flags keep a function table per ID, and a proof of them needs a shadow
 per ID in flight. These rules are checked in simulation only.
+
+The equivalence of M056 rests on two reads of the engine that are taken from
+the RTL and not proved (section 2.3). Mutant M002 dropped the reset of the
+engine's write-back tag, a line that moved to ``hn_prp_engine_seg`` as
+``wb_tag_o``, so the row no longer applies and has no proof.
 
 The completion engine's deletion rule is proved only for traces of 17 cycles
 from reset (section 2.1), and the data mover's chunk reports only for traces

@@ -22,14 +22,17 @@ run_one() {
   local status
   local start=$SECONDS
 
+  local code=0
   (cd "$here" && TMPDIR=/tmp timeout "$limit" sby -f -d "$dir" "$file.sby" "$task") \
-    > "$build_dir/${file}_${task}.log" 2>&1
+    > "$build_dir/${file}_${task}.log" 2>&1 || code=$?
   status=$(awk '{print $1}' "$dir/status" 2> /dev/null)
   local took="$((SECONDS - start)) s"
   if [ "$status" = "PASS" ]; then
     echo "formal: $file $task PASS ($took)"
-  elif [ -z "$status" ]; then
+  elif [ -z "$status" ] && [ "$code" -eq 124 ]; then
     echo "formal: $file $task FAIL (no result within $limit s)"
+  elif [ -z "$status" ]; then
+    echo "formal: $file $task FAIL (no result, exit status $code, ${file}_${task}.log)"
   else
     echo "formal: $file $task FAIL ($status, $took)"
   fi
