@@ -50,6 +50,9 @@ HEADER = """\
 # Rows are only added by later draws. A row leaves the table only if it no
 # longer builds or its line is gone. status is new, killed, survived,
 # build-error, line-gone, or waived followed by the reason (waived: ...).
+# A row marked "equivalent: proved by make formal (<file> <task>)" is a
+# mutant that no test can kill, as the named proof of formal/ shows, and it
+# is not run.
 """
 
 # Fixed list of fault operators, tried in this order for applicability

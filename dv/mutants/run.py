@@ -190,8 +190,9 @@ def main():
     for row in rows:
         if row["status"].startswith("line-gone:"):
             print(f"LINE-GONE   {row['id']} {row['file']}:{row['line']}  ({row['status'][10:].strip()})")
+    # Waived rows and rows proved equivalent by make formal are not run
     selected = [r for r in rows
-                if not r["status"].startswith(("waived", "line-gone:"))]
+                if not r["status"].startswith(("waived", "line-gone:", "equivalent:"))]
     if args.ci_units:
         units_path = root / args.ci_units
         units = {u for line in units_path.read_text().splitlines()
