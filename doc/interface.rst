@@ -1262,13 +1262,14 @@ function may delay, with L the limit in force.
 - The read segments of a function's chunks that wait for read slots, of
   the function's L or of the 32 of all, pass in the order in which their
   chunks began to wait, and no later chunk of the function passes a read
-  segment while one waits. A chunk that begins to wait with k chunks of its
-  function ahead of it passes the function's limit once at most 2(k + 1) of
-  the function's read segments have ended, 18 at most for back-end and
-  firmware chunks. An SGL chunk ahead of it counts one for each of its read
-  segments instead of two. A limit lowered below the function's count adds
-  the excess. The waits of one function never delay the reads of another beyond
-  the read slots of all.
+  segment while one waits. A chunk that begins to wait with k PRP chunks of
+  its function ahead of it passes the function's limit once at most
+  2(k + 1) of the function's read segments have ended. That is 18 at most,
+  because the block holds at most eight back-end chunks and one firmware
+  chunk of a function (section 8.5). An SGL chunk ahead of it counts one for
+  each of its read segments instead of two. A limit lowered below the
+  function's count adds the excess. The waits of one function never delay
+  the reads of another beyond the read slots of all.
 - The first waiting chunk of each function that is short only of the slots
   of all functions takes them in the order in which those chunks began to
   wait for them, and no later read segment takes a slot that the first of

@@ -21,7 +21,8 @@ module hn_prp_engine_func_order
     input  logic  [PARK_W-1:0] s3_slot_i,
     output logic               s3_behind_o,
 
-    // Changes from stage 3, at most one a cycle, of the chunk's function
+    // Changes from stage 3, at most one a cycle, of the chunk's function.
+    // The slot is the new one of a chunk that enters at its first park.
     input logic              enter_i,
     input logic              stay_i,
     input logic              leave_i,
@@ -73,9 +74,10 @@ module hn_prp_engine_func_order
   assign s3_first    = s3_replay_i && first_q[s3_slot_i];
   assign s3_behind_o = s3_wait && !s3_first;
 
-  // Only the first waiter leaves, so its successor is read from the flops
-  assign last   = (func_tail == slot_i);
-  assign second = next_q[slot_i];
+  // Only the first waiter leaves, and only after a replay, so its successor
+  // is read from the flops by the park slot of stage 3
+  assign last   = (func_tail == s3_slot_i);
+  assign second = next_q[s3_slot_i];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -105,8 +107,8 @@ module hn_prp_engine_func_order
       end
 
       if (leave_i) begin
-        member_q[slot_i] <= 1'b0;
-        first_q[slot_i]  <= 1'b0;
+        member_q[s3_slot_i] <= 1'b0;
+        first_q[s3_slot_i]  <= 1'b0;
         if (last) begin
           for (int f = 0; f < NUM_FUNC; f++) begin
             if (s3_func_i == func_t'(f)) begin
@@ -236,7 +238,7 @@ module hn_prp_engine_func_order
   /* verilator lint_off SYNCASYNCNET */
   `HN_ASSERT(a_func_one_change, $onehot0({enter_i, stay_i, leave_i}))
   `HN_ASSERT(a_func_enter_new, enter_i |-> !member_q[slot_i])
-  `HN_ASSERT(a_func_first_only, (stay_i || leave_i) |-> first_q[slot_i])
+  `HN_ASSERT(a_func_first_only, (stay_i || leave_i) |-> (s3_first && (slot_i == s3_slot_i)))
   `HN_ASSERT(a_func_first_member, (first_q & ~member_q) == '0)
   `HN_ASSERT(a_func_first_per_func, !first_twice && (first_func == wait_q))
   `HN_ASSERT(a_func_list, !broken && (chain == member_q))

@@ -412,8 +412,8 @@ never meet, so a function never waits for the limit of another.
 
 A first waiter that is short only of the read slots of all functions also
 joins the read slot order (``hn_prp_engine_read_order``), a list of park
-slots kept in the order in which their chunks joined it. It therefore holds
-at most one chunk of each function. Only its first chunk, the head, is
+slots kept in the order in which their chunks joined it. That order
+therefore holds at most one chunk of each function. Only its first chunk, the head, is
 offered for replay, after any credit or when the previous head leaves.
 Every other chunk that reaches S3 with a read segment, new or replayed,
 counts the head's need of slots (1 or 2) as taken from the 32, and from its
@@ -465,9 +465,9 @@ it leads the order. A limit lowered below a function's count adds the
 excess to the function's bound, and ``a_func_order_bound`` is left out for
 that function until it passes a read segment or its count falls to 0.
 
-A chunk waiting for a credit as a first waiter therefore always has one
-due, of its function, or of any function as the head of the read slot
-order, and the chunks behind it are woken when it leaves. An assertion
+A first waiter that waits for a credit always has one due, of its
+function, or of any function as the head of the read slot order, and the
+chunks behind it are woken when it leaves. An assertion
 checks that every such wait ends in a replay.
 
 Each count is 0 when a function reset ends, because the fence falls only

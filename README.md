@@ -143,7 +143,7 @@ otherwise. Tests run under `make test`.
 |---|---|---|---|
 | Bandwidth, 64 functions, depth 32, 4 KiB reads, 384-cycle latency | at least 20 bytes per cycle | 26.22 bytes per cycle | `make test`, top_perf_bw |
 | Command rate, same set-up with 512-byte reads | one command per 64 cycles | one command per 19.51 cycles | `make test`, top_perf_rate |
-| Write bandwidth, same set-up with 4 KiB writes | none | 28.18 bytes per cycle, READ_FUNC at its reset value of 24 | `make test`, top_perf_write |
+| Write bandwidth, same set-up with 4 KiB writes | none | 28.19 bytes per cycle, READ_FUNC at its reset value of 24 | `make test`, top_perf_write |
 | Wake latency, active | 24 cycles | 17 cycles | `make test`, top_wake |
 | Wake latency, deepest state | 40 cycles | 17 cycles | `make test`, top_wake_deep |
 | Idle gating after 2,000 cycles | 95% of flop bits | 100% of 106,368 bits | `make test`, top_idle_gating |
