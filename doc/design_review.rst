@@ -1117,9 +1117,8 @@ includes its unit. A row whose last column names no test or run has none.
        names a link line, which is read and followed at once. As the current
        line the walk moves to its chain target, and as the next line its
        chain pointer replaces the current line's next address
-       (``doc/uarch/prp_engine.rst``, section 3). A chain that lands on slot
-       511 again gives one more link line, and a chain that loops through
-       link lines fails with PRP Offset Invalid after three of them.
+       (``doc/uarch/prp_engine.rst``, section 3). Only PRP2 can name a link
+       line, because a chain pointer with any page offset fails (L17).
      - prp_list_chain, prp_list_chain_split, ``a_link_free_full``
    * - V1
      - High
@@ -1180,6 +1179,72 @@ includes its unit. A row whose last column names no test or run has none.
      - The text follows the design: a command is live from the take of its
        context. Firmware learns a generation only from the mailbox.
      - top_fw_xfer_free_tag, top_fw_xfer_refused
+   * - L17
+     - High
+     - An I/O read or write of 3 to 7 pages with PRP2 at L + FF8h, FF0h or
+       FE0h and a chaining entry of M + 8h was not failed: the chunks after
+       the chain moved data through the entries from M + 8h, one page off.
+       With M + 100h or M + 800h the list was read at M plus the offset, and
+       M + FF8h was followed as a link line. Only bits 2:0 of a chain
+       pointer were checked, and bits 11:3 were taken as its first slot.
+     - All of bits 11:0 of a chain pointer are checked as it lands, and a
+       nonzero offset fails every entry after it with PRP Offset Invalid.
+       A link line is then only the first line of a list, named by PRP2,
+       so the fold of a link line met as the next line and its limit of
+       three are removed.
+     - prp_chain_offset, prp_chain_offset_split, top_prp_chain_offset,
+       top_prp_chain_offset_b, top_prp_chain_offset_small,
+       top_prp_chain_offset_small_b
+   * - L18
+     - High
+     - One function with four SQs at depth 32 of 4 KiB writes, a 384-cycle
+       host read latency and ``READ_FUNC`` of 8: a chunk short of its
+       function's read slots was woken by any credit of the function and
+       raced its newer chunks, so it was passed by up to 2,380 later chunks
+       and stayed open up to 172,000 cycles. Only chunks short of the slots
+       of all functions kept an order.
+     - Each function keeps a list of its read slot waiters
+       (``hn_prp_engine_func_order``). A chunk of a function whose list is
+       not empty parks at its tail, and only the first waiter replays. A
+       first waiter passes after at most two credits of its function per
+       chunk ahead of it (``doc/uarch/prp_engine.rst``, interface section
+       6.2), and functions never wait for each other's lists.
+     - prp_func_order, prp_func_order_four, prp_func_order_reset,
+       prp_func_order_one, prp_func_order_two, prp_order_stress,
+       prp_order_total, prp_order_sgl, top_read_order_pf_r8,
+       top_read_order_pf_r4, top_read_order_pf_reset, top_read_order_vf_r8,
+       top_read_order_vf_r4, top_read_order_vf_reset, ``a_func_no_pass``,
+       ``a_func_order_bound``
+   * - L19
+     - Medium
+     - An FLR of the primary, then a host write to VF g's MSI-X BAR and 4
+       cycles later VF h's SQ doorbell: the write was answered about 10,100
+       cycles later and the doorbell after it, because the FLR sweep of the
+       MSI-X table had strict priority and the waiting write held the one
+       write path. During a VF's FLR the wait was up to about 630 cycles.
+     - Host MSI-X requests take turns with the sweep, so an access waits
+       for at most three requests ahead of its own (interface section 4).
+       A host write to the table under reset is answered and dropped until
+       the register row reset, so it cannot undo the sweep.
+     - top_flr_msix_bar_pf, top_flr_msix_bar_pf_small, top_flr_msix_bar_vf,
+       top_flr_msix_bar_vf_small, top_flr_turns_pf, top_flr_turns_vf,
+       top_flr_turns_pf_small, top_flr_turns_vf_small,
+       ``a_wr_sweeps_bound``, ``a_rd_sweeps_bound``
+   * - L20
+     - High
+     - A back-end transfer request for a tag that holds no command, on an
+       idle block, stopped the design on an assertion: the stray request ran
+       through the walk with the tag's context row (never written, or the
+       row of its last command), so its segment carried that row's function
+       and SGL state to the room unit and the data mover.
+     - A stray request reads no context row. Stage 1 gives it a blank row
+       (function 0, no SGL, no walk state), and it passes as one segment
+       marked ``CHUNK_STRAY`` that moves no data, writes no walk state and
+       frees its place as a stray.
+     - prp_stray, prp_stray_busy, prp_stray_rand, top_stray_idle,
+       top_stray_idle_2, top_stray_idle_small, top_stray_idle_small_2,
+       top_stray_mixed, top_stray_mixed_small, top_stray_idle_rand,
+       top_stray_idle_rand_2, top_stray_idle_small_rand
 
 3. Cases without a finding
 ==========================
