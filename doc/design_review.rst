@@ -738,7 +738,7 @@ includes its unit. A row whose last column names no test or run has none.
        which they parked. Only the head is replayed, and every other chunk
        counts the head's need of slots as taken, so the head passes after
        two credits (PRP engine page, section 6, ``a_order_bound``). A chunk
-       at its own function's limit waits outside the order.
+       at its own function's limit waits in the order of its function (L18).
      - top_wait_slots, top_wait_slots_small, top_iso_data_wait,
        top_iso_data_wait_s905, top_iso_data_wait_small, prp_credit_order,
        prp_sgl_credit_order
