@@ -1090,8 +1090,10 @@ more when its VI lookup waits behind a queue lookup. The requests ahead of
 an access therefore hold it for at most 27 cycles, and longer only while a
 write ahead of it that unmasks a pending vector waits for its message to be
 taken. The clearing of the pending bits in step 5 of every function reset
-holds MSI-X accesses for about 2 cycles per vector that the reset function
-holds. A register or doorbell
+also takes turns with the MSI-X accesses, one vector of the clear for each
+request. Each request can therefore also wait for one step of the clear, 3
+cycles at most, and an access is held for at most 27 + 4 × 3 = 39 cycles
+by the requests and steps ahead of it. A register or doorbell
 write behind an MSI-X write waits for it, because writes take effect in the
 order of their AW handshakes (section 3.4).
 
@@ -1100,7 +1102,9 @@ response, from the start of its table reset until its registers are reset,
 so the table is in its reset state when the FLR ends. A write accepted
 earlier in the FLR is undone by the table reset, and one accepted after the
 register reset is kept. A read during the table reset returns the entry as
-it stands, which is its reset state once the reset has passed it.
+it stands, which is its reset state once the reset has passed it. The PBA
+of a function reads 0 while its pending bits are being cleared, which is
+its value once the clear ends.
 
 4.1 Messages
 ------------

@@ -135,6 +135,14 @@ module hn_msix
   logic                         es_valid_q;
   msg_t                         es_msg_q;
 
+  // Pending-bit clear of a function reset
+  logic                         clear_busy_q;
+  logic                         clear_done_q;
+  logic                         clear_owed_q;
+  func_t                        clear_func_q;
+  idx_t                         clear_idx_q;
+  idx_t                         clear_end_q;
+
   assign open_now = cfg_msix_enable_i & ~cfg_msix_fmask_i;
 
   // ==========================================================================
@@ -226,6 +234,7 @@ module hn_msix
   logic   vec_drop;
   logic   vec_send;
   logic   scan_ok;
+  logic   bar_clear;
   logic   scan_read;
   logic   entry_send;
   logic   ram_req;
@@ -236,10 +245,11 @@ module hn_msix
   // States that own the port this cycle, whether or not they use it
   assign ct_port = ct_state_q inside {CT_INIT, CT_VINIT, CT_SCAN_SEND, CT_ENTRY_RD, CT_ENTRY_WR};
 
+  assign bar_clear  = clear_busy_q && bar_q.func == clear_func_q;
   assign scan_ok    = pending_q[slot_q] && !mask_q[slot_q]
                       && open_now[fidx_t'(walk_func_q)] && !func_fence_i[fidx_t'(walk_func_q)];
   assign scan_read = (ct_state_q == CT_SCAN_SEND) && scan_ok && msg_room;
-  assign entry_send = !entry_mask_q && pending_q[slot_q]
+  assign entry_send = !entry_mask_q && pending_q[slot_q] && !bar_clear
                       && open_now[fidx_t'(bar_q.func)] && !func_fence_i[fidx_t'(bar_q.func)];
 
   always_comb begin
@@ -296,12 +306,9 @@ module hn_msix
   // Vector events
   // ==========================================================================
 
-  logic reset_walk;
-
-  assign reset_walk = (walk_op_q == WK_RESET) && (ct_state_q inside {CT_LOOKUP, CT_RESP});
   assign vec_ready_o = !ct_port && msg_room;
   assign vec_take = vec_valid_i && vec_ready_o;
-  assign vec_drop = func_fence_i[fidx_t'(vec_i.func)] || (reset_walk && vec_i.func == walk_func_q);
+  assign vec_drop = func_fence_i[fidx_t'(vec_i.func)] || (clear_busy_q && vec_i.func == clear_func_q);
   // An event on a pending vector merges into the pending bit
   assign vec_send    = vec_take && !vec_drop && !mask_q[vidx_t'(vec_i.vi_slot)]
                        && !pending_q[vidx_t'(vec_i.vi_slot)] && open_now[fidx_t'(vec_i.func)];
@@ -317,6 +324,11 @@ module hn_msix
   idx_t   reset_limit;
   entry_t merged;
   logic   merged_mask;
+  logic   idle_clear_start;
+  logic   idle_clear_step;
+  logic   idle_bar;
+  logic   idle_scan;
+  logic   clear_pba_read;
 
   always_comb begin
     scan_any  = scan_req_q != '0;
@@ -332,9 +344,22 @@ module hn_msix
   assign walk_last   = walk_next == walk_end_q;
   assign reset_limit = (func_reset_i == '0) ? idx_t'(PF_LIMIT) : idx_t'(VF_MAX_VI);
 
+  // Choice in CT_IDLE. A pending-bit clear and the BAR requests take turns,
+  // one vector of the clear for each request, so a BAR request waits for at
+  // most one step of the clear.
+  assign idle_clear_start = !vi_init_valid_i && func_reset_valid_i && !clear_busy_q && !clear_done_q;
+  assign idle_clear_step  = !vi_init_valid_i && clear_busy_q && (clear_owed_q || !bar_req_valid_i);
+  assign idle_bar         = !vi_init_valid_i && !idle_clear_start && !idle_clear_step && bar_req_valid_i;
+  assign idle_scan        = !vi_init_valid_i && !idle_clear_start && !clear_busy_q && !bar_req_valid_i
+                            && scan_any;
+
+  // The PBA of the function under its clear reads 0, the value it has once the clear ends
+  assign clear_pba_read = clear_busy_q && bar_req_i.func == clear_func_q;
+
+  // The reset is acknowledged once every pending bit of the function is clear
   assign vi_init_ready_o    = ct_state_q == CT_IDLE;
-  assign func_reset_ready_o = (ct_state_q == CT_IDLE) && !vi_init_valid_i;
-  assign bar_req_ready_o    = (ct_state_q == CT_IDLE) && !vi_init_valid_i && !func_reset_valid_i;
+  assign func_reset_ready_o = clear_done_q;
+  assign bar_req_ready_o    = (ct_state_q == CT_IDLE) && idle_bar;
 
   assign vi_req_valid_o = ct_state_q == CT_LOOKUP;
   assign vi_req_o.func  = walk_func_q;
@@ -396,14 +421,21 @@ module hn_msix
           if (vi_init_valid_i) begin
             slot_q     <= vidx_t'(vi_init_slot_i);
             ct_state_q <= CT_VINIT;
-          end else if (func_reset_valid_i) begin
+          end else if (idle_clear_start) begin
             walk_op_q   <= WK_RESET;
             walk_func_q <= func_reset_i;
             walk_idx_q  <= '0;
             walk_base_q <= '0;
             walk_end_q  <= reset_limit;
             ct_state_q  <= CT_LOOKUP;
-          end else if (bar_req_valid_i) begin
+          end else if (idle_clear_step) begin
+            walk_op_q   <= WK_RESET;
+            walk_func_q <= clear_func_q;
+            walk_idx_q  <= clear_idx_q;
+            walk_base_q <= '0;
+            walk_end_q  <= clear_end_q;
+            ct_state_q  <= CT_LOOKUP;
+          end else if (idle_bar) begin
             bar_q       <= bar_req_i;
             walk_func_q <= bar_req_i.func;
             pba_q       <= '0;
@@ -413,7 +445,8 @@ module hn_msix
               walk_idx_q <= idx_t'(bar_req_i.qaddr[13:4]);
               walk_end_q <= idx_t'(bar_req_i.qaddr[13:4]) + 1'b1;
               ct_state_q <= CT_LOOKUP;
-            end else if (!bar_req_i.write && 32'(bar_req_i.qaddr[13:3]) < PBA_QWORDS) begin
+            end else if (!bar_req_i.write && 32'(bar_req_i.qaddr[13:3]) < PBA_QWORDS
+                         && !clear_pba_read) begin
               walk_op_q   <= WK_PBA;
               walk_idx_q  <= idx_t'({bar_req_i.qaddr[13:3], 6'b0});
               walk_base_q <= idx_t'({bar_req_i.qaddr[13:3], 6'b0});
@@ -422,15 +455,13 @@ module hn_msix
             end else begin
               ct_state_q <= CT_RSP;
             end
-          end else if (scan_any) begin
-            if (any_pending_q) begin
-              walk_op_q   <= WK_SCAN;
-              walk_func_q <= scan_func;
-              walk_idx_q  <= '0;
-              walk_base_q <= '0;
-              walk_end_q  <= (scan_func == '0) ? idx_t'(PF_LIMIT) : idx_t'(VF_MAX_VI);
-              ct_state_q  <= CT_LOOKUP;
-            end
+          end else if (idle_scan && any_pending_q) begin
+            walk_op_q   <= WK_SCAN;
+            walk_func_q <= scan_func;
+            walk_idx_q  <= '0;
+            walk_base_q <= '0;
+            walk_end_q  <= (scan_func == '0) ? idx_t'(PF_LIMIT) : idx_t'(VF_MAX_VI);
+            ct_state_q  <= CT_LOOKUP;
           end
         end
         CT_VINIT: begin
@@ -463,7 +494,7 @@ module hn_msix
               end
             end
             WK_RESET: begin
-              ct_state_q <= (!vi_rsp_i.hit || walk_last) ? CT_IDLE : CT_LOOKUP;
+              ct_state_q <= (!vi_rsp_i.hit || walk_last || bar_req_valid_i) ? CT_IDLE : CT_LOOKUP;
             end
             default: begin
               slot_q <= vidx_t'(vi_rsp_i.slot);
@@ -517,6 +548,45 @@ module hn_msix
     end
   end
 
+  // ==========================================================================
+  // Pending-bit clear position
+  // ==========================================================================
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      clear_busy_q <= 1'b0;
+      clear_done_q <= 1'b0;
+      clear_owed_q <= 1'b0;
+      clear_func_q <= '0;
+      clear_idx_q  <= '0;
+      clear_end_q  <= '0;
+    end else begin
+      if (func_reset_valid_i && func_reset_ready_o) begin
+        clear_done_q <= 1'b0;
+      end
+
+      if (ct_state_q == CT_IDLE && idle_clear_start) begin
+        clear_busy_q <= 1'b1;
+        clear_func_q <= func_reset_i;
+        clear_end_q  <= reset_limit;
+      end
+      if (ct_state_q == CT_IDLE && (idle_clear_start || idle_clear_step)) begin
+        clear_owed_q <= 1'b0;
+      end
+      if (ct_state_q == CT_IDLE && idle_bar && clear_busy_q) begin
+        clear_owed_q <= 1'b1;
+      end
+
+      if (ct_state_q == CT_RESP && walk_op_q == WK_RESET) begin
+        clear_idx_q <= walk_next;
+        if (!vi_rsp_i.hit || walk_last) begin
+          clear_busy_q <= 1'b0;
+          clear_done_q <= 1'b1;
+        end
+      end
+    end
+  end
+
   assign bar_rsp_o       = rsp_data_q;
   assign bar_rsp_valid_o = ct_state_q == CT_RSP;
 
@@ -535,7 +605,7 @@ module hn_msix
 
     unique case (ct_state_q)
       CT_IDLE: begin
-        if (!vi_init_valid_i && !func_reset_valid_i && !bar_req_valid_i && scan_any) begin
+        if (idle_scan) begin
           scan_req_d[fidx_t'(scan_func)] = open_now[fidx_t'(scan_func)] && !open_q[fidx_t'(scan_func)];
         end
       end
@@ -607,6 +677,12 @@ module hn_msix
   `HN_ASSERT(a_no_msg_fenced_scan, scan_read |-> !func_fence_i[fidx_t'(walk_func_q)])
   `HN_ASSERT_KNOWN(a_msg_valid_known, msg_valid_o)
   `HN_ASSERT_KNOWN(a_vi_req_valid_known, vi_req_valid_o)
+  `HN_ASSERT(a_clear_done_held, clear_done_q |-> func_reset_valid_i)
+  `HN_ASSERT(a_clear_func_held, clear_busy_q |-> (func_reset_valid_i && func_reset_i == clear_func_q))
+  `HN_ASSERT(a_clear_no_msg, (v1_valid_q || es_valid_q) && clear_busy_q |-> msg_in.func != clear_func_q)
+  `HN_COVER(c_clear_turn, ct_state_q == CT_IDLE && idle_bar && clear_busy_q)
+  `HN_COVER(c_clear_resume, ct_state_q == CT_IDLE && idle_clear_step && clear_owed_q)
+  `HN_COVER(c_clear_pba_read, ct_state_q == CT_IDLE && idle_bar && clear_pba_read && !bar_req_i.write)
   `HN_COVER(c_pending_sent_on_unmask, entry_send && ct_state_q == CT_ENTRY_WR && msg_room)
   `HN_COVER(c_scan_send, scan_read)
   `HN_COVER(c_vec_pending, vec_take && !vec_drop && !vec_send)
@@ -629,6 +705,23 @@ module hn_msix
   end
 
   `HN_ASSERT(a_lookup_progress, lookup_wait_q <= NUM_VI)
+
+  // Steps of a pending-bit clear started while a BAR request waits
+  logic [1:0] bar_clear_steps_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      bar_clear_steps_q <= '0;
+    end else if (!bar_req_valid_i || bar_req_ready_o) begin
+      bar_clear_steps_q <= '0;
+    end else if (ct_state_q == CT_IDLE && (idle_clear_start || idle_clear_step)
+                 && bar_clear_steps_q != 2'd3) begin
+      bar_clear_steps_q <= bar_clear_steps_q + 2'd1;
+    end
+  end
+
+  `HN_ASSERT(a_bar_clear_steps, bar_clear_steps_q <= 2'd1)
+  `HN_COVER(c_bar_waits_clear_step, bar_req_valid_i && bar_req_ready_o && bar_clear_steps_q == 2'd1)
 `endif
   /* verilator lint_on SYNCASYNCNET */
 

@@ -43,13 +43,22 @@ The control engine operations are listed below with their cost.
      - RAM write of address and data 0, mask set, pending cleared. 2 cycles.
    * - Function reset
      - Walk of the function's vectors from 0 until the first miss, clearing
-       each pending bit. 2 cycles per vector.
+       each pending bit. 2 cycles per vector, 2 more after each BAR access
+       served between two steps. ``msix_reset`` is acknowledged after the
+       last step.
+   * - PBA read during a function reset
+     - The PBA of the function under reset reads 0 without a walk.
    * - Unmask scan
      - Started when MSI-X Enable rises or Function Mask falls. Walk of the
        function's vectors, sending and clearing each pending bit of an
        unmasked entry. 2 cycles per vector plus one per message.
 
 Walks cover at most 64 vectors of a secondary and ``NUM_VI`` of the primary.
+The function reset keeps its own position (``clear_func_q``, ``clear_idx_q``,
+``clear_end_q``) and gives way to a waiting BAR request after every step.
+``clear_owed_q`` then gives the next turn to the reset, so a BAR request
+waits for at most one step of the walk and the walk advances one vector per
+BAR access. ``a_bar_clear_steps`` checks the first bound.
 Scans are serialized, lowest function first, and skipped when no pending bit
 is set.
 
@@ -79,7 +88,9 @@ The outcomes below hold inside the unit.
      - Cannot happen, the write owns the RAM port. An earlier event is seen
        as pending by the write, a later one sees the entry unmasked.
    * - Event while the function's reset walk runs
-     - Dropped, like an event of a fenced function
+     - Dropped from the start of the walk to its acknowledgement, BAR turns
+       included, like an event of a fenced function. A table write of that
+       function that unmasks a pending vector sends no message.
    * - New slot while a BAR access or walk runs
      - Taken when the control engine is next idle, ahead of BAR accesses,
        function resets and scans. The resource manager serves lookups while

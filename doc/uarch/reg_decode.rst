@@ -185,11 +185,11 @@ by the queue context unit without a wait.
      - None at the write, because ``cc_evt`` is always taken. The replay
        at the end of the reset takes the write engine for 3 cycles.
    * - Pending-bit clear in the MSI-X unit (step 5 of the reset)
-     - The MSI-X unit takes no BAR request while it walks the vectors the
-       function holds, about 2 cycles a vector. This is up to about 130
-       cycles for a secondary and about 1,030 for a primary that holds
-       every flexible VI of the large build. An MSI-X write that waits for
-       it holds the write path for that long.
+     - The clear and the BAR requests take turns, so each BAR request waits
+       for at most one step of the clear, 2 cycles or 3 when its VI lookup
+       waits. With the requests above, a host MSI-X access waits for at most
+       27 + 4 × 3 = 39 cycles. The clear ends before ``msix_reset`` is
+       acknowledged, so it never runs beside the FLR sweep.
 
 A write path that waits for an MSI-X request also holds the register and
 doorbell writes behind it, because writes take effect in AW order, and

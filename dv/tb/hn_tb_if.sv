@@ -154,4 +154,7 @@ interface hn_tb_if
   logic [NUM_GATED-1:0] unit_en;
   logic [ NumBanks-1:0] bank_en;
 
+  // Function reset request to the MSI-X unit, held until its pending bits are clear
+  logic                 msix_reset;
+
 endinterface

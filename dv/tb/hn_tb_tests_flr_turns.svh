@@ -6,6 +6,7 @@
     found = 1'b1;
     case (name)
       "top_flr_turns": test_flr_turns();
+      "top_flr_clear": test_flr_clear();
       default:         found = 1'b0;
     endcase
   endtask
@@ -24,6 +25,13 @@
   // AW handshake to B of an MSI-X write, and AR to R of an MSI-X read
   localparam int unsigned TurnsMsixWait = 4 + (TurnsAhead + 1) * TurnsRequest;
 
+  // One step of the pending-bit clear of a reset, with a VI lookup that waits its turn
+  localparam int unsigned TurnsClearStep = 3;
+
+  // MSI-X write or read during the pending-bit clear, each request also waiting for one
+  // step of the clear
+  localparam int unsigned TurnsClearWait = 4 + (TurnsAhead + 1) * (TurnsRequest + TurnsClearStep);
+
   // Doorbell AW and W presented to accepted
   localparam int unsigned TurnsDbTake = 4;
 
@@ -37,12 +45,21 @@
   longint turns_aw_cycle[int unsigned];
   longint turns_b_cycle [int unsigned];
   bit     turns_watch;
+  longint turns_clear_start;
+  longint turns_clear_end;
 
   task turns_monitor();
+    bit clear_q;
+    clear_q = 0;
+    turns_clear_start = -1;
+    turns_clear_end = -1;
     while (turns_watch) begin
       @(posedge vif.clk);
       if (vif.s_awvalid && vif.s_awready) turns_aw_cycle[vif.s_awid] = model.cycle;
       if (vif.s_bvalid && vif.s_bready) turns_b_cycle[vif.s_bid] = model.cycle;
+      if (vif.msix_reset && !clear_q) turns_clear_start = model.cycle;
+      if (!vif.msix_reset && clear_q) turns_clear_end = model.cycle;
+      clear_q = vif.msix_reset;
     end
   endtask
 
@@ -245,6 +262,172 @@
     fork
       traffic(hosts[target], 1, 20, 8, 8);
       traffic(hosts[Masked], 1, 20, 8, 8);
+      traffic(hosts[Ringer], 1, 20, 8, 8);
+    join
+  endtask
+
+  // ==========================================================================
+  // FLR pending-bit clear beside MSI-X and doorbell traffic of other functions
+  // ==========================================================================
+
+  // The function given by +HN_FLR_FUNC (0 or 3) holds as many vectors as the build
+  // allows and has a pending vector. While the MSI-X unit clears its pending bits, VF 1
+  // masks a vector through its MSI-X BAR, VF 2 rings a doorbell four cycles later, and
+  // the PBAs of VF 1 and of the function under reset are read.
+  task test_flr_clear();
+    localparam int unsigned Writer = 1;
+    localparam int unsigned Ringer = 2;
+    int unsigned        target;
+    int unsigned        held;
+    int unsigned        cycles;
+    int unsigned        tail;
+    int unsigned        waited;
+    bit                 flr_running;
+    bit          [ 7:0] mx_id;
+    bit          [ 7:0] db_id;
+    bit          [63:0] pba;
+    longint             db_start;
+    longint             mx_b;
+    longint             db_b;
+    longint             read_start;
+    hn_tb_host          hosts    [int unsigned];
+    hn_tb_cmd           cmd;
+
+    target = 0;
+    void'($value$plusargs("HN_FLR_FUNC=%d", target));
+    if (target != 0 && target != 3) model.fatal("+HN_FLR_FUNC must be 0 or 3");
+
+    // Every flexible vector the others leave goes to the function under reset
+    model.step = "setup";
+    if (target == 0) begin
+      held = hn_pkg::PF_PRIV_VI + cfg.vi_flex - 2;
+      fw.rsc_expect(hn_pkg::RSC_PRIMARY_RESTORE, 0, hn_pkg::RSC_VI, cfg.vi_flex - 2,
+                    hn_pkg::RSC_OK);
+    end else begin
+      held = hn_pkg::VF_MAX_VI;
+      fw.assign_vf(target, 2, held);
+    end
+    fw.assign_vf(Writer, 2, 1);
+    fw.assign_vf(Ringer, 2, 1);
+    for (int unsigned f = 0; f <= 3; f++) begin
+      if (f == 3 && target != 3) continue;
+      hosts[f] = host_of(f);
+      hosts[f].enable();
+      hosts[f].create_cq(1, 16, f == target ? 1 : 0, 1);
+      hosts[f].create_sq(1, 16, 1);
+      hosts[f].program_vector(0);
+      io_one(hosts[f], 1, 8'h02, 1024, 0);
+    end
+
+    // Vector 1 of the function under reset is masked, so its next event stays pending
+    set_vector_mask(target, 1, 1);
+    io_one(hosts[target], 1, 8'h02, 1024, 0);
+    repeat (200) @(posedge vif.clk);
+    read_pba(target, pba);
+    if (pba[1:0] != 2'b10) begin
+      model.fail($sformatf("PBA of function %0d reads %h before its FLR, expected bit 1 only",
+                           target, pba));
+    end
+
+    turns_watch = 1;
+    fork
+      turns_monitor();
+    join_none
+
+    // FLR, and the MSI-X write and doorbell once the pending-bit clear has started
+    hosts[target].alive = 0;
+    model.fence(target);
+    flr_running = 1;
+    fork
+      begin
+        flr(target, cycles);
+        flr_running = 0;
+      end
+    join_none
+    waited = 0;
+    while (turns_clear_start < 0 && waited < 100000) begin
+      @(posedge vif.clk);
+      waited++;
+    end
+    if (turns_clear_start < 0) model.fatal("the pending-bit clear of the FLR never starts");
+    repeat (40) @(posedge vif.clk);
+    model.step = $sformatf("MSI-X write during the pending-bit clear of function %0d", target);
+    cmd = hosts[Ringer].io_cmd(1, 8'h00, 0, PRP_SINGLE, 0);
+    hosts[Ringer].prepare(cmd, tail);
+    fork
+      turns_write(Writer, 1, msix_entry_addr(0) + hn_regs_pkg::MSIX_VCTRL,
+                  32'h1 << hn_regs_pkg::MSIX_VCTRL_MASK_BIT, mx_id);
+      begin
+        repeat (4) @(posedge vif.clk);
+        db_start = model.cycle;
+        turns_write(Ringer, 0, hosts[Ringer].sq_db(1), tail, db_id);
+        @(posedge vif.clk);
+        if (!turns_aw_cycle.exists(db_id)) begin
+          model.fail($sformatf("doorbell of function %0d returned before its AW handshake", Ringer));
+        end else if (turns_aw_cycle[db_id] - db_start > TurnsDbTake) begin
+          model.fail($sformatf("doorbell of function %0d taken %0d cycles after it was presented",
+                               Ringer, turns_aw_cycle[db_id] - db_start));
+        end
+      end
+    join
+    turns_wait_b(mx_id, TurnsClearWait, "MSI-X write of function 1", mx_b);
+    turns_wait_b(db_id, TurnsClearWait + 2, "doorbell of function 2", db_b);
+    if (turns_b_cycle.exists(mx_id) && turns_clear_end >= 0
+        && turns_clear_end <= turns_b_cycle[mx_id]) begin
+      model.fail($sformatf("the pending-bit clear of function %0d ended at %0d, before the MSI-X write was answered at %0d",
+                           target, turns_clear_end, turns_b_cycle[mx_id]));
+    end
+    hosts[Ringer].wait_done(cmd);
+
+    // PBA reads beside the clear, the function under reset reading 0 throughout
+    model.step = "PBA reads during the pending-bit clear";
+    read_start = model.cycle;
+    read_pba(target, pba);
+    $display("[%0d] PBA of function %0d: %0d cycles, reads %h, clear %s", model.cycle, target,
+             model.cycle - read_start, pba, turns_clear_end < 0 ? "running" : "ended");
+    if (pba != 0) model.fail($sformatf("PBA of function %0d reads %h during its FLR", target, pba));
+    // After the clear a PBA read walks every vector the function holds, so only a read
+    // answered during the clear is held to the access bound
+    if (turns_clear_end < 0 && model.cycle - read_start > TurnsClearWait + 2) begin
+      model.fail($sformatf("PBA read of function %0d took %0d cycles, over %0d", target,
+                           model.cycle - read_start, TurnsClearWait + 2));
+    end
+    read_start = model.cycle;
+    read_pba(Writer, pba);
+    if (pba != 0) model.fail($sformatf("PBA of function %0d reads %h", Writer, pba));
+    if (model.cycle - read_start > TurnsClearWait + 2) begin
+      model.fail($sformatf("PBA read of function %0d took %0d cycles, over %0d", Writer,
+                           model.cycle - read_start, TurnsClearWait + 2));
+    end
+
+    while (flr_running) @(posedge vif.clk);
+    turns_watch = 0;
+    $display("[%0d] FLR of function %0d took %0d cycles, pending-bit clear %0d cycles",
+             model.cycle, target, cycles, turns_clear_end - turns_clear_start);
+    if (turns_clear_end < 0) model.fail("the pending-bit clear was not seen to end");
+    check_quiet(target, "FLR");
+    forget_function(target);
+
+    // Pending bits and table of the reset function, and the mask written during the clear
+    model.step = $sformatf("function %0d after its FLR", target);
+    read_pba(target, pba);
+    if (pba != 0) model.fail($sformatf("PBA of function %0d reads %h after its FLR", target, pba));
+    for (int unsigned v = 0; v < 2; v++) check_msix_entry(target, v, 64'h0, 32'h0, 1, "after FLR");
+    check_msix_entry(target, held - 1, 64'h0, 32'h0, 1, "after FLR");
+    check_msix_entry(Writer, 0, hn_tb_model::msix_addr(Writer, 0),
+                     hn_tb_model::msix_data(Writer, 0), 1, "masked during the FLR");
+
+    // The reset function runs again beside the others
+    model.step = "traffic after the FLR";
+    set_vector_mask(Writer, 0, 0);
+    hosts[target] = host_of(target);
+    hosts[target].enable();
+    hosts[target].create_cq(1, 16, 0, 1);
+    hosts[target].create_sq(1, 16, 1);
+    hosts[target].program_vector(0);
+    fork
+      traffic(hosts[target], 1, 20, 8, 8);
+      traffic(hosts[Writer], 1, 20, 8, 8);
       traffic(hosts[Ringer], 1, 20, 8, 8);
     join
   endtask

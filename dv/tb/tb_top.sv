@@ -50,6 +50,9 @@ module tb_top;
 `ifndef HN_NETLIST
   assign tb_if.unit_en  = dut.unit_en;
   assign tb_if.bank_en  = dut.bank_en;
+  assign tb_if.msix_reset = dut.msix_reset_valid;
+`else
+  assign tb_if.msix_reset = 1'b0;
 `endif
 
   // ==========================================================================
