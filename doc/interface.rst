@@ -1089,13 +1089,20 @@ cycles for a valid vector and 5 for one that is not valid, and one cycle
 more when its VI lookup waits behind a queue lookup. The requests ahead of
 an access therefore hold it for at most 27 cycles, and longer only while a
 write ahead of it that unmasks a pending vector waits for its message to be
-taken. The clearing of the pending bits in step 5 of every function reset
-also takes turns with the MSI-X accesses, one vector of the clear for each
-request. Each request can therefore also wait for one step of the clear, 3
-cycles at most, and an access is held for at most 27 + 4 × 3 = 39 cycles
-by the requests and steps ahead of it. A register or doorbell
-write behind an MSI-X write waits for it, because writes take effect in the
-order of their AW handshakes (section 3.4).
+taken. The clearing of the pending bits in step 5 of every function reset,
+and the scan that sends the pending vectors of a function when its MSI-X
+Enable rises or its Function Mask falls, also take turns with the MSI-X
+accesses, one vector for each request. Each request can therefore also wait
+for one step of a clear or scan, 4 cycles at most, because a scan step that
+finds no room for its message gives way without sending. A PBA read is the
+exception to the request figures above, because it looks up each of the 64
+vectors of its qword in turn. It takes up to 132 cycles, or 196 when every
+lookup waits, and it can be the host access of the other direction ahead of
+a write. An access is therefore held for at most 27 + 4 × 4 = 43 cycles by
+the requests and steps ahead of it, or 2 × 9 + 196 + 4 × 4 = 230 cycles
+when a PBA read is among them. A register or doorbell write behind an MSI-X
+write waits for it, because writes take effect in the order of their AW
+handshakes (section 3.4).
 
 A host write to the MSI-X table of a function is dropped, with an OKAY
 response, from the start of its table reset until its registers are reset,

@@ -138,10 +138,18 @@ module hn_msix
   // Pending-bit clear of a function reset
   logic                         clear_busy_q;
   logic                         clear_done_q;
-  logic                         clear_owed_q;
   func_t                        clear_func_q;
   idx_t                         clear_idx_q;
   idx_t                         clear_end_q;
+
+  // Unmask scan
+  logic                         scan_busy_q;
+  func_t                        scan_func_q;
+  idx_t                         scan_idx_q;
+  idx_t                         scan_end_q;
+
+  // Next turn owed to a walk after a BAR request
+  logic                         turn_owed_q;
 
   assign open_now = cfg_msix_enable_i & ~cfg_msix_fmask_i;
 
@@ -328,6 +336,8 @@ module hn_msix
   logic   idle_clear_step;
   logic   idle_bar;
   logic   idle_scan;
+  logic   idle_scan_step;
+  logic   idle_walk;
   logic   clear_pba_read;
 
   always_comb begin
@@ -344,14 +354,20 @@ module hn_msix
   assign walk_last   = walk_next == walk_end_q;
   assign reset_limit = (func_reset_i == '0) ? idx_t'(PF_LIMIT) : idx_t'(VF_MAX_VI);
 
-  // Choice in CT_IDLE. A pending-bit clear and the BAR requests take turns,
-  // one vector of the clear for each request, so a BAR request waits for at
-  // most one step of the clear.
-  assign idle_clear_start = !vi_init_valid_i && func_reset_valid_i && !clear_busy_q && !clear_done_q;
-  assign idle_clear_step  = !vi_init_valid_i && clear_busy_q && (clear_owed_q || !bar_req_valid_i);
-  assign idle_bar         = !vi_init_valid_i && !idle_clear_start && !idle_clear_step && bar_req_valid_i;
-  assign idle_scan        = !vi_init_valid_i && !idle_clear_start && !clear_busy_q && !bar_req_valid_i
-                            && scan_any;
+  // Choice in CT_IDLE. The walks (pending-bit clear, unmask scan) and the BAR
+  // requests take turns, one vector of a walk for each request, so a BAR
+  // request waits for at most one walk step. The clear goes ahead of the scan.
+  assign idle_clear_start = !vi_init_valid_i && func_reset_valid_i && !clear_busy_q && !clear_done_q
+                            && (turn_owed_q || !bar_req_valid_i);
+  assign idle_clear_step  = !vi_init_valid_i && clear_busy_q && (turn_owed_q || !bar_req_valid_i);
+  assign idle_scan_step   = !vi_init_valid_i && !idle_clear_start && !clear_busy_q && scan_busy_q
+                            && (turn_owed_q || !bar_req_valid_i);
+  assign idle_bar         = !vi_init_valid_i && !idle_clear_start && !idle_clear_step && !idle_scan_step
+                            && bar_req_valid_i;
+  assign idle_scan        = !vi_init_valid_i && !idle_clear_start && !clear_busy_q && !scan_busy_q
+                            && !bar_req_valid_i && scan_any;
+  assign idle_walk        = idle_clear_start || idle_clear_step || idle_scan_step
+                            || (idle_scan && any_pending_q);
 
   // The PBA of the function under its clear reads 0, the value it has once the clear ends
   assign clear_pba_read = clear_busy_q && bar_req_i.func == clear_func_q;
@@ -455,6 +471,13 @@ module hn_msix
             end else begin
               ct_state_q <= CT_RSP;
             end
+          end else if (idle_scan_step) begin
+            walk_op_q   <= WK_SCAN;
+            walk_func_q <= scan_func_q;
+            walk_idx_q  <= scan_idx_q;
+            walk_base_q <= '0;
+            walk_end_q  <= scan_end_q;
+            ct_state_q  <= CT_LOOKUP;
           end else if (idle_scan && any_pending_q) begin
             walk_op_q   <= WK_SCAN;
             walk_func_q <= scan_func;
@@ -503,19 +526,23 @@ module hn_msix
               end else if (pending_q[vidx_t'(vi_rsp_i.slot)] && !mask_q[vidx_t'(vi_rsp_i.slot)]) begin
                 ct_state_q <= CT_SCAN_SEND;
               end else begin
-                ct_state_q <= walk_last ? CT_IDLE : CT_LOOKUP;
+                ct_state_q <= (walk_last || bar_req_valid_i) ? CT_IDLE : CT_LOOKUP;
               end
             end
           endcase
         end
         CT_SCAN_SEND: begin
-          // walk_idx_q already points past this vector
+          // walk_idx_q already points past this vector. Without message room
+          // the step gives way to a waiting BAR request and the vector is
+          // looked up again on the next turn.
           if (!scan_ok || msg_room) begin
             if (scan_ok) begin
               v1_valid_q <= 1'b1;
               v1_func_q  <= walk_func_q;
             end
-            ct_state_q <= (walk_idx_q == walk_end_q) ? CT_IDLE : CT_LOOKUP;
+            ct_state_q <= (walk_idx_q == walk_end_q || bar_req_valid_i) ? CT_IDLE : CT_LOOKUP;
+          end else if (bar_req_valid_i) begin
+            ct_state_q <= CT_IDLE;
           end
         end
         CT_ENTRY_RD: begin
@@ -549,14 +576,25 @@ module hn_msix
   end
 
   // ==========================================================================
-  // Pending-bit clear position
+  // Walk positions
   // ==========================================================================
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      turn_owed_q <= 1'b0;
+    end else if (ct_state_q == CT_IDLE && idle_walk) begin
+      turn_owed_q <= 1'b0;
+    end else if (ct_state_q == CT_IDLE && idle_bar) begin
+      turn_owed_q <= 1'b1;
+    end
+  end
+
+  // Pending-bit clear
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       clear_busy_q <= 1'b0;
       clear_done_q <= 1'b0;
-      clear_owed_q <= 1'b0;
       clear_func_q <= '0;
       clear_idx_q  <= '0;
       clear_end_q  <= '0;
@@ -570,18 +608,43 @@ module hn_msix
         clear_func_q <= func_reset_i;
         clear_end_q  <= reset_limit;
       end
-      if (ct_state_q == CT_IDLE && (idle_clear_start || idle_clear_step)) begin
-        clear_owed_q <= 1'b0;
-      end
-      if (ct_state_q == CT_IDLE && idle_bar && clear_busy_q) begin
-        clear_owed_q <= 1'b1;
-      end
-
       if (ct_state_q == CT_RESP && walk_op_q == WK_RESET) begin
         clear_idx_q <= walk_next;
         if (!vi_rsp_i.hit || walk_last) begin
           clear_busy_q <= 1'b0;
           clear_done_q <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // Unmask scan, which ends at the first miss or after its last vector
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      scan_busy_q <= 1'b0;
+      scan_func_q <= '0;
+      scan_idx_q  <= '0;
+      scan_end_q  <= '0;
+    end else begin
+      if (ct_state_q == CT_IDLE && idle_scan && any_pending_q) begin
+        scan_busy_q <= 1'b1;
+        scan_func_q <= scan_func;
+        scan_idx_q  <= '0;
+        scan_end_q  <= (scan_func == '0) ? idx_t'(PF_LIMIT) : idx_t'(VF_MAX_VI);
+      end
+
+      if (ct_state_q == CT_RESP && walk_op_q == WK_SCAN) begin
+        if (!vi_rsp_i.hit || (walk_last && !(pending_q[vidx_t'(vi_rsp_i.slot)]
+                                             && !mask_q[vidx_t'(vi_rsp_i.slot)]))) begin
+          scan_busy_q <= 1'b0;
+        end else if (!(pending_q[vidx_t'(vi_rsp_i.slot)] && !mask_q[vidx_t'(vi_rsp_i.slot)])) begin
+          scan_idx_q <= walk_next;
+        end
+      end
+      if (ct_state_q == CT_SCAN_SEND && (!scan_ok || msg_room)) begin
+        scan_idx_q <= walk_idx_q;
+        if (walk_idx_q == walk_end_q) begin
+          scan_busy_q <= 1'b0;
         end
       end
     end
@@ -653,7 +716,7 @@ module hn_msix
   end
 
   // Masked pending vectors keep the unit awake so that an unmask is seen
-  assign idle_o = (ct_state_q == CT_IDLE) && !scan_any && !any_pending_q && !v1_valid_q
+  assign idle_o = (ct_state_q == CT_IDLE) && !scan_any && !scan_busy_q && !any_pending_q && !v1_valid_q
                   && !es_valid_q && msg_empty && !out_valid_q;
 
   // ==========================================================================
@@ -681,7 +744,14 @@ module hn_msix
   `HN_ASSERT(a_clear_func_held, clear_busy_q |-> (func_reset_valid_i && func_reset_i == clear_func_q))
   `HN_ASSERT(a_clear_no_msg, (v1_valid_q || es_valid_q) && clear_busy_q |-> msg_in.func != clear_func_q)
   `HN_COVER(c_clear_turn, ct_state_q == CT_IDLE && idle_bar && clear_busy_q)
-  `HN_COVER(c_clear_resume, ct_state_q == CT_IDLE && idle_clear_step && clear_owed_q)
+  `HN_COVER(c_clear_resume, ct_state_q == CT_IDLE && idle_clear_step && turn_owed_q)
+  `HN_ASSERT(a_scan_func_open, scan_read |-> walk_func_q == scan_func_q)
+  `HN_COVER(c_scan_turn, ct_state_q == CT_IDLE && idle_bar && scan_busy_q)
+  `HN_COVER(c_scan_resume, ct_state_q == CT_IDLE && idle_scan_step && turn_owed_q)
+  `HN_COVER(c_scan_own_func_bar, ct_state_q == CT_IDLE && idle_bar && scan_busy_q
+                                 && bar_req_i.func == scan_func_q)
+  `HN_COVER(c_scan_yield_no_room, ct_state_q == CT_SCAN_SEND && scan_ok && !msg_room
+                                  && bar_req_valid_i)
   `HN_COVER(c_clear_pba_read, ct_state_q == CT_IDLE && idle_bar && clear_pba_read && !bar_req_i.write)
   `HN_COVER(c_pending_sent_on_unmask, entry_send && ct_state_q == CT_ENTRY_WR && msg_room)
   `HN_COVER(c_scan_send, scan_read)
@@ -706,22 +776,30 @@ module hn_msix
 
   `HN_ASSERT(a_lookup_progress, lookup_wait_q <= NUM_VI)
 
-  // Steps of a pending-bit clear started while a BAR request waits
-  logic [1:0] bar_clear_steps_q;
+  // Walk steps (clear or scan) started while a BAR request waits
+  logic [1:0] bar_walk_steps_q;
+  logic       bar_scan_step_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      bar_clear_steps_q <= '0;
+      bar_walk_steps_q <= '0;
+      bar_scan_step_q  <= 1'b0;
     end else if (!bar_req_valid_i || bar_req_ready_o) begin
-      bar_clear_steps_q <= '0;
-    end else if (ct_state_q == CT_IDLE && (idle_clear_start || idle_clear_step)
-                 && bar_clear_steps_q != 2'd3) begin
-      bar_clear_steps_q <= bar_clear_steps_q + 2'd1;
+      bar_walk_steps_q <= '0;
+      bar_scan_step_q  <= 1'b0;
+    end else if (ct_state_q == CT_IDLE && idle_walk) begin
+      bar_scan_step_q <= !idle_clear_start && !idle_clear_step;
+      if (bar_walk_steps_q != 2'd3) begin
+        bar_walk_steps_q <= bar_walk_steps_q + 2'd1;
+      end
     end
   end
 
-  `HN_ASSERT(a_bar_clear_steps, bar_clear_steps_q <= 2'd1)
-  `HN_COVER(c_bar_waits_clear_step, bar_req_valid_i && bar_req_ready_o && bar_clear_steps_q == 2'd1)
+  `HN_ASSERT(a_bar_walk_steps, bar_walk_steps_q <= 2'd1)
+  `HN_COVER(c_bar_waits_clear_step, bar_req_valid_i && bar_req_ready_o && bar_walk_steps_q == 2'd1
+                                    && !bar_scan_step_q)
+  `HN_COVER(c_bar_waits_scan_step, bar_req_valid_i && bar_req_ready_o && bar_walk_steps_q == 2'd1
+                                   && bar_scan_step_q)
 `endif
   /* verilator lint_on SYNCASYNCNET */
 

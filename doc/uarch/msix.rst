@@ -35,8 +35,9 @@ The control engine operations are listed below with their cost.
        unmask of a vector with its pending bit set and its function open
        sends the message and clears the bit.
    * - PBA read
-     - One lookup per vector of the qword, 2 cycles each, stopping at the
-       first miss. Up to 130 cycles.
+     - One lookup per vector of the qword, 2 cycles each or 3 when the
+       lookup waits, stopping at the first miss. Up to 129 cycles, 193 when
+       every lookup waits. BAR requests behind it wait for the whole walk.
    * - PBA write
      - Dropped, response at once
    * - New slot (``vi_init``)
@@ -51,16 +52,28 @@ The control engine operations are listed below with their cost.
    * - Unmask scan
      - Started when MSI-X Enable rises or Function Mask falls. Walk of the
        function's vectors, sending and clearing each pending bit of an
-       unmasked entry. 2 cycles per vector plus one per message.
+       unmasked entry. 2 cycles per vector plus one per message, 2 more
+       after each BAR access served between two steps.
 
 Walks cover at most 64 vectors of a secondary and ``NUM_VI`` of the primary.
-The function reset keeps its own position (``clear_func_q``, ``clear_idx_q``,
-``clear_end_q``) and gives way to a waiting BAR request after every step.
-``clear_owed_q`` then gives the next turn to the reset, so a BAR request
-waits for at most one step of the walk and the walk advances one vector per
-BAR access. ``a_bar_clear_steps`` checks the first bound.
+The function reset and the unmask scan keep their own positions
+(``clear_func_q``, ``clear_idx_q``, ``clear_end_q`` and ``scan_func_q``,
+``scan_idx_q``, ``scan_end_q``) and give way to a waiting BAR request after
+every step. ``turn_owed_q`` then gives the next turn to a walk, the reset
+ahead of the scan, so a BAR request waits for at most one walk step and a
+walk advances one vector per BAR access. ``a_bar_walk_steps`` checks the
+first bound.
+
+A step of the reset is a lookup and its response, 3 cycles at most. A step
+of the scan adds the message read, 4 cycles at most. A scan step that finds
+no room in the message FIFO waits for it only while no BAR request waits.
+Otherwise it gives way without sending and leaves its position on the
+vector, which is looked up again on the next turn, so the room for a message
+never enters the wait of a BAR request. A PBA read does not take turns.
 Scans are serialized, lowest function first, and skipped when no pending bit
-is set.
+is set. A scan sends each vector that is pending and unmasked when the scan
+reaches it, and clears its pending bit as the message is queued, so no
+vector is sent twice.
 
 3. Memories
 ===========
@@ -91,6 +104,11 @@ The outcomes below hold inside the unit.
      - Dropped from the start of the walk to its acknowledgement, BAR turns
        included, like an event of a fenced function. A table write of that
        function that unmasks a pending vector sends no message.
+   * - Table write during a scan of the same function
+     - A vector masked before the scan reaches it stays pending and is not
+       sent. An unmask of a pending vector sends its message at once and
+       clears the bit, so the scan finds nothing to send. A vector the scan
+       has passed is not visited again.
    * - New slot while a BAR access or walk runs
      - Taken when the control engine is next idle, ahead of BAR accesses,
        function resets and scans. The resource manager serves lookups while
@@ -107,7 +125,7 @@ longest move of the VI pool and one round-robin turn. The assertion
 ``a_lookup_progress`` checks that bound.
 
 The unit reports ``idle_o`` when the control engine is idle, no scan is
-requested, no pending bit is set in any slot and the message pipeline,
+requested or under way, no pending bit is set in any slot and the message pipeline,
 FIFO and port register are empty. A set pending bit keeps the unit awake, because a change of
 MSI-X Enable or Function Mask does not wake a stopped unit.
 

@@ -187,9 +187,9 @@ by the queue context unit without a wait.
    * - Pending-bit clear in the MSI-X unit (step 5 of the reset)
      - The clear and the BAR requests take turns, so each BAR request waits
        for at most one step of the clear, 2 cycles or 3 when its VI lookup
-       waits. With the requests above, a host MSI-X access waits for at most
-       27 + 4 × 3 = 39 cycles. The clear ends before ``msix_reset`` is
-       acknowledged, so it never runs beside the FLR sweep.
+       waits. The total wait of a host MSI-X access is given in section 4
+       of the interface specification. The clear ends before ``msix_reset``
+       is acknowledged, so it never runs beside the FLR sweep.
 
 A write path that waits for an MSI-X request also holds the register and
 doorbell writes behind it, because writes take effect in AW order, and

@@ -7,6 +7,7 @@
     case (name)
       "top_flr_turns": test_flr_turns();
       "top_flr_clear": test_flr_clear();
+      "top_flr_scan":  test_flr_scan();
       default:         found = 1'b0;
     endcase
   endtask
@@ -31,6 +32,13 @@
   // MSI-X write or read during the pending-bit clear, each request also waiting for one
   // step of the clear
   localparam int unsigned TurnsClearWait = 4 + (TurnsAhead + 1) * (TurnsRequest + TurnsClearStep);
+
+  // One step of an unmask scan: a VI lookup that waits its turn, its response and the
+  // message read
+  localparam int unsigned TurnsScanStep = 4;
+
+  // MSI-X write during an unmask scan, each request also waiting for one step of the scan
+  localparam int unsigned TurnsScanWait = 4 + (TurnsAhead + 1) * (TurnsRequest + TurnsScanStep);
 
   // Doorbell AW and W presented to accepted
   localparam int unsigned TurnsDbTake = 4;
@@ -427,6 +435,156 @@
     hosts[target].program_vector(0);
     fork
       traffic(hosts[target], 1, 20, 8, 8);
+      traffic(hosts[Writer], 1, 20, 8, 8);
+      traffic(hosts[Ringer], 1, 20, 8, 8);
+    join
+  endtask
+
+  // ==========================================================================
+  // Unmask scan beside MSI-X and doorbell traffic of other functions
+  // ==========================================================================
+
+  // The primary holds every flexible vector the others leave and has three pending
+  // vectors, the last one at its highest vector, held by Function Mask. While the MSI-X
+  // unit scans the primary after Function Mask falls, VF 1 masks a vector through its
+  // MSI-X BAR and VF 2 rings a doorbell four cycles later. Every pending vector of the
+  // primary sends exactly one message.
+  task test_flr_scan();
+    localparam int unsigned Writer = 1;
+    localparam int unsigned Ringer = 2;
+    localparam int unsigned Queues = 3;
+    int unsigned        held;
+    int unsigned        tail;
+    int unsigned        vectors [Queues];
+    longint unsigned    sent    [Queues];
+    longint unsigned    key;
+    longint unsigned    last_key;
+    longint             last_sent;
+    bit          [ 7:0] mx_id;
+    bit          [ 7:0] db_id;
+    bit          [63:0] pba;
+    longint             db_start;
+    longint             open_cycle;
+    longint             mx_b;
+    longint             db_b;
+    hn_tb_host          hosts   [int unsigned];
+    hn_tb_cmd           cmd;
+
+    // Every flexible vector the others leave goes to the primary
+    model.step = "setup";
+    held = hn_pkg::PF_PRIV_VI + cfg.vi_flex - 2;
+    fw.rsc_expect(hn_pkg::RSC_PRIMARY_RESTORE, 0, hn_pkg::RSC_VQ, Queues - 1, hn_pkg::RSC_OK);
+    fw.rsc_expect(hn_pkg::RSC_PRIMARY_RESTORE, 0, hn_pkg::RSC_VI, cfg.vi_flex - 2,
+                  hn_pkg::RSC_OK);
+    fw.assign_vf(Writer, 2, 1);
+    fw.assign_vf(Ringer, 2, 1);
+    vectors[0] = 1;
+    vectors[1] = held / 2;
+    vectors[2] = held - 1;
+    hosts[0] = host_of(0);
+    hosts[0].enable();
+    for (int unsigned q = 1; q <= Queues; q++) begin
+      hosts[0].create_cq(q, 16, vectors[q-1], 1);
+      hosts[0].create_sq(q, 16, q);
+      hosts[0].program_vector(vectors[q-1]);
+    end
+    for (int unsigned f = Writer; f <= Ringer; f++) begin
+      hosts[f] = host_of(f);
+      hosts[f].enable();
+      hosts[f].create_cq(1, 16, 0, 1);
+      hosts[f].create_sq(1, 16, 1);
+      hosts[f].program_vector(0);
+      io_one(hosts[f], 1, 8'h02, 1024, 0);
+    end
+
+    // One event on each vector while Function Mask is set
+    model.step = "events under Function Mask";
+    vif.cfg_msix_fmask[0] <= 1'b1;
+    @(posedge vif.clk);
+    for (int unsigned q = 1; q <= Queues; q++) io_one(hosts[0], q, 8'h02, 1024, 0);
+    repeat (200) @(posedge vif.clk);
+    foreach (vectors[i]) begin
+      key = hn_tb_model::q_key(0, vectors[i]);
+      sent[i] = model.msg_count.exists(key) ? model.msg_count[key] : 0;
+    end
+    read_pba(0, pba);
+    if (pba[1] != 1'b1) model.fail($sformatf("PBA of the primary reads %h, vector 1 not pending", pba));
+    last_key = hn_tb_model::q_key(0, vectors[Queues-1]);
+
+    turns_watch = 1;
+    fork
+      turns_monitor();
+    join_none
+
+    // Function Mask falls, and the MSI-X write and doorbell come during the scan
+    model.step = "MSI-X write during the unmask scan of the primary";
+    cmd = hosts[Ringer].io_cmd(1, 8'h00, 0, PRP_SINGLE, 0);
+    hosts[Ringer].prepare(cmd, tail);
+    vif.cfg_msix_fmask[0] <= 1'b0;
+    @(posedge vif.clk);
+    open_cycle = model.cycle;
+    last_sent = -1;
+    fork
+      begin
+        while ((!model.msg_count.exists(last_key) || model.msg_count[last_key] == sent[Queues-1])
+               && model.cycle - open_cycle < 30000) begin
+          @(posedge vif.clk);
+        end
+        last_sent = model.cycle;
+      end
+    join_none
+    repeat (40) @(posedge vif.clk);
+    fork
+      turns_write(Writer, 1, msix_entry_addr(0) + hn_regs_pkg::MSIX_VCTRL,
+                  32'h1 << hn_regs_pkg::MSIX_VCTRL_MASK_BIT, mx_id);
+      begin
+        repeat (4) @(posedge vif.clk);
+        db_start = model.cycle;
+        turns_write(Ringer, 0, hosts[Ringer].sq_db(1), tail, db_id);
+        @(posedge vif.clk);
+        if (!turns_aw_cycle.exists(db_id)) begin
+          model.fail($sformatf("doorbell of function %0d returned before its AW handshake", Ringer));
+        end else if (turns_aw_cycle[db_id] - db_start > TurnsDbTake) begin
+          model.fail($sformatf("doorbell of function %0d taken %0d cycles after it was presented",
+                               Ringer, turns_aw_cycle[db_id] - db_start));
+        end
+      end
+    join
+    turns_wait_b(mx_id, TurnsScanWait, "MSI-X write of function 1", mx_b);
+    turns_wait_b(db_id, TurnsScanWait + 2, "doorbell of function 2", db_b);
+    hosts[Ringer].wait_done(cmd);
+
+    // The scan was still running when the write was answered
+    while (last_sent < 0 && model.cycle - open_cycle < 30000) @(posedge vif.clk);
+    turns_watch = 0;
+    $display("[%0d] message of vector %0d sent %0d cycles after Function Mask fell", model.cycle,
+             vectors[Queues-1], last_sent - open_cycle);
+    if (last_sent < 0) model.fail($sformatf("vector %0d sent no message", vectors[Queues-1]));
+    else if (turns_b_cycle.exists(mx_id) && last_sent <= turns_b_cycle[mx_id]) begin
+      model.fail($sformatf("the scan sent its last message at %0d, before the MSI-X write was answered at %0d",
+                           last_sent, turns_b_cycle[mx_id]));
+    end
+
+    // Exactly one message for each pending vector
+    model.step = "messages of the scan";
+    repeat (2000) @(posedge vif.clk);
+    foreach (vectors[i]) begin
+      key = hn_tb_model::q_key(0, vectors[i]);
+      if (!model.msg_count.exists(key) || model.msg_count[key] != sent[i] + 1) begin
+        model.fail($sformatf("vector %0d of the primary sent %0d messages after Function Mask fell, expected one",
+                             vectors[i], model.msg_count.exists(key) ? model.msg_count[key] - sent[i] : 0));
+      end
+    end
+    read_pba(0, pba);
+    if (pba != 0) model.fail($sformatf("PBA of the primary reads %h after the scan", pba));
+    check_msix_entry(Writer, 0, hn_tb_model::msix_addr(Writer, 0),
+                     hn_tb_model::msix_data(Writer, 0), 1, "masked during the scan");
+
+    // Traffic of every function after the scan
+    model.step = "traffic after the scan";
+    set_vector_mask(Writer, 0, 0);
+    fork
+      traffic(hosts[0], 1, 20, 8, 8);
       traffic(hosts[Writer], 1, 20, 8, 8);
       traffic(hosts[Ringer], 1, 20, 8, 8);
     join
