@@ -135,6 +135,22 @@ module hn_msix
   logic                         es_valid_q;
   msg_t                         es_msg_q;
 
+  // Pending-bit clear of a function reset
+  logic                         clear_busy_q;
+  logic                         clear_done_q;
+  func_t                        clear_func_q;
+  idx_t                         clear_idx_q;
+  idx_t                         clear_end_q;
+
+  // Unmask scan
+  logic                         scan_busy_q;
+  func_t                        scan_func_q;
+  idx_t                         scan_idx_q;
+  idx_t                         scan_end_q;
+
+  // Next turn owed to a walk after a BAR request
+  logic                         turn_owed_q;
+
   assign open_now = cfg_msix_enable_i & ~cfg_msix_fmask_i;
 
   // ==========================================================================
@@ -226,6 +242,7 @@ module hn_msix
   logic   vec_drop;
   logic   vec_send;
   logic   scan_ok;
+  logic   bar_clear;
   logic   scan_read;
   logic   entry_send;
   logic   ram_req;
@@ -236,10 +253,11 @@ module hn_msix
   // States that own the port this cycle, whether or not they use it
   assign ct_port = ct_state_q inside {CT_INIT, CT_VINIT, CT_SCAN_SEND, CT_ENTRY_RD, CT_ENTRY_WR};
 
+  assign bar_clear  = clear_busy_q && bar_q.func == clear_func_q;
   assign scan_ok    = pending_q[slot_q] && !mask_q[slot_q]
                       && open_now[fidx_t'(walk_func_q)] && !func_fence_i[fidx_t'(walk_func_q)];
   assign scan_read = (ct_state_q == CT_SCAN_SEND) && scan_ok && msg_room;
-  assign entry_send = !entry_mask_q && pending_q[slot_q]
+  assign entry_send = !entry_mask_q && pending_q[slot_q] && !bar_clear
                       && open_now[fidx_t'(bar_q.func)] && !func_fence_i[fidx_t'(bar_q.func)];
 
   always_comb begin
@@ -296,12 +314,9 @@ module hn_msix
   // Vector events
   // ==========================================================================
 
-  logic reset_walk;
-
-  assign reset_walk = (walk_op_q == WK_RESET) && (ct_state_q inside {CT_LOOKUP, CT_RESP});
   assign vec_ready_o = !ct_port && msg_room;
   assign vec_take = vec_valid_i && vec_ready_o;
-  assign vec_drop = func_fence_i[fidx_t'(vec_i.func)] || (reset_walk && vec_i.func == walk_func_q);
+  assign vec_drop = func_fence_i[fidx_t'(vec_i.func)] || (clear_busy_q && vec_i.func == clear_func_q);
   // An event on a pending vector merges into the pending bit
   assign vec_send    = vec_take && !vec_drop && !mask_q[vidx_t'(vec_i.vi_slot)]
                        && !pending_q[vidx_t'(vec_i.vi_slot)] && open_now[fidx_t'(vec_i.func)];
@@ -317,6 +332,13 @@ module hn_msix
   idx_t   reset_limit;
   entry_t merged;
   logic   merged_mask;
+  logic   idle_clear_start;
+  logic   idle_clear_step;
+  logic   idle_bar;
+  logic   idle_scan;
+  logic   idle_scan_step;
+  logic   idle_walk;
+  logic   clear_pba_read;
 
   always_comb begin
     scan_any  = scan_req_q != '0;
@@ -332,9 +354,28 @@ module hn_msix
   assign walk_last   = walk_next == walk_end_q;
   assign reset_limit = (func_reset_i == '0) ? idx_t'(PF_LIMIT) : idx_t'(VF_MAX_VI);
 
+  // Choice in CT_IDLE. The walks (pending-bit clear, unmask scan) and the BAR
+  // requests take turns, one vector of a walk for each request, so a BAR
+  // request waits for at most one walk step. The clear goes ahead of the scan.
+  assign idle_clear_start = !vi_init_valid_i && func_reset_valid_i && !clear_busy_q && !clear_done_q
+                            && (turn_owed_q || !bar_req_valid_i);
+  assign idle_clear_step  = !vi_init_valid_i && clear_busy_q && (turn_owed_q || !bar_req_valid_i);
+  assign idle_scan_step   = !vi_init_valid_i && !idle_clear_start && !clear_busy_q && scan_busy_q
+                            && (turn_owed_q || !bar_req_valid_i);
+  assign idle_bar         = !vi_init_valid_i && !idle_clear_start && !idle_clear_step && !idle_scan_step
+                            && bar_req_valid_i;
+  assign idle_scan        = !vi_init_valid_i && !idle_clear_start && !clear_busy_q && !scan_busy_q
+                            && !bar_req_valid_i && scan_any;
+  assign idle_walk        = idle_clear_start || idle_clear_step || idle_scan_step
+                            || (idle_scan && any_pending_q);
+
+  // The PBA of the function under its clear reads 0, the value it has once the clear ends
+  assign clear_pba_read = clear_busy_q && bar_req_i.func == clear_func_q;
+
+  // The reset is acknowledged once every pending bit of the function is clear
   assign vi_init_ready_o    = ct_state_q == CT_IDLE;
-  assign func_reset_ready_o = (ct_state_q == CT_IDLE) && !vi_init_valid_i;
-  assign bar_req_ready_o    = (ct_state_q == CT_IDLE) && !vi_init_valid_i && !func_reset_valid_i;
+  assign func_reset_ready_o = clear_done_q;
+  assign bar_req_ready_o    = (ct_state_q == CT_IDLE) && idle_bar;
 
   assign vi_req_valid_o = ct_state_q == CT_LOOKUP;
   assign vi_req_o.func  = walk_func_q;
@@ -396,14 +437,21 @@ module hn_msix
           if (vi_init_valid_i) begin
             slot_q     <= vidx_t'(vi_init_slot_i);
             ct_state_q <= CT_VINIT;
-          end else if (func_reset_valid_i) begin
+          end else if (idle_clear_start) begin
             walk_op_q   <= WK_RESET;
             walk_func_q <= func_reset_i;
             walk_idx_q  <= '0;
             walk_base_q <= '0;
             walk_end_q  <= reset_limit;
             ct_state_q  <= CT_LOOKUP;
-          end else if (bar_req_valid_i) begin
+          end else if (idle_clear_step) begin
+            walk_op_q   <= WK_RESET;
+            walk_func_q <= clear_func_q;
+            walk_idx_q  <= clear_idx_q;
+            walk_base_q <= '0;
+            walk_end_q  <= clear_end_q;
+            ct_state_q  <= CT_LOOKUP;
+          end else if (idle_bar) begin
             bar_q       <= bar_req_i;
             walk_func_q <= bar_req_i.func;
             pba_q       <= '0;
@@ -413,7 +461,8 @@ module hn_msix
               walk_idx_q <= idx_t'(bar_req_i.qaddr[13:4]);
               walk_end_q <= idx_t'(bar_req_i.qaddr[13:4]) + 1'b1;
               ct_state_q <= CT_LOOKUP;
-            end else if (!bar_req_i.write && 32'(bar_req_i.qaddr[13:3]) < PBA_QWORDS) begin
+            end else if (!bar_req_i.write && 32'(bar_req_i.qaddr[13:3]) < PBA_QWORDS
+                         && !clear_pba_read) begin
               walk_op_q   <= WK_PBA;
               walk_idx_q  <= idx_t'({bar_req_i.qaddr[13:3], 6'b0});
               walk_base_q <= idx_t'({bar_req_i.qaddr[13:3], 6'b0});
@@ -422,15 +471,20 @@ module hn_msix
             end else begin
               ct_state_q <= CT_RSP;
             end
-          end else if (scan_any) begin
-            if (any_pending_q) begin
-              walk_op_q   <= WK_SCAN;
-              walk_func_q <= scan_func;
-              walk_idx_q  <= '0;
-              walk_base_q <= '0;
-              walk_end_q  <= (scan_func == '0) ? idx_t'(PF_LIMIT) : idx_t'(VF_MAX_VI);
-              ct_state_q  <= CT_LOOKUP;
-            end
+          end else if (idle_scan_step) begin
+            walk_op_q   <= WK_SCAN;
+            walk_func_q <= scan_func_q;
+            walk_idx_q  <= scan_idx_q;
+            walk_base_q <= '0;
+            walk_end_q  <= scan_end_q;
+            ct_state_q  <= CT_LOOKUP;
+          end else if (idle_scan && any_pending_q) begin
+            walk_op_q   <= WK_SCAN;
+            walk_func_q <= scan_func;
+            walk_idx_q  <= '0;
+            walk_base_q <= '0;
+            walk_end_q  <= (scan_func == '0) ? idx_t'(PF_LIMIT) : idx_t'(VF_MAX_VI);
+            ct_state_q  <= CT_LOOKUP;
           end
         end
         CT_VINIT: begin
@@ -463,7 +517,7 @@ module hn_msix
               end
             end
             WK_RESET: begin
-              ct_state_q <= (!vi_rsp_i.hit || walk_last) ? CT_IDLE : CT_LOOKUP;
+              ct_state_q <= (!vi_rsp_i.hit || walk_last || bar_req_valid_i) ? CT_IDLE : CT_LOOKUP;
             end
             default: begin
               slot_q <= vidx_t'(vi_rsp_i.slot);
@@ -472,19 +526,23 @@ module hn_msix
               end else if (pending_q[vidx_t'(vi_rsp_i.slot)] && !mask_q[vidx_t'(vi_rsp_i.slot)]) begin
                 ct_state_q <= CT_SCAN_SEND;
               end else begin
-                ct_state_q <= walk_last ? CT_IDLE : CT_LOOKUP;
+                ct_state_q <= (walk_last || bar_req_valid_i) ? CT_IDLE : CT_LOOKUP;
               end
             end
           endcase
         end
         CT_SCAN_SEND: begin
-          // walk_idx_q already points past this vector
+          // walk_idx_q already points past this vector. Without message room
+          // the step gives way to a waiting BAR request and the vector is
+          // looked up again on the next turn.
           if (!scan_ok || msg_room) begin
             if (scan_ok) begin
               v1_valid_q <= 1'b1;
               v1_func_q  <= walk_func_q;
             end
-            ct_state_q <= (walk_idx_q == walk_end_q) ? CT_IDLE : CT_LOOKUP;
+            ct_state_q <= (walk_idx_q == walk_end_q || bar_req_valid_i) ? CT_IDLE : CT_LOOKUP;
+          end else if (bar_req_valid_i) begin
+            ct_state_q <= CT_IDLE;
           end
         end
         CT_ENTRY_RD: begin
@@ -517,6 +575,81 @@ module hn_msix
     end
   end
 
+  // ==========================================================================
+  // Walk positions
+  // ==========================================================================
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      turn_owed_q <= 1'b0;
+    end else if (ct_state_q == CT_IDLE && idle_walk) begin
+      turn_owed_q <= 1'b0;
+    end else if (ct_state_q == CT_IDLE && idle_bar) begin
+      turn_owed_q <= 1'b1;
+    end
+  end
+
+  // Pending-bit clear
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      clear_busy_q <= 1'b0;
+      clear_done_q <= 1'b0;
+      clear_func_q <= '0;
+      clear_idx_q  <= '0;
+      clear_end_q  <= '0;
+    end else begin
+      if (func_reset_valid_i && func_reset_ready_o) begin
+        clear_done_q <= 1'b0;
+      end
+
+      if (ct_state_q == CT_IDLE && idle_clear_start) begin
+        clear_busy_q <= 1'b1;
+        clear_func_q <= func_reset_i;
+        clear_end_q  <= reset_limit;
+      end
+      if (ct_state_q == CT_RESP && walk_op_q == WK_RESET) begin
+        clear_idx_q <= walk_next;
+        if (!vi_rsp_i.hit || walk_last) begin
+          clear_busy_q <= 1'b0;
+          clear_done_q <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // Unmask scan, which ends at the first miss or after its last vector
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      scan_busy_q <= 1'b0;
+      scan_func_q <= '0;
+      scan_idx_q  <= '0;
+      scan_end_q  <= '0;
+    end else begin
+      if (ct_state_q == CT_IDLE && idle_scan && any_pending_q) begin
+        scan_busy_q <= 1'b1;
+        scan_func_q <= scan_func;
+        scan_idx_q  <= '0;
+        scan_end_q  <= (scan_func == '0) ? idx_t'(PF_LIMIT) : idx_t'(VF_MAX_VI);
+      end
+
+      if (ct_state_q == CT_RESP && walk_op_q == WK_SCAN) begin
+        if (!vi_rsp_i.hit || (walk_last && !(pending_q[vidx_t'(vi_rsp_i.slot)]
+                                             && !mask_q[vidx_t'(vi_rsp_i.slot)]))) begin
+          scan_busy_q <= 1'b0;
+        end else if (!(pending_q[vidx_t'(vi_rsp_i.slot)] && !mask_q[vidx_t'(vi_rsp_i.slot)])) begin
+          scan_idx_q <= walk_next;
+        end
+      end
+      if (ct_state_q == CT_SCAN_SEND && (!scan_ok || msg_room)) begin
+        scan_idx_q <= walk_idx_q;
+        if (walk_idx_q == walk_end_q) begin
+          scan_busy_q <= 1'b0;
+        end
+      end
+    end
+  end
+
   assign bar_rsp_o       = rsp_data_q;
   assign bar_rsp_valid_o = ct_state_q == CT_RSP;
 
@@ -535,7 +668,7 @@ module hn_msix
 
     unique case (ct_state_q)
       CT_IDLE: begin
-        if (!vi_init_valid_i && !func_reset_valid_i && !bar_req_valid_i && scan_any) begin
+        if (idle_scan) begin
           scan_req_d[fidx_t'(scan_func)] = open_now[fidx_t'(scan_func)] && !open_q[fidx_t'(scan_func)];
         end
       end
@@ -583,7 +716,7 @@ module hn_msix
   end
 
   // Masked pending vectors keep the unit awake so that an unmask is seen
-  assign idle_o = (ct_state_q == CT_IDLE) && !scan_any && !any_pending_q && !v1_valid_q
+  assign idle_o = (ct_state_q == CT_IDLE) && !scan_any && !scan_busy_q && !any_pending_q && !v1_valid_q
                   && !es_valid_q && msg_empty && !out_valid_q;
 
   // ==========================================================================
@@ -607,6 +740,19 @@ module hn_msix
   `HN_ASSERT(a_no_msg_fenced_scan, scan_read |-> !func_fence_i[fidx_t'(walk_func_q)])
   `HN_ASSERT_KNOWN(a_msg_valid_known, msg_valid_o)
   `HN_ASSERT_KNOWN(a_vi_req_valid_known, vi_req_valid_o)
+  `HN_ASSERT(a_clear_done_held, clear_done_q |-> func_reset_valid_i)
+  `HN_ASSERT(a_clear_func_held, clear_busy_q |-> (func_reset_valid_i && func_reset_i == clear_func_q))
+  `HN_ASSERT(a_clear_no_msg, (v1_valid_q || es_valid_q) && clear_busy_q |-> msg_in.func != clear_func_q)
+  `HN_COVER(c_clear_turn, ct_state_q == CT_IDLE && idle_bar && clear_busy_q)
+  `HN_COVER(c_clear_resume, ct_state_q == CT_IDLE && idle_clear_step && turn_owed_q)
+  `HN_ASSERT(a_scan_func_open, scan_read |-> walk_func_q == scan_func_q)
+  `HN_COVER(c_scan_turn, ct_state_q == CT_IDLE && idle_bar && scan_busy_q)
+  `HN_COVER(c_scan_resume, ct_state_q == CT_IDLE && idle_scan_step && turn_owed_q)
+  `HN_COVER(c_scan_own_func_bar, ct_state_q == CT_IDLE && idle_bar && scan_busy_q
+                                 && bar_req_i.func == scan_func_q)
+  `HN_COVER(c_scan_yield_no_room, ct_state_q == CT_SCAN_SEND && scan_ok && !msg_room
+                                  && bar_req_valid_i)
+  `HN_COVER(c_clear_pba_read, ct_state_q == CT_IDLE && idle_bar && clear_pba_read && !bar_req_i.write)
   `HN_COVER(c_pending_sent_on_unmask, entry_send && ct_state_q == CT_ENTRY_WR && msg_room)
   `HN_COVER(c_scan_send, scan_read)
   `HN_COVER(c_vec_pending, vec_take && !vec_drop && !vec_send)
@@ -629,6 +775,31 @@ module hn_msix
   end
 
   `HN_ASSERT(a_lookup_progress, lookup_wait_q <= NUM_VI)
+
+  // Walk steps (clear or scan) started while a BAR request waits
+  logic [1:0] bar_walk_steps_q;
+  logic       bar_scan_step_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      bar_walk_steps_q <= '0;
+      bar_scan_step_q  <= 1'b0;
+    end else if (!bar_req_valid_i || bar_req_ready_o) begin
+      bar_walk_steps_q <= '0;
+      bar_scan_step_q  <= 1'b0;
+    end else if (ct_state_q == CT_IDLE && idle_walk) begin
+      bar_scan_step_q <= !idle_clear_start && !idle_clear_step;
+      if (bar_walk_steps_q != 2'd3) begin
+        bar_walk_steps_q <= bar_walk_steps_q + 2'd1;
+      end
+    end
+  end
+
+  `HN_ASSERT(a_bar_walk_steps, bar_walk_steps_q <= 2'd1)
+  `HN_COVER(c_bar_waits_clear_step, bar_req_valid_i && bar_req_ready_o && bar_walk_steps_q == 2'd1
+                                    && !bar_scan_step_q)
+  `HN_COVER(c_bar_waits_scan_step, bar_req_valid_i && bar_req_ready_o && bar_walk_steps_q == 2'd1
+                                   && bar_scan_step_q)
 `endif
   /* verilator lint_on SYNCASYNCNET */
 
