@@ -1222,14 +1222,19 @@ includes its unit. A row whose last column names no test or run has none.
        cycles later and the doorbell after it, because the FLR sweep of the
        MSI-X table had strict priority and the waiting write held the one
        write path. During a VF's FLR the wait was up to about 630 cycles.
-     - Host MSI-X requests take turns with the sweep, so an access waits
-       for at most three requests ahead of its own (interface section 4).
-       A host write to the table under reset is answered and dropped until
-       the register row reset, so it cannot undo the sweep.
+     - Host MSI-X requests take turns with the sweep, and in the MSI-X unit
+       with the pending-bit clear of a function reset and the scan that
+       follows MSI-X Enable or an unmask of Function Mask, each of which
+       had held every BAR request for up to about 1,030 cycles. An access
+       waits for at most the requests and walk steps stated in interface
+       section 4. A host write to the table under reset is answered and
+       dropped until the register row reset, so it cannot undo the sweep.
      - top_flr_msix_bar_pf, top_flr_msix_bar_pf_small, top_flr_msix_bar_vf,
        top_flr_msix_bar_vf_small, top_flr_turns_pf, top_flr_turns_vf,
-       top_flr_turns_pf_small, top_flr_turns_vf_small,
-       ``a_wr_sweeps_bound``, ``a_rd_sweeps_bound``
+       top_flr_turns_pf_small, top_flr_turns_vf_small, top_flr_clear_pf,
+       top_flr_clear_vf, top_flr_clear_pf_small, top_flr_clear_vf_small,
+       top_flr_scan_pf, top_flr_scan_pf_small, ``a_wr_sweeps_bound``,
+       ``a_rd_sweeps_bound``, ``a_bar_walk_steps``
    * - L20
      - High
      - A back-end transfer request for a tag that holds no command, on an

@@ -19,7 +19,7 @@
 
   localparam int unsigned FlrDoorbellAnswer = 64;     // B of another function's doorbell
   localparam int unsigned FlrDoorbellFetch  = 200;    // doorbell to its SQE read
-  localparam int unsigned FlrMsixAnswer     = 200;    // MSI-X BAR access beside an FLR
+  localparam int unsigned FlrMsixAnswer     = 56;     // MSI-X BAR access beside an FLR, interface section 4
   localparam int unsigned FlrOtherCmd       = 3000;   // command of another function
   localparam int unsigned FlrUnmaskMessage  = 200;    // pending message after the unmask
   localparam int unsigned FlrAnswerCap      = 60000;  // an access still open here is lost

@@ -298,6 +298,14 @@ Each line gives what is left and why.
   checks cannot fire there. The reset, performance and idle-gating tests
   are valid with `DSTRD` = 0 and, for idle gating, on the large build only.
 - An FLR of the primary resets its MSI-X table with internal BAR writes and
-  takes about 18,000 cycles (a VF 700 to 1,200).
+  takes about 10,300 cycles plus the host accesses that take turns with it
+  (a VF about 650). Host MSI-X accesses take turns with that sweep and with
+  the MSI-X unit's walks, but a PBA read still walks its 64 vectors in one
+  go, so an access behind one can wait up to 230 cycles, and a register or
+  doorbell write behind an MSI-X write waits with it (interface section 4).
+- A stray transfer request still clears the line demand marks of its tag
+  in the PRP engine when it is emitted. It does so only while no chunk of
+  that tag is parked, so no walk state changes, but a live command of the
+  tag can lose its read-ahead preference for its lines.
 - The top, `hn_nvme_fe.sv`, is wiring and is above the split size of about
   600 lines of logic.
