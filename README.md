@@ -303,9 +303,10 @@ Each line gives what is left and why.
   the MSI-X unit's walks, but a PBA read still walks its 64 vectors in one
   go, so an access behind one can wait up to 230 cycles, and a register or
   doorbell write behind an MSI-X write waits with it (interface section 4).
-- A stray transfer request still clears the line demand marks of its tag
-  in the PRP engine when it is emitted. It does so only while no chunk of
-  that tag is parked, so no walk state changes, but a live command of the
-  tag can lose its read-ahead preference for its lines.
+- A stray transfer request still clears the PRP list line demand marks of
+  its tag when it is emitted, as every emitted chunk of a tag does. It is
+  emitted only while no chunk of that tag is parked, so no chunk waits on
+  those marks, but a line of the tag's command can become free to evict
+  before that command's next chunk uses it.
 - The top, `hn_nvme_fe.sv`, is wiring and is above the split size of about
   600 lines of logic.
