@@ -1146,10 +1146,12 @@ includes its unit. A row whose last column names no test or run has none.
        committed before any run. Six are killed, M060 by a new row in which
        VF 1's reads keep their rate while its data reads hold its read
        slots. M055 and M056 drop resets of walk registers that every chunk
-       loads before use, survive every row tried and are listed as known
-       issues.
+       loads before use and survive every row. M055 is proved equivalent to
+       the design. M056 is proved equivalent inside the engine except for
+       two reads of its outputs taken from the RTL, and is waived, the
+       second of the table's two waivers with M030.
      - top_sgl_g4_reset, top_sgl_type, prp_sgl_walk, prp_sgl_exhaust,
-       top_sgl_iso_mixed
+       top_sgl_iso_mixed, ``make formal`` (sgl_equiv)
    * - V6
      - Low
      - The design cover point ``c_park_full`` (all 24 park slots in use) was

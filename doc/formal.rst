@@ -890,7 +890,7 @@ busy flags keep a function table per ID, and a proof of them needs a shadow
 per ID in flight. These rules are checked in simulation only.
 
 The equivalence of M056 rests on two reads of the engine that are taken from
-the RTL and not proved (section 2.3). Mutant M002 dropped the reset of the
+the RTL and not proved (section 2.3), so the mutant table keeps it as waived. Mutant M002 dropped the reset of the
 engine's write-back tag, a line that moved to ``hn_prp_engine_seg`` as
 ``wb_tag_o``, so the row no longer applies and has no proof.
 

@@ -159,7 +159,7 @@ otherwise. Tests run under `make test`.
 | Clock, ASAP7, each unit laid out | no negative setup (slow) or hold (fast) slack, no DRC violation, routed netlist proved equal to the RTL | 14 of 14 units pass, recovery and removal met as well, table below | `make pnr` |
 | Netlist of `make synth` | one top-level test passes, control outputs known after reset from X | top_pf_vf1 passes (173,409 cycles, 317 completions), readies at exactly 64 (host slave), 514 (APB) and 1,024 (back end) cycles after reset and every control output known for 1,536 cycles | `make netlist-test`, `make netlist-reset` |
 | Line and branch coverage, test-plan cover points | 90%, all points | lines 98.6%, branches 97.9%, 60 of 60 points (design cover points 201 of 202, `c_park_full` argued unreachable) | `make coverage` |
-| Mutants killed | every one, at most two waived | 51 killed, M055 and M056 proved equivalent by `make formal`, 1 waived, 7 rows whose line is gone | `make mutants-ci` |
+| Mutants killed | every one, at most two waived | 51 killed, M055 proved equivalent by `make formal`, 2 waived (M030, M056), 7 rows whose line is gone | `make mutants-ci` |
 | Formal proofs | every proof passes | 33 of 33, one bounded at depth 17 and one at depth 20 | `make formal` |
 | Protocol models | no error, under five minutes each | both pass, 3,185,907 states in 57 s and 30,600 states in 1 s | `make model` |
 | Continuous integration, 307 tests | well inside 120 minutes, under 8,000 s of processor time | 17.3 minutes of checks and 6,447 s of processor time on eight cores, on a machine with no other run; about 54 minutes estimated on two cores, the processor time halved, which assumes both cores stay busy | `bash .ci/run` |
@@ -263,16 +263,17 @@ Each line gives what is left and why.
 - Up to five events wait in the event sources' holding registers ahead of
   the event FIFO, and `FW_EVT_STATUS` does not count them.
 - Mutant M023 is killed by the RAM wrapper's address assertion, not by the
-  scoreboard. M030 is waived with its reason in
+  scoreboard. M030 and M056 are waived with their reasons in
   `dv/mutants/mutants.tsv`. M042 changes a line of the room unit's
   simulation-only checker, so it tests the checker, not the design.
 - Mutants M055 and M056 of the SGL walk drop the reset of walk registers
-  that every chunk loads before use, and `make formal` proves both
-  equivalent to the design (`doc/formal.rst`, section 2.3). M056 is
-  equivalent only inside the engine, which starts a walk step only after a
-  load, and the proof relies on two reads of its outputs by the engine that
-  are taken from the RTL, not proved. M002 no longer applies, because the
-  write-back tag register it changed moved to `hn_prp_engine_seg`.
+  that every chunk loads before use. `make formal` proves M055 equivalent
+  to the design (`doc/formal.rst`, section 2.3). M056 is proved equivalent
+  only inside the engine, which starts a walk step only after a load (also
+  proved), and the proof relies on two reads of its outputs by the engine
+  that are taken from the RTL, not proved, so it is waived. M002 no longer
+  applies, because the write-back tag register it changed moved to
+  `hn_prp_engine_seg`, and the moved line has no row.
 - Under Verilator, `top_iso_mixed` and `top_sgl_iso_mixed` hold only 14 of
   VF 1's 24 data reads within the 4,000 cycles their set-up allows and stop
   before the hold phase, in both rows at the same count, while the
