@@ -64,7 +64,8 @@ names the review, as listed below.
    * - W
      - Rules between units, after their RTL
      - Dispatch places per destination, refused transfer requests, deferred
-       CC writes and live tags
+       CC writes and live tags, and the reset acknowledge of the MSI-X unit
+       after its pending-bit clear, with the turns of its walks
 
 2. Findings
 ===========
@@ -1181,6 +1182,23 @@ includes its unit. A row whose last column names no test or run has none.
      - The text follows the design: a command is live from the take of its
        context. Firmware learns a generation only from the mailbox.
      - top_fw_xfer_free_tag, top_fw_xfer_refused
+   * - W3
+     - Medium
+     - Function B's Function Mask falls with vector 0 pending, while the
+       host reads another function's MSI-X entries back to back, function C
+       raises a direct event every cycle, and the message port takes one
+       message every 10 cycles in step with the host reads. The room that
+       each pop frees is taken by C's event before the scan's send cycle,
+       and the scan step gives way to the next host read each time, so B's
+       message is never sent while the three streams last, and every later
+       scan waits behind it. Traced through the RTL, not run.
+     - A scan step gives way for lack of message room once for each vector
+       (``scan_waited_q``). On its next turn it waits for room in the send
+       state, where no direct event is taken, and interface section 4 adds
+       that wait to the wait of an access behind it.
+     - None that holds the streams in step. The cover
+       ``c_scan_second_wait`` and ``a_scan_waited_same`` run in every
+       simulation, and top_flr_scan_pf, top_flr_scan_pf_small pass.
    * - L17
      - High
      - An I/O read or write of 3 to 7 pages with PRP2 at L + FF8h, FF0h or

@@ -1094,7 +1094,10 @@ and the scan that sends the pending vectors of a function when its MSI-X
 Enable rises or its Function Mask falls, also take turns with the MSI-X
 accesses, one vector for each request. Each request can therefore also wait
 for one step of a clear or scan, 4 cycles at most, because a scan step that
-finds no room for its message gives way without sending. A PBA read is the
+finds no room for its message gives way without sending. A scan step gives
+way once for each vector, so that direct events cannot keep taking the
+room it needs. On its next turn it waits for room, and the access behind it
+also waits until the message port takes one message. A PBA read is the
 exception to the request figures above, because it looks up each of the 64
 vectors of its qword in turn. It takes up to 132 cycles, or 196 when every
 lookup waits, and it can be the host access of the other direction ahead of

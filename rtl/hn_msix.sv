@@ -150,6 +150,7 @@ module hn_msix
 
   // Next turn owed to a walk after a BAR request
   logic                         turn_owed_q;
+  logic                         scan_waited_q;
 
   assign open_now = cfg_msix_enable_i & ~cfg_msix_fmask_i;
 
@@ -534,14 +535,16 @@ module hn_msix
         CT_SCAN_SEND: begin
           // walk_idx_q already points past this vector. Without message room
           // the step gives way to a waiting BAR request and the vector is
-          // looked up again on the next turn.
+          // looked up again on the next turn. It gives way once a vector:
+          // direct events can take every room that a pop frees between its
+          // turns, so the second try waits here, where no event is taken.
           if (!scan_ok || msg_room) begin
             if (scan_ok) begin
               v1_valid_q <= 1'b1;
               v1_func_q  <= walk_func_q;
             end
             ct_state_q <= (walk_idx_q == walk_end_q || bar_req_valid_i) ? CT_IDLE : CT_LOOKUP;
-          end else if (bar_req_valid_i) begin
+          end else if (bar_req_valid_i && !scan_waited_q) begin
             ct_state_q <= CT_IDLE;
           end
         end
@@ -625,8 +628,17 @@ module hn_msix
       scan_func_q <= '0;
       scan_idx_q  <= '0;
       scan_end_q  <= '0;
+      scan_waited_q <= 1'b0;
     end else begin
+      if (ct_state_q == CT_SCAN_SEND) begin
+        scan_waited_q <= scan_ok && !msg_room && bar_req_valid_i;
+      end
+      if (ct_state_q == CT_RESP && walk_op_q == WK_SCAN) begin
+        scan_waited_q <= scan_waited_q && vi_rsp_i.hit && pending_q[vidx_t'(vi_rsp_i.slot)]
+                         && !mask_q[vidx_t'(vi_rsp_i.slot)];
+      end
       if (ct_state_q == CT_IDLE && idle_scan && any_pending_q) begin
+        scan_waited_q <= 1'b0;
         scan_busy_q <= 1'b1;
         scan_func_q <= scan_func;
         scan_idx_q  <= '0;
@@ -752,6 +764,10 @@ module hn_msix
                                  && bar_req_i.func == scan_func_q)
   `HN_COVER(c_scan_yield_no_room, ct_state_q == CT_SCAN_SEND && scan_ok && !msg_room
                                   && bar_req_valid_i)
+  `HN_COVER(c_scan_second_wait, ct_state_q == CT_SCAN_SEND && scan_ok && !msg_room
+                                && bar_req_valid_i && scan_waited_q)
+  `HN_ASSERT(a_scan_waited_same, (ct_state_q == CT_SCAN_SEND && scan_waited_q)
+                                 |-> (walk_op_q == WK_SCAN && walk_idx_q == scan_idx_q + 1'b1))
   `HN_COVER(c_clear_pba_read, ct_state_q == CT_IDLE && idle_bar && clear_pba_read && !bar_req_i.write)
   `HN_COVER(c_pending_sent_on_unmask, entry_send && ct_state_q == CT_ENTRY_WR && msg_room)
   `HN_COVER(c_scan_send, scan_read)

@@ -214,6 +214,19 @@ module hn_prp_engine_ctx
 
   assign be_fire = be_take && be_xfer_valid_i;
 
+  // Stage 1's request fields take the source that wins without the context
+  // write, whose tag compare arrives late from the port. A context write
+  // clears the stage's valid, so the fields it loads then are never used.
+  logic replay_pick;
+  logic fw_pick;
+  logic be_pick;
+
+  assign replay_pick = !wb_valid_i && s0_go && replay_valid_i && !(turn_q && be_can);
+  assign fw_pick     = !wb_valid_i && !replay_pick && s0_go && admit_fw && fw_xfer_valid_i
+                     && !fw_in_s1 && !tag_busy(fw_xfer_i.xfer.tag, busy_valid, busy_tag);
+  assign be_pick     = !wb_valid_i && !replay_pick && !fw_pick && s0_go && admit
+                     && be_xfer_valid_i && !tag_busy(be_xfer_i.xfer.tag, busy_valid, busy_tag);
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       turn_q <= 1'b0;
@@ -268,12 +281,12 @@ module hn_prp_engine_ctx
       s1_live_q  <= 1'b0;
     end else if (s0_go) begin
       s1_valid_q <= replay_take || fw_take || be_fire;
-      if (replay_take) begin
+      if (replay_pick) begin
         s1_req_q <= replay_req_i;
         s1_req_q.replay <= 1'b1;
         s1_req_q.park <= replay_slot_i;
         s1_src_q <= SRC_REPLAY;
-      end else if (fw_take) begin
+      end else if (fw_pick) begin
         s1_req_q.xfer    <= fw_xfer_i.xfer;
         s1_req_q.from_fw <= 1'b1;
         s1_req_q.failed  <= 1'b0;
@@ -284,7 +297,7 @@ module hn_prp_engine_ctx
         s1_src_q         <= SRC_FW;
         s1_gen_q         <= fw_xfer_i.gen;
         s1_live_q        <= tag_live_i[fw_xfer_i.xfer.tag[TAG_IDX_W-1:0]];
-      end else if (be_fire) begin
+      end else if (be_pick) begin
         s1_req_q.xfer    <= be_xfer_i.xfer;
         s1_req_q.from_fw <= 1'b0;
         s1_req_q.failed  <= be_xfer_i.failed;
@@ -377,6 +390,8 @@ module hn_prp_engine_ctx
   `HN_COVER(c_turn, turn_q && be_can && replay_valid_i)
   `HN_COVER(c_refused, fw_xfer_refused_o)
   `HN_COVER(c_refused_not_live, fw_xfer_refused_o && !s1_live_q && (ram_rdata.gen == s1_gen_q))
+  `HN_ASSERT(a_pick_is_take, !ctx_take |-> ((replay_pick == replay_take) && (fw_pick == fw_take)
+                                             && (be_pick == be_fire)))
   `HN_ASSERT(a_stray_failed, (be_xfer_valid_i && be_xfer_i.stray) |-> be_xfer_i.failed)
   `HN_ASSERT(a_stray_blank_row, (s2_valid_q && s2_req_q.stray) |-> ((s2_row_q == '0) && !s2_fenced_q))
   `HN_COVER(c_stray, be_fire && be_xfer_i.stray)

@@ -68,8 +68,13 @@ A step of the reset is a lookup and its response, 3 cycles at most. A step
 of the scan adds the message read, 4 cycles at most. A scan step that finds
 no room in the message FIFO waits for it only while no BAR request waits.
 Otherwise it gives way without sending and leaves its position on the
-vector, which is looked up again on the next turn, so the room for a message
-never enters the wait of a BAR request. A PBA read does not take turns.
+vector, which is looked up again on the next turn. It gives way only once
+for each vector (``scan_waited_q``). Direct events are taken in every cycle
+outside the port states, so with a steady stream of them the room that a
+pop frees could be taken before every turn of the scan. On its second try
+the step therefore waits for room in ``CT_SCAN_SEND``, where no event is
+taken, and a BAR request behind it waits for one message to leave. A PBA
+read does not take turns.
 Scans are serialized, lowest function first, and skipped when no pending bit
 is set. A scan sends each vector that is pending and unmasked when the scan
 reaches it, and clears its pending bit as the message is queued, so no
