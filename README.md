@@ -155,7 +155,7 @@ otherwise. Tests run under `make test`.
 | SGL command rate, the command rate set-up with SGL1 a data block | one command per 64 cycles | one command per 19.51 cycles | `make test`, top_sgl_perf_rate |
 | SGL isolation, VFs 1 to 8 at depth 16 of 4 KiB commands, VF 1's back end posting every chunk its room bit allows: VF 1's descriptor read held 8,000 cycles; its PRP list read held (VF 1 with 12 KiB reads, which need a list); more of its data reads held than its read limit | each of VFs 2 to 8 at least half its rate in each | lowest 80.4%, 94.9% and 86.2% of its rate | `make test`, top_sgl_iso_desc, top_sgl_iso_list, top_sgl_iso_data |
 | Transfers to the host beside held data reads, VF 1 with 4 KiB writes at depth 3 and 4 KiB reads at depth 4 on two SQs, its data reads held 8,000 cycles once they take its 24 read slots (SGL data blocks and Last Segments; single PRPs) | VF 1's reads at least half their rate | 103.8% and 100.0% of their rate | `make test`, top_sgl_iso_mixed, top_iso_mixed |
-| Clock, ASAP7 slow corner, whole design | 384 MHz (2,600 ps) | met with 7 ps to spare by the estimate, 722,885 cells | `make synth` |
+| Clock, ASAP7 slow corner, whole design | 384 MHz (2,600 ps) | met with 81 ps to spare by the estimate, 721,965 cells | `make synth` |
 | Clock, ASAP7, each unit laid out | no negative setup (slow) or hold (fast) slack, no DRC violation, routed netlist proved equal to the RTL | 14 of 14 units pass, recovery and removal met as well, table below | `make pnr` |
 | Netlist of `make synth` | one top-level test passes, control outputs known after reset from X | top_pf_vf1 passes (173,409 cycles, 317 completions), readies at exactly 64 (host slave), 514 (APB) and 1,024 (back end) cycles after reset and every control output known for 1,536 cycles | `make netlist-test`, `make netlist-reset` |
 | Line and branch coverage, test-plan cover points | 90%, all points | lines 98.6%, branches 97.9%, 60 of 60 points (design cover points 201 of 202, `c_park_full` argued unreachable) | `make coverage` |
@@ -171,9 +171,12 @@ are laid out at the small build's sizes, and every other unit at the large
 build (`syn/units.txt`). Slacks are in ps, setup and recovery at the slow
 corner and hold and removal at the fast corner. The port budgets compose for
 hold between units, with 50 ps of skew between unit clocks, and the reset
-release is timed from the clock tree on. `make pnr-report` printed the table
-and checked the source stamp of every unit against this tree.
-`doc/timing.rst` gives the method.
+release is timed from the clock tree on. `hn_prp_engine`, `hn_msix` and
+`hn_reg_decode` were laid out again on this tree, and `make pnr-report`
+checked their source stamps against it. The sources and settings of the
+other eleven units are unchanged since their layouts, which `make
+pnr-report` checked against the tree they were made from. No ECO or metal
+change is used. `doc/timing.rst` gives the method.
 
 | Unit | Build | Layout cells | Macros | Setup (ps) | Hold (ps) | Recovery (ps) | Removal (ps) | DRC | Equivalence | Result |
 |---|---|---|---|---|---|---|---|---|---|---|
@@ -182,15 +185,15 @@ and checked the source stamp of every unit against this tree.
 | hn_cpl_engine | NUM_FUNC=16 NUM_VQ=130 NUM_VI=130 NUM_TAGS=256 | 139,771 | 23 | 7 | 16 | 443 | 99 | 0 | proved | pass |
 | hn_data_mover | NUM_FUNC=16 | 92,374 | 30 | 41 | 16 | 612 | 103 | 0 | proved | pass |
 | hn_sq_fetch | large | 72,055 | 13 | 32 | 15 | 373 | 100 | 0 | proved | pass |
-| hn_prp_engine | large | 152,773 | 4 | 20 | 11 | 340 | 94 | 0 | proved | pass |
+| hn_prp_engine | large | 147,701 | 4 | 29 | 15 | 405 | 105 | 0 | proved | pass |
 | hn_queue_ctx | large | 41,963 | 12 | 10 | 19 | 565 | 54 | 0 | proved | pass |
 | hn_fw_regs | large | 33,996 | 9 | 73 | 17 | 498 | 73 | 0 | proved | pass |
-| hn_msix | large | 20,303 | 9 | 154 | 16 | 912 | 70 | 0 | proved | pass |
+| hn_msix | large | 20,651 | 9 | 158 | 15 | 911 | 84 | 0 | proved | pass |
 | hn_axi_master_mux | large | 23,877 | 0 | 171 | 13 | 975 | 46 | 0 | proved | pass |
 | hn_ctrl_state | large | 16,358 | 0 | 114 | 11 | 695 | 52 | 0 | proved | pass |
 | hn_power_mgr | large | 16,499 | 0 | 315 | 17 | 966 | 23 | 0 | proved; tb_power_mgr passed | pass |
 | hn_resource_mgr | large | 20,422 | 68 | 145 | 17 | 491 | 128 | 0 | proved | pass |
-| hn_reg_decode | large | 11,496 | 3 | 92 | 16 | 1,018 | 37 | 0 | proved | pass |
+| hn_reg_decode | large | 11,295 | 3 | 91 | 15 | 1,092 | 66 | 0 | proved | pass |
 
 ## Known issues
 
@@ -283,6 +286,10 @@ Each line gives what is left and why.
   `dv/coverage/verilator_known_fail.txt`. So is `sqf_dest`, whose stopped
   mailbox destination reaches 7 of its 8 fetch slots under Verilator, where
   the row asks for the whole share; the cause was not traced either.
+  `top_trk_timeout_small` is listed too: under Verilator a held tag can get
+  two `EVT_ABORT_DONE` events where the model expects one. It fails so on
+  the previous tree as well, and its cause, in the testbench or the design,
+  was not traced.
 - The unit budgets compose for hold across unit ports, with 50 ps of skew
   between the clocks of two units, which is a rule for the top's clock tree
   that no layout checks. They do not compose for setup, so paths between
