@@ -81,16 +81,16 @@ but each one must be hit by a test or shown to be unreachable.
      - 98.6%
    * - Branches
      - 90%
-     - 97.9%
+     - 98.0%
    * - Test-plan cover points
      - every point hit
      - 60 of 60 over the whole list
    * - Design cover points
      - each hit, or argued unreachable
-     - 201 of 202 over the whole list, ``c_park_full`` of the PRP engine
-       argued unreachable (section 5)
+     - 219 of 225 over the whole list, six points of the MSI-X walks'
+       turns not hit (section 5)
 
-The table below gives the line and branch figures per module.
+The table below gives the line and branch figures per module, from the run of the tree before the function wait order, the stray path on a blank row and the turns of the MSI-X walks, and was not taken again.
 
 .. list-table:: Coverage per module
    :header-rows: 1
@@ -755,16 +755,23 @@ in the cycle before. The unit row trk_room runs the tracker alone, outside
 5. Design cover points
 ======================
 
-The RTL holds 173 design cover points (``HN_COVER``). Every one but
-``c_park_full`` of the PRP engine is hit by at least one row of the list,
-and ``c_park_full`` is unreachable in the block. It counts all 24 park
+The RTL holds 225 design cover points (``HN_COVER``) that the coverage run
+counts. Six are hit by no row: ``c_bar_waits_clear_step``,
+``c_bar_waits_scan_step``, ``c_scan_own_func_bar``, ``c_scan_yield_no_room``
+and ``c_scan_second_wait`` of the MSI-X unit and ``c_wr_two_sweeps`` of the
+register decode. They mark a BAR request that waits behind a step of a walk,
+a scan step without message room and a write that sees two sweep requests,
+which the rows of the MSI-X turns do not reach, so those cases are checked
+only by the assertions of the turns. ``c_park_full`` of the PRP engine is
+hit in its unit testbench, where firmware transfers fill the slot kept for
+firmware, but not in ``hn_nvme_fe``, where it cannot be reached. It counts all 24 park
 slots in use. A park slot holds a back-end chunk from its request to its
 last segment, and the room bits of interface section 8.5 keep those
 requests at 20 (``ROOM_TOTAL``). Firmware starts a transfer only when its
 last one is done, so it holds at most one slot. At most 21 of the 24 slots
 are therefore in use in ``hn_nvme_fe``. The unit testbench of the engine has
-no room bits, but it sends no firmware requests, and the engine keeps one
-slot for firmware, so its back-end chunks fill at most 23. The four below
+no room bits, so its back-end chunks fill up to 23 and a firmware transfer
+the last. The four below
 are hit by tests written for them, each of which checks the outcome in the
 cycle of the case.
 

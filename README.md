@@ -157,12 +157,12 @@ otherwise. Tests run under `make test`.
 | Transfers to the host beside held data reads, VF 1 with 4 KiB writes at depth 3 and 4 KiB reads at depth 4 on two SQs, its data reads held 8,000 cycles once they take its 24 read slots (SGL data blocks and Last Segments; single PRPs) | VF 1's reads at least half their rate | 103.8% and 100.0% of their rate | `make test`, top_sgl_iso_mixed, top_iso_mixed |
 | Clock, ASAP7 slow corner, whole design | 384 MHz (2,600 ps) | met with 81 ps to spare by the estimate, 721,965 cells | `make synth` |
 | Clock, ASAP7, each unit laid out | no negative setup (slow) or hold (fast) slack, no DRC violation, routed netlist proved equal to the RTL | 14 of 14 units pass, recovery and removal met as well, table below | `make pnr` |
-| Netlist of `make synth` | one top-level test passes, control outputs known after reset from X | top_pf_vf1 passes (173,409 cycles, 317 completions), readies at exactly 64 (host slave), 514 (APB) and 1,024 (back end) cycles after reset and every control output known for 1,536 cycles | `make netlist-test`, `make netlist-reset` |
-| Line and branch coverage, test-plan cover points | 90%, all points | lines 98.6%, branches 97.9%, 60 of 60 points (design cover points 201 of 202, `c_park_full` argued unreachable) | `make coverage` |
+| Netlist of `make synth` | one top-level test passes, control outputs known after reset from X | top_pf_vf1 passes (187,926 cycles, 317 completions), readies at exactly 64 (host slave), 514 (APB) and 1,024 (back end) cycles after reset and every control output known for 1,536 cycles | `make netlist-test`, `make netlist-reset` |
+| Line and branch coverage, test-plan cover points | 90%, all points | lines 98.6%, branches 98.0%, 60 of 60 points (design cover points 219 of 225: five new points of the MSI-X walks and one of the register decode's turns not hit, `doc/coverage.rst` section 5) | `make coverage` |
 | Mutants killed | every one, at most two waived | 51 killed, M055 proved equivalent by `make formal`, 2 waived (M030, M056), 7 rows whose line is gone | `make mutants-ci` |
 | Formal proofs | every proof passes | 33 of 33, one bounded at depth 17 and one at depth 20 | `make formal` |
 | Protocol models | no error, under five minutes each | both pass, 3,185,907 states in 57 s and 30,600 states in 1 s | `make model` |
-| Continuous integration, 307 tests | well inside 120 minutes, under 8,000 s of processor time | 17.3 minutes of checks and 6,447 s of processor time on eight cores, on a machine with no other run; about 54 minutes estimated on two cores, the processor time halved, which assumes both cores stay busy | `bash .ci/run` |
+| Continuous integration, 353 tests | well inside 120 minutes, under 8,000 s of processor time | 27.8 minutes of checks and 9,931 s of processor time on eight cores, measured while synthesis and layouts ran beside it; about 83 minutes estimated on two cores from the processor time, which misses the aim of 8,000 s | `bash .ci/run` |
 
 The units are laid out by `make pnr` as listed below, each from
 `syn/config.mk` and `syn/constraints.sdc` at 2,600 ps. The arbiter, tracker,
@@ -290,6 +290,16 @@ Each line gives what is left and why.
   two `EVT_ABORT_DONE` events where the model expects one. It fails so on
   the previous tree as well, and its cause, in the testbench or the design,
   was not traced.
+- Six design cover points of the MSI-X turns (a BAR request behind a step
+  of the clear or the scan, a scan step without message room, and a write
+  that sees two sweep requests) are hit by no row, so those cases rest on
+  the assertions of the turns, against the coverage page's rule that each
+  point is hit or shown unreachable. The starvation of a scan by direct
+  events (design review W3) was traced, not run.
+- Continuous integration took 9,931 s of processor time on this tree,
+  measured while synthesis and layouts ran beside it, which is above the
+  aim of 8,000 s. On two cores that estimates about 83 minutes, inside 120
+  minutes with less margin than before. No run on an idle machine was made.
 - The unit budgets compose for hold across unit ports, with 50 ps of skew
   between the clocks of two units, which is a rule for the top's clock tree
   that no layout checks. They do not compose for setup, so paths between
