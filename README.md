@@ -320,7 +320,12 @@ Each line gives what is left and why.
   (a VF about 650). Host MSI-X accesses take turns with that sweep and with
   the MSI-X unit's walks, but a PBA read still walks its 64 vectors in one
   go, so an access behind one can wait up to 230 cycles, and a register or
-  doorbell write behind an MSI-X write waits with it (interface section 4).
+  doorbell write behind an MSI-X write waits with it (interface section 4). A
+  new VI slot's initialization also goes ahead of a waiting BAR request and
+  is not counted in that wait. A primary FLR that applies a pending
+  allocation before the MSI-X clear may leave the pending bit of a removed
+  slot set until the slot is reused, which keeps the unit from reporting
+  idle; this was found by reading and not traced in full.
 - A stray transfer request still clears the PRP list line demand marks of
   its tag when it is emitted, as every emitted chunk of a tag does. It is
   emitted only while no chunk of that tag is parked, so no chunk waits on
