@@ -1298,12 +1298,15 @@ function may delay, with L the limit in force.
   chunk while its request holds its place at the back-end port (section
   8.5). With L = 0 one function can hold every read slot, and its held reads
   then delay the data reads of every function.
-- The read segments of a function's chunks that wait for read slots, of
-  the function's L or of the 32 of all, pass in the order in which their
-  chunks began to wait, and no later chunk of the function passes a read
-  segment while one waits. A chunk that begins to wait with k PRP chunks of
-  its function ahead of it passes the function's limit once at most
-  2(k + 1) of the function's read segments have ended. That is 18 at most,
+- The chunks of one command pass in order, and a chunk whose command has
+  an earlier chunk waiting begins to wait when that chunk has passed. The
+  read segments of a function's chunks that wait for read slots, of the
+  function's L or of the 32 of all, pass in the order in which their chunks
+  began to wait, and no chunk of the function that begins to wait later
+  passes a read segment while one waits. A chunk that begins to wait with k
+  PRP chunks of its function ahead of it passes the function's limit once
+  at most 2(k + 1) of the function's read segments have ended since it
+  began to wait. That is 18 at most,
   because the block holds at most eight back-end chunks and one firmware
   chunk of a function (section 8.5). An SGL chunk ahead of it counts one for
   each of its read segments instead of two. A limit lowered below the

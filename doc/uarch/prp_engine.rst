@@ -401,8 +401,12 @@ its list holds a chunk. A chunk joins the tail of its function's list when
 it parks short of its function's slots or of the slots of all functions.
 Every other chunk of the function that reaches S3 with a read segment while
 the list holds a chunk, new or replayed, parks and joins the tail as well,
-so no later chunk of a function passes a read segment while an earlier one
-waits. Only the first chunk of a list, the first waiter, is offered for
+so no chunk of a function that begins to wait later passes a read segment
+while an earlier one waits. A request of a tag that has a parked chunk
+parks behind it in the tag order (section 8) without joining the list, and
+joins at the tail only when it is replayed after that chunk has left, so
+the chunks of one command pass in order and each begins to wait once the
+one before it has passed. Only the first chunk of a list, the first waiter, is offered for
 replay, after a credit of its function or when the waiter before it
 leaves. The first waiter leaves when its read segments have passed, or
 when it parks for another reason (a list or descriptor line, the list read
@@ -453,11 +457,11 @@ gives them, with the assertions that check them in every run.
        became the head, last parked or last passed a segment
      - ``a_order_bound``
 
-No later chunk of its function passes a waiting chunk, and the chunks ahead
-of it add no more to its function's count than their own read segments. A
-PRP chunk that begins to wait with k PRP chunks of its function ahead of it
-therefore passes its function's limit after at most 2(k + 1) credits of
-that function. The room bits keep at most eight back-end chunks of a
+No chunk of its function that begins to wait later passes a waiting
+chunk, and the chunks ahead of it add no more to its function's count than
+their own read segments. A PRP chunk that begins to wait with k PRP chunks
+of its function ahead of it therefore passes its function's limit after at
+most 2(k + 1) credits of that function since it began to wait. The room bits keep at most eight back-end chunks of a
 function in the engine, and firmware adds at most one, so k is at most 8
 and the bound at most 18 credits. An SGL chunk ahead counts one credit for
 each of its read segments instead of two, and an SGL waiter needs one for

@@ -219,13 +219,12 @@ Each line gives what is left and why.
   done of a counted chunk of that tag.
 - A chunk at list or descriptor line exhaustion is parked there at most 18
   times before it gets a line. The wait is bounded in tries, not cycles,
-  and includes the turns of the chunks ahead of it in the order. A chunk
-  short of read slots passes its function's READ_FUNC limit after at most
-  two credits of its function per chunk ahead of it, and the slots of all
-  functions after at most two credits per chunk ahead of it in the read
-  slot order, which holds at most one chunk of each function. These bounds are in
-  credits, not cycles, and a chunk that leaves its order for a list line
-  starts again at the tail.
+  and includes the turns of the chunks ahead of it in the order. The read
+  slot wait of a chunk is bounded in the read segments of its function
+  that end after it begins to wait, not in cycles, and a chunk whose
+  command has an earlier chunk waiting begins to wait only when that chunk
+  has passed (interface section 6.2). A chunk that leaves its order for a
+  list line starts again at the tail.
 - The proof that every chunk accepted by the data mover is reported done
   exactly once is bounded at depth 20 with two read and two write slots
   (`doc/formal.rst`); longer cases rest on the same properties as
