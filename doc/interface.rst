@@ -1086,14 +1086,18 @@ While a table is being reset, the host accesses and the reset requests take
 turns, so an access waits for at most three requests ahead of its own: two
 of the reset and one host access of the other direction. A request takes 8
 cycles for a valid vector and 5 for one that is not valid, and one cycle
-more when its VI lookup waits behind a queue lookup. The requests ahead of
+more when its VI lookup waits behind a lookup of queue creation. Resource
+commands that move VI slots and firmware map queries wait while an MSI-X
+lookup waits (section 9.8), so it waits for nothing else. The requests ahead of
 an access therefore hold it for at most 27 cycles, and longer only while a
 write ahead of it that unmasks a pending vector waits for its message to be
 taken. The clearing of the pending bits in step 5 of every function reset,
-and the scan that sends the pending vectors of a function when its MSI-X
-Enable rises or its Function Mask falls, also take turns with the MSI-X
-accesses, one vector for each request. Each request can therefore also wait
-for one step of a clear or scan, 4 cycles at most, because a scan step that
+the scan that sends the pending vectors of a function when its MSI-X
+Enable rises or its Function Mask falls, and the initialization of the
+entry of each VI slot that a resource command gives to a function (section
+9.8) also take turns with the MSI-X accesses, one vector or slot for each
+request. Each request can therefore also wait for one step of a clear, a
+scan or an initialization, 4 cycles at most, because a scan step that
 finds no room for its message gives way without sending. A scan step gives
 way once for each vector, so that direct events cannot keep taking the
 room it needs. On its next turn it waits for room, and the access behind it
@@ -2619,6 +2623,16 @@ the type field selects VQ or VI resources.
      - Data bit 31 is 1 when identifier count of ``func`` is mapped, and bits
        9:0 are its slot
      - INVALID_CTRL if ``func`` is not below ``NUM_FUNC``
+
+A command that changes a count moves one slot at a time. Each slot moved
+takes the map of its type for one cycle, and a VI slot given to a function
+also waits for the MSI-X unit to initialize its entry, which takes turns
+with MSI-X accesses (section 4). The VQ map is also read by the doorbell
+path, and the VI map by queue creation and by MSI-X accesses. A move takes
+turns with the doorbell path and queue creation, one slot for each of their
+lookups while they wait, so such a lookup waits for at most one slot moved.
+A move, and the map query of ``RSC_QUERY_MAP``, wait while an MSI-X access
+waits for the VI map, so resource commands do not hold MSI-X accesses.
 
 Resources of a secondary change only while it is offline, and a flexible
 slot has one owner at a time. The primary always keeps its two private
