@@ -2630,9 +2630,11 @@ also waits for the MSI-X unit to initialize its entry, which takes turns
 with MSI-X accesses (section 4). The VQ map is also read by the doorbell
 path, and the VI map by queue creation and by MSI-X accesses. A move takes
 turns with the doorbell path and queue creation, one slot for each of their
-lookups while they wait, so such a lookup waits for at most one slot moved.
-A move, and the map query of ``RSC_QUERY_MAP``, wait while an MSI-X access
-waits for the VI map, so resource commands do not hold MSI-X accesses.
+lookups while they wait. A doorbell lookup therefore waits for at most one
+slot moved or one map query, and a lookup of queue creation for at most one
+slot moved or one map query and one MSI-X lookup. A VI move, and the map
+query of ``RSC_QUERY_MAP``, wait while an MSI-X access waits for the VI
+map, so resource commands do not hold MSI-X accesses.
 
 Resources of a secondary change only while it is offline, and a flexible
 slot has one owner at a time. The primary always keeps its two private
@@ -3281,8 +3283,8 @@ is free, either order is correct and the testbench must accept both.
    * - Resource change and a host access to the function's MSI-X BAR
      - The order is free, and both complete. An access to a vector that the
        change adds or removes finds it either valid or not valid (section 4).
-       An entry is valid from the cycle its VI is assigned, and a new entry
-       reads masked with address and data 0.
+       A new entry is valid once its entry has been initialized, and it
+       then reads masked with address and data 0.
    * - MSI-X entry unmask and a vector event
      - Exactly one message for the event, sent either directly or from the
        pending bit at the unmask.
