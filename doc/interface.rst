@@ -3283,7 +3283,7 @@ is free, either order is correct and the testbench must accept both.
    * - Resource change and a host access to the function's MSI-X BAR
      - The order is free, and both complete. An access to a vector that the
        change adds or removes finds it either valid or not valid (section 4).
-       A new entry is valid once its entry has been initialized, and it
+       A new vector is valid once its entry has been initialized, and it
        then reads masked with address and data 0.
    * - MSI-X entry unmask and a vector event
      - Exactly one message for the event, sent either directly or from the
