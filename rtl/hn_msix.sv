@@ -328,6 +328,8 @@ module hn_msix
 
   logic   scan_any;
   func_t  scan_func;
+  idx_t   scan_limit;
+  logic   rsp_sendable;
   idx_t   walk_next;
   logic   walk_last;
   idx_t   reset_limit;
@@ -351,9 +353,11 @@ module hn_msix
     end
   end
 
-  assign walk_next   = walk_idx_q + 1'b1;
-  assign walk_last   = walk_next == walk_end_q;
-  assign reset_limit = (func_reset_i == '0) ? idx_t'(PF_LIMIT) : idx_t'(VF_MAX_VI);
+  assign walk_next    = walk_idx_q + 1'b1;
+  assign walk_last    = walk_next == walk_end_q;
+  assign reset_limit  = (func_reset_i == '0) ? idx_t'(PF_LIMIT) : idx_t'(VF_MAX_VI);
+  assign scan_limit   = (scan_func == '0) ? idx_t'(PF_LIMIT) : idx_t'(VF_MAX_VI);
+  assign rsp_sendable = pending_q[vidx_t'(vi_rsp_i.slot)] && !mask_q[vidx_t'(vi_rsp_i.slot)];
 
   // Choice in CT_IDLE. The walks (pending-bit clear, unmask scan) and the BAR
   // requests take turns, one vector of a walk for each request, so a BAR
@@ -484,7 +488,7 @@ module hn_msix
             walk_func_q <= scan_func;
             walk_idx_q  <= '0;
             walk_base_q <= '0;
-            walk_end_q  <= (scan_func == '0) ? idx_t'(PF_LIMIT) : idx_t'(VF_MAX_VI);
+            walk_end_q  <= scan_limit;
             ct_state_q  <= CT_LOOKUP;
           end
         end
@@ -524,7 +528,7 @@ module hn_msix
               slot_q <= vidx_t'(vi_rsp_i.slot);
               if (!vi_rsp_i.hit) begin
                 ct_state_q <= CT_IDLE;
-              end else if (pending_q[vidx_t'(vi_rsp_i.slot)] && !mask_q[vidx_t'(vi_rsp_i.slot)]) begin
+              end else if (rsp_sendable) begin
                 ct_state_q <= CT_SCAN_SEND;
               end else begin
                 ct_state_q <= (walk_last || bar_req_valid_i) ? CT_IDLE : CT_LOOKUP;
@@ -634,22 +638,20 @@ module hn_msix
         scan_waited_q <= scan_ok && !msg_room && bar_req_valid_i;
       end
       if (ct_state_q == CT_RESP && walk_op_q == WK_SCAN) begin
-        scan_waited_q <= scan_waited_q && vi_rsp_i.hit && pending_q[vidx_t'(vi_rsp_i.slot)]
-                         && !mask_q[vidx_t'(vi_rsp_i.slot)];
+        scan_waited_q <= scan_waited_q && vi_rsp_i.hit && rsp_sendable;
       end
       if (ct_state_q == CT_IDLE && idle_scan && any_pending_q) begin
         scan_waited_q <= 1'b0;
         scan_busy_q <= 1'b1;
         scan_func_q <= scan_func;
         scan_idx_q  <= '0;
-        scan_end_q  <= (scan_func == '0) ? idx_t'(PF_LIMIT) : idx_t'(VF_MAX_VI);
+        scan_end_q  <= scan_limit;
       end
 
       if (ct_state_q == CT_RESP && walk_op_q == WK_SCAN) begin
-        if (!vi_rsp_i.hit || (walk_last && !(pending_q[vidx_t'(vi_rsp_i.slot)]
-                                             && !mask_q[vidx_t'(vi_rsp_i.slot)]))) begin
+        if (!vi_rsp_i.hit || (walk_last && !rsp_sendable)) begin
           scan_busy_q <= 1'b0;
-        end else if (!(pending_q[vidx_t'(vi_rsp_i.slot)] && !mask_q[vidx_t'(vi_rsp_i.slot)])) begin
+        end else if (!rsp_sendable) begin
           scan_idx_q <= walk_next;
         end
       end
