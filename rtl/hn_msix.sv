@@ -148,8 +148,11 @@ module hn_msix
   idx_t                         scan_idx_q;
   idx_t                         scan_end_q;
 
-  // Next turn owed to a walk after a BAR request
+  // Turns of the internal steps and the BAR requests
   logic                         turn_owed_q;
+  logic                         bar_wait_q;
+  logic                         reset_wait_q;
+  logic                         slot_last_q;
   logic                         scan_waited_q;
 
   assign open_now = cfg_msix_enable_i & ~cfg_msix_fmask_i;
@@ -341,6 +344,8 @@ module hn_msix
   logic   idle_scan;
   logic   idle_scan_step;
   logic   idle_walk;
+  logic   walk_waits;
+  logic   vinit_take;
   logic   clear_pba_read;
 
   always_comb begin
@@ -359,26 +364,34 @@ module hn_msix
   assign scan_limit   = (scan_func == '0) ? idx_t'(PF_LIMIT) : idx_t'(VF_MAX_VI);
   assign rsp_sendable = pending_q[vidx_t'(vi_rsp_i.slot)] && !mask_q[vidx_t'(vi_rsp_i.slot)];
 
-  // Choice in CT_IDLE. The walks (pending-bit clear, unmask scan) and the BAR
-  // requests take turns, one vector of a walk for each request, so a BAR
-  // request waits for at most one walk step. The clear goes ahead of the scan.
-  assign idle_clear_start = !vi_init_valid_i && func_reset_valid_i && !clear_busy_q && !clear_done_q
+  // Choice in CT_IDLE. The internal steps (new slot, then pending-bit clear,
+  // then unmask scan) and the BAR requests take turns, one slot or vector for
+  // each request, so a BAR request waits for at most one internal step. After
+  // a slot the next internal turn goes to a waiting walk, so an allocation
+  // does not hold a clear or scan.
+  assign walk_waits = reset_wait_q || clear_busy_q || scan_busy_q || (scan_any && any_pending_q);
+
+  // The slot ready is built from flops only. A BAR request that has just
+  // arrived can therefore lose one slot take, which clears the owed turn.
+  assign vi_init_ready_o = (ct_state_q == CT_IDLE) && (turn_owed_q || !bar_wait_q)
+                           && !(slot_last_q && walk_waits);
+  assign vinit_take      = vi_init_valid_i && vi_init_ready_o;
+
+  assign idle_clear_start = !vinit_take && func_reset_valid_i && !clear_busy_q && !clear_done_q
                             && (turn_owed_q || !bar_req_valid_i);
-  assign idle_clear_step  = !vi_init_valid_i && clear_busy_q && (turn_owed_q || !bar_req_valid_i);
-  assign idle_scan_step   = !vi_init_valid_i && !idle_clear_start && !clear_busy_q && scan_busy_q
+  assign idle_clear_step  = !vinit_take && clear_busy_q && (turn_owed_q || !bar_req_valid_i);
+  assign idle_scan_step   = !vinit_take && !idle_clear_start && !clear_busy_q && scan_busy_q
                             && (turn_owed_q || !bar_req_valid_i);
-  assign idle_bar         = !vi_init_valid_i && !idle_clear_start && !idle_clear_step && !idle_scan_step
-                            && bar_req_valid_i;
-  assign idle_scan        = !vi_init_valid_i && !idle_clear_start && !clear_busy_q && !scan_busy_q
-                            && !bar_req_valid_i && scan_any;
+  assign idle_scan        = !vinit_take && !idle_clear_start && !clear_busy_q && !scan_busy_q
+                            && (turn_owed_q || !bar_req_valid_i) && scan_any;
   assign idle_walk        = idle_clear_start || idle_clear_step || idle_scan_step
                             || (idle_scan && any_pending_q);
+  assign idle_bar         = !vinit_take && !idle_walk && bar_req_valid_i;
 
   // The PBA of the function under its clear reads 0, the value it has once the clear ends
   assign clear_pba_read = clear_busy_q && bar_req_i.func == clear_func_q;
 
   // The reset is acknowledged once every pending bit of the function is clear
-  assign vi_init_ready_o    = ct_state_q == CT_IDLE;
   assign func_reset_ready_o = clear_done_q;
   assign bar_req_ready_o    = (ct_state_q == CT_IDLE) && idle_bar;
 
@@ -439,7 +452,7 @@ module hn_msix
           end
         end
         CT_IDLE: begin
-          if (vi_init_valid_i) begin
+          if (vinit_take) begin
             slot_q     <= vidx_t'(vi_init_slot_i);
             ct_state_q <= CT_VINIT;
           end else if (idle_clear_start) begin
@@ -586,13 +599,29 @@ module hn_msix
   // Walk positions
   // ==========================================================================
 
+  // Turns
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      turn_owed_q <= 1'b0;
-    end else if (ct_state_q == CT_IDLE && idle_walk) begin
-      turn_owed_q <= 1'b0;
-    end else if (ct_state_q == CT_IDLE && idle_bar) begin
-      turn_owed_q <= 1'b1;
+      turn_owed_q  <= 1'b0;
+      bar_wait_q   <= 1'b0;
+      reset_wait_q <= 1'b0;
+      slot_last_q  <= 1'b0;
+    end else begin
+      if (ct_state_q == CT_IDLE && (vinit_take || idle_walk)) begin
+        turn_owed_q <= 1'b0;
+      end else if (ct_state_q == CT_IDLE && idle_bar) begin
+        turn_owed_q <= 1'b1;
+      end
+
+      if (ct_state_q == CT_IDLE && vinit_take) begin
+        slot_last_q <= 1'b1;
+      end else if (ct_state_q == CT_IDLE && idle_walk) begin
+        slot_last_q <= 1'b0;
+      end
+
+      bar_wait_q   <= bar_req_valid_i && !bar_req_ready_o;
+      reset_wait_q <= func_reset_valid_i && !clear_busy_q && !clear_done_q
+                      && !(ct_state_q == CT_IDLE && idle_clear_start);
     end
   end
 
@@ -740,6 +769,9 @@ module hn_msix
   // disable iff reads the asynchronous reset, which Verilator takes for a synchronous use
   /* verilator lint_off SYNCASYNCNET */
   `HN_ASSERT_HANDSHAKE(a_vi_req_hs, vi_req_valid_o, vi_req_ready_i, vi_req_o)
+  `HN_ASSERT_HANDSHAKE(a_bar_req_hs, bar_req_valid_i, bar_req_ready_o, bar_req_i)
+  `HN_ASSERT_HANDSHAKE(a_func_reset_hs, func_reset_valid_i, func_reset_ready_o, func_reset_i)
+  `HN_ASSERT(a_lookup_gap, vi_req_valid_o && vi_req_ready_i |=> !vi_req_valid_o)
   `HN_ASSERT_HANDSHAKE(a_msg_hs, msg_valid_o, msg_ready_i, {msg_func_o, msg_addr_o, msg_data_o})
   `HN_ASSERT(a_msg_overflow, msg_push |-> (!msg_full || msg_pop))
   `HN_ASSERT(a_msg_fenced_shown, msg_valid_o && func_fence_i[fidx_t'(msg_func_o)] |-> out_shown_q)
@@ -775,11 +807,17 @@ module hn_msix
   `HN_COVER(c_scan_send, scan_read)
   `HN_COVER(c_vec_pending, vec_take && !vec_drop && !vec_send)
 
+  // Turns in CT_IDLE
+  `HN_ASSERT(a_idle_progress, ct_state_q == CT_IDLE && (bar_req_valid_i || vi_init_valid_i)
+                              |-> bar_req_ready_o || vi_init_ready_o || idle_walk)
+  `HN_COVER(c_bar_over_slot, ct_state_q == CT_IDLE && bar_req_ready_o && bar_req_valid_i
+                             && vi_init_valid_i)
+  `HN_COVER(c_slot_owed_turn, ct_state_q == CT_IDLE && vinit_take && turn_owed_q && bar_req_valid_i)
+  `HN_COVER(c_walk_after_slot, ct_state_q == CT_IDLE && idle_walk && vi_init_valid_i && slot_last_q)
+
 `ifndef SYNTHESIS
-  // A lookup waits at most for the longest move of the VI pool, which closes
-  // the map one cycle a slot, and one round-robin turn. A longer wait means
-  // the map is held by a new slot that this unit cannot take until the
-  // lookup ends.
+  // The VI map serves this port ahead of moves and map queries, so a lookup
+  // waits for nothing but one round-robin turn behind queue creation.
   int unsigned lookup_wait_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -792,21 +830,33 @@ module hn_msix
     end
   end
 
-  `HN_ASSERT(a_lookup_progress, lookup_wait_q <= NUM_VI)
+  `HN_ASSERT(a_lookup_progress, lookup_wait_q <= 1)
 
-  // Walk steps (clear or scan) started while a BAR request waits
-  logic [1:0] bar_walk_steps_q;
-  logic       bar_scan_step_q;
+  // Internal steps (slot, clear or scan) started while a BAR request waits
+  typedef enum logic [1:0] {
+    STEP_CLEAR = 2'd0,
+    STEP_SCAN  = 2'd1,
+    STEP_SLOT  = 2'd2
+  } step_class_e;
+
+  logic        [1:0] bar_walk_steps_q;
+  step_class_e       bar_step_class_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       bar_walk_steps_q <= '0;
-      bar_scan_step_q  <= 1'b0;
+      bar_step_class_q <= STEP_CLEAR;
     end else if (!bar_req_valid_i || bar_req_ready_o) begin
       bar_walk_steps_q <= '0;
-      bar_scan_step_q  <= 1'b0;
-    end else if (ct_state_q == CT_IDLE && idle_walk) begin
-      bar_scan_step_q <= !idle_clear_start && !idle_clear_step;
+      bar_step_class_q <= STEP_CLEAR;
+    end else if (ct_state_q == CT_IDLE && (vinit_take || idle_walk)) begin
+      if (vinit_take) begin
+        bar_step_class_q <= STEP_SLOT;
+      end else if (idle_clear_start || idle_clear_step) begin
+        bar_step_class_q <= STEP_CLEAR;
+      end else begin
+        bar_step_class_q <= STEP_SCAN;
+      end
       if (bar_walk_steps_q != 2'd3) begin
         bar_walk_steps_q <= bar_walk_steps_q + 2'd1;
       end
@@ -815,9 +865,30 @@ module hn_msix
 
   `HN_ASSERT(a_bar_walk_steps, bar_walk_steps_q <= 2'd1)
   `HN_COVER(c_bar_waits_clear_step, bar_req_valid_i && bar_req_ready_o && bar_walk_steps_q == 2'd1
-                                    && !bar_scan_step_q)
+                                    && bar_step_class_q == STEP_CLEAR)
   `HN_COVER(c_bar_waits_scan_step, bar_req_valid_i && bar_req_ready_o && bar_walk_steps_q == 2'd1
-                                   && bar_scan_step_q)
+                                   && bar_step_class_q == STEP_SCAN)
+  `HN_COVER(c_bar_waits_slot_take, bar_req_valid_i && bar_req_ready_o && bar_walk_steps_q == 2'd1
+                                   && bar_step_class_q == STEP_SLOT)
+
+  // Slots taken while a walk waits, since its last step
+  logic [1:0] walk_slot_takes_q;
+  logic       walk_waiting;
+
+  assign walk_waiting = (func_reset_valid_i && !clear_busy_q && !clear_done_q) || clear_busy_q
+                        || scan_busy_q || (scan_any && any_pending_q);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      walk_slot_takes_q <= '0;
+    end else if (!walk_waiting || (ct_state_q == CT_IDLE && idle_walk)) begin
+      walk_slot_takes_q <= '0;
+    end else if (ct_state_q == CT_IDLE && vinit_take && walk_slot_takes_q != 2'd3) begin
+      walk_slot_takes_q <= walk_slot_takes_q + 2'd1;
+    end
+  end
+
+  `HN_ASSERT(a_walk_slot_turns, walk_slot_takes_q <= 2'd1)
 `endif
   /* verilator lint_on SYNCASYNCNET */
 
