@@ -481,9 +481,13 @@ Firmware resource commands (``rsc_cmd``) are answered with ``rsc_rsp``
 (reason, data). Online and offline go through the controller state manager
 (``online_req``). Each new VI slot given to a function is sent on
 ``vi_init`` so the MSI-X unit masks it and clears its address and data. The
-VQ map gives a function's queue identifier its slot, and the VI map its
-vector's slot. The primary's queues 0 and 1 are slots 0 and 1, and its
-vectors 0 and 1 are VI slots 0 and 1.
+pool offers the slot once its map row is written, and the MSI-X unit takes it
+in turns with MSI-X BAR requests, at most one slot for each request. The VQ
+map gives a function's queue identifier its slot, and the VI map its vector's
+slot. In the VI map, lookups of the MSI-X unit go ahead of slot moves and of
+the map query of ``RSC_QUERY_MAP``, and wait for nothing but one round-robin
+turn behind queue creation. The primary's queues 0 and 1 are slots 0 and 1,
+and its vectors 0 and 1 are VI slots 0 and 1.
 
 8. Host master
 ==============

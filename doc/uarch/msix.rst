@@ -41,7 +41,9 @@ The control engine operations are listed below with their cost.
    * - PBA write
      - Dropped, response at once
    * - New slot (``vi_init``)
-     - RAM write of address and data 0, mask set, pending cleared. 2 cycles.
+     - Taken in ``CT_IDLE``, then a RAM write of address and data 0, mask
+       set, pending cleared. 2 cycles. Takes turns with BAR requests like a
+       walk step.
    * - Function reset
      - Walk of the function's vectors from 0 until the first miss, clearing
        each pending bit. 2 cycles per vector, 2 more after each BAR access
@@ -59,10 +61,38 @@ Walks cover at most 64 vectors of a secondary and ``NUM_VI`` of the primary.
 The function reset and the unmask scan keep their own positions
 (``clear_func_q``, ``clear_idx_q``, ``clear_end_q`` and ``scan_func_q``,
 ``scan_idx_q``, ``scan_end_q``) and give way to a waiting BAR request after
-every step. ``turn_owed_q`` then gives the next turn to a walk, the reset
-ahead of the scan, so a BAR request waits for at most one walk step and a
-walk advances one vector per BAR access. ``a_bar_walk_steps`` checks the
-first bound.
+every step.
+
+New slots, reset steps and scan steps are the internal steps of the control
+engine, and they take turns with the BAR requests. After a BAR request,
+``turn_owed_q`` gives the next turn to one internal step, a new slot ahead of
+the reset and the reset ahead of the scan. The first step of a scan takes a
+turn like the others. After a slot is taken, the next internal turn goes to a
+waiting walk before another slot (``slot_last_q``), so an allocation cannot
+hold a reset or a scan. The turn rules are summarized below.
+
+.. list-table:: Turns in ``CT_IDLE``
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Condition
+     - Taken
+   * - BAR request waiting, turn not owed
+     - The BAR request
+   * - Turn owed, or no BAR request waiting, and an internal step waits
+     - One internal step: a slot, then a reset step, then a scan step
+   * - Last internal step was a slot and a walk waits
+     - The walk step, ahead of the next slot
+
+``vi_init_ready`` is driven from flops only. It is high in ``CT_IDLE`` when
+the turn is owed or when no BAR request waited in the previous cycle
+(``bar_wait_q``), and low after a slot while a walk waits. A BAR request that
+arrives in the cycle a slot is taken is therefore served after that slot,
+2 cycles later, and the take clears the owed turn. A BAR request waits for at
+most one internal step, and a walk advances at least one vector for every
+slot taken while it waits. ``a_bar_walk_steps`` and ``a_walk_slot_turns``
+check the two bounds, and ``a_idle_progress`` checks that a waiting BAR
+request or slot always gets a ready or a walk step in ``CT_IDLE``.
 
 A step of the reset is a lookup and its response, 3 cycles at most. A step
 of the scan adds the message read, 4 cycles at most. A scan step that finds
@@ -115,19 +145,23 @@ The outcomes below hold inside the unit.
        clears the bit, so the scan finds nothing to send. A vector the scan
        has passed is not visited again.
    * - New slot while a BAR access or walk runs
-     - Taken when the control engine is next idle, ahead of BAR accesses,
-       function resets and scans. The resource manager serves lookups while
-       the slot waits, so the running operation ends first. The function's
-       VI count covers the new identifier from the cycle the slot is taken,
-       so no access reads the entry before it is masked and cleared.
+     - Taken when the control engine is next idle and its turn has come
+       (section 2). The resource manager serves lookups while the slot
+       waits, so the running operation ends first. A walk with no BAR
+       request waiting runs to its end before the slot. The function's VI
+       count covers the new identifier from the cycle the slot is taken, so
+       no access reads the entry before it is masked and cleared.
    * - Function fenced with messages in the FIFO
      - Messages at the FIFO head, and a message in the port register that
        has not been presented, are dropped. A message already presented
        stays until it is taken.
 
-A lookup waits at most ``NUM_VI`` cycles for the map, which covers the
-longest move of the VI pool and one round-robin turn. The assertion
-``a_lookup_progress`` checks that bound.
+A lookup waits at most 1 cycle for the map. The VI map serves this unit
+ahead of slot moves and map queries, so only a lookup of queue creation can
+go first, for one round-robin turn. The lookup request drops for at least one
+cycle after each acceptance (``CT_RESP``), which lets a waiting move or query
+take the map. ``a_lookup_progress`` and ``a_lookup_gap`` check the two
+rules.
 
 The unit reports ``idle_o`` when the control engine is idle, no scan is
 requested or under way, no pending bit is set in any slot and the message pipeline,
