@@ -216,6 +216,7 @@ class hn_tb_env;
         if (!found) run_chain_test(cfg.test_name, found);
         if (!found) run_refuse_test(cfg.test_name, found);
         if (!found) run_flr_turns_test(cfg.test_name, found);
+        if (!found) run_move_test(cfg.test_name, found);
 `ifdef HN_TB_REGS
         if (!found) run_regs_test(cfg.test_name, found);
 `endif
@@ -1009,6 +1010,7 @@ class hn_tb_env;
   `include "hn_tb_tests_chain.svh"
   `include "hn_tb_tests_refuse.svh"
   `include "hn_tb_tests_flr_turns.svh"
+  `include "hn_tb_tests_move.svh"
 `ifdef HN_TB_REGS
   `include "hn_tb_tests_regs.svh"
 `endif
