@@ -118,6 +118,7 @@ module hn_resource_mgr
   slot_t      [NUM_TYPES-1:0]               free_count;
   logic       [NUM_TYPES-1:0]               init_done;
   logic       [NUM_TYPES-1:0]               query;
+  logic       [NUM_TYPES-1:0]               query_ready;
   map_req_t                                 query_req;
   map_rsp_t   [NUM_TYPES-1:0]               query_rsp;
 
@@ -161,12 +162,13 @@ module hn_resource_mgr
   assign query[RSC_VI]    = (state_q == CMD_QUERY) && (cmd_q.rtype == RSC_VI);
 
   hn_resource_mgr_pool #(
-      .NUM_FUNC (NUM_FUNC),
-      .PRIV     (PF_PRIV_VQ),
-      .FLEX     (VQ_FLEX),
-      .VF_ROWS  (VF_MAX_VQ),
-      .NUM_PORTS(1),
-      .SLOT_INIT(1'b0)
+      .NUM_FUNC  (NUM_FUNC),
+      .PRIV      (PF_PRIV_VQ),
+      .FLEX      (VQ_FLEX),
+      .VF_ROWS   (VF_MAX_VQ),
+      .NUM_PORTS (1),
+      .SLOT_INIT (1'b0),
+      .PRIO_PORTS(1'b0)
   ) u_vq_pool (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
@@ -175,6 +177,7 @@ module hn_resource_mgr
       .req_ready_o     (vq_req_ready_o),
       .rsp_o           (vq_rsp_o),
       .query_i         (query[RSC_VQ]),
+      .query_ready_o   (query_ready[RSC_VQ]),
       .query_req_i     (query_req),
       .query_rsp_o     (query_rsp[RSC_VQ]),
       .move_start_i    (move_start[RSC_VQ]),
@@ -199,12 +202,13 @@ module hn_resource_mgr
   assign msix_vi_rsp_o       = vi_port_rsp[1];
 
   hn_resource_mgr_pool #(
-      .NUM_FUNC (NUM_FUNC),
-      .PRIV     (PF_PRIV_VI),
-      .FLEX     (VI_FLEX),
-      .VF_ROWS  (VF_MAX_VI),
-      .NUM_PORTS(2),
-      .SLOT_INIT(1'b1)
+      .NUM_FUNC  (NUM_FUNC),
+      .PRIV      (PF_PRIV_VI),
+      .FLEX      (VI_FLEX),
+      .VF_ROWS   (VF_MAX_VI),
+      .NUM_PORTS (2),
+      .SLOT_INIT (1'b1),
+      .PRIO_PORTS(2'b10)
   ) u_vi_pool (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
@@ -213,6 +217,7 @@ module hn_resource_mgr
       .req_ready_o     (vi_port_ready),
       .rsp_o           (vi_port_rsp),
       .query_i         (query[RSC_VI]),
+      .query_ready_o   (query_ready[RSC_VI]),
       .query_req_i     (query_req),
       .query_rsp_o     (query_rsp[RSC_VI]),
       .move_start_i    (move_start[RSC_VI]),
@@ -431,8 +436,11 @@ module hn_resource_mgr
         endcase
       end
 
+      // The VI map is taken only while no MSI-X lookup asks
       CMD_QUERY: begin
-        state_d = CMD_QUERY_RSP;
+        if (query_ready[cmd_q.rtype]) begin
+          state_d = CMD_QUERY_RSP;
+        end
       end
 
       CMD_QUERY_RSP: begin
@@ -537,6 +545,24 @@ module hn_resource_mgr
   `HN_ASSERT_KNOWN(a_vi_init_valid_known, vi_init_valid_o)
   `HN_ASSERT(a_query_op, (state_q == CMD_QUERY) |-> (cmd_q.op == RSC_OP_QUERY_MAP))
   `HN_COVER(c_apply, (state_q == CMD_APPLY) && |move_done)
+  `HN_COVER(c_query_waits, (state_q == CMD_QUERY) && !query_ready[cmd_q.rtype])
+
+`ifndef SYNTHESIS
+  // A map query waits for at most one MSI-X lookup and its round-robin turn
+  int unsigned query_wait_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      query_wait_q <= 0;
+    end else if ((state_q == CMD_QUERY) && !query_ready[cmd_q.rtype]) begin
+      query_wait_q <= query_wait_q + 1;
+    end else begin
+      query_wait_q <= 0;
+    end
+  end
+
+  `HN_ASSERT(a_query_wait, (state_q == CMD_QUERY) && !query_ready[cmd_q.rtype] |-> (query_wait_q < 2))
+`endif
   /* verilator lint_on SYNCASYNCNET */
 
 endmodule

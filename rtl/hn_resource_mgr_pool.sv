@@ -12,7 +12,9 @@ module hn_resource_mgr_pool
     parameter int unsigned FLEX      = 512,
     parameter int unsigned VF_ROWS   = 64,
     parameter int unsigned NUM_PORTS = 1,
-    parameter bit          SLOT_INIT = 1'b0
+    parameter bit          SLOT_INIT = 1'b0,
+    // Ports whose lookups go ahead of moves and queries
+    parameter logic [NUM_PORTS-1:0] PRIO_PORTS = '0
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -23,8 +25,9 @@ module hn_resource_mgr_pool
     output logic     [NUM_PORTS-1:0] req_ready_o,
     output map_rsp_t [NUM_PORTS-1:0] rsp_o,
 
-    // Firmware query, has priority over the lookup ports
+    // Firmware query, held until query_ready_o
     input  logic     query_i,
+    output logic     query_ready_o,
     input  map_req_t query_req_i,
     output map_rsp_t query_rsp_o,
 
@@ -127,6 +130,13 @@ module hn_resource_mgr_pool
   logic                        s1_adv;
   logic                        s1_map_write;
 
+  // Map steps of a move and their turn
+  logic                        grow_write_wait;
+  logic                        shrink_wait;
+  logic                        step_wait;
+  logic                        step_take;
+  logic                        move_go;
+  logic                        move_owed_q;
 
   // Free list port
   logic                        fl_re;
@@ -146,8 +156,11 @@ module hn_resource_mgr_pool
   // Lookups
   logic                        grow_issue;
   logic                        shrink_issue;
-  logic                        steal;
-  logic                        port_open;
+  logic                        init_done;
+  logic                        prio_valid;
+  logic                        other_valid;
+  logic                        query_take;
+  logic        [NUM_PORTS-1:0] rr_open;
   logic        [NUM_PORTS-1:0] accept;
   logic        [   PORT_W-1:0] sel;
   map_req_t                    lk_req;
@@ -164,21 +177,29 @@ module hn_resource_mgr_pool
   // ==========================================================================
   // Move engine
   // ==========================================================================
-  // A grow pops the free list in stage 0. Stage 1 writes the map row in its
-  // first cycle, then the owner and the count once the new slot is taken. A
-  // shrink reads the top map row in stage 0, lowering the count at once so
-  // lookups stop hitting it, and pushes the slot in stage 1.
+  // A grow pops the free list in stage 0. Stage 1 writes the map row on its
+  // turn, then the owner and the count once the new slot is taken. A shrink
+  // reads the top map row in stage 0 on its turn, lowering the count at once
+  // so lookups stop hitting it, and pushes the slot in stage 1.
   //
   // No lookup hits the new row before the count covers it, so the row is
   // written ahead and the map stays free while the new slot waits. The MSI-X
   // unit may need a lookup to end the BAR access that keeps it from taking
   // the slot.
 
-  assign s1_slot      = s1_grow_q ? fl_rdata : map_rdata;
-  assign s1_adv       = s1_valid_q && (!s1_grow_q || !SLOT_INIT || new_slot_ready_i);
-  assign s1_map_write = s1_valid_q && s1_grow_q && !s1_mapped_q;
-  assign grow_issue   = (state_q == POOL_MOVE) && (cur_q < target_q) && (!s1_valid_q || s1_adv);
-  assign shrink_issue = (state_q == POOL_MOVE) && (cur_q > target_q);
+  assign grow_write_wait = s1_valid_q && s1_grow_q && !s1_mapped_q;
+  assign shrink_wait     = (state_q == POOL_MOVE) && (cur_q > target_q);
+  assign step_wait       = grow_write_wait || shrink_wait;
+  assign step_take       = step_wait && move_go;
+
+  assign s1_slot         = s1_grow_q ? fl_rdata : map_rdata;
+  assign s1_map_write    = grow_write_wait && move_go;
+  assign grow_issue      = (state_q == POOL_MOVE) && (cur_q < target_q) && (!s1_valid_q || s1_adv);
+  assign shrink_issue    = shrink_wait && move_go;
+
+  // Without slot inits the new identifier is counted in the cycle of its row write
+  assign s1_adv = s1_valid_q
+               && (!s1_grow_q || (SLOT_INIT ? (s1_mapped_q && new_slot_ready_i) : s1_map_write));
 
   always_comb begin
     state_d     = state_q;
@@ -309,12 +330,12 @@ module hn_resource_mgr_pool
   assign move_done_o = done_q;
   assign count_o     = count_q;
   assign free_o      = free_q;
-  assign init_done_o = (state_q != POOL_INIT);
+  assign init_done_o = init_done;
 
-  // New slot announcement
+  // New slot, offered from the cycle after its row is written
   if (SLOT_INIT) begin : g_new_slot
     assign new_slot_o       = fl_rdata;
-    assign new_slot_valid_o = s1_valid_q && s1_grow_q;
+    assign new_slot_valid_o = s1_mapped_q;
   end else begin : g_no_new_slot
     assign new_slot_o       = '0;
     assign new_slot_valid_o = 1'b0;
@@ -341,24 +362,56 @@ module hn_resource_mgr_pool
   // ==========================================================================
   // Lookup arbitration
   // ==========================================================================
-  // Move accesses take the map first and close every lookup port for that
-  // cycle. A grow closes them only in the first cycle of its stage 1, so
-  // that no ready depends on the new-slot handshake and lookups go on while
-  // the slot waits.
+  // A move step takes the map only while no priority port asks, and while
+  // another port asks only when it owes the step a turn. The step is owed
+  // once such a lookup has gone ahead of it, so lookups and steps alternate
+  // and neither waits long. A query waits only for the priority ports.
+  //
+  // No ready depends on its own port's valid, to keep the valid-to-ready
+  // path out of the requesting units. A non-priority port is closed instead
+  // whenever the step is owed and no priority port asks, and in the cycle a
+  // query is taken, so neither refuses a lookup it would have taken.
 
-  assign steal     = s1_map_write || shrink_issue;
-  assign port_open = (state_q != POOL_INIT) && !steal && !query_i;
+  assign init_done   = (state_q != POOL_INIT);
+  assign prio_valid  = |(req_valid_i & PRIO_PORTS);
+  assign other_valid = |(req_valid_i & ~PRIO_PORTS);
+  assign move_go     = !prio_valid && (!other_valid || move_owed_q);
+
+  assign query_ready_o = !prio_valid;
+  assign query_take    = query_i && query_ready_o;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      move_owed_q <= 1'b0;
+    end else if (step_take) begin
+      move_owed_q <= 1'b0;
+    end else if (step_wait && |(accept & ~PRIO_PORTS)) begin
+      move_owed_q <= 1'b1;
+    end
+  end
+
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_ready
+    if (PRIO_PORTS[p]) begin : g_prio
+      assign req_ready_o[p] = init_done && rr_open[p];
+    end else begin : g_other
+      logic prio_elsewhere;
+
+      assign prio_elsewhere = |(req_valid_i & PRIO_PORTS & ~(NUM_PORTS'(1) << p));
+      assign req_ready_o[p] = init_done && rr_open[p] && !query_take
+                            && !(step_wait && move_owed_q && !prio_elsewhere);
+    end
+  end
 
   if (NUM_PORTS == 1) begin : g_one_port
-    assign req_ready_o[0] = port_open;
-    assign sel            = '0;
+    assign rr_open = 1'b1;
+    assign sel     = '0;
   end else begin : g_two_ports
     logic rr_q;
 
     // Round robin when both ports ask
-    assign req_ready_o[0] = port_open && (!req_valid_i[1] || !rr_q);
-    assign req_ready_o[1] = port_open && (!req_valid_i[0] || rr_q);
-    assign sel            = PORT_W'(accept[1]);
+    assign rr_open[0] = !req_valid_i[1] || !rr_q;
+    assign rr_open[1] = !req_valid_i[0] || rr_q;
+    assign sel        = PORT_W'(accept[1]);
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
@@ -373,7 +426,7 @@ module hn_resource_mgr_pool
 
   assign accept     = req_valid_i & req_ready_o;
 
-  assign lk_req     = query_i ? query_req_i : req_i[sel];
+  assign lk_req     = query_take ? query_req_i : req_i[sel];
   assign lk_func_ok = (32'(lk_req.func) < NUM_FUNC);
   assign lk_hit     = lk_func_ok && (lk_req.qid < count_q[lk_req.func]);
   assign lk_priv    = (lk_req.func == '0) && (32'(lk_req.qid) < PRIV);
@@ -387,8 +440,8 @@ module hn_resource_mgr_pool
       rsp_priv_q        <= '0;
       rsp_priv_slot_q   <= '0;
     end else begin
-      query_hit_q <= query_i && lk_hit;
-      if (query_i) begin
+      query_hit_q <= query_take && lk_hit;
+      if (query_take) begin
         query_priv_q      <= lk_priv;
         query_priv_slot_q <= slot_t'(lk_req.qid);
       end
@@ -426,7 +479,7 @@ module hn_resource_mgr_pool
     end else if (shrink_issue) begin
       map_req  = 1'b1;
       map_addr = map_row(move_func_q, qid_t'(cur_q - 1'b1));
-    end else if (query_i || (|accept)) begin
+    end else if (query_take || (|accept)) begin
       map_req = lk_hit && !lk_priv;
     end
   end
@@ -469,6 +522,9 @@ module hn_resource_mgr_pool
   `HN_ASSERT(a_fl_overflow, fl_we && (state_q == POOL_MOVE) |-> (32'(free_q) < FLEX))
   `HN_ASSERT(a_lookup_one, $onehot0(accept))
   `HN_ASSERT(a_query_idle, query_i |-> (state_q == POOL_IDLE))
+  `HN_ASSERT(a_query_alone, query_take |-> !(|accept))
+  `HN_ASSERT(a_step_alone, step_take |-> !(|accept) && !query_take)
+  `HN_ASSERT(a_owed_step, move_owed_q |-> step_wait)
   `HN_ASSERT(a_move_idle, move_start_i |-> (state_q == POOL_IDLE))
   `HN_ASSERT(
       a_vf_limit,
@@ -544,25 +600,53 @@ module hn_resource_mgr_pool
       (state_q != POOL_INIT) |-> (held_total + (s1_valid_q && !s1_grow_q ? 1 : 0) == owned_total + PRIV))
 
   // ==========================================================================
-  // Lookup progress
+  // Waits
   // ==========================================================================
-  // A move closes the lookup ports for one cycle a slot and moves at most
-  // FLEX slots. A longer closed run means a move holds the map while it
-  // waits, which can deadlock with the MSI-X unit.
+  // Counted in cycles after the sweep. A priority port loses only the round
+  // robin. Another port loses at most one step or query, and in the VI pool
+  // one priority lookup as well. A step in the VI pool can wait behind a
+  // priority lookup, a queue-creation lookup and a second priority lookup,
+  // and no more because a priority port drops its valid for a cycle after
+  // every acceptance.
 
-  int unsigned closed_run_q;
+  localparam int unsigned PRIO_WAIT  = NUM_PORTS - 1;
+  localparam int unsigned OTHER_WAIT = NUM_PORTS;
+  localparam int unsigned STEP_WAIT  = ((|PRIO_PORTS) && (|(~PRIO_PORTS))) ? 3 : 1;
+
+  int unsigned port_wait_q[NUM_PORTS];
+  int unsigned step_wait_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      closed_run_q <= 0;
-    end else if (port_open || (state_q == POOL_INIT)) begin
-      closed_run_q <= 0;
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        port_wait_q[p] <= 0;
+      end
+      step_wait_q <= 0;
     end else begin
-      closed_run_q <= closed_run_q + 1;
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        port_wait_q[p] <= (init_done && req_valid_i[p] && !req_ready_o[p]) ? port_wait_q[p] + 1 : 0;
+      end
+      step_wait_q <= (step_wait && !step_take) ? step_wait_q + 1 : 0;
     end
   end
 
-  `HN_ASSERT(a_port_progress, closed_run_q <= FLEX)
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_wait_check
+    if (PRIO_PORTS[p]) begin : g_prio
+      `HN_ASSERT(a_prio_wait,
+                 init_done && req_valid_i[p] && !req_ready_o[p] |-> (port_wait_q[p] < PRIO_WAIT))
+      `HN_ASSERT(a_prio_turn, init_done && req_valid_i[p] && !req_ready_o[p] |-> |accept)
+    end else begin : g_other
+      `HN_ASSERT(a_port_wait,
+                 init_done && req_valid_i[p] && !req_ready_o[p] |-> (port_wait_q[p] < OTHER_WAIT))
+    end
+  end
+
+  `HN_ASSERT(a_step_wait, step_wait && !step_take |-> (step_wait_q < STEP_WAIT))
+  `HN_COVER(c_step_owed, step_take && other_valid)
+  `HN_COVER(c_step_behind_lookup, step_wait && (|accept))
+  if (|PRIO_PORTS) begin : g_query_wait_cover
+    `HN_COVER(c_query_waits, query_i && !query_ready_o)
+  end
 `endif
   /* verilator lint_on SYNCASYNCNET */
 
