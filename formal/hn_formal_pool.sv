@@ -10,7 +10,8 @@ module hn_formal_pool
     parameter int unsigned FLEX      = 4,
     parameter int unsigned VF_ROWS   = 4,
     parameter int unsigned NUM_PORTS = 1,
-    parameter bit          SLOT_INIT = 1'b0
+    parameter bit          SLOT_INIT = 1'b0,
+    parameter logic [NUM_PORTS-1:0] PRIO_PORTS = '0
 ) (
     input logic                     clk_i,
     input logic                     rst_ni,
@@ -30,6 +31,7 @@ module hn_formal_pool
 
   logic     [NUM_PORTS-1:0] req_ready_o;
   map_rsp_t [NUM_PORTS-1:0] rsp_o;
+  logic                     query_ready_o;
   map_rsp_t                 query_rsp_o;
   logic                     move_done_o;
   slot_t    [ NUM_FUNC-1:0] count_o;
@@ -43,8 +45,9 @@ module hn_formal_pool
       .PRIV     (PRIV),
       .FLEX     (FLEX),
       .VF_ROWS  (VF_ROWS),
-      .NUM_PORTS(NUM_PORTS),
-      .SLOT_INIT(SLOT_INIT)
+      .NUM_PORTS (NUM_PORTS),
+      .SLOT_INIT (SLOT_INIT),
+      .PRIO_PORTS(PRIO_PORTS)
   ) u_dut (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
@@ -53,6 +56,7 @@ module hn_formal_pool
       .req_ready_o     (req_ready_o),
       .rsp_o           (rsp_o),
       .query_i         (query_i),
+      .query_ready_o   (query_ready_o),
       .query_req_i     (query_req_i),
       .query_rsp_o     (query_rsp_o),
       .move_start_i    (move_start_i),
@@ -72,7 +76,10 @@ module hn_formal_pool
   // Environment
   // ==========================================================================
   // Moves and queries come only while the pool is idle, and every move keeps
-  // to the limits that the rule checks of the resource manager enforce.
+  // to the limits that the rule checks of the resource manager enforce. A
+  // lookup or a query is held until taken, a priority port drops its valid
+  // for a cycle after each acceptance, and a query is followed by at least
+  // two cycles without one, as the command sequencer gives.
 
   logic     first_q = 1'b1;
   map_req_t token_a;
@@ -99,6 +106,44 @@ module hn_formal_pool
 
   assign idle     = init_done_o && !moving_q && !move_done_o;
   assign move_old = count_o[move_func_i[$clog2(NUM_FUNC)-1:0]];
+
+  logic     [NUM_PORTS-1:0] held_q;
+  logic     [NUM_PORTS-1:0] prio_taken_q;
+  map_req_t [NUM_PORTS-1:0] held_req_q;
+  logic                     query_held_q;
+  map_req_t                 query_held_req_q;
+  logic     [          1:0] query_gap_q;
+  logic                     query_take;
+
+  assign query_take = query_i && query_ready_o;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      held_q           <= '0;
+      prio_taken_q     <= '0;
+      held_req_q       <= '0;
+      query_held_q     <= 1'b0;
+      query_held_req_q <= '0;
+      query_gap_q      <= '0;
+    end else begin
+      held_q           <= req_valid_i & ~req_ready_o;
+      prio_taken_q     <= req_valid_i & req_ready_o & PRIO_PORTS;
+      held_req_q       <= req_i;
+      query_held_q     <= query_i && !query_ready_o;
+      query_held_req_q <= query_req_i;
+      query_gap_q      <= query_take ? 2'd2 : ((query_gap_q != '0) ? query_gap_q - 1'b1 : '0);
+    end
+  end
+
+  always_comb begin
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      assume (!held_q[p] || (req_valid_i[p] && (req_i[p] == held_req_q[p])));
+      assume (!prio_taken_q[p] || !req_valid_i[p]);
+    end
+    assume (!query_held_q || (query_i && (query_req_i == query_held_req_q)));
+    assume (!query_i || (query_gap_q == '0));
+    assume (!(query_i && move_start_i));
+  end
 
   always_comb begin
     assume (!first_q || !rst_ni);
@@ -459,6 +504,68 @@ module hn_formal_pool
   if (SLOT_INIT) begin : g_slot_wait
     c_lookup_while_slot_waits :
     cover property (@(posedge clk_i) rst_ni && u_dut.s1_mapped_q && (|(req_valid_i & req_ready_o)));
+  end
+
+  // ==========================================================================
+  // Waits
+  // ==========================================================================
+  // Cycles waited after the sweep by each lookup port and by a move step. A
+  // priority port loses only the round robin, another port one step or query
+  // and one priority lookup, and a step one lookup of each kind.
+
+  localparam int unsigned PRIO_WAIT = NUM_PORTS - 1;
+  localparam int unsigned OTHER_WAIT = NUM_PORTS;
+  localparam int unsigned STEP_WAIT = ((|PRIO_PORTS) && (|(~PRIO_PORTS))) ? 3 : 1;
+
+  logic [NUM_PORTS-1:0][2:0] port_wait_q;
+  logic [          2:0]      step_wait_q;
+  logic [NUM_PORTS-1:0]      port_waits;
+  logic                      step_waits;
+
+  assign port_waits = init_done_o ? (req_valid_i & ~req_ready_o) : '0;
+  assign step_waits = u_dut.step_wait && !u_dut.step_take;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      port_wait_q <= '0;
+      step_wait_q <= '0;
+    end else begin
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        port_wait_q[p] <= !port_waits[p] ? 3'd0
+                        : (port_wait_q[p] == 3'd7) ? 3'd7 : port_wait_q[p] + 1'b1;
+      end
+      step_wait_q <= !step_waits ? 3'd0 : (step_wait_q == 3'd7) ? 3'd7 : step_wait_q + 1'b1;
+    end
+  end
+
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port_wait
+    if (PRIO_PORTS[p]) begin : g_prio
+      p_prio_wait :
+      assert property (@(posedge clk_i) !rst_ni || !port_waits[p] || (32'(port_wait_q[p]) < PRIO_WAIT));
+      c_prio_wait :
+      cover property (@(posedge clk_i) rst_ni && (32'(port_wait_q[p]) == PRIO_WAIT) && req_ready_o[p]
+                      && req_valid_i[p]);
+    end else begin : g_other
+      p_port_wait :
+      assert property (@(posedge clk_i) !rst_ni || !port_waits[p] || (32'(port_wait_q[p]) < OTHER_WAIT));
+      c_port_wait :
+      cover property (@(posedge clk_i) rst_ni && (32'(port_wait_q[p]) == OTHER_WAIT) && req_ready_o[p]
+                      && req_valid_i[p]);
+    end
+  end
+
+  // A step is owed only while one waits
+  l_owed :
+  assert property (@(posedge clk_i) !rst_ni || !u_dut.move_owed_q || u_dut.step_wait);
+
+  p_step_wait :
+  assert property (@(posedge clk_i) !rst_ni || !step_waits || (32'(step_wait_q) < STEP_WAIT));
+  c_step_wait :
+  cover property (@(posedge clk_i) rst_ni && (32'(step_wait_q) == STEP_WAIT) && u_dut.step_take);
+
+  if (|PRIO_PORTS) begin : g_query_wait
+    c_query_wait :
+    cover property (@(posedge clk_i) rst_ni && query_i && !query_ready_o);
   end
 `endif
 

@@ -27,8 +27,8 @@ vi_cover: smtbmc yices
 [script]
 vq_prove: read_slang -D FORMAL -D SYNTHESIS hn_pkg.sv hn_ram_sp.sv hn_ram_1r1w.sv hn_resource_mgr_pool.sv hn_formal_pool.sv --top hn_formal_pool -G NUM_PORTS=1 -G SLOT_INIT=0
 vq_cover: read_slang -D FORMAL -D SYNTHESIS hn_pkg.sv hn_ram_sp.sv hn_ram_1r1w.sv hn_resource_mgr_pool.sv hn_formal_pool.sv --top hn_formal_pool -G NUM_PORTS=1 -G SLOT_INIT=0
-vi_prove: read_slang -D FORMAL -D SYNTHESIS hn_pkg.sv hn_ram_sp.sv hn_ram_1r1w.sv hn_resource_mgr_pool.sv hn_formal_pool.sv --top hn_formal_pool -G NUM_PORTS=2 -G SLOT_INIT=1
-vi_cover: read_slang -D FORMAL -D SYNTHESIS hn_pkg.sv hn_ram_sp.sv hn_ram_1r1w.sv hn_resource_mgr_pool.sv hn_formal_pool.sv --top hn_formal_pool -G NUM_PORTS=2 -G SLOT_INIT=1
+vi_prove: read_slang -D FORMAL -D SYNTHESIS hn_pkg.sv hn_ram_sp.sv hn_ram_1r1w.sv hn_resource_mgr_pool.sv hn_formal_pool.sv --top hn_formal_pool -G NUM_PORTS=2 -G SLOT_INIT=1 -G PRIO_PORTS=2
+vi_cover: read_slang -D FORMAL -D SYNTHESIS hn_pkg.sv hn_ram_sp.sv hn_ram_1r1w.sv hn_resource_mgr_pool.sv hn_formal_pool.sv --top hn_formal_pool -G NUM_PORTS=2 -G SLOT_INIT=1 -G PRIO_PORTS=2
 prep -top hn_formal_pool
 
 [files]
