@@ -106,7 +106,8 @@ proof passes only because its assumptions exclude every interesting trace.
      - smtbmc bitwuzla
    * - pool vi_prove
      - hn_resource_mgr_pool
-     - As vq_prove, two lookup ports and the new-slot handshake
+     - As vq_prove, two lookup ports with port 1 in PRIO_PORTS, and the
+       new-slot handshake
      - Unbounded (k-induction, k = 4)
      - smtbmc bitwuzla
    * - pool vq_cover, vi_cover
@@ -362,6 +363,13 @@ The properties proved for each unit are listed below.
      - p_conserve
      - While no move runs, the counts of all functions and the free count
        add up to every slot of the pool.
+   * - Resource pool
+     - p_prio_wait, p_port_wait, p_step_wait
+     - After the sweep a lookup of a priority port waits at most 1 cycle,
+       and one of another port at most 1 cycle with one port and 2 with
+       two. A map step of a move waits at most 1 cycle, or 3 when a
+       priority port sits beside another port. The covers c_prio_wait,
+       c_port_wait and c_step_wait reach each of these longest waits.
    * - Host master mux
      - p_w_source, p_w_payload, p_w_idle, p_w_one, p_w_bound
      - W beats pass only from the source of the oldest AW whose burst has
@@ -449,10 +457,11 @@ The lemmas that make the unbounded proofs inductive are listed below.
      - Lemmas
    * - Resource pool
      - l_init, l_places, l_window, l_counts, l_vf_rows, l_move,
-       l_move_engine, l_rsp, l_shadow, l_mapped. After the initial sweep
-       every flexible slot is held exactly once by the free list window, a
-       mapped row or the stage-one register, and the move engine stays
-       between the count and the target.
+       l_move_engine, l_rsp, l_shadow, l_mapped, l_owed. After the initial
+       sweep every flexible slot is held exactly once by the free list
+       window, a mapped row or the stage-one register, and the move engine
+       stays between the count and the target. A turn is owed to a move
+       step only while one waits.
    * - Host master mux, fence proof
      - l_ar_allow, l_aw_allow, l_rd_owed, l_wr_owed, l_read_turn,
        l_r_local, l_r_load, l_r_loaded, l_b_local, l_b_pend. The allowance
@@ -484,10 +493,14 @@ The assumptions of each harness are listed below.
        full, and pushed tags below DEPTH. With FILL 1, a tag is given back
        only while the tracker holds it.
    * - Resource pool
-     - A move or a query starts only while the pool is idle. A move names a
-       function below NUM_FUNC, keeps a secondary at or below VF_ROWS and the
-       primary at or above PRIV, and grows by no more than the free count.
-       These are the rule checks of the resource manager.
+     - A move or a query starts only while the pool is idle, and never in
+       one cycle. A move names a function below NUM_FUNC, keeps a secondary
+       at or below VF_ROWS and the primary at or above PRIV, and grows by no
+       more than the free count. These are the rule checks of the resource
+       manager. A lookup and a query are held, with their request, until
+       taken. A priority port drops its valid for at least one cycle after
+       each acceptance, which the MSI-X unit asserts of its lookup port, and
+       at least two cycles pass without a query after each query taken.
    * - Host master mux
      - Address valids hold, with their function, until ready. Each unit
        uses its own ID partition, and response IDs name a reader or a
@@ -539,7 +552,8 @@ load of the machine. For a cover run, the depth column gives the deepest
 step at which one of its cover statements was reached, against the depth of
 the run. Under a heavier load the two equivalence proofs of M055 and M056
 took up to 161 s and 85 s of wall time, and 111 s and 62 s of processor
-time.
+time. The four pool rows come from a later run of all 33 proofs with
+``FORMAL_JOBS=3``, after the wait bounds were added to the pool harness.
 
 .. list-table:: Results of make formal
    :header-rows: 1
@@ -622,10 +636,10 @@ time.
      - k = 4
      - smtbmc bitwuzla
      - PASS
-     - 10 s
+     - 7 s
    * - pool vq_cover
      - Cover
-     - 18 of 40
+     - 16 of 40
      - smtbmc yices
      - PASS
      - 2 s
@@ -634,13 +648,13 @@ time.
      - k = 4
      - smtbmc bitwuzla
      - PASS
-     - 9 s
+     - 15 s
    * - pool vi_cover
      - Cover
-     - 17 of 40
+     - 19 of 40
      - smtbmc yices
      - PASS
-     - 2 s
+     - 4 s
    * - mux write_prove
      - Unbounded
      - -
@@ -776,6 +790,8 @@ the scoreboards of the unit testbenches stand in for.
    * - Pool p_exclusive, p_conserve
      - a_own_single, a_own_release, a_own_range, a_conserve, a_held on the
        owner table (hn_resource_mgr_pool)
+   * - Pool p_prio_wait, p_port_wait, p_step_wait
+     - a_prio_wait, a_port_wait, a_step_wait (hn_resource_mgr_pool)
    * - Mux p_ar_fence, p_aw_fence
      - a_port_fence, a_port_fire_fence (hn_axi_master_mux_fence, one
        instance on AR and one on AW)

@@ -63,35 +63,109 @@ A lookup is accepted on ready and answered exactly one cycle later. At
 acceptance the pool compares the identifier with the function's count, and
 reads the map row only on a hit. The primary's identifiers 0 and 1 return
 slots 0 and 1 without a read. A function number not below ``NUM_FUNC``
-misses. The VI pool serves the queue-context port and the MSI-X port in round
-robin when both ask in one cycle.
+misses. The VI pool serves the queue-context port (port 0) and the MSI-X
+port (port 1) in round robin when both ask in one cycle.
 
-Every lookup port is closed while the pool sweeps its free list after reset
-(``VQ_FLEX`` cycles, 512 in the large build), in every cycle in which the move
-engine takes the map, and in the cycle of a firmware map query. The move
-engine takes the map for one cycle per slot moved, so after the sweep no port
-is closed for more than ``VQ_FLEX`` or ``VI_FLEX`` cycles in a row. The
-assertion ``a_port_progress`` checks that bound. No ready depends on the new-slot
-handshake toward the MSI-X unit.
+The map RAM has one port, which lookups share with the map steps of a move
+(section 3) and with the firmware map query. The parameter ``PRIO_PORTS``
+names the lookup ports that go ahead of both. It holds the MSI-X port in the
+VI pool and no port in the VQ pool. A move step takes the map only in a
+cycle in which no priority port asks, and in which no other port asks
+unless the step is owed a turn. The flop ``move_owed_q`` is set when a
+lookup of a non-priority port is taken while a step waits, and cleared when
+the step takes the map, so lookups and steps alternate. A map query takes
+the map only while ``query_ready_o`` is high, that is while no priority port
+asks, and the sequencer stays in ``CMD_QUERY`` until then.
+
+No lookup ready depends on the valid of its own port. A non-priority port is
+closed in the cycle a query is taken, and while a step is owed its turn and
+no priority port asks. A priority port is closed only by the round robin.
+Every port is also closed while the pool sweeps its free list after reset
+(``VQ_FLEX`` or ``VI_FLEX`` cycles, 512 in the large build).
+
+The waits after the sweep are listed below. A wait counts the cycles in which
+a request is held without being taken. The bounds hold because the MSI-X
+unit drops its lookup valid for at least one cycle after each acceptance and
+the sequencer leaves at least four cycles between two queries.
+
+.. list-table:: Waits
+   :header-rows: 1
+   :widths: 30 48 10 12
+
+   * - Request
+     - Can wait for
+     - Cycles
+     - Check
+   * - MSI-X lookup (VI port 1)
+     - The round robin, behind one queue-creation lookup
+     - 1
+     - ``a_prio_wait``
+   * - Queue-creation lookup (VI port 0)
+     - One move step or one map query, and one MSI-X lookup
+     - 2
+     - ``a_port_wait``
+   * - VQ lookup (doorbell or queue context)
+     - One move step or one map query
+     - 1
+     - ``a_port_wait``
+   * - Move step, VQ pool
+     - One VQ lookup
+     - 1
+     - ``a_step_wait``
+   * - Move step, VI pool
+     - An MSI-X lookup, a queue-creation lookup and a second MSI-X lookup
+     - 3
+     - ``a_step_wait``
+   * - Map query of the VI map
+     - One MSI-X lookup and its round-robin turn
+     - 2
+     - ``a_query_wait``
+   * - Map query of the VQ map
+     - Nothing
+     - 0
+     - ``a_query_wait``
+
+The formal proof of the pool shows the first five bounds (section 3 of the
+formal page).
 
 3. Moves
 ========
 
-A count change moves one slot per cycle in a two-stage pipeline.
+A count change moves slots through a two-stage pipeline. Each slot needs one
+map step, which takes the map on its turn (section 2).
 
-- Growth pops the free list in stage 0. Stage 1 writes the map row of the
-  next identifier in its first cycle, and the owner entry and the count in
-  the cycle the slot is taken. In the VQ pool both fall in one cycle. The VI
-  pool presents the slot on ``vi_init`` and waits for the MSI-X unit to take
-  it, with the lookup ports open from the second cycle.
-- Shrinking reads the map row of the highest identifier in stage 0 and lowers
-  the count in that cycle, so lookups stop hitting it at once. Stage 1 pushes
-  the slot onto the free list and clears its owner entry.
+- Growth pops the free list in stage 0. The map step of stage 1 writes the
+  map row of the next identifier, and stage 1 advances only once the row is
+  written. In the VQ pool the count rises in the cycle of the write. The VI
+  pool offers the slot on ``vi_init`` from the cycle after the write, and
+  raises the count and sets the owner entry in the cycle the MSI-X unit
+  takes it.
+- Shrinking reads the map row of the highest identifier in the map step of
+  stage 0 and lowers the count in that cycle, so lookups stop hitting it at
+  once. Stage 1 pushes the slot onto the free list and clears its owner
+  entry.
 
 A lookup therefore sees either the old or the new mapping of an identifier,
 never a row that is being written. A new row is written before the count
-covers it, so it cannot be hit early. Moving n slots takes n + 2 cycles, plus
-the cycles that ``vi_init`` is held.
+covers it, so it cannot be hit early.
+
+A move holds the map for one cycle per slot and never closes the lookup
+ports for a run of cycles. The cycles that the pool spends in
+``POOL_MOVE`` for a move of n slots, at least one, that no lookup delays
+are listed below. ``move_done`` rises in the next cycle. Each map step can
+also wait as section 2 gives, and a VI grow waits for every cycle that
+``vi_init`` is held.
+
+.. list-table:: Move times
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Move
+     - Cycles in ``POOL_MOVE``
+   * - VQ grow, VQ or VI shrink
+     - n + 2
+   * - VI grow
+     - 2n + 2, one slot every two cycles
 
 The lookup ports stay open while ``vi_init`` waits because the MSI-X unit
 takes a new slot only when its control engine is idle. A BAR access or walk
