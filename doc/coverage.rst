@@ -756,13 +756,17 @@ in the cycle before. The unit row trk_room runs the tracker alone, outside
 ======================
 
 The RTL holds 225 design cover points (``HN_COVER``) that the coverage run
-counts. Six are hit by no row: ``c_bar_waits_clear_step``,
+counts. The last run found six hit by no row: ``c_bar_waits_clear_step``,
 ``c_bar_waits_scan_step``, ``c_scan_own_func_bar``, ``c_scan_yield_no_room``
 and ``c_scan_second_wait`` of the MSI-X unit and ``c_wr_two_sweeps`` of the
-register decode. They mark a BAR request that waits behind a step of a walk,
-a scan step without message room and a write that sees two sweep requests,
-which the rows of the MSI-X turns do not reach, so those cases are checked
-only by the assertions of the turns. ``c_park_full`` of the PRP engine is
+register decode. The five of the MSI-X unit, which mark a BAR request that
+waits behind a step of a walk and a scan step without message room, are
+reached by the rows of the unit testbench (``dv/unit/msix``):
+``msix_clear_turn``, ``msix_scan_turn`` and ``msix_scan_room``. That
+testbench also counts each of them from the terms of its property and
+fails the row that should reach it when it is not hit, and the same holds
+for ``c_clear_pba_read``. ``c_wr_two_sweeps`` marks a write that sees two
+sweep requests and is still checked only by the assertions of the turns. ``c_park_full`` of the PRP engine is
 hit in its unit testbench, where firmware transfers fill the slot kept for
 firmware, but not in ``hn_nvme_fe``, where it cannot be reached. It counts all 24 park
 slots in use. A park slot holds a back-end chunk from its request to its

@@ -289,12 +289,17 @@ Each line gives what is left and why.
   two `EVT_ABORT_DONE` events where the model expects one. It fails so on
   the previous tree as well, and its cause, in the testbench or the design,
   was not traced.
-- Six design cover points of the MSI-X turns (a BAR request behind a step
-  of the clear or the scan, a scan step without message room, and a write
-  that sees two sweep requests) are hit by no row, so those cases rest on
-  the assertions of the turns, against the coverage page's rule that each
-  point is hit or shown unreachable. The starvation of a scan by direct
-  events (design review W3) was traced, not run.
+- The design cover point `c_wr_two_sweeps` of the register decode (a write
+  that sees two sweep requests) is hit by no row, so that case rests on the
+  assertions of the turns, against the coverage page's rule that each point
+  is hit or shown unreachable. The starvation of a scan by direct events
+  (design review W3) was traced, not run.
+- `msix_slot_turn` and `msix_random_slots` fail: the MSI-X unit takes a new
+  VI slot ahead of a waiting BAR request, so an access waits for every slot
+  that the pool offers back to back, against the one step of interface
+  section 4. An unmask scan also starts only in a cycle without a BAR
+  request. The unit testbench holds back vector events and table writes of
+  a function while its scan may still send, so those races are not run.
 - Continuous integration took 9,931 s of processor time on this tree,
   measured while synthesis and layouts ran beside it, which is above the
   aim of 8,000 s. On two cores that estimates about 83 minutes, inside 120
