@@ -775,15 +775,19 @@ module tb_msix;
   int cov_clear_resume;
   int cov_scan_turn;
   int cov_scan_resume;
+  int cov_bar_waits_slot_take;
+  int cov_bar_over_slot;
+  int cov_slot_owed_turn;
+  int cov_walk_after_slot;
 
   always @(posedge clk) begin
     if (rst_n) begin
       if (u_dut.bar_req_valid_i && u_dut.bar_req_ready_o && u_dut.bar_walk_steps_q == 2'd1
-          && !u_dut.bar_scan_step_q) begin
+          && u_dut.bar_step_class_q.name() == "STEP_CLEAR") begin
         cov_bar_waits_clear_step++;
       end
       if (u_dut.bar_req_valid_i && u_dut.bar_req_ready_o && u_dut.bar_walk_steps_q == 2'd1
-          && u_dut.bar_scan_step_q) begin
+          && u_dut.bar_step_class_q.name() == "STEP_SCAN") begin
         cov_bar_waits_scan_step++;
       end
       if (u_dut.ct_state_q.name() == "CT_SCAN_SEND" && u_dut.scan_ok && !u_dut.msg_room
@@ -804,6 +808,17 @@ module tb_msix;
       end
       if (u_dut.ct_state_q.name() == "CT_IDLE" && u_dut.idle_scan_step && u_dut.turn_owed_q) begin
         cov_scan_resume++;
+      end
+      if (u_dut.bar_req_valid_i && u_dut.bar_req_ready_o && u_dut.bar_walk_steps_q == 2'd1
+          && u_dut.bar_step_class_q.name() == "STEP_SLOT") begin
+        cov_bar_waits_slot_take++;
+      end
+      if (u_dut.ct_state_q.name() == "CT_IDLE") begin
+        if (u_dut.bar_req_ready_o && u_dut.bar_req_valid_i && u_dut.vi_init_valid_i) begin
+          cov_bar_over_slot++;
+        end
+        if (u_dut.vinit_take && u_dut.turn_owed_q && u_dut.bar_req_valid_i) cov_slot_owed_turn++;
+        if (u_dut.idle_walk && u_dut.vi_init_valid_i && u_dut.slot_last_q) cov_walk_after_slot++;
       end
     end
   end
@@ -972,6 +987,17 @@ module tb_msix;
     slot_churn = 1'b1;
     read_stream(300, -1, 1);
     settle(20000, "slot takes with BAR turns");
+    for (int round = 0; round < 4; round++) begin
+      set_cfg(0, 1'b1, 1'b1, 1'b0);
+      settle(500, "function mask");
+      events_on(0, 2);
+      settle(500, "pending events");
+      read_stream(40, 0, 3);
+      reset_q.push_back(0);
+      settle(3000, "clear with slot and BAR turns");
+      set_cfg(0, 1'b1, 1'b0, 1'b0);
+      settle(500, "unmask");
+    end
     slot_churn = 1'b0;
   endtask
 
@@ -1121,7 +1147,13 @@ module tb_msix;
       need("c_scan_yield_no_room", cov_scan_yield_no_room);
       need("c_scan_second_wait", cov_scan_second_wait);
     end
-    if (test == "slot_turn") need("BAR request behind a slot take", bar_waited_slot);
+    if (test == "slot_turn") begin
+      need("BAR request behind a slot take", bar_waited_slot);
+      need("c_bar_waits_slot_take", cov_bar_waits_slot_take);
+      need("c_bar_over_slot", cov_bar_over_slot);
+      need("c_slot_owed_turn", cov_slot_owed_turn);
+      need("c_walk_after_slot", cov_walk_after_slot);
+    end
     if (test == "random") begin
       need("c_clear_turn", cov_clear_turn);
       need("c_scan_turn", cov_scan_turn);
