@@ -25,6 +25,7 @@ not recorded, and --seed 70 draws the same row.
     M042-M053  --count 12 --seed 22
                --units hn_prp_engine,hn_data_mover,hn_cmd_tracker,hn_sq_fetch
     M054-M061  --count 8 --seed 54 --files 'rtl/hn_prp_engine_walk.sv,rtl/hn_prp_engine_sgl.sv,rtl/hn_prp_engine_seg.sv,rtl/hn_prp_engine_desc.sv'
+    M062-M067  --count 6 --seed 62 --files 'rtl/hn_msix.sv,rtl/hn_resource_mgr_pool.sv'
 """
 
 import argparse
