@@ -66,6 +66,11 @@ names the review, as listed below.
      - Dispatch places per destination, refused transfer requests, deferred
        CC writes and live tags, and the reset acknowledge of the MSI-X unit
        after its pending-bit clear, with the turns of its walks
+   * - K
+     - Map turns
+     - New VI slots taking turns with MSI-X accesses in the MSI-X unit, and
+       resource moves and map queries taking turns with the lookups of the
+       VQ and VI maps, before their RTL
 
 2. Findings
 ===========
@@ -1270,6 +1275,120 @@ includes its unit. A row whose last column names no test or run has none.
        top_stray_idle_2, top_stray_idle_small, top_stray_idle_small_2,
        top_stray_mixed, top_stray_mixed_small, top_stray_idle_rand,
        top_stray_idle_rand_2, top_stray_idle_small_rand
+   * - L21
+     - Medium
+     - ``RSC_SET_COUNT`` of 64 VIs for an offline VF while the host writes
+       another VF's MSI-X Message Data: the write was answered after 131
+       cycles instead of at most 54, and a doorbell behind it waited with
+       it. With a primary FLR applying 500 new VIs the write waited 1,012
+       cycles (260 on the small build). The MSI-X unit took every new slot
+       ahead of a waiting BAR request, and the pool offered one every two
+       cycles.
+     - A new slot is one more internal step of the MSI-X unit and takes
+       turns with BAR requests like the clear and the scan, so a request
+       waits for at most one step (interface section 4).
+     - top_vi_turns_write, top_vi_turns_write_small, top_vi_turns_flr,
+       top_vi_turns_flr_small, top_vi_turns_read, top_vi_turns_read_small,
+       msix_slot_turn, msix_random_slots, ``a_bar_walk_steps``,
+       ``a_idle_progress``
+   * - L22
+     - Medium
+     - A VI shrink of 64 slots of an offline VF held another VF's MSI-X
+       write 65 cycles (bound 53), and a primary VI shrink of 392 slots at
+       its FLR held one 399 cycles. A VQ move of 64 slots held a doorbell
+       78 cycles from its write to its SQE read, against 17 without the
+       move. A move took the map, and closed every lookup port, for one
+       cycle a slot with a shrink or a VQ grow every cycle.
+     - Move steps take turns with the lookups of the doorbell path and of
+       queue creation, and wait while an MSI-X lookup waits, and a map
+       query waits for it too (interface section 9.8,
+       ``doc/uarch/resource_mgr.rst``).
+     - top_move_vi_shrink, top_move_vi_shrink_small, top_move_vi_flr,
+       top_move_vi_flr_small, top_move_doorbell, top_move_doorbell_small,
+       top_move_query, top_move_query_small, ``a_prio_wait``,
+       ``a_port_wait``, ``a_step_wait``, make formal (pool ``p_prio_wait``,
+       ``p_port_wait``, ``p_step_wait``)
+   * - K1
+     - Medium
+     - As planned, a move step closed the lookup ports in the cycle it took
+       the map, and it took the map only while no port asked, so each
+       port's ready depended on its own valid. The doorbell path would
+       then run from the queue context's register through the resource
+       manager and back to the register decode's write stage, across three
+       units with two input-to-output hops.
+     - No ready depends on its own port's valid. A non-priority port is
+       closed while a step is owed its turn, and the priority port only by
+       the round robin.
+     - make synth, make pnr of hn_resource_mgr
+   * - K2
+     - Medium
+     - As planned, the MSI-X unit's new-slot ready depended on the BAR
+       request valid, a new path from the register decode through the MSI-X
+       unit into the pool's grow logic.
+     - The ready is built from flops (``bar_wait_q``, ``turn_owed_q``). A
+       request that has just arrived can lose one slot take, which stays
+       within the one step of section 4.
+     - msix_slot_turn, make pnr of hn_msix
+   * - K3
+     - Medium
+     - A query held in ``CMD_QUERY`` while the MSI-X lookup waits would have
+       kept closing the MSI-X port, so neither went on.
+     - The pool takes the query only on ``query_ready_o`` (``query_take``),
+       and only that take closes a port or loads the query registers.
+     - top_move_query, top_move_query_small, ``a_query_wait``, make formal
+       (pool)
+   * - K4
+     - Medium
+     - Changing only the slot ready, while the choice in ``CT_IDLE`` still
+       read the raw slot valid, would let neither the slot nor a BAR
+       request go, or repeat the init of one slot.
+     - The slot take replaces the slot valid in every term of the choice.
+       ``a_idle_progress`` checks that a waiting request or slot always
+       gets a ready or a walk step.
+     - msix_slot_turn, msix_random_slots
+   * - K5
+     - Medium
+     - The primary FLR does not wait for the apply of a pending allocation:
+       the controller state manager pulses the apply and goes on, and the
+       resource manager takes it only when idle. With an ``RSC_OFFLINE`` of
+       a VF waiting for that VF's reset, the primary's table sweep and
+       pending-bit clear run over the old allocation and its moves follow
+       later. Found by reading, not run.
+     - None in this change. It is a README known issue.
+     - None
+   * - K6
+     - Low
+     - Slot takes first among the internal steps would hold a clear or a
+       scan for a whole allocation while BAR requests take every other
+       turn.
+     - After a slot take the next internal turn goes to a waiting walk.
+       ``a_walk_slot_turns`` checks at most one slot between walk steps.
+     - msix_slot_turn, msix_random_slots
+   * - K7
+     - Low
+     - The lookup and port progress checks (``NUM_VI`` and ``FLEX`` cycles)
+       were far looser than the new bounds, and the pool proof had no
+       query handshake or lookup gap.
+     - The waits are checked at 1 cycle for an MSI-X lookup
+       (``a_lookup_progress``, ``a_prio_wait``), 1 for a VQ lookup and 2 for
+       a queue-creation lookup (``a_port_wait``), and proved in the pool's
+       formal runs with ``a_lookup_gap`` assumed there and asserted in the
+       MSI-X unit.
+     - make formal (pool), every simulation
+   * - K8
+     - Low
+     - The unit pages, the internal channel page and the README would have
+       described the old priorities.
+     - Updated with the change.
+     - None
+   * - K9
+     - Low
+     - Section 9.8 spoke of every move, not VI moves, and left out the turn
+       of a queue-creation lookup behind an MSI-X lookup and the query
+       cycle. Section 13 made a new entry valid from the cycle its VI is
+       assigned.
+     - Both sections corrected before the RTL.
+     - None
 
 3. Cases without a finding
 ==========================
