@@ -202,16 +202,24 @@
   endfunction
 
   // Commands each of VFs first to IsoVfs completed from one cycle to another, against
-  // half the mean of those VFs, which all run the same stream
+  // half the mean of those VFs, which all run the same stream. Below IsoProgressMin
+  // commands a VF on the mean, one completion more or less decides the comparison, so
+  // the data each VF moved in those cycles is compared instead.
+  localparam real IsoProgressMin = 4.0;
+
   function void iso_progress(int unsigned first, longint from, longint to);
-    int unsigned count[IsoVfs+1];
-    longint      gap  [IsoVfs+1];
-    longint      last;
-    real         mean;
-    mean = 0.0;
+    int unsigned      count[IsoVfs+1];
+    longint           gap  [IsoVfs+1];
+    longint unsigned  bytes[IsoVfs+1];
+    longint           last;
+    real              mean;
+    real              mean_bytes;
+    mean       = 0.0;
+    mean_bytes = 0.0;
     for (int unsigned f = first; f <= IsoVfs; f++) begin
       count[f] = 0;
       gap[f]   = 0;
+      bytes[f] = 0;
       last     = from;
       foreach (iso_done[f][i]) begin
         if (iso_done[f][i] < from || iso_done[f][i] >= to) continue;
@@ -220,18 +228,40 @@
         last = iso_done[f][i];
       end
       if (to - last > gap[f]) gap[f] = to - last;
-      mean += real'(count[f]);
+      for (int i = 0; i < iso_data_reads[f].size(); i++) begin
+        if (iso_data_reads[f][i] >= from && iso_data_reads[f][i] < to)
+          bytes[f] += iso_data_bytes[f][i];
+      end
+      mean       += real'(count[f]);
+      mean_bytes += real'(bytes[f]);
     end
-    mean = mean / real'(IsoVfs - first + 1);
+    mean       = mean / real'(IsoVfs - first + 1);
+    mean_bytes = mean_bytes / real'(IsoVfs - first + 1);
     for (int unsigned f = first; f <= IsoVfs; f++) begin
-      $display("%s: VF %0d completed %0d commands from cycle %0d to %0d, longest wait %0d cycles",
-               cfg.test_name, f, count[f], from, to, gap[f]);
+      $display("%s: VF %0d completed %0d commands and moved %0d data bytes from cycle %0d to %0d, longest wait %0d cycles",
+               cfg.test_name, f, count[f], bytes[f], from, to, gap[f]);
     end
-    for (int unsigned f = first; f <= IsoVfs; f++) begin
-      if (real'(count[f]) < IsoShare * mean) begin
-        model.fail($sformatf(
-                   "VF %0d completed %0d commands from cycle %0d to %0d, under half the mean %0.1f of VFs %0d to %0d",
-                   f, count[f], from, to, mean, first, IsoVfs));
+    if (mean >= IsoProgressMin) begin
+      for (int unsigned f = first; f <= IsoVfs; f++) begin
+        if (real'(count[f]) < IsoShare * mean) begin
+          model.fail($sformatf(
+                     "VF %0d completed %0d commands from cycle %0d to %0d, under half the mean %0.1f of VFs %0d to %0d",
+                     f, count[f], from, to, mean, first, IsoVfs));
+        end
+      end
+    end else begin
+      $display("%s: a mean of %0.1f commands is too few to compare, so data bytes are compared",
+               cfg.test_name, mean);
+      if (mean_bytes == 0.0) begin
+        model.fail($sformatf("VFs %0d to %0d moved no data from cycle %0d to %0d", first, IsoVfs,
+                             from, to));
+      end
+      for (int unsigned f = first; f <= IsoVfs; f++) begin
+        if (real'(bytes[f]) < IsoShare * mean_bytes) begin
+          model.fail($sformatf(
+                     "VF %0d moved %0d data bytes from cycle %0d to %0d, under half the mean %0.1f of VFs %0d to %0d",
+                     f, bytes[f], from, to, mean_bytes, first, IsoVfs));
+        end
       end
     end
   endfunction
