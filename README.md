@@ -171,10 +171,10 @@ are laid out at the small build's sizes, and every other unit at the large
 build (`syn/units.txt`). Slacks are in ps, setup and recovery at the slow
 corner and hold and removal at the fast corner. The port budgets compose for
 hold between units, with 50 ps of skew between unit clocks, and the reset
-release is timed from the clock tree on. `hn_prp_engine`, `hn_msix` and
-`hn_reg_decode` were laid out again on this tree, and `make pnr-report`
-checked their source stamps against it. The sources and settings of the
-other eleven units are unchanged since their layouts, which `make
+release is timed from the clock tree on. `hn_msix` and `hn_resource_mgr`
+were laid out again on this tree, and `make pnr-report` checked their
+source stamps against it. The sources and settings of the other twelve
+units are unchanged since their layouts, which `make
 pnr-report` checked against the tree they were made from. No ECO or metal
 change is used. `doc/timing.rst` gives the method.
 
@@ -188,11 +188,11 @@ change is used. `doc/timing.rst` gives the method.
 | hn_prp_engine | large | 147,701 | 4 | 29 | 15 | 405 | 105 | 0 | proved | pass |
 | hn_queue_ctx | large | 41,963 | 12 | 10 | 19 | 565 | 54 | 0 | proved | pass |
 | hn_fw_regs | large | 33,996 | 9 | 73 | 17 | 498 | 73 | 0 | proved | pass |
-| hn_msix | large | 20,651 | 9 | 158 | 15 | 911 | 84 | 0 | proved | pass |
+| hn_msix | large | 20,609 | 9 | 59 | 17 | 891 | 78 | 0 | proved | pass |
 | hn_axi_master_mux | large | 23,877 | 0 | 171 | 13 | 975 | 46 | 0 | proved | pass |
 | hn_ctrl_state | large | 16,358 | 0 | 114 | 11 | 695 | 52 | 0 | proved | pass |
 | hn_power_mgr | large | 16,499 | 0 | 315 | 17 | 966 | 23 | 0 | proved; tb_power_mgr passed | pass |
-| hn_resource_mgr | large | 20,422 | 68 | 145 | 17 | 491 | 128 | 0 | proved | pass |
+| hn_resource_mgr | large | 18,882 | 68 | 54 | 18 | 759 | 146 | 0 | proved | pass |
 | hn_reg_decode | large | 11,295 | 3 | 91 | 15 | 1,092 | 66 | 0 | proved | pass |
 
 ## Known issues
@@ -294,12 +294,16 @@ Each line gives what is left and why.
   assertions of the turns, against the coverage page's rule that each point
   is hit or shown unreachable. The starvation of a scan by direct events
   (design review W3) was traced, not run.
-- `msix_slot_turn` and `msix_random_slots` fail: the MSI-X unit takes a new
-  VI slot ahead of a waiting BAR request, so an access waits for every slot
-  that the pool offers back to back, against the one step of interface
-  section 4. An unmask scan also starts only in a cycle without a BAR
-  request. The unit testbench holds back vector events and table writes of
-  a function while its scan may still send, so those races are not run.
+- The MSI-X unit testbench holds back vector events and table writes of a
+  function while its scan may still send, so that its model stays exact,
+  and those races run only at the top level.
+- The primary's FLR does not wait for the apply of a pending allocation.
+  The resource manager takes the apply only between resource commands, so
+  when a command is still running (an `RSC_OFFLINE` waiting for its VF's
+  reset), the primary's MSI-X table reset and pending-bit clear run over
+  the old allocation and the moves follow after the FLR, against section
+  9.8 of the specification (design review K5). This was found by reading
+  and not run.
 - Continuous integration took 9,931 s of processor time on this tree,
   measured while synthesis and layouts ran beside it, which is above the
   aim of 8,000 s. On two cores that estimates about 83 minutes, inside 120
@@ -321,15 +325,14 @@ Each line gives what is left and why.
   are valid with `DSTRD` = 0 and, for idle gating, on the large build only.
 - An FLR of the primary resets its MSI-X table with internal BAR writes and
   takes about 10,300 cycles plus the host accesses that take turns with it
-  (a VF about 650). Host MSI-X accesses take turns with that sweep and with
-  the MSI-X unit's walks, but a PBA read still walks its 64 vectors in one
-  go, so an access behind one can wait up to 230 cycles, and a register or
-  doorbell write behind an MSI-X write waits with it (interface section 4). A
-  new VI slot's initialization also goes ahead of a waiting BAR request and
-  is not counted in that wait. A primary FLR that applies a pending
-  allocation before the MSI-X clear may leave the pending bit of a removed
-  slot set until the slot is reused, which keeps the unit from reporting
-  idle; this was found by reading and not traced in full.
+  (a VF about 650). Host MSI-X accesses take turns with that sweep, with
+  the MSI-X unit's walks and with new VI slots, and resource moves give way
+  to them, but a PBA read still walks its 64 vectors in one go, so an access behind one can wait up to 230 cycles, and a register or
+  doorbell write behind an MSI-X write waits with it (interface section 4).
+  A primary FLR that applies a pending allocation before the MSI-X clear may
+  leave the pending bit of a removed slot set until the slot is reused,
+  which keeps the unit from reporting idle; this was found by reading and
+  not traced in full.
 - A stray transfer request still clears the PRP list line demand marks of
   its tag when it is emitted, as every emitted chunk of a tag does. It is
   emitted only while no chunk of that tag is parked, so no chunk waits on
