@@ -171,8 +171,10 @@ a cap of 80% before global routing.
 -----------
 
 The table below was printed by ``make pnr-report`` from the results of
-``make pnr`` on this tree, with the budgets of section 2, and the report
-found the source stamp of every unit equal to the tree. Cells and area are
+``make pnr``, with the budgets of section 2. The rows of ``hn_msix`` and
+``hn_resource_mgr`` come from their layouts on this tree, whose source
+stamps the report found equal to it. The sources and settings of the other
+units are unchanged since their layouts. Cells and area are
 those of the routed unit without fill and tap cells, macros included in the
 area. Slacks are in ps, setup and recovery at the slow corner and hold and
 removal at the fast corner.
@@ -308,14 +310,14 @@ removal at the fast corner.
      - pass
    * - hn_msix
      - large
-     - 13,001
-     - 20,303
-     - 5,718
+     - 13,129
+     - 20,609
+     - 5,758
      - 9
-     - 154
-     - 16
-     - 912
-     - 70
+     - 59
+     - 17
+     - 891
+     - 78
      - 0
      - yes
      - proved
@@ -364,14 +366,14 @@ removal at the fast corner.
      - pass
    * - hn_resource_mgr
      - large
-     - 10,478
-     - 20,422
-     - 18,151
+     - 9,811
+     - 18,882
+     - 18,043
      - 68
-     - 145
-     - 17
-     - 491
-     - 128
+     - 54
+     - 18
+     - 759
+     - 146
      - 0
      - yes
      - proved
@@ -430,19 +432,19 @@ given to show those nets, not as a sign-off figure. The figures of
    * - Figure
      - Value
    * - Cells, macros included
-     - 722,885
+     - 721,375
    * - Registers
-     - 145,396
+     - 145,889
    * - Macros
      - 618 (61 ``fakeram7_128x64``, 4 ``fakeram7_256x256``, 45
        ``fakeram7_256x32``, 460 ``fakeregfile_32x46``, 48
        ``fakeregfile_64x64``)
    * - Area
-     - 207,975 um\ :sup:`2`
+     - 208,318 um\ :sup:`2`
    * - Estimate slack
-     - 7 ps (met)
+     - 81 ps (met)
    * - Netlist slack
-     - -4,715 ps
+     - -5,509 ps
 
 The netlist of ``make synth`` runs ``top_pf_vf1`` under the simulator
 (``make netlist-test``). Started from X, it raises each port's ready at
