@@ -399,21 +399,26 @@ module hn_msix
   assign vi_req_o.func  = walk_func_q;
   assign vi_req_o.qid   = qid_t'(walk_idx_q);
 
-  // Write merge of one qword of an entry
+  // Write merge of one qword of an entry. Of the vector control dword only
+  // the mask is kept.
   always_comb begin
-    logic [63:0] old_qword;
-    logic [63:0] new_qword;
+    logic [63:0] new_addr;
     merged      = ram_rdata;
     merged_mask = mask_q[slot_q];
-    old_qword   = bar_q.qaddr[3] ? {31'b0, merged_mask, ram_rdata.data} : ram_rdata.addr;
     for (int b = 0; b < 8; b++) begin
-      new_qword[8*b+:8] = bar_q.strb[b] ? bar_q.wdata[8*b+:8] : old_qword[8*b+:8];
+      new_addr[8*b+:8] = bar_q.strb[b] ? bar_q.wdata[8*b+:8] : ram_rdata.addr[8*b+:8];
     end
     if (bar_q.qaddr[3]) begin
-      merged.data = new_qword[31:0];
-      merged_mask = new_qword[32+MSIX_VCTRL_MASK_BIT];
+      for (int b = 0; b < 4; b++) begin
+        if (bar_q.strb[b]) begin
+          merged.data[8*b+:8] = bar_q.wdata[8*b+:8];
+        end
+      end
+      if (bar_q.strb[4+MSIX_VCTRL_MASK_BIT/8]) begin
+        merged_mask = bar_q.wdata[32+MSIX_VCTRL_MASK_BIT];
+      end
     end else begin
-      merged.addr = {new_qword[63:32], new_qword[31:0] & MSIX_ADDR_LO_WMASK};
+      merged.addr = {new_addr[63:32], new_addr[31:0] & MSIX_ADDR_LO_WMASK};
     end
   end
 
@@ -477,7 +482,6 @@ module hn_msix
             if (!bar_req_i.qaddr[14]) begin
               walk_op_q  <= WK_ENTRY;
               walk_idx_q <= idx_t'(bar_req_i.qaddr[13:4]);
-              walk_end_q <= idx_t'(bar_req_i.qaddr[13:4]) + 1'b1;
               ct_state_q <= CT_LOOKUP;
             end else if (!bar_req_i.write && 32'(bar_req_i.qaddr[13:3]) < PBA_QWORDS
                          && !clear_pba_read) begin
