@@ -310,14 +310,14 @@ removal at the fast corner.
      - pass
    * - hn_msix
      - large
-     - 13,129
-     - 20,609
-     - 5,758
+     - 13,278
+     - 19,009
+     - 5,577
      - 9
-     - 59
-     - 17
-     - 891
-     - 78
+     - 73
+     - 16
+     - 890
+     - 46
      - 0
      - yes
      - proved
@@ -432,19 +432,19 @@ given to show those nets, not as a sign-off figure. The figures of
    * - Figure
      - Value
    * - Cells, macros included
-     - 721,375
+     - 718,563
    * - Registers
-     - 145,889
+     - 145,885
    * - Macros
      - 618 (61 ``fakeram7_128x64``, 4 ``fakeram7_256x256``, 45
        ``fakeram7_256x32``, 460 ``fakeregfile_32x46``, 48
        ``fakeregfile_64x64``)
    * - Area
-     - 208,318 um\ :sup:`2`
+     - 207,958 um\ :sup:`2`
    * - Estimate slack
-     - 81 ps (met)
+     - 5 ps (met)
    * - Netlist slack
-     - -5,509 ps
+     - -5,156 ps
 
 The netlist of ``make synth`` runs ``top_pf_vf1`` under the simulator
 (``make netlist-test``). Started from X, it raises each port's ready at

@@ -155,7 +155,7 @@ otherwise. Tests run under `make test`.
 | SGL command rate, the command rate set-up with SGL1 a data block | one command per 64 cycles | one command per 19.51 cycles | `make test`, top_sgl_perf_rate |
 | SGL isolation, VFs 1 to 8 at depth 16 of 4 KiB commands, VF 1's back end posting every chunk its room bit allows: VF 1's descriptor read held 8,000 cycles; its PRP list read held (VF 1 with 12 KiB reads, which need a list); more of its data reads held than its read limit | each of VFs 2 to 8 at least half its rate in each | lowest 80.4%, 94.9% and 86.2% of its rate | `make test`, top_sgl_iso_desc, top_sgl_iso_list, top_sgl_iso_data |
 | Transfers to the host beside held data reads, VF 1 with 4 KiB writes at depth 3 and 4 KiB reads at depth 4 on two SQs, its data reads held 8,000 cycles once they take its 24 read slots (SGL data blocks and Last Segments; single PRPs) | VF 1's reads at least half their rate | 103.8% and 100.0% of their rate | `make test`, top_sgl_iso_mixed, top_iso_mixed |
-| Clock, ASAP7 slow corner, whole design | 384 MHz (2,600 ps) | met with 81 ps to spare by the estimate, 721,965 cells | `make synth` |
+| Clock, ASAP7 slow corner, whole design | 384 MHz (2,600 ps) | met with 5 ps to spare by the estimate, 718,563 cells | `make synth` |
 | Clock, ASAP7, each unit laid out | no negative setup (slow) or hold (fast) slack, no DRC violation, routed netlist proved equal to the RTL | 14 of 14 units pass, recovery and removal met as well, table below | `make pnr` |
 | Netlist of `make synth` | one top-level test passes, control outputs known after reset from X | top_pf_vf1 passes (187,926 cycles, 317 completions), readies at exactly 64 (host slave), 514 (APB) and 1,024 (back end) cycles after reset and every control output known for 1,536 cycles | `make netlist-test`, `make netlist-reset` |
 | Line and branch coverage, test-plan cover points | 90%, all points | lines 98.6%, branches 98.0%, 60 of 60 points (design cover points 219 of 225: five new points of the MSI-X walks and one of the register decode's turns not hit, `doc/coverage.rst` section 5) | `make coverage` |
@@ -188,7 +188,7 @@ change is used. `doc/timing.rst` gives the method.
 | hn_prp_engine | large | 147,701 | 4 | 29 | 15 | 405 | 105 | 0 | proved | pass |
 | hn_queue_ctx | large | 41,963 | 12 | 10 | 19 | 565 | 54 | 0 | proved | pass |
 | hn_fw_regs | large | 33,996 | 9 | 73 | 17 | 498 | 73 | 0 | proved | pass |
-| hn_msix | large | 20,609 | 9 | 59 | 17 | 891 | 78 | 0 | proved | pass |
+| hn_msix | large | 19,009 | 9 | 73 | 16 | 890 | 46 | 0 | proved | pass |
 | hn_axi_master_mux | large | 23,877 | 0 | 171 | 13 | 975 | 46 | 0 | proved | pass |
 | hn_ctrl_state | large | 16,358 | 0 | 114 | 11 | 695 | 52 | 0 | proved | pass |
 | hn_power_mgr | large | 16,499 | 0 | 315 | 17 | 966 | 23 | 0 | proved; tb_power_mgr passed | pass |
