@@ -78,19 +78,20 @@ but each one must be hit by a test or shown to be unreachable.
      - Measured by ``make coverage``
    * - Lines
      - 90%
-     - 98.6%
+     - 98.8%
    * - Branches
      - 90%
-     - 98.0%
+     - 98.3%
    * - Test-plan cover points
      - every point hit
      - 60 of 60 over the whole list
    * - Design cover points
      - each hit, or argued unreachable
-     - 219 of 225 over the whole list, six points of the MSI-X walks'
-       turns not hit (section 5)
+     - 231 of 233 over the whole list, ``c_wr_two_sweeps`` of the
+       register decode and ``c_step_owed`` of the resource pool not hit
+       (section 5)
 
-The table below gives the line and branch figures per module, from the run of the tree before the function wait order, the stray path on a blank row and the turns of the MSI-X walks, and was not taken again.
+The table below gives the line and branch figures per module, from the same run.
 
 .. list-table:: Coverage per module
    :header-rows: 1
@@ -179,7 +180,7 @@ The table below gives the line and branch figures per module, from the run of th
      - 78/78 (100.0%)
    * - hn_ctrl_state
      - 310/313 (99.0%)
-     - 367/373 (98.4%)
+     - 368/373 (98.7%)
    * - hn_data_mover
      - 155/155 (100.0%)
      - 193/193 (100.0%)
@@ -214,8 +215,8 @@ The table below gives the line and branch figures per module, from the run of th
      - 21/21 (100.0%)
      - 14/14 (100.0%)
    * - hn_msix
-     - 230/234 (98.3%)
-     - 268/281 (95.4%)
+     - 350/352 (99.4%)
+     - 414/418 (99.0%)
    * - hn_nvme_fe
      - 16/16 (100.0%)
      - 19/19 (100.0%)
@@ -223,14 +224,17 @@ The table below gives the line and branch figures per module, from the run of th
      - 77/77 (100.0%)
      - 92/92 (100.0%)
    * - hn_prp_engine
-     - 64/65 (98.5%)
-     - 79/81 (97.5%)
+     - 62/63 (98.4%)
+     - 76/78 (97.4%)
    * - hn_prp_engine_ctx
-     - 104/104 (100.0%)
-     - 115/115 (100.0%)
+     - 106/106 (100.0%)
+     - 119/119 (100.0%)
    * - hn_prp_engine_desc
      - 88/90 (97.8%)
      - 108/111 (97.3%)
+   * - hn_prp_engine_func_order
+     - 92/92 (100.0%)
+     - 118/118 (100.0%)
    * - hn_prp_engine_geom
      - 61/61 (100.0%)
      - 66/66 (100.0%)
@@ -238,8 +242,8 @@ The table below gives the line and branch figures per module, from the run of th
      - 93/95 (97.9%)
      - 117/123 (95.1%)
    * - hn_prp_engine_lines
-     - 130/139 (93.5%)
-     - 152/167 (91.0%)
+     - 107/110 (97.3%)
+     - 125/131 (95.4%)
    * - hn_prp_engine_order
      - 56/56 (100.0%)
      - 72/72 (100.0%)
@@ -247,20 +251,20 @@ The table below gives the line and branch figures per module, from the run of th
      - 48/49 (98.0%)
      - 58/60 (96.7%)
    * - hn_prp_engine_park
-     - 122/126 (96.8%)
-     - 142/149 (95.3%)
+     - 128/132 (97.0%)
+     - 148/155 (95.5%)
    * - hn_prp_engine_port
-     - 76/78 (97.4%)
-     - 92/95 (96.8%)
+     - 77/79 (97.5%)
+     - 93/96 (96.9%)
    * - hn_prp_engine_read_order
      - 61/61 (100.0%)
      - 71/71 (100.0%)
    * - hn_prp_engine_seg
-     - 94/94 (100.0%)
-     - 123/123 (100.0%)
+     - 101/101 (100.0%)
+     - 129/129 (100.0%)
    * - hn_prp_engine_sgl
-     - 246/247 (99.6%)
-     - 289/291 (99.3%)
+     - 244/245 (99.6%)
+     - 287/289 (99.3%)
    * - hn_queue_ctx
      - 53/53 (100.0%)
      - 70/70 (100.0%)
@@ -286,8 +290,8 @@ The table below gives the line and branch figures per module, from the run of th
      - 45/45 (100.0%)
      - 48/48 (100.0%)
    * - hn_reg_decode_msix
-     - 62/64 (96.9%)
-     - 35/37 (94.6%)
+     - 91/95 (95.8%)
+     - 43/45 (95.6%)
    * - hn_reg_decode_read
      - 65/67 (97.0%)
      - 76/84 (90.5%)
@@ -295,11 +299,11 @@ The table below gives the line and branch figures per module, from the run of th
      - 166/172 (96.5%)
      - 187/203 (92.1%)
    * - hn_resource_mgr
-     - 162/181 (89.5%)
-     - 178/203 (87.7%)
+     - 177/190 (93.2%)
+     - 198/214 (92.5%)
    * - hn_resource_mgr_pool
-     - 175/177 (98.9%)
-     - 207/209 (99.0%)
+     - 186/189 (98.4%)
+     - 224/228 (98.2%)
    * - hn_sq_arbiter
      - 57/57 (100.0%)
      - 63/63 (100.0%)
@@ -331,8 +335,8 @@ The table below gives the line and branch figures per module, from the run of th
      - 350/352 (99.4%)
      - 419/423 (99.1%)
    * - Overall
-     - 7274/7374 (98.6%)
-     - 8261/8436 (97.9%)
+     - 7530/7619 (98.8%)
+     - 8556/8705 (98.3%)
 
 3. Exclusions
 =============
@@ -755,18 +759,20 @@ in the cycle before. The unit row trk_room runs the tracker alone, outside
 5. Design cover points
 ======================
 
-The RTL holds 225 design cover points (``HN_COVER``) that the coverage run
-counts. The last run found six hit by no row: ``c_bar_waits_clear_step``,
-``c_bar_waits_scan_step``, ``c_scan_own_func_bar``, ``c_scan_yield_no_room``
-and ``c_scan_second_wait`` of the MSI-X unit and ``c_wr_two_sweeps`` of the
-register decode. The five of the MSI-X unit, which mark a BAR request that
-waits behind a step of a walk and a scan step without message room, are
-reached by the rows of the unit testbench (``dv/unit/msix``):
-``msix_clear_turn``, ``msix_scan_turn`` and ``msix_scan_room``. That
-testbench also counts each of them from the terms of its property and
-fails the row that should reach it when it is not hit, and the same holds
-for ``c_clear_pba_read``. ``c_wr_two_sweeps`` marks a write that sees two
-sweep requests and is still checked only by the assertions of the turns. ``c_park_full`` of the PRP engine is
+The RTL holds 233 design cover points (``HN_COVER``) that the coverage run
+counts, and two are hit by no row. ``c_wr_two_sweeps`` of the register
+decode marks a write that sees two sweep requests and is checked only by the
+assertions of the turns. ``c_step_owed`` of the resource pool marks a move
+step taken on its owed turn while a doorbell or queue-creation lookup asks.
+No simulation row makes a lookup ask in that cycle, and the pool's formal
+cover runs reach it (``c_port_wait`` of ``vq_cover`` ends a wait of one cycle
+behind such a step). The points of the MSI-X unit's turns, which mark a BAR
+request behind a step of a walk or a slot take and a scan step without
+message room, are reached by the rows of its unit testbench
+(``dv/unit/msix``): ``msix_clear_turn``, ``msix_scan_turn``,
+``msix_scan_room`` and ``msix_slot_turn``. That testbench also counts each of
+them from the terms of its property and fails the row that should reach it
+when it is not hit. ``c_park_full`` of the PRP engine is
 hit in its unit testbench, where firmware transfers fill the slot kept for
 firmware, but not in ``hn_nvme_fe``, where it cannot be reached. It counts all 24 park
 slots in use. A park slot holds a back-end chunk from its request to its

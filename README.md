@@ -158,11 +158,11 @@ otherwise. Tests run under `make test`.
 | Clock, ASAP7 slow corner, whole design | 384 MHz (2,600 ps) | met with 5 ps to spare by the estimate, 718,563 cells | `make synth` |
 | Clock, ASAP7, each unit laid out | no negative setup (slow) or hold (fast) slack, no DRC violation, routed netlist proved equal to the RTL | 14 of 14 units pass, recovery and removal met as well, table below | `make pnr` |
 | Netlist of `make synth` | one top-level test passes, control outputs known after reset from X | top_pf_vf1 passes (187,926 cycles, 317 completions), readies at exactly 64 (host slave), 514 (APB) and 1,024 (back end) cycles after reset and every control output known for 1,536 cycles | `make netlist-test`, `make netlist-reset` |
-| Line and branch coverage, test-plan cover points | 90%, all points | lines 98.6%, branches 98.0%, 60 of 60 points (design cover points 219 of 225: five new points of the MSI-X walks and one of the register decode's turns not hit, `doc/coverage.rst` section 5) | `make coverage` |
-| Mutants killed | every one, at most two waived | 51 killed, M055 proved equivalent by `make formal`, 2 waived (M030, M056), 7 rows whose line is gone | `make mutants-ci` |
+| Line and branch coverage, test-plan cover points | 90%, all points | lines 98.8%, branches 98.3%, 60 of 60 points (design cover points 231 of 233: one of the register decode's turns and one of the resource pool's move turns not hit, `doc/coverage.rst` section 5) | `make coverage` |
+| Mutants killed | every one, at most two waived | 54 killed, M055 proved equivalent by `make formal`, 2 waived (M030, M056), 10 rows whose line is gone | `make mutants-ci` |
 | Formal proofs | every proof passes | 33 of 33, one bounded at depth 17 and one at depth 20 | `make formal` |
 | Protocol models | no error, under five minutes each | both pass, 3,185,907 states in 57 s and 30,600 states in 1 s | `make model` |
-| Continuous integration, 353 tests | well inside 120 minutes, under 8,000 s of processor time | 27.8 minutes of checks and 9,931 s of processor time on eight cores, measured while synthesis and layouts ran beside it; about 83 minutes estimated on two cores from the processor time, which misses the aim of 8,000 s | `bash .ci/run` |
+| Continuous integration, 374 tests | well inside 120 minutes, under 8,000 s of processor time | 25.8 minutes of checks and 9,707 s of processor time on eight cores, with no other heavy job running; about 81 minutes estimated on two cores from the processor time, which misses the aim of 8,000 s | `bash .ci/run` |
 
 The units are laid out by `make pnr` as listed below, each from
 `syn/config.mk` and `syn/constraints.sdc` at 2,600 ps. The arbiter, tracker,
@@ -289,10 +289,12 @@ Each line gives what is left and why.
   two `EVT_ABORT_DONE` events where the model expects one. It fails so on
   the previous tree as well, and its cause, in the testbench or the design,
   was not traced.
-- The design cover point `c_wr_two_sweeps` of the register decode (a write
-  that sees two sweep requests) is hit by no row, so that case rests on the
-  assertions of the turns, against the coverage page's rule that each point
-  is hit or shown unreachable. The starvation of a scan by direct events
+- The design cover points `c_wr_two_sweeps` of the register decode (a write
+  that sees two sweep requests) and `c_step_owed` of the resource pool (a
+  move step taken on its owed turn while a lookup asks) are hit by no
+  simulation row, against the coverage page's rule that each point is hit
+  or shown unreachable. The first rests on the assertions of the turns, the
+  second on the pool's formal proof and cover runs. The starvation of a scan by direct events
   (design review W3) was traced, not run.
 - The MSI-X unit testbench holds back vector events and table writes of a
   function while its scan may still send, so that its model stays exact,
@@ -304,10 +306,9 @@ Each line gives what is left and why.
   the old allocation and the moves follow after the FLR, against section
   9.8 of the specification (design review K5). This was found by reading
   and not run.
-- Continuous integration took 9,931 s of processor time on this tree,
-  measured while synthesis and layouts ran beside it, which is above the
-  aim of 8,000 s. On two cores that estimates about 83 minutes, inside 120
-  minutes with less margin than before. No run on an idle machine was made.
+- Continuous integration took 9,707 s of processor time on this tree, which
+  is above the aim of 8,000 s. On two cores that estimates about 81 minutes,
+  inside 120 minutes with less margin than the aim gives.
 - The unit budgets compose for hold across unit ports, with 50 ps of skew
   between the clocks of two units, which is a rule for the top's clock tree
   that no layout checks. They do not compose for setup, so paths between
